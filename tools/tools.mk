@@ -1,0 +1,48 @@
+# =============================================================================
+# tools.mk
+# Commands of the simulator, synthesis, layout and equivalence tools
+# =============================================================================
+#
+# Included by the top Makefile, which sets TOP, FILELIST, BUILDS, PARAMS_<build>
+# and JOBS before any recipe runs.
+
+SIM     := tools/sim.sh
+ELAB    := tools/elab.sh
+SYNTH   := gatesyn
+PNR     := laypnr
+EQCHECK := eqcheck
+
+# -----------------------------------------------------------------------------
+# Synthesis of each build at the slow corner
+# -----------------------------------------------------------------------------
+
+ASAP7_LIB_DIR    = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/, \
+                     asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fake*.lib))
+SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The first library sets the time unit, so the macros come last
+synth-%: check-filelist
+	@command -v $(SYNTH) >/dev/null || { echo "$(SYNTH) not found"; exit 127; }
+	@mkdir -p build/synth/$*
+	$(SYNTH) --top $(TOP) \
+	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
+	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
+	  --sdc syn/constraints.sdc --reset rst_n --same-polarity --threads $(JOBS) \
+	  -D HEP_MACROS $(addprefix -G ,$(PARAMS_$*)) -f $(FILELIST) \
+	  --stat build/synth/$*/stat.txt -o build/synth/$*/$(TOP).v \
+	  > build/synth/$*/synth.log 2>&1 || { tail -n 20 build/synth/$*/synth.log; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-2]\]' build/synth/$*/synth.log || true
+
+# -----------------------------------------------------------------------------
+# Versions
+# -----------------------------------------------------------------------------
+
+tool-versions:
+	@for tool in poppy $(SYNTH) $(PNR) $(EQCHECK); do \
+	  printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; done
