@@ -1,0 +1,58 @@
+# =============================================================================
+# Makefile
+# Lint, test and elaboration of Hobart-EP
+# =============================================================================
+
+TOP      := hep_top
+FILELIST := rtl/hep.f
+BUILDS   := default lite
+JOBS     ?= $(shell nproc)
+TESTS    ?=
+TEST_DIRS ?=
+
+PARAMS_default := ACL_EN=1 PAGE_1G_EN=1
+PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
+
+include tools/tools.mk
+
+.PHONY: all lint test elab synth model clean check-filelist tool-versions
+
+all: lint test elab
+
+check-filelist:
+	@test -f $(FILELIST) || { echo "$(FILELIST) missing"; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Lint of each shipped build
+# -----------------------------------------------------------------------------
+
+lint: $(BUILDS:%=lint-%)
+
+lint-%: check-filelist
+	@command -v verilator >/dev/null && command -v slang >/dev/null || \
+	  { echo "lint needs verilator and slang"; exit 127; }
+	@mkdir -p build/lint/$*
+	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
+	  --Mdir build/lint/$* rtl/lint_waivers.vlt -f $(FILELIST)
+	slang --top $(TOP) $(addprefix -G,$(PARAMS_$*)) -Wextra -Werror --error-limit 0 \
+	  -f rtl/lint_waivers_slang.f -f $(FILELIST)
+
+# -----------------------------------------------------------------------------
+# Simulation tests, elaboration, synthesis and protocol models
+# -----------------------------------------------------------------------------
+
+test:
+	dv/run_tests.sh -j $(JOBS) $(if $(TESTS),-k '$(TESTS)') $(TEST_DIRS)
+
+elab: check-filelist
+	@status=0; for build in $(BUILDS); do \
+	  $(ELAB) $$build $(TOP) $(FILELIST) $(PARAMS_$$build) || status=1; done; exit $$status
+
+synth: $(BUILDS:%=synth-%)
+
+model:
+	@test -d dv/murphi || { echo "dv/murphi missing"; exit 1; }
+	$(MAKE) -C dv/murphi
+
+clean:
+	rm -rf build

@@ -1,0 +1,8 @@
+// =============================================================================
+// lint_waivers_slang.f
+// Lint waivers for slang, each with its reason
+// =============================================================================
+
+// Width casts in parameterized code are needed for some parameter values and
+// redundant for others.
+-Wno-useless-cast

@@ -1,0 +1,66 @@
+# =============================================================================
+# config.mk
+# Layout flow settings of hep_top on ASAP7
+# =============================================================================
+
+HEP_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+HEP_BUILD  ?= default
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = hep_top
+export DESIGN_NICKNAME = hep_$(HEP_BUILD)
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+
+# Every file of rtl/hep.f, with nested -f lists followed and options dropped
+hep_sources = $(shell cd $(HEP_ROOT) && expand() { \
+  while read -r word path; do \
+    case "$$word" in \
+      ('' | '//'* | \#*) ;; \
+      (-f | -F) expand < "$$path" ;; \
+      ([-+]*) ;; \
+      (*) echo "$(HEP_ROOT)/$$word" ;; \
+    esac; \
+  done; }; expand < rtl/hep.f)
+
+export VERILOG_FILES   = $(hep_sources)
+export VERILOG_DEFINES = -D HEP_MACROS
+export SDC_FILE        = $(HEP_ROOT)/syn/constraints.sdc
+
+ifeq ($(HEP_BUILD),lite)
+export VERILOG_TOP_PARAMS = ACL_EN 0 PAGE_1G_EN 0
+endif
+
+# -----------------------------------------------------------------------------
+# RAM macros that the RAM wrappers can choose
+# -----------------------------------------------------------------------------
+
+HEP_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+             fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
+             fakeram7_64x21 fakeram_512x8 fakeram_256x128 fakeram_256x64 \
+             fakeram_64x22 fakeram_64x20 fakeram_32x46 \
+             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(HEP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(HEP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and run
+# -----------------------------------------------------------------------------
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export NUM_CORES        ?= $(shell nproc)

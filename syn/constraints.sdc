@@ -1,0 +1,34 @@
+# =============================================================================
+# constraints.sdc
+# Clock and port timing of hep_top
+# =============================================================================
+
+# Times are in picoseconds, the unit of the ASAP7 libraries.
+set clock_period     2222
+set input_delay_max  [expr {$clock_period * 0.4}]
+set input_delay_min  50
+set output_delay_max [expr {$clock_period * 0.4}]
+set output_delay_min -50
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Ports
+# -----------------------------------------------------------------------------
+
+# The controller and both MACs launch and capture on clk. Inputs leave 60% of
+# the cycle to the first register, and outputs must be valid 40% before the
+# edge; the minimum delays cover the neighbours' hold.
+set data_inputs [all_inputs -no_clocks]
+set_input_delay  -clock clk -max $input_delay_max  $data_inputs
+set_input_delay  -clock clk -min $input_delay_min  $data_inputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# rst_n is asynchronous and reaches the logic only through the reset
+# synchronizer, whose release is timed by its own recovery check.
+set_false_path -from [get_ports rst_n]
