@@ -1,0 +1,219 @@
+// =============================================================================
+// hep_fifo.sv
+// Synchronous valid/ready FIFO, flop or RAM storage
+// =============================================================================
+
+module hep_fifo #(
+  parameter  int unsigned WIDTH       = 32,
+  parameter  int unsigned DEPTH       = 4,
+  parameter  bit          USE_RAM     = 1'b0,
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input  logic             push_valid_i,
+  output logic             push_ready_o,
+  input  logic [WIDTH-1:0] push_data_i,
+
+  output logic             pop_valid_o,
+  input  logic             pop_ready_i,
+  output logic [WIDTH-1:0] pop_data_o,
+
+  output logic [COUNT_WIDTH-1:0] count_o
+);
+
+  localparam int unsigned ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  // ---------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------
+
+  logic                   push;
+  logic                   pop;
+  logic [COUNT_WIDTH-1:0] count_q;
+
+  // rst_n is the synchronized reset, so it gates readiness directly. Pushes
+  // are refused during reset and accepted from the first cycle after it.
+  assign push_ready_o = rst_n && (count_q != COUNT_WIDTH'(DEPTH));
+  assign push         = push_valid_i && push_ready_o;
+  assign pop          = pop_valid_o && pop_ready_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (push != pop) begin
+      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  assign count_o = count_q;
+
+  function automatic logic [ADDR_WIDTH-1:0] next_addr(logic [ADDR_WIDTH-1:0] addr);
+    return (addr == ADDR_WIDTH'(DEPTH - 1)) ? '0 : addr + 1'b1;
+  endfunction
+
+  if (!USE_RAM) begin : g_flop
+
+    // -------------------------------------------------------------------------
+    // Flop storage
+    // -------------------------------------------------------------------------
+
+    logic [     WIDTH-1:0] storage_q    [DEPTH];
+    logic [ADDR_WIDTH-1:0] write_addr_q;
+    logic [ADDR_WIDTH-1:0] read_addr_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_addr_q <= '0;
+      end else if (push) begin
+        write_addr_q <= next_addr(write_addr_q);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_addr_q <= '0;
+      end else if (pop) begin
+        read_addr_q <= next_addr(read_addr_q);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (push) begin
+        storage_q[write_addr_q] <= push_data_i;
+      end
+    end
+
+    assign pop_valid_o = (count_q != '0);
+    assign pop_data_o  = storage_q[read_addr_q];
+
+  end else begin : g_ram
+
+    // -------------------------------------------------------------------------
+    // RAM storage
+    // -------------------------------------------------------------------------
+
+    // Entries leave the RAM into a three-entry output buffer. Three entries
+    // keep one pop per cycle with no path from pop_ready_i to the RAM read.
+    localparam int unsigned OUT_DEPTH = 3;
+
+    logic [ ADDR_WIDTH-1:0] write_addr_q;
+    logic [ ADDR_WIDTH-1:0] read_addr_q;
+    logic [COUNT_WIDTH-1:0] ram_count_q;
+    logic                   read_pending_q;
+    logic                   ram_write;
+    logic                   ram_read;
+    logic                   bypass;
+    logic [      WIDTH-1:0] ram_read_data;
+
+    logic [      WIDTH-1:0] out_data_q     [OUT_DEPTH];
+    logic [            1:0] out_head_q;
+    logic [            1:0] out_tail_q;
+    logic [            1:0] out_count_q;
+    logic                   out_push;
+    logic [      WIDTH-1:0] out_push_data;
+
+    function automatic logic [1:0] next_slot(logic [1:0] slot);
+      return (slot == 2'(OUT_DEPTH - 1)) ? 2'd0 : slot + 2'd1;
+    endfunction
+
+    // Push straight into the output buffer when nothing older is in the RAM
+    assign bypass    = push && (ram_count_q == '0) && !read_pending_q &&
+                       (out_count_q != 2'(OUT_DEPTH));
+    assign ram_write = push && !bypass;
+    assign ram_read  = (ram_count_q != '0) &&
+                       ({1'b0, out_count_q} + {2'b00, read_pending_q} < 3'(OUT_DEPTH));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_addr_q <= '0;
+      end else if (ram_write) begin
+        write_addr_q <= next_addr(write_addr_q);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_addr_q <= '0;
+      end else if (ram_read) begin
+        read_addr_q <= next_addr(read_addr_q);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ram_count_q <= '0;
+      end else if (ram_write != ram_read) begin
+        ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_q <= 1'b0;
+      end else begin
+        read_pending_q <= ram_read;
+      end
+    end
+
+    hep_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_ram (
+      .clk         (clk),
+      .read_i      (ram_read),
+      .read_addr_i (read_addr_q),
+      .read_data_o (ram_read_data),
+      .write_i     (ram_write),
+      .write_addr_i(write_addr_q),
+      .write_data_i(push_data_i)
+    );
+
+    // Output buffer
+    assign out_push      = read_pending_q || bypass;
+    assign out_push_data = read_pending_q ? ram_read_data : push_data_i;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_tail_q <= '0;
+      end else if (out_push) begin
+        out_tail_q <= next_slot(out_tail_q);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_head_q <= '0;
+      end else if (pop) begin
+        out_head_q <= next_slot(out_head_q);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        out_count_q <= '0;
+      end else if (out_push != pop) begin
+        out_count_q <= out_push ? out_count_q + 2'd1 : out_count_q - 2'd1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (out_push) begin
+        out_data_q[out_tail_q] <= out_push_data;
+      end
+    end
+
+    assign pop_valid_o = (out_count_q != '0);
+
+    always_comb begin
+      case (out_head_q)
+        2'd1:    pop_data_o = out_data_q[1];
+        2'd2:    pop_data_o = out_data_q[2];
+        default: pop_data_o = out_data_q[0];
+      endcase
+    end
+
+  end
+
+endmodule

@@ -1,0 +1,92 @@
+// =============================================================================
+// hep_fifo_checker.sv
+// Assertions bound to every hep_fifo
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module hep_fifo_checker #(
+  parameter  int unsigned WIDTH       = 32,
+  parameter  int unsigned DEPTH       = 4,
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic                   push_valid_i,
+  input logic                   push_ready_o,
+  input logic [      WIDTH-1:0] push_data_i,
+  input logic                   pop_valid_o,
+  input logic                   pop_ready_i,
+  input logic [      WIDTH-1:0] pop_data_o,
+  input logic [COUNT_WIDTH-1:0] count_o
+);
+
+  logic push;
+  logic pop;
+
+  assign push = push_valid_i && push_ready_o;
+  assign pop  = pop_valid_o && pop_ready_i;
+
+  // Reset, from the second edge on, because a simulation that starts with
+  // rst_n low sees no reset edge and clears the flops only at the first clock
+  a_reset_closed :
+  assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> !push_ready_o && !pop_valid_o && (count_o == '0));
+
+  // Control known
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    {push_valid_i, push_ready_o, pop_valid_o, pop_ready_i, count_o}
+  ));
+
+  a_push_data_known :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !$isunknown(push_data_i));
+
+  // Occupancy
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) count_o <= COUNT_WIDTH'(DEPTH));
+
+  a_no_push_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count_o < COUNT_WIDTH'(DEPTH));
+
+  a_no_pop_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> count_o != '0);
+
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 count_o == $past(
+    count_o
+  ) + COUNT_WIDTH'($past(
+    push
+  )) - COUNT_WIDTH'($past(
+    pop
+  )));
+
+  // Output holds until taken
+  a_pop_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(
+    pop_data_o
+  ));
+
+  // Liveness at the bound of the output buffer
+  a_pop_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) count_o != '0 |-> ##[0:2] pop_valid_o);
+
+endmodule
+
+bind hep_fifo hep_fifo_checker #(
+  .WIDTH(WIDTH),
+  .DEPTH(DEPTH)
+) u_fifo_checker (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .push_valid_i(push_valid_i),
+  .push_ready_o(push_ready_o),
+  .push_data_i (push_data_i),
+  .pop_valid_o (pop_valid_o),
+  .pop_ready_i (pop_ready_i),
+  .pop_data_o  (pop_data_o),
+  .count_o     (count_o)
+);
+
+`endif

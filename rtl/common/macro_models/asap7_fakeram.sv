@@ -1,0 +1,349 @@
+// =============================================================================
+// asap7_fakeram.sv
+// Pin-level shells of the ASAP7 single-port macros
+// =============================================================================
+
+module fakeram7_2048x39 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [10:0] addr_in,
+  input  logic [38:0] wd_in,
+  output logic [38:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(2048),
+    .WIDTH(39)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x256 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [  7:0] addr_in,
+  input  logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(256),
+    .WIDTH(256)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x34 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 7:0] addr_in,
+  input  logic [33:0] wd_in,
+  output logic [33:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(256),
+    .WIDTH(34)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_256x32 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 7:0] addr_in,
+  input  logic [31:0] wd_in,
+  output logic [31:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(256),
+    .WIDTH(32)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_128x64 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 6:0] addr_in,
+  input  logic [63:0] wd_in,
+  output logic [63:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(128),
+    .WIDTH(64)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x256 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [  5:0] addr_in,
+  input  logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(256)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x28 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [27:0] wd_in,
+  output logic [27:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(28)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x25 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [24:0] wd_in,
+  output logic [24:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(25)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram7_64x21 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [20:0] wd_in,
+  output logic [20:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(21)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_512x8 (
+  input  logic       clk,
+  input  logic       ce_in,
+  input  logic       we_in,
+  input  logic [8:0] addr_in,
+  input  logic [7:0] wd_in,
+  output logic [7:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(512),
+    .WIDTH(8)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_256x128 (
+  input  logic         clk,
+  input  logic         ce_in,
+  input  logic         we_in,
+  input  logic [  7:0] addr_in,
+  input  logic [127:0] wd_in,
+  output logic [127:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(256),
+    .WIDTH(128)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_256x64 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 7:0] addr_in,
+  input  logic [63:0] wd_in,
+  output logic [63:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(256),
+    .WIDTH(64)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_64x22 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [21:0] wd_in,
+  output logic [21:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(22)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_64x20 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 5:0] addr_in,
+  input  logic [19:0] wd_in,
+  output logic [19:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(64),
+    .WIDTH(20)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
+
+module fakeram_32x46 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 4:0] addr_in,
+  input  logic [45:0] wd_in,
+  output logic [45:0] rd_out
+);
+
+  hep_macro_model_sp #(
+    .DEPTH(32),
+    .WIDTH(46)
+  ) u_model (
+    .clk    (clk),
+    .ce_in  (ce_in),
+    .we_in  (we_in),
+    .addr_in(addr_in),
+    .wd_in  (wd_in),
+    .rd_out (rd_out)
+  );
+
+endmodule
