@@ -1,0 +1,213 @@
+// =============================================================================
+// tb_hep_fifo.sv
+// Random push and pop against a reference queue
+// =============================================================================
+
+module tb_hep_fifo #(
+  parameter int unsigned WIDTH   = 16,
+  parameter int unsigned DEPTH   = 5,
+  parameter bit          USE_RAM = 1'b0,
+  parameter int unsigned CYCLES  = 20000
+);
+
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1);
+  localparam int unsigned PHASE = (DEPTH * 4 > 500) ? DEPTH * 4 : 500;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  class fifo_cycle;
+    int unsigned             push_percent;
+    int unsigned             pop_percent;
+    rand bit                 push;
+    rand bit                 pop;
+    rand bit                 reset;
+    rand logic   [WIDTH-1:0] data;
+
+    constraint c_push {
+      push dist {
+        1'b1 := push_percent,
+        1'b0 := 100 - push_percent
+      };
+    }
+    constraint c_pop {
+      pop dist {
+        1'b1 := pop_percent,
+        1'b0 := 100 - pop_percent
+      };
+    }
+    constraint c_reset {
+      reset dist {
+        1'b1 := 1,
+        1'b0 := 2999
+      };
+    }
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                   clk;
+  logic                   rst_n;
+  logic                   push_valid;
+  logic                   push_ready;
+  logic [      WIDTH-1:0] push_data;
+  logic                   pop_valid;
+  logic                   pop_ready;
+  logic [      WIDTH-1:0] pop_data;
+  logic [COUNT_WIDTH-1:0] count;
+
+  hep_fifo #(
+    .WIDTH  (WIDTH),
+    .DEPTH  (DEPTH),
+    .USE_RAM(USE_RAM)
+  ) dut (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(push_valid),
+    .push_ready_o(push_ready),
+    .push_data_i (push_data),
+    .pop_valid_o (pop_valid),
+    .pop_ready_i (pop_ready),
+    .pop_data_o  (pop_data),
+    .count_o     (count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference and checks
+  // ---------------------------------------------------------------------------
+
+  logic        [WIDTH-1:0] expected           [$];
+  int unsigned             errors;
+  int unsigned             pops;
+  int unsigned             full_cycles;
+  int unsigned             empty_cycles;
+  int unsigned             resets;
+  int unsigned             first_cycle_pushes;
+
+  task automatic check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endtask
+
+  // Sample just before the edge that completes each handshake
+  task automatic observe(bit first_cycle);
+    logic [WIDTH-1:0] front;
+    check(count == COUNT_WIDTH'(expected.size()), $sformatf(
+          "count %0d, expected %0d", count, expected.size()));
+    check(push_ready == (expected.size() < DEPTH), $sformatf(
+          "push_ready %b with %0d entries", push_ready, expected.size()));
+    if (!USE_RAM) begin
+      check(pop_valid == (expected.size() != 0), $sformatf(
+            "pop_valid %b with %0d entries", pop_valid, expected.size()));
+    end
+    if (pop_valid && pop_ready) begin
+      front = expected.pop_front();
+      check(pop_data === front, $sformatf("pop data %h, expected %h", pop_data, front));
+      pops++;
+    end
+    if (push_valid && push_ready) begin
+      expected.push_back(push_data);
+      if (first_cycle) begin
+        first_cycle_pushes++;
+      end
+    end
+    if (expected.size() == DEPTH) full_cycles++;
+    if (expected.size() == 0) empty_cycles++;
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    @(negedge clk);
+    rst_n      = 1'b0;
+    push_valid = 1'b0;
+    pop_ready  = 1'b0;
+    repeat (cycles) @(negedge clk);
+    check(!push_ready && !pop_valid && count == '0, "ports open during reset");
+    expected.delete();
+    rst_n = 1'b1;
+    resets++;
+  endtask
+
+  initial begin
+    automatic fifo_cycle   stimulus = new();
+    automatic bit          first_cycle;
+    automatic int unsigned limit = (DEPTH * 2 < 50) ? 50 : DEPTH * 2;
+
+    errors             = 0;
+    pops               = 0;
+    full_cycles        = 0;
+    empty_cycles       = 0;
+    resets             = 0;
+    first_cycle_pushes = 0;
+    push_valid         = 1'b0;
+    pop_ready          = 1'b0;
+    push_data          = '0;
+    rst_n              = 1'b0;
+    apply_reset(3);
+    first_cycle = 1'b1;
+
+    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
+      // Phases lean towards full, towards empty, or balance
+      case ((cycle / PHASE) % 3)
+        0: begin
+          stimulus.push_percent = 80;
+          stimulus.pop_percent  = 30;
+        end
+        1: begin
+          stimulus.push_percent = 30;
+          stimulus.pop_percent  = 80;
+        end
+        default: begin
+          stimulus.push_percent = 90;
+          stimulus.pop_percent  = 90;
+        end
+      endcase
+      if (!stimulus.randomize()) begin
+        check(1'b0, "randomize failed");
+      end
+
+      // A held push keeps its data until accepted
+      if (!(push_valid && !push_ready)) begin
+        push_valid = stimulus.push;
+        push_data  = stimulus.data;
+      end
+      pop_ready = stimulus.pop;
+
+      #4;
+      observe(first_cycle);
+      first_cycle = 1'b0;
+      @(negedge clk);
+
+      if (stimulus.reset || cycle == CYCLES / 2) begin
+        apply_reset(1 + cycle % 3);
+        first_cycle = 1'b1;
+        push_valid  = 1'b0;
+      end
+
+      if (expected.size() > limit) begin
+        check(1'b0, "reference queue overflow");
+        break;
+      end
+    end
+
+    $display("pops %0d, full cycles %0d, empty cycles %0d, resets %0d, first-cycle pushes %0d",
+             pops, full_cycles, empty_cycles, resets, first_cycle_pushes);
+    if (errors == 0 && pops > CYCLES / 4 && full_cycles > 0 && empty_cycles > 0 &&
+        resets > 1 && first_cycle_pushes > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
