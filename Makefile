@@ -5,6 +5,7 @@
 
 TOP      := hep_top
 FILELIST := rtl/hep.f
+SVA_LIST := rtl/hep_sva.f
 BUILDS   := default lite
 JOBS     ?= $(shell nproc)
 TESTS    ?=
@@ -23,8 +24,10 @@ check-filelist:
 	@test -f $(FILELIST) || { echo "$(FILELIST) missing"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Lint of each shipped build
+# Lint of each shipped build, with its bound checkers
 # -----------------------------------------------------------------------------
+
+LINT_LISTS = $(addprefix -f ,$(FILELIST) $(wildcard $(SVA_LIST)))
 
 lint: $(BUILDS:%=lint-%)
 
@@ -33,9 +36,9 @@ lint-%: check-filelist
 	  { echo "lint needs verilator and slang"; exit 127; }
 	@mkdir -p build/lint/$*
 	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
-	  --Mdir build/lint/$* rtl/lint_waivers.vlt -f $(FILELIST)
+	  --Mdir build/lint/$* rtl/lint_waivers.vlt $(LINT_LISTS)
 	slang --top $(TOP) $(addprefix -G,$(PARAMS_$*)) -Wextra -Werror --error-limit 0 \
-	  -f rtl/lint_waivers_slang.f -f $(FILELIST)
+	  -f rtl/lint_waivers_slang.f $(LINT_LISTS)
 
 # -----------------------------------------------------------------------------
 # Simulation tests, elaboration, synthesis and protocol models

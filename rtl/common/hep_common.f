@@ -4,6 +4,3 @@ rtl/common/hep_ram_sp_asap7.sv
 rtl/common/hep_ram_1r1w.sv
 rtl/common/hep_ram_1r1w_asap7.sv
 rtl/common/hep_fifo.sv
-rtl/common/hep_ram_sp_checker.sv
-rtl/common/hep_ram_1r1w_checker.sv
-rtl/common/hep_fifo_checker.sv
