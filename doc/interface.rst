@@ -1,0 +1,1254 @@
+==========================================
+Hobart-EP Interface Specification
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+Hobart-EP is a PCI Express Gen4 x16 SR-IOV endpoint with one physical function
+(PF), 64 virtual functions (VFs) and 128 RX/TX queue pairs, in front of a
+two-port 100 GbE classifier. Each VF belongs to one virtual firewall instance.
+Frames received on either Ethernet port are parsed, mapped to a function,
+looked up in a 16,384-entry flow table and a 256-rule ternary ACL, and then
+forwarded to the other port, delivered into a ring of the function, or dropped
+and counted. Every DMA address of a VF is translated through an IOTLB of
+1,024 entries with lock-on-use pinning.
+
+The block runs on one clock, ``clk``, at 450 MHz. This document specifies what
+is seen at the ports, in configuration space and in the BARs. Internal
+structure is described only where it decides an outcome that software or a
+testbench can see.
+
+Functions are numbered by a 7-bit function index. Index 0 is the PF and index
+*n* (1 to 64) is VF *n*. The same index names a function in every register,
+record and counter row of this document.
+
+Two top-level parameters remove features. ``ACL_EN`` (default 1) removes the
+ACL, and ``PAGE_1G_EN`` (default 1) removes 1 GB pages. The shipped builds are
+the default and the build with both at 0 (the lite build).
+
+Ports
+=====
+
+Port list
+---------
+
+The top-level module ``hep_top`` has the ports below. Every input is sampled
+and every output is driven on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 10 56
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 450 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low, released synchronously inside
+   * - ``pcie_rx_data``
+     - in
+     - 512
+     - TLP stream from the controller, byte 0 in bits 7:0
+   * - ``pcie_rx_sop`` / ``pcie_rx_eop``
+     - in
+     - 1 / 1
+     - First and last beat of a TLP
+   * - ``pcie_rx_eop_dw``
+     - in
+     - 4
+     - Index of the last valid dword in the beat with ``pcie_rx_eop``
+   * - ``pcie_rx_valid`` / ``pcie_rx_ready``
+     - in / out
+     - 1 / 1
+     - Beat handshake. ``pcie_rx_ready`` is low only in reset.
+   * - ``pcie_np_credit_return``
+     - out
+     - 1
+     - One-cycle pulse returning one non-posted request credit
+   * - ``pcie_tx_data``, ``_sop``, ``_eop``, ``_eop_dw``
+     - out
+     - 512, 1, 1, 4
+     - TLP stream to the controller, same format as RX
+   * - ``pcie_tx_valid`` / ``pcie_tx_ready``
+     - out / in
+     - 1 / 1
+     - Beat handshake
+   * - ``pcie_tx_ph_limit``, ``_nph_limit``, ``_cplh_limit``
+     - in
+     - 8 each
+     - Cumulative header credit limits of the link partner
+   * - ``pcie_tx_pd_limit``, ``_npd_limit``, ``_cpld_limit``
+     - in
+     - 12 each
+     - Cumulative data credit limits, in units of 16 bytes
+   * - ``pcie_tx_credit_infinite``
+     - in
+     - 6
+     - Infinite flags for PH, PD, NPH, NPD, CPLH, CPLD (bits 0 to 5)
+   * - ``pcie_link_up``
+     - in
+     - 1
+     - Data link is up. Credit limits are valid only while it is high.
+   * - ``pcie_hot_reset``
+     - in
+     - 1
+     - Hot reset received from the link, one-cycle pulse
+   * - ``macN_rx_tdata``
+     - in
+     - 512
+     - Frame data from MAC *N* (N = 0, 1), first byte in bits 7:0
+   * - ``macN_rx_tkeep``
+     - in
+     - 64
+     - Valid bytes. All ones except in the last beat, where it is contiguous from bit 0.
+   * - ``macN_rx_tvalid`` / ``macN_rx_tlast``
+     - in
+     - 1 / 1
+     - Beat valid and last beat of a frame. There is no ready.
+   * - ``macN_rx_tuser``
+     - in
+     - 2
+     - Bit 0 start of frame (first beat). Bit 1 end-of-frame error (FCS or PHY), valid with ``tlast``.
+   * - ``macN_tx_tdata``, ``_tkeep``, ``_tlast``
+     - out
+     - 512, 64, 1
+     - Frame data to MAC *N*, same format as RX
+   * - ``macN_tx_tuser``
+     - out
+     - 1
+     - Abort. Never asserted by this design, because frames are sent only when complete.
+   * - ``macN_tx_tvalid`` / ``macN_tx_tready``
+     - out / in
+     - 1 / 1
+     - Beat handshake. A frame, once started, is sent without gaps from the block's side.
+
+Stream rules
+------------
+
+A TLP starts at byte 0 of a beat, and at most one TLP starts in a beat. A TLP
+ends in the beat with ``eop``. Dwords of a beat above ``eop_dw`` carry no data.
+The same rules hold in both directions. On the TX side the block never inserts
+an idle beat inside a TLP.
+
+The MAC must end each frame with ``tlast`` before the next start of frame.
+Minimum frame length is 60 bytes without FCS, and maximum length is 9,728
+bytes. Frames arrive without FCS. A longer frame is dropped as a MAC error.
+
+Non-posted credits
+------------------
+
+The block holds at most 8 received non-posted requests (configuration and
+memory reads and configuration writes). The controller starts with 8 credits,
+and the block returns one credit on ``pcie_np_credit_return`` when egress has
+accepted the completion of a non-posted request. Posted requests and
+completions are always accepted, because the block advertises infinite
+completion credits and sinks one beat every cycle.
+
+Resets
+======
+
+A reset of the clock domain (``rst_n`` low) clears every register and all state
+of the block. While ``rst_n`` is low and for two cycles after it rises (the
+reset synchronizer), ``pcie_rx_ready`` and every ``tvalid`` and ``valid``
+output are low, and MAC RX beats are ignored. The first cycle after that is a
+normal cycle. MAC RX beats that continue a frame whose start of frame arrived
+during reset are discarded up to the ``tlast`` of that frame, and the frame is
+counted once as a MAC error drop on the PF row.
+
+Function resets run in four steps:
+
+1. Every unit that issues TLPs for the function stops starting new work for
+   it, aborts its contexts, releases pins and buffer space, and acknowledges.
+2. The quiesce point. After it, no TLP with the function's requester ID leaves
+   the block.
+3. The block waits until no read of the function is outstanding. Completions
+   for its tags are discarded as they arrive, and a tag is freed only at its
+   last completion or its timeout.
+4. Every unit clears the state of the function, listed below, and
+   acknowledges.
+
+Step 4 completes within 2,048 cycles after step 3 ends. Frames classified to a
+function that is disabled or in reset are dropped under the reason VF
+disabled.
+
+The table below lists each reset and its effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Reset
+     - Effect
+   * - ``rst_n``
+     - Everything, including the captured bus number and all configuration space.
+   * - Hot reset
+     - A PF FLR, followed by the reset of all configuration space to its reset values, including the bus number.
+   * - PF FLR
+     - Every function is reset by the four steps. Then all PF BAR0 registers, all ring and queue assignments, translation settings, instance map, default actions, ACL rules, flow table, counters and the fault queue are cleared, and the configuration space of the PF (except sticky AER bits) and of every VF returns to its reset values. VF Enable is cleared.
+   * - VF FLR
+     - The VF is reset by the four steps. Its state is cleared: the rings assigned to it are disabled with head and tail set to 0, its prefetched descriptors are discarded, its MSI-X table and PBA are reset, both directions of its mailbox are cleared, its IOTLB entries and walk-cache entries are killed by a generation raise, its flow-table entries are retired by a generation raise, and its queued flow commands and flow results are discarded. Its VF configuration registers return to reset values. PF state survives: ring assignment, translation root and levels, instance map entries, default action, ACL rules and counters.
+   * - Clearing VF Enable
+     - Every VF is reset as by a VF FLR, at the same time. Afterwards the VFs do not respond to configuration or memory requests.
+
+A VF FLR is started by writing 1 to Initiate Function Level Reset in the VF's
+Device Control register. The configuration write completes at once. While the
+reset runs, memory reads to the VF's BAR get a UR completion and memory writes
+to it are dropped.
+
+PCI Express transactions
+========================
+
+TLP formats
+-----------
+
+TLPs follow the PCI Express Base Specification, in the forms built and parsed
+by cocotbext-pcie's TLP class. The block never sets TD, EP, relaxed ordering or
+no-snoop in a TLP that it issues, and always uses traffic class 0.
+
+Requests received
+-----------------
+
+The table below gives the outcome of each received request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Request
+     - Outcome
+   * - CfgRd0 / CfgWr0, 1 DW, to an existing function
+     - Served by the configuration space, completion with SC. The bus number is captured from every CfgWr0.
+   * - CfgRd0 / CfgWr0 to a function that does not exist
+     - UR completion
+   * - CfgRd1 / CfgWr1
+     - UR completion
+   * - MRd32 / MRd64 to BAR0 of an enabled function, 1 or 2 DW within one aligned qword
+     - CplD with the register data
+   * - MWr32 / MWr64 to BAR0 of an enabled function, 1 or 2 DW within one aligned qword
+     - Register write
+   * - Memory request to no BAR, to a function with Memory Space Enable clear, to a function in reset, or longer than 2 DW or crossing a qword
+     - Read: UR completion. Write: dropped. Both logged as unsupported request.
+   * - Memory write with EP set
+     - Dropped, logged as poisoned TLP received
+   * - I/O, atomic, locked and other request types
+     - UR completion if non-posted, dropped if posted, logged as unsupported request
+   * - Messages
+     - Dropped without error
+   * - Completion whose tag is not outstanding
+     - Dropped, logged as unexpected completion
+   * - TLP whose payload length differs from its Length field, or a memory write longer than 256 bytes
+     - Dropped, logged as malformed TLP
+
+A VF's memory space is enabled by VF MSE in the SR-IOV capability, and the PF's
+by Memory Space Enable in its Command register. The function is found from the
+address: PF BAR0 hits function 0, and the VF BAR0 aperture hits VF *n* at
+``VF_BAR0 + (n - 1) * 8 KB`` for *n* up to NumVFs.
+
+Requests issued
+---------------
+
+The block issues memory reads and writes with a 3 DW header below 4 GB and a
+4 DW header at or above it, as the PCI Express Base Specification requires.
+The requester ID is the bus number captured from configuration writes and the
+function index. Tags 0 to 127 are used. Memory writes carry at most 256 bytes
+(or the PF's Max_Payload_Size if smaller) and never cross a 4 KB boundary.
+Memory reads request at most 512 bytes (or the PF's Max_Read_Request_Size if
+smaller) and never cross a 4 KB boundary. Reads for TX frames are split at
+naturally aligned 512-byte boundaries. Completions to received requests carry
+the completer ID of the addressed function, and error messages (ERR_COR,
+ERR_NONFATAL, ERR_FATAL) carry the PF's requester ID.
+
+Completions received are accepted split at any 64-byte boundary and in any
+order across tags, as the PCI Express Base Specification allows. A read fails
+if a completion of it has UR or CA status, carries EP, or does not arrive
+before the completion timeout (register ``CPL_TIMEOUT``). The timeout is
+counted from tag allocation. A tag is reused only after its last completion or
+its timeout, and a late completion for a timed-out tag is dropped as
+unexpected.
+
+Ordering
+--------
+
+Egress keeps one order of acceptance for all TLPs, and the TX stream carries
+them in that order. Each class (posted, non-posted, completion) is held back
+only by its own header and data credits. Posted requests therefore pass
+non-posted requests and completions that wait for credits.
+
+The block keeps these orders on the link:
+
+* The data writes of an RX frame precede the descriptor writeback that reports
+  it, and the writeback precedes the MSI-X message for the ring.
+* A register that reflects DMA progress (ring head, fault queue tail) changes
+  only after egress has accepted the writes that it reports.
+* No TLP with a function's requester ID leaves after the quiesce point of a
+  reset of that function.
+
+Configuration space
+===================
+
+Register layouts and capability IDs follow the PCI Express Base Specification
+and the offsets of the Linux kernel header ``pci_regs.h``. Capability offsets
+are fixed as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Function
+     - Offset
+     - Structure
+   * - PF
+     - 00h
+     - Type 0 header. Class code 020000h, revision 01h, no INTx.
+   * - PF
+     - 40h
+     - PCI Express capability, version 2, endpoint. FLR capable, Max_Payload_Size supported 256 bytes, link x16 at 16 GT/s.
+   * - PF
+     - 80h
+     - MSI-X, 32 vectors. Table in BAR0 at F0000h, PBA in BAR0 at F8000h.
+   * - PF
+     - 100h
+     - AER, version 2
+   * - PF
+     - 148h
+     - ARI, Next Function Number 0
+   * - PF
+     - 150h
+     - SR-IOV
+   * - VF
+     - 00h
+     - Type 0 header. Vendor ID and Device ID read FFFFh, BARs read 0.
+   * - VF
+     - 40h
+     - PCI Express capability, FLR capable
+   * - VF
+     - 80h
+     - MSI-X, 8 vectors. Table in VF BAR0 at 1000h, PBA at 1800h.
+   * - VF
+     - 100h
+     - ARI, Next Function Number 0
+
+The PF's BAR0 and BAR1 form one 64-bit non-prefetchable memory BAR of 1 MB.
+BAR2 to BAR5 read 0. Vendor ID, PF Device ID and VF Device ID are top-level
+parameters (defaults ABCDh, 0100h and 0101h), and the subsystem IDs equal
+them.
+
+The SR-IOV capability reports InitialVFs and TotalVFs of 64, First VF Offset 1,
+VF Stride 1, Supported Page Sizes 1 (4 KB only) and one 64-bit
+non-prefetchable VF BAR (VF BAR0 and VF BAR1) of 8 KB per VF. NumVFs accepts 0
+to 64, and a larger value is taken as 64. A write of NumVFs while VF Enable is
+set is ignored. VF Enable and VF MSE take effect at once. Clearing VF Enable
+resets every VF.
+
+Max_Payload_Size and Max_Read_Request_Size of the PF's Device Control apply to
+every function. Values above 256 and 512 bytes are taken as 256 and 512.
+Each VF has its own Bus Master Enable, MSI-X Enable and Function Mask. A
+function with Bus Master Enable clear issues no request, and its frames are
+dropped under the reason VF disabled.
+
+AER logs malformed TLPs, unsupported requests, poisoned TLPs received,
+unexpected completions, completion timeouts and completer aborts in the PF's
+AER registers with the header of the TLP, and sends the error message that the
+severity registers select, subject to the reporting enables of Device Control
+and the Command register's SERR# Enable.
+
+BAR map
+=======
+
+PF BAR0
+-------
+
+PF BAR0 is 1 MB. Its regions are listed below. Registers are 64 bits wide and
+accessed with 1 DW or 2 DW requests inside one aligned qword. Reserved
+locations read 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Offset
+     - Size
+     - Contents
+   * - 00000h
+     - 32 KB
+     - Global registers
+   * - 08000h
+     - 8 KB
+     - PF side of the mailboxes, 128 bytes per VF at ``08000h + n * 128``
+   * - 10000h
+     - 2 KB
+     - Translation settings, 16 bytes per function at ``10000h + f * 16``
+   * - 18000h
+     - 64 B
+     - Invalidation command queue
+   * - 20000h
+     - 8 KB
+     - Queue pair registers of every pair *q* at ``20000h + q * 64``
+   * - 24000h
+     - 1 KB
+     - Queue assignment, 8 bytes per pair at ``24000h + q * 8``
+   * - 26000h
+     - 64 B
+     - Queue manager settings
+   * - 30000h
+     - 64 B
+     - Fault queue
+   * - 40000h
+     - 4 KB
+     - Flow command window and flow table status
+   * - 50000h
+     - 64 KB
+     - Instance map, 8 bytes per entry at ``50000h + (port * 4096 + vlan) * 8``
+   * - 60000h
+     - 1 KB
+     - Default action per function at ``60000h + f * 8``
+   * - 70000h
+     - 256 B
+     - ACL rule staging and commit
+   * - 80000h
+     - 256 B
+     - Counter snapshot
+   * - 90000h
+     - 64 B
+     - Completion tracker
+   * - 94000h
+     - 1 KB
+     - RX DMA settings per function at ``94000h + f * 8``
+   * - 98000h
+     - 1 KB
+     - TX DMA settings per function at ``98000h + f * 8``
+   * - A0000h / A8000h
+     - 2 KB each
+     - Port 0 and port 1 settings
+   * - F0000h
+     - 512 B
+     - PF MSI-X table, 32 entries
+   * - F8000h
+     - 8 B
+     - PF MSI-X PBA
+
+VF BAR0
+-------
+
+Each VF has 8 KB. The first 4 KB page holds its registers and doorbells. The
+second page holds only its MSI-X table and PBA, so that a host can trap the
+MSI-X page while it maps the doorbell page into a guest. The table below lists
+the VF page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Offset
+     - Size
+     - Contents
+   * - 0000h
+     - 256 B
+     - VF global registers
+   * - 0100h
+     - 128 B
+     - VF side of the mailbox
+   * - 0200h
+     - 128 B
+     - Flow command window of the VF
+   * - 0400h
+     - 512 B
+     - Queue pair registers of the VF's local queues 0 to 7, at ``0400h + l * 64``
+   * - 1000h
+     - 128 B
+     - MSI-X table, 8 entries
+   * - 1800h
+     - 8 B
+     - MSI-X PBA
+
+Registers
+=========
+
+Each table below gives offset, name, access and reset value. RW registers read
+back what was written. RO registers ignore writes. W1C bits are cleared by
+writing 1. Fields not listed are reserved.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 000h
+     - ``HEP_ID``
+     - RO
+     - 48455001h
+     - Block identifier and version
+   * - 008h
+     - ``HEP_BUILD``
+     - RO
+     - see fields
+     - Bit 0 ACL present, bit 1 1 GB pages present, bits 15:8 number of VFs (64), bits 23:16 number of queue pairs (128)
+   * - 010h
+     - ``SCRATCH``
+     - RW
+     - 0
+     - 64-bit scratch register
+   * - 020h
+     - ``MBX_PENDING``
+     - RO
+     - 0
+     - Bit *n* - 1 is the VF_TO_PF pending bit of VF *n*
+
+The VF global register ``VF_ID`` at VF BAR0 offset 000h (RO) holds the
+function index in bits 6:0. The PF tells a VF which local queues it has
+through the mailbox.
+
+Mailbox
+-------
+
+Each VF has a mailbox of two 32-byte messages, one in each direction. The PF
+reaches it at ``08000h + n * 128`` and the VF at VF BAR0 0100h, with the same
+layout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 22 48
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 00h-18h
+     - ``PF_MSG[0..3]``
+     - RW by PF, RO by VF
+     - Message from PF to VF
+   * - 20h-38h
+     - ``VF_MSG[0..3]``
+     - RO by PF, RW by VF
+     - Message from VF to PF
+   * - 40h
+     - ``MBX_CTRL``
+     - see fields
+     - Bit 0 PF_TO_VF pending, set by a PF write of 1 and cleared by a VF write of 1. Bit 1 VF_TO_PF pending, set by a VF write of 1 and cleared by a PF write of 1. Writes of 0 have no effect.
+
+When PF_TO_VF pending is set, the VF's MSI-X vector 0 is raised. When VF_TO_PF
+pending is set, the PF's MSI-X vector 1 is raised. A VF FLR clears both
+messages and both bits of that VF.
+
+Translation settings
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 8 8 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - f*16 + 0h
+     - ``XL_ROOT``
+     - RW
+     - 0
+     - Bits 51:12 physical address of the function's top-level table
+   * - f*16 + 8h
+     - ``XL_CTRL``
+     - RW
+     - 0
+     - Bits 1:0 number of levels (1 to 3), bit 8 translation enable
+
+The entries of function 0 are reserved, because PF DMA is not translated.
+Software must issue a whole-function invalidation after it changes
+``XL_ROOT`` or ``XL_CTRL`` of a function with translations in use.
+
+Invalidation command queue
+--------------------------
+
+A command is built in the first three registers and queued by the write of
+``INV_RECORD``. The queue holds 8 commands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 64
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 00h
+     - ``INV_CMD``
+     - RW
+     - Bits 6:0 function (1 to 64), bits 9:8 scope (0 one 4 KB page, 1 range, 2 whole function), bits 63:32 cookie
+   * - 08h
+     - ``INV_ADDR``
+     - RW
+     - IOVA of the page, or start of the range, 4 KB aligned
+   * - 10h
+     - ``INV_LEN``
+     - RW
+     - Length of the range in bytes, a multiple of 4 KB (range scope only)
+   * - 18h
+     - ``INV_RECORD``
+     - RW
+     - Physical address of the completion record, 8-byte aligned. Writing it queues the command.
+   * - 20h
+     - ``INV_STATUS``
+     - RO
+     - Bits 3:0 free command slots, bits 47:32 commands discarded because the queue was full
+
+When a command completes, the block writes an 8-byte completion record to
+``INV_RECORD``: bytes 0 to 3 hold the cookie and bytes 4 to 7 hold 1. Records
+are written in the order in which commands complete, which may differ from
+the order in which they were queued. A command written while the queue is full
+is discarded and counted, because a posted write cannot be refused.
+
+Queue pairs
+-----------
+
+A queue pair has one RX ring and one TX ring. Its registers are reached by the
+PF at ``20000h + q * 64`` for every pair *q*, and by the owning VF at
+``0400h + l * 64`` of its page for its local queue *l*. Both views reach the
+same registers. A VF access to a local queue that is not assigned to it reads
+0 and is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 00h
+     - ``RX_BASE``
+     - RW
+     - 0
+     - IOVA of the RX ring, 128-byte aligned (bits 6:0 ignored)
+   * - 08h
+     - ``RX_CTRL``
+     - RW
+     - 0
+     - Bits 3:0 log2 of the ring size (3 to 12), bit 8 enable, bits 20:16 MSI-X vector, bit 24 interrupt enable, bit 30 busy (RO), bit 31 error (RO)
+   * - 10h
+     - ``RX_HEAD``
+     - RO
+     - 0
+     - Bits 11:0 index of the next descriptor to be written back
+   * - 18h
+     - ``RX_TAIL``
+     - RW
+     - 0
+     - Bits 11:0 index one past the last posted descriptor (doorbell)
+   * - 20h-38h
+     - ``TX_BASE``, ``TX_CTRL``, ``TX_HEAD``, ``TX_TAIL``
+     - as RX
+     - 0
+     - The same for the TX ring
+
+The ring holds 2^size descriptors of 16 bytes. Software posts descriptors by
+writing them to memory and then writing ``TAIL``. A ring is full when
+``TAIL + 1 = HEAD`` modulo its size. Setting enable clears ``HEAD``,
+``TAIL`` and the error bit. While enable is clear, ``TAIL`` writes are
+ignored. Clearing enable stops descriptor fetch and hand-out at once.
+Descriptors already handed to a DMA context are finished and written back, and
+busy stays set until they are. Software must wait for busy to clear before it
+reuses the ring memory. Changes of base and size are taken only while the ring
+is disabled.
+
+A descriptor read that fails stops the ring. The error bit is set, no further
+descriptor of the ring is fetched or handed out, and an interrupt is raised on
+the ring's vector if interrupts are enabled.
+
+Queue assignment and queue manager settings
+-------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 8 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 24000h + q*8
+     - ``QMAP``
+     - RW
+     - 0
+     - Bits 6:0 owning function, bits 10:8 local queue index, bit 16 valid
+   * - 26000h
+     - ``QM_WB_TIMER``
+     - RW
+     - 256
+     - Bits 15:0 writeback coalescing time in cycles
+   * - 26008h
+     - ``QM_IDLE_TIMER``
+     - RW
+     - 4096
+     - Bits 19:0 cycles without a hand-out after which a ring returns its borrowed descriptor slots
+
+A ``QMAP`` write is applied only while both rings of the pair are disabled, and
+is ignored otherwise. Two pairs must not map to the same local queue of one
+function. A pair with valid clear belongs to no function and is not served.
+
+Descriptors
+-----------
+
+Descriptors are 16 bytes, little endian. Software writes the first 10 bytes
+and the block writes the whole descriptor back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Bytes
+     - Field
+     - Meaning
+   * - 0-7
+     - Buffer address
+     - IOVA of the buffer (physical address for PF rings). Unchanged in the writeback.
+   * - 8-9
+     - Length
+     - Posted: buffer length (RX) or frame length (TX). Writeback: frame length written (RX) or sent (TX).
+   * - 10
+     - Status
+     - Writeback only: 0 ok, 1 buffer too small, 2 translation fault, 3 read error, 4 bad length
+   * - 11
+     - Flags
+     - Writeback only: bit 0 done
+   * - 12-15
+     - Reserved
+     - Written as 0
+
+Each RX frame uses one descriptor. A frame longer than the buffer is dropped
+under the reason no descriptor, and its descriptor is written back with length
+0 and status 1. An RX frame dropped by a translation fault is written back
+with length 0 and status 2. A TX descriptor with a length of 0 or above 9,728
+gets status 4 and nothing is sent. A TX frame whose read fails gets status 3.
+
+Descriptors are written back in ring order, up to 8 per write TLP, within an
+aligned group of 8, when 8 are done or ``QM_WB_TIMER`` cycles have passed
+since the oldest unwritten completion. Then ``HEAD`` advances, and the
+interrupt is raised if enabled.
+
+Fault queue
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 8 8 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 00h
+     - ``FQ_BASE``
+     - RW
+     - 0
+     - Physical address of the queue, 4 KB aligned
+   * - 08h
+     - ``FQ_CTRL``
+     - RW
+     - 0
+     - Bits 3:0 log2 of the number of records (4 to 12), bit 8 enable
+   * - 10h
+     - ``FQ_HEAD``
+     - RW
+     - 0
+     - Bits 11:0 index of the next record software will read
+   * - 18h
+     - ``FQ_TAIL``
+     - RO
+     - 0
+     - Bits 11:0 index of the next record the block will write
+   * - 20h
+     - ``FQ_STATUS``
+     - see fields
+     - 0
+     - Bit 0 overflow (W1C), bits 63:32 records dropped (RO)
+
+A fault record is 16 bytes: bytes 0 to 7 hold the faulting IOVA, byte 8 the
+function, byte 9 the reason (1 not present, 2 permission, 3 out of range, 4
+table read error or poisoned completion, 5 VF disabled), byte 10 the access
+(0 read, 1 write), byte 11 is 1, and bytes 12 to 15 are 0. The queue is full
+when ``FQ_TAIL + 1 = FQ_HEAD`` modulo its size. A record that finds the queue
+full or disabled is dropped and counted, and overflow is set. After a record
+is written, ``FQ_TAIL`` advances and the PF's MSI-X vector 0 is raised.
+
+Translation
+===========
+
+Page tables
+-----------
+
+Each VF has a root pointer and 1 to 3 levels of tables. A table is 4 KB and
+holds 512 entries of 8 bytes. The levels are named by what an entry maps:
+a level-3 entry maps 1 GB, a level-2 entry 2 MB and a level-1 entry 4 KB. A
+walk with *L* levels starts at level *L* and covers IOVAs below
+2^(12 + 9L). A higher IOVA is an out-of-range fault. The index at level *k* is
+IOVA bits ``(12 + 9k - 1) : (12 + 9(k - 1))``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - Present
+     - 0 makes the entry a not-present fault
+   * - 1
+     - Read
+     - Reads allowed
+   * - 2
+     - Write
+     - Writes allowed
+   * - 3
+     - Leaf
+     - At level 3 or 2, the entry maps a 1 GB or 2 MB page. At level 1 the entry is always a leaf.
+   * - 51:12
+     - Address
+     - Physical address of the next table, or of the page (low bits of a large page's address are ignored)
+   * - others
+     - Reserved
+     - Ignored
+
+Permissions are checked only on the leaf entry. In the lite build a level-3
+leaf is a not-present fault.
+
+Faults
+------
+
+A translation for a transfer ends with one of the results below. A fault drops
+the frame (RX) or fails the descriptor (TX and descriptor rings), counts the
+drop on the function's row, and writes a fault record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault
+     - Cause
+   * - Not present
+     - An entry on the walk has Present clear, or a 1 GB leaf in the lite build
+   * - Permission
+     - The leaf lacks the permission of the access
+   * - Out of range
+     - The IOVA is at or above 2^(12 + 9L)
+   * - Table read error
+     - A walk read failed with UR, CA, poison or timeout
+   * - VF disabled
+     - ``XL_CTRL`` enable is clear, or the function is disabled, in reset or without Bus Master Enable
+
+The IOTLB caches leaves by function and page, including 2 MB and 1 GB pages,
+and a walk cache keeps non-leaf entries and large leaves. Host page tables may
+therefore be cached until an invalidation completes. Faults are not cached.
+
+Pinning and invalidation
+------------------------
+
+A transfer pins the translation of a page while it uses it. A write transfer
+uses it until egress has accepted its last write TLP under the page. A read
+transfer uses it until the last completion of its last read under the page has
+arrived or timed out, because a read is served by host memory only when its
+completion returns.
+
+An invalidation command completes when every transfer that was using a
+translation in the command's range when the command took effect has finished
+with it. Transfers that start to use a translation in the range after that
+point walk the tables again. The completion record is written within 512
+cycles after the last such transfer finishes. After the record is written, no
+TLP issues under an invalidated translation and no completion data of such a
+translation is used. A single-page command also removes every cached large leaf
+and table entry of the function that covers the page. A range or
+whole-function command invalidates every translation of the function. A walk
+in flight is restarted only if its page lies in the command's range.
+
+Classification
+==============
+
+Parsing
+-------
+
+Each port parses the first 192 bytes of a frame. It decodes Ethernet II, up to
+two 802.1Q or 802.1ad tags, IPv4 with options, IPv6 with up to two extension
+headers (hop-by-hop, routing, destination options, fragment), and TCP, UDP and
+ICMP (ICMPv6 for IPv6). The parse status is one of:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Status
+     - Condition
+   * - ok
+     - Headers decoded through the transport header, or an IP packet with another protocol (ports 0)
+   * - beyond window
+     - The transport header does not end within the first 192 bytes, or more than two IPv6 extension headers precede it
+   * - malformed
+     - IPv4 version or IHL invalid, IPv4 total length or IPv6 payload length beyond the frame, a transport header cut by the end of the frame
+   * - fragment
+     - IPv4 with MF set or a non-zero fragment offset, or IPv6 with a fragment header
+   * - non-IP
+     - An EtherType other than IPv4 or IPv6 after the tags
+
+The key holds IP version, protocol, source and destination address (IPv4 in
+bits 31:0 of the 128-bit field, upper bits 0) and source and destination port.
+For ICMP the source port holds type (bits 15:8) and code (bits 7:0), and the
+destination port is 0. The outer VLAN ID is that of the first tag, or 0 for an
+untagged frame.
+
+Verdict
+-------
+
+The instance map gives the function from (port, outer VLAN ID). The verdict is
+taken in this order:
+
+1. Malformed: drop, reason malformed.
+2. No valid instance map entry: drop, reason no instance, on the PF row.
+3. Function disabled, in reset or without Bus Master Enable: drop, reason VF
+   disabled.
+4. Status beyond window, fragment or non-IP: the function's default action.
+5. Flow table hit of the function's current generation: the entry's action.
+6. Highest-priority ACL match: the rule's action.
+7. Otherwise the function's default action.
+
+An action is one of deliver to local queue *l* of the function, forward to the
+other port, or drop. A drop from a flow entry is counted under flow drop, from
+an ACL rule under ACL drop, and from a default action under flow drop. A frame
+delivered to a local queue that is not assigned, whose ring is disabled, or
+whose ring has no posted descriptor, is dropped under no descriptor.
+
+Instance map and default actions
+--------------------------------
+
+An instance map entry (``50000h + (port * 4096 + vlan) * 8``) holds the
+function in bits 6:0 and valid in bit 8. A default action register
+(``60000h + f * 8``) holds the action kind in bits 1:0 (0 deliver, 1 forward,
+2 drop) and the local queue in bits 10:8. Its reset value is deliver to local
+queue 0.
+
+Flow table
+----------
+
+The flow table holds up to 16,384 entries of key, function and action. A key is
+unique per function. Entries are changed only by commands, which the block
+executes one at a time in the order accepted.
+
+The command window is at PF BAR0 40000h for the PF and at VF BAR0 0200h for a
+VF. Each function has its own staging registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 00h
+     - ``FC_KEY``
+     - RW
+     - Bits 6:0 function (PF window only, ignored in a VF window), bit 8 IPv6, bits 23:16 protocol, bits 47:32 source port, bits 63:48 destination port
+   * - 08h
+     - ``FC_SRC_HI``
+     - RW
+     - Source address bits 127:64
+   * - 10h
+     - ``FC_SRC_LO``
+     - RW
+     - Source address bits 63:0
+   * - 18h
+     - ``FC_DST_HI``
+     - RW
+     - Destination address bits 127:64
+   * - 20h
+     - ``FC_DST_LO``
+     - RW
+     - Destination address bits 63:0
+   * - 28h
+     - ``FC_ACTION``
+     - RW
+     - Bits 1:0 kind, bits 10:8 local queue
+   * - 30h
+     - ``FC_GO``
+     - WO
+     - Bits 1:0 operation (0 insert, 1 delete), bits 31:16 cookie. The write queues the command.
+   * - 38h
+     - ``FC_STATUS``
+     - RO
+     - Bits 4:0 free slots in the command FIFO (16 deep), bits 47:32 commands discarded because it was full
+   * - 40h
+     - ``FC_RESULT``
+     - RO
+     - Read pops the function's result FIFO (8 deep). Bit 63 valid, bits 2:0 result, bits 31:16 cookie.
+
+Results are 0 inserted, 1 updated (the key existed and its action was
+replaced), 2 deleted, 3 not found, 4 table full (no free way within 3 moves),
+and 5 denied (the named function does not exist). A result that finds the
+function's result FIFO full is dropped. A command is stamped with its
+function's flow generation when the FIFO accepts it, and is discarded without
+a result if the function has been reset before it executes.
+
+A lookup that overlaps an insert, move or delete of its key returns the old or
+the new entry, and a key present throughout is always found. Entries of an old
+generation never match and are cleared by a background sweep.
+
+The buckets of a key are found from a CRC-32 (polynomial 04C11DB7h, initial
+value FFFFFFFFh, no reflection, no final inversion) over the 304-bit key record
+``{function[6:0], ipv6, protocol, source port, destination port, source
+address, destination address}``, most significant bit first. Bits 10:0 of the
+CRC index sub-table 0 and bits 26:16 index sub-table 1. Each bucket has 4
+ways.
+
+ACL
+---
+
+The ACL holds 256 rules. Rule 0 has the highest priority. A rule matches a
+frame when every key bit whose mask bit is 1 equals the rule's value bit. The
+key has the layout of the flow-table key, function included. Rules are written
+through staging registers and committed one at a time, atomically.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 00h-20h
+     - ``ACL_VALUE[0..4]``
+     - RW
+     - Key value, in the layout of ``FC_KEY`` to ``FC_DST_LO``
+   * - 28h-48h
+     - ``ACL_MASK[0..4]``
+     - RW
+     - Key mask, same layout
+   * - 50h
+     - ``ACL_ACTION``
+     - RW
+     - Bits 1:0 kind, bits 10:8 local queue
+   * - 58h
+     - ``ACL_COMMIT``
+     - WO
+     - Bits 7:0 rule index, bit 16 valid. The write copies the staging registers into the rule.
+
+A lookup sees each rule either wholly before or wholly after its commit. In
+the lite build this region reads 0 and ignores writes.
+
+Outcomes and counters
+=====================
+
+Every frame received with a start of frame has exactly one outcome: forwarded,
+delivered into a ring, or dropped under one reason. Each outcome increments
+one 48-bit counter in the row of the frame's function. The counter indices are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Index
+     - Counter
+     - Counted when
+   * - 0
+     - RX delivered
+     - The frame's descriptor is written back with status 0
+   * - 1
+     - RX forwarded
+     - The frame is handed to the other port's TX
+   * - 2
+     - TX sent
+     - A host frame is handed to its port's MAC
+   * - 3
+     - Drop malformed
+     - Parse status malformed
+   * - 4
+     - Drop no instance
+     - No instance map entry (PF row)
+   * - 5
+     - Drop flow
+     - Drop action from a flow entry or a default action
+   * - 6
+     - Drop ACL
+     - Drop action from an ACL rule
+   * - 7
+     - Drop MAC error
+     - End-of-frame error, oversize frame, or frame cut by reset (PF row)
+   * - 8
+     - Drop RX overflow
+     - No packet buffer space, or the function is over its share
+   * - 9
+     - Drop no descriptor
+     - No posted descriptor, queue not assigned or ring disabled, or buffer too small
+   * - 10
+     - Drop not present
+     - Translation fault
+   * - 11
+     - Drop permission
+     - Translation fault
+   * - 12
+     - Drop out of range
+     - Translation fault
+   * - 13
+     - Drop table read error
+     - Translation fault (read error or poisoned completion)
+   * - 14
+     - Drop VF disabled
+     - Function disabled or in reset, or translation disabled
+   * - 15
+     - TX error
+     - A TX descriptor failed (read error, translation fault or bad length)
+
+A drop that happens before the function is known (frame cut by reset, no
+instance) is counted on the PF row. A frame with an end-of-frame error is
+counted under MAC error on its function's row, whatever its verdict.
+
+Counters are read through a snapshot. Writing a function index to
+``SNAP_CTRL`` (80000h) copies all 16 counters of that row at one instant into
+``SNAP_DATA[0..15]`` (80100h + c * 8). ``SNAP_STATUS`` (80008h) has bit 0
+done, set when the copy is complete and cleared by the write of
+``SNAP_CTRL``, and bits 14:8 the function of the snapshot. A snapshot includes
+exactly the outcomes counted before its instant. Counters wrap at 2^48, are
+cleared only by ``rst_n``, hot reset and PF FLR, and survive a VF reset.
+
+Other settings
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 8 10 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 90000h
+     - ``CPL_TIMEOUT``
+     - RW
+     - 45000
+     - Bits 31:0 completion timeout in cycles
+   * - 90008h
+     - ``CPL_STATUS``
+     - RO
+     - 0
+     - Bits 7:0 tags in use, bits 47:32 unexpected completions
+   * - 94000h + f*8
+     - ``RX_CTX_CAP``
+     - RW
+     - 32
+     - Bits 5:0 RX DMA contexts the function may hold at once
+   * - 98000h + f*8
+     - ``TX_PORT``
+     - RW
+     - 0
+     - Bit 0 port on which the function's TX frames leave
+   * - A0000h + f*8
+     - ``PB_CAP``
+     - RW
+     - 256
+     - Bits 8:0 packet buffer blocks of 256 bytes that the function may hold in port 0 (A8000h for port 1)
+   * - A0400h
+     - ``PB_STATUS``
+     - RO
+     - 0
+     - Bits 8:0 blocks in use in port 0 (A8400h for port 1)
+
+Each port's packet buffer has 256 blocks of 256 bytes. A frame takes
+``ceil(length / 256)`` blocks from a free list as it arrives, and returns them
+when its outcome is decided and it has left the buffer. A frame that finds no
+free block is truncated and dropped under RX overflow. A delivered frame
+whose function already holds more than ``PB_CAP`` blocks, or more RX contexts
+than ``RX_CTX_CAP``, is dropped under RX overflow, so that one function cannot
+hold the buffer of the port.
+
+Interrupts
+==========
+
+Each function has an MSI-X table in the standard format: per entry a 64-bit
+message address, 32-bit message data and a vector control word whose bit 0 is
+the mask. The PF has 32 vectors and each VF has 8. A message is a 1 DW memory
+write with the function's requester ID. A vector whose event occurs while it
+is masked, or while the function's MSI-X Enable is clear or Function Mask is
+set, sets its PBA bit, and the message is sent when the mask is cleared. An
+event on a vector whose PBA bit is already set is merged with it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Function
+     - Vector
+     - Event
+   * - PF
+     - 0
+     - Fault record written
+   * - PF
+     - 1
+     - VF_TO_PF mailbox message pending
+   * - VF
+     - 0
+     - PF_TO_VF mailbox message pending
+   * - any
+     - from ``RX_CTRL`` or ``TX_CTRL``
+     - Ring writeback or ring error
+
+Concurrent requests
+===================
+
+Where two requests meet on one register or resource, the outcome is as listed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Requests
+     - Outcome
+   * - Two MMIO writes to one register
+     - Applied in arrival order, the later one wins
+   * - ``TAIL`` write to a disabled ring, or during a ring's reset
+     - Ignored
+   * - ``QMAP`` write to an enabled pair
+     - Ignored
+   * - NumVFs write while VF Enable is set
+     - Ignored
+   * - Flow insert or delete, and a lookup of the same key
+     - The lookup returns the old or the new entry. A key present throughout is found.
+   * - Flow commands from several functions
+     - Executed in the order the FIFO accepted them
+   * - Flow command queued, then a reset of its function
+     - Discarded without a result
+   * - Invalidation and a transfer on the same page
+     - A transfer using the translation when the command takes effect finishes with the old translation and delays the record. A later transfer uses the new tables.
+   * - Counter update and a snapshot of its row
+     - The snapshot holds the counts of exactly the outcomes before its instant
+   * - ACL commit and a lookup
+     - The lookup sees the rule wholly before or wholly after the commit
+   * - Instance map or default action write, and frames in flight
+     - A frame classified before the write uses the old value. The order across the write is free for frames in the classify pipeline.
+   * - MSI-X table write while the vector has an event pending
+     - The message uses the entry as it is when the message is sent
+   * - ``FQ_HEAD`` write and a new fault record
+     - The full test uses the head value at the time the record is written
+   * - Mailbox set by one side and clear by the other
+     - Applied in arrival order
+   * - ``SNAP_CTRL`` write while a snapshot is in progress
+     - The new snapshot replaces it. ``SNAP_DATA`` then holds the new row once done is set.
