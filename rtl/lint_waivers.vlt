@@ -11,3 +11,16 @@
 // the unit's port name rst_n, or at the synchronizer's flops in a full build.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/hep_reset_sync.sv"
+
+// The package holds constants shared by every unit, and each unit uses only
+// some of them.
+lint_off -rule UNUSEDPARAM -file "*/hep_pkg.sv"
+
+// Function control and register requests are broadcast structs, and each unit
+// reads only the fields that concern it.
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_func_ctrl'*"
+lint_off -rule UNUSEDSIGNAL -file "*" -match "*'mmio_reg_req'*"
+
+// Names that are keywords of the language of the generated model are flagged.
+// The action field queue is a plain SystemVerilog identifier.
+lint_off -rule SYMRSVDWORD -file "*/hep_pkg.sv"

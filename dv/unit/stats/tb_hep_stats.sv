@@ -1,0 +1,252 @@
+// =============================================================================
+// tb_hep_stats.sv : counter updates and coherent snapshots
+// =============================================================================
+
+module tb_hep_stats;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset, design
+  // ===========================================================================
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int EVENTS_PER_SRC = 4000;
+
+  logic         clk = 1'b0;
+  logic         rst_n;
+  func_ctrl_t   cfg_func_ctrl;
+  logic         count_valid   [NUM_COUNT_SRC];
+  count_event_t count_event   [NUM_COUNT_SRC];
+  logic         count_ready   [NUM_COUNT_SRC];
+  reg_req_t     reg_req;
+  logic         reg_req_valid;
+  logic         reg_rsp_valid;
+  reg_rsp_t     reg_rsp;
+
+  always #2 clk = ~clk;
+
+  hep_stats dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .cfg_func_ctrl        (cfg_func_ctrl),
+    .src_stats_count_valid(count_valid),
+    .src_stats_count      (count_event),
+    .stats_src_count_ready(count_ready),
+    .mmio_reg_req         (reg_req),
+    .mmio_reg_req_valid   (reg_req_valid),
+    .reg_mmio_rsp_valid   (reg_rsp_valid),
+    .reg_mmio_rsp         (reg_rsp)
+  );
+
+  // ===========================================================================
+  // Model: counts per row, and a history of each row per cycle
+  // ===========================================================================
+
+  typedef longint unsigned row_counts_t[NUM_COUNTERS];
+
+  longint unsigned counts        [     NUM_FUNC] [NUM_COUNTERS];
+  longint unsigned cycle;
+  int              funcs_used;
+  int              counters_used;
+  int              rate;
+  int              errors;
+  int              checks;
+  bit              sources_done  [NUM_COUNT_SRC];
+
+  // Row history of the snapshot row, one entry per cycle since the request
+  row_counts_t     history       [            $];
+  int              snap_func;
+  bit              recording;
+
+  // A PF FLR clears every row: events taken in the cycle it starts are
+  // cleared with the rest, and later ones count from zero.
+  bit              pf_reset_seen;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      for (int s = 0; s < NUM_COUNT_SRC; s++) begin
+        if (count_valid[s] && count_ready[s]) begin
+          counts[count_event[s].func][count_event[s].counter]++;
+        end
+      end
+      if (cfg_func_ctrl.reset_req[PF_FUNC] && !pf_reset_seen) begin
+        foreach (counts[f, c]) counts[f][c] = 0;
+      end
+      pf_reset_seen = cfg_func_ctrl.reset_req[PF_FUNC];
+      if (recording) begin
+        row_counts_t row;
+        for (int c = 0; c < NUM_COUNTERS; c++) row[c] = counts[snap_func][c];
+        history.push_back(row);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sources with valid held until ready
+  // ===========================================================================
+
+  for (genvar s = 0; s < NUM_COUNT_SRC; s++) begin : g_source
+    initial begin
+      count_valid[s]  = 1'b0;
+      count_event[s]  = '0;
+      sources_done[s] = 1'b0;
+      @(posedge rst_n);
+      repeat (200) @(posedge clk);
+      for (int n = 0; n < EVENTS_PER_SRC; n++) begin
+        while ($urandom_range(0, 99) >= rate) @(posedge clk);
+        #1;
+        count_valid[s]         = 1'b1;
+        count_event[s].func    = FUNC_W'($urandom_range(0, funcs_used - 1));
+        count_event[s].counter = counter_e'($urandom_range(0, counters_used - 1));
+        @(posedge clk);
+        while (!count_ready[s]) @(posedge clk);
+        #1;
+        count_valid[s] = 1'b0;
+      end
+      sources_done[s] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic reg_write(logic [19:0] offset, logic [63:0] data);
+    @(posedge clk);
+    #1;
+    reg_req             = '0;
+    reg_req.write       = 1'b1;
+    reg_req.offset      = PF_STATS_BASE + offset;
+    reg_req.byte_enable = '1;
+    reg_req.wdata       = data;
+    reg_req_valid       = 1'b1;
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+  endtask
+
+  task automatic reg_read(logic [19:0] offset, output logic [63:0] data);
+    int wait_cycles;
+    @(posedge clk);
+    #1;
+    reg_req        = '0;
+    reg_req.offset = PF_STATS_BASE + offset;
+    reg_req_valid  = 1'b1;
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+    wait_cycles   = 0;
+    while (!reg_rsp_valid) begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > REG_READ_MAX_CYCLES) begin
+        $error("register read at %0h not answered", offset);
+        errors++;
+        break;
+      end
+    end
+    data = reg_rsp.rdata;
+  endtask
+
+  // Take a snapshot and check that some cycle between request and done has
+  // exactly the row read back, counter by counter.
+  task automatic snapshot_check(int func);
+    logic [         63:0] data;
+    logic [COUNTER_W-1:0] seen    [NUM_COUNTERS];
+    int                   polls;
+    bit                   matched;
+    history.delete();
+    snap_func = func;
+    recording = 1'b1;
+    reg_write(20'h000, 64'(func));
+    polls = 0;
+    do begin
+      reg_read(20'h008, data);
+      polls++;
+    end while (!data[0] && polls < 200);
+    recording = 1'b0;
+    if (!data[0] || data[14:8] != 7'(func)) begin
+      $error("snapshot of row %0d not done (status %0h)", func, data);
+      errors++;
+      return;
+    end
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      reg_read(20'(12'h100 + c * 8), data);
+      seen[c] = data[COUNTER_W-1:0];
+      if (data[63:COUNTER_W] != '0) begin
+        $error("snapshot data upper bits set");
+        errors++;
+      end
+    end
+    matched = 1'b0;
+    foreach (history[h]) begin
+      bit same;
+      same = 1'b1;
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        if (history[h][c] != 64'(seen[c])) same = 1'b0;
+      end
+      if (same) matched = 1'b1;
+    end
+    checks++;
+    if (!matched) begin
+      $error("snapshot of row %0d matches no instant: counter 0 %0d, history %0d..%0d", func,
+             seen[0], history[0][0], history[history.size()-1][0]);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    bit pf_reset;
+    funcs_used    = NUM_FUNC;
+    counters_used = NUM_COUNTERS;
+    rate          = 40;
+    pf_reset      = 1'b0;
+    errors        = 0;
+    checks        = 0;
+    recording     = 1'b0;
+    void'($value$plusargs("FUNCS=%d", funcs_used));
+    void'($value$plusargs("COUNTERS=%d", counters_used));
+    void'($value$plusargs("RATE=%d", rate));
+    void'($value$plusargs("PF_RESET=%d", pf_reset));
+    foreach (counts[f, c]) counts[f][c] = 0;
+    cfg_func_ctrl = '0;
+    reg_req       = '0;
+    reg_req_valid = 1'b0;
+    rst_n         = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+
+    // Snapshots under traffic, then a final exact check of every row used
+    while (!(sources_done[0] && sources_done[1] && sources_done[2] && sources_done[3])) begin
+      snapshot_check($urandom_range(0, funcs_used - 1));
+      if (pf_reset && checks == 10) begin
+        @(posedge clk);
+        #1;
+        cfg_func_ctrl.reset_req = '1;
+        repeat (3) @(posedge clk);
+        #1;
+        cfg_func_ctrl.reset_req = '0;
+      end
+    end
+    repeat (20) @(posedge clk);
+    for (int f = 0; f < funcs_used; f++) snapshot_check(f);
+
+    $display("stats: %0d snapshot checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > funcs_used) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: test did not finish");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/dma/hep_irq.sv

@@ -1,0 +1,663 @@
+// =============================================================================
+// hep_irq.sv : MSI-X tables, messages and fault queue
+// =============================================================================
+
+module hep_irq
+  import hep_pkg::*;
+(
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  func_ctrl_t                  cfg_func_ctrl,
+  output logic         [NUM_FUNC-1:0] irq_cfg_quiesce_ack,
+  output logic         [NUM_FUNC-1:0] irq_cfg_reset_ack,
+  output logic                        irq_tlptx_req_valid,
+  output egress_req_t                 irq_tlptx_req,
+  input  logic                        tlptx_irq_req_ready,
+  output logic                        irq_tlptx_data_valid,
+  output egress_data_t                irq_tlptx_data,
+  input  logic                        tlptx_irq_data_ready,
+  input  logic                        xlate_irq_fault_valid,
+  input  fault_rec_t                  xlate_irq_fault,
+  output logic                        irq_xlate_fault_ready,
+  input  logic                        qmgr_irq_event_valid,
+  input  irq_event_t                  qmgr_irq_event,
+  output logic                        irq_qmgr_event_ready,
+  input  logic                        mmio_irq_event_valid,
+  input  irq_event_t                  mmio_irq_event,
+  output logic                        irq_mmio_event_ready,
+  input  reg_req_t                    mmio_reg_req,
+  input  logic                        mmio_reg_req_valid,
+  output logic                        reg_mmio_rsp_valid,
+  output reg_rsp_t                    reg_mmio_rsp
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+
+  localparam int ENTRIES = PF_VECTORS + NUM_VF * VF_VECTORS;
+  localparam int INDEX_W = $clog2(ENTRIES);
+  localparam int GROUP_SIZE = 32;
+  localparam int GROUPS = (ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int IN_GROUP_W = $clog2(GROUP_SIZE);
+  localparam int ENCODE_STAGES = 2;
+  localparam int FQ_INDEX_W = 12;
+  localparam int FQ_RECORD_BYTES = 16;
+  localparam int FQ_SIZE_LOG_MIN = 4;
+  localparam int FQ_SIZE_LOG_MAX = 12;
+
+  localparam int VECTOR_FAULT = 0;
+
+  localparam logic [19:0] PF_MSIX_TABLE_END = PF_MSIX_TABLE + 20'(PF_VECTORS * 16);
+  localparam logic [12:0] VF_MSIX_TABLE_END = VF_MSIX_TABLE + 13'(VF_VECTORS * 16);
+
+  localparam logic [7:0] FQ_REG_BASE = 8'h00;
+  localparam logic [7:0] FQ_REG_CTRL = 8'h08;
+  localparam logic [7:0] FQ_REG_HEAD = 8'h10;
+  localparam logic [7:0] FQ_REG_TAIL = 8'h18;
+  localparam logic [7:0] FQ_REG_STATUS = 8'h20;
+
+  // ===========================================================================
+  // Entry numbering
+  // ===========================================================================
+  // PF vectors take entries 0 to 31, VF n takes 32 + (n - 1) * 8 onwards.
+
+  logic [ENTRIES-1:0][FUNC_W-1:0] entry_func;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_func[e] = (e < PF_VECTORS) ? '0 : FUNC_W'((e - PF_VECTORS) / VF_VECTORS + 1);
+    end
+  end
+
+  function automatic logic [INDEX_W-1:0] entry_index(logic [FUNC_W-1:0] func,
+                                                     logic [VECTOR_W-1:0] vector);
+    if (func == '0) begin
+      return INDEX_W'(vector);
+    end
+    return INDEX_W'(PF_VECTORS) + {func - 1'b1, 3'b000} + INDEX_W'(vector[2:0]);
+  endfunction
+
+  function automatic logic vector_exists(logic [FUNC_W-1:0] func, logic [VECTOR_W-1:0] vector);
+    if (func == '0) begin
+      return 1'b1;
+    end
+    return (func <= FUNC_W'(NUM_VF)) && (vector < VECTOR_W'(VF_VECTORS));
+  endfunction
+
+  // Expanded per entry from the per-function controls
+  logic [ENTRIES-1:0] entry_in_reset;
+  logic [ENTRIES-1:0] entry_quiesce;
+  logic [ENTRIES-1:0] entry_function_open;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_in_reset[e] = cfg_func_ctrl.reset_req[entry_func[e]];
+      entry_quiesce[e] = cfg_func_ctrl.quiesce_req[entry_func[e]];
+      entry_function_open[e] = cfg_func_ctrl.msix_enable[entry_func[e]]
+                             && !cfg_func_ctrl.msix_mask[entry_func[e]];
+    end
+  end
+
+  // ===========================================================================
+  // Register decode
+  // ===========================================================================
+
+  logic               reg_write;
+  logic               reg_read;
+  logic               table_hit;
+  logic               pba_hit;
+  logic               fq_hit;
+  logic [INDEX_W-1:0] table_index;
+  logic               table_qword;
+
+  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write;
+  assign reg_read  = mmio_reg_req_valid && !mmio_reg_req.write;
+
+  always_comb begin
+    table_hit   = 1'b0;
+    pba_hit     = 1'b0;
+    fq_hit      = 1'b0;
+    table_index = '0;
+    table_qword = mmio_reg_req.offset[3];
+    if (mmio_reg_req.vf_bar) begin
+      if (mmio_reg_req.offset[12:0] >= VF_MSIX_TABLE
+          && mmio_reg_req.offset[12:0] < VF_MSIX_TABLE_END) begin
+        table_hit   = vector_exists(mmio_reg_req.func, '0);
+        table_index = entry_index(mmio_reg_req.func, VECTOR_W'(mmio_reg_req.offset[6:4]));
+      end
+      pba_hit = mmio_reg_req.offset[12:3] == VF_MSIX_PBA[12:3];
+    end else begin
+      if (mmio_reg_req.offset >= PF_MSIX_TABLE && mmio_reg_req.offset < PF_MSIX_TABLE_END) begin
+        table_hit   = 1'b1;
+        table_index = INDEX_W'(mmio_reg_req.offset[8:4]);
+      end
+      pba_hit = mmio_reg_req.offset[19:3] == PF_MSIX_PBA[19:3];
+      fq_hit  = mmio_reg_req.offset[19:8] == PF_FAULTQ_BASE[19:8];
+    end
+  end
+
+  // ===========================================================================
+  // MSI-X table
+  // ===========================================================================
+  // Three single-port RAMs of one dword each: address low, address high and
+  // data. A register access owns the RAMs in its cycle, and the message engine
+  // reads only in cycles without one. Dwords never written since reset read 0.
+
+  localparam int DWORD_ADDR_LO = 0;
+  localparam int DWORD_ADDR_HI = 1;
+  localparam int DWORD_DATA = 2;
+  localparam int TABLE_DWORDS = 3;
+
+  logic [TABLE_DWORDS-1:0][ENTRIES-1:0] written_q;
+  logic [     ENTRIES-1:0]              mask_q;
+  logic [     ENTRIES-1:0]              pending_q;
+
+  logic [TABLE_DWORDS-1:0]              ram_request;
+  logic [TABLE_DWORDS-1:0]              ram_write;
+  logic [     INDEX_W-1:0]              ram_address;
+  logic [TABLE_DWORDS-1:0][       31:0] ram_write_data;
+  logic [TABLE_DWORDS-1:0][       31:0] ram_read_data;
+
+  logic                                 engine_read;
+  logic [     INDEX_W-1:0]              engine_index;
+  logic                                 table_write;
+  logic                                 table_read;
+
+  assign table_write = reg_write && table_hit;
+  assign table_read  = reg_read && table_hit;
+
+  always_comb begin
+    ram_request    = '0;
+    ram_write      = '0;
+    ram_address    = engine_index;
+    ram_write_data = '0;
+    if (table_write) begin
+      ram_address = table_index;
+      if (!table_qword) begin
+        ram_request[DWORD_ADDR_LO] = |mmio_reg_req.byte_enable[3:0];
+        ram_request[DWORD_ADDR_HI] = |mmio_reg_req.byte_enable[7:4];
+        ram_write[DWORD_ADDR_LO]   = |mmio_reg_req.byte_enable[3:0];
+        ram_write[DWORD_ADDR_HI]   = |mmio_reg_req.byte_enable[7:4];
+      end else begin
+        ram_request[DWORD_DATA] = |mmio_reg_req.byte_enable[3:0];
+        ram_write[DWORD_DATA]   = |mmio_reg_req.byte_enable[3:0];
+      end
+      ram_write_data[DWORD_ADDR_LO] = mmio_reg_req.wdata[31:0];
+      ram_write_data[DWORD_ADDR_HI] = mmio_reg_req.wdata[63:32];
+      ram_write_data[DWORD_DATA]    = mmio_reg_req.wdata[31:0];
+    end else if (table_read) begin
+      ram_address = table_index;
+      ram_request = '1;
+    end else if (engine_read) begin
+      ram_request = '1;
+    end
+  end
+
+  for (genvar d = 0; d < TABLE_DWORDS; d++) begin : g_table
+    hep_ram_sp #(
+      .DEPTH(ENTRIES),
+      .WIDTH(32)
+    ) u_table_ram (
+      .clk         (clk),
+      .req_i       (ram_request[d]),
+      .write_i     (ram_write[d]),
+      .addr_i      (ram_address),
+      .write_data_i(ram_write_data[d]),
+      .read_data_o (ram_read_data[d])
+    );
+  end
+
+  // Entries of a function are cleared by its reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      mask_q    <= '1;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_in_reset[e]) begin
+          for (int d = 0; d < TABLE_DWORDS; d++) begin
+            written_q[d][e] <= 1'b0;
+          end
+          mask_q[e] <= 1'b1;
+        end
+      end
+      if (table_write && !entry_in_reset[table_index]) begin
+        for (int d = 0; d < TABLE_DWORDS; d++) begin
+          if (ram_write[d]) begin
+            written_q[d][table_index] <= 1'b1;
+          end
+        end
+        if (table_qword && mmio_reg_req.byte_enable[4]) begin
+          mask_q[table_index] <= mmio_reg_req.wdata[32];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Events and pending bits
+  // ===========================================================================
+
+  logic               event_fault_written;
+  logic               engine_pick;
+  logic [INDEX_W-1:0] pick_index;
+  logic [ENTRIES-1:0] event_set;
+
+  assign irq_qmgr_event_ready = 1'b1;
+  assign irq_mmio_event_ready = 1'b1;
+
+  always_comb begin
+    event_set = '0;
+    if (qmgr_irq_event_valid && vector_exists(qmgr_irq_event.func, qmgr_irq_event.vector)) begin
+      event_set[entry_index(qmgr_irq_event.func, qmgr_irq_event.vector)] = 1'b1;
+    end
+    if (mmio_irq_event_valid && vector_exists(mmio_irq_event.func, mmio_irq_event.vector)) begin
+      event_set[entry_index(mmio_irq_event.func, mmio_irq_event.vector)] = 1'b1;
+    end
+    if (event_fault_written) begin
+      event_set[VECTOR_FAULT] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_in_reset[e]) begin
+          pending_q[e] <= 1'b0;
+        end else if (event_set[e]) begin
+          pending_q[e] <= 1'b1;
+        end else if (engine_pick && pick_index == INDEX_W'(e)) begin
+          pending_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Message selection
+  // ===========================================================================
+  // Two-stage find-first over the deliverable vectors. After each pick the
+  // encoder output is stale for ENCODE_STAGES cycles and is not used.
+
+  logic [      ENTRIES-1:0]                 deliverable;
+  logic [       GROUPS-1:0]                 group_any_s1;
+  logic [       GROUPS-1:0][IN_GROUP_W-1:0] group_first_s1;
+  logic                                     found_s2;
+  logic [      INDEX_W-1:0]                 found_index_s2;
+  logic [ENCODE_STAGES-1:0]                 fresh_q;
+
+  assign deliverable = pending_q & ~mask_q & entry_function_open & ~entry_quiesce & ~entry_in_reset;
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_any_s1[g]   <= 1'b0;
+      group_first_s1[g] <= '0;
+      for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
+        if (g * GROUP_SIZE + i < ENTRIES && deliverable[g*GROUP_SIZE+i]) begin
+          group_any_s1[g]   <= 1'b1;
+          group_first_s1[g] <= IN_GROUP_W'(i);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_s2 <= 1'b0;
+    end else begin
+      found_s2 <= |group_any_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    found_index_s2 <= '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (group_any_s1[g]) begin
+        found_index_s2 <= {GROUP_W'(g), group_first_s1[g]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else if (engine_pick) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= {fresh_q[ENCODE_STAGES-2:0], 1'b1};
+    end
+  end
+
+  // ===========================================================================
+  // Message engine
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    ENGINE_IDLE,
+    ENGINE_READ,
+    ENGINE_DATA,
+    ENGINE_SEND
+  } engine_state_e;
+
+  engine_state_e               engine_state_q;
+  logic          [INDEX_W-1:0] engine_index_q;
+  logic          [       63:2] message_addr_q;
+  logic          [       31:0] message_data_q;
+  logic                        message_request;
+  logic                        message_granted;
+  logic                        message_sent;
+
+  assign engine_pick  = engine_state_q == ENGINE_IDLE && found_s2 && fresh_q[ENCODE_STAGES-1]
+                      && deliverable[found_index_s2];
+  assign pick_index = found_index_s2;
+  assign engine_index = engine_index_q;
+  assign engine_read = engine_state_q == ENGINE_READ && !table_write && !table_read;
+  assign message_request = engine_state_q == ENGINE_SEND;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_state_q <= ENGINE_IDLE;
+    end else begin
+      case (engine_state_q)
+        ENGINE_IDLE: if (engine_pick) engine_state_q <= ENGINE_READ;
+        ENGINE_READ: if (engine_read) engine_state_q <= ENGINE_DATA;
+        ENGINE_DATA: engine_state_q <= ENGINE_SEND;
+        ENGINE_SEND: if (message_sent) engine_state_q <= ENGINE_IDLE;
+        default:     engine_state_q <= ENGINE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (engine_pick) begin
+      engine_index_q <= pick_index;
+    end
+    if (engine_state_q == ENGINE_DATA) begin
+      message_addr_q[31:2]  <= written_q[DWORD_ADDR_LO][engine_index_q]
+                               ? ram_read_data[DWORD_ADDR_LO][31:2] : '0;
+      message_addr_q[63:32] <= written_q[DWORD_ADDR_HI][engine_index_q]
+                               ? ram_read_data[DWORD_ADDR_HI] : '0;
+      message_data_q <= written_q[DWORD_DATA][engine_index_q] ? ram_read_data[DWORD_DATA] : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Fault queue
+  // ===========================================================================
+
+  logic       [PHYS_ADDR_W-1:PAGE_SHIFT] fq_base_q;
+  logic       [                     3:0] fq_size_log_q;
+  logic                                  fq_enable_q;
+  logic       [          FQ_INDEX_W-1:0] fq_head_q;
+  logic       [          FQ_INDEX_W-1:0] fq_tail_q;
+  logic                                  fq_overflow_q;
+  logic       [                    31:0] fq_dropped_q;
+  logic       [          FQ_INDEX_W-1:0] fq_size_mask;
+  logic                                  fq_full;
+  logic                                  fq_writing_q;
+  fault_rec_t                            fq_record_q;
+  logic                                  fault_request;
+  logic                                  fault_granted;
+  logic                                  fault_sent;
+  logic                                  fq_reg_write;
+  logic                                  pf_reset;
+
+  assign pf_reset     = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign fq_reg_write = reg_write && fq_hit;
+
+  always_comb begin
+    logic [3:0] size_log;
+    size_log = fq_size_log_q;
+    if (size_log < 4'(FQ_SIZE_LOG_MIN)) size_log = 4'(FQ_SIZE_LOG_MIN);
+    if (size_log > 4'(FQ_SIZE_LOG_MAX)) size_log = 4'(FQ_SIZE_LOG_MAX);
+    fq_size_mask = FQ_INDEX_W'((1 << size_log) - 1);
+  end
+
+  assign fq_full               = ((fq_tail_q + 1'b1) & fq_size_mask) == (fq_head_q & fq_size_mask);
+
+  // A record is taken when the writer is idle. A record that finds the queue
+  // full or disabled is dropped at once and counted.
+  assign irq_xlate_fault_ready = !fq_writing_q && !cfg_func_ctrl.quiesce_req[PF_FUNC] && !pf_reset;
+  assign fault_request         = fq_writing_q;
+  assign event_fault_written   = fault_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_base_q     <= '0;
+      fq_size_log_q <= '0;
+      fq_enable_q   <= 1'b0;
+      fq_head_q     <= '0;
+      fq_tail_q     <= '0;
+      fq_overflow_q <= 1'b0;
+      fq_dropped_q  <= '0;
+      fq_writing_q  <= 1'b0;
+    end else if (pf_reset) begin
+      fq_base_q     <= '0;
+      fq_size_log_q <= '0;
+      fq_enable_q   <= 1'b0;
+      fq_head_q     <= '0;
+      fq_tail_q     <= '0;
+      fq_overflow_q <= 1'b0;
+      fq_dropped_q  <= '0;
+      fq_writing_q  <= 1'b0;
+    end else begin
+      if (fq_reg_write) begin
+        case (mmio_reg_req.offset[7:0])
+          FQ_REG_BASE: begin
+            if (&mmio_reg_req.byte_enable[3:0]) begin
+              fq_base_q[31:PAGE_SHIFT] <= mmio_reg_req.wdata[31:PAGE_SHIFT];
+            end
+            if (&mmio_reg_req.byte_enable[7:4]) begin
+              fq_base_q[PHYS_ADDR_W-1:32] <= mmio_reg_req.wdata[PHYS_ADDR_W-1:32];
+            end
+          end
+          FQ_REG_CTRL: begin
+            if (mmio_reg_req.byte_enable[0]) fq_size_log_q <= mmio_reg_req.wdata[3:0];
+            if (mmio_reg_req.byte_enable[1]) fq_enable_q <= mmio_reg_req.wdata[8];
+          end
+          FQ_REG_HEAD: begin
+            if (|mmio_reg_req.byte_enable[1:0]) fq_head_q <= mmio_reg_req.wdata[FQ_INDEX_W-1:0];
+          end
+          FQ_REG_STATUS: begin
+            if (mmio_reg_req.byte_enable[0] && mmio_reg_req.wdata[0]) fq_overflow_q <= 1'b0;
+          end
+          default: ;
+        endcase
+      end
+
+      if (xlate_irq_fault_valid && irq_xlate_fault_ready) begin
+        if (!fq_enable_q || fq_full) begin
+          fq_overflow_q <= 1'b1;
+          fq_dropped_q  <= fq_dropped_q + 1'b1;
+        end else begin
+          fq_writing_q <= 1'b1;
+        end
+      end
+
+      // The tail moves only once egress has accepted the record
+      if (fault_sent) begin
+        fq_writing_q <= 1'b0;
+        fq_tail_q    <= (fq_tail_q + 1'b1) & fq_size_mask;
+      end
+    end
+  end
+
+  // Record address computed when the record is taken, off the egress path
+  logic [ADDR_W-1:0] fq_address_q;
+
+  always_ff @(posedge clk) begin
+    if (xlate_irq_fault_valid && irq_xlate_fault_ready) begin
+      fq_record_q  <= xlate_irq_fault;
+      fq_address_q <= ADDR_W'({fq_base_q, {PAGE_SHIFT{1'b0}}}) + ADDR_W'({fq_tail_q, 4'b0000});
+    end
+  end
+
+  // ===========================================================================
+  // Egress
+  // ===========================================================================
+  // The fault writer and the message engine share the port one TLP at a time.
+  // Each TLP has a single payload beat, sent after its request is accepted.
+
+  typedef enum logic [1:0] {
+    OWNER_NONE,
+    OWNER_MESSAGE,
+    OWNER_FAULT
+  } owner_e;
+
+  owner_e owner_q;
+  logic   data_pending_q;
+  logic   prefer_fault_q;
+  owner_e owner_next;
+
+  always_comb begin
+    owner_next = OWNER_NONE;
+    if (fault_request && (prefer_fault_q || !message_request)) begin
+      owner_next = OWNER_FAULT;
+    end else if (message_request) begin
+      owner_next = OWNER_MESSAGE;
+    end
+  end
+
+  assign irq_tlptx_req_valid = owner_q != OWNER_NONE && !data_pending_q;
+  assign irq_tlptx_data_valid = data_pending_q;
+  assign message_granted = owner_q == OWNER_MESSAGE && irq_tlptx_req_valid && tlptx_irq_req_ready;
+  assign fault_granted = owner_q == OWNER_FAULT && irq_tlptx_req_valid && tlptx_irq_req_ready;
+  assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;
+  assign fault_sent = owner_q == OWNER_FAULT && data_pending_q && tlptx_irq_data_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q        <= OWNER_NONE;
+      data_pending_q <= 1'b0;
+      prefer_fault_q <= 1'b0;
+    end else begin
+      if (owner_q == OWNER_NONE) begin
+        owner_q <= owner_next;
+      end
+      if (message_granted || fault_granted) begin
+        data_pending_q <= 1'b1;
+      end
+      if (message_sent || fault_sent) begin
+        data_pending_q <= 1'b0;
+        owner_q        <= OWNER_NONE;
+        prefer_fault_q <= message_sent;
+      end
+    end
+  end
+
+  always_comb begin
+    irq_tlptx_req       = '0;
+    irq_tlptx_req.kind  = EG_MEM_WR;
+    irq_tlptx_data      = '0;
+    irq_tlptx_data.last = 1'b1;
+    if (owner_q == OWNER_FAULT) begin
+      irq_tlptx_req.func         = FUNC_W'(PF_FUNC);
+      irq_tlptx_req.addr         = fq_address_q;
+      irq_tlptx_req.byte_count   = BYTE_COUNT_W'(FQ_RECORD_BYTES);
+      irq_tlptx_data.data[63:0]  = fq_record_q.iova;
+      irq_tlptx_data.data[70:64] = fq_record_q.func;
+      irq_tlptx_data.data[74:72] = fq_record_q.reason;
+      irq_tlptx_data.data[80]    = fq_record_q.access;
+      irq_tlptx_data.data[95:88] = 8'h01;
+    end else begin
+      irq_tlptx_req.func        = entry_func[engine_index_q];
+      irq_tlptx_req.addr        = {message_addr_q, 2'b00};
+      irq_tlptx_req.byte_count  = BYTE_COUNT_W'(4);
+      irq_tlptx_data.data[31:0] = message_data_q;
+    end
+  end
+
+  // ===========================================================================
+  // Register read
+  // ===========================================================================
+
+  logic               read_table_q;
+  logic               read_qword_q;
+  logic [INDEX_W-1:0] read_index_q;
+  logic [       63:0] read_direct_q;
+  logic [       63:0] read_direct;
+  logic               read_pending_q;
+
+  always_comb begin
+    read_direct = '0;
+    if (pba_hit) begin
+      if (mmio_reg_req.vf_bar) begin
+        for (int v = 0; v < VF_VECTORS; v++) begin
+          if (vector_exists(mmio_reg_req.func, '0)) begin
+            read_direct[v] = pending_q[entry_index(mmio_reg_req.func, VECTOR_W'(v))];
+          end
+        end
+      end else begin
+        read_direct[PF_VECTORS-1:0] = pending_q[PF_VECTORS-1:0];
+      end
+    end
+    if (fq_hit) begin
+      case (mmio_reg_req.offset[7:0])
+        FQ_REG_BASE:   read_direct[PHYS_ADDR_W-1:0] = {fq_base_q, {PAGE_SHIFT{1'b0}}};
+        FQ_REG_CTRL:   read_direct[8:0] = {fq_enable_q, 4'b0000, fq_size_log_q};
+        FQ_REG_HEAD:   read_direct[FQ_INDEX_W-1:0] = fq_head_q;
+        FQ_REG_TAIL:   read_direct[FQ_INDEX_W-1:0] = fq_tail_q;
+        FQ_REG_STATUS: read_direct = {fq_dropped_q, 31'b0, fq_overflow_q};
+        default:       read_direct = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pending_q     <= 1'b0;
+      reg_mmio_rsp_valid <= 1'b0;
+    end else begin
+      read_pending_q     <= reg_read;
+      reg_mmio_rsp_valid <= read_pending_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reg_read) begin
+      read_table_q  <= table_hit;
+      read_qword_q  <= table_qword;
+      read_index_q  <= table_index;
+      read_direct_q <= read_direct;
+    end
+    if (read_pending_q) begin
+      if (read_table_q && !read_qword_q) begin
+        reg_mmio_rsp.rdata[31:0]  <= written_q[DWORD_ADDR_LO][read_index_q]
+                                     ? ram_read_data[DWORD_ADDR_LO] : '0;
+        reg_mmio_rsp.rdata[63:32] <= written_q[DWORD_ADDR_HI][read_index_q]
+                                     ? ram_read_data[DWORD_ADDR_HI] : '0;
+      end else if (read_table_q) begin
+        reg_mmio_rsp.rdata[31:0]  <= written_q[DWORD_DATA][read_index_q]
+                                     ? ram_read_data[DWORD_DATA] : '0;
+        reg_mmio_rsp.rdata[63:32] <= {31'b0, mask_q[read_index_q]};
+      end else begin
+        reg_mmio_rsp.rdata <= read_direct_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Quiesce and reset
+  // ===========================================================================
+  // A function is quiet once no message of it is being sent. The PF also
+  // waits for the fault writer. Reset clears flops only, so it acks at once.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_cfg_quiesce_ack <= '0;
+      irq_cfg_reset_ack   <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        irq_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f]
+            && !(engine_state_q != ENGINE_IDLE && entry_func[engine_index_q] == FUNC_W'(f))
+            && !(f == PF_FUNC && fq_writing_q);
+        irq_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
+      end
+    end
+  end
+
+endmodule

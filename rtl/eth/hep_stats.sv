@@ -1,0 +1,352 @@
+// =============================================================================
+// hep_stats.sv : per-function drop and delivery counters
+// =============================================================================
+
+module hep_stats
+  import hep_pkg::*;
+(
+  input  logic         clk,
+  input  logic         rst_n,
+  input  func_ctrl_t   cfg_func_ctrl,
+  input  logic         src_stats_count_valid[NUM_COUNT_SRC],
+  input  count_event_t src_stats_count      [NUM_COUNT_SRC],
+  output logic         stats_src_count_ready[NUM_COUNT_SRC],
+  input  reg_req_t     mmio_reg_req,
+  input  logic         mmio_reg_req_valid,
+  output logic         reg_mmio_rsp_valid,
+  output reg_rsp_t     reg_mmio_rsp
+);
+
+  // ===========================================================================
+  // Parameters and types
+  // ===========================================================================
+
+  localparam int HALF_W = COUNTER_W / 2;
+  localparam int ROW_W = NUM_COUNTERS * COUNTER_W;
+  localparam int SRC_W = $clog2(NUM_COUNT_SRC);
+  localparam int SNAP_WAIT_MAX = 64;
+  localparam int SNAP_WAIT_W = $clog2(SNAP_WAIT_MAX + 1);
+
+  localparam logic [11:0] REG_SNAP_CTRL = 12'h000;
+  localparam logic [11:0] REG_SNAP_STATUS = 12'h008;
+  localparam logic [11:0] REG_SNAP_DATA = 12'h100;
+
+  typedef logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] row_t;
+
+  // One slot of the update pipeline: an increment, a snapshot read or a clear
+  typedef struct packed {
+    logic              valid;
+    logic              increment;
+    logic              snapshot;
+    logic              clear;
+    logic [FUNC_W-1:0] func;
+    counter_e          counter;
+  } slot_t;
+
+  // ===========================================================================
+  // Clear engine
+  // ===========================================================================
+  // The counter RAM holds no reset value, so every row is written with zeros
+  // after reset and on a PF FLR before events are taken.
+
+  logic              clearing_q;
+  logic [FUNC_W-1:0] clear_row_q;
+  logic              pf_reset_q;
+  logic              pf_reset_rise;
+
+  assign pf_reset_rise = cfg_func_ctrl.reset_req[PF_FUNC] && !pf_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clearing_q  <= 1'b1;
+      clear_row_q <= '0;
+      pf_reset_q  <= 1'b0;
+    end else begin
+      pf_reset_q <= cfg_func_ctrl.reset_req[PF_FUNC];
+      if (pf_reset_rise) begin
+        clearing_q  <= 1'b1;
+        clear_row_q <= '0;
+      end else if (clearing_q) begin
+        clear_row_q <= clear_row_q + 1'b1;
+        if (clear_row_q == FUNC_W'(NUM_FUNC - 1)) begin
+          clearing_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Source arbitration
+  // ===========================================================================
+
+  logic [      SRC_W-1:0] rr_next_q;
+  logic                   grant_any;
+  logic [      SRC_W-1:0] grant_src;
+  logic                   snap_pending_q;
+  logic [     FUNC_W-1:0] snap_func_q;
+  logic [SNAP_WAIT_W-1:0] snap_wait_q;
+  logic                   snap_take;
+
+  // Round robin from rr_next_q. NUM_COUNT_SRC is a power of two, so the
+  // source index wraps by itself.
+  always_comb begin
+    grant_any = 1'b0;
+    grant_src = '0;
+    for (int k = NUM_COUNT_SRC - 1; k >= 0; k--) begin
+      logic [SRC_W-1:0] candidate;
+      candidate = rr_next_q + SRC_W'(k);
+      if (src_stats_count_valid[candidate]) begin
+        grant_any = 1'b1;
+        grant_src = candidate;
+      end
+    end
+  end
+
+  // A snapshot takes an idle slot, or any slot once it has waited too long
+  assign snap_take = snap_pending_q && !clearing_q
+                   && (!grant_any || snap_wait_q == SNAP_WAIT_W'(SNAP_WAIT_MAX));
+
+  always_comb begin
+    for (int s = 0; s < NUM_COUNT_SRC; s++) begin
+      stats_src_count_ready[s] = !clearing_q && !snap_take && grant_any && grant_src == SRC_W'(s);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next_q <= '0;
+    end else if (grant_any && !clearing_q && !snap_take) begin
+      rr_next_q <= grant_src + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Update pipeline
+  // ===========================================================================
+  // s1 RAM read, s2 forward and low half add, s3 high half add,
+  // s4 RAM write, s5 row just written (read-during-write returns old data).
+
+  slot_t              slot_s1;
+  slot_t              slot_s2;
+  slot_t              slot_s3;
+  // The counter index is not used once the row is final
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t              slot_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
+  slot_t              slot_next;
+  logic               written_s5;
+  logic  [FUNC_W-1:0] written_func_s5;
+
+  row_t               ram_read_row;
+  row_t               row_s3;
+  row_t               row_s4;
+  row_t               row_s5;
+  logic               carry_s3;
+
+  always_comb begin
+    slot_next = '0;
+    if (clearing_q) begin
+      slot_next.valid = 1'b1;
+      slot_next.clear = 1'b1;
+      slot_next.func  = clear_row_q;
+    end else if (snap_take) begin
+      slot_next.valid    = 1'b1;
+      slot_next.snapshot = 1'b1;
+      slot_next.func     = snap_func_q;
+    end else if (grant_any) begin
+      slot_next.valid     = 1'b1;
+      slot_next.increment = 1'b1;
+      slot_next.func      = src_stats_count[grant_src].func;
+      slot_next.counter   = src_stats_count[grant_src].counter;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_s1         <= '0;
+      slot_s2         <= '0;
+      slot_s3         <= '0;
+      slot_s4         <= '0;
+      written_s5      <= 1'b0;
+      written_func_s5 <= '0;
+    end else begin
+      slot_s1         <= slot_next;
+      slot_s2         <= slot_s1;
+      slot_s3         <= slot_s2;
+      slot_s4         <= slot_s3;
+      written_s5      <= slot_s4.valid && !slot_s4.snapshot;
+      written_func_s5 <= slot_s4.func;
+    end
+  end
+
+  hep_ram_1r1w #(
+    .DEPTH(NUM_FUNC),
+    .WIDTH(ROW_W)
+  ) u_counter_ram (
+    .clk         (clk),
+    .read_i      (slot_s1.valid && !slot_s1.clear),
+    .read_addr_i (slot_s1.func),
+    .read_data_o (ram_read_row),
+    .write_i     (slot_s4.valid && (slot_s4.increment || slot_s4.clear)),
+    .write_addr_i(slot_s4.func),
+    .write_data_i(row_s4)
+  );
+
+  // Low half. The youngest older slot on the same row holds the freshest
+  // low halves: s3 has them final, s4 and s5 have the whole row final.
+  row_t row_low_src_s2;
+  row_t row_s2_next;
+  logic carry_s2_next;
+
+  always_comb begin
+    row_low_src_s2 = ram_read_row;
+    if (written_s5 && written_func_s5 == slot_s2.func) begin
+      row_low_src_s2 = row_s5;
+    end
+    if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s2.func) begin
+      row_low_src_s2 = row_s4;
+    end
+    if (slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s2.func) begin
+      row_low_src_s2 = row_s3;
+    end
+
+    row_s2_next   = row_low_src_s2;
+    carry_s2_next = 1'b0;
+    if (slot_s2.increment) begin
+      {carry_s2_next, row_s2_next[slot_s2.counter][HALF_W-1:0]} =
+          {1'b0, row_low_src_s2[slot_s2.counter][HALF_W-1:0]} + (HALF_W + 1)'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_s2.valid) begin
+      row_s3   <= row_s2_next;
+      carry_s3 <= carry_s2_next;
+    end
+  end
+
+  // High half. An older slot on the same row that was still in s3 when this
+  // one was in s2 is now in s4 with its high halves final.
+  row_t row_s3_next;
+
+  always_comb begin
+    row_s3_next = row_s3;
+    if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s3.func) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        row_s3_next[c][COUNTER_W-1:HALF_W] = row_s4[c][COUNTER_W-1:HALF_W];
+      end
+    end
+    if (slot_s3.increment) begin
+      row_s3_next[slot_s3.counter][COUNTER_W-1:HALF_W] =
+          row_s3_next[slot_s3.counter][COUNTER_W-1:HALF_W] + HALF_W'(carry_s3);
+    end
+    if (slot_s3.clear) begin
+      row_s3_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_s3.valid) begin
+      row_s4 <= row_s3_next;
+    end
+    if (slot_s4.valid) begin
+      row_s5 <= row_s4;
+    end
+  end
+
+  // ===========================================================================
+  // Snapshot
+  // ===========================================================================
+
+  row_t        snap_row_q;
+  logic        snap_done_q;
+  logic        snap_capture;
+  logic        reg_write;
+  logic        reg_read;
+  logic [11:0] reg_offset;
+  logic        snap_request;
+
+  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write && !mmio_reg_req.vf_bar;
+  assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
+  assign reg_offset = mmio_reg_req.offset[11:0];
+  assign snap_request = reg_write && reg_offset == REG_SNAP_CTRL && mmio_reg_req.byte_enable[0];
+  assign snap_capture = slot_s4.valid && slot_s4.snapshot && slot_s4.func == snap_func_q
+                      && !snap_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_pending_q <= 1'b0;
+      snap_func_q    <= '0;
+      snap_wait_q    <= '0;
+      snap_done_q    <= 1'b0;
+    end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
+      snap_pending_q <= 1'b0;
+      snap_func_q    <= '0;
+      snap_wait_q    <= '0;
+      snap_done_q    <= 1'b0;
+    end else begin
+      if (snap_request) begin
+        snap_pending_q <= 1'b1;
+        snap_func_q    <= mmio_reg_req.wdata[FUNC_W-1:0];
+        snap_wait_q    <= '0;
+        snap_done_q    <= 1'b0;
+      end else begin
+        if (snap_take) begin
+          snap_pending_q <= 1'b0;
+        end else if (snap_pending_q && snap_wait_q != SNAP_WAIT_W'(SNAP_WAIT_MAX)) begin
+          snap_wait_q <= snap_wait_q + 1'b1;
+        end
+        if (snap_capture) begin
+          snap_done_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A newer request while a snapshot is in flight replaces it, so only a
+  // capture of the row last asked for, with no request pending, sets done.
+  always_ff @(posedge clk) begin
+    if (snap_capture && !snap_request) begin
+      snap_row_q <= row_s4;
+    end
+  end
+
+  // ===========================================================================
+  // Register read
+  // ===========================================================================
+
+  logic [63:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    if (!mmio_reg_req.vf_bar) begin
+      if (reg_offset == REG_SNAP_STATUS) begin
+        read_data[0]    = snap_done_q;
+        read_data[14:8] = snap_func_q;
+      end
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        if (reg_offset == REG_SNAP_DATA + 12'(c * 8)) begin
+          read_data = 64'(snap_row_q[c]);
+        end
+      end
+      if (reg_offset == REG_SNAP_CTRL) begin
+        read_data[FUNC_W-1:0] = snap_func_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_mmio_rsp_valid <= 1'b0;
+    end else begin
+      reg_mmio_rsp_valid <= reg_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reg_read) begin
+      reg_mmio_rsp.rdata <= read_data;
+    end
+  end
+
+endmodule
