@@ -18,20 +18,34 @@ module hep_ram_1r1w_checker #(
   input logic [     WIDTH-1:0] write_data_i
 );
 
-  // The wrapper has no reset, so these hold from the first clock edge on
+  // The wrapper has no reset. Its controls come from flops that a simulation
+  // starting in reset clears only at the first clock edge, so the checks
+  // start after that edge.
+  // The disable condition is not sampled, so the flag that enables the checks
+  // is set at the second edge, where the attempt sees controls written by the
+  // first one.
+  logic [1:0] edges_seen;
+  logic       first_edge_done;
+
+  initial edges_seen = 2'b00;
+
+  always @(posedge clk) edges_seen <= {edges_seen[0], 1'b1};
+
+  assign first_edge_done = edges_seen[1];
+
   a_enable_known :
-  assert property (@(posedge clk) !$isunknown({read_i, write_i}));
+  assert property (@(posedge clk) disable iff (!first_edge_done) !$isunknown({read_i, write_i}));
 
   a_read_addr :
-  assert property (@(posedge clk) read_i |-> !$isunknown(read_addr_i) && 32'(read_addr_i) < DEPTH);
+  assert property (@(posedge clk) disable iff (!first_edge_done) read_i |-> !$isunknown(read_addr_i) && 32'(read_addr_i) < DEPTH);
 
   a_write_addr :
-  assert property (@(posedge clk) write_i |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!first_edge_done) write_i |-> !$isunknown(
     write_addr_i
   ) && 32'(write_addr_i) < DEPTH);
 
   a_write_data_known :
-  assert property (@(posedge clk) write_i |-> !$isunknown(write_data_i));
+  assert property (@(posedge clk) disable iff (!first_edge_done) write_i |-> !$isunknown(write_data_i));
 
 endmodule
 

@@ -17,18 +17,32 @@ module hep_ram_sp_checker #(
   input logic [     WIDTH-1:0] write_data_i
 );
 
-  // The wrapper has no reset, so these hold from the first clock edge on
+  // The wrapper has no reset. Its controls come from flops that a simulation
+  // starting in reset clears only at the first clock edge, so the checks
+  // start after that edge.
+  // The disable condition is not sampled, so the flag that enables the checks
+  // is set at the second edge, where the attempt sees controls written by the
+  // first one.
+  logic [1:0] edges_seen;
+  logic       first_edge_done;
+
+  initial edges_seen = 2'b00;
+
+  always @(posedge clk) edges_seen <= {edges_seen[0], 1'b1};
+
+  assign first_edge_done = edges_seen[1];
+
   a_req_known :
-  assert property (@(posedge clk) !$isunknown(req_i));
+  assert property (@(posedge clk) disable iff (!first_edge_done) !$isunknown(req_i));
 
   a_control_known :
-  assert property (@(posedge clk) req_i |-> !$isunknown({write_i, addr_i}));
+  assert property (@(posedge clk) disable iff (!first_edge_done) req_i |-> !$isunknown({write_i, addr_i}));
 
   a_addr_range :
-  assert property (@(posedge clk) req_i |-> 32'(addr_i) < DEPTH);
+  assert property (@(posedge clk) disable iff (!first_edge_done) req_i |-> 32'(addr_i) < DEPTH);
 
   a_write_data_known :
-  assert property (@(posedge clk) req_i && write_i |-> !$isunknown(write_data_i));
+  assert property (@(posedge clk) disable iff (!first_edge_done) req_i && write_i |-> !$isunknown(write_data_i));
 
 endmodule
 

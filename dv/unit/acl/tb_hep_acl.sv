@@ -237,7 +237,8 @@ module tb_hep_acl;
     lookup_key    = '0;
     rst_n         = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    #1;
+    rst_n = 1'b1;
     @(posedge clk);
 
     // Rules and readback of the staging registers

@@ -275,6 +275,7 @@ module tb_hep_irq;
     mmio_event    = '0;
     rst_n         = 1'b0;
     repeat (4) @(posedge clk);
+    #1;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 

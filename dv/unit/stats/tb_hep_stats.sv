@@ -219,6 +219,7 @@ module tb_hep_stats;
     reg_req_valid = 1'b0;
     rst_n         = 1'b0;
     repeat (4) @(posedge clk);
+    #1;
     rst_n = 1'b1;
 
     // Snapshots under traffic, then a final exact check of every row used

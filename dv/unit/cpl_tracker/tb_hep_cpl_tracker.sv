@@ -1,0 +1,575 @@
+// =============================================================================
+// tb_hep_cpl_tracker.sv : tags, reassembly, errors and timeouts
+// =============================================================================
+
+module tb_hep_cpl_tracker;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset, design
+  // ===========================================================================
+
+  localparam int WATCHDOG_CYCLES = 2000000;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  logic                          cpl_valid;
+  tlp_beat_t                     cpl_beat;
+  cpl_hdr_t                      cpl_hdr;
+  logic                          err_valid;
+  err_event_t                    err;
+  logic           [NUM_FUNC-1:0] outstanding;
+  func_ctrl_t                    cfg_func_ctrl;
+  logic           [NUM_FUNC-1:0] quiesce_ack;
+  logic           [NUM_FUNC-1:0] reset_ack;
+  logic                          alloc_valid     [NUM_CPL_CLIENTS];
+  tag_alloc_req_t                alloc           [NUM_CPL_CLIENTS];
+  logic                          alloc_ready     [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] alloc_tag       [NUM_CPL_CLIENTS];
+  logic                          done_valid      [NUM_CPL_CLIENTS];
+  read_done_t                    done            [NUM_CPL_CLIENTS];
+  logic                          rd_valid        [NUM_CPL_CLIENTS];
+  cpl_rd_req_t                   rd              [NUM_CPL_CLIENTS];
+  logic                          rd_data_valid   [NUM_CPL_CLIENTS];
+  logic           [  DATA_W-1:0] rd_data         [NUM_CPL_CLIENTS];
+  logic                          release_valid   [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] release_tag     [NUM_CPL_CLIENTS];
+  logic                          reserve_valid;
+  logic           [CPL_LINE_W:0] reserve_lines;
+  logic                          reserve_ready;
+  logic                          unreserve_valid;
+  logic           [CPL_LINE_W:0] unreserve_lines;
+  reg_req_t                      reg_req;
+  logic                          reg_req_valid;
+  logic                          reg_rsp_valid;
+  reg_rsp_t                      reg_rsp;
+
+  always #2 clk = ~clk;
+
+  hep_cpl_tracker dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .tlprx_cpl_valid          (cpl_valid),
+    .tlprx_cpl_beat           (cpl_beat),
+    .tlprx_cpl_hdr            (cpl_hdr),
+    .cpl_cfg_err_valid        (err_valid),
+    .cpl_cfg_err              (err),
+    .cpl_cfg_outstanding      (outstanding),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .cpl_cfg_quiesce_ack      (quiesce_ack),
+    .cpl_cfg_reset_ack        (reset_ack),
+    .client_cpl_alloc_valid   (alloc_valid),
+    .client_cpl_alloc         (alloc),
+    .cpl_client_alloc_ready   (alloc_ready),
+    .cpl_client_alloc_tag     (alloc_tag),
+    .cpl_client_done_valid    (done_valid),
+    .cpl_client_done          (done),
+    .client_cpl_rd_valid      (rd_valid),
+    .client_cpl_rd            (rd),
+    .cpl_client_rd_data_valid (rd_data_valid),
+    .cpl_client_rd_data       (rd_data),
+    .client_cpl_release_valid (release_valid),
+    .client_cpl_release_tag   (release_tag),
+    .dmatx_cpl_reserve_valid  (reserve_valid),
+    .dmatx_cpl_reserve_lines  (reserve_lines),
+    .cpl_dmatx_reserve_ready  (reserve_ready),
+    .dmatx_cpl_unreserve_valid(unreserve_valid),
+    .dmatx_cpl_unreserve_lines(unreserve_lines),
+    .mmio_reg_req             (reg_req),
+    .mmio_reg_req_valid       (reg_req_valid),
+    .reg_mmio_rsp_valid       (reg_rsp_valid),
+    .reg_mmio_rsp             (reg_rsp)
+  );
+
+  // ===========================================================================
+  // Host memory: the byte at an address is a hash of it
+  // ===========================================================================
+
+  function automatic logic [7:0] memory_byte(logic [63:0] address);
+    logic [63:0] mixed;
+    mixed = address * 64'h9E37_79B9_7F4A_7C15;
+    return mixed[39:32] ^ mixed[7:0];
+  endfunction
+
+  // ===========================================================================
+  // Reads in flight, keyed by tag
+  // ===========================================================================
+
+  typedef enum {
+    FATE_OK,
+    FATE_POISON,
+    FATE_UR,
+    FATE_CA,
+    FATE_DROP
+  } fate_e;
+
+  typedef struct {
+    bit           active;
+    int           client;
+    logic [63:0]  address;
+    int           length;
+    int           lines;
+    fate_e        fate;
+    read_status_e expected;
+    longint       issued;
+  } read_t;
+
+  read_t  reads           [NUM_TAGS];
+  int     errors;
+  int     checks;
+  int     reads_total;
+  int     reads_started;
+  int     reads_done;
+  int     split_pct;
+  int     error_pct;
+  int     drop_pct;
+  int     latency;
+  int     timeout_cycles;
+  bit     reorder;
+  longint cycle;
+  int     max_in_use;
+  int     unexpected_sent;
+  int     unexpected_seen;
+  int     timeouts_seen;
+  int     tx_reserved;
+
+  always @(posedge clk) cycle++;
+
+  // ===========================================================================
+  // Completion stream: TLPs queued per tag, sent one beat a cycle
+  // ===========================================================================
+
+  typedef struct {
+    cpl_hdr_t   header;
+    logic [7:0] payload[$];
+    longint     due;
+    int         tag;
+  } completion_t;
+
+  completion_t pending[$];
+
+  // Build the completions of one read: split at 64-byte boundaries chosen
+  // at random, each with its own byte count and lower address.
+  task automatic queue_completions(int tag);
+    read_t  r;
+    int     offset;
+    longint due;
+    r   = reads[tag];
+    due = cycle + latency + $urandom_range(0, latency / 4);
+    if (r.fate == FATE_DROP) return;
+    if (r.fate == FATE_UR || r.fate == FATE_CA) begin
+      completion_t c;
+      c.header            = '0;
+      c.header.tag        = TAG_W'(tag);
+      c.header.status     = r.fate == FATE_UR ? CPL_UR : CPL_CA;
+      c.header.byte_count = 12'(r.length);
+      c.header.lower_addr = r.address[6:0];
+      c.header.length_dw  = '0;
+      c.due               = due;
+      c.tag               = tag;
+      pending.push_back(c);
+      return;
+    end
+    offset = 0;
+    while (offset < r.length) begin
+      completion_t        c;
+      logic        [63:0] start;
+      int                 chunk;
+      int                 dword_start;
+      int                 dwords;
+      start = r.address + offset;
+      chunk = r.length - offset;
+      // Split at a 64-byte address boundary after at least one byte
+      if ($urandom_range(0, 99) < split_pct) begin
+        int to_boundary;
+        to_boundary = 64 - int'(start[5:0]);
+        to_boundary += 64 * $urandom_range(0, 3);
+        if (to_boundary < chunk) chunk = to_boundary;
+      end
+      dword_start         = int'(start[1:0]);
+      dwords              = (dword_start + chunk + 3) / 4;
+      c.header            = '0;
+      c.header.tag        = TAG_W'(tag);
+      c.header.status     = CPL_SC;
+      c.header.byte_count = 12'(r.length - offset);
+      c.header.lower_addr = start[6:0];
+      c.header.length_dw  = 10'(dwords);
+      c.header.poisoned   = r.fate == FATE_POISON && offset == 0;
+      for (int b = 0; b < dwords * 4; b++) begin
+        c.payload.push_back(memory_byte({start[63:2], 2'b00} + 64'(b)));
+      end
+      c.due = due;
+      c.tag = tag;
+      pending.push_back(c);
+      offset += chunk;
+    end
+  endtask
+
+  // Send one completion TLP: 3 DW header in bytes 0..11, payload after it
+  task automatic send_completion(completion_t c);
+    int total;
+    int beats;
+    total = 12 + c.payload.size();
+    beats = (total + BEAT_BYTES - 1) / BEAT_BYTES;
+    for (int b = 0; b < beats; b++) begin
+      @(posedge clk);
+      #1;
+      cpl_valid       = 1'b1;
+      cpl_beat        = '0;
+      cpl_beat.sop    = b == 0;
+      cpl_beat.eop    = b == beats - 1;
+      cpl_beat.eop_dw = 4'(((total - 1) % BEAT_BYTES) / 4);
+      cpl_hdr         = c.header;
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        int position;
+        position = b * BEAT_BYTES + i;
+        if (position >= 12 && position - 12 < c.payload.size()) begin
+          cpl_beat.data[i*8+:8] = c.payload[position-12];
+        end else if (position < 12) begin
+          cpl_beat.data[i*8+:8] = 8'(position);
+        end
+      end
+    end
+    @(posedge clk);
+    #1;
+    cpl_valid = 1'b0;
+  endtask
+
+  // Sender: picks the oldest due completion, or any due one when reordering,
+  // while keeping the completions of one tag in address order.
+  initial begin
+    cpl_valid = 1'b0;
+    cpl_beat  = '0;
+    cpl_hdr   = '0;
+    @(posedge rst_n);
+    forever begin
+      int pick;
+      pick = -1;
+      for (int i = 0; i < pending.size(); i++) begin
+        bit older_same_tag;
+        older_same_tag = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          if (pending[j].tag == pending[i].tag) older_same_tag = 1'b1;
+        end
+        if (pending[i].due <= cycle && !older_same_tag) begin
+          pick = i;
+          if (!reorder || $urandom_range(0, 2) == 0) break;
+        end
+      end
+      if (pick >= 0) begin
+        completion_t c;
+        c = pending[pick];
+        pending.delete(pick);
+        send_completion(c);
+      end else begin
+        @(posedge clk);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Clients
+  // ===========================================================================
+
+  function automatic int lines_touched(logic [63:0] address, int length);
+    return int'((address[5:0] + length + 63) / 64);
+  endfunction
+
+  task automatic client_read(int client);
+    logic  [63:0] address;
+    int           length;
+    int           lines;
+    fate_e        fate;
+    int           roll;
+    case (client)
+      CPL_CLIENT_XLATE: begin
+        address = {$urandom(), $urandom()} & 64'h000F_FFFF_FFFF_FFF8;
+        length  = 8;
+      end
+      CPL_CLIENT_QMGR: begin
+        address = {$urandom(), $urandom()} & 64'h000F_FFFF_FFFF_FF80;
+        length  = 16 * $urandom_range(1, 8);
+      end
+      default: begin
+        // Inside one 512-byte block, as TX DMA splits its reads
+        int start_in_block;
+        address        = {$urandom(), $urandom()} & 64'h000F_FFFF_FFFF_FE00;
+        start_in_block = $urandom_range(0, 511);
+        length         = $urandom_range(1, 512 - start_in_block);
+        address += 64'(start_in_block);
+      end
+    endcase
+    lines = lines_touched(address, length);
+    roll  = $urandom_range(0, 99);
+    fate  = FATE_OK;
+    if (roll < drop_pct) fate = FATE_DROP;
+    else if (roll < drop_pct + error_pct) fate = fate_e'($urandom_range(1, 3));
+
+    // TX reads draw on a reservation made first
+    if (client == CPL_CLIENT_DMA_TX) begin
+      @(posedge clk);
+      #1;
+      reserve_valid = 1'b1;
+      reserve_lines = (CPL_LINE_W + 1)'(lines);
+      @(posedge clk);
+      while (!reserve_ready) @(posedge clk);
+      #1;
+      reserve_valid = 1'b0;
+    end
+
+    @(posedge clk);
+    #1;
+    alloc_valid[client]    = 1'b1;
+    alloc[client].func     = FUNC_W'($urandom_range(0, NUM_FUNC - 1));
+    alloc[client].lines    = READ_LINES_W'(lines);
+    alloc[client].reserved = client == CPL_CLIENT_DMA_TX;
+    @(posedge clk);
+    while (!alloc_ready[client]) @(posedge clk);
+    begin
+      int tag;
+      tag = int'(alloc_tag[client]);
+      #1;
+      alloc_valid[client] = 1'b0;
+      if (reads[tag].active) begin
+        $error("tag %0d granted while still in use", tag);
+        errors++;
+      end
+      if (client == CPL_CLIENT_DMA_TX && (tag < 0 || tag >= 80)) begin
+        $error("TX tag %0d outside the TX range", tag);
+        errors++;
+      end
+      reads[tag].active  = 1'b1;
+      reads[tag].client  = client;
+      reads[tag].address = address;
+      reads[tag].length  = length;
+      reads[tag].lines   = lines;
+      reads[tag].fate    = fate;
+      reads[tag].issued  = cycle;
+      case (fate)
+        FATE_OK:     reads[tag].expected = RD_OK;
+        FATE_POISON: reads[tag].expected = RD_POISON;
+        FATE_UR:     reads[tag].expected = RD_UR;
+        FATE_CA:     reads[tag].expected = RD_CA;
+        default:     reads[tag].expected = RD_TIMEOUT;
+      endcase
+      reads_started++;
+      queue_completions(tag);
+    end
+  endtask
+
+  for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
+    initial begin
+      alloc_valid[c]   = 1'b0;
+      alloc[c]         = '0;
+      rd_valid[c]      = 1'b0;
+      rd[c]            = '0;
+      release_valid[c] = 1'b0;
+      release_tag[c]   = '0;
+      @(posedge rst_n);
+      repeat (300) @(posedge clk);
+      while (reads_started < reads_total) begin
+        client_read(c);
+        repeat ($urandom_range(0, 3)) @(posedge clk);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Done events: check status and data, then release
+  // ===========================================================================
+
+  typedef struct {
+    int client;
+    int tag;
+  } finished_t;
+
+  finished_t finished[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        if (done_valid[c]) begin
+          int tag;
+          tag = int'(done[c].tag);
+          checks++;
+          if (!reads[tag].active || reads[tag].client != c) begin
+            $error("done for tag %0d that client %0d did not hold", tag, c);
+            errors++;
+          end else if (done[c].status != reads[tag].expected) begin
+            $error("tag %0d: status %s, expected %s", tag, done[c].status.name(),
+                   reads[tag].expected.name());
+            errors++;
+          end else begin
+            if (done[c].status == RD_TIMEOUT) timeouts_seen++;
+            if (c == CPL_CLIENT_XLATE && done[c].status == RD_OK) begin
+              for (int b = 0; b < 8; b++) begin
+                if (done[c].first_qword[b*8+:8] != memory_byte(reads[tag].address + 64'(b))) begin
+                  $error("walk tag %0d: first qword byte %0d wrong", tag, b);
+                  errors++;
+                  break;
+                end
+              end
+            end
+            finished.push_back('{client: c, tag: tag});
+          end
+        end
+      end
+    end
+  end
+
+  // Reader: one finished read at a time, lines read back and compared
+  initial begin
+    @(posedge rst_n);
+    forever begin
+      if (finished.size() == 0) begin
+        @(posedge clk);
+      end else begin
+        finished_t f;
+        read_t     r;
+        f = finished.pop_front();
+        r = reads[f.tag];
+        if (r.expected == RD_OK && f.client != CPL_CLIENT_XLATE) begin
+          for (int line = 0; line < r.lines; line++) begin
+            @(posedge clk);
+            #1;
+            rd_valid[f.client] = 1'b1;
+            rd[f.client].tag   = TAG_W'(f.tag);
+            rd[f.client].line  = 3'(line);
+            @(posedge clk);
+            #1;
+            rd_valid[f.client] = 1'b0;
+            @(posedge clk);
+            #1;
+            if (!rd_data_valid[f.client]) begin
+              $error("read data of tag %0d not valid two cycles after the request", f.tag);
+              errors++;
+            end
+            for (int b = 0; b < 64; b++) begin
+              logic [63:0] address;
+              address = {r.address[63:6], 6'b0} + 64'(line * 64 + b);
+              if (address >= r.address && address < r.address + 64'(r.length)) begin
+                checks++;
+                if (rd_data[f.client][b*8+:8] != memory_byte(address)) begin
+                  $error(
+                    "tag %0d line %0d byte %0d: %02h, expected %02h (address %0h, start %0h, length %0d)",
+                    f.tag, line, b, rd_data[f.client][b*8+:8], memory_byte(address), address,
+                    r.address, r.length);
+                  errors++;
+                  break;
+                end
+              end
+            end
+          end
+        end
+        // Release, and for TX hand back nothing: the whole reservation was used
+        @(posedge clk);
+        #1;
+        reads[f.tag].active     = 1'b0;
+        release_valid[f.client] = 1'b1;
+        release_tag[f.client]   = TAG_W'(f.tag);
+        @(posedge clk);
+        #1;
+        release_valid[f.client] = 1'b0;
+        reads_done++;
+        // A dropped read may still get a late completion after its timeout
+        if (r.fate == FATE_DROP && $urandom_range(0, 1) == 0) begin
+          completion_t c;
+          c.header            = '0;
+          c.header.tag        = TAG_W'(f.tag);
+          c.header.status     = CPL_SC;
+          c.header.byte_count = 12'(r.length);
+          c.header.lower_addr = r.address[6:0];
+          c.header.length_dw  = 10'((int'(r.address[1:0]) + r.length + 3) / 4);
+          for (int b = 0; b < c.header.length_dw * 4; b++) c.payload.push_back(8'h00);
+          c.due = cycle;
+          c.tag = 1000 + f.tag;
+          // Sent only while the tag is still unused, so it is unexpected
+          pending.push_back(c);
+          unexpected_sent++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err.kind == ERR_UNEXPECTED_CPL) unexpected_seen++;
+  end
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    reads_total    = 500;
+    split_pct      = 30;
+    error_pct      = 0;
+    drop_pct       = 0;
+    latency        = 200;
+    timeout_cycles = 0;
+    reorder        = 1'b0;
+    errors         = 0;
+    checks         = 0;
+    reads_started  = 0;
+    reads_done     = 0;
+    void'($value$plusargs("READS=%d", reads_total));
+    void'($value$plusargs("SPLIT_PCT=%d", split_pct));
+    void'($value$plusargs("ERROR_PCT=%d", error_pct));
+    void'($value$plusargs("DROP_PCT=%d", drop_pct));
+    void'($value$plusargs("LATENCY=%d", latency));
+    void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
+    void'($value$plusargs("REORDER=%d", reorder));
+    foreach (reads[t]) reads[t].active = 1'b0;
+    cfg_func_ctrl   = '0;
+    reserve_valid   = 1'b0;
+    reserve_lines   = '0;
+    unreserve_valid = 1'b0;
+    unreserve_lines = '0;
+    reg_req         = '0;
+    reg_req_valid   = 1'b0;
+    rst_n           = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    if (timeout_cycles != 0) begin
+      @(posedge clk);
+      #1;
+      reg_req.write       = 1'b1;
+      reg_req.offset      = PF_CPL_BASE;
+      reg_req.byte_enable = '1;
+      reg_req.wdata       = 64'(timeout_cycles);
+      reg_req_valid       = 1'b1;
+      @(posedge clk);
+      #1;
+      reg_req_valid = 1'b0;
+    end
+
+    wait (reads_done == reads_total);
+    repeat (latency * 2 + 200) @(posedge clk);
+    if (outstanding != '0) begin
+      $error("outstanding reads reported after every read finished: %0h", outstanding);
+      errors++;
+    end
+    if (drop_pct > 0 && timeouts_seen == 0) begin
+      $error("no timeout seen");
+      errors++;
+    end
+    $display("cpl_tracker: %0d reads, %0d checks, %0d timeouts, %0d/%0d unexpected, %0d errors",
+             reads_done, checks, timeouts_seen, unexpected_seen, unexpected_sent, errors);
+    if (unexpected_seen < unexpected_sent) begin
+      $error("late completions not all reported as unexpected");
+      errors++;
+    end
+    if (errors == 0 && checks > reads_total) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog: %0d of %0d reads done", reads_done, reads_total);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

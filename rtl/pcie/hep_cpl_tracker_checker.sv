@@ -1,0 +1,98 @@
+// =============================================================================
+// hep_cpl_tracker_checker.sv : tag reuse, done events and buffer budget
+// =============================================================================
+
+module hep_cpl_tracker_checker
+  import hep_pkg::*;
+(
+  input logic                            clk,
+  input logic                            rst_n,
+  input logic           [  NUM_TAGS-1:0] tag_free_q,
+  input logic                            alloc_valid     [NUM_CPL_CLIENTS],
+  input tag_alloc_req_t                  alloc           [NUM_CPL_CLIENTS],
+  input logic                            alloc_ready     [NUM_CPL_CLIENTS],
+  input logic           [     TAG_W-1:0] alloc_tag       [NUM_CPL_CLIENTS],
+  input logic                            finish_now,
+  input logic           [     TAG_W-1:0] finish_tag,
+  input logic                            finish_done_sent,
+  input logic                            finish_expecting,
+  input logic                            sweep_take,
+  input logic                            retire_any,
+  input logic                            retire_expecting,
+  input logic           [CPL_LINE_W+1:0] tx_committed_q,
+  input logic                            reserve_valid,
+  input logic           [  CPL_LINE_W:0] reserve_lines,
+  input logic                            reserve_ready
+);
+
+  // A tag returns to the pool only after its last completion or timeout
+  assert_retire_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_any |-> !retire_expecting);
+
+  // Each read reports once, and only when no completion is still expected.
+  // A timeout ends the expectation in the cycle it reports.
+  assert_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_now |-> !finish_done_sent);
+
+  assert_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_now && !sweep_take |-> !finish_expecting);
+
+  // The TX share is never overcommitted
+  assert_tx_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_committed_q <= (CPL_LINE_W + 2)'(CPL_TX_LINES));
+
+  assert_reserve_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reserve_valid && !reserve_ready |=> reserve_valid && $stable(
+    reserve_lines
+  ));
+
+  for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
+    assert_alloc_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(
+      alloc[c]
+    ));
+
+    assert_alloc_lines :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid[c] |-> alloc[c].lines != '0
+        && alloc[c].lines <= READ_LINES_W'(READ_LINES_MAX));
+  end
+
+  // Descriptor and walk tags are granted from the free pool
+  assert_desc_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready[CPL_CLIENT_QMGR] |-> tag_free_q[alloc_tag[CPL_CLIENT_QMGR][TAG_INDEX_W-1:0]]);
+
+  assert_walk_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready[CPL_CLIENT_XLATE] |-> tag_free_q[alloc_tag[CPL_CLIENT_XLATE][TAG_INDEX_W-1:0]]);
+
+  assert_desc_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[CPL_CLIENT_QMGR] |-> alloc[CPL_CLIENT_QMGR].lines <= READ_LINES_W'(2));
+
+endmodule
+
+bind hep_cpl_tracker hep_cpl_tracker_checker u_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .tag_free_q      (tag_free_q),
+  .alloc_valid     (client_cpl_alloc_valid),
+  .alloc           (client_cpl_alloc),
+  .alloc_ready     (cpl_client_alloc_ready),
+  .alloc_tag       (cpl_client_alloc_tag),
+  .finish_now      (finish_now),
+  .finish_tag      (finish_tag),
+  .finish_done_sent(tag_q[finish_tag[TAG_INDEX_W-1:0]].done_sent),
+  .finish_expecting(tag_q[finish_tag[TAG_INDEX_W-1:0]].expecting),
+  .retire_any      (retire_any),
+  .retire_expecting(tag_q[retire_tag].expecting),
+  .tx_committed_q  (tx_committed_q),
+  .reserve_valid   (dmatx_cpl_reserve_valid),
+  .reserve_lines   (dmatx_cpl_reserve_lines),
+  .reserve_ready   (cpl_dmatx_reserve_ready)
+);

@@ -1,0 +1,1 @@
+rtl/pcie/hep_cpl_tracker_checker.sv
