@@ -45,8 +45,10 @@ else
   mapfile -t dirs < <(find dv -name tests.txt -printf '%h\n' | sort)
 fi
 
+# Each run keeps its own list, so that runs at the same time do not mix
 mkdir -p build/tests
-list=build/tests/list.txt
+run_dir=$(mktemp -d build/tests/run.XXXXXX)
+list=$run_dir/list.txt
 : >"$list"
 declare -A seen=()
 reserved=' lint elab synth tests venv '

@@ -28,15 +28,19 @@ module hep_stats_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken));
 
   for (genvar s = 0; s < NUM_COUNT_SRC; s++) begin : g_source
+    // A packed copy, because sampled functions of an element of an unpacked
+    // struct array are not supported by every simulator
+    count_event_t source_event;
+
+    assign source_event = src_stats_count[s];
+
     assert_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
         src_stats_count_valid[s] && !stats_src_count_ready[s] |=> src_stats_count_valid[s]);
 
     assert_event_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        src_stats_count_valid[s] && !stats_src_count_ready[s] |=> $stable(
-      src_stats_count[s]
-    ));
+        src_stats_count_valid[s] && !stats_src_count_ready[s] |=> $stable(source_event));
 
     assert_function_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)

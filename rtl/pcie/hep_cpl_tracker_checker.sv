@@ -50,11 +50,15 @@ module hep_cpl_tracker_checker
   ));
 
   for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
+    // A packed copy, because sampled functions of an element of an unpacked
+    // struct array are not supported by every simulator
+    tag_alloc_req_t client_request;
+
+    assign client_request = alloc[c];
+
     assert_alloc_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(
-      alloc[c]
-    ));
+        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(client_request));
 
     assert_alloc_lines :
     assert property (@(posedge clk) disable iff (!rst_n)

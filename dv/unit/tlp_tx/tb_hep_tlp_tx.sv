@@ -1,0 +1,1004 @@
+// =============================================================================
+// tb_hep_tlp_tx.sv : egress headers, payload, ordering and credits
+// =============================================================================
+
+module tb_hep_tlp_tx;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int LIVENESS_CYCLES = 600;
+  localparam int NUM_CLASS = 3;
+  localparam int CLASS_P = 0;
+  localparam int CLASS_NP = 1;
+  localparam int CLASS_CPL = 2;
+
+  int unsigned                       stimulus_cycles;
+  int unsigned                       ready_pct;
+  int unsigned                       data_gap_pct;
+  int unsigned                       infinite_mask;
+  bit                                starve_enable;
+  bit                                quiesce_enable;
+  bit                                link_bounce_enable;
+  bit                                throughput_mode;
+  int unsigned                       min_accept_pct;
+  int unsigned                       min_beat_pct;
+  int unsigned                       source_mask;
+  int unsigned                       weight_rd;
+  int unsigned                       weight_wr;
+  int unsigned                       weight_cpl;
+  int unsigned                       weight_cpld;
+  int unsigned                       weight_msg;
+  int unsigned                       max_write_bytes;
+  int unsigned                       max_read_bytes;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+  logic             [    DATA_W-1:0] pcie_tx_data;
+  logic                              pcie_tx_sop;
+  logic                              pcie_tx_eop;
+  logic             [DW_INDEX_W-1:0] pcie_tx_eop_dw;
+  logic                              pcie_tx_valid;
+  logic                              pcie_tx_ready;
+  tx_credit_limit_t                  credit_limit;
+  logic                              pcie_link_up;
+  func_ctrl_t                        func_ctrl;
+  logic             [  NUM_FUNC-1:0] quiesce_ack;
+  logic             [  NUM_FUNC-1:0] reset_ack;
+  logic                              req_valid          [NUM_EGRESS_SRC];
+  egress_req_t                       req                [NUM_EGRESS_SRC];
+  logic                              req_ready          [NUM_EGRESS_SRC];
+  logic                              data_valid         [NUM_EGRESS_SRC];
+  egress_data_t                      data               [NUM_EGRESS_SRC];
+  logic                              data_ready         [NUM_EGRESS_SRC];
+
+  always #2 clk = ~clk;
+
+  hep_tlp_tx dut (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pcie_tx_data           (pcie_tx_data),
+    .pcie_tx_sop            (pcie_tx_sop),
+    .pcie_tx_eop            (pcie_tx_eop),
+    .pcie_tx_eop_dw         (pcie_tx_eop_dw),
+    .pcie_tx_valid          (pcie_tx_valid),
+    .pcie_tx_ready          (pcie_tx_ready),
+    .pcie_tlptx_credit_limit(credit_limit),
+    .pcie_link_up           (pcie_link_up),
+    .cfg_func_ctrl          (func_ctrl),
+    .tlptx_cfg_quiesce_ack  (quiesce_ack),
+    .tlptx_cfg_reset_ack    (reset_ack),
+    .src_tlptx_req_valid    (req_valid),
+    .src_tlptx_req          (req),
+    .tlptx_src_req_ready    (req_ready),
+    .src_tlptx_data_valid   (data_valid),
+    .src_tlptx_data         (data),
+    .tlptx_src_data_ready   (data_ready)
+  );
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int unsigned errors;
+  int unsigned checks;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", message);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Request item
+  // ===========================================================================
+
+  class tx_item;
+    rand egress_kind_e              kind;
+    rand logic         [FUNC_W-1:0] func;
+    rand logic         [       7:0] tag;
+    rand bit                        wide;
+    rand logic         [      63:0] addr;
+    rand int unsigned               size_class;
+    int unsigned                    byte_count;
+    rand logic         [      15:0] cpl_requester_id;
+    rand cpl_status_e               cpl_status;
+    rand logic         [      11:0] cpl_byte_count;
+    rand logic         [       6:0] cpl_lower_addr;
+    rand logic         [       2:0] cpl_tc;
+    rand logic         [       2:0] cpl_attr;
+    rand msg_code_e                 msg_code;
+    int unsigned                    w_rd;
+    int unsigned                    w_wr;
+    int unsigned                    w_cpl;
+    int unsigned                    w_cpld;
+    int unsigned                    w_msg;
+    int unsigned                    write_max;
+    int unsigned                    read_max;
+    byte unsigned                   payload          [$];
+    int unsigned                    source;
+    int unsigned                    accept_cycle;
+
+    constraint c_kind {
+      kind dist {
+        EG_MEM_RD := w_rd,
+        EG_MEM_WR := w_wr,
+        EG_CPL    := w_cpl,
+        EG_CPL_D  := w_cpld,
+        EG_MSG    := w_msg
+      };
+    }
+    constraint c_func {func <= 7'(NUM_VF);}
+    constraint c_addr {
+      wide -> addr[63:32] != 32'd0;
+      !wide -> addr[63:32] == 32'd0;
+    }
+    constraint c_size_class {
+      size_class dist {
+        0 := 30,
+        1 := 30,
+        2 := 30,
+        3 := 10
+      };
+    }
+    constraint c_completion {kind == EG_CPL_D -> cpl_status == CPL_SC;}
+
+    // Sizes are drawn here rather than in constraints, so that every solver
+    // gives the same mix of short, medium and long requests.
+    function void post_randomize();
+      int unsigned limit;
+      int unsigned low;
+      int unsigned high;
+      limit = (kind == EG_MEM_RD) ? read_max : write_max;
+      case (size_class)
+        0: begin
+          low  = 1;
+          high = 8;
+        end
+        1: begin
+          low  = 9;
+          high = 64;
+        end
+        2: begin
+          low  = 65;
+          high = 256;
+        end
+        default: begin
+          low  = 257;
+          high = 4096;
+        end
+      endcase
+      if (high > limit) high = limit;
+      if (low > high) low = 1;
+      byte_count = (kind inside {EG_CPL, EG_MSG}) ? 0 : $urandom_range(low, high);
+      // Requests stay inside one 4 KB page
+      if ((kind inside {EG_MEM_RD, EG_MEM_WR}) && (32'(addr[11:0]) + byte_count > 4096)) begin
+        addr[11:0] = 12'(32'(addr[11:0]) % (4096 - byte_count + 1));
+      end
+      if (kind == EG_CPL_D && cpl_byte_count != 0 && 32'(cpl_byte_count) < byte_count) begin
+        cpl_byte_count = 12'(byte_count);
+      end
+      payload.delete();
+      for (int unsigned i = 0; i < byte_count; i++) begin
+        payload.push_back(8'($urandom));
+      end
+    endfunction
+
+    function egress_req_t to_req();
+      egress_req_t r;
+      r.kind             = kind;
+      r.func             = func;
+      r.tag              = tag;
+      r.addr             = addr;
+      r.byte_count       = BYTE_COUNT_W'(byte_count);
+      r.cpl_requester_id = cpl_requester_id;
+      r.cpl_status       = cpl_status;
+      r.cpl_byte_count   = cpl_byte_count;
+      r.cpl_lower_addr   = cpl_lower_addr;
+      r.cpl_tc           = cpl_tc;
+      r.cpl_attr         = cpl_attr;
+      r.msg_code         = msg_code;
+      return r;
+    endfunction
+
+    function int unsigned tlp_class();
+      case (kind)
+        EG_MEM_RD:        return CLASS_NP;
+        EG_CPL, EG_CPL_D: return CLASS_CPL;
+        default:          return CLASS_P;
+      endcase
+    endfunction
+
+    function int unsigned offset();
+      return (kind == EG_CPL_D) ? int'(cpl_lower_addr[1:0]) : int'(addr[1:0]);
+    endfunction
+
+    // Dwords covered by the payload, from the first to the last enabled byte
+    function int unsigned span_dwords();
+      int unsigned first_dw;
+      int unsigned last_dw;
+      first_dw = offset() / 4;
+      last_dw  = (offset() + byte_count - 1) / 4;
+      return last_dw - first_dw + 1;
+    endfunction
+
+    function int unsigned data_credits();
+      if (kind inside {EG_MEM_WR, EG_CPL_D}) begin
+        return (span_dwords() + 3) / 4;
+      end
+      return 0;
+    endfunction
+
+    function bit counted();
+      return kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG};
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Link partner credits
+  // ===========================================================================
+
+  class credit_partner;
+    int unsigned hdr_cap      [NUM_CLASS];
+    int unsigned data_cap     [NUM_CLASS];
+    int unsigned hdr_received [NUM_CLASS];
+    int unsigned data_received[NUM_CLASS];
+    int unsigned hdr_released [NUM_CLASS];
+    int unsigned data_released[NUM_CLASS];
+    int unsigned hdr_used     [NUM_CLASS];
+    int unsigned data_used    [NUM_CLASS];
+    bit          starved      [NUM_CLASS];
+    bit          hdr_infinite [NUM_CLASS];
+    bit          data_infinite[NUM_CLASS];
+
+    // Starts the link with fresh buffers. Data buffers hold at least one
+    // largest write, or that write could never issue.
+    function void link_start(int unsigned infinite);
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        hdr_cap[c]       = $urandom_range(1, 40);
+        data_cap[c]      = $urandom_range(17, 300);
+        hdr_received[c]  = 0;
+        data_received[c] = 0;
+        hdr_released[c]  = 0;
+        data_released[c] = 0;
+        hdr_used[c]      = 0;
+        data_used[c]     = 0;
+        starved[c]       = 1'b0;
+        hdr_infinite[c]  = infinite[2*c];
+        data_infinite[c] = infinite[2*c+1];
+      end
+    endfunction
+
+    function int unsigned hdr_limit(int c);
+      return (hdr_cap[c] + hdr_released[c]) % 256;
+    endfunction
+
+    function int unsigned data_limit(int c);
+      return (data_cap[c] + data_released[c]) % 4096;
+    endfunction
+
+    // The credit test of the PCI Express Base Specification
+    function bit fits(int c, int unsigned data_need);
+      bit hdr_ok;
+      bit data_ok;
+      hdr_ok = hdr_infinite[c] || (((hdr_limit(c) - hdr_used[c] - 1) % 256) <= 128);
+      data_ok = data_infinite[c] || (data_need == 0) ||
+        (((data_limit(c) - data_used[c] - data_need) % 4096) <= 2048);
+      return hdr_ok && data_ok;
+    endfunction
+
+    function void consume(int c, int unsigned data_need);
+      hdr_used[c] += 1;
+      data_used[c] += data_need;
+    endfunction
+
+    function void receive(int c, int unsigned data_need);
+      hdr_received[c] += 1;
+      data_received[c] += data_need;
+    endfunction
+
+    function void release_some();
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (!starved[c] && ($urandom_range(0, 99) < 30)) begin
+          int unsigned step;
+          step = $urandom_range(1, 4);
+          if (hdr_received[c] - hdr_released[c] < step) step = hdr_received[c] - hdr_released[c];
+          hdr_released[c] += step;
+          step = $urandom_range(1, 24);
+          if (data_received[c] - data_released[c] < step)
+            step = data_received[c] - data_released[c];
+          data_released[c] += step;
+        end
+      end
+    endfunction
+
+    function tx_credit_limit_t limits();
+      tx_credit_limit_t l;
+      l.ph       = 8'(hdr_limit(CLASS_P));
+      l.pd       = 12'(data_limit(CLASS_P));
+      l.nph      = 8'(hdr_limit(CLASS_NP));
+      l.npd      = 12'(data_limit(CLASS_NP));
+      l.cplh     = 8'(hdr_limit(CLASS_CPL));
+      l.cpld     = 12'(data_limit(CLASS_CPL));
+      l.ph_inf   = hdr_infinite[CLASS_P];
+      l.pd_inf   = data_infinite[CLASS_P];
+      l.nph_inf  = hdr_infinite[CLASS_NP];
+      l.npd_inf  = data_infinite[CLASS_NP];
+      l.cplh_inf = hdr_infinite[CLASS_CPL];
+      l.cpld_inf = data_infinite[CLASS_CPL];
+      return l;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Source with one request port and its payload port
+  // ===========================================================================
+
+  class tx_source;
+    int unsigned index;
+    bit          presenting;
+    tx_item      current;
+    tx_item      data_queue      [$];
+    int unsigned data_beat;
+    bit          data_presenting;
+    int unsigned waited;
+
+    function new(int unsigned i);
+      index = i;
+    endfunction
+
+    function void new_item(bit [NUM_FUNC-1:0] blocked);
+      tx_item item;
+      item           = new();
+      item.w_rd      = weight_rd;
+      item.w_wr      = weight_wr;
+      item.w_cpl     = weight_cpl;
+      item.w_cpld    = weight_cpld;
+      item.w_msg     = weight_msg;
+      item.write_max = max_write_bytes;
+      item.read_max  = max_read_bytes;
+      if (!item.randomize()) begin
+        check(1'b0, "item randomize failed");
+      end
+      // Requests of a function in reset are not started, but completions are
+      if (item.counted()) begin
+        while (blocked[item.func]) begin
+          item.func = 7'($urandom_range(0, NUM_VF));
+        end
+      end
+      item.source = index;
+      current     = item;
+      presenting  = 1'b1;
+    endfunction
+
+    function egress_data_t data_beat_value();
+      egress_data_t beat;
+      tx_item       item;
+      item = data_queue[0];
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        int unsigned position;
+        position          = data_beat * BEAT_BYTES + b;
+        beat.data[b*8+:8] = (position < item.byte_count) ? item.payload[position] : 8'($urandom);
+      end
+      beat.last = ((data_beat + 1) * BEAT_BYTES >= item.byte_count);
+      return beat;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Stream decoder, written from the TLP layouts of the base specification
+  // ===========================================================================
+
+  class tlp_decoder;
+    logic [31:0] dwords     [$];
+    bit          inside_tlp;
+
+    // Header byte n of the specification is bits 31-8(n%4) : 24-8(n%4) of DW n/4
+    function byte unsigned header_byte(int n);
+      return dwords[n/4][31-8*(n%4)-:8];
+    endfunction
+
+    // Payload byte k of the dword stream after the header, little-endian
+    function byte unsigned payload_byte(int header_dwords, int k);
+      return dwords[header_dwords+k/4][8*(k%4)+:8];
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Environment state
+  // ===========================================================================
+
+  credit_partner                partner;
+  tx_source                     sources              [NUM_EGRESS_SRC];
+  tlp_decoder                   decoder;
+  tx_item                       expected             [             $];
+  int unsigned                  inflight             [      NUM_FUNC];
+  bit            [NUM_FUNC-1:0] blocked;
+  bit                           sources_paused;
+  bit                           link_state;
+  int unsigned                  cycle;
+  int unsigned                  accepted_total;
+  int unsigned                  decoded_total;
+  int unsigned                  kind_count           [             5];
+  int unsigned                  posted_while_blocked;
+  int unsigned                  quiesce_rounds;
+  int unsigned                  link_bounces;
+  int unsigned                  beats_total;
+  int unsigned                  window_cycles;
+  int unsigned                  window_accepts;
+  int unsigned                  window_beats;
+  int unsigned                  offsets_seen;
+  int unsigned                  wide_seen;
+
+  // Quiesce sequencer
+  typedef enum int {
+    Q_IDLE,
+    Q_WAIT_ACK,
+    Q_QUIESCED,
+    Q_WAIT_RESET,
+    Q_RELEASED
+  } quiesce_state_e;
+  quiesce_state_e                q_state;
+  int unsigned                   q_func;
+  int unsigned                   q_timer;
+  bit             [NUM_FUNC-1:0] presented_last;
+
+  // ===========================================================================
+  // Expected TLP against the decoded one
+  // ===========================================================================
+
+  function automatic void compare(tx_item item);
+    int unsigned        hdr_dw;
+    int unsigned        fmt;
+    int unsigned        tlp_type;
+    int unsigned        length;
+    int unsigned        want_length;
+    int unsigned        total;
+    bit          [ 3:0] want_first;
+    bit          [ 3:0] want_last;
+    logic        [63:0] address;
+    string              id;
+
+    id = $sformatf(
+      "TLP %0d (source %0d, kind %s, func %0d, addr %h, bytes %0d)",
+      decoded_total,
+      item.source,
+      item.kind.name(),
+      item.func,
+      item.addr,
+      item.byte_count
+    );
+    fmt = decoder.header_byte(0) >> 5;
+    tlp_type = decoder.header_byte(0) & 8'h1f;
+    hdr_dw = fmt[0] ? 4 : 3;
+    length = ((decoder.header_byte(2) & 3) << 8) | decoder.header_byte(3);
+    if (length == 0 && fmt[1]) length = 1024;
+
+    // Fmt and type
+    case (item.kind)
+      EG_MEM_RD: check(fmt == (item.wide ? 1 : 0) && tlp_type == 0, {id, ": fmt/type"});
+      EG_MEM_WR: check(fmt == (item.wide ? 3 : 2) && tlp_type == 0, {id, ": fmt/type"});
+      EG_CPL:    check(fmt == 0 && tlp_type == 5'b01010, {id, ": fmt/type"});
+      EG_CPL_D:  check(fmt == 2 && tlp_type == 5'b01010, {id, ": fmt/type"});
+      default:   check(fmt == 1 && tlp_type == 5'b10000, {id, ": fmt/type"});
+    endcase
+
+    // TD, EP, TC and attributes
+    check((decoder.header_byte(2) & 8'hc0) == 0, {id, ": TD or EP set"});
+    if (item.kind inside {EG_CPL, EG_CPL_D}) begin
+      check(((decoder.header_byte(1) >> 4) & 7) == item.cpl_tc, {id, ": completion TC"});
+      check({decoder.header_byte(1) [2], decoder.header_byte(2) [5:4]} == item.cpl_attr, {
+            id, ": completion attributes"});
+    end else begin
+      check((decoder.header_byte(1) & 8'h74) == 0 && (decoder.header_byte(2) & 8'h30) == 0, {
+            id, ": TC or attributes set"});
+    end
+
+    // Length and size on the stream
+    if (item.kind inside {EG_MEM_RD, EG_MEM_WR, EG_CPL_D}) begin
+      want_length = item.span_dwords();
+    end else begin
+      want_length = 0;
+    end
+    if (item.kind == EG_MEM_RD) begin
+      check((length == want_length) || (length == 0 && want_length == 1024), $sformatf(
+            "%s: length %0d, want %0d", id, length, want_length));
+    end else begin
+      check(length == want_length, $sformatf("%s: length %0d, want %0d", id, length, want_length));
+    end
+    total = hdr_dw + ((item.kind inside {EG_MEM_WR, EG_CPL_D}) ? want_length : 0);
+    check(decoder.dwords.size() == total, $sformatf(
+          "%s: %0d dwords on the stream, want %0d", id, decoder.dwords.size(), total));
+    if (decoder.dwords.size() != total) return;
+
+    // Requester ID, tag, byte enables and address of a request
+    if (item.kind inside {EG_MEM_RD, EG_MEM_WR}) begin
+      bit [7:0] mask[$];
+      check({decoder.header_byte(4), decoder.header_byte(5)} == {func_ctrl.bus, 1'b0, item.func}, {
+            id, ": requester ID"});
+      check(decoder.header_byte(6) == item.tag, {id, ": tag"});
+      // Enabled bytes per dword of the span
+      for (int d = 0; d < want_length; d++) mask.push_back(0);
+      for (int unsigned b = 0; b < item.byte_count; b++) begin
+        int unsigned position;
+        position                     = item.offset() + b;
+        mask[position/4][position%4] = 1'b1;
+      end
+      want_first = mask[0][3:0];
+      want_last  = (want_length == 1) ? 4'b0000 : mask[want_length-1][3:0];
+      check((decoder.header_byte(7) & 4'hf) == want_first, $sformatf(
+            "%s: first BE %h, want %h", id, decoder.header_byte(7) & 4'hf, want_first));
+      check((decoder.header_byte(7) >> 4) == want_last, $sformatf(
+            "%s: last BE %h, want %h", id, decoder.header_byte(7) >> 4, want_last));
+      if (hdr_dw == 4) begin
+        address = {
+          decoder.header_byte(8),
+          decoder.header_byte(9),
+          decoder.header_byte(10),
+          decoder.header_byte(11),
+          decoder.header_byte(12),
+          decoder.header_byte(13),
+          decoder.header_byte(14),
+          decoder.header_byte(15) & 8'hfc
+        };
+        check(decoder.header_byte(15) [1:0] == 2'b00, {id, ": address reserved bits"});
+      end else begin
+        address = {
+          32'd0,
+          decoder.header_byte(8),
+          decoder.header_byte(9),
+          decoder.header_byte(10),
+          decoder.header_byte(11) & 8'hfc
+        };
+      end
+      check(address == {item.addr[63:2], 2'b00}, $sformatf("%s: address %h", id, address));
+    end
+
+    // Completions
+    if (item.kind inside {EG_CPL, EG_CPL_D}) begin
+      check({decoder.header_byte(4), decoder.header_byte(5)} == {func_ctrl.bus, 1'b0, item.func}, {
+            id, ": completer ID"});
+      check((decoder.header_byte(6) >> 5) == item.cpl_status, {id, ": status"});
+      check(decoder.header_byte(6) [4] == 1'b0, {id, ": BCM"});
+      check({decoder.header_byte(6) [3:0], decoder.header_byte(7)} == item.cpl_byte_count, {
+            id, ": byte count"});
+      check({decoder.header_byte(8), decoder.header_byte(9)} == item.cpl_requester_id, {
+            id, ": requester ID"});
+      check(decoder.header_byte(10) == item.tag, {id, ": tag"});
+      check(decoder.header_byte(11) == {1'b0, item.cpl_lower_addr}, {id, ": lower address"});
+    end
+
+    // Messages
+    if (item.kind == EG_MSG) begin
+      check({decoder.header_byte(4), decoder.header_byte(5)} == {func_ctrl.bus, 1'b0, item.func}, {
+            id, ": requester ID"});
+      check(decoder.header_byte(7) == item.msg_code, {id, ": message code"});
+      for (int n = 8; n < 16; n++) begin
+        check(decoder.header_byte(n) == 0, {id, ": message routing bytes"});
+      end
+    end
+
+    // Payload bytes behind the header and the byte offset
+    if (item.kind inside {EG_MEM_WR, EG_CPL_D}) begin
+      int unsigned bad;
+      bad = 0;
+      for (int unsigned b = 0; b < item.byte_count; b++) begin
+        if (decoder.payload_byte(hdr_dw, item.offset() % 4 + b) != item.payload[b]) bad++;
+      end
+      check(bad == 0, $sformatf("%s: %0d payload bytes differ", id, bad));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sampling at the clock edge
+  // ===========================================================================
+
+  function automatic void sample ();
+    int unsigned accepts;
+    accepts = 0;
+
+    // Acceptances, in the one order of the link
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      tx_source src;
+      src = sources[s];
+      if (req_valid[s] && req_ready[s]) begin
+        tx_item item;
+        int     c;
+        item = src.current;
+        c    = item.tlp_class();
+        accepts++;
+        check(link_state, $sformatf("source %0d accepted while the link is down", s));
+        check(partner.fits(c, item.data_credits()), $sformatf(
+              "source %0d accepted %s beyond the credit limit", s, item.kind.name()));
+        if (item.counted()) begin
+          check(!func_ctrl.quiesced[item.func], $sformatf(
+                "function %0d request accepted after its quiesce point", item.func));
+          inflight[item.func]++;
+        end
+        if (c == CLASS_P && (blocked_class(CLASS_NP) || blocked_class(CLASS_CPL))) begin
+          posted_while_blocked++;
+        end
+        partner.consume(c, item.data_credits());
+        item.accept_cycle = cycle;
+        expected.push_back(item);
+        if (item.kind inside {EG_MEM_WR, EG_CPL_D}) src.data_queue.push_back(item);
+        src.presenting = 1'b0;
+        src.waited     = 0;
+        accepted_total++;
+        kind_count[item.kind]++;
+        if (item.offset() != 0) offsets_seen++;
+        if (item.wide && item.kind inside {EG_MEM_RD, EG_MEM_WR}) wide_seen++;
+      end else if (req_valid[s]) begin
+        // A request whose class has credits is served in bounded time
+        if (link_state && partner.fits(src.current.tlp_class(), src.current.data_credits())) begin
+          src.waited++;
+          check(src.waited < LIVENESS_CYCLES, $sformatf(
+                "source %0d waited %0d cycles with credits", s, src.waited));
+        end else begin
+          src.waited = 0;
+        end
+      end
+    end
+    check(accepts <= 1, "more than one acceptance in a cycle");
+    window_accepts += accepts;
+
+    // Payload beats
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      tx_source src;
+      src = sources[s];
+      if (data_valid[s] && data_ready[s]) begin
+        if (data[s].last) begin
+          void'(src.data_queue.pop_front());
+          src.data_beat = 0;
+        end else begin
+          src.data_beat++;
+        end
+        src.data_presenting = 1'b0;
+      end
+    end
+
+    // TX stream
+    if (pcie_tx_valid && pcie_tx_ready) begin
+      int unsigned last_dw;
+      beats_total++;
+      window_beats++;
+      check(pcie_tx_sop == !decoder.inside_tlp, "sop out of place");
+      if (pcie_tx_sop) decoder.dwords.delete();
+      last_dw = pcie_tx_eop ? pcie_tx_eop_dw : BEAT_DW - 1;
+      for (int d = 0; d <= last_dw; d++) decoder.dwords.push_back(pcie_tx_data[d*32+:32]);
+      decoder.inside_tlp = !pcie_tx_eop;
+      if (pcie_tx_eop) begin
+        if (expected.size() == 0) begin
+          check(1'b0, "TLP on the stream that was never accepted");
+        end else begin
+          tx_item item;
+          item = expected.pop_front();
+          compare(item);
+          partner.receive(item.tlp_class(), item.data_credits());
+          if (item.counted()) inflight[item.func]--;
+        end
+        decoded_total++;
+      end
+    end else if (decoder.inside_tlp) begin
+      check(pcie_tx_valid, "idle beat inside a TLP");
+    end
+
+    // Acknowledges mean that nothing of the function is held inside
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (quiesce_ack[f]) begin
+        check(inflight[f] == 0 && !presented_last[f], $sformatf(
+              "function %0d acknowledged with %0d TLPs inside", f, inflight[f]));
+      end
+    end
+    presented_last = '0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      if (req_valid[s] && !(req_valid[s] && req_ready[s]) && sources[s].current.counted()) begin
+        presented_last[sources[s].current.func] = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic bit blocked_class(int c);
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      if (sources[s].presenting && sources[s].current.tlp_class() == c && !partner.fits(
+          c, sources[s].current.data_credits()
+        )) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // ===========================================================================
+  // Driving between clock edges
+  // ===========================================================================
+
+  function automatic void drive(bit stimulus_on);
+    // Credits
+    partner.release_some();
+    if (starve_enable && ($urandom_range(0, 999) < 4)) begin
+      int c;
+      c                  = $urandom_range(0, NUM_CLASS - 1);
+      partner.starved[c] = !partner.starved[c];
+    end
+
+    // Requests
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      tx_source src;
+      src = sources[s];
+      if (!src.presenting && stimulus_on && !sources_paused && source_mask[s] && ($urandom_range(
+          0, 99
+        ) < (throughput_mode ? 100 : 40))) begin
+        src.new_item(blocked);
+      end
+      req_valid[s] = src.presenting;
+      req[s]       = src.presenting ? src.current.to_req() : egress_req_t'($urandom);
+    end
+
+    // Payload, with gaps
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      tx_source src;
+      src = sources[s];
+      if (!src.data_presenting && src.data_queue.size() != 0 && $urandom_range(
+          0, 99
+        ) >= data_gap_pct) begin
+        src.data_presenting = 1'b1;
+        data[s]             = src.data_beat_value();
+      end
+      data_valid[s] = src.data_presenting;
+    end
+
+    pcie_tx_ready = ($urandom_range(0, 99) < ready_pct);
+    pcie_link_up  = link_state;
+    // Limits are meaningless while the link is down
+    if (link_state) begin
+      credit_limit = partner.limits();
+    end else begin
+      logic [$bits(tx_credit_limit_t)-1:0] noise;
+      noise        = {$urandom, $urandom, $urandom};
+      credit_limit = noise;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Quiesce sequence of one function at a time
+  // ===========================================================================
+
+  function automatic void quiesce_step();
+    bit presented;
+    presented = 1'b0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      if (sources[s].presenting && sources[s].current.counted() &&
+          sources[s].current.func == q_func) begin
+        presented = 1'b1;
+      end
+    end
+    case (q_state)
+      Q_IDLE: begin
+        if ($urandom_range(0, 999) < 5) begin
+          q_func                        = $urandom_range(1, NUM_VF);
+          blocked[q_func]               = 1'b1;
+          func_ctrl.quiesce_req[q_func] = 1'b1;
+          q_state                       = Q_WAIT_ACK;
+          q_timer                       = 0;
+        end
+      end
+      Q_WAIT_ACK: begin
+        q_timer++;
+        check(q_timer < 5000, $sformatf("no quiesce acknowledge for function %0d", q_func));
+        if (quiesce_ack[q_func] && !presented) begin
+          func_ctrl.quiesced[q_func] = 1'b1;
+          q_state                    = Q_QUIESCED;
+          q_timer                    = $urandom_range(20, 200);
+        end
+      end
+      Q_QUIESCED: begin
+        if (q_timer == 0) begin
+          func_ctrl.reset_req[q_func] = 1'b1;
+          q_state                     = Q_WAIT_RESET;
+          q_timer                     = 0;
+        end else begin
+          q_timer--;
+        end
+      end
+      Q_WAIT_RESET: begin
+        q_timer++;
+        check(q_timer < 5000, $sformatf("no reset acknowledge for function %0d", q_func));
+        if (reset_ack[q_func]) begin
+          func_ctrl.quiesce_req[q_func] = 1'b0;
+          func_ctrl.quiesced[q_func]    = 1'b0;
+          func_ctrl.reset_req[q_func]   = 1'b0;
+          q_state                       = Q_RELEASED;
+          q_timer                       = 0;
+        end
+      end
+      default: begin
+        q_timer++;
+        if (q_timer == 2) begin
+          check(!quiesce_ack[q_func] && !reset_ack[q_func], $sformatf(
+                "function %0d acknowledges held after release", q_func));
+          blocked[q_func] = 1'b0;
+          quiesce_rounds++;
+          q_state = Q_IDLE;
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Link bounce while the block is idle
+  // ===========================================================================
+
+  int unsigned bounce_state;
+  int unsigned bounce_timer;
+
+  function automatic void bounce_step();
+    case (bounce_state)
+      0: begin
+        if ($urandom_range(0, 9999) < 8) begin
+          sources_paused = 1'b1;
+          bounce_state   = 1;
+        end
+      end
+      1: begin
+        bit idle;
+        idle = (expected.size() == 0);
+        for (int s = 0; s < NUM_EGRESS_SRC; s++) idle &= !sources[s].presenting;
+        if (idle) begin
+          link_state     = 1'b0;
+          sources_paused = 1'b0;
+          bounce_timer   = $urandom_range(5, 60);
+          bounce_state   = 2;
+        end
+      end
+      default: begin
+        if (bounce_timer == 0) begin
+          infinite_mask = $urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : 0;
+          partner.link_start(infinite_mask);
+          link_state   = 1'b1;
+          bounce_state = 0;
+          link_bounces++;
+        end else begin
+          bounce_timer--;
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("CYCLES=%d", stimulus_cycles)) stimulus_cycles = 20000;
+    if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 80;
+    if (!$value$plusargs("DATA_GAP_PCT=%d", data_gap_pct)) data_gap_pct = 20;
+    if (!$value$plusargs("INFINITE=%d", infinite_mask)) infinite_mask = 0;
+    if (!$value$plusargs("MIN_ACCEPT_PCT=%d", min_accept_pct)) min_accept_pct = 0;
+    if (!$value$plusargs("MIN_BEAT_PCT=%d", min_beat_pct)) min_beat_pct = 0;
+    if (!$value$plusargs("SOURCES=%d", source_mask)) source_mask = 8'hff;
+    if (!$value$plusargs("W_RD=%d", weight_rd)) weight_rd = 30;
+    if (!$value$plusargs("W_WR=%d", weight_wr)) weight_wr = 30;
+    if (!$value$plusargs("W_CPL=%d", weight_cpl)) weight_cpl = 10;
+    if (!$value$plusargs("W_CPLD=%d", weight_cpld)) weight_cpld = 20;
+    if (!$value$plusargs("W_MSG=%d", weight_msg)) weight_msg = 10;
+    if (!$value$plusargs("MAX_WRITE=%d", max_write_bytes)) max_write_bytes = MPS_BYTES_MAX;
+    if (!$value$plusargs("MAX_READ=%d", max_read_bytes)) max_read_bytes = PAGE_BYTES;
+    starve_enable      = $test$plusargs("STARVE");
+    quiesce_enable     = $test$plusargs("QUIESCE");
+    link_bounce_enable = $test$plusargs("LINK_BOUNCE");
+    throughput_mode    = $test$plusargs("THROUGHPUT");
+
+    partner            = new();
+    decoder            = new();
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) sources[s] = new(s);
+    errors         = 0;
+    checks         = 0;
+    blocked        = '0;
+    q_state        = Q_IDLE;
+    bounce_state   = 0;
+    presented_last = '0;
+    foreach (inflight[f]) inflight[f] = 0;
+
+    func_ctrl        = '0;
+    func_ctrl.bus    = 8'($urandom_range(1, 255));
+    func_ctrl.enable = '1;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      req_valid[s]  = 1'b0;
+      data_valid[s] = 1'b0;
+      req[s]        = '0;
+      data[s]       = '0;
+    end
+    pcie_tx_ready = 1'b0;
+    link_state    = 1'b0;
+    pcie_link_up  = 1'b0;
+    credit_limit  = '0;
+
+    // Reset, then the link comes up some cycles later
+    rst_n         = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    partner.link_start(infinite_mask);
+    for (int i = 0; i < 30; i++) begin
+      drive(1'b1);
+      @(posedge clk);
+      sample ();
+      @(negedge clk);
+    end
+    link_state = 1'b1;
+
+    for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
+      bit stimulus_on;
+      stimulus_on = (cycle < stimulus_cycles);
+      if (quiesce_enable && stimulus_on) quiesce_step();
+      if (link_bounce_enable && stimulus_on) bounce_step();
+      if (!stimulus_on) begin
+        // Drain, with every class getting its credits back
+        for (int c = 0; c < NUM_CLASS; c++) partner.starved[c] = 1'b0;
+        if (q_state != Q_IDLE) quiesce_step();
+        if (!link_state) begin
+          partner.link_start(infinite_mask);
+          link_state = 1'b1;
+        end
+        sources_paused = 1'b0;
+      end
+      drive(stimulus_on);
+      @(posedge clk);
+      sample ();
+      @(negedge clk);
+      if (cycle == stimulus_cycles / 4) begin
+        window_cycles  = 0;
+        window_accepts = 0;
+        window_beats   = 0;
+      end
+      window_cycles++;
+      if (cycle == stimulus_cycles * 3 / 4) begin
+        $display("window: %0d cycles, %0d acceptances, %0d beats", window_cycles, window_accepts,
+                 window_beats);
+        check(window_accepts * 100 >= min_accept_pct * window_cycles, $sformatf(
+              "acceptance rate %0d/%0d below %0d%%", window_accepts, window_cycles, min_accept_pct
+              ));
+        check(window_beats * 100 >= min_beat_pct * window_cycles, $sformatf(
+              "beat rate %0d/%0d below %0d%%", window_beats, window_cycles, min_beat_pct));
+      end
+      if (!stimulus_on && expected.size() == 0 && q_state == Q_IDLE) begin
+        bit idle;
+        idle = 1'b1;
+        for (int s = 0; s < NUM_EGRESS_SRC; s++) idle &= !sources[s].presenting;
+        if (idle) break;
+      end
+    end
+
+    check(cycle < WATCHDOG_CYCLES, "watchdog: the stream did not drain");
+    check(expected.size() == 0, $sformatf("%0d accepted TLPs never left", expected.size()));
+    check(accepted_total > 0 && decoded_total == accepted_total,
+          "accepted and decoded counts differ");
+    if (starve_enable) check(posted_while_blocked > 0, "no posted TLP passed a blocked class");
+    if (quiesce_enable) check(quiesce_rounds > 0, "no quiesce round completed");
+    if (link_bounce_enable) check(link_bounces > 0, "no link bounce happened");
+
+    $display("accepted %0d (rd %0d, wr %0d, cpl %0d, cpld %0d, msg %0d), beats %0d",
+             accepted_total, kind_count[0], kind_count[1], kind_count[2], kind_count[3],
+             kind_count[4], beats_total);
+    $display(
+      "offsets %0d, 64-bit addresses %0d, posted past blocked %0d, quiesce rounds %0d, link bounces %0d",
+      offsets_seen, wide_seen, posted_while_blocked, quiesce_rounds, link_bounces);
+    $display("checks %0d, errors %0d", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

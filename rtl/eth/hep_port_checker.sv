@@ -1,0 +1,192 @@
+// =============================================================================
+// hep_port_checker.sv : assertions bound to hep_port
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module hep_port_checker
+  import hep_pkg::*;
+(
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic                         mac_tx_tvalid,
+  input logic                         mac_tx_tready,
+  input logic                         mac_tx_tlast,
+  input logic                         mac_tx_tuser,
+  input logic         [   DATA_W-1:0] mac_tx_tdata,
+  input logic                         port_parser_beat_valid,
+  input logic                         port_dmarx_frame_valid,
+  input rx_frame_t                    port_dmarx_frame,
+  input logic                         dmarx_port_frame_ready,
+  input logic                         dmarx_port_rd_valid,
+  input logic                         port_dmarx_rd_data_valid,
+  input logic                         port_peer_fwd_valid,
+  input axis_beat_t                   port_peer_fwd_beat,
+  input logic                         peer_port_fwd_ready,
+  input logic                         port_stats_count_valid,
+  input count_event_t                 port_stats_count,
+  input logic                         stats_port_count_ready,
+  input logic                         mmio_reg_req_valid,
+  input logic                         mmio_reg_req_write,
+  input logic                         reg_mmio_rsp_valid,
+  input logic         [ NUM_FUNC-1:0] quiesce_req,
+  input logic         [ NUM_FUNC-1:0] reset_req,
+  input logic         [ NUM_FUNC-1:0] port_cfg_quiesce_ack,
+  input logic         [ NUM_FUNC-1:0] port_cfg_reset_ack,
+  input logic                         cls_port_verdict_valid,
+  input logic                         verdict_push_ready,
+  input logic                         record_push,
+  input logic                         record_push_ready,
+  input logic                         dmarx_port_release_valid,
+  input logic                         release_push_ready,
+  input logic         [PKT_BLOCK_W:0] blocks_in_use,
+  input logic         [         15:0] orphan_pending,
+  input logic         [         15:0] refused_pending
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  // From the second edge of a reset, because a run that starts in reset sees
+  // no falling edge
+  a_reset_quiet :
+  assert property (@(posedge clk)
+    !rst_n ##1 !rst_n |-> !mac_tx_tvalid && !port_parser_beat_valid && !port_dmarx_frame_valid &&
+        !port_dmarx_rd_data_valid && !port_peer_fwd_valid && !port_stats_count_valid &&
+        !reg_mmio_rsp_valid);
+
+  // ===========================================================================
+  // Handshakes hold until taken
+  // ===========================================================================
+
+  a_mac_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_tx_tvalid && !mac_tx_tready |=> mac_tx_tvalid && $stable(
+    {mac_tx_tdata, mac_tx_tlast}
+  ));
+
+  a_mac_tx_no_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !mac_tx_tuser);
+
+  a_dmarx_frame_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_dmarx_frame_valid && !dmarx_port_frame_ready |=> port_dmarx_frame_valid && $stable(
+    port_dmarx_frame
+  ));
+
+  a_peer_fwd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_peer_fwd_valid && !peer_port_fwd_ready |=> port_peer_fwd_valid && $stable(
+    port_peer_fwd_beat
+  ));
+
+  a_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_stats_count_valid && !stats_port_count_ready |=> port_stats_count_valid && $stable(
+    port_stats_count
+  ));
+
+  a_count_func :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_stats_count_valid |-> 32'(port_stats_count.func) < NUM_FUNC);
+
+  a_dmarx_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_dmarx_frame_valid |-> (port_dmarx_frame.length != '0) &&
+        (port_dmarx_frame.length <= FRAME_LEN_W'(MAX_FRAME_BYTES)));
+
+  // ===========================================================================
+  // Fixed latencies
+  // ===========================================================================
+
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_port_rd_valid |-> ##2 port_dmarx_rd_data_valid);
+
+  a_read_data_only_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) port_dmarx_rd_data_valid |-> $past(
+    dmarx_port_rd_valid, 2
+  ));
+
+  a_reg_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mmio_reg_req_valid && !mmio_reg_req_write |=> reg_mmio_rsp_valid);
+
+  a_reg_response_only_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_mmio_rsp_valid |-> $past(
+    mmio_reg_req_valid && !mmio_reg_req_write
+  ));
+
+  a_quiesce_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 port_cfg_quiesce_ack == $past(
+    quiesce_req
+  ));
+
+  a_reset_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 port_cfg_reset_ack == $past(reset_req));
+
+  // ===========================================================================
+  // Queues that have no backpressure
+  // ===========================================================================
+
+  a_verdict_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cls_port_verdict_valid |-> verdict_push_ready);
+
+  a_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |-> record_push_ready);
+
+  a_release_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_port_release_valid |-> release_push_ready);
+
+  a_blocks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    blocks_in_use <= (PKT_BLOCK_W + 1)'(PKT_BLOCKS));
+
+  a_pending_counts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (orphan_pending != '1) && (refused_pending != '1));
+
+endmodule
+
+bind hep_port hep_port_checker u_checker (
+  .clk                     (clk),
+  .rst_n                   (rst_n),
+  .mac_tx_tvalid           (mac_tx_tvalid),
+  .mac_tx_tready           (mac_tx_tready),
+  .mac_tx_tlast            (mac_tx_tlast),
+  .mac_tx_tuser            (mac_tx_tuser),
+  .mac_tx_tdata            (mac_tx_tdata),
+  .port_parser_beat_valid  (port_parser_beat_valid),
+  .port_dmarx_frame_valid  (port_dmarx_frame_valid),
+  .port_dmarx_frame        (port_dmarx_frame),
+  .dmarx_port_frame_ready  (dmarx_port_frame_ready),
+  .dmarx_port_rd_valid     (dmarx_port_rd_valid),
+  .port_dmarx_rd_data_valid(port_dmarx_rd_data_valid),
+  .port_peer_fwd_valid     (port_peer_fwd_valid),
+  .port_peer_fwd_beat      (port_peer_fwd_beat),
+  .peer_port_fwd_ready     (peer_port_fwd_ready),
+  .port_stats_count_valid  (port_stats_count_valid),
+  .port_stats_count        (port_stats_count),
+  .stats_port_count_ready  (stats_port_count_ready),
+  .mmio_reg_req_valid      (mmio_reg_req_valid),
+  .mmio_reg_req_write      (mmio_reg_req.write),
+  .reg_mmio_rsp_valid      (reg_mmio_rsp_valid),
+  .quiesce_req             (cfg_func_ctrl.quiesce_req),
+  .reset_req               (cfg_func_ctrl.reset_req),
+  .port_cfg_quiesce_ack    (port_cfg_quiesce_ack),
+  .port_cfg_reset_ack      (port_cfg_reset_ack),
+  .cls_port_verdict_valid  (cls_port_verdict_valid),
+  .verdict_push_ready      (u_dispatch.verdict_push_ready),
+  .record_push             (rx_record_valid),
+  .record_push_ready       (u_dispatch.record_push_ready),
+  .dmarx_port_release_valid(dmarx_port_release_valid),
+  .release_push_ready      (u_blocks.dmarx_queue_ready),
+  .blocks_in_use           (blocks_in_use),
+  .orphan_pending          (orphan_pending_q),
+  .refused_pending         (refused_pending_q)
+);
+
+`endif

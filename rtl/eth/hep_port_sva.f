@@ -1,0 +1,1 @@
+rtl/eth/hep_port_checker.sv

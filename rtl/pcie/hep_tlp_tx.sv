@@ -1,0 +1,366 @@
+// =============================================================================
+// hep_tlp_tx.sv : TLP egress arbitration under credits
+// =============================================================================
+
+module hep_tlp_tx
+  import hep_pkg::*;
+#(
+  parameter int JOB_DEPTH = 8
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  output logic             [    DATA_W-1:0] pcie_tx_data,
+  output logic                              pcie_tx_sop,
+  output logic                              pcie_tx_eop,
+  output logic             [DW_INDEX_W-1:0] pcie_tx_eop_dw,
+  output logic                              pcie_tx_valid,
+  input  logic                              pcie_tx_ready,
+  input  tx_credit_limit_t                  pcie_tlptx_credit_limit,
+  input  logic                              pcie_link_up,
+  input  func_ctrl_t                        cfg_func_ctrl,
+  output logic             [  NUM_FUNC-1:0] tlptx_cfg_quiesce_ack,
+  output logic             [  NUM_FUNC-1:0] tlptx_cfg_reset_ack,
+  input  logic                              src_tlptx_req_valid    [NUM_EGRESS_SRC],
+  input  egress_req_t                       src_tlptx_req          [NUM_EGRESS_SRC],
+  output logic                              tlptx_src_req_ready    [NUM_EGRESS_SRC],
+  input  logic                              src_tlptx_data_valid   [NUM_EGRESS_SRC],
+  input  egress_data_t                      src_tlptx_data         [NUM_EGRESS_SRC],
+  output logic                              tlptx_src_data_ready   [NUM_EGRESS_SRC]
+);
+
+  localparam int NUM_CLASS = 3;
+  localparam int SRC_W = $clog2(NUM_EGRESS_SRC);
+  localparam int SLOT_W = $clog2(JOB_DEPTH + 1);
+  localparam int HELD_W = 4;
+  localparam int LINK_SETTLE = 2;
+
+  typedef enum logic [1:0] {
+    CLASS_POSTED     = 2'd0,
+    CLASS_NON_POSTED = 2'd1,
+    CLASS_COMPLETION = 2'd2
+  } tlp_class_e;
+
+  // ===========================================================================
+  // Link state and credit limits
+  // ===========================================================================
+
+  logic [LINK_SETTLE-1:0] link_up_history_q;
+  logic                   link_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_history_q <= '0;
+    end else begin
+      link_up_history_q <= {link_up_history_q[LINK_SETTLE-2:0], pcie_link_up};
+    end
+  end
+
+  // Limits are taken two cycles after link up, once the registered copies hold
+  // values sampled while the link was up.
+  assign link_ready = &link_up_history_q;
+
+  logic [ HDR_CREDIT_W-1:0] hdr_limit_q      [NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_limit_prev_q [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_limit_q     [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_limit_prev_q[NUM_CLASS];
+  logic [    NUM_CLASS-1:0] hdr_infinite_q;
+  logic [    NUM_CLASS-1:0] data_infinite_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hdr_infinite_q  <= '0;
+      data_infinite_q <= '0;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        hdr_limit_q[c]       <= '0;
+        hdr_limit_prev_q[c]  <= '0;
+        data_limit_q[c]      <= '0;
+        data_limit_prev_q[c] <= '0;
+      end
+    end else begin
+      hdr_limit_q[CLASS_POSTED] <= pcie_tlptx_credit_limit.ph;
+      hdr_limit_q[CLASS_NON_POSTED] <= pcie_tlptx_credit_limit.nph;
+      hdr_limit_q[CLASS_COMPLETION] <= pcie_tlptx_credit_limit.cplh;
+      data_limit_q[CLASS_POSTED] <= pcie_tlptx_credit_limit.pd;
+      data_limit_q[CLASS_NON_POSTED] <= pcie_tlptx_credit_limit.npd;
+      data_limit_q[CLASS_COMPLETION] <= pcie_tlptx_credit_limit.cpld;
+      hdr_infinite_q <= {
+        pcie_tlptx_credit_limit.cplh_inf,
+        pcie_tlptx_credit_limit.nph_inf,
+        pcie_tlptx_credit_limit.ph_inf
+      };
+      data_infinite_q <= {
+        pcie_tlptx_credit_limit.cpld_inf,
+        pcie_tlptx_credit_limit.npd_inf,
+        pcie_tlptx_credit_limit.pd_inf
+      };
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        hdr_limit_prev_q[c]  <= hdr_limit_q[c];
+        data_limit_prev_q[c] <= data_limit_q[c];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Available credits per class
+  // ===========================================================================
+
+  // avail holds (limit_prev - consumed) modulo the field size. The next value
+  // adds the limit's growth, so no subtract follows the arbiter.
+  logic [ HDR_CREDIT_W-1:0] hdr_avail_q [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_avail_q[NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_delta   [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_delta  [NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_after   [NUM_CLASS];
+  logic [    NUM_CLASS-1:0] hdr_ok;
+
+  function automatic logic hdr_fits(logic [HDR_CREDIT_W-1:0] margin);
+    return !margin[HDR_CREDIT_W-1] || (margin == HDR_CREDIT_W'(1 << (HDR_CREDIT_W - 1)));
+  endfunction
+
+  function automatic logic data_fits(logic [DATA_CREDIT_W-1:0] margin);
+    return !margin[DATA_CREDIT_W-1] || (margin == DATA_CREDIT_W'(1 << (DATA_CREDIT_W - 1)));
+  endfunction
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      hdr_delta[c]  = hdr_limit_q[c] - hdr_limit_prev_q[c];
+      data_delta[c] = data_limit_q[c] - data_limit_prev_q[c];
+      hdr_after[c]  = hdr_avail_q[c] - HDR_CREDIT_W'(1);
+      hdr_ok[c]     = hdr_infinite_q[c] || hdr_fits(hdr_after[c]);
+    end
+  end
+
+  // ===========================================================================
+  // Source decode
+  // ===========================================================================
+
+  tlp_class_e                      src_class     [NUM_EGRESS_SRC];
+  logic       [ DATA_CREDIT_W-1:0] src_data_need [NUM_EGRESS_SRC];
+  logic       [ DATA_CREDIT_W-1:0] src_data_after[NUM_EGRESS_SRC];
+  logic       [ DATA_CREDIT_W-1:0] src_data_next [NUM_EGRESS_SRC];
+  logic       [NUM_EGRESS_SRC-1:0] src_eligible;
+  logic       [        SLOT_W-1:0] slot_count_q;
+
+  always_comb begin
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      logic [1:0] offset;
+      logic       data_ok;
+
+      case (src_tlptx_req[s].kind)
+        EG_MEM_RD:        src_class[s] = CLASS_NON_POSTED;
+        EG_CPL, EG_CPL_D: src_class[s] = CLASS_COMPLETION;
+        default:          src_class[s] = CLASS_POSTED;
+      endcase
+
+      // Data credits are ceil((offset + bytes) / 16)
+      offset = (src_tlptx_req[s].kind == EG_CPL_D) ? src_tlptx_req[s].cpl_lower_addr[1:0] :
+                                                     src_tlptx_req[s].addr[1:0];
+      if (src_tlptx_req[s].kind == EG_MEM_WR || src_tlptx_req[s].kind == EG_CPL_D) begin
+        src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count + BYTE_COUNT_W'(offset) +
+                                           BYTE_COUNT_W'(15)) >> 4);
+      end else begin
+        src_data_need[s] = '0;
+      end
+
+      src_data_after[s] = data_avail_q[src_class[s]] - src_data_need[s];
+      src_data_next[s] = src_data_after[s] + data_delta[src_class[s]];
+      data_ok = (src_data_need[s] == '0) || data_infinite_q[src_class[s]] ||
+        data_fits(src_data_after[s]);
+
+      src_eligible[s] = src_tlptx_req_valid[s] && hdr_ok[src_class[s]] && data_ok &&
+                        link_ready && (slot_count_q != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Round-robin arbiter
+  // ===========================================================================
+
+  logic [SRC_W-1:0] arb_last_q;
+  logic             arb_found;
+  logic [SRC_W-1:0] arb_index;
+  logic             arb_accept;
+
+  always_comb begin
+    arb_found = 1'b0;
+    arb_index = '0;
+    for (int k = 1; k <= NUM_EGRESS_SRC; k++) begin
+      logic [SRC_W-1:0] candidate;
+      candidate = arb_last_q + SRC_W'(k);
+      if (!arb_found && src_eligible[candidate]) begin
+        arb_found = 1'b1;
+        arb_index = candidate;
+      end
+    end
+  end
+
+  // The raw link state gates the grant, so nothing issues in the cycle it falls
+  assign arb_accept = arb_found && pcie_link_up;
+
+  always_comb begin
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      tlptx_src_req_ready[s] = arb_accept && (arb_index == SRC_W'(s));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_last_q <= SRC_W'(NUM_EGRESS_SRC - 1);
+    end else if (arb_accept) begin
+      arb_last_q <= arb_index;
+    end
+  end
+
+  // ===========================================================================
+  // Credit consumption
+  // ===========================================================================
+
+  tlp_class_e arb_class;
+
+  assign arb_class = src_class[arb_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        hdr_avail_q[c]  <= '0;
+        data_avail_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (!link_ready) begin
+          hdr_avail_q[c]  <= hdr_limit_q[c];
+          data_avail_q[c] <= data_limit_q[c];
+        end else if (arb_accept && (arb_class == tlp_class_e'(c))) begin
+          hdr_avail_q[c]  <= hdr_after[c] + hdr_delta[c];
+          data_avail_q[c] <= src_data_next[arb_index];
+        end else begin
+          hdr_avail_q[c]  <= hdr_avail_q[c] + hdr_delta[c];
+          data_avail_q[c] <= data_avail_q[c] + data_delta[c];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Accepted request
+  // ===========================================================================
+
+  logic                    arb_framer_valid_s1;
+  egress_req_t             arb_framer_req_s1;
+  logic        [SRC_W-1:0] arb_framer_src_s1;
+  logic                    framer_arb_slot_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_framer_valid_s1 <= 1'b0;
+    end else begin
+      arb_framer_valid_s1 <= arb_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arb_accept) begin
+      arb_framer_req_s1 <= src_tlptx_req[arb_index];
+      arb_framer_src_s1 <= arb_index;
+    end
+  end
+
+  // Slots cover the accepted stage and the job queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_count_q <= SLOT_W'(JOB_DEPTH);
+    end else if (arb_accept != framer_arb_slot_free) begin
+      slot_count_q <= arb_accept ? slot_count_q - 1'b1 : slot_count_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Framer
+  // ===========================================================================
+
+  logic              framer_retire_valid;
+  logic [FUNC_W-1:0] framer_retire_func;
+  logic              framer_retire_counted;
+
+  hep_tlp_tx_framer #(
+    .JOB_DEPTH(JOB_DEPTH)
+  ) u_framer (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .arb_framer_valid_s1  (arb_framer_valid_s1),
+    .arb_framer_req_s1    (arb_framer_req_s1),
+    .arb_framer_src_s1    (arb_framer_src_s1),
+    .cfg_framer_bus       (cfg_func_ctrl.bus),
+    .framer_arb_slot_free (framer_arb_slot_free),
+    .src_tlptx_data_valid (src_tlptx_data_valid),
+    .src_tlptx_data       (src_tlptx_data),
+    .tlptx_src_data_ready (tlptx_src_data_ready),
+    .pcie_tx_data         (pcie_tx_data),
+    .pcie_tx_sop          (pcie_tx_sop),
+    .pcie_tx_eop          (pcie_tx_eop),
+    .pcie_tx_eop_dw       (pcie_tx_eop_dw),
+    .pcie_tx_valid        (pcie_tx_valid),
+    .pcie_tx_ready        (pcie_tx_ready),
+    .framer_retire_valid  (framer_retire_valid),
+    .framer_retire_func   (framer_retire_func),
+    .framer_retire_counted(framer_retire_counted)
+  );
+
+  // ===========================================================================
+  // Quiesce and reset acknowledge
+  // ===========================================================================
+
+  // Completions are exempt from the quiesce point, so only requests and
+  // messages count as held. A function is also held while any source presents
+  // one of its requests, which keeps the acknowledge low until that request
+  // has been accepted and has left.
+  logic [       HELD_W-1:0] held_count_q   [NUM_FUNC];
+  logic [(1 << FUNC_W)-1:0] held_presented;
+  logic [     NUM_FUNC-1:0] held_any;
+
+  always_comb begin
+    held_presented = '0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      if (src_tlptx_req_valid[s] && (src_tlptx_req[s].kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG}))
+      begin
+        held_presented[src_tlptx_req[s].func] = 1'b1;
+      end
+    end
+    if (arb_framer_valid_s1 && (arb_framer_req_s1.kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG})) begin
+      held_presented[arb_framer_req_s1.func] = 1'b1;
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      held_any[f] = held_presented[f] || (held_count_q[f] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        held_count_q[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        logic up;
+        logic down;
+        up = arb_framer_valid_s1 && (arb_framer_req_s1.func == FUNC_W'(f)) &&
+             (arb_framer_req_s1.kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG});
+        down = framer_retire_valid && framer_retire_counted && (framer_retire_func == FUNC_W'(f));
+        if (up != down) begin
+          held_count_q[f] <= up ? held_count_q[f] + 1'b1 : held_count_q[f] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlptx_cfg_quiesce_ack <= '0;
+      tlptx_cfg_reset_ack   <= '0;
+    end else begin
+      tlptx_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & ~held_any;
+      tlptx_cfg_reset_ack   <= cfg_func_ctrl.reset_req & ~held_any;
+    end
+  end
+
+endmodule

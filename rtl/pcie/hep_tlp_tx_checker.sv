@@ -1,0 +1,256 @@
+// =============================================================================
+// hep_tlp_tx_checker.sv : assertions bound to hep_tlp_tx
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module hep_tlp_tx_checker
+  import hep_pkg::*;
+(
+  input logic                            clk,
+  input logic                            rst_n,
+  input logic        [       DATA_W-1:0] pcie_tx_data,
+  input logic                            pcie_tx_sop,
+  input logic                            pcie_tx_eop,
+  input logic        [   DW_INDEX_W-1:0] pcie_tx_eop_dw,
+  input logic                            pcie_tx_valid,
+  input logic                            pcie_tx_ready,
+  input logic        [ HDR_CREDIT_W-1:0] limit_ph,
+  input logic        [DATA_CREDIT_W-1:0] limit_pd,
+  input logic        [ HDR_CREDIT_W-1:0] limit_nph,
+  input logic        [ HDR_CREDIT_W-1:0] limit_cplh,
+  input logic        [DATA_CREDIT_W-1:0] limit_cpld,
+  input logic        [              4:0] limit_infinite,
+  input logic                            pcie_link_up,
+  input func_ctrl_t                      cfg_func_ctrl,
+  input logic        [     NUM_FUNC-1:0] tlptx_cfg_quiesce_ack,
+  input logic        [     NUM_FUNC-1:0] tlptx_cfg_reset_ack,
+  input logic                            src_tlptx_req_valid  [NUM_EGRESS_SRC],
+  input egress_req_t                     src_tlptx_req        [NUM_EGRESS_SRC],
+  input logic                            tlptx_src_req_ready  [NUM_EGRESS_SRC]
+);
+
+  // ===========================================================================
+  // Acceptance
+  // ===========================================================================
+
+  typedef struct packed {
+    egress_kind_e            kind;
+    logic [FUNC_W-1:0]       func;
+    logic [1:0]              offset;
+    logic [BYTE_COUNT_W-1:0] byte_count;
+  } accepted_t;
+
+  logic      [NUM_EGRESS_SRC-1:0] accept;
+  accepted_t                      accepted;
+
+  always_comb begin
+    accepted = '0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      accept[s] = src_tlptx_req_valid[s] && tlptx_src_req_ready[s];
+      if (accept[s]) begin
+        accepted.kind = src_tlptx_req[s].kind;
+        accepted.func = src_tlptx_req[s].func;
+        accepted.byte_count = src_tlptx_req[s].byte_count;
+        accepted.offset     = (src_tlptx_req[s].kind == EG_CPL_D) ?
+                              src_tlptx_req[s].cpl_lower_addr[1:0] : src_tlptx_req[s].addr[1:0];
+      end
+    end
+  end
+
+  a_one_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept));
+
+  a_accept_link_up :
+  assert property (@(posedge clk) disable iff (!rst_n) (accept != '0) |-> pcie_link_up);
+
+  a_accept_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(accept));
+
+  // No request or message of a function leaves after its quiesce point
+  a_quiesced_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) && !(accepted.kind inside {EG_CPL, EG_CPL_D}) |->
+    !cfg_func_ctrl.quiesced[accepted.func]);
+
+  // ===========================================================================
+  // Credits, tracked apart from the design
+  // ===========================================================================
+
+  logic [ HDR_CREDIT_W-1:0] ph_used_q;
+  logic [ HDR_CREDIT_W-1:0] nph_used_q;
+  logic [ HDR_CREDIT_W-1:0] cplh_used_q;
+  logic [DATA_CREDIT_W-1:0] pd_used_q;
+  logic [DATA_CREDIT_W-1:0] cpld_used_q;
+  logic [DATA_CREDIT_W-1:0] data_credits;
+  logic [   BYTE_COUNT_W:0] payload_dwords;
+
+  always_comb begin
+    payload_dwords = ({1'b0, accepted.byte_count} + (BYTE_COUNT_W + 1)'(accepted.offset) + 14'd3) / 4;
+    data_credits = (accepted.kind inside {EG_MEM_WR, EG_CPL_D}) ?
+                   DATA_CREDIT_W'((32'(payload_dwords) + 32'd3) / 4) : '0;
+  end
+
+  function automatic logic within_limit(int unsigned limit, int unsigned used, int unsigned need,
+                                        int unsigned field_w);
+    int unsigned margin;
+    margin = (limit - used - need) % (1 << field_w);
+    return margin <= (1 << (field_w - 1));
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_used_q   <= '0;
+      nph_used_q  <= '0;
+      cplh_used_q <= '0;
+      pd_used_q   <= '0;
+      cpld_used_q <= '0;
+    end else if (!pcie_link_up) begin
+      ph_used_q   <= '0;
+      nph_used_q  <= '0;
+      cplh_used_q <= '0;
+      pd_used_q   <= '0;
+      cpld_used_q <= '0;
+    end else if (accept != '0) begin
+      case (accepted.kind)
+        EG_MEM_RD: nph_used_q <= nph_used_q + 1'b1;
+        EG_CPL, EG_CPL_D: begin
+          cplh_used_q <= cplh_used_q + 1'b1;
+          cpld_used_q <= cpld_used_q + data_credits;
+        end
+        default: begin
+          ph_used_q <= ph_used_q + 1'b1;
+          pd_used_q <= pd_used_q + data_credits;
+        end
+      endcase
+    end
+  end
+
+  a_posted_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) && (accepted.kind inside {EG_MEM_WR, EG_MSG}) |->
+    (limit_infinite[0] ||
+     within_limit(
+    32'(limit_ph), 32'(ph_used_q), 32'(1), HDR_CREDIT_W
+  )) && (limit_infinite[1] || (data_credits == '0) || within_limit(
+    32'(limit_pd), 32'(pd_used_q), 32'(data_credits), DATA_CREDIT_W
+  )));
+
+  a_non_posted_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) && (accepted.kind == EG_MEM_RD) |->
+    limit_infinite[2] ||
+    within_limit(
+    32'(limit_nph), 32'(nph_used_q), 32'(1), HDR_CREDIT_W
+  ));
+
+  a_completion_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) && (accepted.kind inside {EG_CPL, EG_CPL_D}) |->
+    (limit_infinite[3] ||
+     within_limit(
+    32'(limit_cplh), 32'(cplh_used_q), 32'(1), HDR_CREDIT_W
+  )) && (limit_infinite[4] || (data_credits == '0) || within_limit(
+    32'(limit_cpld), 32'(cpld_used_q), 32'(data_credits), DATA_CREDIT_W
+  )));
+
+  // ===========================================================================
+  // Request fields
+  // ===========================================================================
+
+  a_request_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) |->
+    ((accepted.kind == EG_MEM_RD) && (accepted.byte_count inside {[1 : PAGE_BYTES]})) ||
+    ((accepted.kind inside {EG_MEM_WR, EG_CPL_D}) &&
+     (accepted.byte_count inside {[1 : MPS_BYTES_MAX]})) ||
+    (accepted.kind inside {EG_CPL, EG_MSG}));
+
+  a_func_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (accept != '0) |-> 32'(accepted.func) < NUM_FUNC);
+
+  // ===========================================================================
+  // TX stream
+  // ===========================================================================
+
+  logic tx_inside_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_inside_q <= 1'b0;
+    end else if (pcie_tx_valid && pcie_tx_ready) begin
+      tx_inside_q <= !pcie_tx_eop;
+    end
+  end
+
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pcie_tx_valid && !pcie_tx_ready |=> pcie_tx_valid && $stable(
+    {pcie_tx_data, pcie_tx_sop, pcie_tx_eop, pcie_tx_eop_dw}
+  ));
+
+  a_tx_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pcie_tx_valid && pcie_tx_ready && !pcie_tx_eop |=> pcie_tx_valid);
+
+  a_tx_sop_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pcie_tx_valid |-> (pcie_tx_sop == !tx_inside_q));
+
+  a_tx_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+    pcie_tx_valid
+  ) && (!pcie_tx_valid || !$isunknown(
+    {pcie_tx_sop, pcie_tx_eop, pcie_tx_eop_dw}
+  )));
+
+  // ===========================================================================
+  // Acknowledges
+  // ===========================================================================
+
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_ack
+    a_quiesce_ack_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) tlptx_cfg_quiesce_ack[f] |-> $past(
+      cfg_func_ctrl.quiesce_req[f]
+    ));
+
+    a_reset_ack_requested :
+    assert property (@(posedge clk) disable iff (!rst_n) tlptx_cfg_reset_ack[f] |-> $past(
+      cfg_func_ctrl.reset_req[f]
+    ));
+  end
+
+endmodule
+
+bind hep_tlp_tx hep_tlp_tx_checker u_checker (
+  .clk(clk),
+  .rst_n(rst_n),
+  .pcie_tx_data(pcie_tx_data),
+  .pcie_tx_sop(pcie_tx_sop),
+  .pcie_tx_eop(pcie_tx_eop),
+  .pcie_tx_eop_dw(pcie_tx_eop_dw),
+  .pcie_tx_valid(pcie_tx_valid),
+  .pcie_tx_ready(pcie_tx_ready),
+  .limit_ph(pcie_tlptx_credit_limit.ph),
+  .limit_pd(pcie_tlptx_credit_limit.pd),
+  .limit_nph(pcie_tlptx_credit_limit.nph),
+  .limit_cplh(pcie_tlptx_credit_limit.cplh),
+  .limit_cpld(pcie_tlptx_credit_limit.cpld),
+  .limit_infinite({
+    pcie_tlptx_credit_limit.cpld_inf,
+    pcie_tlptx_credit_limit.cplh_inf,
+    pcie_tlptx_credit_limit.nph_inf,
+    pcie_tlptx_credit_limit.pd_inf,
+    pcie_tlptx_credit_limit.ph_inf
+  }),
+  .pcie_link_up(pcie_link_up),
+  .cfg_func_ctrl(cfg_func_ctrl),
+  .tlptx_cfg_quiesce_ack(tlptx_cfg_quiesce_ack),
+  .tlptx_cfg_reset_ack(tlptx_cfg_reset_ack),
+  .src_tlptx_req_valid(src_tlptx_req_valid),
+  .src_tlptx_req(src_tlptx_req),
+  .tlptx_src_req_ready(tlptx_src_req_ready)
+);
+
+`endif
