@@ -1,0 +1,533 @@
+// =============================================================================
+// hep_pcie_bfm.svh : root complex, link credits and TX monitor
+// =============================================================================
+
+typedef virtual hep_tb_if hep_vif_t;
+
+// =============================================================================
+// Root complex: sends TLPs on the RX stream and matches completions
+// =============================================================================
+
+class hep_rc_driver;
+
+  hep_vif_t          vif;
+  hep_tlp            send_queue[$];
+  hep_tlp            current;
+  byte unsigned      current_bytes[$];
+  int                current_beat;
+  int                np_credits = NP_REQ_MAX;
+  int                np_outstanding = 0;
+  bit [15:0]         requester_id = 16'h0000;
+  int                next_tag = 0;
+  mailbox #(hep_tlp) waiting[int];
+  longint unsigned   sent = 0;
+  longint unsigned   np_stalls = 0;
+  longint unsigned   last_accept_cycle = 0;
+
+  function new(hep_vif_t vif);
+    this.vif = vif;
+  endfunction
+
+  function void on_reset();
+    send_queue.delete();
+    current = null;
+    np_credits = NP_REQ_MAX;
+    np_outstanding = 0;
+    waiting.delete();
+  endfunction
+
+  function void send(hep_tlp tlp);
+    send_queue.push_back(tlp);
+  endfunction
+
+  function int queued_completions();
+    int count = 0;
+    foreach (send_queue[i]) if (send_queue[i].is_completion()) count++;
+    return count;
+  endfunction
+
+  // Posted requests and completions pass non-posted requests stalled on credit
+  function hep_tlp pick();
+    foreach (send_queue[i]) begin
+      hep_tlp tlp = send_queue[i];
+      if (tlp.tlp_class() != TLP_CLASS_NON_POSTED || np_credits > 0) begin
+        send_queue.delete(i);
+        if (tlp.tlp_class() == TLP_CLASS_NON_POSTED) begin
+          np_credits--;
+          np_outstanding++;
+        end
+        return tlp;
+      end
+    end
+    if (send_queue.size() > 0) np_stalls++;
+    return null;
+  endfunction
+
+  function int allocate_tag();
+    for (int i = 0; i < 256; i++) begin
+      int tag = (next_tag + i) % 256;
+      if (!waiting.exists(tag)) begin
+        next_tag = (tag + 1) % 256;
+        waiting[tag] = new();
+        return tag;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void complete(hep_tlp tlp);
+    if (!waiting.exists(tlp.tag)) begin
+      hep_check::fail($sformatf("completion with no request: %s", tlp.describe()));
+      return;
+    end
+    void'(waiting[tlp.tag].try_put(tlp));
+  endfunction
+
+  // Waits for the completion of tag, null after timeout cycles
+  task wait_completion(int tag, int timeout, output hep_tlp tlp);
+    tlp = null;
+    repeat (timeout) begin
+      @(negedge vif.clk);
+      if (!waiting.exists(tag)) return;
+      if (waiting[tag].try_get(tlp)) begin
+        waiting.delete(tag);
+        return;
+      end
+    end
+    waiting.delete(tag);
+  endtask
+
+  function void drive_idle();
+    vif.pcie_rx_valid  = 0;
+    vif.pcie_rx_sop    = 0;
+    vif.pcie_rx_eop    = 0;
+    vif.pcie_rx_eop_dw = 0;
+    vif.pcie_rx_data   = '0;
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(negedge vif.clk);
+
+      // Credit returns from the block
+      if (vif.rst_n && vif.pcie_np_credit_return === 1'b1) begin
+        np_credits++;
+        np_outstanding--;
+        hep_check::ok(np_credits <= NP_REQ_MAX && np_outstanding >= 0,
+                      "pcie_np_credit_return beyond the requests outstanding");
+      end
+
+      if (current == null) begin
+        current = pick();
+        if (current != null) begin
+          current.encode(current_bytes);
+          current_beat = 0;
+          current.cycle = vif.cycle;
+        end
+      end
+      if (current == null) begin
+        drive_idle();
+        continue;
+      end
+
+      begin
+        int dwords = current_bytes.size() / 4;
+        int beats = (dwords + BEAT_DW - 1) / BEAT_DW;
+        logic [DATA_W-1:0] data = '0;
+        for (int i = 0; i < BEAT_BYTES; i++) begin
+          int index = current_beat * BEAT_BYTES + i;
+          if (index < current_bytes.size()) data[8*i +: 8] = current_bytes[index];
+        end
+        vif.pcie_rx_data   = data;
+        vif.pcie_rx_sop    = current_beat == 0;
+        vif.pcie_rx_eop    = current_beat == beats - 1;
+        vif.pcie_rx_eop_dw = (current_beat == beats - 1) ? DW_INDEX_W'((dwords - 1) % BEAT_DW) : '1;
+        vif.pcie_rx_valid  = 1;
+        if (vif.pcie_rx_ready === 1'b1) begin
+          last_accept_cycle = vif.cycle;
+          current_beat++;
+          if (current_beat == beats) begin
+            current = null;
+            sent++;
+          end
+        end
+      end
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// Credit limits of the link partner
+// =============================================================================
+
+typedef enum int {
+  CREDIT_PH,
+  CREDIT_PD,
+  CREDIT_NPH,
+  CREDIT_NPD,
+  CREDIT_CPLH,
+  CREDIT_CPLD
+} credit_kind_e;
+
+class hep_link_credits;
+
+  hep_vif_t        vif;
+
+  // Receive buffer of the partner per kind, in credits
+  int              capacity[6] = '{32, 256, 16, 16, 32, 256};
+  bit              infinite[6] = '{0, 0, 0, 0, 1, 1};
+  int              return_delay_min = 8;
+  int              return_delay_max = 64;
+
+  // Cumulative counts, wrapped to the field width when driven
+  longint unsigned limit[6];
+  longint unsigned consumed[6];
+  bit              starved[6];
+  longint unsigned stall_cycles[6];
+  longint unsigned release_at[$];
+  int              release_kind[$];
+  int              release_count[$];
+
+  function new(hep_vif_t vif);
+    this.vif = vif;
+    on_reset();
+  endfunction
+
+  static function int width(int kind);
+    return (kind % 2 == 0) ? HDR_CREDIT_W : DATA_CREDIT_W;
+  endfunction
+
+  function void on_reset();
+    foreach (limit[k]) begin
+      limit[k] = capacity[k];
+      consumed[k] = 0;
+      starved[k] = 0;
+    end
+    release_at.delete();
+    release_kind.delete();
+    release_count.delete();
+  endfunction
+
+  function void drive();
+    vif.pcie_tx_ph_limit   = limit[CREDIT_PH][HDR_CREDIT_W-1:0];
+    vif.pcie_tx_pd_limit   = limit[CREDIT_PD][DATA_CREDIT_W-1:0];
+    vif.pcie_tx_nph_limit  = limit[CREDIT_NPH][HDR_CREDIT_W-1:0];
+    vif.pcie_tx_npd_limit  = limit[CREDIT_NPD][DATA_CREDIT_W-1:0];
+    vif.pcie_tx_cplh_limit = limit[CREDIT_CPLH][HDR_CREDIT_W-1:0];
+    vif.pcie_tx_cpld_limit = limit[CREDIT_CPLD][DATA_CREDIT_W-1:0];
+    for (int k = 0; k < 6; k++) vif.pcie_tx_credit_infinite[k] = infinite[k];
+  endfunction
+
+  // Checks a TLP against the limits and consumes its credits
+  function void consume(hep_tlp tlp);
+    int header_kind;
+    int data_kind;
+    case (tlp.tlp_class())
+      TLP_CLASS_POSTED:     header_kind = CREDIT_PH;
+      TLP_CLASS_NON_POSTED: header_kind = CREDIT_NPH;
+      default:              header_kind = CREDIT_CPLH;
+    endcase
+    data_kind = header_kind + 1;
+    take(header_kind, 1, tlp);
+    if (tlp.has_data()) take(data_kind, tlp.data_credits(), tlp);
+  endfunction
+
+  function void take(int kind, int count, hep_tlp tlp);
+    consumed[kind] += count;
+    if (!infinite[kind])
+      hep_check::ok(consumed[kind] <= limit[kind],
+                    $sformatf("credit limit %0d exceeded by %s (consumed %0d, limit %0d)",
+                              kind, tlp.describe(), consumed[kind], limit[kind]));
+    release_at.push_back(vif.cycle + return_delay_min +
+                         $urandom_range(return_delay_max - return_delay_min));
+    release_kind.push_back(kind);
+    release_count.push_back(count);
+  endfunction
+
+  function void starve(int kind, bit on);
+    starved[kind] = on;
+  endfunction
+
+  // Frees credits after the partner has drained the TLPs
+  task run();
+    drive();
+    forever begin
+      @(negedge vif.clk);
+      for (int k = 0; k < 6; k++) if (starved[k]) stall_cycles[k]++;
+      for (int i = 0; i < release_at.size(); i++) begin
+        if (release_at[i] <= vif.cycle && !starved[release_kind[i]]) begin
+          limit[release_kind[i]] += release_count[i];
+          release_at.delete(i);
+          release_kind.delete(i);
+          release_count.delete(i);
+          i--;
+        end
+      end
+      drive();
+    end
+  endtask
+
+endclass
+
+// =============================================================================
+// TX monitor: backpressure, stream rules, request checks and dispatch
+// =============================================================================
+
+class hep_tx_monitor;
+
+  hep_vif_t          vif;
+  hep_rc_driver      rc;
+  hep_link_credits   credits;
+  hep_host_mem       host;
+  mailbox #(hep_tlp) reads = new();
+  hep_tlp            read_log[$];
+  hep_tlp            messages[$];
+
+  int                ready_percent = 100;
+  bit [7:0]          bus = 0;
+  int                mps_bytes = MPS_BYTES_MAX;
+  int                mrrs_bytes = MRRS_BYTES_MAX;
+  longint unsigned   link_order = 0;
+  longint unsigned   counts[3];
+  bit                tag_busy[256];
+  longint unsigned   read_bytes_total = 0;
+  longint unsigned   write_bytes_total = 0;
+
+  byte unsigned      bytes[$];
+  bit                in_tlp;
+
+  function new(hep_vif_t vif, hep_rc_driver rc, hep_link_credits credits, hep_host_mem host);
+    this.vif = vif;
+    this.rc = rc;
+    this.credits = credits;
+    this.host = host;
+  endfunction
+
+  function void on_reset();
+    in_tlp = 0;
+    bytes.delete();
+    foreach (tag_busy[i]) tag_busy[i] = 0;
+  endfunction
+
+  // Called by the host when the last completion of a tag leaves or it times out
+  function void release_tag(int tag);
+    tag_busy[tag] = 0;
+  endfunction
+
+  task run();
+    vif.pcie_tx_ready = 0;
+    forever begin
+      logic valid;
+      logic ready;
+      @(negedge vif.clk);
+      valid = vif.pcie_tx_valid;
+      ready = ($urandom_range(99) < ready_percent);
+      vif.pcie_tx_ready = ready;
+      if (vif.rst_n !== 1'b1) begin
+        on_reset();
+        continue;
+      end
+      if (in_tlp) hep_check::ok(valid === 1'b1, "pcie_tx_valid low in_tlp a TLP");
+      if (valid === 1'b1 && ready) beat();
+    end
+  endtask
+
+  function void beat();
+    int last_dw = vif.pcie_tx_eop ? int'(vif.pcie_tx_eop_dw) : BEAT_DW - 1;
+    if (vif.pcie_tx_sop) begin
+      hep_check::ok(!in_tlp, "pcie_tx_sop in_tlp a TLP");
+      bytes.delete();
+      in_tlp = 1;
+    end else if (!in_tlp) begin
+      hep_check::fail("pcie_tx beat without a start");
+      return;
+    end
+    for (int i = 0; i < 4 * (last_dw + 1); i++) bytes.push_back(vif.pcie_tx_data[8*i +: 8]);
+    if (vif.pcie_tx_eop) begin
+      in_tlp = 0;
+      finish_tlp();
+    end
+  endfunction
+
+  function void finish_tlp();
+    hep_tlp tlp = new();
+    if (!hep_check::ok(tlp.decode(bytes), "pcie_tx TLP shorter than its header")) return;
+    tlp.link_order = link_order++;
+    tlp.cycle = vif.cycle;
+    hep_check::ok(tlp.data.size() == 4 * tlp.payload_dw(),
+                  $sformatf("pcie_tx %s carries %0d bytes for Length %0d", tlp.name(),
+                            tlp.data.size(), tlp.length));
+    hep_check::ok(tlp.tc == 0 && tlp.attr == 0 && !tlp.td && !tlp.ep,
+                  $sformatf("pcie_tx %s sets TC, attributes, TD or EP", tlp.describe()));
+    credits.consume(tlp);
+    counts[tlp.tlp_class()]++;
+
+    if (tlp.is_mem_read() || tlp.is_mem_write()) check_request(tlp);
+    if (tlp.is_mem_write()) begin
+      byte unsigned payload[$];
+      bit [63:0] start = tlp.first_byte();
+      int count = tlp.request_bytes();
+      int offset = int'(start - tlp.address);
+      for (int i = 0; i < count; i++) payload.push_back(tlp.data[offset + i]);
+      write_bytes_total += count;
+      host.record_write(tlp.link_order, tlp.cycle, start, tlp.requester_id, payload);
+    end else if (tlp.is_mem_read()) begin
+      hep_check::ok(!tag_busy[tlp.tag] && tlp.tag < NUM_TAGS,
+                    $sformatf("read tag %0d reused or out of range", tlp.tag));
+      tag_busy[tlp.tag] = 1;
+      read_bytes_total += tlp.request_bytes();
+      read_log.push_back(tlp);
+      void'(reads.try_put(tlp));
+    end else if (tlp.is_completion()) begin
+      rc.complete(tlp);
+    end else if (tlp.is_message()) begin
+      messages.push_back(tlp);
+    end else begin
+      hep_check::fail($sformatf("pcie_tx unexpected TLP %s", tlp.describe()));
+    end
+  endfunction
+
+  function void check_request(hep_tlp tlp);
+    bit [63:0] start = tlp.first_byte();
+    int count = tlp.request_bytes();
+    bit [63:0] last = start + count - 1;
+    hep_check::ok(tlp.four_dw() == (tlp.address >= 64'h1_0000_0000),
+                  $sformatf("%s header size does not match the address", tlp.describe()));
+    hep_check::ok(tlp.requester_id[15:8] == bus && tlp.requester_id[7:0] <= NUM_VF,
+                  $sformatf("%s requester ID not bus %0h with a function index", tlp.describe(),
+                            bus));
+    hep_check::ok(start[63:12] == last[63:12],
+                  $sformatf("%s crosses a 4 KB boundary", tlp.describe()));
+    if (tlp.is_mem_write())
+      hep_check::ok(count <= mps_bytes,
+                    $sformatf("%s longer than %0d bytes", tlp.describe(), mps_bytes));
+    else
+      hep_check::ok(count <= mrrs_bytes,
+                    $sformatf("%s longer than %0d bytes", tlp.describe(), mrrs_bytes));
+  endfunction
+
+endclass
+
+// =============================================================================
+// Host completer: serves the block's reads with latency, splits and reorder
+// =============================================================================
+
+class hep_host_read;
+  hep_tlp          request;
+  longint unsigned due;
+  hep_tlp          parts[$];
+  bit              built;
+endclass
+
+class hep_host_responder;
+
+  hep_vif_t          vif;
+  hep_rc_driver      rc;
+  hep_tx_monitor     monitor;
+  hep_host_mem       host;
+
+  int                latency = 450;
+  int                jitter = 40;
+  int                split_percent = 50;
+  int                max_payload = 256;
+  bit [15:0]         completer_id = 16'h0000;
+  hep_host_read      pending[int];
+  longint unsigned   split_count = 0;
+  longint unsigned   completion_count = 0;
+  longint unsigned   reorder_count = 0;
+  longint unsigned   injected_count[4];
+  int                last_tag = -1;
+
+  function new(hep_vif_t vif, hep_rc_driver rc, hep_tx_monitor monitor, hep_host_mem host);
+    this.vif = vif;
+    this.rc = rc;
+    this.monitor = monitor;
+    this.host = host;
+  endfunction
+
+  function void on_reset();
+    pending.delete();
+  endfunction
+
+  // Builds the completions of a read from host memory as it is when they leave
+  function void build(hep_host_read read);
+    hep_tlp request = read.request;
+    bit [63:0] address = request.first_byte();
+    int remaining = request.request_bytes();
+    inject_kind_e kind;
+    bit poisoned = 0;
+    read.built = 1;
+    if (host.injected(address, remaining, kind)) begin
+      injected_count[kind]++;
+      case (kind)
+        INJECT_NO_COMPLETION: return;
+        INJECT_UR, INJECT_CA: begin
+          byte unsigned none[$];
+          read.parts.push_back(hep_tlp::completion(completer_id, request.requester_id,
+              request.tag, (kind == INJECT_UR) ? 3'b001 : 3'b100, remaining[11:0], 7'h0, none));
+          return;
+        end
+        default: poisoned = 1;
+      endcase
+    end
+    while (remaining > 0) begin
+      bit [63:0] stop = (address | 64'h3F) + 1;
+      bit [63:0] aligned = address & ~64'h3;
+      byte unsigned dwords[$];
+      hep_tlp part;
+      while (stop < address + remaining && $urandom_range(99) >= split_percent &&
+             stop + 64 - aligned <= max_payload)
+        stop += 64;
+      if (stop > address + remaining) stop = address + remaining;
+      for (bit [63:0] a = aligned; a < ((stop + 3) & ~64'h3); a++) dwords.push_back(host.read8(a));
+      part = hep_tlp::completion(completer_id, request.requester_id, request.tag, 3'b000,
+                                 remaining[11:0], address[6:0], dwords);
+      part.ep = poisoned;
+      read.parts.push_back(part);
+      remaining -= int'(stop - address);
+      address = stop;
+    end
+    if (read.parts.size() > 1) split_count++;
+  endfunction
+
+  task run();
+    forever begin
+      hep_tlp request;
+      int eligible[$];
+      @(negedge vif.clk);
+      if (vif.rst_n !== 1'b1) begin
+        on_reset();
+        continue;
+      end
+      while (monitor.reads.try_get(request)) begin
+        hep_host_read read = new();
+        read.request = request;
+        read.due = vif.cycle + latency + $urandom_range(jitter);
+        read.built = 0;
+        pending[request.tag] = read;
+      end
+
+      // One completion per cycle at most, from a random tag that is due
+      if (rc.queued_completions() >= 2) continue;
+      foreach (pending[tag]) if (pending[tag].due <= vif.cycle) eligible.push_back(tag);
+      if (eligible.size() == 0) continue;
+      begin
+        int tag = eligible[$urandom_range(eligible.size() - 1)];
+        if (!pending[tag].built) build(pending[tag]);
+        if (pending[tag].parts.size() > 0) begin
+          if (last_tag >= 0 && tag != last_tag && pending.exists(last_tag)) reorder_count++;
+          rc.send(pending[tag].parts.pop_front());
+          completion_count++;
+          last_tag = tag;
+        end
+        if (pending[tag].parts.size() == 0) begin
+          pending.delete(tag);
+          monitor.release_tag(tag);
+        end
+      end
+    end
+  endtask
+
+endclass
