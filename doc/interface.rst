@@ -382,8 +382,8 @@ locations read 0 and ignore writes.
      - 32 KB
      - Global registers
    * - 08000h
-     - 8 KB
-     - PF side of the mailboxes, 128 bytes per VF at ``08000h + n * 128``
+     - 8,320 B
+     - PF side of the mailboxes, 128 bytes per VF at ``08000h + n * 128`` (n = 1 to 64)
    * - 10000h
      - 2 KB
      - Translation settings, 16 bytes per function at ``10000h + f * 16``

@@ -368,7 +368,10 @@ module hep_top
   // mmio
   // =========================================================================
 
-  hep_mmio u_mmio (
+  hep_mmio #(
+      .ACL_EN    (ACL_EN),
+      .PAGE_1G_EN(PAGE_1G_EN)
+  ) u_mmio (
       .clk(clk),
       .rst_n(rst_sync_n),
       .tlprx_mmio_req_valid(tlprx_mmio_req_valid),

@@ -134,6 +134,10 @@ module hep_tlp_rx
     return 2'd0;
   endfunction
 
+  function automatic logic [31:0] dword_swap(logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
   always_comb begin
     logic [31:0] dw0;
     logic [31:0] dw1;
@@ -146,10 +150,12 @@ module hep_tlp_rx
     logic [ 3:0] read_last_be;
     logic [11:0] read_bytes;
 
-    dw0                  = rx_data_s1[31:0];
-    dw1                  = rx_data_s1[63:32];
-    dw2                  = rx_data_s1[95:64];
-    dw3                  = rx_data_s1[127:96];
+    // Stream byte 0 is header byte 0, so each header dword is byte-swapped
+    // into its numeric form here
+    dw0                  = dword_swap(rx_data_s1[31:0]);
+    dw1                  = dword_swap(rx_data_s1[63:32]);
+    dw2                  = dword_swap(rx_data_s1[95:64]);
+    dw3                  = dword_swap(rx_data_s1[127:96]);
     fmt                  = dw0[31:29];
     tlp_type             = dw0[28:24];
 
@@ -205,7 +211,7 @@ module hep_tlp_rx
     dec_hdr.req.cfg_bus = dw2[31:24];
     dec_hdr.req.cfg_function = dw2[23:16];
     dec_hdr.req.cfg_dword = dw2[11:2];
-    dec_hdr.req.payload_0 = fmt[0] ? rx_data_s1[159:128] : dw3;
+    dec_hdr.req.payload_0 = fmt[0] ? rx_data_s1[159:128] : rx_data_s1[127:96];
     dec_hdr.req.payload_1 = fmt[0] ? rx_data_s1[191:160] : rx_data_s1[159:128];
 
     // Byte count and lower address of a UR completion. Memory reads report
@@ -542,7 +548,13 @@ module hep_tlp_rx
       tlprx_mmio_req       <= out_mmio_req;
       tlprx_cfg_err.kind   <= out_error;
       tlprx_cfg_err.func   <= out_func;
-      tlprx_cfg_err.header <= req_hdr_s5.header;
+      // Errors carry the header in stream byte order
+      tlprx_cfg_err.header <= {
+        dword_swap(req_hdr_s5.header[127:96]),
+        dword_swap(req_hdr_s5.header[95:64]),
+        dword_swap(req_hdr_s5.header[63:32]),
+        dword_swap(req_hdr_s5.header[31:0])
+      };
     end
   end
 

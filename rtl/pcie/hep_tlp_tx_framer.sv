@@ -78,6 +78,10 @@ module hep_tlp_tx_framer
 
   assign req = arb_framer_req_s1;
 
+  function automatic logic [31:0] dword_swap(logic [31:0] value);
+    return {value[7:0], value[15:8], value[23:16], value[31:24]};
+  endfunction
+
   always_comb begin
     has_data = (req.kind == EG_MEM_WR) || (req.kind == EG_CPL_D);
     four_dw  = (req.kind == EG_MSG) ||
@@ -137,7 +141,8 @@ module hep_tlp_tx_framer
       end
     endcase
 
-    job_new.header    = {dw3, dw2, dw1, dw0};
+    // Header byte 0 goes out in stream bits 7:0
+    job_new.header    = {dword_swap(dw3), dword_swap(dw2), dword_swap(dw1), dword_swap(dw0)};
     job_new.shift     = {four_dw, offset};
     job_new.out_beats = BEATS_W'(total_minus_one[10:4]) + BEATS_W'(1);
     job_new.src_beats = has_data ? BEATS_W'((req.byte_count - 1'b1) >> 6) + BEATS_W'(1) : '0;

@@ -281,11 +281,11 @@ module tb_hep_tlp_rx;
   // Header construction, from the byte layouts of the base specification
   // ===========================================================================
 
-  // Header byte n of the specification goes to bits 31-8(n%4) : 24-8(n%4) of DW n/4
+  // Header byte n of the specification is stream byte n
   function automatic void put_header(ref logic [31:0] dws[$], input byte unsigned bytes[16],
                                      input int header_dwords);
     for (int d = 0; d < header_dwords; d++) begin
-      dws.push_back({bytes[4*d], bytes[4*d+1], bytes[4*d+2], bytes[4*d+3]});
+      dws.push_back({bytes[4*d+3], bytes[4*d+2], bytes[4*d+1], bytes[4*d]});
     end
   endfunction
 

@@ -402,9 +402,9 @@ module tb_hep_tlp_tx;
     logic [31:0] dwords     [$];
     bit          inside_tlp;
 
-    // Header byte n of the specification is bits 31-8(n%4) : 24-8(n%4) of DW n/4
+    // Header byte n of the specification is stream byte n
     function byte unsigned header_byte(int n);
-      return dwords[n/4][31-8*(n%4)-:8];
+      return dwords[n/4][8*(n%4)+:8];
     endfunction
 
     // Payload byte k of the dword stream after the header, little-endian

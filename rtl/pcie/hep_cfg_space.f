@@ -1,0 +1,3 @@
+rtl/pcie/hep_cfg_space_seq.sv
+rtl/pcie/hep_cfg_space_aer.sv
+rtl/pcie/hep_cfg_space.sv

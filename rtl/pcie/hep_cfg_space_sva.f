@@ -1,0 +1,1 @@
+rtl/pcie/hep_cfg_space_checker.sv

@@ -1,0 +1,2 @@
+rtl/pcie/hep_mmio_regs.sv
+rtl/pcie/hep_mmio.sv

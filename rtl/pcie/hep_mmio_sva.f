@@ -1,0 +1,1 @@
+rtl/pcie/hep_mmio_checker.sv
