@@ -24,3 +24,7 @@ lint_off -rule UNUSEDSIGNAL -file "*" -match "*'mmio_reg_req'*"
 // Names that are keywords of the language of the generated model are flagged.
 // The action field queue is a plain SystemVerilog identifier.
 lint_off -rule SYMRSVDWORD -file "*/hep_pkg.sv"
+
+// RX ready is the synchronized reset itself, because the stream is taken
+// every cycle except in reset.
+lint_off -rule SYNCASYNCNET -file "*/hep_top.sv" -match "*'pcie_rx_ready'*"
