@@ -129,7 +129,7 @@ and every output is driven on the rising edge of ``clk``.
    * - ``macN_tx_tvalid`` / ``macN_tx_tready``
      - out / in
      - 1 / 1
-     - Beat handshake. A frame, once started, is sent without gaps from the block's side.
+     - Beat handshake. A forwarded frame can have idle cycles between its beats, and the MAC must accept them.
 
 Stream rules
 ------------
@@ -157,10 +157,12 @@ Resets
 ======
 
 A reset of the clock domain (``rst_n`` low) clears every register and all state
-of the block. While ``rst_n`` is low and for two cycles after it rises (the
-reset synchronizer), ``pcie_rx_ready`` and every ``tvalid`` and ``valid``
-output are low, and MAC RX beats are ignored. The first cycle after that is a
-normal cycle. MAC RX beats that continue a frame whose start of frame arrived
+of the block. The release of ``rst_n`` passes through a two-stage reset
+synchronizer. ``pcie_rx_ready`` and every ``tvalid`` and ``valid`` output are
+low while ``rst_n`` is low and until the second rising edge of ``clk`` after
+``rst_n`` rises, and MAC RX beats sampled until that edge are ignored. A beat
+presented after that edge is accepted at the next one, which makes the cycle
+after the second edge the first normal cycle. MAC RX beats that continue a frame whose start of frame arrived
 during reset are discarded up to the ``tlast`` of that frame, and the frame is
 counted once as a MAC error drop on the PF row.
 
@@ -359,7 +361,9 @@ AER logs malformed TLPs, unsupported requests, poisoned TLPs received,
 unexpected completions, completion timeouts and completer aborts in the PF's
 AER registers with the header of the TLP, and sends the error message that the
 severity registers select, subject to the reporting enables of Device Control
-and the Command register's SERR# Enable.
+and the Command register's SERR# Enable. An unsupported request that is
+non-posted and an unexpected completion are advisory non-fatal errors when
+their severity is non-fatal, and are then signalled with ERR_COR.
 
 BAR map
 =======
@@ -782,7 +786,10 @@ Fault queue
      - 0
      - Bit 0 overflow (W1C), bits 63:32 records dropped (RO)
 
-A fault record is 16 bytes: bytes 0 to 7 hold the faulting IOVA, byte 8 the
+Fault records are written only for translations that a transfer is about to
+use, never for prefetches. A failed translation of a descriptor writeback
+stops the ring as a failed descriptor read does. A fault record is 16 bytes:
+bytes 0 to 7 hold the IOVA that the transfer presented, byte 8 the
 function, byte 9 the reason (1 not present, 2 permission, 3 out of range, 4
 table read error or poisoned completion, 5 VF disabled), byte 10 the access
 (0 read, 1 write), byte 11 is 1, and bytes 12 to 15 are 0. The queue is full
@@ -912,7 +919,17 @@ The key holds IP version, protocol, source and destination address (IPv4 in
 bits 31:0 of the 128-bit field, upper bits 0) and source and destination port.
 For ICMP the source port holds type (bits 15:8) and code (bits 7:0), and the
 destination port is 0. The outer VLAN ID is that of the first tag, or 0 for an
-untagged frame.
+untagged frame. The key is all zero for every status other than ok, while the
+VLAN fields are reported for every status.
+
+A transport header is taken as 20 bytes for TCP (options are not counted) and
+8 bytes for UDP, ICMP and ICMPv6. A header that passes the end of the frame
+makes the frame malformed when the frame ends inside the window, and beyond
+window otherwise. The IPv4 total length and IPv6 payload length are checked
+against the frame only when the frame ends inside the window. A fragment
+header found after two other extension headers still gives the status
+fragment. The IPv4 version field is checked, and the IPv6 version field is
+not, because the EtherType already selects IPv6.
 
 Verdict
 -------
@@ -1118,8 +1135,13 @@ listed below.
      - A TX descriptor failed (read error, translation fault or bad length)
 
 A drop that happens before the function is known (frame cut by reset, no
-instance) is counted on the PF row. A frame with an end-of-frame error is
-counted under MAC error on its function's row, whatever its verdict.
+instance) is counted on the PF row. Every other outcome is counted on the row
+of the function that the instance map gives, which for a malformed frame
+without an instance map entry is the PF row. At the port a MAC error
+(end-of-frame error or oversize frame) takes precedence over RX overflow,
+which takes precedence over the verdict. A TX translation fault is counted as
+TX error, not under the fault's reason. Forwarded frames leave a port in the
+order in which they arrived.
 
 Counters are read through a snapshot. Writing a function index to
 ``SNAP_CTRL`` (80000h) copies all 16 counters of that row at one instant into
