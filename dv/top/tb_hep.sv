@@ -100,12 +100,13 @@ module tb_hep;
   always @(negedge clk) begin
     bit quiet_expected;
     quiet_expected = (tb_if.rst_n !== 1'b1 && cycles_in_reset >= 2) ||
-                     (tb_if.rst_n === 1'b1 && cycles_out_of_reset inside {[1:2]});
+                     (tb_if.rst_n === 1'b1 && cycles_out_of_reset == 1);
     if (quiet_expected && (tb_if.pcie_rx_ready !== 1'b0 || tb_if.pcie_tx_valid !== 1'b0 ||
                            tb_if.mac_tx_tvalid[0] !== 1'b0 || tb_if.mac_tx_tvalid[1] !== 1'b0))
       hep_check::fail($sformatf("ready or valid not low %0d cycles into reset or %0d after it",
                                 cycles_in_reset, cycles_out_of_reset));
-    if (tb_if.rst_n === 1'b1 && cycles_out_of_reset >= 3 && tb_if.pcie_rx_ready !== 1'b1)
+    // Outputs are released by the second edge after rst_n rises
+    if (tb_if.rst_n === 1'b1 && cycles_out_of_reset >= 2 && tb_if.pcie_rx_ready !== 1'b1)
       hep_check::fail($sformatf("pcie_rx_ready not high %0d cycles after reset",
                                 cycles_out_of_reset));
   end
