@@ -28,3 +28,7 @@ lint_off -rule SYMRSVDWORD -file "*/hep_pkg.sv"
 // RX ready is the synchronized reset itself, because the stream is taken
 // every cycle except in reset.
 lint_off -rule SYNCASYNCNET -file "*/hep_top.sv" -match "*'pcie_rx_ready'*"
+
+// Walk reads take their entry from the done event's first qword, so the
+// translation unit leaves the completion buffer's line read port unused.
+lint_off -rule UNUSEDSIGNAL -file "*/hep_xlate.sv" -match "*'cpl_xlate_rd_data*"

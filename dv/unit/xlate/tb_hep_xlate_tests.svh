@@ -1,0 +1,599 @@
+// =============================================================================
+// tb_hep_xlate_tests.svh : test scenarios of the translation testbench
+// =============================================================================
+
+localparam logic [63:0] PHYS_BASE = 64'h0000_0200_0000_0000;
+localparam logic [63:0] SIZE_4K = 64'h1000;
+localparam logic [63:0] SIZE_2M = 64'h20_0000;
+localparam logic [63:0] SIZE_1G = 64'h4000_0000;
+
+// Mapped pages of each function, for random picks
+bit [63:0] mapped_of[NUM_FUNC][$];
+int level_of[NUM_FUNC][$];
+
+function automatic bit [63:0] page_bytes(int level);
+  return 64'd1 << (12 + 9 * (level - 1));
+endfunction
+
+// Map a page with random permissions (mostly both)
+function automatic void map_page(int func, bit [63:0] iova, int level, bit [63:0] phys);
+  int pick;
+  bit read;
+  bit write;
+  pick  = $urandom_range(9);
+  read  = (pick != 0);
+  write = (pick != 1);
+  host.map(func, iova, level, phys, read, write);
+  mapped_of[func].push_back(iova);
+  level_of[func].push_back(level);
+endfunction
+
+function automatic bit [63:0] random_in_page(int func);
+  int        k;
+  bit [63:0] bytes;
+  k     = $urandom_range(mapped_of[func].size() - 1);
+  bytes = page_bytes(level_of[func][k]);
+  return mapped_of[func][k] + ({$urandom(), $urandom()} & (bytes - 1));
+endfunction
+
+// Functions 1 to 4 with 3, 2, 1 and 3 levels and pages of every size
+task automatic build_tables();
+  bit [63:0] phys;
+  phys = PHYS_BASE;
+  setup_func(1, 3);
+  setup_func(2, 2);
+  setup_func(3, 1);
+  setup_func(4, 3);
+  for (int k = 0; k < 24; k++) begin
+    map_page(1, 64'h0000_0000_0010_0000 + 64'(k) * SIZE_4K * 7, 1, phys + 64'(k) * SIZE_4K);
+    map_page(2, 64'h0000_0000_0020_0000 + 64'(k) * SIZE_4K * 3, 1, phys + 64'(k + 64) * SIZE_4K);
+    map_page(3, 64'(k) * SIZE_4K * 5, 1, phys + 64'(k + 128) * SIZE_4K);
+    map_page(4, 64'h0000_0010_0000_0000 + 64'(k) * SIZE_4K * 9, 1, phys + 64'(k + 192) * SIZE_4K);
+  end
+  for (int k = 0; k < 6; k++) begin
+    map_page(1, 64'h0000_0000_4000_0000 + 64'(k) * SIZE_2M * 3, 2,
+             phys + 64'h1000_0000 + 64'(k) * SIZE_2M);
+    map_page(2, 64'h0000_0000_0800_0000 + 64'(k) * SIZE_2M, 2,
+             phys + 64'h2000_0000 + 64'(k) * SIZE_2M);
+    map_page(4, 64'h0000_0020_0000_0000 + 64'(k) * SIZE_2M * 5, 2,
+             phys + 64'h3000_0000 + 64'(k) * SIZE_2M);
+  end
+  for (int k = 0; k < 2; k++) begin
+    map_page(1, 64'h0000_0040_0000_0000 + 64'(k) * SIZE_1G, 3,
+             phys + 64'h40_0000_0000 + 64'(k) * SIZE_1G);
+    map_page(4, 64'h0000_0060_0000_0000 + 64'(k) * SIZE_1G * 2, 3,
+             phys + 64'h80_0000_0000 + 64'(k) * SIZE_1G);
+  end
+endtask
+
+// Random lookups over functions 1 to 4, mostly on mapped pages
+task automatic random_lookups(int count, int pin_pct, int hold_max);
+  for (int n = 0; n < count; n++) begin
+    lookup_item        item;
+    int                func;
+    bit         [63:0] iova;
+    func = 1 + $urandom_range(3);
+    case ($urandom_range(
+      19
+    ))
+      0:       iova = {$urandom(), $urandom()} & 64'h0000_007F_FFFF_FFFF;
+      1:       iova = {$urandom(), $urandom()};
+      default: iova = random_in_page(func);
+    endcase
+    item = make(
+      $urandom_range(
+        NUM_XL_CLIENTS - 1
+      ),
+      func,
+      iova,
+      $urandom_range(
+        1
+      ),
+      $urandom_range(
+        99
+      ) < pin_pct,
+      $urandom_range(
+        hold_max)
+    );
+    issue(item);
+    if ($urandom_range(3) == 0) wait_cycles($urandom_range(6));
+    while (outstanding > 120) @(posedge clk);
+  end
+endtask
+
+function automatic bit [63:0] leaf_addr(int func, bit [63:0] iova, int level);
+  return host.entry_addr(func, iova, level);
+endfunction
+
+// ===========================================================================
+// Scenarios
+// ===========================================================================
+
+task automatic test_sizes();
+  build_tables();
+  random_lookups(1500, 85, 30);
+endtask
+
+task automatic test_faults();
+  lookup_item item;
+  build_tables();
+  setup_func(5, 3);
+  setup_func(6, 2);
+  setup_func(7, 1);
+  setup_func(8, 3);
+  host.map(5, 64'h1000, 1, PHYS_BASE, 1'b1, 1'b0);
+  host.map(5, 64'h20_0000, 1, PHYS_BASE, 1'b0, 1'b1);
+  host.map(5, 64'h4000_0000, 2, PHYS_BASE, 1'b1, 1'b1);
+  host.map(5, 64'h40_0000_0000, 3, PHYS_BASE, 1'b1, 1'b1);
+  host.map(6, 64'h1000, 1, PHYS_BASE, 1'b1, 1'b1);
+  host.map(7, 64'h1000, 1, PHYS_BASE, 1'b1, 1'b1);
+  host.map(8, 64'h1000, 1, PHYS_BASE, 1'b1, 1'b1);
+
+  // Not present at each level, permission, large leaves
+  lookup(0, 5, 64'h2000, 1'b0, item);
+  lookup(0, 5, 64'h60_0000, 1'b0, item);
+  lookup(1, 5, 64'h1_0000_0000, 1'b0, item);
+  lookup(1, 5, 64'h1000, 1'b1, item);
+  lookup(1, 5, 64'h1008, 1'b0, item);
+  lookup(2, 5, 64'h20_0010, 1'b0, item);
+  lookup(2, 5, 64'h20_0010, 1'b1, item);
+  lookup(2, 5, 64'h4012_3456, 1'b1, item);
+  lookup(2, 5, 64'h40_1234_5678, 1'b1, item);
+  host.map(5, 64'h6000_0000, 2, PHYS_BASE, 1'b1, 1'b1);
+  host.unmap(5, 64'h6000_0000, 2);
+  lookup(0, 5, 64'h6000_1000, 1'b0, item);
+
+  // Out of range for each level count
+  lookup(0, 5, 64'h80_0000_0000, 1'b0, item);
+  lookup(0, 6, 64'h4000_0000, 1'b0, item);
+  lookup(0, 7, 64'h20_0000, 1'b0, item);
+  lookup(0, 7, 64'hFFFF_0000_0000_0000, 1'b0, item);
+
+  // Function disabled in its four ways
+  set_enable(6, 1'b0);
+  lookup(1, 6, 64'h1000, 1'b0, item);
+  set_enable(6, 1'b1);
+  lookup(1, 6, 64'h1000, 1'b0, item);
+  cfg_func_ctrl.enable[7] = 1'b0;
+  lookup(1, 7, 64'h1000, 1'b0, item);
+  cfg_func_ctrl.enable[7]     = 1'b1;
+  cfg_func_ctrl.bus_master[7] = 1'b0;
+  lookup(1, 7, 64'h1000, 1'b0, item);
+  cfg_func_ctrl.bus_master[7] = 1'b1;
+  lookup(1, 7, 64'h1000, 1'b0, item);
+  cfg_func_ctrl.quiesce_req[8] = 1'b1;
+  lookup(2, 8, 64'h1000, 1'b0, item);
+  wait_cycles(10);
+  cfg_func_ctrl.quiesce_req[8] = 1'b0;
+  wait_cycles(10);
+  lookup(2, 8, 64'h1000, 1'b0, item);
+  lookup(2, 0, 64'h1000, 1'b0, item);
+
+  // Table read failures of each kind, on fresh pages
+  for (int k = 0; k < 4; k++) begin
+    bit [63:0] iova;
+    iova = 64'h0000_0000_00A0_0000 + 64'(k) * SIZE_4K;
+    host.map(5, iova, 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+    inject[leaf_addr(5, iova, 1)] = read_status_e'(k + 1);
+    lookup(k % 3, 5, iova, 1'b0, item);
+  end
+  random_lookups(400, 90, 20);
+endtask
+
+task automatic test_walk_cache();
+  lookup_item item;
+  int         reads_start;
+  setup_func(1, 3);
+  host.map(1, 64'h4000_0000, 2, PHYS_BASE, 1'b1, 1'b1);
+  host.map(1, 64'h4080_0000, 1, PHYS_BASE + SIZE_2M, 1'b1, 1'b1);
+  host.map(1, 64'h4080_1000, 1, PHYS_BASE + SIZE_2M + SIZE_4K, 1'b1, 1'b1);
+
+  reads_start = reads_of_func[1];
+  lookup(0, 1, 64'h4000_0123, 1'b1, item);
+  expect_true(reads_of_func[1] - reads_start == 2, "2 MB page walk reads two levels");
+  reads_start = reads_of_func[1];
+  lookup(1, 1, 64'h4000_1456, 1'b0, item);
+  expect_true(reads_of_func[1] - reads_start == 0,
+              "second 4 KB page of a 2 MB page refills from the walk cache");
+  lookup(2, 1, 64'h401F_F000, 1'b0, item);
+  expect_true(reads_of_func[1] - reads_start == 0, "last 4 KB page of the 2 MB page");
+  reads_start = reads_of_func[1];
+  lookup(0, 1, 64'h4080_0010, 1'b0, item);
+  expect_true(reads_of_func[1] - reads_start == 2, "cached level-3 table entry saves one read");
+  reads_start = reads_of_func[1];
+  lookup(1, 1, 64'h4080_1010, 1'b0, item);
+  expect_true(reads_of_func[1] - reads_start == 1, "cached level-2 table entry saves two reads");
+endtask
+
+task automatic test_parallel();
+  lookup_item        items  [$];
+  bit         [63:0] shared;
+  latency_min = 400;
+  latency_max = 600;
+  setup_func(3, 1);
+  for (int k = 0; k < 40; k++) begin
+    host.map(3, 64'(k) * SIZE_4K, 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+  shared = 64'(39) * SIZE_4K;
+  for (int k = 0; k < 32; k++) begin
+    items.push_back(make(k % 3, 3, 64'(k) * SIZE_4K + 64'h10, 1'b0, 1'b1, 10));
+  end
+  for (int k = 0; k < 6; k++) begin
+    items.push_back(make(k % 3, 3, shared + 64'(k * 8), 1'b1, 1'b1, 10));
+  end
+  foreach (items[k]) issue(items[k]);
+  foreach (items[k]) wait_done(items[k]);
+  expect_true(tags_busy_max == XL_WALKERS, $sformatf("%0d walks at once", tags_busy_max));
+  expect_true(reads_of_addr[leaf_addr(3, shared, 1)] == 1, "misses on one page merge");
+endtask
+
+task automatic test_poison();
+  lookup_item        item;
+  bit         [63:0] iova;
+  int                reads_start;
+  setup_func(2, 2);
+  iova = 64'h0060_0000;
+  host.map(2, iova, 1, PHYS_BASE, 1'b1, 1'b1);
+  inject[leaf_addr(2, iova, 1)]      = RD_POISON;
+  inject_once[leaf_addr(2, iova, 1)] = 1'b1;
+  item                               = make(0, 2, iova, 1'b0, 1'b1);
+  item.check                         = 1'b0;
+  issue(item);
+  wait_done(item);
+  expect_true(item.rsp.status == XL_READ_ERROR, "poisoned walk read is a read error");
+  reads_start = reads_of_func[2];
+  lookup(0, 2, iova, 1'b0, item);
+  expect_true(item.rsp.status == XL_OK && reads_of_func[2] > reads_start, "faults are not cached");
+  // Poison at the upper level
+  iova = 64'h0E00_0000;
+  host.map(2, iova, 1, PHYS_BASE, 1'b1, 1'b1);
+  inject[leaf_addr(2, iova, 2)]      = RD_POISON;
+  inject_once[leaf_addr(2, iova, 2)] = 1'b1;
+  item                               = make(1, 2, iova, 1'b1, 1'b1);
+  item.check                         = 1'b0;
+  issue(item);
+  wait_done(item);
+  expect_true(item.rsp.status == XL_READ_ERROR, "poisoned upper-level read");
+  lookup(1, 2, iova, 1'b1, item);
+endtask
+
+task automatic test_prefetch();
+  lookup_item item;
+  lookup_item warm;
+  int         reads_start;
+  setup_func(1, 3);
+  host.map(1, 64'h7000, 1, PHYS_BASE, 1'b1, 1'b1);
+  warm = make(2, 1, 64'h7010, 1'b0, 1'b0);
+  issue(warm);
+  warm = make(2, 1, 64'h9000, 1'b0, 1'b0);
+  issue(warm);
+  // Three reads in a row for each prefetch walk
+  wait_cycles(8 * latency_max);
+  reads_start = reads_of_func[1];
+  lookup(0, 1, 64'h7ABC, 1'b1, item);
+  expect_true(item.rsp.status == XL_OK && reads_of_func[1] == reads_start,
+              "pinning lookup hits the prefetched entry");
+endtask
+
+task automatic test_inval_pin();
+  lookup_item        item;
+  lookup_item        again;
+  bit         [31:0] cookie;
+  longint            at;
+  int                reads_start;
+  setup_func(1, 3);
+  host.map(1, 64'h5000, 1, PHYS_BASE, 1'b1, 1'b1);
+  item                = make(0, 1, 64'h5123, 1'b1, 1'b1);
+  item.manual_release = 1'b1;
+  issue(item);
+  wait_done(item);
+  expect_true(item.rsp.status == XL_OK, "pin taken");
+  host.map(1, 64'h5000, 1, PHYS_BASE + 64'h77_0000, 1'b1, 1'b1);
+  invalidate(1, 0, 64'h5000, 0, cookie);
+  wait_cycles(2000);
+  expect_true(record_index(cookie) < 0, "record waits for the pinned transfer");
+  release_pin(item);
+  wait_record(cookie, 2000, at);
+  reads_start = reads_of_func[1];
+  lookup(1, 1, 64'h5FF8, 1'b1, again);
+  expect_true(reads_of_func[1] > reads_start, "lookup after the record walks again");
+  expect_true(again.rsp.phys_addr == PHYS_BASE + 64'h77_0FF8, "new mapping after the record");
+endtask
+
+task automatic test_dr05();
+  lookup_item        item;
+  bit         [31:0] cookie;
+  longint            at;
+  bit         [63:0] region;
+  region = 64'h0000_0000_4020_0000;
+  setup_func(1, 3);
+  host.map(1, region, 2, PHYS_BASE, 1'b1, 1'b1);
+  lookup(0, 1, region + 64'h5010, 1'b0, item);
+  lookup(1, 1, region + 64'h9020, 1'b0, item);
+  expect_true(item.rsp.page_size == PAGE_2M, "2 MB leaf");
+  inval_seen[1] = 1'b1;
+
+  // Remap one 4 KB page of the 2 MB page and invalidate that page
+  host.map(1, region + 64'h5000, 1, PHYS_BASE + 64'h1234_5000, 1'b1, 1'b1);
+  invalidate(1, 0, region + 64'h5000, 0, cookie);
+  wait_record(cookie, 2000, at);
+  lookup(2, 1, region + 64'h5010, 1'b0, item);
+  expect_true(item.rsp.phys_addr == PHYS_BASE + 64'h1234_5010, "DR-05: page sees its new mapping");
+  // Another page of the old 2 MB page may still use the cached leaf, and
+  // both mappings give the same address
+  item       = make(0, 1, region + 64'h9020, 1'b0, 1'b1);
+  item.check = 1'b0;
+  issue(item);
+  wait_done(item);
+  expect_true(item.rsp.status == XL_OK && item.rsp.phys_addr == PHYS_BASE + 64'h9020,
+              "untouched page of the split 2 MB page");
+  lookup(0, 1, region + 64'h1_7020, 1'b0, item);
+endtask
+
+task automatic test_dr10();
+  lookup_item        out_of_range[$];
+  lookup_item        in_range    [$];
+  bit         [31:0] cookie;
+  longint            at;
+  longint            last;
+  setup_func(4, 3);
+  for (int k = 0; k < 8; k++) begin
+    host.map(4, 64'h10_0000 + 64'(k) * SIZE_4K, 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+  for (int k = 0; k < 8; k++) begin
+    lookup_item item;
+    item                = make(k % 3, 4, 64'h10_0000 + 64'(k) * SIZE_4K, 1'b0, 1'b1);
+    item.manual_release = 1'b1;
+    issue(item);
+    wait_done(item);
+    if (k >= 2 && k < 5) in_range.push_back(item);
+    else out_of_range.push_back(item);
+  end
+  invalidate(4, 1, 64'h10_0000 + 2 * SIZE_4K, 3 * SIZE_4K, cookie);
+  wait_cycles(300);
+  expect_true(record_index(cookie) < 0, "range record waits for pins in_range the range");
+  foreach (in_range[k]) begin
+    release_pin(in_range[k]);
+    wait_cycles(40);
+  end
+  last = cycle;
+  wait_record(cookie, INVAL_LIMIT + 100, at);
+  expect_true(at >= 0 && at - last <= INVAL_LIMIT,
+              "DR-10: record does not wait for pins out_of_range the range");
+  foreach (out_of_range[k]) expect_true(!out_of_range[k].released, "out_of_range pins still held");
+  foreach (out_of_range[k]) release_pin(out_of_range[k]);
+endtask
+
+task automatic test_latency();
+  build_tables();
+  fork
+    random_lookups(2500, 90, 1500);
+    begin
+      for (int n = 0; n < 40; n++) begin
+        bit [31:0] cookie;
+        int        func;
+        func = 1 + $urandom_range(3);
+        wait_cycles($urandom_range(200, 20));
+        case ($urandom_range(
+          2
+        ))
+          0: invalidate(func, 0, random_in_page(func) & ~64'hFFF, 0, cookie);
+          1:
+          invalidate(func, 1, random_in_page(func) & ~64'hFFF, 64'(1 + $urandom_range(600
+                     )) * SIZE_4K, cookie);
+          default: invalidate(func, 2, 0, 0, cookie);
+        endcase
+      end
+    end
+  join
+endtask
+
+task automatic test_restart();
+  lookup_item        item;
+  lookup_item        other;
+  bit         [31:0] cookie;
+  longint            start;
+  latency_min     = 1000;
+  latency_max     = 1100;
+  sample_at_issue = 1'b1;
+  setup_func(3, 1);
+  for (int k = 0; k < 16; k++) begin
+    host.map(3, 64'(k) * SIZE_4K, 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+
+  // Invalidations of other pages leave a walk alone
+  start = cycle;
+  item  = make(0, 3, 64'h3000, 1'b0, 1'b1);
+  issue(item);
+  for (int k = 4; k < 14; k++) begin
+    wait_cycles(60);
+    invalidate(3, 0, 64'(k) * SIZE_4K, 0, cookie);
+  end
+  wait_done(item);
+  expect_true(reads_of_addr[leaf_addr(3, 64'h3000, 1)] == 1, "uncovered walk not restarted");
+  expect_true(cycle - start < 2 * latency_max + 400, "uncovered walk not starved");
+
+  // A walk of the invalidated page restarts and sees the new table
+  other = make(1, 3, 64'hF040, 1'b1, 1'b1);
+  issue(other);
+  wait_cycles(300);
+  host.map(3, 64'hF000, 1, PHYS_BASE + 64'h55_5000, 1'b1, 1'b1);
+  invalidate(3, 0, 64'hF000, 0, cookie);
+  wait_done(other);
+  expect_true(reads_of_addr[leaf_addr(3, 64'hF000, 1)] == 2, "covered walk restarted");
+  expect_true(other.rsp.phys_addr == PHYS_BASE + 64'h55_5040, "restarted walk uses the new entry");
+endtask
+
+task automatic test_reset();
+  lookup_item items       [$];
+  int         waited;
+  int         reads_start;
+  latency_min = 300;
+  latency_max = 400;
+  build_tables();
+  for (int k = 0; k < 20; k++) begin
+    lookup_item item;
+    item       = make(k % 3, 1, random_in_page(1), 1'b0, 1'b1, 20);
+    item.check = 1'b0;
+    items.push_back(item);
+    issue(item);
+  end
+  wait_cycles(60);
+  cfg_func_ctrl.quiesce_req[1] = 1'b1;
+  waited                       = 0;
+  while (!quiesce_ack[1] && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(quiesce_ack[1], "quiesce acknowledged");
+  foreach (items[k]) begin
+    expect_true(items[k].done, "lookup answered reads_start the quiesce ack");
+    expect_true((items[k].rsp.status == XL_OK || items[k].rsp.status == XL_VF_DISABLED),
+                "quiesce outcome");
+  end
+  cfg_func_ctrl.quiesced[1] = 1'b1;
+  while (pins.size() != 0) @(posedge clk);
+  // Reads of the function drain in the tracker
+  waited = 0;
+  while (waited < 5000) begin
+    bit busy;
+    busy = 1'b0;
+    foreach (tag_state[t]) if (tag_state[t] != TAG_FREE && tag_func[t] == 1) busy = 1'b1;
+    if (!busy) break;
+    @(posedge clk);
+    waited++;
+  end
+  cfg_func_ctrl.reset_req[1] = 1'b1;
+  waited                     = 0;
+  while (!reset_ack[1] && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reset_ack[1], "reset acknowledged within 2048 cycles");
+  cfg_func_ctrl.quiesce_req[1] = 1'b0;
+  cfg_func_ctrl.quiesced[1]    = 1'b0;
+  cfg_func_ctrl.reset_req[1]   = 1'b0;
+  wait_cycles(3);
+  expect_true(!quiesce_ack[1] && !reset_ack[1], "acks fall after the requests");
+
+  // Entries of the function are gone, others stay
+  reads_start = reads_of_func[1];
+  lookup(0, 1, items[0].iova, 1'b0, items[0]);
+  expect_true(reads_of_func[1] > reads_start, "function reset killed its entries");
+  random_lookups(300, 90, 20);
+endtask
+
+task automatic test_pf_flr();
+  logic       [63:0] data;
+  lookup_item        item;
+  build_tables();
+  random_lookups(200, 90, 10);
+  settle();
+  cfg_func_ctrl.quiesce_req = '1;
+  while (quiesce_ack != '1) @(posedge clk);
+  cfg_func_ctrl.quiesced  = '1;
+  cfg_func_ctrl.reset_req = '1;
+  while (reset_ack != '1) @(posedge clk);
+  cfg_func_ctrl.quiesce_req = '0;
+  cfg_func_ctrl.quiesced    = '0;
+  cfg_func_ctrl.reset_req   = '0;
+  for (int f = 1; f <= 4; f++) begin
+    host.enable[f] = 1'b0;
+    reg_read(PF_XLATE_BASE + 20'(f * 16 + 8), data);
+    expect_true(data == 0, "PF FLR clears XL_CTRL");
+  end
+  reg_read(PF_INVAL_BASE + 20'h20, data);
+  expect_true(data == 64'd8, "PF FLR empties the command queue");
+  lookup(0, 1, mapped_of[1][0], 1'b0, item);
+endtask
+
+task automatic test_gen_wrap();
+  build_tables();
+  fork
+    random_lookups(1500, 90, 20);
+    begin
+      for (int n = 0; n < 40; n++) begin
+        bit     [31:0] cookie;
+        longint        at;
+        invalidate(2, (n % 3 == 0) ? 1 : 2, 64'h20_0000, 64'h10_0000, cookie);
+        wait_record(cookie, 20000, at);
+      end
+    end
+  join
+endtask
+
+task automatic test_queue_full();
+  lookup_item        item;
+  logic       [63:0] data;
+  bit         [31:0] cookie;
+  longint            at;
+  setup_func(1, 3);
+  host.map(1, 64'h5000, 1, PHYS_BASE, 1'b1, 1'b1);
+  item                = make(0, 1, 64'h5000, 1'b0, 1'b1);
+  item.manual_release = 1'b1;
+  issue(item);
+  wait_done(item);
+  allow_discard = 1'b1;
+  for (int n = 0; n < 9; n++) begin
+    invalidate(1, 0, 64'h5000, 0, cookie);
+  end
+  commands.delete(cookie);
+  reg_read(PF_INVAL_BASE + 20'h20, data);
+  expect_true(data == 64'h0000_0001_0000_0000, "full queue: no free slot, one discarded");
+  reg_read(PF_XLATE_BASE + 20'h18, data);
+  expect_true(data == 64'h103, "XL_CTRL reads back");
+  reg_read(PF_XLATE_BASE + 20'h00, data);
+  expect_true(data == 0, "PF translation settings read 0");
+  release_pin(item);
+  wait_record(cookie - 1, 2000, at);
+  wait_cycles(100);
+  reg_read(PF_INVAL_BASE + 20'h20, data);
+  expect_true(data == 64'h0000_0001_0000_0008, "queue free again");
+endtask
+
+task automatic test_random();
+  build_tables();
+  ready_pct = 60;
+  fork
+    random_lookups(3000, 80, 200);
+    begin
+      for (int n = 0; n < 30; n++) begin
+        bit [31:0] cookie;
+        int        func;
+        func = 1 + $urandom_range(3);
+        wait_cycles($urandom_range(400, 50));
+        case ($urandom_range(
+          2
+        ))
+          0: invalidate(func, 0, random_in_page(func) & ~64'hFFF, 0, cookie);
+          1:
+          invalidate(func, 1, random_in_page(func) & ~64'hFFF, 64'(1 + $urandom_range(1000
+                     )) * SIZE_4K, cookie);
+          default: invalidate(func, 2, 0, 0, cookie);
+        endcase
+      end
+    end
+  join
+endtask
+
+task automatic run_test(string name);
+  case (name)
+    "sizes":      test_sizes();
+    "faults":     test_faults();
+    "walk_cache": test_walk_cache();
+    "parallel":   test_parallel();
+    "poison":     test_poison();
+    "prefetch":   test_prefetch();
+    "inval_pin":  test_inval_pin();
+    "dr05":       test_dr05();
+    "dr10":       test_dr10();
+    "latency":    test_latency();
+    "restart":    test_restart();
+    "reset":      test_reset();
+    "pf_flr":     test_pf_flr();
+    "gen_wrap":   test_gen_wrap();
+    "queue_full": test_queue_full();
+    "random":     test_random();
+    default:      fail($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,300 @@
+// =============================================================================
+// hep_xlate.sv : IOTLB, walkers, pins and invalidation
+// =============================================================================
+
+module hep_xlate
+  import hep_pkg::*;
+#(
+  parameter bit PAGE_1G_EN = 1
+) (
+  input  logic                          clk,
+  input  logic                          rst_n,
+  input  func_ctrl_t                    cfg_func_ctrl,
+  output logic           [NUM_FUNC-1:0] xlate_cfg_quiesce_ack,
+  output logic           [NUM_FUNC-1:0] xlate_cfg_reset_ack,
+  output logic                          xlate_tlptx_req_valid,
+  output egress_req_t                   xlate_tlptx_req,
+  input  logic                          tlptx_xlate_req_ready,
+  output logic                          xlate_tlptx_data_valid,
+  output egress_data_t                  xlate_tlptx_data,
+  input  logic                          tlptx_xlate_data_ready,
+  output logic                          xlate_cpl_alloc_valid,
+  output tag_alloc_req_t                xlate_cpl_alloc,
+  input  logic                          cpl_xlate_alloc_ready,
+  input  logic           [   TAG_W-1:0] cpl_xlate_alloc_tag,
+  input  logic                          cpl_xlate_done_valid,
+  input  read_done_t                    cpl_xlate_done,
+  output logic                          xlate_cpl_rd_valid,
+  output cpl_rd_req_t                   xlate_cpl_rd,
+  input  logic                          cpl_xlate_rd_data_valid,
+  input  logic           [  DATA_W-1:0] cpl_xlate_rd_data,
+  output logic                          xlate_cpl_release_valid,
+  output logic           [   TAG_W-1:0] xlate_cpl_release_tag,
+  input  logic                          client_xlate_req_valid    [NUM_XL_CLIENTS],
+  input  xlate_req_t                    client_xlate_req          [NUM_XL_CLIENTS],
+  output logic                          xlate_client_req_ready    [NUM_XL_CLIENTS],
+  output logic                          xlate_client_rsp_valid    [NUM_XL_CLIENTS],
+  output xlate_rsp_t                    xlate_client_rsp          [NUM_XL_CLIENTS],
+  input  logic                          client_xlate_release_valid[NUM_XL_CLIENTS],
+  input  pin_release_t                  client_xlate_release      [NUM_XL_CLIENTS],
+  output logic                          xlate_irq_fault_valid,
+  output fault_rec_t                    xlate_irq_fault,
+  input  logic                          irq_xlate_fault_ready,
+  input  reg_req_t                      mmio_reg_req,
+  input  logic                          mmio_reg_req_valid,
+  output logic                          reg_mmio_rsp_valid,
+  output reg_rsp_t                      reg_mmio_rsp
+);
+
+  import hep_xlate_pkg::*;
+
+  // ===========================================================================
+  // Settings and invalidation registers
+  // ===========================================================================
+
+  logic     [    NUM_FUNC-1:0]                 regs_enable;
+  logic     [    NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels;
+  logic     [    NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root;
+  logic                                        regs_inval_cmd_valid;
+  inv_cmd_t                                    regs_inval_cmd;
+  logic                                        inval_regs_discard;
+  logic     [XL_CMD_CNT_W-1:0]                 inval_regs_free;
+
+  hep_xlate_regs u_regs (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .cfg_func_ctrl       (cfg_func_ctrl),
+    .mmio_reg_req        (mmio_reg_req),
+    .mmio_reg_req_valid  (mmio_reg_req_valid),
+    .reg_mmio_rsp_valid  (reg_mmio_rsp_valid),
+    .reg_mmio_rsp        (reg_mmio_rsp),
+    .regs_enable         (regs_enable),
+    .regs_levels         (regs_levels),
+    .regs_root           (regs_root),
+    .regs_inval_cmd_valid(regs_inval_cmd_valid),
+    .regs_inval_cmd      (regs_inval_cmd),
+    .inval_regs_discard  (inval_regs_discard),
+    .inval_regs_free     (inval_regs_free)
+  );
+
+  // ===========================================================================
+  // Invalidation commands
+  // ===========================================================================
+
+  logic                           inval_pipe_valid;
+  inval_t                         inval_pipe_cmd;
+  logic                           pipe_inval_ready;
+  logic                           pipe_inval_done_s2;
+  logic        [    XL_CMD_W-1:0] pipe_inval_cmd_s2;
+  logic        [XL_PIN_SLOTS-1:0] pipe_inval_snapshot_s2;
+  logic        [XL_PIN_SLOTS-1:0] pipe_inval_released;
+  logic                           inval_record_valid;
+  egress_req_t                    inval_record;
+  logic                           inval_record_ready;
+  logic                           inval_busy;
+
+  hep_xlate_inval u_inval (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_func_ctrl         (cfg_func_ctrl),
+    .regs_inval_cmd_valid  (regs_inval_cmd_valid),
+    .regs_inval_cmd        (regs_inval_cmd),
+    .inval_regs_discard    (inval_regs_discard),
+    .inval_regs_free       (inval_regs_free),
+    .inval_pipe_valid      (inval_pipe_valid),
+    .inval_pipe_cmd        (inval_pipe_cmd),
+    .pipe_inval_ready      (pipe_inval_ready),
+    .pipe_inval_done_s2    (pipe_inval_done_s2),
+    .pipe_inval_cmd_s2     (pipe_inval_cmd_s2),
+    .pipe_inval_snapshot_s2(pipe_inval_snapshot_s2),
+    .pipe_inval_released   (pipe_inval_released),
+    .inval_record_valid    (inval_record_valid),
+    .inval_record          (inval_record),
+    .inval_record_ready    (inval_record_ready),
+    .inval_data_valid      (xlate_tlptx_data_valid),
+    .inval_data            (xlate_tlptx_data),
+    .inval_data_ready      (tlptx_xlate_data_ready),
+    .inval_busy            (inval_busy)
+  );
+
+  // ===========================================================================
+  // Lookup pipeline
+  // ===========================================================================
+
+  logic                          walk_pipe_fill_valid;
+  fill_t                         walk_pipe_fill;
+  logic                          pipe_walk_fill_ready;
+  logic                          walk_pipe_replay_valid;
+  replay_t                       walk_pipe_replay;
+  logic                          pipe_walk_replay_ready;
+  logic    [XL_WAITER_CNT_W-1:0] walk_pipe_waiters_free;
+  logic    [     XL_WALKERS-1:0] walk_pipe_drop;
+  logic    [     XL_WALKERS-1:0] walk_pipe_stale;
+  logic                          pipe_walk_miss_valid_s3;
+  replay_t                       pipe_walk_miss_s3;
+  logic                          pipe_walk_fill_done_s2;
+  logic    [    XL_WALKER_W-1:0] pipe_walk_fill_walker_s2;
+  logic                          pipe_walk_kill_valid_s2;
+  kill_t                         pipe_walk_kill_s2;
+  logic    [       NUM_FUNC-1:0] pipe_raised;
+  logic    [       NUM_FUNC-1:0] pipe_busy;
+
+  hep_xlate_pipe u_pipe (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .cfg_func_ctrl             (cfg_func_ctrl),
+    .regs_pipe_enable          (regs_enable),
+    .regs_pipe_levels          (regs_levels),
+    .client_xlate_req_valid    (client_xlate_req_valid),
+    .client_xlate_req          (client_xlate_req),
+    .xlate_client_req_ready    (xlate_client_req_ready),
+    .xlate_client_rsp_valid    (xlate_client_rsp_valid),
+    .xlate_client_rsp          (xlate_client_rsp),
+    .client_xlate_release_valid(client_xlate_release_valid),
+    .client_xlate_release      (client_xlate_release),
+    .xlate_irq_fault_valid     (xlate_irq_fault_valid),
+    .xlate_irq_fault           (xlate_irq_fault),
+    .irq_xlate_fault_ready     (irq_xlate_fault_ready),
+    .walk_pipe_fill_valid      (walk_pipe_fill_valid),
+    .walk_pipe_fill            (walk_pipe_fill),
+    .pipe_walk_fill_ready      (pipe_walk_fill_ready),
+    .walk_pipe_replay_valid    (walk_pipe_replay_valid),
+    .walk_pipe_replay          (walk_pipe_replay),
+    .pipe_walk_replay_ready    (pipe_walk_replay_ready),
+    .walk_pipe_waiters_free    (walk_pipe_waiters_free),
+    .walk_pipe_drop            (walk_pipe_drop),
+    .walk_pipe_stale           (walk_pipe_stale),
+    .pipe_walk_miss_valid_s3   (pipe_walk_miss_valid_s3),
+    .pipe_walk_miss_s3         (pipe_walk_miss_s3),
+    .pipe_walk_fill_done_s2    (pipe_walk_fill_done_s2),
+    .pipe_walk_fill_walker_s2  (pipe_walk_fill_walker_s2),
+    .pipe_walk_kill_valid_s2   (pipe_walk_kill_valid_s2),
+    .pipe_walk_kill_s2         (pipe_walk_kill_s2),
+    .inval_pipe_valid          (inval_pipe_valid),
+    .inval_pipe_cmd            (inval_pipe_cmd),
+    .pipe_inval_ready          (pipe_inval_ready),
+    .pipe_inval_done_s2        (pipe_inval_done_s2),
+    .pipe_inval_cmd_s2         (pipe_inval_cmd_s2),
+    .pipe_inval_snapshot_s2    (pipe_inval_snapshot_s2),
+    .pipe_inval_released       (pipe_inval_released),
+    .pipe_raised               (pipe_raised),
+    .pipe_busy                 (pipe_busy)
+  );
+
+  // ===========================================================================
+  // Walkers
+  // ===========================================================================
+
+  logic                       walk_read_valid;
+  egress_req_t                walk_read;
+  logic                       walk_read_ready;
+  logic        [NUM_FUNC-1:0] walk_busy;
+
+  hep_xlate_walk #(
+    .PAGE_1G_EN(PAGE_1G_EN)
+  ) u_walk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .cfg_func_ctrl           (cfg_func_ctrl),
+    .regs_walk_enable        (regs_enable),
+    .regs_walk_levels        (regs_levels),
+    .regs_walk_root          (regs_root),
+    .pipe_walk_miss_valid_s3 (pipe_walk_miss_valid_s3),
+    .pipe_walk_miss_s3       (pipe_walk_miss_s3),
+    .walk_pipe_waiters_free  (walk_pipe_waiters_free),
+    .walk_pipe_replay_valid  (walk_pipe_replay_valid),
+    .walk_pipe_replay        (walk_pipe_replay),
+    .pipe_walk_replay_ready  (pipe_walk_replay_ready),
+    .walk_pipe_fill_valid    (walk_pipe_fill_valid),
+    .walk_pipe_fill          (walk_pipe_fill),
+    .pipe_walk_fill_ready    (pipe_walk_fill_ready),
+    .pipe_walk_fill_done_s2  (pipe_walk_fill_done_s2),
+    .pipe_walk_fill_walker_s2(pipe_walk_fill_walker_s2),
+    .walk_pipe_drop          (walk_pipe_drop),
+    .walk_pipe_stale         (walk_pipe_stale),
+    .pipe_walk_kill_valid_s2 (pipe_walk_kill_valid_s2),
+    .pipe_walk_kill_s2       (pipe_walk_kill_s2),
+    .xlate_cpl_alloc_valid   (xlate_cpl_alloc_valid),
+    .xlate_cpl_alloc         (xlate_cpl_alloc),
+    .cpl_xlate_alloc_ready   (cpl_xlate_alloc_ready),
+    .cpl_xlate_alloc_tag     (cpl_xlate_alloc_tag),
+    .cpl_xlate_done_valid    (cpl_xlate_done_valid),
+    .cpl_xlate_done          (cpl_xlate_done),
+    .xlate_cpl_release_valid (xlate_cpl_release_valid),
+    .xlate_cpl_release_tag   (xlate_cpl_release_tag),
+    .walk_read_valid         (walk_read_valid),
+    .walk_read               (walk_read),
+    .walk_read_ready         (walk_read_ready),
+    .walk_busy               (walk_busy)
+  );
+
+  // Table reads need only the first qword of the done event
+  assign xlate_cpl_rd_valid = 1'b0;
+  assign xlate_cpl_rd       = '0;
+
+  // ===========================================================================
+  // Egress: table reads and completion records
+  // ===========================================================================
+
+  // A source keeps the port from the cycle it is shown until egress takes it
+  typedef enum logic [1:0] {
+    EG_OWNER_NONE   = 2'd0,
+    EG_OWNER_WALK   = 2'd1,
+    EG_OWNER_RECORD = 2'd2
+  } egress_owner_e;
+
+  egress_owner_e egress_owner_q;
+  logic          show_record;
+
+  assign show_record = (egress_owner_q == EG_OWNER_RECORD) ||
+      ((egress_owner_q == EG_OWNER_NONE) && inval_record_valid);
+
+  assign xlate_tlptx_req_valid = show_record ? inval_record_valid :
+      ((egress_owner_q != EG_OWNER_RECORD) && walk_read_valid);
+  assign xlate_tlptx_req = show_record ? inval_record : walk_read;
+  assign inval_record_ready = show_record && tlptx_xlate_req_ready;
+  assign walk_read_ready = !show_record && tlptx_xlate_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_owner_q <= EG_OWNER_NONE;
+    end else if (xlate_tlptx_req_valid && tlptx_xlate_req_ready) begin
+      egress_owner_q <= EG_OWNER_NONE;
+    end else if (xlate_tlptx_req_valid) begin
+      egress_owner_q <= show_record ? EG_OWNER_RECORD : EG_OWNER_WALK;
+    end
+  end
+
+  // ===========================================================================
+  // Function reset
+  // ===========================================================================
+
+  // The quiesce ack waits a few cycles after the request, so that lookups
+  // already in the pipeline are seen by the busy flags.
+  localparam int QUIESCE_DELAY = 4;
+
+  logic [QUIESCE_DELAY-1:0][NUM_FUNC-1:0] quiesce_seen_q;
+  logic [     NUM_FUNC-1:0]               idle_prev_q;
+  logic [     NUM_FUNC-1:0]               idle;
+
+  always_comb begin
+    idle          = ~pipe_busy & ~walk_busy;
+    idle[PF_FUNC] = idle[PF_FUNC] && !inval_busy;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_seen_q        <= '0;
+      idle_prev_q           <= '0;
+      xlate_cfg_quiesce_ack <= '0;
+      xlate_cfg_reset_ack   <= '0;
+    end else begin
+      quiesce_seen_q <= {quiesce_seen_q[QUIESCE_DELAY-2:0], cfg_func_ctrl.quiesce_req};
+      idle_prev_q <= idle;
+      xlate_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & quiesce_seen_q[QUIESCE_DELAY-1] &
+          idle & idle_prev_q;
+      xlate_cfg_reset_ack <= cfg_func_ctrl.reset_req & pipe_raised;
+    end
+  end
+
+endmodule

@@ -1,0 +1,332 @@
+// =============================================================================
+// hep_xlate_checker.sv : assertions bound to the translation unit
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module hep_xlate_checker
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+(
+  input logic                              clk,
+  input logic                              rst_n,
+  input func_ctrl_t                        cfg_func_ctrl,
+  input logic           [    NUM_FUNC-1:0] xlate_cfg_quiesce_ack,
+  input logic           [    NUM_FUNC-1:0] xlate_cfg_reset_ack,
+  input logic                              xlate_tlptx_req_valid,
+  input egress_req_t                       xlate_tlptx_req,
+  input logic                              tlptx_xlate_req_ready,
+  input logic                              xlate_tlptx_data_valid,
+  input egress_data_t                      xlate_tlptx_data,
+  input logic                              tlptx_xlate_data_ready,
+  input logic                              xlate_cpl_alloc_valid,
+  input tag_alloc_req_t                    xlate_cpl_alloc,
+  input logic                              cpl_xlate_alloc_ready,
+  input logic                              cpl_xlate_done_valid,
+  input logic                              xlate_cpl_release_valid,
+  input logic                              client_xlate_req_valid    [NUM_XL_CLIENTS],
+  input xlate_req_t                        client_xlate_req          [NUM_XL_CLIENTS],
+  input logic                              xlate_client_req_ready    [NUM_XL_CLIENTS],
+  input logic                              xlate_client_rsp_valid    [NUM_XL_CLIENTS],
+  input xlate_rsp_t                        xlate_client_rsp          [NUM_XL_CLIENTS],
+  input logic                              client_xlate_release_valid[NUM_XL_CLIENTS],
+  input pin_release_t                      client_xlate_release      [NUM_XL_CLIENTS],
+  input logic                              xlate_irq_fault_valid,
+  input fault_rec_t                        xlate_irq_fault,
+  input logic                              irq_xlate_fault_ready,
+  input logic                              mmio_reg_req_valid,
+  input reg_req_t                          mmio_reg_req,
+  input logic                              reg_mmio_rsp_valid,
+  // Internal state
+  input logic                              pin_valid                 [NUM_XL_CLIENTS][XL_CTXS],
+  input pin_entry_t                        pin                       [NUM_XL_CLIENTS][XL_CTXS],
+  input logic                              take_pin_s2,
+  input logic           [ XL_CLIENT_W-1:0] take_client_s2,
+  input logic           [    XL_CTX_W-1:0] take_ctx_s2,
+  input pin_handle_t                       take_handle_s2,
+  input logic           [    XL_GEN_W-1:0] take_gen_s2,
+  input logic           [    XL_GEN_W-1:0] current_gen_s2,
+  input logic                              fill_write_s2,
+  input logic           [    XL_WAY_W-1:0] fill_way_s2,
+  input logic           [    XL_SET_W-1:0] fill_set_s2,
+  input logic                              fault_push_s3,
+  input logic                              fault_push_ready_s3,
+  input logic                              waiter_alloc,
+  input logic                              waiter_slot_free,
+  input logic                              done_valid_q,
+  input logic                              done_match,
+  input logic                              record_valid,
+  input logic                              record_ready,
+  input logic           [XL_PIN_SLOTS-1:0] record_snapshot
+);
+
+  localparam int PIN_COUNT_MAX = (1 << XL_PIN_COUNT_W) - 1;
+
+  // ===========================================================================
+  // Handshakes hold until taken
+  // ===========================================================================
+
+  a_egress_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_req_valid && !tlptx_xlate_req_ready |=>
+      xlate_tlptx_req_valid && $stable(
+    xlate_tlptx_req
+  ));
+
+  a_egress_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_data_valid && !tlptx_xlate_data_ready |=>
+      xlate_tlptx_data_valid && $stable(
+    xlate_tlptx_data
+  ));
+
+  a_alloc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_cpl_alloc_valid && !cpl_xlate_alloc_ready |=>
+      xlate_cpl_alloc_valid && $stable(
+    xlate_cpl_alloc
+  ));
+
+  a_fault_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_irq_fault_valid && !irq_xlate_fault_ready |=>
+      xlate_irq_fault_valid && $stable(
+    xlate_irq_fault
+  ));
+
+  a_alloc_one_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_cpl_alloc_valid |-> (xlate_cpl_alloc.lines == READ_LINES_W'(1)) &&
+      !xlate_cpl_alloc.reserved);
+
+  // ===========================================================================
+  // Egress content and the quiesce point
+  // ===========================================================================
+
+  a_egress_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_req_valid |->
+      ((xlate_tlptx_req.kind == EG_MEM_RD) || (xlate_tlptx_req.kind == EG_MEM_WR)) &&
+      (xlate_tlptx_req.byte_count == BYTE_COUNT_W'(8)) && (xlate_tlptx_req.addr[2:0] == '0));
+
+  a_no_read_after_quiesce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_req_valid && tlptx_xlate_req_ready |->
+      !cfg_func_ctrl.quiesced[xlate_tlptx_req.func]);
+
+  a_record_single_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_data_valid |-> xlate_tlptx_data.last);
+
+  // ===========================================================================
+  // Completion tracker
+  // ===========================================================================
+
+  a_release_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n) xlate_cpl_release_valid |-> $past(
+    cpl_xlate_done_valid
+  ));
+
+  a_done_has_walker :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid_q |-> done_match);
+
+  // ===========================================================================
+  // Lookups: one response for each pinning request
+  // ===========================================================================
+
+  logic open_q[NUM_XL_CLIENTS][XL_CTXS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+        for (int x = 0; x < XL_CTXS; x++) begin
+          open_q[c][x] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+        for (int x = 0; x < XL_CTXS; x++) begin
+          if (client_xlate_req_valid[c] && xlate_client_req_ready[c] &&
+              client_xlate_req[c].pin && (32'(client_xlate_req[c].ctx) == x)) begin
+            open_q[c][x] <= 1'b1;
+          end else if (xlate_client_rsp_valid[c] && (32'(xlate_client_rsp[c].ctx) == x)) begin
+            open_q[c][x] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar c = 0; c < NUM_XL_CLIENTS; c++) begin : g_client
+    // The ready is combinational, so the held request is compared with a
+    // registered copy rather than through $stable.
+    xlate_req_t held_q;
+    logic       waiting_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q <= 1'b0;
+      end else begin
+        waiting_q <= client_xlate_req_valid[c] && !xlate_client_req_ready[c];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      held_q <= client_xlate_req[c];
+    end
+
+    a_request_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      waiting_q |-> client_xlate_req_valid[c] && (client_xlate_req[c] == held_q));
+
+    a_response_expected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      xlate_client_rsp_valid[c] |-> open_q[c][xlate_client_rsp[c].ctx]);
+
+    a_one_lookup_per_context :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      client_xlate_req_valid[c] && xlate_client_req_ready[c] && client_xlate_req[c].pin |->
+        !open_q[c][client_xlate_req[c].ctx]);
+
+    // A release names the pin that its context holds (no underflow)
+    a_release_held_pin :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      client_xlate_release_valid[c] |->
+        pin_valid[c][client_xlate_release[c].ctx] &&
+        (pin[c][client_xlate_release[c].ctx].handle == client_xlate_release[c].handle));
+  end
+
+  // ===========================================================================
+  // Pins
+  // ===========================================================================
+
+  // A context takes a new pin only after releasing the one it held
+  a_one_pin_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_pin_s2 |-> !pin_valid[take_client_s2][take_ctx_s2] ||
+      (client_xlate_release_valid[take_client_s2] &&
+       (client_xlate_release[take_client_s2].ctx == take_ctx_s2)));
+
+  // Pins on one entry stay within the pin count width (no overflow)
+  function automatic int pins_on(pin_handle_t handle);
+    int count;
+    count = 0;
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      for (int x = 0; x < XL_CTXS; x++) begin
+        if (pin_valid[c][x] && (pin[c][x].handle == handle)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  a_pin_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) take_pin_s2 |-> pins_on(
+    take_handle_s2
+  ) < PIN_COUNT_MAX);
+
+  // A pin is taken only on an entry of the function's current generation
+  a_pin_current_generation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_pin_s2 |-> take_gen_s2 == current_gen_s2);
+
+  a_fill_spares_pinned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_write_s2 |-> pins_on(
+    pin_handle_t'({fill_set_s2, fill_way_s2})
+  ) == 0);
+
+  // ===========================================================================
+  // Credits and invalidation records
+  // ===========================================================================
+
+  a_fault_fifo_space :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_push_s3 |-> fault_push_ready_s3);
+
+  a_waiter_space :
+  assert property (@(posedge clk) disable iff (!rst_n) waiter_alloc |-> waiter_slot_free);
+
+  a_record_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_valid && record_ready |-> record_snapshot == '0);
+
+  // ===========================================================================
+  // Reset protocol
+  // ===========================================================================
+
+  a_quiesce_ack_level :
+  assert property (@(posedge clk) disable iff (!rst_n) (xlate_cfg_quiesce_ack & ~$past(
+    cfg_func_ctrl.quiesce_req
+  )) == '0);
+
+  a_reset_ack_level :
+  assert property (@(posedge clk) disable iff (!rst_n) (xlate_cfg_reset_ack & ~$past(
+    cfg_func_ctrl.reset_req
+  )) == '0);
+
+  // ===========================================================================
+  // Register reads
+  // ===========================================================================
+
+  a_read_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mmio_reg_req_valid && !mmio_reg_req.write |=> reg_mmio_rsp_valid);
+
+  a_no_spurious_read :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_mmio_rsp_valid |-> $past(
+    mmio_reg_req_valid && !mmio_reg_req.write
+  ));
+
+endmodule
+
+bind hep_xlate hep_xlate_checker u_checker (
+  .clk                       (clk),
+  .rst_n                     (rst_n),
+  .cfg_func_ctrl             (cfg_func_ctrl),
+  .xlate_cfg_quiesce_ack     (xlate_cfg_quiesce_ack),
+  .xlate_cfg_reset_ack       (xlate_cfg_reset_ack),
+  .xlate_tlptx_req_valid     (xlate_tlptx_req_valid),
+  .xlate_tlptx_req           (xlate_tlptx_req),
+  .tlptx_xlate_req_ready     (tlptx_xlate_req_ready),
+  .xlate_tlptx_data_valid    (xlate_tlptx_data_valid),
+  .xlate_tlptx_data          (xlate_tlptx_data),
+  .tlptx_xlate_data_ready    (tlptx_xlate_data_ready),
+  .xlate_cpl_alloc_valid     (xlate_cpl_alloc_valid),
+  .xlate_cpl_alloc           (xlate_cpl_alloc),
+  .cpl_xlate_alloc_ready     (cpl_xlate_alloc_ready),
+  .cpl_xlate_done_valid      (cpl_xlate_done_valid),
+  .xlate_cpl_release_valid   (xlate_cpl_release_valid),
+  .client_xlate_req_valid    (client_xlate_req_valid),
+  .client_xlate_req          (client_xlate_req),
+  .xlate_client_req_ready    (xlate_client_req_ready),
+  .xlate_client_rsp_valid    (xlate_client_rsp_valid),
+  .xlate_client_rsp          (xlate_client_rsp),
+  .client_xlate_release_valid(client_xlate_release_valid),
+  .client_xlate_release      (client_xlate_release),
+  .xlate_irq_fault_valid     (xlate_irq_fault_valid),
+  .xlate_irq_fault           (xlate_irq_fault),
+  .irq_xlate_fault_ready     (irq_xlate_fault_ready),
+  .mmio_reg_req_valid        (mmio_reg_req_valid),
+  .mmio_reg_req              (mmio_reg_req),
+  .reg_mmio_rsp_valid        (reg_mmio_rsp_valid),
+  .pin_valid                 (u_pipe.pin_valid_q),
+  .pin                       (u_pipe.pin_q),
+  .take_pin_s2               (u_pipe.take_pin_s2),
+  .take_client_s2            (u_pipe.s2_q.client),
+  .take_ctx_s2               (u_pipe.s2_q.req.ctx),
+  .take_handle_s2            (u_pipe.take_entry_s2.handle),
+  .take_gen_s2               (u_pipe.s2_entry_q[u_pipe.s2_hit_way].gen),
+  .current_gen_s2            (u_pipe.gen_q[u_pipe.s2_func]),
+  .fill_write_s2             (u_pipe.fill_write),
+  .fill_way_s2               (u_pipe.fill_way),
+  .fill_set_s2               (u_pipe.s2_q.set),
+  .fault_push_s3             (u_pipe.s3_fault_q),
+  .fault_push_ready_s3       (u_pipe.fault_push_ready),
+  .waiter_alloc              (u_walk.miss_alloc),
+  .waiter_slot_free          (u_walk.waiter_state_q[u_walk.miss_slot] == 2'd0),
+  .done_valid_q              (u_walk.done_valid_q),
+  .done_match                (u_walk.done_match),
+  .record_valid              (u_inval.inval_record_valid),
+  .record_ready              (u_inval.inval_record_ready),
+  .record_snapshot           (u_inval.snap_q[u_inval.record_id_q])
+);
+
+`endif

@@ -1,0 +1,256 @@
+// =============================================================================
+// hep_xlate_regs.sv : translation settings and invalidation registers
+// =============================================================================
+
+module hep_xlate_regs
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+(
+  input  logic                                          clk,
+  input  logic                                          rst_n,
+  input  func_ctrl_t                                    cfg_func_ctrl,
+  input  reg_req_t                                      mmio_reg_req,
+  input  logic                                          mmio_reg_req_valid,
+  output logic                                          reg_mmio_rsp_valid,
+  output reg_rsp_t                                      reg_mmio_rsp,
+  output logic       [    NUM_FUNC-1:0]                 regs_enable,
+  output logic       [    NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels,
+  output logic       [    NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root,
+  output logic                                          regs_inval_cmd_valid,
+  output inv_cmd_t                                      regs_inval_cmd,
+  input  logic                                          inval_regs_discard,
+  input  logic       [XL_CMD_CNT_W-1:0]                 inval_regs_free
+);
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [3:0] XLATE_REGION = PF_XLATE_BASE[19:16];
+  localparam logic [9:0] INVAL_BLOCK = PF_INVAL_BASE[15:6];
+  localparam logic [2:0] REG_INV_CMD = 3'd0;
+  localparam logic [2:0] REG_INV_ADDR = 3'd1;
+  localparam logic [2:0] REG_INV_LEN = 3'd2;
+  localparam logic [2:0] REG_INV_RECORD = 3'd3;
+  localparam logic [2:0] REG_INV_STATUS = 3'd4;
+  localparam int CTRL_ENABLE = 8;
+  localparam int CMD_SCOPE_LO = 8;
+  localparam int COOKIE_LO = 32;
+  localparam int DISCARD_W = 16;
+
+  logic [      63:0] write_mask;
+  logic              in_region;
+  logic              xl_hit;
+  logic [      10:0] xl_func_raw;
+  logic [FUNC_W-1:0] xl_func;
+  logic              xl_ctrl_sel;
+  logic              inv_hit;
+  logic [       2:0] inv_sel;
+  logic              pf_reset;
+
+  assign pf_reset = cfg_func_ctrl.reset_req[PF_FUNC];
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      write_mask[b*8+:8] = {8{mmio_reg_req.byte_enable[b]}};
+    end
+  end
+
+  assign in_region = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[19:16] == XLATE_REGION);
+  assign xl_func_raw = mmio_reg_req.offset[14:4];
+  assign xl_func = FUNC_W'(xl_func_raw);
+  assign xl_ctrl_sel = mmio_reg_req.offset[3];
+  assign xl_hit      = in_region && !mmio_reg_req.offset[15] && (xl_func_raw != '0) &&
+      (xl_func_raw <= 11'(NUM_VF));
+  assign inv_hit = in_region && (mmio_reg_req.offset[15:6] == INVAL_BLOCK);
+  assign inv_sel = mmio_reg_req.offset[5:3];
+
+  function automatic logic [63:0] merge(logic [63:0] old, logic [63:0] data, logic [63:0] mask);
+    return (old & ~mask) | (data & mask);
+  endfunction
+
+  // ===========================================================================
+  // Translation settings
+  // ===========================================================================
+
+  logic [NUM_FUNC-1:0][63:0] root_word;
+  logic [NUM_FUNC-1:0][63:0] ctrl_word;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      root_word[f] = {12'd0, regs_root[f], 12'd0};
+      ctrl_word[f] = 64'({regs_enable[f], 6'd0, regs_levels[f]});
+    end
+  end
+
+  // Fields outside the register layout are dropped on the write
+  logic [        63:0] ctrl_next;
+  logic [XL_PPN_W-1:0] root_next;
+
+  assign ctrl_next = merge(ctrl_word[xl_func], mmio_reg_req.wdata, write_mask);
+  assign root_next = (regs_root[xl_func] & ~write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]) |
+      (mmio_reg_req.wdata[PHYS_ADDR_W-1:PAGE_SHIFT] & write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_root   <= '0;
+      regs_levels <= '0;
+      regs_enable <= '0;
+    end else if (pf_reset) begin
+      regs_root   <= '0;
+      regs_levels <= '0;
+      regs_enable <= '0;
+    end else if (mmio_reg_req_valid && mmio_reg_req.write && xl_hit) begin
+      if (xl_ctrl_sel) begin
+        regs_levels[xl_func] <= ctrl_next[XL_LEVEL_W-1:0];
+        regs_enable[xl_func] <= ctrl_next[CTRL_ENABLE];
+      end else begin
+        regs_root[xl_func] <= root_next;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Invalidation staging registers
+  // ===========================================================================
+
+  logic [         63:0] inv_cmd_q;
+  logic [         63:0] inv_addr_q;
+  logic [         63:0] inv_len_q;
+  logic [         63:0] inv_record_q;
+  logic [DISCARD_W-1:0] discarded_q;
+  logic [         63:0] inv_cmd_word;
+  logic [         63:0] inv_status_word;
+  logic [         63:0] record_next;
+  logic                 queue_write;
+
+  assign inv_cmd_word = inv_cmd_q & {32'hFFFF_FFFF, 22'd0, 2'b11, 1'b0, 7'h7F};
+  assign inv_status_word = {16'd0, discarded_q, 28'd0, inval_regs_free};
+  assign record_next = merge(inv_record_q, mmio_reg_req.wdata, write_mask);
+  assign queue_write     = mmio_reg_req_valid && mmio_reg_req.write && inv_hit &&
+      (inv_sel == REG_INV_RECORD);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inv_cmd_q    <= '0;
+      inv_addr_q   <= '0;
+      inv_len_q    <= '0;
+      inv_record_q <= '0;
+    end else if (pf_reset) begin
+      inv_cmd_q    <= '0;
+      inv_addr_q   <= '0;
+      inv_len_q    <= '0;
+      inv_record_q <= '0;
+    end else if (mmio_reg_req_valid && mmio_reg_req.write && inv_hit) begin
+      case (inv_sel)
+        REG_INV_CMD:    inv_cmd_q <= merge(inv_cmd_q, mmio_reg_req.wdata, write_mask);
+        REG_INV_ADDR:   inv_addr_q <= merge(inv_addr_q, mmio_reg_req.wdata, write_mask);
+        REG_INV_LEN:    inv_len_q <= merge(inv_len_q, mmio_reg_req.wdata, write_mask);
+        REG_INV_RECORD: inv_record_q <= record_next;
+        default:        ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discarded_q <= '0;
+    end else if (pf_reset) begin
+      discarded_q <= '0;
+    end else if (inval_regs_discard && (discarded_q != '1)) begin
+      discarded_q <= discarded_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Command build
+  // ===========================================================================
+
+  // Page bounds saturate at the top of the 3-level range, above which no
+  // translation exists.
+  logic     [XL_BOUND_W-1:0] start_page;
+  logic     [XL_BOUND_W-1:0] length_pages;
+  logic     [  XL_BOUND_W:0] range_end;
+  inv_cmd_t                  command;
+
+  assign start_page = (inv_addr_q[63:XL_IOVA_TOP] != '0) ? XL_BOUND_MAX :
+      {1'b0, inv_addr_q[XL_IOVA_TOP-1:PAGE_SHIFT]};
+  assign length_pages = (inv_len_q[63:XL_IOVA_TOP] != '0) ? XL_BOUND_MAX :
+      {1'b0, inv_len_q[XL_IOVA_TOP-1:PAGE_SHIFT]};
+  assign range_end = {1'b0, start_page} + {1'b0, length_pages};
+
+  always_comb begin
+    command        = '0;
+    command.func   = inv_cmd_q[FUNC_W-1:0];
+    command.cookie = inv_cmd_q[COOKIE_LO+:32];
+    command.page   = inv_addr_q;
+    command.record = record_next;
+    case (inv_cmd_q[CMD_SCOPE_LO+:2])
+      2'd0: begin
+        command.scope = INV_PAGE;
+        command.first = start_page;
+        command.limit = start_page + 1'b1;
+      end
+      2'd1: begin
+        command.scope = INV_RANGE;
+        command.first = start_page;
+        command.limit = (range_end > {1'b0, XL_BOUND_MAX}) ? XL_BOUND_MAX :
+            range_end[XL_BOUND_W-1:0];
+      end
+      default: begin
+        command.scope = INV_FUNC;
+        command.first = '0;
+        command.limit = XL_BOUND_MAX;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_inval_cmd_valid <= 1'b0;
+    end else begin
+      regs_inval_cmd_valid <= queue_write && !pf_reset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_write) begin
+      regs_inval_cmd <= command;
+    end
+  end
+
+  // ===========================================================================
+  // Read response
+  // ===========================================================================
+
+  logic [63:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    if (xl_hit) begin
+      read_data = xl_ctrl_sel ? ctrl_word[xl_func] : root_word[xl_func];
+    end else if (inv_hit) begin
+      case (inv_sel)
+        REG_INV_CMD:    read_data = inv_cmd_word;
+        REG_INV_ADDR:   read_data = inv_addr_q;
+        REG_INV_LEN:    read_data = inv_len_q;
+        REG_INV_RECORD: read_data = inv_record_q;
+        REG_INV_STATUS: read_data = inv_status_word;
+        default:        read_data = '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_mmio_rsp_valid <= 1'b0;
+      reg_mmio_rsp       <= '0;
+    end else begin
+      reg_mmio_rsp_valid <= mmio_reg_req_valid && !mmio_reg_req.write;
+      if (mmio_reg_req_valid && !mmio_reg_req.write) begin
+        reg_mmio_rsp.rdata <= read_data;
+      end
+    end
+  end
+
+endmodule

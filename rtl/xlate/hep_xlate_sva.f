@@ -1,0 +1,1 @@
+rtl/xlate/hep_xlate_checker.sv
