@@ -388,6 +388,15 @@ def frame_set(rng):
             chain = [rng.choice((0, 43, 60)) for _ in range(rng.randrange(3))]
             add("random ipv6", build_ipv6(rng, rng.randrange(3), chain, rng.choice(kinds),
                                           extra=rng.randrange(400)))
+
+    # Another protocol whose packet ends right after the IP header. These come
+    # last so that the frames above keep their random contents.
+    add("ipv6 no next header, empty, two tags",
+        bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02") / Dot1AD(vlan=5)
+              / Dot1Q(vlan=6) / IPv6(nh=59, plen=0)))
+    add("ipv4 gre header only, seven option words",
+        bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
+              / IP(ihl=12, proto=47, options=[IPOption(b"\x01" * 28)])))
     return frames
 
 

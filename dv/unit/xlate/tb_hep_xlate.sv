@@ -162,6 +162,9 @@ module tb_hep_xlate #(
     end
   endfunction
 
+  // Lookups waiting for a response
+  int outstanding;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
@@ -408,7 +411,6 @@ module tb_hep_xlate #(
   lookup_item owner           [NUM_XL_CLIENTS] [NUM_CTX];
   bit         ctx_busy        [NUM_XL_CLIENTS] [NUM_CTX];
   lookup_item pins            [             $];
-  int         outstanding;
   int         responses;
   int         faults_expected;
 
