@@ -15,6 +15,7 @@ PARAMS_default := ACL_EN=1 PAGE_1G_EN=1
 PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab synth model clean check-filelist tool-versions
 

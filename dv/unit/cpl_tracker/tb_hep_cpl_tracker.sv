@@ -496,6 +496,46 @@ module tb_hep_cpl_tracker;
   end
 
   // ===========================================================================
+  // Register reads
+  // ===========================================================================
+
+  task automatic register_read(logic [19:0] offset, logic vf_bar, output logic [63:0] data);
+    int wait_cycles;
+    @(posedge clk);
+    #1;
+    reg_req             = '0;
+    reg_req.offset      = offset;
+    reg_req.vf_bar      = vf_bar;
+    reg_req.byte_enable = '1;
+    reg_req_valid       = 1'b1;
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+    wait_cycles   = 0;
+    while (!reg_rsp_valid && wait_cycles < REG_READ_MAX_CYCLES) begin
+      @(posedge clk);
+      #1;
+      wait_cycles++;
+    end
+    data = reg_rsp.rdata;
+    if (!reg_rsp_valid) begin
+      $error("register read at %05h not answered", offset);
+      errors++;
+    end
+  endtask
+
+  task automatic check_register(logic [19:0] offset, logic vf_bar, logic [63:0] expected);
+    logic [63:0] data;
+    register_read(offset, vf_bar, data);
+    checks++;
+    if (data !== expected) begin
+      $error("register %05h%s reads %016h, expected %016h", offset, vf_bar ? " (VF BAR)" : "", data,
+             expected);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -531,6 +571,10 @@ module tb_hep_cpl_tracker;
     #1;
     rst_n = 1'b1;
 
+    // Reset values
+    check_register(PF_CPL_BASE, 1'b0, 64'(CPL_TIMEOUT_DEFAULT));
+    check_register(PF_CPL_BASE + 20'h8, 1'b0, '0);
+
     if (timeout_cycles != 0) begin
       @(posedge clk);
       #1;
@@ -560,6 +604,13 @@ module tb_hep_cpl_tracker;
       $error("late completions not all reported as unexpected");
       errors++;
     end
+
+    // Status after the last release, and the same offsets through a VF BAR
+    check_register(PF_CPL_BASE, 1'b0,
+                   64'(timeout_cycles != 0 ? timeout_cycles : CPL_TIMEOUT_DEFAULT));
+    check_register(PF_CPL_BASE + 20'h8, 1'b0, {16'b0, 16'(unexpected_seen), 32'b0});
+    check_register(PF_CPL_BASE, 1'b1, '0);
+    check_register(PF_CPL_BASE + 20'h8, 1'b1, '0);
     if (errors == 0 && checks > reads_total) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
