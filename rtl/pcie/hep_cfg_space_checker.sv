@@ -207,7 +207,8 @@ module hep_cfg_space_checker
   assert property (@(posedge clk) disable iff (!rst_n) num_vfs_q <= 7'(NUM_VF));
 
   a_enable_follows_num_vfs :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 cfg_func_ctrl.enable == {$past(
+  // From the second cycle out of reset, because the first has no past
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> cfg_func_ctrl.enable == {$past(
     vf_enable_q
   ) ? ~({NUM_VF{1'b1}} << $past(
     num_vfs_q
