@@ -32,3 +32,13 @@ lint_off -rule SYNCASYNCNET -file "*/hep_top.sv" -match "*'pcie_rx_ready'*"
 // Walk reads take their entry from the done event's first qword, so the
 // translation unit leaves the completion buffer's line read port unused.
 lint_off -rule UNUSEDSIGNAL -file "*/hep_xlate.sv" -match "*'cpl_xlate_rd_data*"
+
+// The verdict takes the action of the ACL rule, not its index
+lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'acl_cls_rsp'*"
+
+// The lite build has no ACL and ignores its response ports
+lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'acl_cls_rsp_valid'*"
+
+// Key records carry the port, which each port's own FIFO implies, and a
+// sequence number and tag flag that the verdict does not need
+lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'parser*_cls_key'*"

@@ -1,0 +1,2 @@
+rtl/eth/hep_classify_map.sv
+rtl/eth/hep_classify.sv

@@ -1,0 +1,223 @@
+// =============================================================================
+// hep_classify_map.sv : instance map, default actions and their registers
+// =============================================================================
+
+module hep_classify_map
+  import hep_pkg::*;
+(
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  func_ctrl_t                cfg_func_ctrl,
+  input  reg_req_t                  mmio_reg_req,
+  input  logic                      mmio_reg_req_valid,
+  output logic                      reg_mmio_rsp_valid,
+  output reg_rsp_t                  reg_mmio_rsp,
+  output logic                      map_lookup_ready,
+  input  logic                      lookup_map_valid,
+  input  logic                      lookup_map_port,
+  input  logic       [        11:0] lookup_map_vlan,
+  output logic                      map_lookup_hit_s1,
+  output logic       [  FUNC_W-1:0] map_lookup_func_s1,
+  output action_t    [NUM_FUNC-1:0] map_default_action,
+  output logic                      map_pf_reset_done
+);
+
+  // ===========================================================================
+  // Register decode
+  // ===========================================================================
+
+  localparam int ENTRIES = NUM_PORTS * 4096;
+  localparam int INDEX_W = $clog2(ENTRIES);
+
+  logic               map_region;
+  logic               default_region;
+  logic [INDEX_W-1:0] reg_index;
+  logic               reg_write;
+  logic               reg_read;
+  logic               map_reg_read;
+  logic               map_reg_write;
+  logic               default_write;
+
+  assign map_region = (mmio_reg_req.offset[19:16] == 4'h5);
+  assign default_region = (mmio_reg_req.offset[19:16] == 4'h6);
+  assign reg_index = mmio_reg_req.offset[15:3];
+  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write;
+  assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
+  assign map_reg_read = reg_read && map_region;
+  assign map_reg_write  = reg_write && map_region &&
+                          (mmio_reg_req.byte_enable[0] || mmio_reg_req.byte_enable[1]);
+  assign default_write = reg_write && default_region && (int'(reg_index) < NUM_FUNC);
+
+  // ===========================================================================
+  // Instance map RAMs
+  // ===========================================================================
+
+  // Read port: a register read takes the slot, else a lookup. Write port:
+  // register writes only.
+  logic               ram_read;
+  logic [INDEX_W-1:0] read_index;
+  logic               func_write;
+  logic               valid_write;
+  logic [ FUNC_W-1:0] func_read_s1;
+  logic               valid_read_s1;
+  logic               written_s1;
+
+  assign map_lookup_ready = !map_reg_read;
+  assign ram_read         = map_reg_read || lookup_map_valid;
+  assign read_index       = map_reg_read ? reg_index : {lookup_map_port, lookup_map_vlan};
+
+  hep_ram_1r1w #(
+    .DEPTH(ENTRIES),
+    .WIDTH(FUNC_W)
+  ) u_func_ram (
+    .clk         (clk),
+    .read_i      (ram_read),
+    .read_addr_i (read_index),
+    .read_data_o (func_read_s1),
+    .write_i     (func_write),
+    .write_addr_i(reg_index),
+    .write_data_i(mmio_reg_req.wdata[6:0])
+  );
+
+  hep_ram_1r1w #(
+    .DEPTH(ENTRIES),
+    .WIDTH(1)
+  ) u_valid_ram (
+    .clk         (clk),
+    .read_i      (ram_read),
+    .read_addr_i (read_index),
+    .read_data_o (valid_read_s1),
+    .write_i     (valid_write),
+    .write_addr_i(reg_index),
+    .write_data_i(mmio_reg_req.wdata[8] && mmio_reg_req.byte_enable[1])
+  );
+
+  // ===========================================================================
+  // Written entries
+  // ===========================================================================
+  // The RAMs hold no reset value. A flag per entry records that the entry has
+  // been written since the last reset, and an entry without it reads as
+  // empty. Reset and PF FLR clear the flags at once, so the map is usable in
+  // the first cycle after either, and a write is never lost to a clear pass.
+  // The first write of an entry writes both fields, the missing one as 0.
+  logic [ENTRIES-1:0] written_q;
+  logic               pf_reset;
+  logic               first_write;
+
+  assign pf_reset    = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign first_write = map_reg_write && !written_q[reg_index];
+  assign func_write  = map_reg_write && (mmio_reg_req.byte_enable[0] || first_write);
+  assign valid_write = map_reg_write && (mmio_reg_req.byte_enable[1] || first_write);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+    end else if (pf_reset) begin
+      written_q <= '0;
+    end else if (map_reg_write) begin
+      written_q[reg_index] <= 1'b1;
+    end
+  end
+
+  // A write in the cycle of a read leaves the RAM output old, and the flag is
+  // sampled with the read so that both describe the same instant.
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      written_s1 <= written_q[read_index];
+    end
+  end
+
+  assign map_lookup_hit_s1  = valid_read_s1 && written_s1;
+  assign map_lookup_func_s1 = written_s1 ? func_read_s1 : '0;
+
+  // ===========================================================================
+  // PF FLR
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_pf_reset_done <= 1'b0;
+    end else begin
+      map_pf_reset_done <= pf_reset;
+    end
+  end
+
+  // ===========================================================================
+  // Default actions
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_default_action <= '0;
+    end else if (pf_reset) begin
+      map_default_action <= '0;
+    end else if (default_write) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        if (reg_index == INDEX_W'(f)) begin
+          if (mmio_reg_req.byte_enable[0]) begin
+            map_default_action[f].kind <= action_kind_e'(mmio_reg_req.wdata[1:0]);
+          end
+          if (mmio_reg_req.byte_enable[1]) begin
+            map_default_action[f].queue <= mmio_reg_req.wdata[10:8];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read response
+  // ===========================================================================
+
+  logic               read_s1;
+  logic               map_read_s1;
+  logic               default_read_s1;
+  logic [INDEX_W-1:0] index_s1;
+  logic [       63:0] read_data_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_s1 <= 1'b0;
+    end else begin
+      read_s1 <= reg_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reg_read) begin
+      map_read_s1     <= map_region;
+      default_read_s1 <= default_region;
+      index_s1        <= reg_index;
+    end
+  end
+
+  always_comb begin
+    read_data_s1 = '0;
+    if (map_read_s1) begin
+      read_data_s1[6:0] = map_lookup_func_s1;
+      read_data_s1[8]   = map_lookup_hit_s1;
+    end else if (default_read_s1) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        if (index_s1 == INDEX_W'(f)) begin
+          read_data_s1[1:0]  = map_default_action[f].kind;
+          read_data_s1[10:8] = map_default_action[f].queue;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_mmio_rsp_valid <= 1'b0;
+    end else begin
+      reg_mmio_rsp_valid <= read_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_s1) begin
+      reg_mmio_rsp.rdata <= read_data_s1;
+    end
+  end
+
+endmodule

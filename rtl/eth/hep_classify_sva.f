@@ -1,0 +1,1 @@
+rtl/eth/hep_classify_checker.sv

@@ -1,0 +1,1 @@
+rtl/eth/hep_flow_table_checker.sv
