@@ -571,7 +571,7 @@ Translation settings
      - ``XL_CTRL``
      - RW
      - 0
-     - Bits 1:0 number of levels (1 to 3), bit 8 translation enable
+     - Bits 1:0 number of levels (1 to 3, and 0 acts as translation disabled), bit 8 translation enable
 
 The entries of function 0 are reserved, because PF DMA is not translated.
 Software must issue a whole-function invalidation after it changes
@@ -594,7 +594,7 @@ A command is built in the first three registers and queued by the write of
    * - 00h
      - ``INV_CMD``
      - RW
-     - Bits 6:0 function (1 to 64), bits 9:8 scope (0 one 4 KB page, 1 range, 2 whole function), bits 63:32 cookie
+     - Bits 6:0 function (1 to 64), bits 9:8 scope (0 one 4 KB page, 1 range, 2 or 3 whole function), bits 63:32 cookie
    * - 08h
      - ``INV_ADDR``
      - RW
@@ -612,7 +612,9 @@ A command is built in the first three registers and queued by the write of
      - RO
      - Bits 3:0 free command slots, bits 47:32 commands discarded because the queue was full
 
-When a command completes, the block writes an 8-byte completion record to
+A command that names function 0 or a function above 64 invalidates nothing and
+completes at once. When a command completes, the block writes an 8-byte
+completion record to
 ``INV_RECORD``: bytes 0 to 3 hold the cookie and bytes 4 to 7 hold 1. Records
 are written in the order in which commands complete, which may differ from
 the order in which they were queued. A command written while the queue is full
@@ -956,7 +958,8 @@ Instance map and default actions
 --------------------------------
 
 An instance map entry (``50000h + (port * 4096 + vlan) * 8``) holds the
-function in bits 6:0 and valid in bit 8. A default action register
+function in bits 6:0 and valid in bit 8. Every entry is empty after a reset
+or a PF FLR, and can be written from the first cycle after either. A default action register
 (``60000h + f * 8``) holds the action kind in bits 1:0 (0 deliver, 1 forward,
 2 drop) and the local queue in bits 10:8. Its reset value is deliver to local
 queue 0.
@@ -1010,7 +1013,7 @@ VF. Each function has its own staging registers.
    * - 38h
      - ``FC_STATUS``
      - RO
-     - Bits 4:0 free slots in the command FIFO (16 deep), bits 47:32 commands discarded because it was full
+     - Bits 4:0 free slots in the command FIFO (16 deep), bits 47:32 commands of this function discarded because it was full (saturating at FFFFh)
    * - 40h
      - ``FC_RESULT``
      - RO
@@ -1018,7 +1021,9 @@ VF. Each function has its own staging registers.
 
 Results are 0 inserted, 1 updated (the key existed and its action was
 replaced), 2 deleted, 3 not found, 4 table full (no free way within 3 moves),
-and 5 denied (the named function does not exist). A result that finds the
+and 5 denied (the named function does not exist when the command executes).
+An ``FC_GO`` write with operation 2 or 3 queues nothing. An action of kind 3
+drops the frame as kind 2 does. A result that finds the
 function's result FIFO full is dropped. A command is stamped with its
 function's flow generation when the FIFO accepts it, and is discarded without
 a result if the function has been reset before it executes.
