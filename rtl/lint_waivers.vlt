@@ -42,3 +42,26 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'acl_cls_rsp_vali
 // Key records carry the port, which each port's own FIFO implies, and a
 // sequence number and tag flag that the verdict does not need
 lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'parser*_cls_key'*"
+
+// FIFOs sized by credit: push readiness and fill are read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'issue_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'cmd_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'finish_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_read.sv" -match "*'beat_push_ready'"
+
+// Page size is not needed because bytes_to_end already bounds the page
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'xlate_rsp'*"
+
+// Reads carry no payload, so the egress data port is tied off
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'tlptx_dmatx_data_ready'"
+
+// Frame data comes from the line reads, so the first qword of a read is not needed
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'cpl_dmatx_done'*"
+
+// Queues sized by credit: push readiness and fill are read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'issue_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'finish_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_stream.sv" -match "*'queue_push_ready'"
+
+// Page size is not needed because bytes_to_end already bounds the page
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"

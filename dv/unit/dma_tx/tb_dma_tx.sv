@@ -1,0 +1,978 @@
+// =============================================================================
+// tb_dma_tx.sv : TX DMA against queue, tracker, translation and port models
+// =============================================================================
+
+module tb_dma_tx;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int unsigned FUNCS = 6;
+  localparam int unsigned QUIESCE_FUNC = 2;
+  localparam longint unsigned XL_KEY = 64'h0000_3000_0000_0000;
+
+  int unsigned                   desc_target;
+  int unsigned                   ready_percent;
+  int unsigned                   latency_min;
+  int unsigned                   latency_max;
+  int unsigned                   watchdog_cycles;
+  bit                            mrrs_small;
+  bit                            quiesce_test;
+  bit                            perf_test;
+  bit                            jumbo_only;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  logic                          clk;
+  logic                          rst_n;
+  func_ctrl_t                    cfg_func_ctrl;
+  logic           [NUM_FUNC-1:0] quiesce_ack;
+  logic           [NUM_FUNC-1:0] reset_ack;
+  logic                          eg_req_valid;
+  egress_req_t                   eg_req;
+  logic                          eg_req_ready;
+  logic                          eg_data_valid;
+  egress_data_t                  eg_data;
+  logic                          alloc_valid;
+  tag_alloc_req_t                alloc;
+  logic                          alloc_ready;
+  logic           [   TAG_W-1:0] alloc_tag;
+  logic                          rd_done_valid;
+  read_done_t                    rd_done;
+  logic                          cpl_rd_valid;
+  cpl_rd_req_t                   cpl_rd;
+  logic                          cpl_rd_data_valid;
+  logic           [  DATA_W-1:0] cpl_rd_data;
+  logic                          tag_release_valid;
+  logic           [   TAG_W-1:0] tag_release;
+  logic                          reserve_valid;
+  logic           [CPL_LINE_W:0] reserve_lines;
+  logic                          reserve_ready;
+  logic                          unreserve_valid;
+  logic           [CPL_LINE_W:0] unreserve_lines;
+  logic                          xl_req_valid;
+  xlate_req_t                    xl_req;
+  logic                          xl_req_ready;
+  logic                          xl_rsp_valid;
+  xlate_rsp_t                    xl_rsp;
+  logic                          xl_release_valid;
+  pin_release_t                  xl_release;
+  logic                          desc_valid;
+  tx_desc_t                      desc;
+  logic                          desc_ready;
+  logic                          done_valid;
+  desc_done_t                    done;
+  logic                          done_ready;
+  logic                          port_valid        [2];
+  axis_beat_t                    port_beat         [2];
+  logic                          port_ready        [2];
+  logic                          count_valid;
+  count_event_t                  count;
+  logic                          count_ready;
+  reg_req_t                      reg_req;
+  logic                          reg_req_valid;
+  logic                          reg_rsp_valid;
+  reg_rsp_t                      reg_rsp;
+
+  hep_dma_tx dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .dmatx_cfg_quiesce_ack    (quiesce_ack),
+    .dmatx_cfg_reset_ack      (reset_ack),
+    .dmatx_tlptx_req_valid    (eg_req_valid),
+    .dmatx_tlptx_req          (eg_req),
+    .tlptx_dmatx_req_ready    (eg_req_ready),
+    .dmatx_tlptx_data_valid   (eg_data_valid),
+    .dmatx_tlptx_data         (eg_data),
+    .tlptx_dmatx_data_ready   (1'b1),
+    .dmatx_cpl_alloc_valid    (alloc_valid),
+    .dmatx_cpl_alloc          (alloc),
+    .cpl_dmatx_alloc_ready    (alloc_ready),
+    .cpl_dmatx_alloc_tag      (alloc_tag),
+    .cpl_dmatx_done_valid     (rd_done_valid),
+    .cpl_dmatx_done           (rd_done),
+    .dmatx_cpl_rd_valid       (cpl_rd_valid),
+    .dmatx_cpl_rd             (cpl_rd),
+    .cpl_dmatx_rd_data_valid  (cpl_rd_data_valid),
+    .cpl_dmatx_rd_data        (cpl_rd_data),
+    .dmatx_cpl_release_valid  (tag_release_valid),
+    .dmatx_cpl_release_tag    (tag_release),
+    .dmatx_cpl_reserve_valid  (reserve_valid),
+    .dmatx_cpl_reserve_lines  (reserve_lines),
+    .cpl_dmatx_reserve_ready  (reserve_ready),
+    .dmatx_cpl_unreserve_valid(unreserve_valid),
+    .dmatx_cpl_unreserve_lines(unreserve_lines),
+    .dmatx_xlate_req_valid    (xl_req_valid),
+    .dmatx_xlate_req          (xl_req),
+    .xlate_dmatx_req_ready    (xl_req_ready),
+    .xlate_dmatx_rsp_valid    (xl_rsp_valid),
+    .xlate_dmatx_rsp          (xl_rsp),
+    .dmatx_xlate_release_valid(xl_release_valid),
+    .dmatx_xlate_release      (xl_release),
+    .qmgr_dmatx_desc_valid    (desc_valid),
+    .qmgr_dmatx_desc          (desc),
+    .dmatx_qmgr_desc_ready    (desc_ready),
+    .dmatx_qmgr_done_valid    (done_valid),
+    .dmatx_qmgr_done          (done),
+    .qmgr_dmatx_done_ready    (done_ready),
+    .dmatx_port0_valid        (port_valid[0]),
+    .dmatx_port0_beat         (port_beat[0]),
+    .port0_dmatx_ready        (port_ready[0]),
+    .dmatx_port1_valid        (port_valid[1]),
+    .dmatx_port1_beat         (port_beat[1]),
+    .port1_dmatx_ready        (port_ready[1]),
+    .dmatx_stats_count_valid  (count_valid),
+    .dmatx_stats_count        (count),
+    .stats_dmatx_count_ready  (count_ready),
+    .mmio_reg_req             (reg_req),
+    .mmio_reg_req_valid       (reg_req_valid),
+    .reg_mmio_rsp_valid       (reg_rsp_valid),
+    .reg_mmio_rsp             (reg_rsp)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int unsigned     errors;
+  int unsigned     checks;
+  longint unsigned cycle;
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  // Host memory holds a fixed pattern of its physical address
+  function automatic logic [7:0] host_byte(longint unsigned phys);
+    return 8'((phys * 64'd2654435761) >> 13) ^ 8'(phys >> 5);
+  endfunction
+
+  function automatic longint unsigned translate(int unsigned func, longint unsigned iova);
+    return (func == 0) ? iova : (iova ^ XL_KEY ^ (64'(func) << 44));
+  endfunction
+
+  function automatic int unsigned mrrs_limit();
+    return mrrs_small ? 256 : 512;
+  endfunction
+
+  // ===========================================================================
+  // Descriptor records
+  // ===========================================================================
+
+  class tx_frame;
+    int unsigned     id;
+    int unsigned     func;
+    int unsigned     ring;
+    int unsigned     index;
+    longint unsigned buffer;
+    int unsigned     length;
+    int unsigned     port;
+    bit              bad_length;
+    bit              large_pages;
+    int              fault_lookup;
+    int unsigned     lookups;
+    int              error_offset;
+    read_status_e    error_kind;
+    desc_status_e    expect_status;
+    bit              may_abort;
+    bit              reserved;
+    bit              done_seen;
+    bit              sent;
+    int unsigned     read_offset;
+    int unsigned     reads_open;
+    bit              pin_active;
+    longint unsigned pin_start;
+    longint unsigned pin_end;
+    pin_handle_t     pin_handle;
+    int unsigned     pin_reads_open;
+
+    function new(int unsigned id);
+      this.id      = id;
+      fault_lookup = -1;
+      error_offset = -1;
+    endfunction
+
+    function int unsigned lines_spanned();
+      return int'(((buffer & 63) + length + 63) / 64);
+    endfunction
+
+    function int unsigned page_count();
+      return int'(((buffer & 64'hFFF) + length - 1) >> 12) + 1;
+    endfunction
+  endclass
+
+  tx_frame     all_frames     [        $];
+  tx_frame     admit_order    [        $];
+  tx_frame     ring_queue     [NUM_RINGS] [           $];
+  tx_frame     ctx_frame      [       64];
+  int unsigned ring_next_index[NUM_RINGS];
+  int          expected_counts[ NUM_FUNC] [NUM_COUNTERS];
+  int unsigned flex_counts    [ NUM_FUNC];
+  int unsigned descs_made;
+  int unsigned descs_done;
+  int unsigned frames_sent;
+  int unsigned errors_seen;
+  bit          quiesce_active;
+  bit          configured;
+  logic        func_port      [ NUM_FUNC];
+
+  function automatic void expect_count(tx_frame f);
+    counter_e counter = (f.expect_status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR;
+    if (!f.may_abort) expected_counts[f.func][counter]++;
+  endfunction
+
+  // ===========================================================================
+  // Queue manager model
+  // ===========================================================================
+
+  longint unsigned buffer_window;
+
+  function automatic tx_frame make_frame();
+    tx_frame     f;
+    int unsigned kind = $urandom_range(99);
+    int unsigned place = $urandom_range(3);
+    f      = new(descs_made + 1);
+    f.func = $urandom_range(FUNCS - 1);
+    if (perf_test) f.func = 0;
+    if (quiesce_active && f.func == QUIESCE_FUNC) f.func = QUIESCE_FUNC + 1;
+    f.ring                  = 128 + f.func * 4 + $urandom_range(3);
+    f.index                 = ring_next_index[f.ring];
+    ring_next_index[f.ring] = (f.index + 1) % 4096;
+    f.port                  = func_port[f.func];
+    if (perf_test) f.length = 1500;
+    else if (jumbo_only) f.length = $urandom_range(MAX_FRAME_BYTES, 8000);
+    else if (kind < 40) f.length = $urandom_range(300, 60);
+    else if (kind < 75) f.length = $urandom_range(2000, 301);
+    else f.length = $urandom_range(MAX_FRAME_BYTES, 2001);
+    // Own 64 KB window, often one byte or a few bytes before a 4 KB boundary
+    f.buffer = (buffer_window << 16) | (64'($urandom_range(1)) << 34);
+    buffer_window++;
+    case (place)
+      0:       f.buffer += 64'(4096 * $urandom_range(3) + 4095);
+      1:       f.buffer += 64'(4096 * $urandom_range(3) + 4096 - $urandom_range(64, 2));
+      2:       f.buffer += 64'(4096 * $urandom_range(3));
+      default: f.buffer += 64'($urandom_range(20000));
+    endcase
+    if (!perf_test && $urandom_range(99) < 4) begin
+      f.bad_length = 1'b1;
+      f.length     = $urandom_range(1) ? 0 : $urandom_range(16000, MAX_FRAME_BYTES + 1);
+    end
+    f.large_pages   = ($urandom_range(3) == 0);
+    f.expect_status = DESC_ST_OK;
+    if (f.bad_length) begin
+      f.expect_status = DESC_ST_BAD_LENGTH;
+    end else if (!perf_test && f.func != 0 && $urandom_range(99) < 8) begin
+      f.fault_lookup  = f.large_pages ? 0 : $urandom_range(f.page_count() - 1);
+      f.expect_status = DESC_ST_XLATE;
+    end else if (!perf_test && $urandom_range(99) < 8) begin
+      f.error_offset  = $urandom_range(f.length - 1);
+      f.error_kind    = read_status_e'($urandom_range(4, 1));
+      f.expect_status = DESC_ST_READ_ERROR;
+    end
+    descs_made++;
+    all_frames.push_back(f);
+    ring_queue[f.ring].push_back(f);
+    if (!f.bad_length) admit_order.push_back(f);
+    expect_count(f);
+    return f;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+      done_ready <= 1'b0;
+    end else begin
+      if (!desc_valid || desc_ready) begin
+        desc_valid <= 1'b0;
+        if (configured && descs_made < desc_target && (perf_test || $urandom_range(99) < 40)) begin
+          automatic tx_frame f = make_frame();
+          desc_valid <= 1'b1;
+          desc <= '{
+            ring: RING_W'(f.ring),
+            func: FUNC_W'(f.func),
+            index: RING_INDEX_W'(f.index),
+            buffer: f.buffer,
+            length: 16'(f.length)
+          };
+        end
+      end
+      done_ready <= perf_test || ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // Descriptor reports
+  always @(posedge clk) begin
+    if (rst_n && done_valid && done_ready) begin
+      automatic tx_frame f = null;
+      foreach (all_frames[i]) begin
+        if (all_frames[i].ring == done.ring && all_frames[i].index == done.index &&
+            !all_frames[i].done_seen) begin
+          f = all_frames[i];
+          break;
+        end
+      end
+      check(f != null, $sformatf("report for unknown ring %0d index %0d", done.ring, done.index));
+      if (f != null) begin
+        f.done_seen = 1'b1;
+        descs_done++;
+        if (f.may_abort && done.status == DESC_ST_XLATE && done.length == 0) begin
+          // aborted by the quiesce
+        end else begin
+          check(done.status == f.expect_status, $sformatf(
+                "frame %0d status %0d, expected %0d", f.id, done.status, f.expect_status));
+          check(done.length == ((f.expect_status == DESC_ST_OK) ? f.length : 0), $sformatf(
+                "frame %0d reported length %0d", f.id, done.length));
+        end
+        if (done.status != DESC_ST_OK) errors_seen++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completion tracker model
+  // ===========================================================================
+
+  typedef struct {
+    bit              allocated;
+    bit              issued;
+    bit              done;
+    int unsigned     lines;
+    int unsigned     func;
+    tx_frame         f;
+    longint unsigned phys;
+    int unsigned     length;
+    bit              under_pin;
+  } tag_t;
+
+  typedef struct {
+    longint unsigned due;
+    int unsigned     tag;
+    read_status_e    status;
+  } timed_done_t;
+
+  tag_t            tags            [NUM_TAGS];
+  timed_done_t     done_due        [       $];
+  int              pool_free;
+  int              reservation;
+  int              peak_reserved;
+  longint unsigned bytes_in_flight;
+  longint unsigned peak_in_flight;
+  logic            reserve_allow;
+  int              pool_shown;
+
+  // Grant only what the TX share held at the last edge
+  assign reserve_ready = reserve_allow && (pool_shown >= int'(reserve_lines));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_allow <= 1'b0;
+      alloc_ready   <= 1'b0;
+      rd_done_valid <= 1'b0;
+    end else begin
+      // Reservations, in the order frames are admitted
+      if (reserve_valid && reserve_ready) begin
+        check(admit_order.size() != 0, "reservation without a descriptor");
+        if (admit_order.size() != 0) begin
+          automatic tx_frame f = admit_order.pop_front();
+          check(reserve_lines == f.lines_spanned(), $sformatf(
+                "frame %0d at %h length %0d reserves %0d lines, spans %0d",
+                f.id,
+                f.buffer,
+                f.length,
+                reserve_lines,
+                f.lines_spanned()
+                ));
+          f.reserved = 1'b1;
+        end
+        pool_free -= int'(reserve_lines);
+        reservation += int'(reserve_lines);
+        if (CPL_TX_LINES - pool_free > peak_reserved) peak_reserved = CPL_TX_LINES - pool_free;
+        check(pool_free >= 0, "reservation beyond the TX share");
+      end
+      if (unreserve_valid) begin
+        check(unreserve_lines != 0 && int'(unreserve_lines) <= reservation, $sformatf(
+              "unreserve of %0d lines with %0d reserved", unreserve_lines, reservation));
+        reservation -= int'(unreserve_lines);
+        pool_free += int'(unreserve_lines);
+      end
+
+      // Tag grants draw on the reservation
+      if (alloc_valid && alloc_ready) begin
+        check(!tags[alloc_tag].allocated, "tag granted twice");
+        check(alloc.reserved, "data read without the reservation flag");
+        check(alloc.lines >= 1 && alloc.lines <= READ_LINES_MAX, "read line count out of range");
+        tags[alloc_tag].allocated = 1'b1;
+        tags[alloc_tag].issued    = 1'b0;
+        tags[alloc_tag].done      = 1'b0;
+        tags[alloc_tag].lines     = alloc.lines;
+        tags[alloc_tag].func      = alloc.func;
+        reservation -= int'(alloc.lines);
+        check(reservation >= 0, "reads draw more lines than were reserved");
+      end
+
+      // Done events after a random latency
+      rd_done_valid <= 1'b0;
+      for (int i = 0; i < done_due.size(); i++) begin
+        if (done_due[i].due <= cycle) begin
+          automatic int unsigned t = done_due[i].tag;
+          rd_done_valid <= 1'b1;
+          rd_done <= '{
+            tag: TAG_W'(t),
+            status: done_due[i].status,
+            first_qword: {
+              host_byte(tags[t].phys + 7),
+              host_byte(tags[t].phys + 6),
+              host_byte(tags[t].phys + 5),
+              host_byte(tags[t].phys + 4),
+              host_byte(tags[t].phys + 3),
+              host_byte(tags[t].phys + 2),
+              host_byte(tags[t].phys + 1),
+              host_byte(tags[t].phys)
+            }
+          };
+          tags[t].done = 1'b1;
+          bytes_in_flight -= tags[t].length;
+          if (tags[t].f != null) begin
+            tags[t].f.reads_open--;
+            if (tags[t].under_pin) tags[t].f.pin_reads_open--;
+          end
+          done_due.delete(i);
+          break;
+        end
+      end
+
+      if (tag_release_valid) begin
+        automatic int unsigned t = tag_release;
+        check(t < NUM_TAGS && tags[t].allocated && tags[t].done, $sformatf(
+              "release of tag %0d before its done event", t));
+        if (t < NUM_TAGS) begin
+          tags[t].allocated = 1'b0;
+          pool_free += int'(tags[t].lines);
+        end
+      end
+
+      reserve_allow <= perf_test || ($urandom_range(99) < 60);
+      pool_shown    <= pool_free;
+
+      // Offer a free tag
+      alloc_ready   <= 1'b0;
+      if (perf_test || $urandom_range(99) < 80) begin
+        for (int tries = 0; tries < 16; tries++) begin
+          automatic int unsigned t = $urandom_range(NUM_TAGS - 1);
+          if (!tags[t].allocated && !(alloc_valid && alloc_ready && alloc_tag == TAG_W'(t))) begin
+            alloc_ready <= 1'b1;
+            alloc_tag   <= TAG_W'(t);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // Line reads, two cycles to the data
+  logic        line_stage_valid;
+  cpl_rd_req_t line_stage;
+
+  always @(posedge clk) begin
+    line_stage_valid  <= cpl_rd_valid;
+    line_stage        <= cpl_rd;
+    cpl_rd_data_valid <= line_stage_valid;
+    if (rst_n && cpl_rd_valid) begin
+      automatic int unsigned t = cpl_rd.tag;
+      check(t < NUM_TAGS && tags[t].allocated && tags[t].done && tags[t].issued, $sformatf(
+            "line read of tag %0d that holds no finished read", t));
+      check(t < NUM_TAGS && int'(cpl_rd.line) * 64 < int'(tags[t].length), $sformatf(
+            "line %0d of tag %0d beyond its data", cpl_rd.line, t));
+    end
+    if (line_stage_valid) begin
+      automatic int unsigned t = line_stage.tag;
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        cpl_rd_data[b*8+:8] <= (t < NUM_TAGS) ?
+          host_byte(tags[t].phys + 64'(line_stage.line) * 64 + 64'(b)) : 8'hEE;
+      end
+    end else begin
+      cpl_rd_data <= {16{32'hBAAD_F00D}};
+    end
+  end
+
+  // ===========================================================================
+  // Egress sink: read requests
+  // ===========================================================================
+
+  function automatic tx_frame frame_of_read(int unsigned func, longint unsigned phys);
+    longint unsigned iova = translate(func, phys);
+    foreach (all_frames[i]) begin
+      tx_frame f = all_frames[i];
+      if (f.func == func && f.reserved && !f.bad_length && iova >= f.buffer &&
+          iova < f.buffer + f.length) begin
+        return f;
+      end
+    end
+    return null;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eg_req_ready <= 1'b0;
+    end else begin
+      check(!eg_data_valid, "payload from a read source");
+      if (eg_req_valid && eg_req_ready) begin
+        automatic tx_frame         f = frame_of_read(eg_req.func, eg_req.addr);
+        automatic int unsigned     t = eg_req.tag;
+        automatic longint unsigned iova = translate(eg_req.func, eg_req.addr);
+        automatic int unsigned     n = eg_req.byte_count;
+        automatic timed_done_t     d;
+        check(eg_req.kind == EG_MEM_RD, "request that is not a memory read");
+        check(n >= 1 && n <= mrrs_limit(), $sformatf("read of %0d bytes", n));
+        check(int'(eg_req.addr[11:0]) + int'(n) <= 4096, $sformatf(
+              "read at %h of %0d bytes crosses 4 KB", eg_req.addr, n));
+        check(!cfg_func_ctrl.quiesced[eg_req.func], "read after the function's quiesce point");
+        check(t < NUM_TAGS && tags[t].allocated && !tags[t].issued, $sformatf(
+              "read with tag %0d that was not granted", t));
+        check(f != null, $sformatf("read at %h hits no admitted buffer", eg_req.addr));
+        if (f != null && t < NUM_TAGS) begin
+          check(iova == f.buffer + f.read_offset, $sformatf(
+                "frame %0d read at offset %0d, expected %0d", f.id, iova - f.buffer, f.read_offset
+                ));
+          check(((iova + n) % mrrs_limit() == 0) || (iova + n == f.buffer + f.length), $sformatf(
+                "frame %0d read ends at %h, not at an MRRS boundary", f.id, iova + n));
+          check(tags[t].lines == int'(((eg_req.addr & 63) + n + 63) / 64), $sformatf(
+                "tag %0d granted %0d lines for a read spanning %0d",
+                t,
+                tags[t].lines,
+                ((eg_req.addr & 63) + n + 63) / 64
+                ));
+          check(tags[t].func == f.func, "tag granted for another function");
+          if (f.func != 0) begin
+            check(f.pin_active && iova >= f.pin_start && iova + n <= f.pin_end, $sformatf(
+                  "frame %0d read at %h outside its pinned page", f.id, iova));
+          end
+          f.read_offset += n;
+          f.reads_open++;
+          tags[t].issued    = 1'b1;
+          tags[t].f         = f;
+          tags[t].phys      = eg_req.addr;
+          tags[t].length    = n;
+          tags[t].under_pin = (f.func != 0);
+          if (f.func != 0) f.pin_reads_open++;
+          bytes_in_flight += n;
+          if (bytes_in_flight > peak_in_flight) peak_in_flight = bytes_in_flight;
+          d.tag    = t;
+          d.due    = cycle + $urandom_range(latency_max, latency_min);
+          d.status = RD_OK;
+          if (f.error_offset >= 0 && iova <= f.buffer + f.error_offset &&
+              f.buffer + f.error_offset < iova + n) begin
+            d.status = f.error_kind;
+          end
+          done_due.push_back(d);
+        end
+      end
+      eg_req_ready <= perf_test || ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // ===========================================================================
+  // Translation model
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned due;
+    xlate_rsp_t      rsp;
+  } timed_xlate_t;
+
+  timed_xlate_t xlate_due[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xl_req_ready <= 1'b0;
+      xl_rsp_valid <= 1'b0;
+    end else begin
+      if (xl_req_valid && xl_req_ready) begin
+        automatic tx_frame      f = frame_of_read(xl_req.func, translate(xl_req.func, xl_req.iova));
+        automatic timed_xlate_t t;
+        check(xl_req.pin && xl_req.access == ACCESS_READ, "lookup without pin or for writing");
+        check(xl_req.func != 0, "translation request for the PF");
+        check(f != null, $sformatf("lookup at %h hits no admitted buffer", xl_req.iova));
+        if (f != null) begin
+          ctx_frame[xl_req.ctx] = f;
+          check(!f.pin_active, $sformatf("frame %0d asks for a second pin", f.id));
+          check(
+            xl_req.iova == f.buffer + f.read_offset, $sformatf(
+            "frame %0d lookup at %h, next byte at %h", f.id, xl_req.iova, f.buffer + f.read_offset
+            ));
+          t.due     = cycle + $urandom_range(40, 1);
+          t.rsp     = '0;
+          t.rsp.ctx = xl_req.ctx;
+          if (cfg_func_ctrl.quiesce_req[xl_req.func]) begin
+            t.rsp.status = XL_VF_DISABLED;
+          end else if (f.fault_lookup == int'(f.lookups)) begin
+            t.rsp.status = xlate_status_e'($urandom_range(5, 1));
+          end else begin
+            t.rsp.status = XL_OK;
+            t.rsp.phys_addr = translate(xl_req.func, xl_req.iova);
+            t.rsp.bytes_to_end = f.large_pages ? 31'(22'h20_0000 - xl_req.iova[20:0]) :
+                                                 31'(13'h1000 - xl_req.iova[11:0]);
+            t.rsp.page_size = f.large_pages ? PAGE_2M : PAGE_4K;
+            t.rsp.handle = pin_handle_t'($urandom);
+            f.pin_active = 1'b1;
+            f.pin_start = xl_req.iova;
+            f.pin_end = xl_req.iova + t.rsp.bytes_to_end;
+            f.pin_handle = t.rsp.handle;
+          end
+          f.lookups++;
+          xlate_due.push_back(t);
+        end
+      end
+
+      xl_rsp_valid <= 1'b0;
+      if (xlate_due.size() != 0) begin
+        automatic int pick = $urandom_range(xlate_due.size() - 1);
+        if (xlate_due[pick].due <= cycle) begin
+          xl_rsp_valid <= 1'b1;
+          xl_rsp       <= xlate_due[pick].rsp;
+          xlate_due.delete(pick);
+        end
+      end
+      xl_req_ready <= $urandom_range(99) < 75;
+
+      // A pin is released only after the done events of its reads
+      if (xl_release_valid) begin
+        automatic tx_frame f = ctx_frame[xl_release.ctx];
+        check(f != null && f.pin_active && f.pin_handle == xl_release.handle, $sformatf(
+              "release of ctx %0d without that pin", xl_release.ctx));
+        if (f != null) begin
+          check(f.pin_reads_open == 0, $sformatf(
+                "frame %0d pin released with %0d reads not done", f.id, f.pin_reads_open));
+          f.pin_active = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Port sinks
+  // ===========================================================================
+
+  function automatic logic [7:0] frame_byte(tx_frame f, int unsigned offset);
+    return host_byte(translate(f.func, f.buffer + offset));
+  endfunction
+
+  for (genvar p = 0; p < 2; p++) begin : g_sink
+    logic [7:0] bytes    [$];
+    bit         in_frame;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        port_ready[p] <= 1'b0;
+        in_frame = 1'b0;
+      end else begin
+        if (in_frame) begin
+          check(port_valid[p], $sformatf("port %0d gap inside a frame", p));
+        end
+        if (port_valid[p] && port_ready[p]) begin
+          automatic int unsigned valid_bytes = 0;
+          check(!port_beat[p].user, "abort flag set");
+          for (int b = 0; b < BEAT_BYTES; b++) begin
+            if (port_beat[p].keep[b]) begin
+              check(valid_bytes == b, $sformatf("port %0d keep not contiguous", p));
+              valid_bytes++;
+              bytes.push_back(port_beat[p].data[b*8+:8]);
+            end
+          end
+          check(port_beat[p].last || valid_bytes == BEAT_BYTES, $sformatf(
+                "port %0d partial beat before the last", p));
+          in_frame = !port_beat[p].last;
+          if (port_beat[p].last) begin
+            automatic bit matched = 1'b0;
+            // The frame must be the oldest unsent frame of some ring
+            for (int r = 128; r < NUM_RINGS && !matched; r++) begin
+              for (int k = 0; k < ring_queue[r].size(); k++) begin
+                automatic tx_frame f = ring_queue[r][k];
+                automatic bit      same;
+                if (f.expect_status != DESC_ST_OK && !f.may_abort) continue;
+                if (f.done_seen && f.may_abort && !f.sent) continue;
+                same = (f.port == p) && (f.length == bytes.size());
+                for (int i = 0; i < bytes.size() && same; i++) begin
+                  if (bytes[i] !== frame_byte(f, i)) same = 1'b0;
+                end
+                if (same) begin
+                  matched = 1'b1;
+                  f.sent  = 1'b1;
+                  frames_sent++;
+                  ring_queue[r].delete(k);
+                end
+                // Only an aborted frame may be passed over
+                if (!f.may_abort || same) break;
+              end
+            end
+            check(matched, $sformatf(
+                  "port %0d frame of %0d bytes matches no ring head", p, bytes.size()));
+            if (!matched) begin
+              foreach (all_frames[i]) begin
+                automatic tx_frame     f = all_frames[i];
+                automatic int unsigned first_bad = bytes.size();
+                if (f.length != bytes.size() || f.port != p) continue;
+                for (int j = 0; j < bytes.size(); j++) begin
+                  if (bytes[j] !== frame_byte(f, j)) begin
+                    first_bad = j;
+                    break;
+                  end
+                end
+                $display("  candidate frame %0d ring %0d buffer %h: first differing byte %0d",
+                         f.id, f.ring, f.buffer, first_bad);
+              end
+            end
+            bytes.delete();
+          end
+        end
+        port_ready[p] <= perf_test || ($urandom_range(99) < ready_percent);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Count events
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      count_ready <= 1'b0;
+    end else begin
+      if (count_valid && count_ready) begin
+        if (expected_counts[count.func][count.counter] > 0) begin
+          expected_counts[count.func][count.counter]--;
+          checks++;
+        end else begin
+          check(flex_counts[count.func] > 0, $sformatf(
+                "count of func %0d counter %0d not expected", count.func, count.counter));
+          if (flex_counts[count.func] > 0) flex_counts[count.func]--;
+        end
+      end
+      count_ready <= perf_test || ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic reg_write(int unsigned offset, longint unsigned value);
+    @(negedge clk);
+    reg_req_valid = 1'b1;
+    reg_req = '{
+      write: 1'b1,
+      func: '0,
+      vf_bar: 1'b0,
+      offset: 20'(offset),
+      byte_enable: 8'hFF,
+      wdata: value
+    };
+    @(negedge clk);
+    reg_req_valid = 1'b0;
+  endtask
+
+  task automatic reg_read(int unsigned offset, longint unsigned expected);
+    int unsigned waited = 0;
+    @(negedge clk);
+    reg_req_valid = 1'b1;
+    reg_req = '{
+      write: 1'b0,
+      func: '0,
+      vf_bar: 1'b0,
+      offset: 20'(offset),
+      byte_enable: 8'hFF,
+      wdata: '0
+    };
+    @(negedge clk);
+    reg_req_valid = 1'b0;
+    while (!reg_rsp_valid && waited < REG_READ_MAX_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(reg_rsp_valid, $sformatf("no read response for offset %h", offset));
+    check(reg_rsp.rdata == expected, $sformatf(
+          "offset %h reads %h, expected %h", offset, reg_rsp.rdata, expected));
+    @(negedge clk);
+    check(!reg_rsp_valid, "second read response");
+  endtask
+
+  // ===========================================================================
+  // Quiesce and reset of one function
+  // ===========================================================================
+
+  task automatic quiesce_function(int unsigned func);
+    int unsigned waited = 0;
+    quiesce_active = 1'b1;
+    @(negedge clk);
+    foreach (all_frames[i]) begin
+      tx_frame f = all_frames[i];
+      if (f.func == func && !f.done_seen && !f.may_abort) begin
+        if (!f.may_abort) begin
+          expected_counts[f.func][(f.expect_status==DESC_ST_OK)?CNT_TX_SENT : CNT_TX_ERROR]--;
+        end
+        f.may_abort = 1'b1;
+        flex_counts[func]++;
+      end
+    end
+    cfg_func_ctrl.quiesce_req[func] = 1'b1;
+    while (!quiesce_ack[func] && waited < 50000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(quiesce_ack[func], "no quiesce acknowledge");
+    foreach (all_frames[i]) begin
+      if (all_frames[i].func == func) begin
+        check(!all_frames[i].pin_active, $sformatf(
+              "frame %0d pinned at the acknowledge", all_frames[i].id));
+      end
+    end
+    cfg_func_ctrl.quiesced[func] = 1'b1;
+    waited                       = 0;
+    while (done_due.size() != 0 && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    cfg_func_ctrl.reset_req[func] = 1'b1;
+    waited                        = 0;
+    while (!reset_ack[func] && waited < 2048) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(reset_ack[func], "no reset acknowledge");
+    cfg_func_ctrl.quiesce_req[func] = 1'b0;
+    cfg_func_ctrl.quiesced[func]    = 1'b0;
+    cfg_func_ctrl.reset_req[func]   = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!quiesce_ack[func] && !reset_ack[func], "acknowledges held after the requests fell");
+    quiesce_active = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    errors          = 0;
+    checks          = 0;
+    cycle           = 0;
+    descs_made      = 0;
+    descs_done      = 0;
+    buffer_window   = 1;
+    configured      = 1'b0;
+    pool_free       = CPL_TX_LINES;
+    reservation     = 0;
+    desc_target     = 500;
+    ready_percent   = 70;
+    latency_min     = 20;
+    latency_max     = 400;
+    watchdog_cycles = 3_000_000;
+    void'($value$plusargs("descs=%d", desc_target));
+    void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("latency_min=%d", latency_min));
+    void'($value$plusargs("latency_max=%d", latency_max));
+    mrrs_small   = $test$plusargs("mrrs256");
+    quiesce_test = $test$plusargs("quiesce");
+    perf_test    = $test$plusargs("perf");
+    jumbo_only   = $test$plusargs("jumbo");
+    foreach (ctx_frame[i]) ctx_frame[i] = null;
+    for (int f = 0; f < NUM_FUNC; f++) func_port[f] = 1'(f % 2);
+    cfg_func_ctrl            = '0;
+    cfg_func_ctrl.enable     = '1;
+    cfg_func_ctrl.bus_master = '1;
+    cfg_func_ctrl.mps        = MPS_256;
+    cfg_func_ctrl.mrrs       = mrrs_small ? MRRS_256 : MRRS_512;
+    reg_req_valid            = 1'b0;
+    reg_req                  = '0;
+    desc_valid               = 1'b0;
+    rst_n                    = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Function ports
+    reg_read(32'h98000 + 3 * 8, 0);
+    for (int f = 0; f < FUNCS; f++) reg_write(32'h98000 + f * 8, func_port[f]);
+    reg_read(32'h98000 + 3 * 8, 1);
+    reg_read(32'h98000 + 70 * 8, 0);
+    configured = 1'b1;
+
+    fork
+      begin
+        if (quiesce_test) begin
+          wait (descs_made > desc_target / 3);
+          quiesce_function(QUIESCE_FUNC);
+        end
+      end
+      begin
+        while ((descs_done < desc_target || descs_made < desc_target) &&
+               cycle < watchdog_cycles) begin
+          @(negedge clk);
+        end
+      end
+    join
+    repeat (300) @(negedge clk);
+
+    check(cycle < watchdog_cycles, $sformatf(
+          "watchdog: %0d of %0d descriptors done after %0d cycles", descs_done, desc_target, cycle
+          ));
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        check(expected_counts[f][c] == 0, $sformatf(
+              "func %0d counter %0d: %0d events missing", f, c, expected_counts[f][c]));
+      end
+      check(flex_counts[f] == 0, $sformatf(
+            "func %0d: %0d aborted frames without a count", f, flex_counts[f]));
+    end
+    foreach (all_frames[i]) begin
+      automatic tx_frame f = all_frames[i];
+      check(f.done_seen, $sformatf("frame %0d has no report", f.id));
+      if (f.expect_status == DESC_ST_OK && !f.may_abort) begin
+        check(f.sent, $sformatf("frame %0d was not sent", f.id));
+      end
+      check(!f.pin_active, $sformatf("frame %0d still pinned", f.id));
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      check(!tags[t].allocated, $sformatf("tag %0d never released", t));
+    end
+    check(reservation == 0 && pool_free == CPL_TX_LINES, $sformatf(
+          "%0d lines still reserved, %0d of %0d free", reservation, pool_free, CPL_TX_LINES));
+    check(admit_order.size() == 0, "descriptors never admitted");
+
+    if (quiesce_test) begin
+      reg_write(32'h98000 + 4 * 8, 1);
+      cfg_func_ctrl.reset_req = '1;
+      repeat (3) @(negedge clk);
+      cfg_func_ctrl.reset_req = '0;
+      reg_read(32'h98000 + 4 * 8, 0);
+    end
+
+    $display(
+      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak reserved %0d lines",
+      descs_made, frames_sent, errors_seen, peak_in_flight, peak_reserved);
+    if (perf_test) begin
+      check(peak_in_flight >= 12800, "fewer than 12.5 KB of reads in flight at the peak");
+    end
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED (%0d checks)", checks);
+    end else begin
+      $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+rtl/dma/hep_dma_rx_pkg.sv
+rtl/dma/hep_dma_rx_read.sv
+rtl/dma/hep_dma_rx_ctx.sv
+rtl/dma/hep_dma_rx.sv

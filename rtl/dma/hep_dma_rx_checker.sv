@@ -1,0 +1,190 @@
+// =============================================================================
+// hep_dma_rx_checker.sv : assertions bound to hep_dma_rx
+// =============================================================================
+
+`ifndef SYNTHESIS
+
+module hep_dma_rx_checker
+  import hep_pkg::*;
+(
+  input logic                        clk,
+  input logic                        rst_n,
+  input func_ctrl_t                  cfg_func_ctrl,
+  input logic         [NUM_FUNC-1:0] dmarx_cfg_quiesce_ack,
+  input logic                        dmarx_tlptx_req_valid,
+  input egress_req_t                 dmarx_tlptx_req,
+  input logic                        tlptx_dmarx_req_ready,
+  input logic                        dmarx_tlptx_data_valid,
+  input egress_data_t                dmarx_tlptx_data,
+  input logic                        tlptx_dmarx_data_ready,
+  input logic                        dmarx_xlate_req_valid,
+  input xlate_req_t                  dmarx_xlate_req,
+  input logic                        xlate_dmarx_req_ready,
+  input logic                        dmarx_qmgr_desc_req_valid,
+  input desc_req_t                   dmarx_qmgr_desc_req,
+  input logic                        qmgr_dmarx_desc_req_ready,
+  input logic                        dmarx_qmgr_done_valid,
+  input desc_done_t                  dmarx_qmgr_done,
+  input logic                        qmgr_dmarx_done_ready,
+  input logic                        dmarx_stats_count_valid,
+  input count_event_t                dmarx_stats_count,
+  input logic                        stats_dmarx_count_ready,
+  input logic                        port0_dmarx_frame_valid,
+  input logic                        dmarx_port0_frame_ready,
+  input logic                        port1_dmarx_frame_valid,
+  input logic                        dmarx_port1_frame_ready,
+  input logic                        dmarx_port0_rd_valid,
+  input logic                        dmarx_port1_rd_valid,
+  input logic                        port0_dmarx_rd_data_valid,
+  input logic                        port1_dmarx_rd_data_valid,
+  input logic                        mmio_reg_req_valid,
+  input reg_req_t                    mmio_reg_req,
+  input logic                        reg_mmio_rsp_valid,
+  input logic                        sched_valid_s2,
+  input logic                        issue_push_ready,
+  input logic                        cmd_push_ready,
+  input logic                        finish_push,
+  input logic                        finish_push_ready
+);
+
+  // Requests hold until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_tlptx_req_valid && !tlptx_dmarx_req_ready |=>
+      dmarx_tlptx_req_valid && $stable(
+    dmarx_tlptx_req
+  ));
+
+  a_data_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_tlptx_data_valid && !tlptx_dmarx_data_ready |=>
+      dmarx_tlptx_data_valid && $stable(
+    dmarx_tlptx_data
+  ));
+
+  a_xlate_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_xlate_req_valid && !xlate_dmarx_req_ready |=>
+      dmarx_xlate_req_valid && $stable(
+    dmarx_xlate_req
+  ));
+
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_qmgr_desc_req_valid && !qmgr_dmarx_desc_req_ready |=>
+      dmarx_qmgr_desc_req_valid && $stable(
+    dmarx_qmgr_desc_req
+  ));
+
+  a_done_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_qmgr_done_valid && !qmgr_dmarx_done_ready |=>
+      dmarx_qmgr_done_valid && $stable(
+    dmarx_qmgr_done
+  ));
+
+  a_count_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_stats_count_valid && !stats_dmarx_count_ready |=>
+      dmarx_stats_count_valid && $stable(
+    dmarx_stats_count
+  ));
+
+  // Write requests are within MPS and one 4 KB page
+  a_write_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_tlptx_req_valid |->
+      dmarx_tlptx_req.kind == EG_MEM_WR && dmarx_tlptx_req.byte_count != '0 &&
+      dmarx_tlptx_req.byte_count <= BYTE_COUNT_W'(MPS_BYTES_MAX) &&
+      (13'(dmarx_tlptx_req.addr[11:0]) + dmarx_tlptx_req.byte_count <= 13'(PAGE_BYTES)));
+
+  // Nothing of a function is issued after its quiesce point
+  a_quiesced_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmarx_tlptx_req_valid && tlptx_dmarx_req_ready |->
+      !cfg_func_ctrl.quiesced[dmarx_tlptx_req.func]);
+
+  a_ack_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) (dmarx_cfg_quiesce_ack & ~$past(
+    cfg_func_ctrl.quiesce_req
+  )) == '0);
+
+  // At most one frame taken a cycle
+  a_one_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(port0_dmarx_frame_valid && dmarx_port0_frame_ready &&
+      port1_dmarx_frame_valid && dmarx_port1_frame_ready));
+
+  // Read data follows each read by two cycles
+  a_port0_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 port0_dmarx_rd_data_valid == $past(
+    dmarx_port0_rd_valid, 2
+  ));
+
+  a_port1_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 port1_dmarx_rd_data_valid == $past(
+    dmarx_port1_rd_valid, 2
+  ));
+
+  // Queues sized by credit never refuse
+  a_issue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_valid_s2 |-> issue_push_ready && cmd_push_ready);
+
+  a_finish_room :
+  assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
+
+  // One read response for each register read, within the bound
+  a_reg_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mmio_reg_req_valid && !mmio_reg_req.write |=> reg_mmio_rsp_valid);
+
+  a_reg_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) reg_mmio_rsp_valid |-> $past(
+    mmio_reg_req_valid && !mmio_reg_req.write
+  ));
+
+endmodule
+
+bind hep_dma_rx hep_dma_rx_checker u_checker (
+  .clk                      (clk),
+  .rst_n                    (rst_n),
+  .cfg_func_ctrl            (cfg_func_ctrl),
+  .dmarx_cfg_quiesce_ack    (dmarx_cfg_quiesce_ack),
+  .dmarx_tlptx_req_valid    (dmarx_tlptx_req_valid),
+  .dmarx_tlptx_req          (dmarx_tlptx_req),
+  .tlptx_dmarx_req_ready    (tlptx_dmarx_req_ready),
+  .dmarx_tlptx_data_valid   (dmarx_tlptx_data_valid),
+  .dmarx_tlptx_data         (dmarx_tlptx_data),
+  .tlptx_dmarx_data_ready   (tlptx_dmarx_data_ready),
+  .dmarx_xlate_req_valid    (dmarx_xlate_req_valid),
+  .dmarx_xlate_req          (dmarx_xlate_req),
+  .xlate_dmarx_req_ready    (xlate_dmarx_req_ready),
+  .dmarx_qmgr_desc_req_valid(dmarx_qmgr_desc_req_valid),
+  .dmarx_qmgr_desc_req      (dmarx_qmgr_desc_req),
+  .qmgr_dmarx_desc_req_ready(qmgr_dmarx_desc_req_ready),
+  .dmarx_qmgr_done_valid    (dmarx_qmgr_done_valid),
+  .dmarx_qmgr_done          (dmarx_qmgr_done),
+  .qmgr_dmarx_done_ready    (qmgr_dmarx_done_ready),
+  .dmarx_stats_count_valid  (dmarx_stats_count_valid),
+  .dmarx_stats_count        (dmarx_stats_count),
+  .stats_dmarx_count_ready  (stats_dmarx_count_ready),
+  .port0_dmarx_frame_valid  (port0_dmarx_frame_valid),
+  .dmarx_port0_frame_ready  (dmarx_port0_frame_ready),
+  .port1_dmarx_frame_valid  (port1_dmarx_frame_valid),
+  .dmarx_port1_frame_ready  (dmarx_port1_frame_ready),
+  .dmarx_port0_rd_valid     (dmarx_port0_rd_valid),
+  .dmarx_port1_rd_valid     (dmarx_port1_rd_valid),
+  .port0_dmarx_rd_data_valid(port0_dmarx_rd_data_valid),
+  .port1_dmarx_rd_data_valid(port1_dmarx_rd_data_valid),
+  .mmio_reg_req_valid       (mmio_reg_req_valid),
+  .mmio_reg_req             (mmio_reg_req),
+  .reg_mmio_rsp_valid       (reg_mmio_rsp_valid),
+  .sched_valid_s2           (sched_valid_s2),
+  .issue_push_ready         (issue_push_ready),
+  .cmd_push_ready           (cmd_push_ready),
+  .finish_push              (finish_push),
+  .finish_push_ready        (finish_push_ready)
+);
+
+`endif

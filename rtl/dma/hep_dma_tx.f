@@ -1,0 +1,4 @@
+rtl/dma/hep_dma_tx_pkg.sv
+rtl/dma/hep_dma_tx_stream.sv
+rtl/dma/hep_dma_tx_ctx.sv
+rtl/dma/hep_dma_tx.sv

@@ -1,0 +1,1 @@
+rtl/dma/hep_dma_tx_checker.sv
