@@ -65,3 +65,23 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_stream.sv" -match "*'queue_push_
 
 // Page size is not needed because bytes_to_end already bounds the page
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"
+
+// TX FIFO space is tracked by credits in the ring stage, so its count is not read
+lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr.sv" -match "*'count_o'*"
+
+// The group slot of a ring index is bits 5:3, taken from whole indices
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_ring.sv" -match "*'index'*"
+
+// Stage records carry every field to the last stage, which reads only some
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_data.sv" -match "*'stage4_q'*"
+
+// Descriptor groups never cross a page, so page size and bytes to end are not needed
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_fetch.sv" -match "*'xlate_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_wb.sv" -match "*'xlate_rsp'*"
+
+// The first qword of a read is valid only for the translation client
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_fetch.sv" -match "*'done'*"
+
+// The checker reads only the context of descriptor requests and responses
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_checker.sv" -match "*'dmarx_qmgr_desc_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_checker.sv" -match "*'qmgr_dmarx_desc_rsp'*"

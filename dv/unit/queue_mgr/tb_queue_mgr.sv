@@ -1,0 +1,1314 @@
+// =============================================================================
+// tb_queue_mgr.sv : rings, hand-out, writeback and resets of the queue manager
+// =============================================================================
+
+package tb_queue_mgr_pkg;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Host memory
+  // ===========================================================================
+
+  class host_memory;
+    logic [7:0] bytes[logic [63:0]];
+
+    function logic [7:0] read_byte(logic [63:0] addr);
+      return bytes.exists(addr) ? bytes[addr] : 8'h00;
+    endfunction
+
+    function void write_byte(logic [63:0] addr, logic [7:0] value);
+      bytes[addr] = value;
+    endfunction
+
+    function logic [63:0] read_qword(logic [63:0] addr);
+      logic [63:0] value;
+      for (int b = 0; b < 8; b++) value[b*8+:8] = read_byte(addr + 64'(b));
+      return value;
+    endfunction
+
+    function void write_qword(logic [63:0] addr, logic [63:0] value);
+      for (int b = 0; b < 8; b++) write_byte(addr + 64'(b), value[b*8+:8]);
+    endfunction
+
+    function logic [511:0] read_line(logic [63:0] addr);
+      logic [511:0] line;
+      for (int b = 0; b < 64; b++) line[b*8+:8] = read_byte(addr + 64'(b));
+      return line;
+    endfunction
+  endclass
+
+  // ===========================================================================
+  // Ring model
+  // ===========================================================================
+  // What software and the DMA models know of each ring, kept from the
+  // specification: posted descriptors, the next hand-out index, reported
+  // completions and the written-back head.
+
+  class ring_model;
+    bit            enabled;
+    bit            stopped;
+    bit            irq_enable;
+    int            vector;
+    int            func;
+    int            local_queue;
+    int            size_log;
+    logic   [63:0] base;
+    int            tail;
+    int            handout;
+    int            head;
+    int            wb_next;
+    longint        tail_time;
+    logic   [63:0] buffer[int];
+    logic   [15:0] length[int];
+    bit            reported[int];
+    logic   [15:0] done_length[int];
+    logic   [ 7:0] done_status[int];
+    longint        done_time[int];
+    int            posted_total;
+    int            handed_total;
+    int            written_total;
+
+    function int size();
+      return 1 << size_log;
+    endfunction
+
+    function int mask(int value);
+      return value & (size() - 1);
+    endfunction
+
+    function int free_slots();
+      return size() - 1 - mask(tail - head);
+    endfunction
+
+    function int pending_handout();
+      return mask(tail - handout);
+    endfunction
+
+    function void clear();
+      tail    = 0;
+      handout = 0;
+      head    = 0;
+      wb_next = 0;
+      stopped = 0;
+      buffer.delete();
+      length.delete();
+      reported.delete();
+      done_length.delete();
+      done_status.delete();
+      done_time.delete();
+    endfunction
+  endclass
+
+endpackage
+
+module tb_queue_mgr;
+  import hep_pkg::*;
+  import tb_queue_mgr_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset, design
+  // ===========================================================================
+
+  localparam int NUM_CTX = 16;
+  localparam int FIRST_TAG = 80;
+  localparam int TAGS = 32;
+  localparam logic [63:0] VF_MEM_OFFSET = 64'h0000_0400_0000_0000;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  func_ctrl_t                    cfg_func_ctrl;
+  logic           [NUM_FUNC-1:0] quiesce_ack;
+  logic           [NUM_FUNC-1:0] reset_ack;
+  logic                          eg_req_valid;
+  egress_req_t                   eg_req;
+  logic                          eg_req_ready;
+  logic                          eg_data_valid;
+  egress_data_t                  eg_data;
+  logic                          eg_data_ready;
+  logic                          alloc_valid;
+  tag_alloc_req_t                alloc;
+  logic                          alloc_ready;
+  logic           [   TAG_W-1:0] alloc_tag;
+  logic                          done_valid;
+  read_done_t                    done;
+  logic                          rd_valid;
+  cpl_rd_req_t                   rd;
+  logic                          rd_data_valid;
+  logic           [  DATA_W-1:0] rd_data;
+  logic                          release_valid;
+  logic           [   TAG_W-1:0] release_tag;
+  logic                          xl_req_valid;
+  xlate_req_t                    xl_req;
+  logic                          xl_req_ready;
+  logic                          xl_rsp_valid;
+  xlate_rsp_t                    xl_rsp;
+  logic                          xl_release_valid;
+  pin_release_t                  xl_release;
+  logic                          desc_req_valid;
+  desc_req_t                     desc_req;
+  logic                          desc_req_ready;
+  logic                          desc_rsp_valid;
+  desc_rsp_t                     desc_rsp;
+  logic                          rx_done_valid;
+  desc_done_t                    rx_done;
+  logic                          rx_done_ready;
+  logic                          tx_desc_valid;
+  tx_desc_t                      tx_desc;
+  logic                          tx_desc_ready;
+  logic                          tx_done_valid;
+  desc_done_t                    tx_done;
+  logic                          tx_done_ready;
+  logic                          irq_valid;
+  irq_event_t                    irq_event;
+  logic                          irq_ready;
+  reg_req_t                      reg_req;
+  logic                          reg_req_valid;
+  logic                          reg_rsp_valid;
+  reg_rsp_t                      reg_rsp;
+
+  always #2 clk = ~clk;
+
+  hep_queue_mgr dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .qmgr_cfg_quiesce_ack     (quiesce_ack),
+    .qmgr_cfg_reset_ack       (reset_ack),
+    .qmgr_tlptx_req_valid     (eg_req_valid),
+    .qmgr_tlptx_req           (eg_req),
+    .tlptx_qmgr_req_ready     (eg_req_ready),
+    .qmgr_tlptx_data_valid    (eg_data_valid),
+    .qmgr_tlptx_data          (eg_data),
+    .tlptx_qmgr_data_ready    (eg_data_ready),
+    .qmgr_cpl_alloc_valid     (alloc_valid),
+    .qmgr_cpl_alloc           (alloc),
+    .cpl_qmgr_alloc_ready     (alloc_ready),
+    .cpl_qmgr_alloc_tag       (alloc_tag),
+    .cpl_qmgr_done_valid      (done_valid),
+    .cpl_qmgr_done            (done),
+    .qmgr_cpl_rd_valid        (rd_valid),
+    .qmgr_cpl_rd              (rd),
+    .cpl_qmgr_rd_data_valid   (rd_data_valid),
+    .cpl_qmgr_rd_data         (rd_data),
+    .qmgr_cpl_release_valid   (release_valid),
+    .qmgr_cpl_release_tag     (release_tag),
+    .qmgr_xlate_req_valid     (xl_req_valid),
+    .qmgr_xlate_req           (xl_req),
+    .xlate_qmgr_req_ready     (xl_req_ready),
+    .xlate_qmgr_rsp_valid     (xl_rsp_valid),
+    .xlate_qmgr_rsp           (xl_rsp),
+    .qmgr_xlate_release_valid (xl_release_valid),
+    .qmgr_xlate_release       (xl_release),
+    .dmarx_qmgr_desc_req_valid(desc_req_valid),
+    .dmarx_qmgr_desc_req      (desc_req),
+    .qmgr_dmarx_desc_req_ready(desc_req_ready),
+    .qmgr_dmarx_desc_rsp_valid(desc_rsp_valid),
+    .qmgr_dmarx_desc_rsp      (desc_rsp),
+    .dmarx_qmgr_done_valid    (rx_done_valid),
+    .dmarx_qmgr_done          (rx_done),
+    .qmgr_dmarx_done_ready    (rx_done_ready),
+    .qmgr_dmatx_desc_valid    (tx_desc_valid),
+    .qmgr_dmatx_desc          (tx_desc),
+    .dmatx_qmgr_desc_ready    (tx_desc_ready),
+    .dmatx_qmgr_done_valid    (tx_done_valid),
+    .dmatx_qmgr_done          (tx_done),
+    .qmgr_dmatx_done_ready    (tx_done_ready),
+    .qmgr_irq_event_valid     (irq_valid),
+    .qmgr_irq_event           (irq_event),
+    .irq_qmgr_event_ready     (irq_ready),
+    .mmio_reg_req             (reg_req),
+    .mmio_reg_req_valid       (reg_req_valid),
+    .reg_mmio_rsp_valid       (reg_rsp_valid),
+    .reg_mmio_rsp             (reg_rsp)
+  );
+
+  // ===========================================================================
+  // Test state
+  // ===========================================================================
+
+  host_memory memory = new();
+  ring_model  rings           [NUM_RINGS];
+
+  longint     cycle;
+  int         checks;
+  int         errors;
+  int         ready_pct;
+  int         latency_max;
+  int         read_error_ring;
+  int         fault_ring;
+  bit         rx_run;
+  bit         tx_run;
+  bit         func_stopped    [ NUM_FUNC];
+  int         mrd_count       [NUM_RINGS];
+  int         reread_count    [NUM_RINGS];
+  longint     error_time      [NUM_RINGS];
+  int         irq_expected    [ NUM_FUNC] [PF_VECTORS];
+  int         irq_seen;
+  int         prefetch_count;
+  int         wb_timer;
+  int         fetched_index   [NUM_RINGS] [int];
+
+  function void fail(string message);
+    errors++;
+    $error("%0t: %s", $time, message);
+  endfunction
+
+  function void check(bit condition, string message);
+    checks++;
+    if (!condition) fail(message);
+  endfunction
+
+  function logic [63:0] host_addr(int ring, logic [63:0] iova);
+    return (rings[ring].func != 0) ? iova + VF_MEM_OFFSET : iova;
+  endfunction
+
+  // Ring of a host address inside a ring's descriptor area
+  function int ring_of_addr(int func, logic [63:0] addr);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      logic [63:0] start;
+      if (rings[r].size_log == 0 || rings[r].func != func) continue;
+      start = host_addr(r, rings[r].base);
+      if (addr >= start && addr < start + 64'(rings[r].size() * 16)) return r;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Register bus
+  // ===========================================================================
+
+  semaphore reg_lock = new(1);
+
+  task automatic reg_write(int func, bit vf, logic [19:0] offset, logic [63:0] value);
+    reg_lock.get(1);
+    @(posedge clk);
+    reg_req_valid       <= 1'b1;
+    reg_req.write       <= 1'b1;
+    reg_req.func        <= FUNC_W'(func);
+    reg_req.vf_bar      <= vf;
+    reg_req.offset      <= offset;
+    reg_req.byte_enable <= 8'hFF;
+    reg_req.wdata       <= value;
+    @(posedge clk);
+    reg_req_valid <= 1'b0;
+    reg_lock.put(1);
+  endtask
+
+  task automatic reg_read(int func, bit vf, logic [19:0] offset, output logic [63:0] value);
+    int waited;
+    reg_lock.get(1);
+    @(posedge clk);
+    reg_req_valid       <= 1'b1;
+    reg_req.write       <= 1'b0;
+    reg_req.func        <= FUNC_W'(func);
+    reg_req.vf_bar      <= vf;
+    reg_req.offset      <= offset;
+    reg_req.byte_enable <= 8'hFF;
+    reg_req.wdata       <= '0;
+    @(posedge clk);
+    reg_req_valid <= 1'b0;
+    waited = 0;
+    while (!reg_rsp_valid) begin
+      @(posedge clk);
+      waited++;
+      if (waited > REG_READ_MAX_CYCLES) begin
+        fail($sformatf("register read of %h not answered", offset));
+        value = '0;
+        reg_lock.put(1);
+        return;
+      end
+    end
+    value = reg_rsp.rdata;
+    reg_lock.put(1);
+  endtask
+
+  function logic [19:0] pair_offset(int pair, int field);
+    return 20'h2_0000 + 20'(pair * 64) + 20'(field * 8);
+  endfunction
+
+  // ===========================================================================
+  // Ring setup and posting
+  // ===========================================================================
+
+  task automatic assign_pair(int pair, int func, int local_queue);
+    reg_write(0, 0, 20'h2_4000 + 20'(pair * 8), 64'((1 << 16) | (local_queue << 8) | func));
+    rings[pair].func            = func;
+    rings[pair].local_queue     = local_queue;
+    rings[pair+128].func        = func;
+    rings[pair+128].local_queue = local_queue;
+  endtask
+
+  task automatic enable_ring(int ring, int size_log, logic [63:0] base, int vector, bit irq);
+    int pair;
+    int field;
+    pair  = ring % 128;
+    field = (ring >= 128) ? 4 : 0;
+    rings[ring].clear();
+    rings[ring].size_log   = size_log;
+    rings[ring].base       = base;
+    rings[ring].vector     = vector;
+    rings[ring].irq_enable = irq;
+    reg_write(0, 0, pair_offset(pair, field), base);
+    reg_write(0, 0, pair_offset(pair, field + 1),
+              64'(size_log | (1 << 8) | (vector << 16) | (int'(irq) << 24)));
+    rings[ring].enabled = 1;
+  endtask
+
+  task automatic post(int ring, int count);
+    int pair;
+    int field;
+    if (count > rings[ring].free_slots()) count = rings[ring].free_slots();
+    if (count <= 0) return;
+    pair  = ring % 128;
+    field = (ring >= 128) ? 7 : 3;
+    for (int k = 0; k < count; k++) begin
+      int          index;
+      logic [63:0] buffer;
+      logic [15:0] length;
+      logic [63:0] addr;
+      index  = rings[ring].tail;
+      buffer = {$urandom, $urandom} & 64'h0000_0FFF_FFFF_FFC0;
+      length = 16'($urandom_range(64, 9000));
+      addr   = host_addr(ring, rings[ring].base) + 64'(index * 16);
+      memory.write_qword(addr, buffer);
+      memory.write_qword(addr + 8, 64'(length));
+      rings[ring].buffer[index] = buffer;
+      rings[ring].length[index] = length;
+      rings[ring].reported.delete(index);
+      rings[ring].tail = rings[ring].mask(index + 1);
+      rings[ring].posted_total++;
+    end
+    rings[ring].tail_time = cycle;
+    reg_write(0, 0, pair_offset(pair, field), 64'(rings[ring].tail));
+  endtask
+
+  // ===========================================================================
+  // Translation model
+  // ===========================================================================
+
+  typedef struct {
+    longint     due;
+    xlate_rsp_t rsp;
+  } xlate_pending_t;
+
+  xlate_pending_t xlate_queue[ $];
+  bit             pin_held   [64];
+  pin_handle_t    pin_handle [64];
+  bit             ctx_busy   [64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      xl_req_ready <= 1'b0;
+      xl_rsp_valid <= 1'b0;
+    end else begin
+      xl_req_ready <= ($urandom_range(0, 99) < ready_pct);
+      if (xl_req_valid && xl_req_ready) begin
+        if (!xl_req.pin) begin
+          prefetch_count++;
+          check(xl_req.func != 0, "prefetch for a PF buffer");
+        end else begin
+          xlate_pending_t entry;
+          int             ring;
+          check(!ctx_busy[xl_req.ctx] && !pin_held[xl_req.ctx], $sformatf(
+                "translation context %0d reused while busy", xl_req.ctx));
+          ctx_busy[xl_req.ctx]   = 1;
+          entry.due              = cycle + $urandom_range(2, latency_max / 4 + 2);
+          entry.rsp              = '0;
+          entry.rsp.ctx          = xl_req.ctx;
+          entry.rsp.phys_addr    = xl_req.iova + VF_MEM_OFFSET;
+          entry.rsp.bytes_to_end = 31'(4096 - xl_req.iova[11:0]);
+          entry.rsp.page_size    = PAGE_4K;
+          entry.rsp.handle       = pin_handle_t'($urandom);
+          entry.rsp.status       = XL_OK;
+          ring                   = ring_of_addr(xl_req.func, xl_req.iova + VF_MEM_OFFSET);
+          if (cfg_func_ctrl.quiesce_req[xl_req.func]) entry.rsp.status = XL_VF_DISABLED;
+          else if (ring >= 0 && ring == fault_ring) entry.rsp.status = XL_NOT_PRESENT;
+          xlate_queue.push_back(entry);
+        end
+      end
+      xl_rsp_valid <= 1'b0;
+      for (int k = 0; k < xlate_queue.size(); k++) begin
+        if (xlate_queue[k].due <= cycle) begin
+          xl_rsp_valid <= 1'b1;
+          xl_rsp       <= xlate_queue[k].rsp;
+          ctx_busy[xlate_queue[k].rsp.ctx] = 0;
+          if (xlate_queue[k].rsp.status == XL_OK) begin
+            pin_held[xlate_queue[k].rsp.ctx]   = 1;
+            pin_handle[xlate_queue[k].rsp.ctx] = xlate_queue[k].rsp.handle;
+          end
+          xlate_queue.delete(k);
+          break;
+        end
+      end
+      if (xl_release_valid) begin
+        check(pin_held[xl_release.ctx] && pin_handle[xl_release.ctx] == xl_release.handle,
+              $sformatf("release of context %0d that holds no such pin", xl_release.ctx));
+        pin_held[xl_release.ctx] = 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Completion tracker model
+  // ===========================================================================
+
+  typedef struct {
+    bit          allocated;
+    bit          issued;
+    bit          done_sent;
+    int          func;
+    int          lines;
+    logic [63:0] addr;
+    int          bytes;
+    longint      due;
+    bit          fail_read;
+  } tag_t;
+
+  tag_t tags         [TAGS];
+  int   rd_pipe_tag  [   1];
+  int   rd_pipe_line [   1];
+  bit   rd_pipe_valid[   1];
+
+  function int free_tag();
+    for (int t = 0; t < TAGS; t++) if (!tags[t].allocated) return t;
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_ready   <= 1'b0;
+      done_valid    <= 1'b0;
+      rd_data_valid <= 1'b0;
+      rd_pipe_valid = '{0};
+    end else begin
+      int t;
+
+      // Grant
+      if (alloc_valid && alloc_ready) begin
+        t = int'(alloc_tag) - FIRST_TAG;
+        check(t >= 0 && t < TAGS && !tags[t].allocated, "grant of a busy tag");
+        tags[t]           = '{default: 0};
+        tags[t].allocated = 1;
+        tags[t].func      = alloc.func;
+        tags[t].lines     = alloc.lines;
+        check(alloc.reserved == 1'b0, "descriptor read drew on a reservation");
+      end
+      t = free_tag();
+      alloc_ready <= (t >= 0) && ($urandom_range(0, 99) < ready_pct);
+      alloc_tag   <= TAG_W'(FIRST_TAG + ((t >= 0) ? t : 0));
+
+      // Done events, none for a function in quiesce
+      done_valid  <= 1'b0;
+      for (int k = 0; k < TAGS; k++) begin
+        if (tags[k].issued && !tags[k].done_sent && tags[k].due <= cycle) begin
+          tags[k].done_sent = 1;
+          if (cfg_func_ctrl.quiesce_req[tags[k].func]) begin
+            tags[k].allocated = 0;
+          end else begin
+            done_valid       <= 1'b1;
+            done.tag         <= TAG_W'(FIRST_TAG + k);
+            done.status      <= tags[k].fail_read ? RD_UR : RD_OK;
+            done.first_qword <= '0;
+          end
+          break;
+        end
+      end
+
+      // Line reads, data two cycles later
+      rd_data_valid <= rd_pipe_valid[0];
+      if (rd_pipe_valid[0]) begin
+        rd_data <=
+          memory.read_line((tags[rd_pipe_tag[0]].addr & ~64'h3F) + 64'(64 * rd_pipe_line[0]));
+      end
+      rd_pipe_valid[0] = rd_valid;
+      if (rd_valid) begin
+        t = int'(rd.tag) - FIRST_TAG;
+        check(t >= 0 && t < TAGS && tags[t].done_sent && tags[t].allocated,
+              "line read of a tag without done event");
+        check(int'(rd.line) < tags[t].lines, "line read past the read");
+        rd_pipe_tag[0]  = t;
+        rd_pipe_line[0] = rd.line;
+      end
+
+      if (release_valid) begin
+        t = int'(release_tag) - FIRST_TAG;
+        check(t >= 0 && t < TAGS && tags[t].allocated && tags[t].done_sent,
+              "release of a tag without done event");
+        tags[t].allocated = 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Egress sink
+  // ===========================================================================
+
+  typedef struct {
+    int          func;
+    logic [63:0] addr;
+    int          bytes;
+    int          ring;
+    int          head;
+    logic [63:0] buffer[8];
+    logic [15:0] length[8];
+    logic [7:0]  status[8];
+  } write_t;
+
+  write_t       write_queue[$];
+  logic   [7:0] write_bytes[$];
+
+  task automatic check_writeback(write_t wr);
+    int ring;
+    int count;
+    ring  = wr.ring;
+    count = wr.bytes / 16;
+    for (int j = 0; j < count; j++) begin
+      int          index;
+      logic [63:0] buffer;
+      logic [15:0] length;
+      index = rings[ring].mask(wr.head + j);
+      for (int b = 0; b < 8; b++) buffer[b*8+:8] = write_bytes[j*16+b];
+      length = {write_bytes[j*16+9], write_bytes[j*16+8]};
+      check(buffer == wr.buffer[j], $sformatf(
+            "ring %0d index %0d writeback buffer %h", ring, index, buffer));
+      check(length == wr.length[j] && write_bytes[j*16+10] == wr.status[j], $sformatf(
+            "ring %0d index %0d writeback length or status", ring, index));
+      check(write_bytes[j*16+11] == 8'h01, "writeback flags");
+      check(
+        {write_bytes[j*16+15], write_bytes[j*16+14], write_bytes[j*16+13],
+             write_bytes[j*16+12]} == 32'd0,
+        "writeback reserved bytes");
+      for (int b = 0; b < 16; b++)
+      memory.write_byte(wr.addr + 64'(j * 16 + b), write_bytes[j*16+b]);
+    end
+    repeat (wr.bytes) void'(write_bytes.pop_front());
+
+    // Software reuses the slots only after the writeback has landed
+    rings[ring].head = rings[ring].mask(wr.head + count);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eg_req_ready  <= 1'b0;
+      eg_data_ready <= 1'b0;
+    end else begin
+      eg_req_ready  <= ($urandom_range(0, 99) < ready_pct);
+      eg_data_ready <= ($urandom_range(0, 99) < ready_pct);
+      if (eg_req_valid && eg_req_ready) begin
+        check(!cfg_func_ctrl.quiesced[eg_req.func], "TLP of a quiesced function");
+        if (eg_req.kind == EG_MEM_RD) begin
+          int t;
+          int ring;
+          int lines;
+          t     = int'(eg_req.tag) - FIRST_TAG;
+          lines = (int'(eg_req.addr[5:0]) + int'(eg_req.byte_count) + 63) / 64;
+          check(t >= 0 && t < TAGS && tags[t].allocated && !tags[t].issued,
+                "read with a tag not granted");
+          check(tags[t].func == int'(eg_req.func) && tags[t].lines == lines,
+                "read does not match its grant");
+          ring = ring_of_addr(eg_req.func, eg_req.addr);
+          check(ring >= 0, $sformatf("read of %h outside every ring", eg_req.addr));
+          check(
+            eg_req.byte_count >= 16 && eg_req.byte_count <= 128
+                && eg_req.addr[11:0] + 12'(eg_req.byte_count - 1) >= eg_req.addr[11:0],
+            "read size or page crossing");
+          tags[t].issued    = 1;
+          tags[t].addr      = eg_req.addr;
+          tags[t].bytes     = eg_req.byte_count;
+          tags[t].due       = cycle + $urandom_range(4, latency_max);
+          tags[t].fail_read = (ring == read_error_ring) && ($urandom_range(0, 3) == 0);
+          if (ring >= 0) begin
+            int first;
+            mrd_count[ring]++;
+            first = int'((eg_req.addr - host_addr(ring, rings[ring].base)) / 16);
+            check(!rings[ring].stopped || cycle < error_time[ring] + 20, $sformatf(
+                  "ring %0d read after its error", ring));
+            for (int k = 0; k < int'(eg_req.byte_count) / 16; k++) begin
+              if (fetched_index[ring].exists(first + k)) reread_count[ring]++;
+              fetched_index[ring][first+k] = 1;
+            end
+          end
+        end else begin
+          write_t wr;
+          check(eg_req.kind == EG_MEM_WR, "unexpected egress kind");
+          wr.func  = eg_req.func;
+          wr.addr  = eg_req.addr;
+          wr.bytes = eg_req.byte_count;
+          wr.ring  = ring_of_addr(eg_req.func, eg_req.addr);
+          check(wr.ring >= 0, $sformatf("writeback to %h outside every ring", eg_req.addr));
+          if (wr.ring >= 0) begin
+            ring_model m;
+            int        count;
+            bit        ok;
+            m       = rings[wr.ring];
+            count   = wr.bytes / 16;
+            wr.head = m.wb_next;
+            check(wr.addr == host_addr(wr.ring, m.base) + 64'(m.wb_next * 16), $sformatf(
+                  "ring %0d writeback at %h, head %0d", wr.ring, wr.addr, m.wb_next));
+            check(count >= 1 && count <= 8 && (m.wb_next % 8) + count <= 8,
+                  "writeback size or group");
+            ok = 1;
+            for (int j = 0; j < count; j++) ok &= m.reported.exists(m.mask(m.wb_next + j));
+            check(ok, $sformatf("ring %0d writeback ahead of completion", wr.ring));
+            if ((m.wb_next % 8) + count < 8) begin
+              longint oldest;
+              oldest = cycle;
+              foreach (m.done_time[i]) if (m.done_time[i] < oldest) oldest = m.done_time[i];
+              check(cycle >= oldest + wb_timer, $sformatf(
+                    "ring %0d partial writeback of %0d at %0d before the timer, head %0d oldest %0d",
+                    wr.ring,
+                    count,
+                    cycle,
+                    m.wb_next,
+                    oldest
+                    ));
+            end
+            for (int j = 0; j < count && j < 8; j++) begin
+              wr.buffer[j] = m.buffer[m.mask(m.wb_next+j)];
+              wr.length[j] = m.done_length[m.mask(m.wb_next+j)];
+              wr.status[j] = m.done_status[m.mask(m.wb_next+j)];
+            end
+            for (int j = 0; j < count; j++) begin
+              m.reported.delete(m.mask(m.wb_next + j));
+              m.done_time.delete(m.mask(m.wb_next + j));
+            end
+            m.wb_next = m.mask(m.wb_next + count);
+            m.written_total += count;
+            if (m.irq_enable) irq_expected[m.func][m.vector]++;
+            write_queue.push_back(wr);
+          end
+        end
+      end
+      if (eg_data_valid && eg_data_ready) begin
+        int bytes;
+        check(write_queue.size() > 0, "write data without a write request");
+        if (write_queue.size() > 0) begin
+          bytes = write_queue[0].bytes - write_bytes.size();
+          if (bytes > 64) bytes = 64;
+          for (int b = 0; b < bytes; b++) write_bytes.push_back(eg_data.data[b*8+:8]);
+          if (eg_data.last) begin
+            check(write_bytes.size() == write_queue[0].bytes, "write data length");
+            check_writeback(write_queue.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Interrupt sink
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      irq_ready <= 1'b0;
+    end else begin
+      irq_ready <= ($urandom_range(0, 99) < ready_pct);
+      if (irq_valid && irq_ready) begin
+        irq_seen++;
+        check(irq_expected[irq_event.func][irq_event.vector] > 0, $sformatf(
+              "interrupt %0d/%0d before its writeback or error", irq_event.func, irq_event.vector));
+        irq_expected[irq_event.func][irq_event.vector]--;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // RX DMA model
+  // ===========================================================================
+
+  typedef struct {
+    longint     due;
+    desc_done_t report;
+  } report_t;
+
+  report_t rx_reports       [      $];
+  report_t tx_reports       [      $];
+  bit      ctx_waiting      [NUM_CTX];
+  int      rx_rings         [      $];
+  int      tx_rings         [      $];
+  int      ctx_next;
+  bit      manual_pending;
+  int      manual_ring;
+  int      empty_count;
+  int      disabled_count;
+  int      handout_ok_count;
+
+  function automatic void report_done(int ring, int index, bit tx);
+    report_t entry;
+    entry.due           = cycle + $urandom_range(1, latency_max);
+    entry.report.ring   = RING_W'(ring);
+    entry.report.index  = RING_INDEX_W'(index);
+    entry.report.length = 16'($urandom_range(0, int'(rings[ring].length[index])));
+    entry.report.status = desc_status_e'(($urandom_range(0, 9) == 0) ? 1 : 0);
+    if (tx) tx_reports.push_back(entry);
+    else rx_reports.push_back(entry);
+  endfunction
+
+  function automatic void note_report(desc_done_t report);
+    ring_model m;
+    m                           = rings[report.ring];
+    m.reported[report.index]    = 1;
+    m.done_length[report.index] = report.length;
+    m.done_status[report.index] = report.status;
+    m.done_time[report.index]   = cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_req_valid <= 1'b0;
+      rx_done_valid  <= 1'b0;
+    end else begin
+
+      // Requests
+      if (desc_req_valid && desc_req_ready) begin
+        ctx_waiting[desc_req.ctx] = 1;
+        desc_req_valid <= 1'b0;
+      end else if (!desc_req_valid && manual_pending) begin
+        manual_pending = 0;
+        desc_req_valid <= 1'b1;
+        desc_req.ctx   <= XL_CTX_W'(NUM_CTX - 1);
+        desc_req.func  <= FUNC_W'(rings[manual_ring].func);
+        desc_req.queue <= LOCAL_QUEUE_W'(rings[manual_ring].local_queue);
+      end else if (!desc_req_valid && rx_run && rx_rings.size() > 0 && $urandom_range(
+          0, 99
+        ) < 40) begin
+        int ctx;
+        int ring;
+        ctx      = ctx_next;
+        ring     = rx_rings[$urandom_range(0, rx_rings.size()-1)];
+        ctx_next = (ctx_next + 1) % NUM_CTX;
+        if (!ctx_waiting[ctx] && !func_stopped[rings[ring].func]) begin
+          desc_req_valid <= 1'b1;
+          desc_req.ctx   <= XL_CTX_W'(ctx);
+          desc_req.func  <= FUNC_W'(rings[ring].func);
+          desc_req.queue <= LOCAL_QUEUE_W'(rings[ring].local_queue);
+        end
+      end
+
+      // Responses
+      if (desc_rsp_valid) begin
+        ring_model m;
+        check(ctx_waiting[desc_rsp.ctx], "response to a context that did not ask");
+        ctx_waiting[desc_rsp.ctx] = 0;
+        m                         = rings[desc_rsp.ring];
+        case (desc_rsp.status)
+          DQ_OK: begin
+            handout_ok_count++;
+            check(m.enabled && !m.stopped, $sformatf("hand-out from stopped ring %0d", desc_rsp.ring
+                  ));
+            check(
+              int'(desc_rsp.index) == m.handout, $sformatf(
+              "ring %0d handed index %0d, expected %0d", desc_rsp.ring, desc_rsp.index, m.handout));
+            check(
+              desc_rsp.buffer == m.buffer[desc_rsp.index]
+                  && desc_rsp.length == m.length[desc_rsp.index],
+              $sformatf("ring %0d index %0d descriptor contents", desc_rsp.ring, desc_rsp.index));
+            m.handout = m.mask(int'(desc_rsp.index) + 1);
+            m.handed_total++;
+            report_done(desc_rsp.ring, desc_rsp.index, 0);
+          end
+          DQ_EMPTY: begin
+            empty_count++;
+            check(m.pending_handout() == 0 || cycle < m.tail_time + 20, $sformatf(
+                  "ring %0d empty with %0d posted", desc_rsp.ring, m.pending_handout()));
+          end
+          default: begin
+            disabled_count++;
+            check(
+              !m.enabled || m.stopped || func_stopped[m.func]
+                  || int'(desc_rsp.ring) == read_error_ring || int'(desc_rsp.ring) == fault_ring,
+              $sformatf("ring %0d refused while enabled", desc_rsp.ring));
+          end
+        endcase
+      end
+
+      // Completion reports in any order
+      if (rx_done_valid && rx_done_ready) begin
+        note_report(rx_done);
+        rx_done_valid <= 1'b0;
+      end else if (!rx_done_valid || rx_done_ready) begin
+        rx_done_valid <= 1'b0;
+        for (int k = 0; k < rx_reports.size(); k++) begin
+          if (rx_reports[k].due <= cycle && $urandom_range(0, 3) != 0) begin
+            rx_done_valid <= 1'b1;
+            rx_done       <= rx_reports[k].report;
+            rx_reports.delete(k);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // TX DMA model
+  // ===========================================================================
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx_desc_ready <= 1'b0;
+      tx_done_valid <= 1'b0;
+    end else begin
+      tx_desc_ready <= tx_run && ($urandom_range(0, 99) < ready_pct);
+      if (tx_desc_valid && tx_desc_ready) begin
+        ring_model m;
+        m = rings[tx_desc.ring];
+        check(tx_desc.ring >= 128 && m.enabled && !m.stopped, "TX descriptor of a stopped ring");
+        check(int'(tx_desc.func) == m.func, "TX descriptor function");
+        check(int'(tx_desc.index) == m.handout, $sformatf(
+              "TX ring %0d pushed index %0d, expected %0d", tx_desc.ring, tx_desc.index, m.handout
+              ));
+        check(
+          tx_desc.buffer == m.buffer[tx_desc.index] && tx_desc.length == m.length[tx_desc.index],
+          $sformatf("TX ring %0d index %0d descriptor contents", tx_desc.ring, tx_desc.index));
+        m.handout = m.mask(int'(tx_desc.index) + 1);
+        m.handed_total++;
+        report_done(tx_desc.ring, tx_desc.index, 1);
+      end
+      if (tx_done_valid && tx_done_ready) begin
+        note_report(tx_done);
+        tx_done_valid <= 1'b0;
+      end else if (!tx_done_valid || tx_done_ready) begin
+        tx_done_valid <= 1'b0;
+        for (int k = 0; k < tx_reports.size(); k++) begin
+          if (tx_reports[k].due <= cycle && $urandom_range(0, 3) != 0) begin
+            tx_done_valid <= 1'b1;
+            tx_done       <= tx_reports[k].report;
+            tx_reports.delete(k);
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Scenarios
+  // ===========================================================================
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // Keep the rings topped up until every ring has seen its quota
+  task automatic traffic(int quota, int max_cycles);
+    longint stop_at;
+    stop_at = cycle + max_cycles;
+    while (cycle < stop_at) begin
+      bit done_all;
+      done_all = 1;
+      foreach (rx_rings[k]) begin
+        int r;
+        r = rx_rings[k];
+        if (!rings[r].enabled || rings[r].stopped || func_stopped[rings[r].func]) continue;
+        if (rings[r].posted_total < quota) begin
+          done_all = 0;
+          if ($urandom_range(0, 3) == 0) post(r, $urandom_range(1, 12));
+        end
+      end
+      foreach (tx_rings[k]) begin
+        int r;
+        r = tx_rings[k];
+        if (!rings[r].enabled || rings[r].stopped || func_stopped[rings[r].func]) continue;
+        if (rings[r].posted_total < quota) begin
+          done_all = 0;
+          if ($urandom_range(0, 3) == 0) post(r, $urandom_range(1, 12));
+        end
+      end
+      if (done_all) break;
+      wait_cycles($urandom_range(1, 20));
+    end
+  endtask
+
+  // Wait until every posted descriptor has been written back
+  task automatic drain(int max_cycles);
+    longint stop_at;
+    stop_at = cycle + max_cycles;
+    while (cycle < stop_at) begin
+      bit idle;
+      idle = 1;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (rings[r].enabled && !rings[r].stopped && !func_stopped[rings[r].func]
+            && rings[r].head != rings[r].tail)
+          idle = 0;
+      end
+      if (idle) return;
+      wait_cycles(16);
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (rings[r].enabled && !rings[r].stopped && rings[r].head != rings[r].tail) begin
+        fail($sformatf(
+             "ring %0d not drained: tail %0d handout %0d head %0d",
+             r,
+             rings[r].tail,
+             rings[r].handout,
+             rings[r].head
+             ));
+      end
+    end
+  endtask
+
+  // Registers must show the model's head and tail
+  task automatic check_ring_registers(int ring);
+    logic [63:0] value;
+    int          pair;
+    int          field;
+    pair  = ring % 128;
+    field = (ring >= 128) ? 4 : 0;
+    reg_read(0, 0, pair_offset(pair, field + 2), value);
+    check(int'(value) == rings[ring].head, $sformatf(
+          "ring %0d HEAD %0d, expected %0d", ring, value, rings[ring].head));
+    reg_read(0, 0, pair_offset(pair, field + 3), value);
+    check(int'(value) == rings[ring].tail, $sformatf("ring %0d TAIL", ring));
+    reg_read(0, 0, pair_offset(pair, field + 1), value);
+    check(value[8] == rings[ring].enabled && value[31] == rings[ring].stopped && value[30] == 1'b0,
+          $sformatf("ring %0d CTRL %h", ring, value));
+  endtask
+
+  // Pairs 0..pairs-1 go to functions round robin among funcs
+  task automatic setup_pairs(int pairs, int funcs, int first_func, int size_log, bit tx);
+    for (int q = 0; q < pairs; q++) begin
+      int func;
+      func = (funcs == 0) ? 0 : first_func + (q % funcs);
+      assign_pair(q, func, q / ((funcs == 0) ? 1 : funcs));
+      enable_ring(q, size_log, 64'h10_0000 + 64'(q) * 64'h1_0000, q % 8, 1);
+      rx_rings.push_back(q);
+      if (tx) begin
+        enable_ring(q + 128, size_log, 64'h90_0000 + 64'(q) * 64'h1_0000, (q + 1) % 8, 1);
+        tx_rings.push_back(q + 128);
+      end
+    end
+  endtask
+
+  task automatic scenario_traffic();
+    int pairs;
+    int funcs;
+    int size_log;
+    if (!$value$plusargs("PAIRS=%d", pairs)) pairs = 8;
+    if (!$value$plusargs("FUNCS=%d", funcs)) funcs = 0;
+    if (!$value$plusargs("SIZE_LOG=%d", size_log)) size_log = 7;
+    setup_pairs(pairs, funcs, 1, size_log, 1);
+    rx_run = 1;
+    tx_run = 1;
+    traffic(300, 200000);
+    drain(100000);
+    for (int q = 0; q < pairs; q++) begin
+      check_ring_registers(q);
+      check_ring_registers(q + 128);
+    end
+  endtask
+
+  // One descriptor posted on an empty ring is fetched and used at once
+  task automatic scenario_single();
+    logic [63:0] value;
+    setup_pairs(4, 0, 0, 5, 0);
+    for (int n = 0; n < 200; n++) begin
+      int     r;
+      longint start;
+      r = n % 4;
+      post(r, 1);
+      wait_cycles(4);
+      start          = cycle;
+      manual_ring    = r;
+      manual_pending = 1;
+      while (manual_pending || !ctx_waiting[NUM_CTX-1]) @(posedge clk);
+      while (ctx_waiting[NUM_CTX-1] && cycle < start + 400) @(posedge clk);
+      check(!ctx_waiting[NUM_CTX-1], "single descriptor not handed out");
+      check(rings[r].handout == rings[r].tail, "single descriptor hand-out");
+    end
+    drain(20000);
+    reg_read(0, 0, pair_offset(0, 2), value);
+    check(int'(value) == rings[0].head, "HEAD after single posts");
+  endtask
+
+  // A failed descriptor read or translation stops its ring
+  task automatic scenario_errors();
+    logic [63:0] value;
+    setup_pairs(6, 2, 1, 6, 1);
+    read_error_ring = 2;
+    fault_ring      = 3;
+
+    // One error interrupt is expected on each of the two rings
+    irq_expected[rings[2].func][rings[2].vector]++;
+    irq_expected[rings[3].func][rings[3].vector]++;
+    rx_run = 1;
+    tx_run = 1;
+    fork
+      traffic(200, 80000);
+      begin
+        // Record the stop when the error is seen on the ring's registers
+        for (int n = 0; n < 2000; n++) begin
+          for (int r = 2; r <= 3; r++) begin
+            if (!rings[r].stopped) begin
+              reg_read(0, 0, pair_offset(r, 1), value);
+              if (value[31]) begin
+                rings[r].stopped = 1;
+                error_time[r]    = cycle;
+              end
+            end
+          end
+          if (rings[2].stopped && rings[3].stopped) break;
+          wait_cycles(40);
+        end
+      end
+    join
+    check(rings[2].stopped, "read error did not stop its ring");
+    check(rings[3].stopped, "translation fault did not stop its ring");
+    drain(60000);
+    wait_cycles(2000);
+    for (int q = 0; q < 6; q++) if (q != 2 && q != 3) check_ring_registers(q);
+  endtask
+
+  // Idle rings give back borrowed chunks, and read them again once used
+  task automatic scenario_idle();
+    int idle_rings;
+    idle_rings = 40;
+    reg_write(0, 0, 20'h2_6008, 64'd600);
+    for (int q = 0; q < idle_rings + 1; q++) begin
+      assign_pair(q, q / 8, q % 8);
+      enable_ring(q, 8, 64'h10_0000 + 64'(q) * 64'h1_0000, 0, 0);
+    end
+    for (int q = 0; q < idle_rings; q++) post(q, 100);
+    wait_cycles(3000);
+
+    // The active ring keeps working while the others are idle
+    rx_rings.push_back(idle_rings);
+    rx_run = 1;
+    for (int n = 0; n < 40; n++) begin
+      post(idle_rings, 10);
+      wait_cycles(100);
+    end
+    wait_cycles(3000);
+
+    // Now the idle rings are used, so their returned groups are read again
+    for (int q = 0; q < idle_rings; q++) rx_rings.push_back(q);
+    drain(200000);
+    begin
+      int rereads;
+      rereads = 0;
+      for (int q = 0; q < idle_rings; q++) rereads += reread_count[q];
+      check(rereads > 0, "no idle ring read its descriptors again");
+      $display("idle rings read %0d descriptors again", rereads);
+    end
+  endtask
+
+  // Queue map and register rules
+  task automatic scenario_registers();
+    logic [63:0] value;
+    reg_read(0, 0, 20'h2_6000, value);
+    check(value == 64'd256, "QM_WB_TIMER reset value");
+    reg_read(0, 0, 20'h2_6008, value);
+    check(value == 64'd4096, "QM_IDLE_TIMER reset value");
+    reg_write(0, 0, 20'h2_6000, 64'd100);
+    reg_read(0, 0, 20'h2_6000, value);
+    check(value == 64'd100, "QM_WB_TIMER write");
+
+    assign_pair(5, 3, 2);
+    reg_read(0, 0, 20'h2_4000 + 5 * 8, value);
+    check(value == 64'h1_0203, "QMAP read back");
+
+    // VF view of its local queue reaches the pair
+    reg_write(3, 1, 20'h0400 + 2 * 64, 64'h1234_5680);
+    reg_read(0, 0, pair_offset(5, 0), value);
+    check(value == 64'h1234_5680, "VF write of RX_BASE seen by the PF");
+    reg_read(3, 1, 20'h0400 + 2 * 64, value);
+    check(value == 64'h1234_5680, "VF read of RX_BASE");
+
+    // Local queue not assigned to the VF
+    reg_write(3, 1, 20'h0400 + 1 * 64, 64'hFFFF_0000);
+    reg_read(3, 1, 20'h0400 + 1 * 64, value);
+    check(value == 0, "unassigned local queue reads 0");
+    reg_read(4, 1, 20'h0400 + 2 * 64, value);
+    check(value == 0, "local queue of another VF reads 0");
+
+    // Size clamp, tail ignored while disabled, base held while enabled
+    reg_write(0, 0, pair_offset(5, 3), 64'd5);
+    reg_read(0, 0, pair_offset(5, 3), value);
+    check(value == 0, "TAIL write to a disabled ring");
+    reg_write(0, 0, pair_offset(5, 1), 64'h0000_000F);
+    reg_read(0, 0, pair_offset(5, 1), value);
+    check(value[3:0] == 4'd12, "ring size clamped");
+    reg_write(0, 0, pair_offset(5, 1), 64'h0103_0106);
+    rings[5].size_log = 6;
+    rings[5].base     = 64'h1234_5680;
+    rings[5].enabled  = 1;
+    reg_read(0, 0, pair_offset(5, 1), value);
+    check(value == 64'h0103_0106, "RX_CTRL read back");
+    reg_write(0, 0, pair_offset(5, 0), 64'hAAAA_0000);
+    reg_read(0, 0, pair_offset(5, 0), value);
+    check(value == 64'h1234_5680, "RX_BASE write while enabled");
+    reg_write(0, 0, pair_offset(5, 3), 64'd9);
+    reg_read(0, 0, pair_offset(5, 3), value);
+    check(value == 64'd9, "TAIL write to an enabled ring");
+    reg_write(0, 0, pair_offset(5, 2), 64'd7);
+    reg_read(0, 0, pair_offset(5, 2), value);
+    check(value == 0, "HEAD is read only");
+
+    // QMAP write to an enabled pair is ignored
+    reg_write(0, 0, 20'h2_4000 + 5 * 8, 64'h1_0004);
+    reg_read(0, 0, 20'h2_4000 + 5 * 8, value);
+    check(value == 64'h1_0203, "QMAP write to an enabled pair");
+    reg_write(0, 0, pair_offset(5, 1), 64'h0000_0006);
+    reg_write(0, 0, 20'h2_4000 + 5 * 8, 64'h1_0004);
+    reg_read(0, 0, 20'h2_4000 + 5 * 8, value);
+    check(value == 64'h1_0004, "QMAP write to a disabled pair");
+    reg_read(3, 1, 20'h0400 + 2 * 64, value);
+    check(value == 0, "old owner lost the pair");
+
+    // Unused offsets
+    reg_read(0, 0, 20'h2_5000, value);
+    check(value == 0, "unused offset reads 0");
+  endtask
+
+  // Reset of one function leaves the others running
+  task automatic scenario_reset();
+    int victim;
+    victim = 1;
+    setup_pairs(8, 2, 1, 7, 1);
+    rx_run = 1;
+    tx_run = 1;
+    traffic(60, 20000);
+
+    // Quiesce: the DMA models stop working for the function first
+    func_stopped[victim] = 1;
+    for (int k = rx_reports.size() - 1; k >= 0; k--) begin
+      if (rings[rx_reports[k].report.ring].func == victim) rx_reports.delete(k);
+    end
+    for (int k = tx_reports.size() - 1; k >= 0; k--) begin
+      if (rings[tx_reports[k].report.ring].func == victim) tx_reports.delete(k);
+    end
+    cfg_func_ctrl.quiesce_req[victim] = 1'b1;
+    begin
+      int waited;
+      waited = 0;
+      while (!quiesce_ack[victim] && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(quiesce_ack[victim], "quiesce not acknowledged");
+    end
+    cfg_func_ctrl.quiesced[victim] = 1'b1;
+    begin
+      bit busy;
+      do begin
+        busy = 0;
+        for (int t = 0; t < TAGS; t++) if (tags[t].allocated && tags[t].func == victim) busy = 1;
+        @(posedge clk);
+      end while (busy);
+    end
+    cfg_func_ctrl.reset_req[victim] = 1'b1;
+    begin
+      int waited;
+      waited = 0;
+      while (!reset_ack[victim] && waited < 2048) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(reset_ack[victim], "reset not acknowledged within 2048 cycles");
+    end
+    cfg_func_ctrl.quiesce_req[victim] = 1'b0;
+    cfg_func_ctrl.quiesced[victim]    = 1'b0;
+    cfg_func_ctrl.reset_req[victim]   = 1'b0;
+    wait_cycles(4);
+    check(!quiesce_ack[victim] && !reset_ack[victim], "acknowledges held after the reset");
+
+    // The function's rings are cleared, the others go on
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (rings[r].enabled && rings[r].func == victim) begin
+        rings[r].enabled = 0;
+        rings[r].clear();
+        irq_expected[victim] = '{default: 0};
+        check_ring_registers(r);
+      end
+    end
+    traffic(200, 100000);
+    drain(100000);
+
+    // The function's rings work again once enabled
+    for (int q = 0; q < 8; q++) begin
+      if (rings[q].func == victim) begin
+        enable_ring(q, 7, rings[q].base, q % 8, 1);
+        enable_ring(q + 128, 7, rings[q+128].base, (q + 1) % 8, 1);
+      end
+    end
+    wait_cycles(10);
+    func_stopped[victim] = 0;
+    for (int r = 0; r < NUM_RINGS; r++) rings[r].posted_total = 0;
+    traffic(100, 100000);
+    drain(100000);
+    for (int q = 0; q < 8; q++) begin
+      check_ring_registers(q);
+      check_ring_registers(q + 128);
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  longint watchdog;
+
+  initial begin
+    string scenario;
+    if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("LATENCY=%d", latency_max)) latency_max = 120;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
+    if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "traffic";
+    for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
+    read_error_ring          = -1;
+    fault_ring               = -1;
+    wb_timer                 = 256;
+    cycle                    = 0;
+    cfg_func_ctrl            = '0;
+    cfg_func_ctrl.enable     = '1;
+    cfg_func_ctrl.bus_master = '1;
+    reg_req_valid            = 1'b0;
+    reg_req                  = '0;
+    desc_req_valid           = 1'b0;
+    rst_n                    = 1'b0;
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(5);
+
+    case (scenario)
+      "traffic":   scenario_traffic();
+      "single":    scenario_single();
+      "errors":    scenario_errors();
+      "idle":      scenario_idle();
+      "registers": scenario_registers();
+      "reset":     scenario_reset();
+      default:     fail({"unknown scenario ", scenario});
+    endcase
+
+    // Every pin and tag is returned, every interrupt was raised
+    wait_cycles(500);
+    for (int p = 0; p < 64; p++)
+    check(!pin_held[p], $sformatf("pin of context %0d not released", p));
+    for (int t = 0; t < TAGS; t++) begin
+      check(!tags[t].allocated || !tags[t].done_sent, $sformatf("tag %0d not released", t));
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int v = 0; v < PF_VECTORS; v++) begin
+        if (irq_expected[f][v] != 0)
+          fail($sformatf("%0d interrupts missing on %0d/%0d", irq_expected[f][v], f, v));
+      end
+    end
+    $display("checks %0d, hand-outs %0d, empty %0d, disabled %0d, interrupts %0d, prefetches %0d",
+             checks, handout_ok_count, empty_count, disabled_count, irq_seen, prefetch_count);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > watchdog) begin
+      fail("watchdog expired");
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,500 @@
+// =============================================================================
+// hep_queue_mgr_data.sv : descriptor store, completions and stage outputs
+// =============================================================================
+
+module hep_queue_mgr_data
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic clear_all,
+
+  // Ring stage
+  input logic                        stage2_valid,
+  input stage_t                      stage2,
+  input logic                        map_write_valid,
+  input logic   [RING_W+WSLOT_W-1:0] map_write_addr,
+  input logic   [       CHUNK_W-1:0] map_write_chunk,
+  input logic                        done_clear_valid,
+  input logic   [       CHUNK_W-1:0] done_clear_chunk,
+  input logic   [    DESC_BATCH-1:0] done_clear_mask,
+  input logic                        done_clear_check,
+  input logic                        base_write_valid,
+  input logic   [        RING_W-1:0] base_write_ring,
+  input logic   [               1:0] base_write_dw,
+  input logic   [              63:7] base_write_value,
+  input logic   [  RING_INDEX_W-1:0] ring_head       [NUM_RINGS],
+  input logic   [  RING_INDEX_W-1:0] ring_handout    [NUM_RINGS],
+  input logic   [               3:0] ring_size_log   [NUM_RINGS],
+  input logic   [     NUM_RINGS-1:0] ring_expired,
+
+  // Descriptor fill
+  input logic                    fill_valid,
+  input logic [     CHUNK_W-1:0] fill_chunk,
+  input logic [  DESC_BATCH-1:0] fill_lanes,
+  input logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
+
+  // Completion reports
+  input  logic                    rx_done_valid,
+  input  desc_done_t              rx_done,
+  output logic                    rx_done_ready,
+  input  logic                    tx_done_valid,
+  input  desc_done_t              tx_done,
+  output logic                    tx_done_ready,
+  output logic                    done_arm_valid,
+  output logic       [RING_W-1:0] done_arm_ring,
+  output logic                    done_check_valid,
+  output logic       [RING_W-1:0] done_check_ring,
+
+  // Outputs
+  output logic                                     chunk_free_valid,
+  output logic       [                CHUNK_W-1:0] chunk_free_id,
+  output logic                                     wake_valid,
+  output logic       [                 RING_W-1:0] wake_ring,
+  output logic       [           RING_INDEX_W-1:0] wake_start,
+  output logic                                     handout_result_valid,
+  output logic       [                 WAIT_W-1:0] handout_result_entry,
+  output logic                                     handout_result_retry,
+  output logic                                     desc_rsp_valid,
+  output desc_rsp_t                                desc_rsp,
+  output logic                                     tx_push_valid,
+  output tx_desc_t                                 tx_push,
+  output logic                                     fetch_rec_valid,
+  output fetch_rec_t                               fetch_rec,
+  output logic                                     wb_rec_valid,
+  output wb_rec_t                                  wb_rec,
+  output logic       [DESC_BATCH*DESC_BYTES*8-1:0] wb_payload,
+  output logic                                     wb_idle_valid,
+  output logic       [                 RING_W-1:0] wb_idle_ring,
+  output logic                                     wb_drop_valid,
+  output logic       [            WB_RECORD_W-1:0] wb_drop_record,
+  output logic                                     reg_rsp_valid,
+  output logic       [                       63:0] reg_rsp_data,
+  output logic       [               NUM_FUNC-1:0] stage_func_busy,
+  output logic                                     commit_done_ok
+);
+
+  // RAM port budget, every RAM one read and one write a cycle:
+  //   base:        write by register ops, read in stage 2
+  //   map A:       write on chunk allocation, read by completion intake
+  //   map B:       write on chunk allocation, read in stage 2
+  //   descriptors: eight lanes, write by fill, read in stage 3
+  //   completions: eight lanes, write by completion intake, read in stage 3
+
+  localparam int BASE_LOW_W = 25;
+  localparam int BASE_HIGH_W = 32;
+  localparam int MAP_DEPTH = NUM_RINGS * CHUNKS_PER_RING;
+
+  logic                  done_set_valid;
+  logic [   CHUNK_W-1:0] done_set_chunk;
+  logic [    SLOT_W-1:0] done_set_slot;
+
+  // ===========================================================================
+  // Done flags
+  // ===========================================================================
+
+  logic [DESC_BATCH-1:0] done_q         [CHUNKS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < CHUNKS; c++) done_q[c] <= '0;
+    end else if (clear_all) begin
+      for (int c = 0; c < CHUNKS; c++) done_q[c] <= '0;
+    end else begin
+      if (done_clear_valid) done_q[done_clear_chunk] <= done_q[done_clear_chunk] & ~done_clear_mask;
+      if (done_set_valid) begin
+        if (done_clear_valid && done_clear_chunk == done_set_chunk) begin
+          done_q[done_set_chunk] <= (done_q[done_set_chunk] & ~done_clear_mask)
+                                  | (DESC_BATCH'(1) << done_set_slot);
+        end else begin
+          done_q[done_set_chunk][done_set_slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign commit_done_ok = !done_clear_check
+                       || (done_q[done_clear_chunk] & done_clear_mask) == done_clear_mask;
+
+  // ===========================================================================
+  // RAMs
+  // ===========================================================================
+
+  logic                      map_b_read;
+  logic [RING_W+WSLOT_W-1:0] map_b_addr;
+  logic [       CHUNK_W-1:0] map_b_data;
+  logic                      map_a_read;
+  logic [RING_W+WSLOT_W-1:0] map_a_addr;
+  logic [       CHUNK_W-1:0] map_a_data;
+  logic                      base_read;
+  logic [    BASE_LOW_W-1:0] base_low_data;
+  logic [   BASE_HIGH_W-1:0] base_high_data;
+  logic                      desc_read;
+  logic [       CHUNK_W-1:0] desc_read_chunk;
+  logic [  DESC_ENTRY_W-1:0] desc_data       [DESC_BATCH];
+  logic                      done_ram_read;
+  logic [  DONE_ENTRY_W-1:0] done_ram_data   [DESC_BATCH];
+  logic                      done_ram_write;
+  logic [       CHUNK_W-1:0] done_ram_chunk;
+  logic [        SLOT_W-1:0] done_ram_slot;
+  logic [  DONE_ENTRY_W-1:0] done_ram_entry;
+
+  hep_ram_1r1w #(
+    .DEPTH(MAP_DEPTH),
+    .WIDTH(CHUNK_W)
+  ) u_map_a (
+    .clk         (clk),
+    .read_i      (map_a_read),
+    .read_addr_i (map_a_addr),
+    .read_data_o (map_a_data),
+    .write_i     (map_write_valid),
+    .write_addr_i(map_write_addr),
+    .write_data_i(map_write_chunk)
+  );
+
+  hep_ram_1r1w #(
+    .DEPTH(MAP_DEPTH),
+    .WIDTH(CHUNK_W)
+  ) u_map_b (
+    .clk         (clk),
+    .read_i      (map_b_read),
+    .read_addr_i (map_b_addr),
+    .read_data_o (map_b_data),
+    .write_i     (map_write_valid),
+    .write_addr_i(map_write_addr),
+    .write_data_i(map_write_chunk)
+  );
+
+  hep_ram_1r1w #(
+    .DEPTH(NUM_RINGS),
+    .WIDTH(BASE_LOW_W)
+  ) u_base_low (
+    .clk         (clk),
+    .read_i      (base_read),
+    .read_addr_i (stage2.ring),
+    .read_data_o (base_low_data),
+    .write_i     (base_write_valid && base_write_dw[0]),
+    .write_addr_i(base_write_ring),
+    .write_data_i(base_write_value[31:7])
+  );
+
+  hep_ram_1r1w #(
+    .DEPTH(NUM_RINGS),
+    .WIDTH(BASE_HIGH_W)
+  ) u_base_high (
+    .clk         (clk),
+    .read_i      (base_read),
+    .read_addr_i (stage2.ring),
+    .read_data_o (base_high_data),
+    .write_i     (base_write_valid && base_write_dw[1]),
+    .write_addr_i(base_write_ring),
+    .write_data_i(base_write_value[63:32])
+  );
+
+  for (genvar lane = 0; lane < DESC_BATCH; lane++) begin : g_lane
+    hep_ram_1r1w #(
+      .DEPTH(CHUNKS),
+      .WIDTH(DESC_ENTRY_W)
+    ) u_desc (
+      .clk         (clk),
+      .read_i      (desc_read),
+      .read_addr_i (desc_read_chunk),
+      .read_data_o (desc_data[lane]),
+      .write_i     (fill_valid && fill_lanes[lane]),
+      .write_addr_i(fill_chunk),
+      .write_data_i(fill_entry[lane])
+    );
+
+    hep_ram_1r1w #(
+      .DEPTH(CHUNKS),
+      .WIDTH(DONE_ENTRY_W)
+    ) u_done (
+      .clk         (clk),
+      .read_i      (done_ram_read),
+      .read_addr_i (desc_read_chunk),
+      .read_data_o (done_ram_data[lane]),
+      .write_i     (done_ram_write && done_ram_slot == SLOT_W'(lane)),
+      .write_addr_i(done_ram_chunk),
+      .write_data_i(done_ram_entry)
+    );
+  end
+
+  // ===========================================================================
+  // Stage 2: map and base reads
+  // ===========================================================================
+
+  logic   valid3_q;
+  stage_t stage3_q;
+  logic   valid4_q;
+  stage_t stage4_q;
+
+  assign map_b_read = stage2_valid && stage2.act && !stage2.chunk_known && stage2.kind != OP_REG
+                   && !(stage2.kind == OP_HANDOUT && stage2.result != HO_OK);
+  assign map_b_addr = {stage2.ring, stage2.index[5:3]};
+  assign base_read = stage2_valid && stage2.need_base;
+
+  assign wake_valid = stage2_valid && stage2.kind == OP_RETIRE && stage2.act;
+  assign wake_ring = stage2.ring;
+  assign wake_start = stage2.wake_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
+    end else begin
+      valid3_q <= stage2_valid && !clear_all;
+      valid4_q <= valid3_q && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage3_q <= stage2;
+  end
+
+  // ===========================================================================
+  // Stage 3: chunk known, descriptor and completion reads, address
+  // ===========================================================================
+
+  logic [   CHUNK_W-1:0] chunk3;
+  logic [    ADDR_W-1:0] base3;
+  logic [    ADDR_W-1:0] addr3;
+  logic [DESC_BATCH-1:0] done_bits3;
+
+  assign chunk3 = stage3_q.chunk_known ? stage3_q.chunk : map_b_data;
+  assign base3 = {
+    stage3_q.read_base_high ? base_high_data : 32'd0,
+    stage3_q.read_base_low ? base_low_data : 25'd0,
+    7'd0
+  };
+  assign addr3 = {
+    base3[ADDR_W-1:7] + (ADDR_W - 7)'(stage3_q.index[RING_INDEX_W-1:3]), stage3_q.index[2:0], 4'd0
+  };
+
+  assign desc_read_chunk = chunk3;
+  assign desc_read       = valid3_q && stage3_q.act
+                        && ((stage3_q.kind == OP_HANDOUT && stage3_q.result == HO_OK)
+                            || stage3_q.kind == OP_TXPUSH || stage3_q.kind == OP_WBCHECK);
+  assign done_ram_read = valid3_q && stage3_q.act && stage3_q.kind == OP_WBCHECK;
+  assign done_bits3 = done_q[chunk3];
+
+  assign chunk_free_valid = valid3_q && stage3_q.free_chunk;
+  assign chunk_free_id = chunk3;
+
+  logic [   CHUNK_W-1:0] chunk4_q;
+  logic [    ADDR_W-1:0] addr4_q;
+  logic [    ADDR_W-1:0] base4_q;
+  logic [DESC_BATCH-1:0] done_bits4_q;
+
+  always_ff @(posedge clk) begin
+    stage4_q     <= stage3_q;
+    chunk4_q     <= chunk3;
+    addr4_q      <= addr3;
+    base4_q      <= base3;
+    done_bits4_q <= done_bits3;
+  end
+
+  // ===========================================================================
+  // Stage 4: outputs
+  // ===========================================================================
+
+  logic [      SLOT_W-1:0] slot4;
+  logic [DESC_ENTRY_W-1:0] entry4;
+  logic [             3:0] run;
+  logic                    run_full;
+  logic                    wb_go;
+
+  assign slot4  = stage4_q.index[2:0];
+  assign entry4 = desc_data[slot4];
+
+  // Done run from head within its group
+  always_comb begin
+    logic stop;
+    run  = '0;
+    stop = 1'b0;
+    for (int j = 0; j < DESC_BATCH; j++) begin
+      if (!stop && 4'(j) < stage4_q.count && 4'(slot4) + 4'(j) < 4'(DESC_BATCH)
+          && done_bits4_q[3'(slot4+3'(j))]) begin
+        run = run + 1'b1;
+      end else begin
+        stop = 1'b1;
+      end
+    end
+    run_full = 4'(slot4) + run == 4'(DESC_BATCH);
+    wb_go    = run != '0 && (run_full || stage4_q.expired);
+  end
+
+  always_comb begin
+    wb_payload = '0;
+    for (int j = 0; j < DESC_BATCH; j++) begin
+      logic [SLOT_W-1:0] lane;
+      lane = SLOT_W'(slot4 + SLOT_W'(j));
+      if (4'(j) < run) begin
+        wb_payload[j*128+:64]    = desc_data[lane][DESC_ENTRY_W-1:16];
+        wb_payload[j*128+64+:16] = done_ram_data[lane][DONE_ENTRY_W-1:8];
+        wb_payload[j*128+80+:8]  = done_ram_data[lane][7:0];
+        wb_payload[j*128+88+:8]  = 8'h01;
+      end
+    end
+  end
+
+  logic is_handout4;
+  logic is_push4;
+  logic is_wb4;
+
+  assign is_handout4          = valid4_q && stage4_q.kind == OP_HANDOUT;
+  assign is_push4             = valid4_q && stage4_q.kind == OP_TXPUSH && stage4_q.act;
+  assign is_wb4               = valid4_q && stage4_q.kind == OP_WBCHECK && stage4_q.act;
+
+  assign handout_result_valid = is_handout4;
+  assign handout_result_entry = stage4_q.entry;
+  assign handout_result_retry = stage4_q.result == HO_RETRY;
+
+  always_comb begin
+    desc_rsp_valid = is_handout4 && stage4_q.result != HO_RETRY;
+    desc_rsp       = '0;
+    desc_rsp.ctx   = stage4_q.ctx;
+    desc_rsp.ring  = stage4_q.ring;
+    case (stage4_q.result)
+      HO_OK: begin
+        desc_rsp.status = DQ_OK;
+        desc_rsp.index  = stage4_q.index;
+        desc_rsp.buffer = entry4[DESC_ENTRY_W-1:16];
+        desc_rsp.length = entry4[15:0];
+      end
+      HO_EMPTY: desc_rsp.status = DQ_EMPTY;
+      default:  desc_rsp.status = DQ_DISABLED;
+    endcase
+  end
+
+  assign tx_push_valid    = is_push4;
+  assign tx_push.ring     = stage4_q.ring;
+  assign tx_push.func     = stage4_q.func;
+  assign tx_push.index    = stage4_q.index;
+  assign tx_push.buffer   = entry4[DESC_ENTRY_W-1:16];
+  assign tx_push.length   = entry4[15:0];
+
+  assign fetch_rec_valid  = valid4_q && stage4_q.kind == OP_FETCH && stage4_q.act;
+  assign fetch_rec.slot   = stage4_q.slot;
+  assign fetch_rec.ring   = stage4_q.ring;
+  assign fetch_rec.func   = stage4_q.func;
+  assign fetch_rec.start  = stage4_q.index;
+  assign fetch_rec.finish = stage4_q.wake_start;
+  assign fetch_rec.count  = stage4_q.count;
+  assign fetch_rec.chunk  = chunk4_q;
+  assign fetch_rec.addr   = addr4_q;
+
+  assign wb_rec_valid     = is_wb4 && wb_go;
+  assign wb_rec.record    = stage4_q.record;
+  assign wb_rec.ring      = stage4_q.ring;
+  assign wb_rec.func      = stage4_q.func;
+  assign wb_rec.count     = run;
+  assign wb_rec.chunk     = chunk4_q;
+  assign wb_rec.addr      = addr4_q;
+
+  assign wb_idle_valid    = is_wb4 && !wb_go;
+  assign wb_idle_ring     = stage4_q.ring;
+  assign wb_drop_valid    = is_wb4 && !wb_go;
+  assign wb_drop_record   = stage4_q.record;
+
+  assign reg_rsp_valid    = valid4_q && stage4_q.kind == OP_REG && stage4_q.act;
+  assign reg_rsp_data     = stage4_q.need_base ? base4_q : stage4_q.rdata;
+
+  // ===========================================================================
+  // Completion intake
+  // ===========================================================================
+  // One report a cycle, alternating between RX and TX when both wait. A report
+  // outside the ring's handed-out range is dropped, which covers reports that
+  // race with a ring reset.
+
+  logic       intake_tx_first_q;
+  logic       take_rx;
+  logic       take_tx;
+  logic       intake_valid_q;
+  desc_done_t intake_q;
+  logic       intake_in_range;
+  logic       set_valid_q;
+  desc_done_t set_q;
+
+  assign take_tx       = tx_done_valid && (intake_tx_first_q || !rx_done_valid);
+  assign take_rx       = rx_done_valid && !take_tx;
+  assign rx_done_ready = take_rx;
+  assign tx_done_ready = take_tx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid_q    <= 1'b0;
+      intake_tx_first_q <= 1'b0;
+    end else begin
+      intake_valid_q <= (take_rx || take_tx) && !clear_all;
+      if (take_rx || take_tx) intake_tx_first_q <= take_rx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_rx || take_tx) intake_q <= take_tx ? tx_done : rx_done;
+  end
+
+  always_comb begin
+    logic [RING_INDEX_W-1:0] mask;
+    logic [RING_INDEX_W-1:0] head;
+    head = ring_head[intake_q.ring];
+    mask = RING_INDEX_W'((13'd1 << ring_size_log[intake_q.ring]) - 13'd1);
+    intake_in_range = ((intake_q.index - head) & mask)
+                    < ((ring_handout[intake_q.ring] - head) & mask);
+  end
+
+  assign map_a_read = intake_valid_q && intake_in_range;
+  assign map_a_addr = {intake_q.ring, intake_q.index[5:3]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_valid_q <= 1'b0;
+    end else begin
+      set_valid_q <= map_a_read && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_a_read) set_q <= intake_q;
+  end
+
+  assign done_ram_write = set_valid_q;
+  assign done_ram_chunk = map_a_data;
+  assign done_ram_slot  = set_q.index[2:0];
+  assign done_ram_entry = {set_q.length, set_q.status};
+
+  assign done_set_valid = set_valid_q;
+  assign done_set_chunk = map_a_data;
+  assign done_set_slot  = set_q.index[2:0];
+
+  // Ask for a writeback check when the head's group is done to its end, or
+  // when the ring's timer has expired.
+  always_comb begin
+    logic [           5:0] head;
+    logic [DESC_BATCH-1:0] bits;
+    logic [DESC_BATCH-1:0] below_head;
+    head = ring_head[set_q.ring][5:0];
+    bits = done_q[map_a_data] | (DESC_BATCH'(1) << set_q.index[2:0]);
+    below_head = DESC_BATCH'((9'd1 << head[2:0]) - 9'd1);
+    done_check_valid = set_valid_q
+                    && ((set_q.index[5:3] == head[5:3] && (bits | below_head) == '1)
+                        || ring_expired[set_q.ring]);
+  end
+
+  assign done_check_ring = set_q.ring;
+  assign done_arm_valid  = set_valid_q;
+  assign done_arm_ring   = set_q.ring;
+
+  // ===========================================================================
+  // Activity for the quiesce acknowledge
+  // ===========================================================================
+
+  always_comb begin
+    stage_func_busy = '0;
+    if (stage2_valid) stage_func_busy[stage2.func] = 1'b1;
+    if (valid3_q) stage_func_busy[stage3_q.func] = 1'b1;
+    if (valid4_q) stage_func_busy[stage4_q.func] = 1'b1;
+  end
+
+endmodule

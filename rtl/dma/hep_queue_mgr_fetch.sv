@@ -1,0 +1,801 @@
+// =============================================================================
+// hep_queue_mgr_fetch.sv : descriptor reads from translation to fill
+// =============================================================================
+
+module hep_queue_mgr_fetch
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic                clear_all,
+  input logic [NUM_FUNC-1:0] quiesce_req,
+
+  // Slot reservation by the ring stage
+  output logic                          slot_avail,
+  output logic       [ READ_SLOT_W-1:0] slot_id,
+  input  logic                          slot_take,
+  input  logic       [      RING_W-1:0] slot_take_ring,
+  input  logic       [      FUNC_W-1:0] slot_take_func,
+  input  logic                          slot_release,
+  input  logic       [ READ_SLOT_W-1:0] slot_release_id,
+  output logic       [  READ_SLOTS-1:0] slot_stale,
+  input  logic                          slot_park,
+  input  logic                          slot_free,
+  input  logic       [ READ_SLOT_W-1:0] slot_event_id,
+  input  logic                          kill_valid,
+  input  logic       [      RING_W-1:0] kill_ring,
+  input  logic                          fetch_rec_valid,
+  input  fetch_rec_t                    fetch_rec,
+  input  logic                          wake_valid,
+  input  logic       [      RING_W-1:0] wake_ring,
+  input  logic       [RING_INDEX_W-1:0] wake_start,
+  output logic                          retire_valid,
+  output retire_t                       retire,
+  input  logic                          retire_take,
+
+  // Translation
+  output logic            xlate_req_valid,
+  output xlate_req_t      xlate_req,
+  input  logic            xlate_req_ready,
+  input  logic            xlate_rsp_valid,
+  input  xlate_rsp_t      xlate_rsp,
+  output logic            unpin_valid,
+  output pin_release_t    unpin,
+  input  logic            unpin_take,
+  output logic            prefetch_valid,
+  output xlate_prefetch_t prefetch,
+  input  logic            prefetch_take,
+
+  // Completion tracker
+  output logic                        alloc_valid,
+  output tag_alloc_req_t              alloc,
+  input  logic                        alloc_ready,
+  input  logic           [ TAG_W-1:0] alloc_tag,
+  input  logic                        done_valid,
+  input  read_done_t                  done,
+  output logic                        line_rd_valid,
+  output cpl_rd_req_t                 line_rd,
+  input  logic                        line_data_valid,
+  input  logic           [DATA_W-1:0] line_data,
+  output logic                        tag_release_valid,
+  output logic           [ TAG_W-1:0] tag_release,
+
+  // Egress
+  output logic        mrd_valid,
+  output egress_req_t mrd,
+  input  logic        mrd_ready,
+
+  // Descriptor store
+  output logic                    fill_valid,
+  output logic [     CHUNK_W-1:0] fill_chunk,
+  output logic [  DESC_BATCH-1:0] fill_lanes,
+  output logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
+
+  output logic [NUM_FUNC-1:0] func_busy
+);
+
+  typedef enum logic [3:0] {
+    S_FREE     = 4'd0,
+    S_RESERVED = 4'd1,
+    S_XREQ     = 4'd2,
+    S_XWAIT    = 4'd3,
+    S_ISSUE    = 4'd4,
+    S_ALLOC    = 4'd5,
+    S_ISSUED   = 4'd6,
+    S_FILL     = 4'd7,
+    S_RETIRE   = 4'd8,
+    S_PARKED   = 4'd9,
+    S_FAULT    = 4'd10
+  } slot_state_e;
+
+  localparam int PREFETCH_DEPTH = 16;
+  localparam int RETIRE_DEPTH = READ_SLOTS;
+
+  // ===========================================================================
+  // Slot table
+  // ===========================================================================
+
+  slot_state_e                    state_q  [READ_SLOTS];
+  logic        [      RING_W-1:0] ring_q   [READ_SLOTS];
+  logic        [      FUNC_W-1:0] func_q   [READ_SLOTS];
+  logic        [RING_INDEX_W-1:0] start_q  [READ_SLOTS];
+  logic        [RING_INDEX_W-1:0] finish_q [READ_SLOTS];
+  logic        [             3:0] count_q  [READ_SLOTS];
+  logic        [     CHUNK_W-1:0] chunk_q  [READ_SLOTS];
+  logic        [      ADDR_W-1:0] addr_q   [READ_SLOTS];
+  logic        [       TAG_W-1:0] tag_q    [READ_SLOTS];
+  pin_handle_t                    handle_q [READ_SLOTS];
+  logic        [  READ_SLOTS-1:0] stale_q;
+  logic        [  READ_SLOTS-1:0] pinned_q;
+  logic        [  READ_SLOTS-1:0] unpin_q;
+  logic        [  READ_SLOTS-1:0] failed_q;
+  logic        [  READ_SLOTS-1:0] tagged_q;
+
+  assign slot_stale = stale_q;
+
+  // Free slot pick
+  logic [READ_SLOTS-1:0] slot_free_map;
+
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      slot_free_map[s] = state_q[s] == S_FREE && !unpin_q[s];
+    end
+  end
+
+  hep_queue_mgr_pick #(
+    .WIDTH (READ_SLOTS),
+    .GROUP (8),
+    .ROTATE(1'b0)
+  ) u_slot_pick (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .request   (slot_free_map),
+    .take      (slot_take),
+    .pick_valid(slot_avail),
+    .pick_index(slot_id)
+  );
+
+  // ===========================================================================
+  // Translation requests
+  // ===========================================================================
+
+  logic                   xreq_found;
+  logic [READ_SLOT_W-1:0] xreq_pick;
+  logic                   xreq_valid_q;
+  logic [READ_SLOT_W-1:0] xreq_slot_q;
+
+  always_comb begin
+    xreq_found = 1'b0;
+    xreq_pick  = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (state_q[s] == S_XREQ && !stale_q[s]) begin
+        xreq_found = 1'b1;
+        xreq_pick  = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign xlate_req_valid  = xreq_valid_q;
+  assign xlate_req.ctx    = XL_CTX_W'(xreq_slot_q);
+  assign xlate_req.func   = func_q[xreq_slot_q];
+  assign xlate_req.iova   = addr_q[xreq_slot_q];
+  assign xlate_req.access = ACCESS_READ;
+  assign xlate_req.pin    = 1'b1;
+
+  logic xreq_load;
+  logic xreq_sent;
+
+  assign xreq_sent = xreq_valid_q && xlate_req_ready;
+  assign xreq_load = xreq_found && (!xreq_valid_q || xreq_sent) && !clear_all;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xreq_valid_q <= 1'b0;
+      xreq_slot_q  <= '0;
+    end else if (clear_all) begin
+      xreq_valid_q <= 1'b0;
+    end else begin
+      if (xreq_sent) xreq_valid_q <= 1'b0;
+      if (xreq_load && !(xreq_sent && xreq_pick == xreq_slot_q)) begin
+        xreq_valid_q <= 1'b1;
+        xreq_slot_q  <= xreq_pick;
+      end
+    end
+  end
+
+  logic                   xrsp_mine;
+  logic [READ_SLOT_W-1:0] xrsp_slot;
+
+  assign xrsp_mine = xlate_rsp_valid && xlate_rsp.ctx < XL_CTX_W'(READ_SLOTS);
+  assign xrsp_slot = READ_SLOT_W'(xlate_rsp.ctx);
+
+  // ===========================================================================
+  // Tag allocation and read request
+  // ===========================================================================
+
+  logic                   issue_found;
+  logic [READ_SLOT_W-1:0] issue_pick;
+  logic                   alloc_valid_q;
+  logic [READ_SLOT_W-1:0] alloc_slot_q;
+  logic                   mrd_valid_q;
+  logic [READ_SLOT_W-1:0] mrd_slot_q;
+
+  always_comb begin
+    issue_found = 1'b0;
+    issue_pick  = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (state_q[s] == S_ISSUE && !stale_q[s] && !quiesce_req[func_q[s]]) begin
+        issue_found = 1'b1;
+        issue_pick  = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  function automatic logic [READ_LINES_W-1:0] lines_of(logic [SLOT_W-1:0] start, logic [3:0] count);
+    return (start[2] == 1'b0 && 4'(start[1:0]) + count > 4'd4) ? READ_LINES_W'(2)
+                                                               : READ_LINES_W'(1);
+  endfunction
+
+  assign alloc_valid    = alloc_valid_q;
+  assign alloc.func     = func_q[alloc_slot_q];
+  assign alloc.lines    = lines_of(start_q[alloc_slot_q][SLOT_W-1:0], count_q[alloc_slot_q]);
+  assign alloc.reserved = 1'b0;
+
+  logic alloc_granted;
+  assign alloc_granted = alloc_valid_q && alloc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+      alloc_slot_q  <= '0;
+      mrd_valid_q   <= 1'b0;
+      mrd_slot_q    <= '0;
+    end else if (clear_all) begin
+      alloc_valid_q <= 1'b0;
+      mrd_valid_q   <= 1'b0;
+    end else begin
+      if (alloc_granted) begin
+        alloc_valid_q <= 1'b0;
+        mrd_valid_q   <= 1'b1;
+        mrd_slot_q    <= alloc_slot_q;
+      end else if (!alloc_valid_q && !mrd_valid_q && issue_found) begin
+        alloc_valid_q <= 1'b1;
+        alloc_slot_q  <= issue_pick;
+      end
+      if (mrd_valid_q && mrd_ready) mrd_valid_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    mrd            = '0;
+    mrd.kind       = EG_MEM_RD;
+    mrd.func       = func_q[mrd_slot_q];
+    mrd.tag        = tag_q[mrd_slot_q];
+    mrd.addr       = addr_q[mrd_slot_q];
+    mrd.byte_count = BYTE_COUNT_W'({count_q[mrd_slot_q], 4'd0});
+  end
+
+  assign mrd_valid = mrd_valid_q;
+
+  // Done events find their slot by tag
+  logic                   done_hit;
+  logic [READ_SLOT_W-1:0] done_slot;
+
+  always_comb begin
+    done_hit  = 1'b0;
+    done_slot = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if ((state_q[s] == S_ISSUED || state_q[s] == S_ALLOC) && tag_q[s] == done.tag) begin
+        done_hit  = 1'b1;
+        done_slot = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fill
+  // ===========================================================================
+  // Slots whose read is done queue here. Each is read one line a cycle, its
+  // descriptors written as the lines return, then its tag is released and it
+  // goes to the retire queue.
+
+  logic [READ_SLOT_W-1:0] fill_fifo_q  [READ_SLOTS];
+  logic [READ_SLOT_W-1:0] fill_head_q;
+  logic [READ_SLOT_W-1:0] fill_tail_q;
+  logic [  READ_SLOT_W:0] fill_count_q;
+  logic                   fill_push;
+  logic                   fill_pop;
+
+  // A failed translation takes the fill path without line reads, after
+  // any done event of the same cycle.
+  logic                   fault_found;
+  logic [READ_SLOT_W-1:0] fault_pick;
+  logic                   fault_push;
+  logic                   done_push;
+
+  always_comb begin
+    fault_found = 1'b0;
+    fault_pick  = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (state_q[s] == S_FAULT) begin
+        fault_found = 1'b1;
+        fault_pick  = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign done_push  = done_valid && done_hit;
+  assign fault_push = fault_found && !done_push;
+  assign fill_push  = done_push || fault_push;
+
+  typedef enum logic [1:0] {
+    F_IDLE  = 2'd0,
+    F_READ  = 2'd1,
+    F_WAIT  = 2'd2,
+    F_CLOSE = 2'd3
+  } fill_state_e;
+
+  fill_state_e                   fill_state_q;
+  logic        [READ_SLOT_W-1:0] fill_slot_q;
+  logic        [            1:0] fill_line_q;
+  logic        [            1:0] fill_lines_q;
+  logic        [            1:0] fill_back_q;
+  logic                          fill_closing;
+  logic                          retire_push;
+  logic                          wake_push;
+  logic        [READ_SLOT_W-1:0] wake_slot;
+  logic                          line_rd_q1;
+  logic                          line_rd_q2;
+  logic                          line_index_q1;
+  logic                          line_index_q2;
+  logic                          prefetch_room;
+
+  assign fill_pop = fill_state_q == F_IDLE && fill_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      fill_count_q <= '0;
+    end else if (clear_all) begin
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      fill_count_q <= '0;
+    end else begin
+      if (fill_push) fill_tail_q <= fill_tail_q + 1'b1;
+      if (fill_pop) fill_head_q <= fill_head_q + 1'b1;
+      fill_count_q <= fill_count_q + (READ_SLOT_W + 1)'(fill_push) - (READ_SLOT_W + 1)'(fill_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_push) fill_fifo_q[fill_tail_q] <= done_push ? done_slot : fault_pick;
+  end
+
+  // A slot is filled only when its read succeeded and its ring still wants it
+  logic fill_use;
+  assign fill_use = !failed_q[fill_fifo_q[fill_head_q]] && !stale_q[fill_fifo_q[fill_head_q]]
+                 && !quiesce_req[func_q[fill_fifo_q[fill_head_q]]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_state_q <= F_IDLE;
+      fill_slot_q  <= '0;
+      fill_line_q  <= '0;
+      fill_lines_q <= '0;
+      fill_back_q  <= '0;
+    end else if (clear_all) begin
+      fill_state_q <= F_IDLE;
+    end else begin
+      // Lines may return while later lines are still being requested
+      if (line_data_valid) fill_back_q <= fill_back_q + 1'b1;
+
+      case (fill_state_q)
+        F_IDLE: begin
+          if (fill_pop) begin
+            fill_slot_q <= fill_fifo_q[fill_head_q];
+            fill_line_q <= '0;
+            fill_back_q <= '0;
+            fill_lines_q <= 2'(lines_of(
+              start_q[fill_fifo_q[fill_head_q]][SLOT_W-1:0], count_q[fill_fifo_q[fill_head_q]]
+            ));
+            fill_state_q <= fill_use ? F_READ : F_CLOSE;
+          end
+        end
+        F_READ: begin
+          if (prefetch_room) begin
+            fill_line_q <= fill_line_q + 1'b1;
+            if (fill_line_q + 1'b1 == fill_lines_q) fill_state_q <= F_WAIT;
+          end
+        end
+        F_WAIT: begin
+          if (line_data_valid && fill_back_q + 1'b1 == fill_lines_q) fill_state_q <= F_CLOSE;
+        end
+        default: begin
+          if (fill_closing) fill_state_q <= F_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign line_rd_valid = fill_state_q == F_READ && prefetch_room;
+  assign line_rd.tag   = tag_q[fill_slot_q];
+  assign line_rd.line  = (READ_LINES_W - 1)'(fill_line_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_rd_q1    <= 1'b0;
+      line_rd_q2    <= 1'b0;
+      line_index_q1 <= '0;
+      line_index_q2 <= '0;
+    end else begin
+      line_rd_q1    <= line_rd_valid;
+      line_rd_q2    <= line_rd_q1;
+      line_index_q1 <= fill_line_q[0];
+      line_index_q2 <= line_index_q1;
+    end
+  end
+
+  // Descriptors of the returning line
+  logic [2:0] line_first_slot;
+  logic [2:0] read_first_slot;
+  logic [3:0] read_end_slot;
+
+  assign read_first_slot = start_q[fill_slot_q][2:0];
+  assign read_end_slot   = 4'(read_first_slot) + count_q[fill_slot_q];
+  assign line_first_slot = {read_first_slot[2] | line_index_q2, 2'b00};
+
+  always_comb begin
+    fill_valid = line_rd_q2 && line_data_valid;
+    fill_chunk = chunk_q[fill_slot_q];
+    fill_lanes = '0;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      fill_entry[lane] = '0;
+    end
+    for (int j = 0; j < 4; j++) begin
+      logic [2:0] lane;
+      lane = line_first_slot + 3'(j);
+      if (4'(lane) >= 4'(read_first_slot) && 4'(lane) < read_end_slot) begin
+        fill_lanes[lane] = 1'b1;
+      end
+      fill_entry[lane] = {line_data[j*128+:64], line_data[j*128+64+:16]};
+    end
+  end
+
+  // Closing: release the tag, queue the retire unless the ring dropped it
+  logic fill_keep;
+
+  assign fill_closing      = fill_state_q == F_CLOSE && !wake_push;
+  assign fill_keep         = !stale_q[fill_slot_q] && !quiesce_req[func_q[fill_slot_q]];
+  assign tag_release_valid = fill_closing && tagged_q[fill_slot_q];
+  assign tag_release       = tag_q[fill_slot_q];
+
+  // ===========================================================================
+  // Prefetch of RX buffer pages
+  // ===========================================================================
+  // Each RX descriptor of a VF ring gives the first and last page of its
+  // buffer. They wait in a small queue, and a line is read only when the
+  // queue has room for all of its pages.
+
+  xlate_prefetch_t                              prefetch_fifo_q    [PREFETCH_DEPTH];
+  logic                                         prefetch_drop;
+  logic                                         prefetch_pop;
+  logic            [$clog2(PREFETCH_DEPTH)-1:0] prefetch_head_q;
+  logic            [$clog2(PREFETCH_DEPTH)-1:0] prefetch_tail_q;
+  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_count_q;
+  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_pushes;
+  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_inflight;
+  xlate_prefetch_t                              prefetch_new       [  2*DESC_BATCH];
+  logic            [          2*DESC_BATCH-1:0] prefetch_new_valid;
+  logic                                         fill_prefetch;
+
+  assign fill_prefetch = func_q[fill_slot_q] != FUNC_W'(PF_FUNC)
+                      && ring_q[fill_slot_q] < RING_W'(NUM_QUEUE_PAIRS);
+
+  // Room for two pages of four descriptors per line in flight
+  assign prefetch_inflight = ($clog2(
+    PREFETCH_DEPTH
+  ) + 1)'({line_rd_q1, 3'b000}) + ($clog2(
+    PREFETCH_DEPTH
+  ) + 1)'({line_rd_q2, 3'b000});
+  assign prefetch_room = !fill_prefetch || (prefetch_count_q + prefetch_inflight <= ($clog2(
+    PREFETCH_DEPTH
+  ) + 1)'(PREFETCH_DEPTH - 8));
+
+  always_comb begin
+    prefetch_new_valid = '0;
+    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
+      prefetch_new[k] = '0;
+    end
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      logic [ADDR_W-1:0] first;
+      logic [ADDR_W-1:0] last;
+      first = fill_entry[lane][DESC_ENTRY_W-1:16];
+      last = first + ADDR_W'(fill_entry[lane][15:0]) - ADDR_W'(fill_entry[lane][15:0] != '0);
+      prefetch_new[2*lane].func = func_q[fill_slot_q];
+      prefetch_new[2*lane].iova = first;
+      prefetch_new[2*lane+1].func = func_q[fill_slot_q];
+      prefetch_new[2*lane+1].iova = last;
+      if (fill_valid && fill_lanes[lane] && fill_prefetch) begin
+        prefetch_new_valid[2*lane]   = 1'b1;
+        prefetch_new_valid[2*lane+1] = first[ADDR_W-1:PAGE_SHIFT] != last[ADDR_W-1:PAGE_SHIFT];
+      end
+    end
+  end
+
+  always_comb begin
+    prefetch_pushes = '0;
+    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
+      prefetch_pushes = prefetch_pushes + ($clog2(PREFETCH_DEPTH) + 1)'(prefetch_new_valid[k]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_head_q  <= '0;
+      prefetch_tail_q  <= '0;
+      prefetch_count_q <= '0;
+    end else if (clear_all) begin
+      prefetch_head_q  <= '0;
+      prefetch_tail_q  <= '0;
+      prefetch_count_q <= '0;
+    end else begin
+      prefetch_tail_q <= prefetch_tail_q + $clog2(PREFETCH_DEPTH)'(prefetch_pushes);
+      prefetch_count_q <= prefetch_count_q + prefetch_pushes - ($clog2(
+        PREFETCH_DEPTH
+      ) + 1)'(prefetch_pop);
+      if (prefetch_pop) prefetch_head_q <= prefetch_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [$clog2(PREFETCH_DEPTH)-1:0] position;
+    position = prefetch_tail_q;
+    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
+      if (prefetch_new_valid[k]) begin
+        prefetch_fifo_q[position] <= prefetch_new[k];
+        position = position + 1'b1;
+      end
+    end
+  end
+
+  // Pages of a function in quiesce are dropped instead of sent
+
+  assign prefetch       = prefetch_fifo_q[prefetch_head_q];
+  assign prefetch_drop  = prefetch_count_q != '0 && quiesce_req[prefetch.func];
+  assign prefetch_valid = prefetch_count_q != '0 && !quiesce_req[prefetch.func];
+  assign prefetch_pop   = prefetch_drop || (prefetch_valid && prefetch_take);
+
+  // ===========================================================================
+  // Retire queue
+  // ===========================================================================
+
+  retire_t                   retire_fifo_q  [RETIRE_DEPTH];
+  logic    [READ_SLOT_W-1:0] retire_head_q;
+  logic    [READ_SLOT_W-1:0] retire_tail_q;
+  logic    [  READ_SLOT_W:0] retire_count_q;
+  retire_t                   retire_new;
+
+  // A parked slot waits for the retire of the read before it
+  always_comb begin
+    wake_push = 1'b0;
+    wake_slot = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (wake_valid && state_q[s] == S_PARKED && ring_q[s] == wake_ring
+          && start_q[s] == wake_start) begin
+        wake_push = 1'b1;
+        wake_slot = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign retire_push = wake_push || (fill_closing && fill_keep);
+
+  always_comb begin
+    logic [READ_SLOT_W-1:0] s;
+    s                 = wake_push ? wake_slot : fill_slot_q;
+    retire_new.slot   = s;
+    retire_new.ring   = ring_q[s];
+    retire_new.start  = start_q[s];
+    retire_new.finish = finish_q[s];
+    retire_new.error  = failed_q[s];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_head_q  <= '0;
+      retire_tail_q  <= '0;
+      retire_count_q <= '0;
+    end else if (clear_all) begin
+      retire_head_q  <= '0;
+      retire_tail_q  <= '0;
+      retire_count_q <= '0;
+    end else begin
+      if (retire_push) retire_tail_q <= retire_tail_q + 1'b1;
+      if (retire_valid && retire_take) retire_head_q <= retire_head_q + 1'b1;
+      retire_count_q <= retire_count_q + (READ_SLOT_W + 1)'(retire_push)
+                      - (READ_SLOT_W + 1)'(retire_valid && retire_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_push) retire_fifo_q[retire_tail_q] <= retire_new;
+  end
+
+  assign retire_valid = retire_count_q != '0;
+  assign retire       = retire_fifo_q[retire_head_q];
+
+  // ===========================================================================
+  // Pin releases
+  // ===========================================================================
+
+  logic                   unpin_found;
+  logic [READ_SLOT_W-1:0] unpin_pick;
+
+  always_comb begin
+    unpin_found = 1'b0;
+    unpin_pick  = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (unpin_q[s]) begin
+        unpin_found = 1'b1;
+        unpin_pick  = READ_SLOT_W'(s);
+      end
+    end
+  end
+
+  assign unpin_valid  = unpin_found;
+  assign unpin.ctx    = XL_CTX_W'(unpin_pick);
+  assign unpin.handle = handle_q[unpin_pick];
+
+  // ===========================================================================
+  // Slot state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q  <= '0;
+      pinned_q <= '0;
+      unpin_q  <= '0;
+      failed_q <= '0;
+      tagged_q <= '0;
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        state_q[s] <= S_FREE;
+        ring_q[s]  <= '0;
+        func_q[s]  <= '0;
+      end
+    end else if (clear_all) begin
+      stale_q  <= '0;
+      pinned_q <= '0;
+      unpin_q  <= '0;
+      failed_q <= '0;
+      tagged_q <= '0;
+      for (int s = 0; s < READ_SLOTS; s++) state_q[s] <= S_FREE;
+    end else begin
+      if (unpin_valid && unpin_take) unpin_q[unpin_pick] <= 1'b0;
+
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        logic stop;
+        stop = stale_q[s] || quiesce_req[func_q[s]];
+
+        // Ring kill and function quiesce
+        if (kill_valid && ring_q[s] == kill_ring && state_q[s] != S_FREE) begin
+          if (state_q[s] == S_PARKED) state_q[s] <= S_FREE;
+          else stale_q[s] <= 1'b1;
+        end
+        if (quiesce_req[func_q[s]] && state_q[s] != S_FREE && state_q[s] != S_PARKED
+            && state_q[s] != S_RETIRE) begin
+          stale_q[s] <= 1'b1;
+        end
+
+        case (state_q[s])
+          S_RESERVED: begin
+            if (slot_release && slot_release_id == READ_SLOT_W'(s)) begin
+              state_q[s] <= S_FREE;
+            end else if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
+              if (stale_q[s]) begin
+                state_q[s] <= S_FREE;
+              end else begin
+                state_q[s] <= (fetch_rec.func != FUNC_W'(PF_FUNC)) ? S_XREQ : S_ISSUE;
+              end
+            end
+          end
+          S_XREQ: begin
+            if (xreq_sent && xreq_slot_q == READ_SLOT_W'(s)) begin
+              state_q[s] <= S_XWAIT;
+            end else if (stop && !(xreq_valid_q && xreq_slot_q == READ_SLOT_W'(s))) begin
+              state_q[s] <= S_FREE;
+            end
+          end
+          S_XWAIT: begin
+            if (xrsp_mine && xrsp_slot == READ_SLOT_W'(s)) begin
+              if (xlate_rsp.status == XL_OK) begin
+                addr_q[s]   <= xlate_rsp.phys_addr;
+                handle_q[s] <= xlate_rsp.handle;
+                pinned_q[s] <= 1'b1;
+                if (stop) begin
+                  unpin_q[s]  <= 1'b1;
+                  pinned_q[s] <= 1'b0;
+                  state_q[s]  <= S_FREE;
+                end else begin
+                  state_q[s] <= S_ISSUE;
+                end
+              end else if (stop) begin
+                state_q[s] <= S_FREE;
+              end else begin
+                failed_q[s] <= 1'b1;
+                state_q[s]  <= S_FAULT;
+              end
+            end
+          end
+          S_ISSUE: begin
+            if (alloc_granted && alloc_slot_q == READ_SLOT_W'(s)) begin
+              tag_q[s]    <= alloc_tag;
+              tagged_q[s] <= 1'b1;
+              state_q[s]  <= S_ALLOC;
+            end else if (stop && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
+              unpin_q[s]  <= pinned_q[s];
+              pinned_q[s] <= 1'b0;
+              state_q[s]  <= S_FREE;
+            end
+          end
+          S_FAULT: begin
+            if (fault_push && fault_pick == READ_SLOT_W'(s)) state_q[s] <= S_FILL;
+          end
+          S_ALLOC: begin
+            if (done_push && done_slot == READ_SLOT_W'(s)) begin
+              failed_q[s] <= done.status != RD_OK;
+              state_q[s]  <= S_FILL;
+            end else if (mrd_valid_q && mrd_ready && mrd_slot_q == READ_SLOT_W'(s)) begin
+              state_q[s] <= S_ISSUED;
+            end
+          end
+          S_ISSUED: begin
+            // The tracker sends no done event once the function is in
+            // quiesce, and frees the tag itself.
+            if (done_push && done_slot == READ_SLOT_W'(s)) begin
+              failed_q[s] <= done.status != RD_OK;
+              state_q[s]  <= S_FILL;
+            end else if (quiesce_req[func_q[s]]) begin
+              unpin_q[s]  <= pinned_q[s];
+              pinned_q[s] <= 1'b0;
+              state_q[s]  <= S_FREE;
+            end
+          end
+          S_FILL: begin
+            if (fill_closing && fill_slot_q == READ_SLOT_W'(s)) begin
+              unpin_q[s]  <= pinned_q[s];
+              pinned_q[s] <= 1'b0;
+              tagged_q[s] <= 1'b0;
+              state_q[s]  <= fill_keep ? S_RETIRE : S_FREE;
+            end
+          end
+          S_RETIRE: begin
+            if (slot_park && slot_event_id == READ_SLOT_W'(s)) state_q[s] <= S_PARKED;
+            if (slot_free && slot_event_id == READ_SLOT_W'(s)) state_q[s] <= S_FREE;
+          end
+          S_PARKED: begin
+            if (wake_push && wake_slot == READ_SLOT_W'(s)) state_q[s] <= S_RETIRE;
+          end
+          default: begin
+            if (slot_take && slot_id == READ_SLOT_W'(s)) begin
+              state_q[s]  <= S_RESERVED;
+              ring_q[s]   <= slot_take_ring;
+              func_q[s]   <= slot_take_func;
+              stale_q[s]  <= 1'b0;
+              tagged_q[s] <= 1'b0;
+              failed_q[s] <= 1'b0;
+              pinned_q[s] <= 1'b0;
+            end
+          end
+        endcase
+
+        if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
+          ring_q[s]   <= fetch_rec.ring;
+          func_q[s]   <= fetch_rec.func;
+          start_q[s]  <= fetch_rec.start;
+          finish_q[s] <= fetch_rec.finish;
+          count_q[s]  <= fetch_rec.count;
+          chunk_q[s]  <= fetch_rec.chunk;
+          addr_q[s]   <= fetch_rec.addr;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Activity for the quiesce acknowledge
+  // ===========================================================================
+
+  always_comb begin
+    func_busy = '0;
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      if (state_q[s] != S_FREE && state_q[s] != S_PARKED && state_q[s] != S_RETIRE) begin
+        func_busy[func_q[s]] = 1'b1;
+      end
+      if (unpin_q[s]) func_busy[func_q[s]] = 1'b1;
+    end
+    if (fill_state_q != F_IDLE) func_busy[func_q[fill_slot_q]] = 1'b1;
+  end
+
+endmodule

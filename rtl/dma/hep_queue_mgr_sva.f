@@ -1,0 +1,1 @@
+rtl/dma/hep_queue_mgr_checker.sv

@@ -1,0 +1,460 @@
+// =============================================================================
+// hep_queue_mgr_wb.sv : descriptor writeback records and write requests
+// =============================================================================
+
+module hep_queue_mgr_wb
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic                clear_all,
+  input logic [NUM_FUNC-1:0] quiesce_req,
+
+  // Records
+  output logic                                  record_avail,
+  output logic    [            WB_RECORD_W-1:0] record_id,
+  input  logic                                  record_take,
+  input  logic                                  record_release,
+  input  logic    [            WB_RECORD_W-1:0] record_release_id,
+  input  logic                                  wb_drop_valid,
+  input  logic    [            WB_RECORD_W-1:0] wb_drop_record,
+  input  logic                                  wb_rec_valid,
+  input  wb_rec_t                               wb_rec,
+  input  logic    [DESC_BATCH*DESC_BYTES*8-1:0] wb_payload,
+
+  // Translation
+  output logic         xlate_req_valid,
+  output xlate_req_t   xlate_req,
+  input  logic         xlate_req_ready,
+  input  logic         xlate_rsp_valid,
+  input  xlate_rsp_t   xlate_rsp,
+  output logic         unpin_valid,
+  output pin_release_t unpin,
+  input  logic         unpin_take,
+
+  // Egress
+  output logic         mwr_valid,
+  output egress_req_t  mwr,
+  input  logic         mwr_ready,
+  output logic         mwr_data_valid,
+  output egress_data_t mwr_data,
+  input  logic         mwr_data_ready,
+
+  // Commit to the ring stage
+  output logic    commit_valid,
+  output commit_t commit,
+  input  logic    commit_take,
+  output logic    commit_empty,
+
+  output logic [NUM_FUNC-1:0] func_busy
+);
+
+  typedef enum logic [2:0] {
+    W_FREE     = 3'd0,
+    W_RESERVED = 3'd1,
+    W_XREQ     = 3'd2,
+    W_XWAIT    = 3'd3,
+    W_READY    = 3'd4,
+    W_SEND     = 3'd5,
+    W_COMMIT   = 3'd6
+  } record_state_e;
+
+  localparam int PAYLOAD_W = DESC_BATCH * DESC_BYTES * 8;
+
+  // ===========================================================================
+  // Record table
+  // ===========================================================================
+
+  record_state_e                  state_q  [WB_RECORDS];
+  logic          [    RING_W-1:0] ring_q   [WB_RECORDS];
+  logic          [    FUNC_W-1:0] func_q   [WB_RECORDS];
+  logic          [           3:0] count_q  [WB_RECORDS];
+  logic          [   CHUNK_W-1:0] chunk_q  [WB_RECORDS];
+  logic          [    ADDR_W-1:0] addr_q   [WB_RECORDS];
+  pin_handle_t                    handle_q [WB_RECORDS];
+  logic          [WB_RECORDS-1:0] pinned_q;
+  logic          [WB_RECORDS-1:0] unpin_q;
+  logic          [WB_RECORDS-1:0] fault_q;
+
+  logic          [WB_RECORDS-1:0] free_map;
+
+  always_comb begin
+    for (int k = 0; k < WB_RECORDS; k++) free_map[k] = state_q[k] == W_FREE && !unpin_q[k];
+  end
+
+  hep_queue_mgr_pick #(
+    .WIDTH (WB_RECORDS),
+    .GROUP (4),
+    .ROTATE(1'b0)
+  ) u_record_pick (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .request   (free_map),
+    .take      (record_take),
+    .pick_valid(record_avail),
+    .pick_index(record_id)
+  );
+
+  // Payloads wait in RAM until their write request is built
+  logic                   payload_read;
+  logic [WB_RECORD_W-1:0] payload_read_record;
+  logic [  PAYLOAD_W-1:0] payload_read_data;
+
+  hep_ram_1r1w #(
+    .DEPTH(WB_RECORDS),
+    .WIDTH(PAYLOAD_W)
+  ) u_payload (
+    .clk         (clk),
+    .read_i      (payload_read),
+    .read_addr_i (payload_read_record),
+    .read_data_o (payload_read_data),
+    .write_i     (wb_rec_valid),
+    .write_addr_i(wb_rec.record),
+    .write_data_i(wb_payload)
+  );
+
+  // ===========================================================================
+  // Translation
+  // ===========================================================================
+
+  logic                   xreq_found;
+  logic [WB_RECORD_W-1:0] xreq_pick;
+  logic                   xreq_valid_q;
+  logic [WB_RECORD_W-1:0] xreq_record_q;
+  logic                   xreq_sent;
+
+  always_comb begin
+    xreq_found = 1'b0;
+    xreq_pick  = '0;
+    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
+      if (state_q[k] == W_XREQ && !quiesce_req[func_q[k]]) begin
+        xreq_found = 1'b1;
+        xreq_pick  = WB_RECORD_W'(k);
+      end
+    end
+  end
+
+  assign xreq_sent        = xreq_valid_q && xlate_req_ready;
+  assign xlate_req_valid  = xreq_valid_q;
+  assign xlate_req.ctx    = XL_CTX_W'(WB_CTX_BASE) + XL_CTX_W'(xreq_record_q);
+  assign xlate_req.func   = func_q[xreq_record_q];
+  assign xlate_req.iova   = addr_q[xreq_record_q];
+  assign xlate_req.access = ACCESS_WRITE;
+  assign xlate_req.pin    = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xreq_valid_q  <= 1'b0;
+      xreq_record_q <= '0;
+    end else if (clear_all) begin
+      xreq_valid_q <= 1'b0;
+    end else begin
+      if (xreq_sent) xreq_valid_q <= 1'b0;
+      if (xreq_found && (!xreq_valid_q || xreq_sent)
+          && !(xreq_sent && xreq_pick == xreq_record_q)) begin
+        xreq_valid_q  <= 1'b1;
+        xreq_record_q <= xreq_pick;
+      end
+    end
+  end
+
+  logic                   xrsp_mine;
+  logic [WB_RECORD_W-1:0] xrsp_record;
+
+  assign xrsp_mine   = xlate_rsp_valid && xlate_rsp.ctx >= XL_CTX_W'(WB_CTX_BASE)
+                    && xlate_rsp.ctx < XL_CTX_W'(WB_CTX_BASE + WB_RECORDS);
+  assign xrsp_record = WB_RECORD_W'(xlate_rsp.ctx - XL_CTX_W'(WB_CTX_BASE));
+
+  // ===========================================================================
+  // Write request
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    E_IDLE = 2'd0,
+    E_READ = 2'd1,
+    E_REQ  = 2'd2,
+    E_DATA = 2'd3
+  } egress_state_e;
+
+  egress_state_e                   egress_state_q;
+  logic          [WB_RECORD_W-1:0] egress_record_q;
+  logic          [  PAYLOAD_W-1:0] egress_payload_q;
+  logic                            egress_beat_q;
+  logic                            egress_two_beats_q;
+  logic                            send_found;
+  logic          [WB_RECORD_W-1:0] send_pick;
+  logic                            egress_accept;
+  logic                            egress_last;
+
+  always_comb begin
+    send_found = 1'b0;
+    send_pick  = '0;
+    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
+      if (state_q[k] == W_READY && !quiesce_req[func_q[k]]) begin
+        send_found = 1'b1;
+        send_pick  = WB_RECORD_W'(k);
+      end
+    end
+  end
+
+  assign payload_read        = egress_state_q == E_IDLE && send_found && !clear_all;
+  assign payload_read_record = send_pick;
+  assign egress_accept       = mwr_valid && mwr_ready;
+  assign egress_last         = egress_beat_q || !egress_two_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_state_q  <= E_IDLE;
+      egress_record_q <= '0;
+      egress_beat_q   <= 1'b0;
+    end else if (clear_all) begin
+      egress_state_q <= E_IDLE;
+    end else begin
+      case (egress_state_q)
+        E_IDLE: begin
+          if (payload_read) begin
+            egress_record_q <= send_pick;
+            egress_state_q  <= E_READ;
+          end
+        end
+        E_READ: egress_state_q <= E_REQ;
+        E_REQ: begin
+          if (egress_accept) begin
+            egress_beat_q  <= 1'b0;
+            egress_state_q <= E_DATA;
+          end
+        end
+        default: begin
+          if (mwr_data_valid && mwr_data_ready) begin
+            egress_beat_q <= 1'b1;
+            if (egress_last) egress_state_q <= E_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // The record may be reused once its write is accepted, so the beats keep
+  // their own copy.
+  always_ff @(posedge clk) begin
+    if (egress_state_q == E_READ) begin
+      egress_payload_q   <= payload_read_data;
+      egress_two_beats_q <= count_q[egress_record_q] > 4'd4;
+    end
+  end
+
+  always_comb begin
+    mwr            = '0;
+    mwr.kind       = EG_MEM_WR;
+    mwr.func       = func_q[egress_record_q];
+    mwr.addr       = addr_q[egress_record_q];
+    mwr.byte_count = BYTE_COUNT_W'({count_q[egress_record_q], 4'd0});
+  end
+
+  assign mwr_valid = egress_state_q == E_REQ;
+  assign mwr_data_valid = egress_state_q == E_DATA;
+  assign mwr_data.data  = egress_beat_q ? egress_payload_q[PAYLOAD_W-1:DATA_W]
+                                        : egress_payload_q[DATA_W-1:0];
+  assign mwr_data.last = egress_last;
+
+  // ===========================================================================
+  // Commit queue
+  // ===========================================================================
+  // A record is committed once its write is accepted, or with an error after
+  // a translation fault. The queue holds one entry per record.
+
+  commit_t                   commit_fifo_q  [WB_RECORDS];
+  logic    [WB_RECORD_W-1:0] commit_head_q;
+  logic    [WB_RECORD_W-1:0] commit_tail_q;
+  logic    [  WB_RECORD_W:0] commit_count_q;
+  logic                      commit_push;
+  commit_t                   commit_new;
+  logic                      fault_found;
+  logic    [WB_RECORD_W-1:0] fault_pick;
+
+  always_comb begin
+    fault_found = 1'b0;
+    fault_pick  = '0;
+    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
+      if (state_q[k] == W_XWAIT && fault_q[k]) begin
+        fault_found = 1'b1;
+        fault_pick  = WB_RECORD_W'(k);
+      end
+    end
+  end
+
+  always_comb begin
+    logic [WB_RECORD_W-1:0] k;
+    k                 = (egress_state_q == E_REQ && egress_accept) ? egress_record_q : fault_pick;
+    commit_push       = (egress_state_q == E_REQ && egress_accept) || fault_found;
+    commit_new.record = k;
+    commit_new.ring   = ring_q[k];
+    commit_new.count  = count_q[k];
+    commit_new.chunk  = chunk_q[k];
+    commit_new.error  = !(egress_state_q == E_REQ && egress_accept);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_head_q  <= '0;
+      commit_tail_q  <= '0;
+      commit_count_q <= '0;
+    end else if (clear_all) begin
+      commit_head_q  <= '0;
+      commit_tail_q  <= '0;
+      commit_count_q <= '0;
+    end else begin
+      if (commit_push) commit_tail_q <= commit_tail_q + 1'b1;
+      if (commit_valid && commit_take) commit_head_q <= commit_head_q + 1'b1;
+      commit_count_q <= commit_count_q + (WB_RECORD_W + 1)'(commit_push)
+                      - (WB_RECORD_W + 1)'(commit_valid && commit_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_push) commit_fifo_q[commit_tail_q] <= commit_new;
+  end
+
+  assign commit_valid = commit_count_q != '0;
+  assign commit       = commit_fifo_q[commit_head_q];
+  assign commit_empty = commit_count_q == '0;
+
+  // ===========================================================================
+  // Pin releases
+  // ===========================================================================
+
+  logic                   unpin_found;
+  logic [WB_RECORD_W-1:0] unpin_pick;
+
+  always_comb begin
+    unpin_found = 1'b0;
+    unpin_pick  = '0;
+    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
+      if (unpin_q[k]) begin
+        unpin_found = 1'b1;
+        unpin_pick  = WB_RECORD_W'(k);
+      end
+    end
+  end
+
+  assign unpin_valid  = unpin_found;
+  assign unpin.ctx    = XL_CTX_W'(WB_CTX_BASE) + XL_CTX_W'(unpin_pick);
+  assign unpin.handle = handle_q[unpin_pick];
+
+  // ===========================================================================
+  // Record state
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pinned_q <= '0;
+      unpin_q  <= '0;
+      fault_q  <= '0;
+      for (int k = 0; k < WB_RECORDS; k++) begin
+        state_q[k] <= W_FREE;
+        func_q[k]  <= '0;
+      end
+    end else if (clear_all) begin
+      pinned_q <= '0;
+      unpin_q  <= '0;
+      fault_q  <= '0;
+      for (int k = 0; k < WB_RECORDS; k++) state_q[k] <= W_FREE;
+    end else begin
+      if (unpin_valid && unpin_take) unpin_q[unpin_pick] <= 1'b0;
+
+      for (int k = 0; k < WB_RECORDS; k++) begin
+        logic stop;
+        stop = quiesce_req[func_q[k]];
+        case (state_q[k])
+          W_FREE: begin
+            if (record_take && record_avail && record_id == WB_RECORD_W'(k)) begin
+              state_q[k]  <= W_RESERVED;
+              pinned_q[k] <= 1'b0;
+              fault_q[k]  <= 1'b0;
+            end
+          end
+          W_RESERVED: begin
+            if ((record_release && record_release_id == WB_RECORD_W'(k))
+                || (wb_drop_valid && wb_drop_record == WB_RECORD_W'(k))) begin
+              state_q[k] <= W_FREE;
+            end else if (wb_rec_valid && wb_rec.record == WB_RECORD_W'(k)) begin
+              state_q[k] <= (wb_rec.func != FUNC_W'(PF_FUNC)) ? W_XREQ : W_READY;
+            end
+          end
+          W_XREQ: begin
+            if (xreq_sent && xreq_record_q == WB_RECORD_W'(k)) begin
+              state_q[k] <= W_XWAIT;
+            end else if (stop && !(xreq_valid_q && xreq_record_q == WB_RECORD_W'(k))) begin
+              state_q[k] <= W_FREE;
+            end
+          end
+          W_XWAIT: begin
+            if (fault_q[k]) begin
+              if (commit_push && !(egress_state_q == E_REQ && egress_accept)
+                  && fault_pick == WB_RECORD_W'(k)) begin
+                state_q[k] <= W_COMMIT;
+              end
+            end else if (xrsp_mine && xrsp_record == WB_RECORD_W'(k)) begin
+              if (xlate_rsp.status == XL_OK) begin
+                addr_q[k]   <= xlate_rsp.phys_addr;
+                handle_q[k] <= xlate_rsp.handle;
+                if (stop) begin
+                  unpin_q[k] <= 1'b1;
+                  state_q[k] <= W_FREE;
+                end else begin
+                  pinned_q[k] <= 1'b1;
+                  state_q[k]  <= W_READY;
+                end
+              end else if (stop) begin
+                state_q[k] <= W_FREE;
+              end else begin
+                fault_q[k] <= 1'b1;
+              end
+            end
+          end
+          W_READY: begin
+            if (payload_read && send_pick == WB_RECORD_W'(k)) begin
+              state_q[k] <= W_SEND;
+            end else if (stop) begin
+              unpin_q[k]  <= pinned_q[k];
+              pinned_q[k] <= 1'b0;
+              state_q[k]  <= W_FREE;
+            end
+          end
+          W_SEND: begin
+            // The pin is released when egress accepts the write
+            if (egress_state_q == E_REQ && egress_accept && egress_record_q == WB_RECORD_W'(k)) begin
+              unpin_q[k]  <= pinned_q[k];
+              pinned_q[k] <= 1'b0;
+              state_q[k]  <= W_COMMIT;
+            end
+          end
+          default: begin
+            if (record_release && record_release_id == WB_RECORD_W'(k)) state_q[k] <= W_FREE;
+          end
+        endcase
+
+        if (wb_rec_valid && wb_rec.record == WB_RECORD_W'(k)) begin
+          ring_q[k]  <= wb_rec.ring;
+          func_q[k]  <= wb_rec.func;
+          count_q[k] <= wb_rec.count;
+          chunk_q[k] <= wb_rec.chunk;
+          addr_q[k]  <= wb_rec.addr;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Activity for the quiesce acknowledge
+  // ===========================================================================
+
+  always_comb begin
+    func_busy = '0;
+    for (int k = 0; k < WB_RECORDS; k++) begin
+      if (state_q[k] != W_FREE || unpin_q[k]) func_busy[func_q[k]] = 1'b1;
+    end
+  end
+
+endmodule
