@@ -162,6 +162,9 @@ module tb_hep_xlate #(
     end
   endfunction
 
+  // Functions that have seen an invalidation
+  bit inval_seen[NUM_FUNC];
+
   // Lookups waiting for a response
   int outstanding;
 
@@ -608,7 +611,6 @@ module tb_hep_xlate #(
   } command_t;
 
   command_t          commands               [bit        [31:0]];
-  bit                inval_seen             [NUM_FUNC];
   bit                allow_discard;
   lookup_item        history                [       $];
   bit         [31:0] cookie_next = 32'h1000;
