@@ -363,7 +363,9 @@ AER registers with the header of the TLP, and sends the error message that the
 severity registers select, subject to the reporting enables of Device Control
 and the Command register's SERR# Enable. An unsupported request that is
 non-posted and an unexpected completion are advisory non-fatal errors when
-their severity is non-fatal, and are then signalled with ERR_COR.
+their severity is non-fatal. They are then signalled with ERR_COR, only when
+Correctable Error Reporting Enable is set and the Advisory Non-Fatal Error
+Mask, which is set at reset, is clear.
 
 BAR map
 =======
@@ -1203,9 +1205,11 @@ Each port's packet buffer has 256 blocks of 256 bytes. A frame takes
 ``ceil(length / 256)`` blocks from a free list as it arrives, and returns them
 when its outcome is decided and it has left the buffer. A frame that finds no
 free block is truncated and dropped under RX overflow. A delivered frame
-whose function already holds more than ``PB_CAP`` blocks, or more RX contexts
-than ``RX_CTX_CAP``, is dropped under RX overflow, so that one function cannot
-hold the buffer of the port.
+whose function already holds more than ``PB_CAP`` blocks is dropped under RX
+overflow, so that one function cannot hold the buffer of the port. RX DMA has
+32 frame contexts. A frame whose function already holds ``RX_CTX_CAP`` of them
+while others are free is dropped under RX overflow. While every context is
+busy, frames wait in the packet buffer.
 
 Interrupts
 ==========

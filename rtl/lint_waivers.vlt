@@ -85,3 +85,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_fetch.sv" -match "*'done'*"
 // The checker reads only the context of descriptor requests and responses
 lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_checker.sv" -match "*'dmarx_qmgr_desc_req'*"
 lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_checker.sv" -match "*'qmgr_dmarx_desc_rsp'*"
+
+// The lite build has no ACL, so nothing reads the classifier's ACL lookup
+lint_off -rule UNUSEDSIGNAL -file "*/hep_top.sv" -match "*'cls_acl_lookup_*"

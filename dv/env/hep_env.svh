@@ -215,6 +215,25 @@ class hep_env;
     cfg_write(f, 12'h004, (f == 0) ? 32'h0000_0106 : 32'h0000_0004);
   endtask
 
+  // Initiate Function Level Reset in the VF's Device Control
+  task vf_flr(int f);
+    cfg_write(f, 12'h048, 32'h0000_8000, 4'b0010);
+  endtask
+
+  // Polls VF_ID until the VF's BAR answers again, returns the cycle it did
+  task wait_vf_ready(int f, int timeout, output longint unsigned ready_cycle,
+                     output bit ready);
+    longint unsigned start = vif.cycle;
+    ready = 0;
+    while (vif.cycle < start + timeout && !ready) begin
+      bit [63:0] data;
+      bit [2:0] status;
+      mmio_read_raw(bar_address(f, 20'h0), 8, data, status);
+      ready = status == 3'b000 && data[6:0] == f;
+    end
+    ready_cycle = vif.cycle;
+  endtask
+
   // ===========================================================================
   // Interrupts and fault queue
   // ===========================================================================
@@ -285,15 +304,54 @@ class hep_env;
   endtask
 
   // ===========================================================================
+  // Invalidation commands
+  // ===========================================================================
+
+  // Builds the command and queues it with the write of INV_RECORD
+  task invalidate(int f, int scope, bit [63:0] iova, longint unsigned bytes,
+                  bit [31:0] cookie, bit [63:0] record, bit queue = 1);
+    mmio_write(0, 20'h18000, {cookie, 22'h0, 2'(scope), 1'b0, 7'(f)});
+    mmio_write(0, 20'h18008, iova);
+    mmio_write(0, 20'h18010, bytes);
+    if (queue) mmio_write(0, 20'h18018, record);
+  endtask
+
+  // Index in the host write record of the completion record at address, or -1
+  function int record_write(bit [63:0] address, bit [31:0] cookie);
+    foreach (host.writes[i])
+      if (host.writes[i].address == address && host.writes[i].bytes.size() == 8 &&
+          {host.writes[i].bytes[3], host.writes[i].bytes[2], host.writes[i].bytes[1],
+           host.writes[i].bytes[0]} == cookie)
+        return i;
+    return -1;
+  endfunction
+
+  task wait_record(bit [63:0] address, bit [31:0] cookie, int timeout, output int index);
+    longint unsigned start = vif.cycle;
+    index = record_write(address, cookie);
+    while (index < 0 && vif.cycle < start + timeout) begin
+      wait_cycles(4);
+      index = record_write(address, cookie);
+    end
+    if (hep_check::ok(index >= 0, $sformatf("no completion record for cookie %0h within %0d cycles",
+                                            cookie, timeout)))
+      hep_check::equal({host.writes[index].bytes[7], host.writes[index].bytes[6],
+                        host.writes[index].bytes[5], host.writes[index].bytes[4]}, 1,
+                       "completion record bytes 4 to 7");
+  endtask
+
+  // ===========================================================================
   // Classification settings
   // ===========================================================================
 
   task instance_map(int port, int vlan, int f, bit valid = 1);
     mmio_write(0, 20'h50000 + 20'(8 * (port * 4096 + vlan)), (valid << 8) | f);
+    flush_writes();
   endtask
 
   task default_action(int f, action_kind_e kind, int local_queue = 0);
     mmio_write(0, 20'h60000 + 20'(8 * f), (local_queue << 8) | kind);
+    flush_writes();
   endtask
 
   // Queues a flow command in the window of f and checks its result
@@ -320,6 +378,37 @@ class hep_env;
     end
   endtask
 
+  // Queues a flow command without waiting for its result
+  task flow_queue(int window, flow_key_t key, action_kind_e kind, int local_queue,
+                  flow_op_e op, bit [15:0] cookie);
+    bit [19:0] base = (window == 0) ? 20'h40000 : 20'h00200;
+    bit [63:0] words[5];
+    hep_ref_model::words_of_key(key, words);
+    for (int i = 0; i < 5; i++) mmio_write(window, base + 20'(8 * i), words[i]);
+    mmio_write(window, base + 20'h28, (local_queue << 8) | kind);
+    mmio_write(window, base + 20'h30, (cookie << 16) | op);
+  endtask
+
+  // Pops every result of a window and compares them in order with the model
+  task flow_results_expect(int window, string what);
+    bit [19:0] base = (window == 0) ? 20'h40000 : 20'h00200;
+    bit [63:0] result;
+    int popped = 0;
+    forever begin
+      mmio_read(window, base + 20'h40, result);
+      if (!result[63] || popped > FLOW_RESULT_DEPTH) break;
+      popped++;
+      if (hep_check::ok(model.flow_results[window].size() > 0,
+                        $sformatf("%s: result of cookie %0h not expected", what, result[31:16]))) begin
+        bit [31:0] expected = model.flow_results[window].pop_front();
+        hep_check::equal(result[31:16], expected[31:16], {what, ": result cookie"});
+        hep_check::equal(result[2:0], expected[2:0], {what, ": result code"});
+      end
+    end
+    hep_check::equal(model.flow_results[window].size(), 0, {what, ": results expected and not read"});
+    model.flow_results[window].delete();
+  endtask
+
   task acl_commit(int rule, bit [63:0] value[5], bit [63:0] mask[5], action_kind_e kind,
                   int local_queue = 0, bit valid = 1);
     for (int i = 0; i < 5; i++) begin
@@ -328,6 +417,14 @@ class hep_env;
     end
     mmio_write(0, 20'h70050, (local_queue << 8) | kind);
     mmio_write(0, 20'h70058, (valid << 16) | rule);
+    flush_writes();
+  endtask
+
+  // A read returns only after every earlier posted write has taken effect,
+  // so traffic sent after it sees the new settings, as the model assumes
+  task flush_writes();
+    bit [63:0] unused_value;
+    mmio_read(0, 20'h00000, unused_value);
   endtask
 
   // ===========================================================================
@@ -361,7 +458,7 @@ class hep_env;
       if (!done) return;
       for (int c = 0; c < NUM_COUNTERS; c++)
         hep_check::equal(values[c], model.counters[f][c],
-                         $sformatf("counter %s of row %0d", counter_e'(c), f));
+                         $sformatf("counter %0d %s of row %0d", c, counter_e'(c), f));
     end
   endtask
 

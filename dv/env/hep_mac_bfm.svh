@@ -75,7 +75,9 @@ class hep_mac_rx_driver;
         current = queue.pop_front();
         beat_index = 0;
         current.sof_cycle = vif.cycle;
-        if (next_start < now) next_start = now;
+        // Starts fall on whole cycles. A lag of less than a cycle is kept, so
+        // that back-to-back frames average exactly the line rate.
+        if (next_start + NINTHS_PER_CYCLE <= now) next_start = now;
         next_start += 9 * (current.length() + WIRE_OVERHEAD);
         void'(started.try_put(current));
       end
@@ -127,6 +129,7 @@ class hep_mac_tx_sink;
   mailbox #(hep_frame) arrivals = new();
   byte unsigned      bytes[$];
   bit                in_frame;
+  int                frame_gaps;
   longint unsigned   first_cycle;
   longint unsigned   stall_cycles = 0;
 
@@ -149,8 +152,9 @@ class hep_mac_tx_sink;
         continue;
       end
       if (valid === 1'b1 && !ready) stall_cycles++;
-      if (in_frame) hep_check::ok(valid === 1'b1,
-                                $sformatf("mac%0d_tx_tvalid low in_frame a frame", port));
+      // Forwarded frames may pause between beats, host frames may not. The
+      // scoreboard tells them apart, so gaps are only counted here.
+      if (in_frame && valid !== 1'b1) frame_gaps++;
       if (valid === 1'b1)
         hep_check::ok(vif.mac_tx_tuser[port] === 1'b0,
                       $sformatf("mac%0d_tx_tuser asserted", port));
@@ -164,6 +168,7 @@ class hep_mac_tx_sink;
     int count = 0;
     if (!in_frame) begin
       bytes.delete();
+      frame_gaps = 0;
       in_frame = 1;
       first_cycle = vif.cycle;
     end
@@ -177,6 +182,7 @@ class hep_mac_tx_sink;
       frame.port = port;
       frame.sof_cycle = first_cycle;
       frame.done_cycle = vif.cycle;
+      frame.gap_cycles = frame_gaps;
       received.push_back(frame);
       void'(arrivals.try_put(frame));
       in_frame = 0;

@@ -44,7 +44,7 @@ UNIT_TESTS = {
     "dma_rx":      "dma_rx_mixed",
     "dma_tx":      "dma_tx_mixed",
     "flow_table":  "flow_random",
-    "classify":    "-",
+    "classify":    "classify_random",
     "queue_mgr":   "-",
 }
 

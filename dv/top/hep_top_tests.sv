@@ -32,7 +32,11 @@ package hep_top_tests_pkg;
         "reset_mid_traffic": reset_mid_traffic();
         "backpressure":      backpressure();
         "burst_min_frames":  burst_min_frames();
-        default: hep_check::fail($sformatf("unknown test %s", name));
+        default: begin
+          bit known;
+          run_more(name, known);
+          if (!known) hep_check::fail($sformatf("unknown test %s", name));
+        end
       endcase
       sample_coverage();
     endtask
@@ -240,11 +244,21 @@ package hep_top_tests_pkg;
       env.cfg_expect(0, 12'h104, 32'h0010_0000, 32'h0010_0000, "AER unsupported request status");
       env.cfg_expect(0, 12'h11C, 32'h0000_0001, '1, "AER header log dword 0 of the UR request");
       env.cfg_expect(0, 12'h124, 32'h9000_0000, '1, "AER header log dword 2 of the UR request");
+      // A UR of a non-posted request is an advisory non-fatal error. The
+      // Advisory Non-Fatal Error Mask is set at reset, so no message yet.
+      env.wait_cycles(50);
+      hep_check::equal(env.monitor.messages.size(), 0, "error messages with the advisory mask set");
+
+      // Correctable reporting on and the advisory mask clear: ERR_COR
+      env.cfg_write(0, 12'h048, 32'h0000_0001, 4'b0001);
+      env.cfg_write(0, 12'h114, 32'h0000_0000);
+      env.mmio_read_raw(64'h0000_0000_9000_0000, 4, value, status);
+      hep_check::equal(status, 3'b001, "second MRd to no BAR");
       env.wait_cycles(50);
       hep_check::ok(env.monitor.messages.size() > 0 &&
                     env.monitor.messages[0].requester_id == {env.bus, 8'h00} &&
-                    env.monitor.messages[0].message_code inside {MSG_ERR_COR, MSG_ERR_NONFATAL},
-                    "error message with the PF requester ID after the UR");
+                    env.monitor.messages[0].message_code == MSG_ERR_COR,
+                    "ERR_COR with the PF requester ID after the UR");
 
       // A poisoned write to SCRATCH is dropped and logged
       env.cfg_write(0, 12'h104, '1);
@@ -920,6 +934,8 @@ package hep_top_tests_pkg;
                2 * frames, rate, inserts,
                (hep_check::errors == 0) ? "every frame counted once" : "mismatches seen, target not met");
     endtask
+
+`include "hep_top_tests_more.sv"
 
   endclass
 

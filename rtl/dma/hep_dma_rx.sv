@@ -219,7 +219,11 @@ module hep_dma_rx
   end
 
   assign intake_disabled = !func_open[intake_frame_q.func];
-  assign intake_over_cap = (held_view[intake_frame_q.func] >= cap_view[intake_frame_q.func]);
+  // The cap drops a frame only while other contexts are free. With every
+  // context busy the frame waits in the packet buffer, because a drop there
+  // would turn an ordinary miss burst into loss.
+  assign intake_over_cap = (held_view[intake_frame_q.func] >= cap_view[intake_frame_q.func])
+                         && (|ctx_free);
   assign intake_drop     = intake_valid_q && (intake_disabled || intake_over_cap);
 
   always_comb begin
