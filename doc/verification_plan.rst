@@ -32,21 +32,21 @@ The models of the environment are listed below.
    * - ``hep_tlp``
      - TLP fields, encode to the link byte stream and decode from it. MRd and MWr with 3 and 4 DW headers, CfgRd0/1 and CfgWr0/1, Cpl and CplD, messages. Header dwords are big endian as on the link, and byte 0 of the stream is bits 7:0 of a beat.
    * - ``hep_rc_driver``
-     - Root complex. Sends TLPs on ``pcie_rx_*``, one start per beat with the header at byte 0 and ``eop_dw`` set, and holds 8 non-posted credits that ``pcie_np_credit_return`` gives back. Posted requests and completions pass a non-posted request that waits for a credit. Matches completions to its requests by tag.
+     - Root complex. Sends TLPs on ``pcie_rx_*``, one start per beat with the header at byte 0 and ``eop_dw`` set, and holds 8 non-posted credits that ``pcie_np_credit_return`` gives back. Posted requests and completions pass a non-posted request that waits for a credit. Matches completions to its requests by tag, and notes the cycle at which the block accepted the last host completion of each function.
    * - ``hep_link_credits``
      - Link partner's receive buffers. Drives the six cumulative limits and the infinite flags, returns credits 8 to 64 cycles after each TLP, and can freeze any kind (starvation).
    * - ``hep_tx_monitor``
-     - Drives ``pcie_tx_ready`` with random backpressure, rebuilds TLPs, checks the stream rules and the credit limits, and dispatches reads to the host, writes to host memory and completions to the root complex.
+     - Drives ``pcie_tx_ready`` with random backpressure, rebuilds TLPs, checks the stream rules and the credit limits, and dispatches reads to the host, writes to host memory and completions to the root complex. A test can forbid requests with a function's requester ID from a given cycle on.
    * - ``hep_host_mem``
      - Sparse byte-addressed host memory with page allocators below and above 4 GB, a record of every write in link order, and error injection on reads (poison, UR, CA, no completion).
    * - ``hep_host_responder``
-     - Serves the block's reads after a latency of 450 cycles plus up to 40 cycles of jitter. Completions are split at random 64-byte boundaries (256 bytes at most) and interleaved across tags. Data is read from host memory when each completion leaves.
+     - Serves the block's reads after a latency of 450 cycles plus up to 40 cycles of jitter. Completions are split at random 64-byte boundaries (256 bytes at most) and interleaved across tags. Data is read from host memory when each completion leaves. Reads can be held by function, by address range or all together, and are served once the hold is released.
    * - ``hep_page_table``
      - Builds the design's page tables in host memory (1 to 3 levels, 4 KB, 2 MB and 1 GB leaves, read and write permissions) and walks them as the specification describes.
    * - ``hep_mac_rx_driver``
      - One per port. Sends frames with the start-of-frame flag on the first beat and the error flag with ``tlast``, either at 100 GbE line rate, back to back, or with a fixed gap.
    * - ``hep_mac_tx_sink``
-     - One per port. Random ``tready``, frame collection, and the rules on ``tkeep``, ``tuser`` and gaps inside a frame.
+     - One per port. Random ``tready``, frame collection, the rules on ``tkeep`` and ``tuser``, and a count of the idle cycles inside each frame.
    * - ``hep_ref_model``
      - Reference model, section 2.
    * - ``hep_scoreboard``
@@ -79,7 +79,9 @@ The state that the model keeps is listed below.
    * - State
      - Contents
    * - Configuration
-     - Captured bus number, Memory Space and Bus Master Enable per function, MSI-X Enable and Function Mask, VF Enable, VF MSE, NumVFs (values above 64 taken as 64, writes ignored while VF Enable is set), Max_Payload_Size and Max_Read_Request_Size of the PF.
+     - Captured bus number, Memory Space and Bus Master Enable per function, MSI-X Enable and Function Mask, VF Enable, VF MSE, NumVFs (values above 64 taken as 64, writes ignored while VF Enable is set), Max_Payload_Size and Max_Read_Request_Size of the PF. A VF FLR, and every VF when VF Enable is cleared, resets the VF's configuration, rings, MSI-X table, mailbox, flow entries and flow results.
+   * - Mailboxes
+     - Both messages and both pending bits of every VF, as each side may write them.
    * - Translation
      - ``XL_ROOT`` and ``XL_CTRL`` per function. A VF transfer is translated by walking the host's tables at the time of the transfer. The PF is not translated.
    * - Queues
@@ -133,6 +135,14 @@ and the first fault gives the drop reason, writeback status 2 and one fault
 record. A TX descriptor is checked for length (status 4), translated for a
 read, and its frame is read from host memory at the ``TAIL`` write.
 
+Two outcomes depend on timing that the model cannot know. A frame that the
+model delivers can be dropped under RX overflow when the packet buffer or the
+function's share of it is full. The tests that load a ring find the delivered
+frames from the ring's writebacks and data, count the others as RX overflow,
+and redo the model's delivery into that ring before the comparison. A
+descriptor that a VF reset cuts before its writeback is withdrawn from the
+model and counted under no counter.
+
 The scoreboard checks the items below.
 
 .. list-table::
@@ -142,7 +152,7 @@ The scoreboard checks the items below.
    * - Item
      - Check
    * - MAC TX frames
-     - Every frame leaving a port equals exactly one forwarded or TX frame that the model sends to that port. None is missing at the end. Order across frames is not checked.
+     - Every frame leaving a port equals exactly one forwarded or TX frame that the model sends to that port. None is missing at the end. A TX frame has no idle cycle between its beats, and a forwarded frame may have some. Order across frames is not checked.
    * - Writebacks
      - Every used descriptor is written back with its buffer address, status, done flag and zero reserved bytes. Length is checked for every status except delivered.
    * - RX data
@@ -195,6 +205,36 @@ except ``env_selftest``.
      - MAC TX ready 30%, PCIe TX ready 60%, small posted and non-posted credit buffers and finite completion credits. Non-posted starvation while 8 frames are delivered into buffers whose pages and descriptors were used before (posted TLPs must still leave), posted starvation with 60 frames in both directions, and completion starvation across an MMIO read. Nothing is lost.
    * - ``burst_min_frames``
      - 1,000 minimum frames on each port at line rate (``+FRAMES`` changes it), a third forwarded by flow entries, a third dropped by an ACL rule and a third by the default action, with one flow insert through the PF window every 256 cycles. Every row of the counters and the sum of outcomes equal the frames sent.
+   * - ``vf_flr_reads``
+     - VF 1 with four 9,000-byte TX frames and an RX descriptor fetch whose reads the host holds, while VF 2 receives 60 frames. FLR of VF 1, a UR for its BAR during the reset, then the held completions. No request with VF 1's requester ID more than 1,000 cycles (a test bound) after the FLR is accepted, no unexpected completion counted, the reset over within 2,048 cycles of the last completion (polled through ``VF_ID``, with one poll interval allowed), rings disabled with ``HEAD`` and ``TAIL`` 0, ``QMAP`` and ``XL_ROOT`` kept, MSI-X entry, command register and MSI-X control at reset values. Then VF 3 with ``CPL_TIMEOUT`` at 3,000 cycles: the reset over within 2,048 cycles of the timeout, and each completion released after it counted as unexpected and logged in AER. VF 2's deliveries, counters and writebacks are unaffected.
+   * - ``vf_enable_clear``
+     - Four VFs with rings, flow entries, mailbox messages and traffic. Clearing VF Enable: UR for a VF's configuration and memory reads, frames dropped as VF disabled. After VF Enable is set again, every VF has its rings disabled at 0, ``QMAP`` kept, command register, MSI-X control, MSI-X entry, mailbox and ``FC_RESULT`` at reset values, and a frame matching an old flow entry takes the default action.
+   * - ``hot_reset``
+     - Eight 9,000-byte RX frames and six TX frames in DMA, then a ``pcie_hot_reset`` pulse and a CfgRd0 presented in the next cycle, which must be accepted in that cycle and completed with SC. Frames sent across the pulse are whole TX frames. Configuration reads before any CfgWr0 carry bus 0 and show command, BARs, Device Control, MSI-X, SR-IOV control and NumVFs at reset values, and VF 1 is gone. After enumeration, BAR0 registers and counter rows 0 to 2 are cleared, and traffic runs again.
+   * - ``invalidate_pinned``
+     - A 9,000-byte frame into three warm pages of VF 1. Once its first write to page 1 is seen, page 1 is remapped and a single-page invalidation is queued. The completion record follows the last write under the old page in link order, within 512 cycles, and no write goes to the old page after it. The next frame into page 1 lands in the new page.
+   * - ``invalidate_large_page``
+     - Two frames through a 2 MB leaf, then the leaf is split into 4 KB pages with one of them moved, and that page is invalidated. A frame into the moved page lands in the new page and one into another page of the leaf in the old place. No write goes to the old 4 KB page after the record.
+   * - ``invalidate_range_unrelated``
+     - VF 1 TX frames held on port 0 by a stalled MAC and forwarded traffic, 60 frames of 1,500 bytes into one ring, and one 9,000-byte frame into a three-page range of another ring. A range invalidation of that range, queued at its first write, completes within 512 cycles of the last write into the range and before the TX frames leave.
+   * - ``walk_poisoned``
+     - Walk reads of five buffers fail: poisoned at levels 3, 2 and 1, UR at level 1 and CA at level 2. Each frame is dropped under table read error with writeback status 2 and a fault record of reason 4, and the next frames are delivered.
+   * - ``flow_reset_queued``
+     - While both ports carry minimum frames of VF 2, eight PF inserts for VF 2 and six VF 1 inserts are queued back to back, then VF 1 gets an FLR. No result of VF 1 is left, the PF results come in order, VF 1's ``FC_STATUS`` shows no discard, VF 1's keys take the default action and the PF's entries for VF 2 hit.
+   * - ``mailbox``
+     - PF to VF and VF to PF messages of VF 1 and VF 2 with both views of ``PF_MSG``, ``VF_MSG`` and ``MBX_CTRL``, writes to the other side's message ignored, writes of 0 without effect, each set and clear, ``MBX_PENDING``, one message on VF vector 0 or PF vector 1 per set, a masked VF vector held in its PBA bit and sent on unmask, and an FLR of VF 2 clearing both directions.
+   * - ``snapshot_under_traffic``
+     - Port 0 sends VF 1 flow drops, ACL drops and malformed frames in a fixed rotation at line rate, port 1 sends forwarded frames of VF 2, and row 1 is read by snapshots throughout. Each count lies between the model's count of frames ended 1,000 cycles (a test bound) before the request and its count at done, never falls, and the three drop counts differ as at one instant of the rotation. A request of row 2 replaced by one of row 1 returns row 1.
+   * - ``rx_overflow``
+     - With every host read held and posted credits starved, 120 frames of 1,024 bytes for one ring (480 blocks). Some are dropped under RX overflow, every frame has exactly one outcome, and ``PB_STATUS`` stays within 256 blocks. Then with ``PB_CAP`` of VF 1 at 16 blocks, 30 frames of VF 1 and 24 of VF 2 under the same stall: VF 1 loses frames and VF 2 none.
+   * - ``rx_one_ring_rate``
+     - Frames of 252 bytes (256 with FCS) at line rate into one ring of VF 1 (``+FRAMES``, 400 by default), with one buffer in twenty in a cold page and the others in pages that warm-up frames translated. Every frame is delivered or dropped under RX overflow, and the delivered rate is measured.
+   * - ``tx_jumbo_rings``
+     - Four TX rings of two VFs on both ports, six 9,000-byte frames each (``+FRAMES``) in cold read-only pages, all posted at once. Every frame is sent whole and written back.
+   * - ``rx_jumbo_cold``
+     - 40 frames of 9,000 bytes (``+FRAMES``) at line rate into one ring, with descriptors posted as the frames start so that no buffer page is translated. Every frame is delivered or dropped under RX overflow, and the overflow drops are counted.
+   * - ``classify_rate_acl_drop``
+     - 2,000 minimum frames on each port at line rate (``+FRAMES``), every one dropped by one ACL rule, with a flow insert or delete through the PF window every 256 cycles. Every counter row equals the model, with frames the block could not take counted as RX overflow.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target
@@ -216,6 +256,30 @@ counts as met only when the test that measures it passes.
      - Offered rate of the second part of ``rx_one_vf`` with every frame delivered
      - 45.3 Mpps for 256-byte frames
      - Not met yet, the test does not pass
+   * - RX delivery into one ring
+     - Delivered rate of ``rx_one_ring_rate`` at 1 µs reads and one miss in twenty
+     - 45.3 Mpps for 256-byte frames
+     - Met, 45.3 Mpps with no frame lost (``make test TESTS=top/rx_one_ring_rate``)
+   * - Classification with ACL drops
+     - Offered rate of ``classify_rate_acl_drop`` with every frame counted as an ACL drop
+     - 297.6 Mpps with one flow command every 256 cycles
+     - Met, 297.6 Mpps with no RX overflow (``make test TESTS=top/classify_rate_acl_drop``)
+   * - 9 KB frames on cold translations
+     - RX overflow drops in ``rx_jumbo_cold``
+     - 0 of 40 frames
+     - Not met, 9 of 40 frames dropped (``make test TESTS=top/rx_jumbo_cold``)
+   * - 9 KB TX frames on several rings
+     - Frames sent in ``tx_jumbo_rings``
+     - 24 of 24
+     - Met, 24 sent in 45,426 cycles (``make test TESTS=top/tx_jumbo_rings``)
+   * - Invalidation latency
+     - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
+     - 512 cycles
+     - Met, 1 cycle in each (``make test TESTS='top/invalidate_(pinned|range_unrelated)'``)
+   * - FLR quiesce
+     - Cycles from the last completion, or the timeout, of a VF's reads to the end of its reset in ``vf_flr_reads``
+     - 2,048 cycles
+     - Not measured, the reset does not end (the test fails). The other VFs' delivery rate during an FLR is not measured by any test.
 
 Note that the delivery measurement keeps sixteen buffers to a 4 KB page, so at
 most one frame in sixteen (6.25%) can miss the IOTLB. The requirement states
@@ -247,7 +311,7 @@ data file (``dv/top/verilate.sh``).
      - Posted, non-posted and completion header credits starved
 
 The split cover point records only whether split and whole reads occurred,
-not the number of parts, and the drop reason RX overflow has no test yet.
+not the number of parts.
 
 Design-review cases
 ===================
@@ -267,31 +331,31 @@ without a test is written as such.
      - ``desc_single``, with a bound of two host round trips, the writeback timer and 1,000 cycles
    * - DR-02
      - One ring at 256-byte line rate at 1 µs latency
-     - Second part of ``rx_one_vf`` (200 frames into one ring)
+     - ``rx_one_ring_rate`` (95% IOTLB hits), and the second part of ``rx_one_vf``
    * - DR-03
      - Back-to-back 9 KB TX frames on several rings
-     - No test yet
+     - ``tx_jumbo_rings``
    * - DR-04
      - Flow inserts queued across a VF FLR
-     - No test yet (FLR is not driven by these tests)
+     - ``flow_reset_queued``
    * - DR-05
      - Single-page invalidation inside a 2 MB leaf
-     - No test yet (invalidation is not driven by these tests)
+     - ``invalidate_large_page``
    * - DR-06
      - Frame in the first cycle after reset, frame cut by reset
      - ``reset_mid_traffic``
    * - DR-07
      - 9 KB frames on cold translations
-     - Partly ``rx_one_vf`` (one 9,000-byte frame on cold pages), no overflow target measured
+     - ``rx_jumbo_cold``, cold pages only (the 95% hits of the finding are not set up)
    * - DR-08
      - Every frame dropped by one ACL rule at 297.6 Mpps
-     - Partly ``burst_min_frames`` (a third of the frames dropped by the ACL, all counters exact)
+     - ``classify_rate_acl_drop``
    * - DR-09
      - Inserts at 90% table load with 297.6 Mpps of lookups
      - Partly ``burst_min_frames`` (one insert every 256 cycles at low load)
    * - DR-10
      - Range invalidation with unrelated pinned traffic
-     - No test yet
+     - ``invalidate_range_unrelated``
 
 Open questions
 ==============
@@ -338,7 +402,24 @@ present choice is given for each.
     clears ``HEAD`` and ``TAIL``. The model clears only on a rise.
 15. Reset value of the MSI-X vector control mask. The model takes 1, as the
     PCI Express Base Specification does, and the tests program every vector
-    they use.
+    they use. The reset tests expect 1 after a VF reset.
+16. A TX descriptor cut by a VF reset. The model neither counts it nor
+    expects its writeback.
+17. Completions that arrive while a VF reset waits for its tags are discarded
+    and are not unexpected completions. Only completions after a timeout are.
+    ``vf_flr_reads`` checks both.
+18. Whether ``pcie_rx_ready`` may drop after a hot reset, and when the first
+    access after a hot reset is due. The test takes the cycle after the pulse
+    and expects the request to be accepted there.
+19. Completer ID after a hot reset and before any CfgWr0 (see 11). The test
+    expects bus 0, since a hot reset clears the bus number.
+20. A second VF setting VF_TO_PF while another VF's bit is still set. The test
+    expects a new message on PF vector 1 for each set.
+21. Order in which one port's drops are counted. ``snapshot_under_traffic``
+    takes that a port's verdicts are counted in arrival order.
+22. A fault record for a translation that a VF's own reset cut. In the runs so
+    far the block writes a VF-disabled record for a TX buffer of VF 1 after its
+    FLR, which the scoreboard does not expect.
 
 Running
 =======

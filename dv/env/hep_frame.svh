@@ -14,6 +14,9 @@ class hep_frame;
   longint unsigned sof_cycle;
   longint unsigned done_cycle;
 
+  // Idle cycles inside the frame as a MAC TX sink saw it
+  int              gap_cycles;
+
   static int       next_id = 1;
 
   function new();

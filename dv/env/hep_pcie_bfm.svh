@@ -23,6 +23,8 @@ class hep_rc_driver;
   longint unsigned   sent = 0;
   longint unsigned   np_stalls = 0;
   longint unsigned   last_accept_cycle = 0;
+  longint unsigned   completion_done[int];
+  longint unsigned   completions_sent[int];
 
   function new(hep_vif_t vif);
     this.vif = vif;
@@ -148,6 +150,11 @@ class hep_rc_driver;
           last_accept_cycle = vif.cycle;
           current_beat++;
           if (current_beat == beats) begin
+            if (current.is_completion()) begin
+              int f = current.requester_id[7:0];
+              completion_done[f] = vif.cycle;
+              completions_sent[f] = completions_sent.exists(f) ? completions_sent[f] + 1 : 1;
+            end
             current = null;
             sent++;
           end
@@ -294,6 +301,8 @@ class hep_tx_monitor;
   bit                tag_busy[256];
   longint unsigned   read_bytes_total = 0;
   longint unsigned   write_bytes_total = 0;
+  longint unsigned   silent_from[int];
+  longint unsigned   last_request[int];
 
   byte unsigned      bytes[$];
   bit                in_tlp;
@@ -364,7 +373,15 @@ class hep_tx_monitor;
     credits.consume(tlp);
     counts[tlp.tlp_class()]++;
 
-    if (tlp.is_mem_read() || tlp.is_mem_write()) check_request(tlp);
+    if (tlp.is_mem_read() || tlp.is_mem_write()) begin
+      int f = tlp.requester_id[7:0];
+      check_request(tlp);
+      last_request[f] = tlp.cycle;
+      if (silent_from.exists(f))
+        hep_check::ok(tlp.cycle < silent_from[f],
+                      $sformatf("%s of function %0d after its quiesce bound, cycle %0d",
+                                tlp.describe(), f, silent_from[f]));
+    end
     if (tlp.is_mem_write()) begin
       byte unsigned payload[$];
       bit [63:0] start = tlp.first_byte();
@@ -440,6 +457,12 @@ class hep_host_responder;
   longint unsigned   injected_count[4];
   int                last_tag = -1;
 
+  // Reads matching a hold stay pending until the hold is released
+  bit                hold_all = 0;
+  bit                hold_function[int];
+  bit [63:0]         hold_start[$];
+  bit [63:0]         hold_stop[$];
+
   function new(hep_vif_t vif, hep_rc_driver rc, hep_tx_monitor monitor, hep_host_mem host);
     this.vif = vif;
     this.rc = rc;
@@ -449,6 +472,39 @@ class hep_host_responder;
 
   function void on_reset();
     pending.delete();
+  endfunction
+
+  function bit held(hep_tlp request);
+    bit [63:0] start = request.first_byte();
+    bit [63:0] stop = start + request.request_bytes();
+    if (hold_all || hold_function.exists(request.requester_id[7:0])) return 1;
+    foreach (hold_start[i]) if (start < hold_stop[i] && hold_start[i] < stop) return 1;
+    return 0;
+  endfunction
+
+  function void hold_range(bit [63:0] start, longint unsigned bytes);
+    hold_start.push_back(start);
+    hold_stop.push_back(start + bytes);
+  endfunction
+
+  function void release_holds();
+    hold_all = 0;
+    hold_function.delete();
+    hold_start.delete();
+    hold_stop.delete();
+  endfunction
+
+  // Reads of function f not yet completed, held or not
+  function int pending_for(int f);
+    int count = 0;
+    foreach (pending[tag]) if (pending[tag].request.requester_id[7:0] == f) count++;
+    return count;
+  endfunction
+
+  function int held_count();
+    int count = 0;
+    foreach (pending[tag]) if (held(pending[tag].request)) count++;
+    return count;
   endfunction
 
   // Builds the completions of a read from host memory as it is when they leave
@@ -511,7 +567,8 @@ class hep_host_responder;
 
       // One completion per cycle at most, from a random tag that is due
       if (rc.queued_completions() >= 2) continue;
-      foreach (pending[tag]) if (pending[tag].due <= vif.cycle) eligible.push_back(tag);
+      foreach (pending[tag])
+        if (pending[tag].due <= vif.cycle && !held(pending[tag].request)) eligible.push_back(tag);
       if (eligible.size() == 0) continue;
       begin
         int tag = eligible[$urandom_range(eligible.size() - 1)];

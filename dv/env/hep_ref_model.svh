@@ -7,7 +7,8 @@ typedef enum int {
   OUT_DELIVER,
   OUT_DROP,
   OUT_TX_SENT,
-  OUT_TX_FAILED
+  OUT_TX_FAILED,
+  OUT_ABORTED
 } outcome_kind_e;
 
 typedef struct {
@@ -124,6 +125,12 @@ class hep_ref_model;
   bit [10:0]        acl_action[ACL_RULES];
   bit [63:0]        acl_stage[11];
 
+  // Mailboxes, indexed by VF
+  bit [63:0]        pf_message[NUM_FUNC][4];
+  bit [63:0]        vf_message[NUM_FUNC][4];
+  bit               pf_to_vf_pending[NUM_FUNC];
+  bit               vf_to_pf_pending[NUM_FUNC];
+
   // Observables
   longint unsigned  counters[NUM_FUNC][NUM_COUNTERS];
   bit               row_touched[NUM_FUNC];
@@ -167,6 +174,7 @@ class hep_ref_model;
       tx_port[f] = 0;
       default_action[f] = 0;
       flow_results[f].delete();
+      mailbox_clear(f);
       for (int i = 0; i < 6; i++) flow_stage[f][i] = 0;
       for (int v = 0; v < PF_VECTORS; v++) begin
         msix_address[f][v] = 0;
@@ -202,6 +210,40 @@ class hep_ref_model;
     ring.vector = 0;
     ring.irq_enable = 0;
     ring.clear();
+  endfunction
+
+  function void mailbox_clear(int f);
+    for (int i = 0; i < 4; i++) begin
+      pf_message[f][i] = 0;
+      vf_message[f][i] = 0;
+    end
+    pf_to_vf_pending[f] = 0;
+    vf_to_pf_pending[f] = 0;
+  endfunction
+
+  // Drops the record of earlier outcomes, after a reset that ends them
+  function void forget_history();
+    outcomes.delete();
+    faults.delete();
+    foreach (rx_ring[q]) begin
+      rx_ring[q].used.delete();
+      rx_ring[q].used_count = 0;
+      tx_ring[q].used.delete();
+      tx_ring[q].used_count = 0;
+    end
+  endfunction
+
+  // Withdraws the used descriptors of a ring that a reset cut before their
+  // writeback, so they are neither counted nor expected on a port
+  function void abort_used(hep_ring_model ring, int f);
+    foreach (ring.used[index]) begin
+      hep_outcome outcome = ring.used[index];
+      if (counters[f][outcome.counter] > 0) counters[f][outcome.counter]--;
+      outcome.kind = OUT_ABORTED;
+      outcome.writeback = 0;
+    end
+    ring.used_count -= ring.used.size();
+    ring.used.delete();
   endfunction
 
   function void clear_counters();
@@ -248,11 +290,12 @@ class hep_ref_model;
       end
       12'h010: if (f == 0 && be == 4'hF) pf_bar[31:0] = value & 32'hFFF0_0000;
       12'h014: if (f == 0 && be == 4'hF) pf_bar[63:32] = value;
-      12'h048: if (be[1:0] == 2'b11) begin
-        if (f == 0) begin
+      12'h048: begin
+        if (f == 0 && be[1:0] == 2'b11) begin
           mps_bytes = (value[7:5] == 0) ? 128 : 256;
           mrrs_bytes = (value[14:12] == 0) ? 128 : (value[14:12] == 1) ? 256 : 512;
         end
+        if (f != 0 && be[1] && value[15]) vf_reset(f);
       end
       12'h080: if (be[3]) begin
         msix_enable[f] = value[31];
@@ -295,6 +338,7 @@ class hep_ref_model;
     end
     foreach (flow_action[key]) if (key_function(key) == f) flow_action.delete(key);
     flow_results[f].delete();
+    mailbox_clear(f);
   endfunction
 
   function int key_function(string key);
@@ -319,7 +363,9 @@ class hep_ref_model;
   endfunction
 
   function void pf_register_write(bit [19:0] offset, bit [63:0] value);
-    if (offset >= 20'h10000 && offset < 20'h10410) begin
+    if (offset >= 20'h08080 && offset < 20'h0A080) begin
+      mailbox_write(int'((offset - 20'h08000) >> 7), 0, offset[6:0], value);
+    end else if (offset >= 20'h10000 && offset < 20'h10410) begin
       int f = int'((offset - 20'h10000) >> 4);
       if (offset[3]) begin
         xl_levels[f] = int'(value[1:0]);
@@ -366,13 +412,27 @@ class hep_ref_model;
   endfunction
 
   function void vf_register_write(int f, bit [12:0] offset, bit [63:0] value);
-    if (offset >= 13'h0200 && offset < 13'h0240) begin
+    if (offset >= 13'h0100 && offset < 13'h0180) begin
+      mailbox_write(f, 1, offset[6:0], value);
+    end else if (offset >= 13'h0200 && offset < 13'h0240) begin
       flow_window_write(f, offset[7:0], value);
     end else if (offset >= 13'h0400 && offset < 13'h0600) begin
       int q = pair_of_local(f, int'((offset - 13'h0400) >> 6));
       if (q >= 0) queue_register_write(q, offset[5:0], value);
     end else if (offset >= 13'h1000 && offset < 13'h1080) begin
       msix_write(f, offset[11:0], value);
+    end
+  endfunction
+
+  // Each side writes only its own message, and sets or clears the pending bits
+  function void mailbox_write(int f, bit from_vf, bit [6:0] offset, bit [63:0] value);
+    if (offset < 7'h20) begin
+      if (!from_vf) pf_message[f][offset >> 3] = value;
+    end else if (offset < 7'h40) begin
+      if (from_vf) vf_message[f][(offset - 7'h20) >> 3] = value;
+    end else if (offset == 7'h40) begin
+      if (value[0]) pf_to_vf_pending[f] = !from_vf;
+      if (value[1]) vf_to_pf_pending[f] = from_vf;
     end
   endfunction
 

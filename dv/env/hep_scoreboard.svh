@@ -10,6 +10,7 @@ class hep_scoreboard;
   int               matched[NUM_PORTS];
   bit [63:0]        msix_window_start = 64'hFEE0_0000;
   bit [63:0]        msix_window_stop  = 64'hFEF0_0000;
+  longint unsigned  messages_from = 0;
 
   function new(hep_ref_model model, hep_host_mem host);
     this.model = model;
@@ -40,11 +41,14 @@ class hep_scoreboard;
   function void check_ports();
     for (int p = 0; p < NUM_PORTS; p++) begin
       hep_frame expected[$];
+      bit host_frame[$];
       foreach (model.outcomes[i]) begin
         hep_outcome outcome = model.outcomes[i];
         if ((outcome.kind == OUT_FORWARD && outcome.port != p) ||
-            (outcome.kind == OUT_TX_SENT && outcome.port == p))
+            (outcome.kind == OUT_TX_SENT && outcome.port == p)) begin
           expected.push_back(outcome.frame);
+          host_frame.push_back(outcome.kind == OUT_TX_SENT);
+        end
       end
       foreach (sinks[p].received[r]) begin
         hep_frame seen = sinks[p].received[r];
@@ -54,8 +58,14 @@ class hep_scoreboard;
           break;
         end
         if (hep_check::ok(found >= 0, $sformatf("port %0d sent a frame of %0d bytes that no model outcome sends there",
-                                               p, seen.length())))
+                                               p, seen.length()))) begin
+          if (host_frame[found])
+            hep_check::equal(seen.gap_cycles, 0,
+                             $sformatf("idle cycles inside a host frame of %0d bytes on port %0d",
+                                       seen.length(), p));
           expected.delete(found);
+          host_frame.delete(found);
+        end
       end
       hep_check::equal(expected.size(), 0,
                        $sformatf("frames expected on port %0d and not sent", p));
@@ -122,6 +132,7 @@ class hep_scoreboard;
     hep_ring_model ring = tx ? model.tx_ring[q] : model.rx_ring[q];
     int f = model.qmap_func[q];
     hep_outcome delivered[$];
+    bit matched_frame[int];
     foreach (ring.used[index]) begin
       hep_outcome outcome = ring.used[index];
       bit [63:0] slot = ring_slot_phys(f, ring, index);
@@ -139,7 +150,8 @@ class hep_scoreboard;
       else hep_check::equal({wb[9], wb[8]}, outcome.wb_length, {where, " length"});
     end
 
-    // Delivered frames may take the descriptors in another order
+    // Delivered frames may take the descriptors in another order. Matches are
+    // kept aside, so that the outcomes stay whole for a later check.
     foreach (delivered[i]) begin
       hep_outcome outcome = delivered[i];
       bit [63:0] slot = ring_slot_phys(f, ring, outcome.index);
@@ -147,14 +159,14 @@ class hep_scoreboard;
       byte unsigned bytes[$];
       int found = -1;
       gather_frame(outcome, length, bytes);
-      foreach (delivered[j]) if (delivered[j].frame != null &&
+      foreach (delivered[j]) if (!matched_frame.exists(j) && delivered[j].frame != null &&
                                  delivered[j].frame.same_bytes(bytes)) begin
         found = j;
         break;
       end
       if (hep_check::ok(found >= 0, $sformatf("RX pair %0d descriptor %0d holds %0d bytes that match no delivered frame",
                                              q, outcome.index, length))) begin
-        delivered[found].frame = null;
+        matched_frame[found] = 1;
         check_order(outcome, slot, length, ring, f);
       end
     end
@@ -205,7 +217,9 @@ class hep_scoreboard;
       host_write_t write = host.writes[i];
       int owner = -1;
       int vector = -1;
-      if (write.address < msix_window_start || write.address >= msix_window_stop) continue;
+      if (write.address < msix_window_start || write.address >= msix_window_stop ||
+          write.link_order < messages_from)
+        continue;
       messages++;
       for (int f = 0; f < NUM_FUNC; f++)
         for (int v = 0; v < PF_VECTORS; v++)

@@ -39,6 +39,7 @@ module hep_stats
     logic              increment;
     logic              snapshot;
     logic              clear;
+    logic              request;
     logic [FUNC_W-1:0] func;
     counter_e          counter;
   } slot_t;
@@ -83,6 +84,7 @@ module hep_stats
   logic                   grant_any;
   logic [      SRC_W-1:0] grant_src;
   logic                   snap_pending_q;
+  logic                   snap_request_q;
   logic [     FUNC_W-1:0] snap_func_q;
   logic [SNAP_WAIT_W-1:0] snap_wait_q;
   logic                   snap_take;
@@ -153,6 +155,7 @@ module hep_stats
       slot_next.valid    = 1'b1;
       slot_next.snapshot = 1'b1;
       slot_next.func     = snap_func_q;
+      slot_next.request  = snap_request_q;
     end else if (grant_any) begin
       slot_next.valid     = 1'b1;
       slot_next.increment = 1'b1;
@@ -210,7 +213,9 @@ module hep_stats
       row_low_src_s2 = row_s3;
     end
 
-    row_s2_next   = row_low_src_s2;
+    // A clear slot zeroes its row here already, because a younger slot on the
+    // same row takes its low halves from s3 in the next cycle
+    row_s2_next   = slot_s2.clear ? '0 : row_low_src_s2;
     carry_s2_next = 1'b0;
     if (slot_s2.increment) begin
       {carry_s2_next, row_s2_next[slot_s2.counter][HALF_W-1:0]} =
@@ -270,17 +275,22 @@ module hep_stats
   assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
   assign reg_offset = mmio_reg_req.offset[11:0];
   assign snap_request = reg_write && reg_offset == REG_SNAP_CTRL && mmio_reg_req.byte_enable[0];
+  // A slot answers only the request it was taken for. Each request toggles
+  // snap_request_q, so the slot of an earlier request for the same row is
+  // not taken as the answer to a later one.
   assign snap_capture = slot_s4.valid && slot_s4.snapshot && slot_s4.func == snap_func_q
-                      && !snap_pending_q;
+                      && slot_s4.request == snap_request_q && !snap_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_pending_q <= 1'b0;
+      snap_request_q <= 1'b0;
       snap_func_q    <= '0;
       snap_wait_q    <= '0;
       snap_done_q    <= 1'b0;
     end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
       snap_pending_q <= 1'b0;
+      snap_request_q <= 1'b0;
       snap_func_q    <= '0;
       snap_wait_q    <= '0;
       snap_done_q    <= 1'b0;
@@ -288,6 +298,7 @@ module hep_stats
       if (snap_request) begin
         snap_pending_q <= 1'b1;
         snap_func_q    <= mmio_reg_req.wdata[FUNC_W-1:0];
+        snap_request_q <= !snap_request_q;
         snap_wait_q    <= '0;
         snap_done_q    <= 1'b0;
       end else begin
