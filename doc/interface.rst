@@ -791,7 +791,8 @@ Fault queue
      - Bit 0 overflow (W1C), bits 63:32 records dropped (RO)
 
 Fault records are written only for translations that a transfer is about to
-use, never for prefetches. A failed translation of a descriptor writeback
+use, never for prefetches, and never for a lookup that a reset of its own
+function refuses. A failed translation of a descriptor writeback
 stops the ring as a failed descriptor read does. A fault record is 16 bytes:
 bytes 0 to 7 hold the IOVA that the transfer presented, byte 8 the
 function, byte 9 the reason (1 not present, 2 permission, 3 out of range, 4
@@ -1147,7 +1148,8 @@ of the function that the instance map gives, which for a malformed frame
 without an instance map entry is the PF row. At the port a MAC error
 (end-of-frame error or oversize frame) takes precedence over RX overflow,
 which takes precedence over the verdict. A TX translation fault is counted as
-TX error, not under the fault's reason. Forwarded frames leave a port in the
+TX error, not under the fault's reason. A TX frame that a reset of its own
+function cuts short is not counted. Forwarded frames leave a port in the
 order in which they arrived.
 
 Counters are read through a snapshot. Writing a function index to

@@ -524,6 +524,7 @@ module hep_dma_tx
     if (end_valid) begin
       finish_push_rec = '{
         func: desc_q[end_ctx].func,
+        count: !progress_q[end_ctx].aborting,
         counter: (progress_q[end_ctx].status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR,
         ring: desc_q[end_ctx].ring,
         index: desc_q[end_ctx].index,
@@ -533,6 +534,7 @@ module hep_dma_tx
     end else begin
       finish_push_rec = '{
         func: admit_desc_q.func,
+        count: !cfg_func_ctrl.quiesce_req[admit_desc_q.func],
         counter: CNT_TX_ERROR,
         ring: admit_desc_q.ring,
         index: admit_desc_q.index,
@@ -568,7 +570,8 @@ module hep_dma_tx
       dmatx_qmgr_done_valid   <= 1'b0;
       dmatx_qmgr_done         <= '0;
     end else begin
-      if (finish_pop) begin
+      // A frame cut short by a reset of its function is not counted
+      if (finish_pop && finish_pop_rec.count) begin
         dmatx_stats_count_valid <= 1'b1;
         dmatx_stats_count       <= '{func: finish_pop_rec.func, counter: finish_pop_rec.counter};
       end else if (stats_dmatx_count_ready) begin

@@ -46,6 +46,7 @@ package hep_dma_tx_pkg;
   // Outcome of a descriptor
   typedef struct packed {
     logic [FUNC_W-1:0]       func;
+    logic                    count;
     counter_e                counter;
     logic [RING_W-1:0]       ring;
     logic [RING_INDEX_W-1:0] index;

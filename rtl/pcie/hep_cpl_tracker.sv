@@ -669,7 +669,15 @@ module hep_cpl_tracker
     end
   end
 
-  // Done events, with the orphan rule: a function in quiesce gets none
+  // Done events. The queue manager drops its reads of a function in quiesce
+  // at once, so those tags get no done event and the tracker frees them at
+  // their last completion or timeout. TX and walk reads still report, and
+  // their clients release them as usual.
+  logic finish_orphan;
+
+  assign finish_orphan = cfg_func_ctrl.quiesce_req[tag_q[finish_tag[TAG_INDEX_W-1:0]].func]
+                       && tag_q[finish_tag[TAG_INDEX_W-1:0]].client == CPL_CLIENT_QMGR;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
@@ -679,8 +687,7 @@ module hep_cpl_tracker
       for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
         cpl_client_done_valid[c] <= 1'b0;
       end
-      if (finish_now && !cfg_func_ctrl.quiesce_req[tag_q[finish_tag[TAG_INDEX_W-1:0]].func]
-          && !pf_reset) begin
+      if (finish_now && !finish_orphan && !pf_reset) begin
         cpl_client_done_valid[tag_q[finish_tag[TAG_INDEX_W-1:0]].client] <= 1'b1;
       end
     end
@@ -837,16 +844,16 @@ module hep_cpl_tracker
       // Done sent, or orphaned by a quiesce of the function
       if (finish_now) begin
         tag_q[finish_tag[TAG_INDEX_W-1:0]].finishing <= 1'b0;
-        if (cfg_func_ctrl.quiesce_req[tag_q[finish_tag[TAG_INDEX_W-1:0]].func]) begin
+        if (finish_orphan) begin
           tag_q[finish_tag[TAG_INDEX_W-1:0]].orphan <= 1'b1;
         end else begin
           tag_q[finish_tag[TAG_INDEX_W-1:0]].done_sent <= 1'b1;
         end
       end
 
-      // A read in flight of a quiescing function will get no done event
+      // A descriptor read in flight of a quiescing function gets no done event
       for (int t = 0; t < NUM_TAGS; t++) begin
-        if (tag_q[t].allocated && !tag_q[t].done_sent
+        if (tag_q[t].allocated && !tag_q[t].done_sent && tag_q[t].client == CPL_CLIENT_QMGR
             && cfg_func_ctrl.quiesce_req[tag_q[t].func]) begin
           tag_q[t].orphan <= 1'b1;
         end
@@ -879,18 +886,12 @@ module hep_cpl_tracker
   // Per-function outstanding reads
   // ===========================================================================
 
+  // A read counts as outstanding until its done event has been given, so a
+  // function reset waits for the event and cannot cut it off.
   logic [COUNT_W-1:0] outstanding_q[NUM_FUNC];
-  logic               ends_read;
-  logic [ FUNC_W-1:0] ends_func;
+  logic [ FUNC_W-1:0] finish_func;
 
-  always_comb begin
-    ends_read = 1'b0;
-    ends_func = '0;
-    if (sop && hdr_tag_ok && (hdr_error_status || hdr_malformed || hdr_finishes)) begin
-      ends_read = 1'b1;
-      ends_func = hdr_state.func;
-    end
-  end
+  assign finish_func = tag_q[finish_tag[TAG_INDEX_W-1:0]].func;
 
   logic [FUNC_W-1:0] sweep_func;
 
@@ -912,8 +913,7 @@ module hep_cpl_tracker
         for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
           if (alloc_grant[c] && client_cpl_alloc[c].func == FUNC_W'(f)) next = next + 1'b1;
         end
-        if (ends_read && ends_func == FUNC_W'(f)) next = next - 1'b1;
-        if (sweep_take && sweep_func == FUNC_W'(f)) next = next - 1'b1;
+        if (finish_now && finish_func == FUNC_W'(f)) next = next - 1'b1;
         outstanding_q[f] <= next;
       end
     end

@@ -358,7 +358,9 @@ module hep_tlp_tx
       tlptx_cfg_quiesce_ack <= '0;
       tlptx_cfg_reset_ack   <= '0;
     end else begin
-      tlptx_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & ~held_any;
+      // Once given, the ack holds: the units have stopped the function, and a
+      // request of it that still arrives is refused by the checker's rule
+      tlptx_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & (tlptx_cfg_quiesce_ack | ~held_any);
       tlptx_cfg_reset_ack   <= cfg_func_ctrl.reset_req & ~held_any;
     end
   end

@@ -291,8 +291,10 @@ module hep_xlate
     end else begin
       quiesce_seen_q <= {quiesce_seen_q[QUIESCE_DELAY-2:0], cfg_func_ctrl.quiesce_req};
       idle_prev_q <= idle;
-      xlate_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & quiesce_seen_q[QUIESCE_DELAY-1] &
-          idle & idle_prev_q;
+      // The ack holds once given. A lookup of the function after it returns
+      // VF disabled and starts no walk, so a busy pulse then is harmless.
+      xlate_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & (xlate_cfg_quiesce_ack |
+          (quiesce_seen_q[QUIESCE_DELAY-1] & idle & idle_prev_q));
       xlate_cfg_reset_ack <= cfg_func_ctrl.reset_req & pipe_raised;
     end
   end

@@ -774,7 +774,9 @@ module hep_xlate_pipe
       s3_valid_q    <= s2_valid_q;
       s3_took_pin_q <= take_pin_s2;
       s3_answer_q   <= s2_answer;
-      s3_fault_q    <= s2_answer && (s2_status != XL_OK);
+      // A function in reset gets its lookups refused without fault records,
+      // because they only report the reset itself
+      s3_fault_q    <= s2_answer && (s2_status != XL_OK) && !cfg_func_ctrl.quiesce_req[s2_func];
       s3_miss_q     <= s2_lookup && s2_miss;
     end
   end

@@ -165,6 +165,21 @@ module tb_hep_xlate #(
   // Functions that have seen an invalidation
   bit inval_seen[NUM_FUNC];
 
+  // Functions whose quiesce request was high in the last few cycles, which
+  // covers the stages between the design's decision and its response
+  logic [NUM_FUNC-1:0] quiesce_recent;
+  logic [NUM_FUNC-1:0] quiesce_history[4];
+
+  always @(posedge clk) begin
+    quiesce_history[3] <= quiesce_history[2];
+    quiesce_history[2] <= quiesce_history[1];
+    quiesce_history[1] <= quiesce_history[0];
+    quiesce_history[0] <= dut_cfg_func_ctrl.quiesce_req;
+  end
+
+  assign quiesce_recent = dut_cfg_func_ctrl.quiesce_req | quiesce_history[0] | quiesce_history[1]
+                        | quiesce_history[2] | quiesce_history[3];
+
   // Lookups waiting for a response
   int outstanding;
 
@@ -517,8 +532,11 @@ module tb_hep_xlate #(
               item.release_time = cycle + longint'(item.hold);
               pins.push_back(item);
             end else begin
-              fault_queue.push_back('{func: FUNC_W'(item.func), reason: rsp[c].status,
-                                    iova: item.iova, access : item.access()});
+              // A lookup refused by its own function's reset writes no record
+              if (!quiesce_recent[item.func]) begin
+                fault_queue.push_back('{func: FUNC_W'(item.func), reason: rsp[c].status,
+                                      iova: item.iova, access : item.access()});
+              end
               ctx_busy[c][rsp[c].ctx] = 1'b0;
             end
           end
