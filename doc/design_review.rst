@@ -11,7 +11,7 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through the plan and reported the faults that
 they could show. Each finding below has its failing case, its severity, the
 fix that the architecture and the specification now carry, and the test or run
-that covers it. A test marked "not yet" is listed in the known issues.
+that covers it. A case marked "not yet" is listed in the known issues.
 
 The first table holds the findings of the first review.
 
@@ -28,52 +28,52 @@ The first table holds the findings of the first review.
      - A driver posts 1 to 7 descriptors on an empty ring. Fetching only whole batches of 8 leaves them unread, so the frame waits forever and the port fills.
      - high
      - A read of up to 8 descriptors is issued whenever a ring has a posted descriptor not yet fetched.
-     - ``dv/top`` desc_single (not yet passing)
+     - ``dv/top`` desc_single, ``dv/unit/queue_mgr`` qm_single_post
    * - DR-02
      - One ring at 45.3 Mpps needs a descriptor every 9.9 cycles, and one batch per 1 µs round trip gives about 7 Mpps.
      - high
      - Shared descriptor pool, up to 64 descriptors per ring and up to 8 reads in flight per ring.
-     - Not yet: RX line-rate test into one ring at 1 µs latency
+     - ``dv/top`` rx_one_ring_rate and rx_one_vf
    * - DR-03
      - Three 9 KB TX frames each hold part of the 24 KB TX share. None can complete and TX stops for every function.
      - high
      - A TX frame is admitted in ring order only when all its lines can be reserved, and pages are pinned only after admission.
-     - Not yet: back-to-back 9 KB TX frames on several rings
+     - ``dv/top`` tx_jumbo_rings, ``dv/unit/dma_tx`` dma_tx_jumbo
    * - DR-04
      - A VF's flow insert waits in the command FIFO across the VF's FLR and lands in the new tenant's table.
      - medium
      - Commands are stamped with the function's flow generation and dropped without a result when stale. A full FIFO discards and counts.
-     - ``dv/unit/flow_table`` (not yet landed)
+     - ``dv/unit/flow_table`` flow_reset, ``dv/top`` flow_reset_queued
    * - DR-05
      - A single-page invalidation inside a 2 MB leaf is refilled from the walk cache, so DMA uses the old translation after the completion record.
      - high
      - A single-page command also kills every walk-cache entry of the function that covers the page.
-     - ``dv/unit/xlate`` (not yet landed)
+     - ``dv/unit/xlate`` xlate_dr05, ``dv/top`` invalidate_large_page
    * - DR-06
      - A minimum frame in the first cycle after reset cannot be told from the tail of a frame cut by reset.
      - medium
      - MAC RX carries a start-of-frame flag. A frame whose start arrived during reset is discarded and counted once as a MAC error on the PF row.
-     - ``dv/unit/port`` port_resets, ``dv/top`` reset_mid_traffic (not yet passing)
+     - ``dv/unit/port`` port_resets, ``dv/top`` reset_mid_traffic
    * - DR-07
      - A 9 KB frame with three cold pages waits for three serial walks, longer than the packet buffer covers.
      - high
      - Buffer translations are prefetched when descriptors arrive, and every page of a frame is looked up at hand-off. Pins are still taken one page at a time.
-     - Not yet: RX test with 9 KB frames on cold translations
+     - ``dv/top`` rx_jumbo_cold, which still sees RX overflow drops (see the known issues)
    * - DR-08
      - 0.661 counter updates per cycle, each a read and a write, overload a single-port RAM.
      - high
      - Counters are in 1R1W RAM with forwarding across the pipelined add.
-     - ``dv/unit/stats`` stats_busy and stats_one_row. Not yet: classification rate test with every frame dropped by one ACL rule.
+     - ``dv/unit/stats`` stats_busy and stats_one_row, ``dv/top`` classify_rate_acl_drop
    * - DR-09
      - At high load an insert's search reads up to 170 buckets and falls behind one insert every 256 cycles.
      - medium
      - Occupancy bits per way in flops, and buckets read only to follow alternate indices, at most 21 reads and 4 writes per insert.
-     - ``dv/unit/flow_table`` (not yet landed)
+     - ``dv/unit/flow_table`` flow_rate
    * - DR-10
      - A range invalidation waited for every pin of the function, including unrelated ones, and missed its 512-cycle bound.
      - high
      - The command takes a snapshot of the pins that overlap its range when it leaves the lookup pipeline and waits only for those.
-     - ``dv/unit/xlate`` (not yet landed)
+     - ``dv/unit/xlate`` xlate_dr10, ``dv/top`` invalidate_range_unrelated
 
 A second review of the plan found the cases in the next table. The
 architecture and the specification were changed for each.
@@ -91,12 +91,12 @@ architecture and the specification were changed for each.
      - A TX read's pin was released when egress accepted the request, about 1 µs before its data returned. An invalidation could complete in between, the host could remap the page, and the read would carry another VF's data.
      - high
      - A read transfer uses its translation until the last completion of its last read under the page has arrived or timed out, and releases its pin only then.
-     - Translation protocol model (``make model``). Not yet: top-level test.
+     - Translation protocol model (``make model``), ``dv/unit/dma_tx`` dma_tx_mixed (pin held until the last done event). Not yet: top-level test with a held read completion.
    * - DR-12
      - Idle rings prefetch up to 64 descriptors each and take the whole 2,048-slot pool. A ring with traffic then cannot fetch, its frames hold every RX context, and delivery stops for every VF.
      - high
      - The pool has 4,096 slots in chunks of 8. Every ring may always hold one chunk, and borrows up to 7 more from 256 shared chunks. A ring idle for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks.
-     - ``dv/unit/queue_mgr`` (not yet landed)
+     - ``dv/unit/queue_mgr`` qm_idle_return
    * - DR-13
      - The MSI-X table shared the VF's doorbell page. A guest could program any host address and data into it and write host memory without translation.
      - high
@@ -111,9 +111,9 @@ architecture and the specification were changed for each.
      - A TX buffer that crosses a page needs more 64-byte lines than its rounded length, so its last read could never get buffer space.
      - high
      - A frame reserves the number of lines that its buffer address range spans.
-     - ``dv/unit/dma_tx`` (not yet landed)
+     - ``dv/unit/dma_tx`` dma_tx_mixed
    * - DR-16
      - Each invalidation restarted every walk of the function, so steady invalidations of other pages starved a walk, its frame held the circular packet buffer, and the port dropped every frame.
      - high
      - Only walks whose page the command covers restart. The packet buffer allocates 256-byte blocks from a free list, frees them per frame, and caps each function's blocks and RX contexts.
-     - ``dv/unit/port`` port_share. Not yet: ``dv/unit/xlate`` walk restart test.
+     - ``dv/unit/port`` port_share, ``dv/unit/xlate`` xlate_restart, ``dv/top`` rx_overflow

@@ -892,6 +892,41 @@ and table entry of the function that covers the page. A range or
 whole-function command invalidates every translation of the function. A walk
 in flight is restarted only if its page lies in the command's range.
 
+Protocol rules
+--------------
+
+The translation protocol and the flow-table pipeline were model-checked at
+their smallest colliding sizes (see the protocol models datasheet). The rules
+below close the faults that the models found, and both the design and the
+reference model follow them.
+
+* A pinning hit publishes its pin in the same cycle as it decides the hit, and
+  an invalidation's snapshot waits for the lookups ahead of it.
+* Overlap with a command's range is computed on the page and size of the pin,
+  so a 2 MB pin overlaps every 4 KB page of its 2 MB.
+* A read transfer keeps its pin from before egress accepts its first read
+  until the last completion of its last read under the page has arrived or
+  timed out. A read issued under a pin in a snapshot therefore delays the
+  record.
+* A walk restarts only if the command covers its page. Any other walk of the
+  function finishes, fills only a 4 KB IOTLB entry for its own page and adds
+  nothing to the walk cache.
+* A pinned way is never chosen as a victim. A fill into a set whose four ways
+  are pinned is dropped, and its lookups walk again.
+* Walk reads carry the requester ID of the function whose translation they
+  serve. During a function's quiesce its lookups get no pin and its walks are
+  aborted, and their results are dropped when their reads end.
+* A flow lookup reads every way of both buckets in one cycle, in which the
+  maintenance engine accesses no way. The engine takes every fourth cycle
+  after three in which it waited.
+* A move copies a key into its new way before the old way is cleared, from the
+  free end of the chain, one way per engine slot. A move drops an entry of an
+  old generation instead of copying it.
+* An entry takes the generation stamped on its command when the command was
+  accepted. Entries of old generations count as occupied until the sweep
+  clears them, and no engine write meets a bucket between the sweep's read
+  and clear of it. A generation value is reused only after a full sweep pass.
+
 Classification
 ==============
 
