@@ -26,6 +26,13 @@ SYNTH_CELL_LIBS  = $(addprefix $(ASAP7_LIB_DIR)/, \
 SYNTH_MACRO_LIBS = $(sort $(wildcard $(ASAP7_LIB_DIR)/fake*.lib))
 SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Some arrays are flops on purpose: the translation unit's walk cache and pin
+# table are searched whole in one cycle, the flow table's occupancy bits are
+# part of its specification, and the instance map's written flags clear at
+# once. The largest of them, the occupancy bits, has 16,384 bits, so flop
+# arrays up to that size are allowed. Larger arrays still stop the run.
+SYNTH_FLOP_ARRAY_MAX_BITS = 16384
+
 # The first library sets the time unit, so the macros come last
 synth-%: check-filelist
 	@command -v $(SYNTH) >/dev/null || { echo "$(SYNTH) not found"; exit 127; }
@@ -34,6 +41,7 @@ synth-%: check-filelist
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
 	  --sdc syn/constraints.sdc --reset rst_n --same-polarity --threads $(JOBS) \
+	  --mem-max-bits $(SYNTH_FLOP_ARRAY_MAX_BITS) \
 	  -D HEP_MACROS $(addprefix -G ,$(PARAMS_$*)) -f $(FILELIST) \
 	  --stat build/synth/$*/stat.txt -o build/synth/$*/$(TOP).v \
 	  > build/synth/$*/synth.log 2>&1 || { tail -n 20 build/synth/$*/synth.log; exit 1; }
