@@ -72,9 +72,11 @@ module hep_acl
   logic        [          63:0] stage_action_q;
 
   logic        [ ACL_RULES-1:0] rule_valid_q;
-  flow_key_t                    rule_value_q   [ACL_RULES];
-  flow_key_t                    rule_mask_q    [ACL_RULES];
-  action_t                      rule_action_q  [ACL_RULES];
+  // Packed, because every rule is compared in every lookup: these are
+  // registers, not a memory
+  flow_key_t [ACL_RULES-1:0]    rule_value_q;
+  flow_key_t [ACL_RULES-1:0]    rule_mask_q;
+  action_t   [ACL_RULES-1:0]    rule_action_q;
 
   logic                         reg_write;
   logic                         reg_read;

@@ -1245,6 +1245,81 @@ module tb_queue_mgr;
     end
   endtask
 
+  // PF FLR: every function is quiesced and reset at once, which clears every
+  // ring, every queue assignment and the settings
+  task automatic scenario_pf_flr();
+    logic [63:0] value;
+    setup_pairs(8, 2, 1, 7, 1);
+    rx_run = 1;
+    tx_run = 1;
+    traffic(60, 20000);
+
+    for (int f = 0; f < NUM_FUNC; f++) func_stopped[f] = 1;
+    rx_reports.delete();
+    tx_reports.delete();
+    cfg_func_ctrl.quiesce_req = '1;
+    begin
+      int waited;
+      waited = 0;
+      while (quiesce_ack != '1 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(quiesce_ack == '1, "PF FLR quiesce not acknowledged by every function");
+    end
+    cfg_func_ctrl.quiesced = '1;
+    begin
+      bit busy;
+      do begin
+        busy = 0;
+        for (int t = 0; t < TAGS; t++) if (tags[t].allocated) busy = 1;
+        @(posedge clk);
+      end while (busy);
+    end
+    cfg_func_ctrl.reset_req = '1;
+    begin
+      int waited;
+      waited = 0;
+      while (reset_ack != '1 && waited < 2048) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(reset_ack == '1, "PF FLR reset not acknowledged within 2048 cycles");
+    end
+    cfg_func_ctrl.quiesce_req = '0;
+    cfg_func_ctrl.quiesced    = '0;
+    cfg_func_ctrl.reset_req   = '0;
+    wait_cycles(4);
+
+    // Every ring disabled and cleared, every assignment and setting at reset
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      rings[r].enabled = 0;
+      rings[r].clear();
+    end
+    for (int f = 0; f < NUM_FUNC; f++) irq_expected[f] = '{default: 0};
+    for (int q = 0; q < 8; q++) begin
+      reg_read(0, 0, 20'h2_4000 + 20'(q * 8), value);
+      check(value == 0, $sformatf("QMAP of pair %0d after PF FLR reads %h", q, value));
+      reg_read(0, 0, 20'h2_0000 + 20'(q * 64) + 20'h08, value);
+      check(value == 0, $sformatf("RX_CTRL of pair %0d after PF FLR reads %h", q, value));
+    end
+    reg_read(0, 0, 20'h2_6000, value);
+    check(value == 64'd256, "QM_WB_TIMER after PF FLR");
+
+    // Everything works again once set up anew
+    rx_rings.delete();
+    tx_rings.delete();
+    for (int f = 0; f < NUM_FUNC; f++) func_stopped[f] = 0;
+    for (int r = 0; r < NUM_RINGS; r++) rings[r].posted_total = 0;
+    setup_pairs(8, 2, 1, 7, 1);
+    traffic(100, 100000);
+    drain(100000);
+    for (int q = 0; q < 8; q++) begin
+      check_ring_registers(q);
+      check_ring_registers(q + 128);
+    end
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1280,6 +1355,7 @@ module tb_queue_mgr;
       "idle":      scenario_idle();
       "registers": scenario_registers();
       "reset":     scenario_reset();
+      "pf_flr":    scenario_pf_flr();
       default:     fail({"unknown scenario ", scenario});
     endcase
 
