@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# elab.sh
-# Design rule check of one build by the synthesis tool
+# elab.sh : design rule check of one build by the synthesis tool
 # =============================================================================
 #
 # tools/elab.sh BUILD TOP FILELIST [NAME=VALUE ...]

@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# sim.sh
-# One simulation run of a test
+# sim.sh : one simulation run of a test
 # =============================================================================
 #
 # tools/sim.sh FILELIST TOP SEED LOGDIR [+plusarg | -GNAME=VALUE ...]

@@ -1,6 +1,5 @@
 # =============================================================================
-# tools.mk
-# Commands of the simulator, synthesis, layout and equivalence tools
+# tools.mk : commands of the simulator, synthesis, layout and equivalence tools
 # =============================================================================
 #
 # Included by the top Makefile, which sets TOP, FILELIST, BUILDS, PARAMS_<build>
