@@ -1,6 +1,5 @@
 # =============================================================================
-# Makefile
-# Lint, test and elaboration of Hobart-EP
+# Makefile : lint, test and elaboration of Hobart-EP
 # =============================================================================
 
 TOP      := hep_top
@@ -16,6 +15,7 @@ PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint test elab synth model clean check-filelist tool-versions
 

@@ -1,7 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run_tests.sh
-# Runs the simulation tests listed in dv/**/tests.txt
+# run_tests.sh : runs the simulation tests listed in dv/**/tests.txt
 # =============================================================================
 #
 # dv/run_tests.sh [-j JOBS] [-k PATTERN] [DIR ...]

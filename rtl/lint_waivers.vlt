@@ -1,6 +1,5 @@
 // =============================================================================
-// lint_waivers.vlt
-// Lint waivers for Verilator, each with its reason
+// lint_waivers.vlt : lint waivers for Verilator, each with its reason
 // =============================================================================
 
 `verilator_config

@@ -1,6 +1,5 @@
 // =============================================================================
-// lint_waivers_slang.f
-// Lint waivers for slang, each with its reason
+// lint_waivers_slang.f : lint waivers for slang, each with its reason
 // =============================================================================
 
 // Width casts in parameterized code are needed for some parameter values and

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_fifo.sv
-// Synchronous valid/ready FIFO, flop or RAM storage
+// hep_fifo.sv : synchronous valid/ready FIFO, flop or RAM storage
 // =============================================================================
 
 module hep_fifo #(

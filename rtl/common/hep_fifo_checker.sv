@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_fifo_checker.sv
-// Assertions bound to every hep_fifo
+// hep_fifo_checker.sv : assertions bound to every hep_fifo
 // =============================================================================
 
 `ifndef SYNTHESIS

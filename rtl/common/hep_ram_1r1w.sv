@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_1r1w.sv
-// One-read one-write RAM wrapper, registered read
+// hep_ram_1r1w.sv : one-read one-write RAM wrapper, registered read
 // =============================================================================
 
 module hep_ram_1r1w #(

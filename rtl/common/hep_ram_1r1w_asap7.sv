@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_1r1w_asap7.sv
-// One-read one-write RAM tiled from ASAP7 register files
+// hep_ram_1r1w_asap7.sv : one-read one-write RAM tiled from ASAP7 register files
 // =============================================================================
 
 module hep_ram_1r1w_asap7 #(

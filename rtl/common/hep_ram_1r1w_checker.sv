@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_1r1w_checker.sv
-// Assertions bound to every hep_ram_1r1w
+// hep_ram_1r1w_checker.sv : assertions bound to every hep_ram_1r1w
 // =============================================================================
 
 `ifndef SYNTHESIS

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_sp.sv
-// Single-port RAM wrapper, registered read
+// hep_ram_sp.sv : single-port RAM wrapper, registered read
 // =============================================================================
 
 module hep_ram_sp #(

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_sp_asap7.sv
-// Single-port RAM tiled from ASAP7 fakeram macros
+// hep_ram_sp_asap7.sv : single-port RAM tiled from ASAP7 fakeram macros
 // =============================================================================
 
 module hep_ram_sp_asap7 #(

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_ram_sp_checker.sv
-// Assertions bound to every hep_ram_sp
+// hep_ram_sp_checker.sv : assertions bound to every hep_ram_sp
 // =============================================================================
 
 `ifndef SYNTHESIS

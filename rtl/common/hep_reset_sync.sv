@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_reset_sync.sv
-// Reset synchronizer, asynchronous assert, synchronous release
+// hep_reset_sync.sv : reset synchronizer, asynchronous assert, synchronous release
 // =============================================================================
 
 module hep_reset_sync (

@@ -1,6 +1,5 @@
 // =============================================================================
-// tb_hep_fifo.sv
-// Random push and pop against a reference queue
+// tb_hep_fifo.sv : random push and pop against a reference queue
 // =============================================================================
 
 module tb_hep_fifo #(

@@ -1,6 +1,5 @@
 // =============================================================================
-// tb_hep_ram_1r1w.sv
-// Random same-cycle reads and writes against a reference array
+// tb_hep_ram_1r1w.sv : random same-cycle reads and writes against a reference array
 // =============================================================================
 
 module tb_hep_ram_1r1w #(

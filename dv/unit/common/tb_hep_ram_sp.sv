@@ -1,6 +1,5 @@
 // =============================================================================
-// tb_hep_ram_sp.sv
-// Random reads and writes against a reference array
+// tb_hep_ram_sp.sv : random reads and writes against a reference array
 // =============================================================================
 
 module tb_hep_ram_sp #(

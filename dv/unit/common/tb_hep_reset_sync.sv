@@ -1,6 +1,5 @@
 // =============================================================================
-// tb_hep_reset_sync.sv
-// Asynchronous assertion and two-edge release of the synchronizer
+// tb_hep_reset_sync.sv : asynchronous assertion and two-edge release of the synchronizer
 // =============================================================================
 
 module tb_hep_reset_sync #(

@@ -1,6 +1,5 @@
 // =============================================================================
-// asap7_fakeram.sv
-// Pin-level shells of the ASAP7 single-port macros
+// asap7_fakeram.sv : pin-level shells of the ASAP7 single-port macros
 // =============================================================================
 
 module fakeram7_2048x39 (

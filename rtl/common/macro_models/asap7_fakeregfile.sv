@@ -1,6 +1,5 @@
 // =============================================================================
-// asap7_fakeregfile.sv
-// Pin-level shells of the ASAP7 register files
+// asap7_fakeregfile.sv : pin-level shells of the ASAP7 register files
 // =============================================================================
 
 module fakeregfile_128x64 (

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_macro_model_1r1w.sv
-// Simulation model of a one-read one-write register file
+// hep_macro_model_1r1w.sv : simulation model of a one-read one-write register file
 // =============================================================================
 
 module hep_macro_model_1r1w #(

@@ -1,6 +1,5 @@
 // =============================================================================
-// hep_macro_model_sp.sv
-// Simulation model of a single-port SRAM macro
+// hep_macro_model_sp.sv : simulation model of a single-port SRAM macro
 // =============================================================================
 
 module hep_macro_model_sp #(
