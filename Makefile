@@ -16,6 +16,7 @@ PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 .PHONY: all lint test elab synth model clean check-filelist tool-versions
 

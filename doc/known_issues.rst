@@ -54,8 +54,8 @@ Each row names the make target that measured the figure.
      - Can exceed it after 15 resets of one function within one flow-table sweep pass, or on a second PF FLR before the sweep of the first ends
      - A flow generation value is reused only after the sweep has cleared it, and the reset waits for that.
    * - Coverage of 90 % of lines and branches
-     - See ``doc/coverage.rst`` (``make coverage``)
-     - Measured on the unit and top-level tests that build in Verilator. Below target where that page says so.
+     - 74.4 % of lines and 77.5 % of branches from an incomplete run (``make coverage``, see the coverage datasheet)
+     - The top-level and flow-table testbenches take longer than 25 minutes to compile in Verilator, and the completion tracker's and counters' testbenches fail there on input handshake checks. ``make coverage`` is therefore not part of CI yet.
 
 Verification gaps
 -----------------

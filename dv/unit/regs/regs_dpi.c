@@ -30,6 +30,10 @@ static const struct entry entries[] = {
   ENTRY(HEP_VF_BAR0_SIZE),   ENTRY(HEP_ID_VALUE),
 };
 
+/* Some simulators compile this file as C++, so the DPI name stays a C name */
+#ifdef __cplusplus
+extern "C"
+#endif
 int hep_header_value(const char *name, unsigned long long *value)
 {
   for (unsigned i = 0; i < sizeof(entries) / sizeof(entries[0]); i++) {
