@@ -1,0 +1,20 @@
+# =============================================================================
+# acl_commit.sby : hep_acl lookups against commits, all 256 rules
+# =============================================================================
+
+[options]
+mode bmc
+depth 9
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang hep_pkg.sv hep_acl.sv hep_acl_props.sv hep_acl_formal.sv --top hep_acl_formal
+prep -top hep_acl_formal
+
+[files]
+rtl/hep_pkg.sv
+rtl/eth/hep_acl.sv
+dv/formal/hep_acl_props.sv
+dv/formal/hep_acl_formal.sv

@@ -1,0 +1,24 @@
+# =============================================================================
+# cpl_tracker_tags.sby : hep_cpl_tracker walk tag ownership and done events
+# =============================================================================
+
+[options]
+mode bmc
+depth 256
+
+[engines]
+abc bmc3
+
+[script]
+read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_align.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal
+prep -top hep_cpl_tracker_formal
+setundef -anyseq
+
+[files]
+rtl/hep_pkg.sv
+rtl/common/hep_fifo.sv
+rtl/common/hep_ram_1r1w.sv
+rtl/pcie/hep_cpl_tracker_align.sv
+rtl/pcie/hep_cpl_tracker.sv
+dv/formal/hep_cpl_tracker_props.sv
+dv/formal/hep_cpl_tracker_formal.sv
