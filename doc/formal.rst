@@ -259,7 +259,14 @@ Known failures
 ==============
 
 The two failures below are design faults found by the proofs. The proofs stay
-in the suite, marked in ``FORMAL_XFAIL``.
+in the suite, marked in ``FORMAL_XFAIL``. Both faults have since been fixed in
+the counters (a clear slot zeroes its row in s2, and a snapshot slot carries
+the parity of the request it answers), and the unit tests still pass. After
+the fixes ``stats_exact_reset`` ran past its 600 s limit and ``stats_fresh``
+still fails at step 8 on a trace in which the watched counter carries from its
+low half to its high half (0x7FFFFFFFFFFF to 0x800000000001). That trace has
+not been analysed yet, so it may be a third fault or a limit of the harness's
+free start state.
 
 1. ``stats_exact_reset``, ``p_snapshot_exact`` at step 71. The clear engine
    writes row 64 last. A snapshot of function 64 taken in the first cycle

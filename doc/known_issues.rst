@@ -68,6 +68,8 @@ The items below are built but not fully checked.
 
    * - Item
      - Reason
+   * - Formal proofs of the counters
+     - After the two faults the proofs found were fixed, ``stats_fresh`` still fails on a trace with a carry into the high half of the watched counter, and ``stats_exact_reset`` times out. The trace has not been analysed.
    * - Formal proof of the completion tracker's tags
      - The bounded proof does not finish: every grant waits for the 208-cycle fill of the pair free list. Its properties run in simulation only. ``make formal`` is therefore not part of CI yet.
    * - Protocol-model counterexamples as tests
