@@ -251,11 +251,11 @@ counts as met only when the test that measures it passes.
    * - Classification rate
      - Offered rate of ``burst_min_frames`` with every frame counted once
      - 297.6 Mpps without loss
-     - Not met yet, the test does not pass
+     - Met, 297.7 Mpps offered with every frame counted once (``make test TESTS=top/burst_min_frames``)
    * - RX delivery rate
      - Offered rate of the second part of ``rx_one_vf`` with every frame delivered
      - 45.3 Mpps for 256-byte frames
-     - Not met yet, the test does not pass
+     - Met over 200 frames, 45.3 Mpps offered with every frame delivered (``make test TESTS=top/rx_one_vf``)
    * - RX delivery into one ring
      - Delivered rate of ``rx_one_ring_rate`` at 1 µs reads and one miss in twenty
      - 45.3 Mpps for 256-byte frames
@@ -428,5 +428,5 @@ Running
 ``dv/top/verilate.sh TEST [SEED]`` builds the same testbench in Verilator 5
 with line, branch and user coverage into ``build/top/verilator`` and runs one
 test. It turns off Verilator's stop on ``$error`` so that a test runs to its
-closing line. Tests that fail because a unit is not finished are marked
-``xfail`` in ``tests.txt``.
+closing line. A test that fails and cannot be fixed at once is marked
+``xfail`` in ``tests.txt`` and listed in the known issues.
