@@ -24,13 +24,14 @@ from pathlib import Path
 TABLE = Path("dv/mutants/table.csv")
 UNITS = Path("dv/mutants/units.txt")
 BUILD = Path("build/mutants")
+EQY = Path("dv/mutants/eqy")
 COPIED = ("rtl", "dv", "tools")
 
 # Wall-clock limit of one run in seconds, far above any unit test
 TIMEOUT = os.environ.get("HEP_SIM_TIMEOUT", "300")
 
 # Outcomes that count as a pass and as a failure of the check
-PASSED = {"killed"}
+PASSED = {"killed", "equivalent"}
 FAILED = {"survived", "not built", "gone", "timed out", "no result", "no test"}
 
 # =============================================================================
@@ -184,7 +185,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     units = active_units()
-    waivers = [row for row in rows if row["waiver"].strip()]
+    waivers = [row for row in rows if row["waiver"].strip() and not proved(row)]
     if len(waivers) > 2:
         sys.exit("run.py: more than two waived rows")
 
@@ -206,7 +207,13 @@ def main():
         writer.writerow(["id", "unit", "test", "outcome", "detail"])
         for row in rows:
             outcome, detail = results.get(row["id"], ("pending", f"unit {row['unit']} not in {UNITS}"))
-            if outcome == "survived" and row["waiver"].strip():
+            if outcome == "survived" and proved(row):
+                proof = EQY / f"{row['id']}.eqy"
+                if proof.is_file():
+                    outcome, detail = "equivalent", row["waiver"].strip()
+                else:
+                    detail = f"equivalence proof {proof} missing"
+            elif outcome == "survived" and row["waiver"].strip():
                 outcome, detail = "waived", row["waiver"].strip()
             counts[outcome] = counts.get(outcome, 0) + 1
             passed += outcome in PASSED
@@ -221,6 +228,11 @@ def main():
         print(f"pending rows were not run and are not counted as passed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not passed else 0
+
+
+def proved(row):
+    """A row whose survival an equivalence proof in dv/mutants/eqy explains."""
+    return row["waiver"].strip().startswith("eqy:")
 
 
 if __name__ == "__main__":
