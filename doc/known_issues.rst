@@ -94,6 +94,8 @@ The items below are built but not fully checked.
      - hep_queue_mgr_ring.sv, hep_queue_mgr_fetch.sv, hep_xlate_pipe.sv, hep_xlate_walk.sv, hep_flow_table_engine.sv and hep_cfg_space.sv are past about 600 lines of logic.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits and the instance map's written flags are flops by design choice.
+   * - Mutants in CI
+     - ``make mutants`` kills 26 of the 30 deliberate test bugs. M09 and M32 change reset values that are never observed and are waived with their reasons. M20 (an idle operation issued during a queue-manager clear) and M28 (a loop bound one past the end of a four-bit vector) survive because they are equivalent to the design, and their equivalence proofs by eqy did not finish (``make mutants-eqy``, 3,089 of 3,090 partitions of M28 proved). ``make mutants`` therefore fails and is not part of CI yet.
    * - Mutant table order
      - The mutant table was first drawn and run before its first commit. Its rows have not changed since except as the table's own rules allow.
    * - Completion after a timeout

@@ -165,8 +165,10 @@ exits non-zero when any row failed. Per-row outcomes are written to
 Table and results
 =================
 
-The table below lists every row with the result of ``make mutants`` on the
-current RTL. The line numbers are those of the draw.
+The table below lists every row with its result from ``make mutants`` on the
+current RTL. The line numbers are those of the draw, and rows whose line was
+gone have left the table as its rules require. These rows are deliberate test
+bugs, applied to copies of the tree only.
 
 .. list-table::
    :header-rows: 1
@@ -208,15 +210,6 @@ current RTL. The line numbers are those of the draw.
      - ``if (!cor_mask_q[COR_ADVISORY + 1] && cfg_aer_report_enable[STA_CORRECTABLE]) begin``
      - cfg_space_aer
      - killed
-   * - M04
-     - classify
-     - ``hep_classify_map.sv:145``
-     - control
-     - eq
-     - ``if (init_index_q == '1) begin``
-     - ``if (init_index_q != '1) begin``
-     - -
-     - pending
    * - M05
      - cpl_tracker
      - ``hep_cpl_tracker.sv:798``
@@ -252,7 +245,7 @@ current RTL. The line numbers are those of the draw.
      - ``assign dmarx_port1_frame_ready = intake_take && intake_pick;``
      - ``assign dmarx_port1_frame_ready = intake_take || intake_pick;``
      - dma_rx_mixed
-     - pending
+     - killed
    * - M09
      - dma_rx
      - ``hep_dma_rx_read.sv:170``
@@ -261,16 +254,7 @@ current RTL. The line numbers are those of the draw.
      - ``engine_end_boundary_q <= 1'b0;``
      - ``engine_end_boundary_q <= 1'b1;``
      - dma_rx_mixed
-     - pending
-   * - M10
-     - dma_tx
-     - ``hep_dma_tx.sv:231``
-     - data
-     - not
-     - ``admit_off_q   <= !cfg_func_ctrl.enable[qmgr_dmatx_desc.func] ||``
-     - ``admit_off_q   <= cfg_func_ctrl.enable[qmgr_dmatx_desc.func] ||``
-     - dma_tx_mixed
-     - pending
+     - waived
    * - M11
      - dma_tx
      - ``hep_dma_tx_stream.sv:296``
@@ -279,7 +263,7 @@ current RTL. The line numbers are those of the draw.
      - ``push_last = 1'b1;``
      - ``push_last = 1'b0;``
      - dma_tx_mixed
-     - pending
+     - killed
    * - M12
      - flow_table
      - ``hep_flow_table_engine.sv:134``
@@ -288,7 +272,7 @@ current RTL. The line numbers are those of the draw.
      - ``.key_valid_s0   (state_q == ENG_CHECK),``
      - ``.key_valid_s0   (state_q != ENG_CHECK),``
      - flow_random
-     - pending
+     - killed
    * - M13
      - flow_table
      - ``hep_flow_table_regs.sv:56``
@@ -296,8 +280,8 @@ current RTL. The line numbers are those of the draw.
      - index
      - ``mask[b*8+:8] = {8{byte_enable[b]}};``
      - ``mask[b*8+:8] = {8{byte_enable[b + 1]}};``
-     - flow_random
-     - pending
+     - flow_results
+     - killed
    * - M14
      - irq
      - ``hep_irq.sv:529``
@@ -333,7 +317,7 @@ current RTL. The line numbers are those of the draw.
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd0;``
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd1;``
      - parser_frames_p0
-     - survived
+     - killed
    * - M18
      - port
      - ``hep_port_dispatch.sv:167``
@@ -350,8 +334,8 @@ current RTL. The line numbers are those of the draw.
      - index
      - ``if (group_any_q[g]) begin``
      - ``if (group_any_q[g + 1]) begin``
-     - -
-     - pending
+     - qm_traffic_vf
+     - killed
    * - M20
      - queue_mgr
      - ``hep_queue_mgr_ring.sv:438``
@@ -359,8 +343,8 @@ current RTL. The line numbers are those of the draw.
      - bit
      - ``op_next_valid = 1'b0;``
      - ``op_next_valid = 1'b1;``
-     - -
-     - pending
+     - qm_pf_flr
+     - survived
    * - M21
      - queue_mgr
      - ``hep_queue_mgr_ring.sv:877``
@@ -368,8 +352,8 @@ current RTL. The line numbers are those of the draw.
      - const
      - ``2'd1: begin``
      - ``2'd2: begin``
-     - -
-     - pending
+     - qm_traffic_vf
+     - killed
    * - M22
      - queue_mgr
      - ``hep_queue_mgr_ring.sv:1000``
@@ -377,8 +361,8 @@ current RTL. The line numbers are those of the draw.
      - bit
      - ``OP_HANDOUT: stage_next.act = 1'b1;``
      - ``OP_HANDOUT: stage_next.act = 1'b0;``
-     - -
-     - pending
+     - qm_traffic_vf
+     - killed
    * - M23
      - stats
      - ``hep_stats.sv:206``
@@ -414,7 +398,7 @@ current RTL. The line numbers are those of the draw.
      - ``data_busy_q   <= 1'b1;``
      - ``data_busy_q   <= 1'b0;``
      - xlate_random
-     - pending
+     - killed
    * - M27
      - xlate
      - ``hep_xlate_pipe.sv:579``
@@ -423,7 +407,7 @@ current RTL. The line numbers are those of the draw.
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind == OP_LOOKUP);``
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind != OP_LOOKUP);``
      - xlate_random
-     - pending
+     - killed
    * - M28
      - xlate
      - ``hep_xlate_pipe.sv:682``
@@ -432,7 +416,7 @@ current RTL. The line numbers are those of the draw.
      - ``for (int w = 0; w < XL_WAYS; w++) begin``
      - ``for (int w = 0; w <= XL_WAYS; w++) begin``
      - xlate_random
-     - pending
+     - survived
    * - M29
      - xlate
      - ``hep_xlate_walk.sv:180``
@@ -441,7 +425,7 @@ current RTL. The line numbers are those of the draw.
      - ``attach_a_valid = 1'b0;``
      - ``attach_a_valid = 1'b1;``
      - xlate_random
-     - pending
+     - killed
    * - M30
      - xlate
      - ``hep_xlate_walk.sv:218``
@@ -450,17 +434,31 @@ current RTL. The line numbers are those of the draw.
      - ``assign attach_pin = waiter_q[attach_b_id_q].req.pin;``
      - ``assign attach_pin = waiter_q[attach_b_id_q + 1].req.pin;``
      - xlate_random
-     - pending
-
-Of the 14 active rows, 13 are killed and one (M17) survives, so ``make
-mutants`` closes with ``13 passed, 1 failed``. The other 16 rows are pending.
+     - killed
+   * - M31
+     - classify
+     - ``hep_classify.sv:92``
+     - control
+     - bit
+     - ``port: 1'b1,``
+     - ``port: 1'b0,``
+     - classify_random
+     - killed
+   * - M32
+     - dma_tx
+     - ``hep_dma_tx_stream.sv:317``
+     - data
+     - bit
+     - ``pack_port_q  <= 1'b0;``
+     - ``pack_port_q  <= 1'b1;``
+     - dma_tx_mixed
+     - waived
 
 Survivors
 =========
 
-Four active rows survived the first run. The table below gives each one, what
-was found and what was done. No survivor looked equivalent, so no equivalence
-proof was attempted, and no row is waived.
+The rows below survived at least one run. The table gives what was found and
+what was done for each.
 
 .. list-table::
    :header-rows: 1
@@ -469,35 +467,44 @@ proof was attempted, and no row is waived.
    * - ID
      - Finding
      - Action
-   * - M02
-     - The line is the PF FLR clear of the SERR enable. ``cfg_space_regs``
-       performs no FLR, so it never reaches the line.
-     - The row names ``cfg_space_flr``, which kills the mutant.
-   * - M03
-     - The line is in the AER correctable-error path, which
-       ``cfg_space_regs`` never exercises.
-     - The row names ``cfg_space_aer``, which kills the mutant.
+   * - M02, M03
+     - The lines are in the PF FLR and AER paths, which ``cfg_space_regs``
+       never reaches.
+     - The rows name ``cfg_space_flr`` and ``cfg_space_aer``, which kill them.
    * - M07
-     - No completion tracker test read ``CPL_STATUS`` or ``CPL_TIMEOUT``, so
-       the whole register read path was unchecked.
-     - The testbench now reads both registers after reset and after the last
-       release, through the PF BAR and a VF BAR, and checks every bit. The new
-       test ``cpl_status_regs`` adds dropped reads so that the unexpected
-       completion count is non-zero when it is read. The mutant is now killed
-       by ``cpl_basic`` at its first register read.
+     - No test read ``CPL_STATUS`` or ``CPL_TIMEOUT``.
+     - The completion tracker testbench now reads both, and ``cpl_status_regs``
+       makes the unexpected completion count non-zero. Killed.
+   * - M13
+     - ``flow_random`` writes no register with a partial byte enable.
+     - The row names ``flow_results``, which does. Killed.
    * - M17
-     - Not equivalent. With the mutant, a frame of unknown transport protocol
-       whose captured bytes end exactly at the end of the IP header is
-       reported malformed instead of parsed. No frame of the parser's set has
-       that shape.
-     - Open. The parser set needs such frames, for example a 62-byte IPv6
-       frame with two VLAN tags, next header 59 and payload length 0, or an
-       IPv4 frame with 28 bytes of options (IHL 12), protocol 47 and a total
-       length equal to its header, ending with the header. The expected status
-       is OK.
+     - A frame of another protocol ending right after the IP header had no
+       case in the parser set.
+     - Two such frames were added to the set. Killed.
+   * - M09
+     - Equivalent. ``engine_end_boundary_q`` is read only through
+       ``engine_end``, which needs ``engine_active_q``. Reset clears that flag
+       and only a start sets it, and a start also loads
+       ``engine_end_boundary_q``.
+     - Waived with that reason (one of two waivers).
+   * - M32
+     - Equivalent. ``pack_port_q`` is read only when a flush pushes, and the
+       flush flag is set only in the cycle that also loads ``pack_port_q``.
+     - Waived with that reason (two of two waivers).
+   * - M20
+     - Equivalent. During a clear the mutant issues an idle operation, which
+       the pipeline drops or carries through without an effect, as it does in
+       any idle cycle.
+     - Open. A PF FLR test (``qm_pf_flr``) was added and does not kill it, as
+       expected of an equivalent mutant. The equivalence proof by eqy did not
+       finish on the queue manager's ring stage.
+   * - M28
+     - Equivalent. The extra loop iteration writes bit 4 of a four-bit vector,
+       and a write out of range has no effect.
+     - Open. ``make mutants-eqy`` proved 3,089 of the 3,090 partitions of the
+       translation pipeline equal, and the last one (``s1_pinned``) did not
+       finish.
 
-Runs of the pending rows with ``--pending`` also found two survivors. M09
-(the clear of ``engine_end_boundary_q`` in RX DMA) survived ``dma_rx_mixed``.
-M13 (the byte-enable mask of a flow table register write) survived
-``flow_random``, which suggests that no test writes with a partial byte
-enable. Both units' tests need a look before those units are made active.
+``make mutants`` therefore ends with two failed rows, and the check is not part
+of CI yet.
