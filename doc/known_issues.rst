@@ -84,6 +84,8 @@ The items below are built but not fully checked.
      - Frames are handed from a port to RX DMA in one channel, so while every RX context is busy, delivered frames of all functions wait behind the first one.
    * - TX admission order
      - TX DMA admits descriptors in arrival order across all rings, so one frame waiting for its reservation holds back other rings. A port held off by forwarded traffic also blocks host frames for the other port.
+   * - Other VFs' delivery during an FLR
+     - The target that the other VFs deliver within 1 % of a run without the FLR is not measured. ``vf_flr_reads`` checks only that their traffic is not disturbed.
    * - Delivery rate measured over short runs
      - ``rx_one_vf`` and ``rx_one_ring_rate`` post all descriptors before traffic, so they measure at most one ring's worth of frames at line rate.
    * - Array reads past 65 functions
