@@ -87,3 +87,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_checker.sv" -match "*'qmgr_dm
 
 // The lite build has no ACL, so nothing reads the classifier's ACL lookup
 lint_off -rule UNUSEDSIGNAL -file "*/hep_top.sv" -match "*'cls_acl_lookup_*"
+
+// TX DMA has no per-function context cap, so it reads only the quiesce and
+// reset acknowledges of the shared hold counter, not the counts
+lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx.sv" -match "*'held_q'*"

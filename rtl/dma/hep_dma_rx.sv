@@ -126,7 +126,7 @@ module hep_dma_rx
   logic          [PAGE_HI_W-1:0] iova_page_q    [CONTEXTS];
   logic          [PAGE_HI_W-1:0] phys_page_q    [CONTEXTS];
   logic          [PAGE_HI_W-1:0] prefetch_page_q[CONTEXTS];
-  logic          [    CAP_W-1:0] held_q         [NUM_FUNC];
+  logic          [NUM_FUNC-1:0][CAP_W-1:0] held_q;
 
   logic          [ CONTEXTS-1:0] ctx_free;
   logic          [ CONTEXTS-1:0] want_desc;
@@ -765,35 +765,23 @@ module hep_dma_rx
   // Contexts held per function, quiesce and reset
   // ===========================================================================
 
-  logic [FUNC_W-1:0] finish_func;
-
-  assign finish_func = frame_q[finish_grant_ctx].func;
-
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_held
-    logic up;
-    logic down;
-
-    assign up   = alloc && (intake_frame_q.func == FUNC_W'(f));
-    assign down = finish_from_ctx && (finish_func == FUNC_W'(f));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_q[f] <= '0;
-      end else if (up != down) begin
-        held_q[f] <= up ? held_q[f] + 1'b1 : held_q[f] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dmarx_cfg_quiesce_ack[f] <= 1'b0;
-        dmarx_cfg_reset_ack[f]   <= 1'b0;
-      end else begin
-        dmarx_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f] && (held_q[f] == '0) && !up &&
-                                    !(intake_valid_q && intake_frame_q.func == FUNC_W'(f));
-        dmarx_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
-      end
-    end
-  end
+  hep_func_hold #(
+    .NUM_FUNC(NUM_FUNC),
+    .FUNC_W  (FUNC_W),
+    .COUNT_W (CAP_W)
+  ) u_hold (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (intake_valid_q),
+    .in_claim   (alloc),
+    .in_func    (intake_frame_q.func),
+    .out_valid  (finish_from_ctx),
+    .out_func   (frame_q[finish_grant_ctx].func),
+    .quiesce_req(cfg_func_ctrl.quiesce_req),
+    .reset_req  (cfg_func_ctrl.reset_req),
+    .held_q     (held_q),
+    .quiesce_ack(dmarx_cfg_quiesce_ack),
+    .reset_ack  (dmarx_cfg_reset_ack)
+  );
 
 endmodule

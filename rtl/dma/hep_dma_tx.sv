@@ -132,7 +132,6 @@ module hep_dma_tx
   logic          [PAGE_HI_W-1:0] iova_page_q  [CONTEXTS];
   logic          [PAGE_HI_W-1:0] phys_page_q  [CONTEXTS];
   logic          [ CONTEXTS-1:0] older_q      [CONTEXTS];
-  logic          [   HELD_W-1:0] held_q       [NUM_FUNC];
 
   logic          [ CONTEXTS-1:0] ctx_free;
   logic          [ CONTEXTS-1:0] ctx_active;
@@ -696,35 +695,23 @@ module hep_dma_tx
   // Contexts held per function, quiesce and reset
   // ===========================================================================
 
-  logic [FUNC_W-1:0] end_func;
-
-  assign end_func = desc_q[end_ctx].func;
-
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_held
-    logic up;
-    logic down;
-
-    assign up   = admit_alloc && (admit_desc_q.func == FUNC_W'(f));
-    assign down = end_valid && (end_func == FUNC_W'(f));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        held_q[f] <= '0;
-      end else if (up != down) begin
-        held_q[f] <= up ? held_q[f] + 1'b1 : held_q[f] - 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        dmatx_cfg_quiesce_ack[f] <= 1'b0;
-        dmatx_cfg_reset_ack[f]   <= 1'b0;
-      end else begin
-        dmatx_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f] && (held_q[f] == '0) && !up &&
-                                    !(admit_valid_q && admit_desc_q.func == FUNC_W'(f));
-        dmatx_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
-      end
-    end
-  end
+  hep_func_hold #(
+    .NUM_FUNC(NUM_FUNC),
+    .FUNC_W  (FUNC_W),
+    .COUNT_W (HELD_W)
+  ) u_hold (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .in_valid   (admit_valid_q),
+    .in_claim   (admit_alloc),
+    .in_func    (admit_desc_q.func),
+    .out_valid  (end_valid),
+    .out_func   (desc_q[end_ctx].func),
+    .quiesce_req(cfg_func_ctrl.quiesce_req),
+    .reset_req  (cfg_func_ctrl.reset_req),
+    .held_q     (),
+    .quiesce_ack(dmatx_cfg_quiesce_ack),
+    .reset_ack  (dmatx_cfg_reset_ack)
+  );
 
 endmodule
