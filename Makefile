@@ -9,6 +9,9 @@ BUILDS   := default lite
 JOBS     ?= $(shell nproc)
 TESTS    ?=
 TEST_DIRS ?=
+BUILD    ?= build
+
+export HEP_BUILD := $(BUILD)
 
 PARAMS_default := ACL_EN=1 PAGE_1G_EN=1
 PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
@@ -36,9 +39,9 @@ lint: $(BUILDS:%=lint-%)
 lint-%: check-filelist
 	@command -v verilator >/dev/null && command -v slang >/dev/null || \
 	  { echo "lint needs verilator and slang"; exit 127; }
-	@mkdir -p build/lint/$*
+	@mkdir -p $(BUILD)/lint/$*
 	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
-	  --Mdir build/lint/$* rtl/lint_waivers.vlt $(LINT_LISTS)
+	  --Mdir $(BUILD)/lint/$* rtl/lint_waivers.vlt $(LINT_LISTS)
 	slang --top $(TOP) $(addprefix -G,$(PARAMS_$*)) -Wextra -Werror --error-limit 0 \
 	  -f rtl/lint_waivers_slang.f $(LINT_LISTS)
 
@@ -60,4 +63,4 @@ model:
 	$(MAKE) -C dv/murphi
 
 clean:
-	rm -rf build
+	rm -rf $(BUILD)

@@ -9,7 +9,8 @@
 # tests.txt. A tests.txt line is
 #   NAME TOP SEED [xfail] [+plusarg | -GNAME=VALUE ...]
 # and blank lines and lines starting with # are skipped. PATTERN is an extended
-# regular expression matched against DIR/NAME. Logs go to build/NAME/.
+# regular expression matched against DIR/NAME. Logs go to BUILD/NAME/, where
+# BUILD is $HEP_BUILD (default build).
 #
 # A test passes when the simulator hook exits 0, its log has a line starting
 # with "TEST PASSED" and no line holding "TEST FAILED". The hook fails a run
@@ -22,6 +23,7 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
+out_root=${HEP_BUILD:-build}
 
 jobs=$(nproc)
 pattern=''
@@ -45,8 +47,8 @@ else
 fi
 
 # Each run keeps its own list, so that runs at the same time do not mix
-mkdir -p build/tests
-run_dir=$(mktemp -d build/tests/run.XXXXXX)
+mkdir -p "$out_root/tests"
+run_dir=$(mktemp -d "$out_root/tests/run.XXXXXX")
 list=$run_dir/list.txt
 : >"$list"
 declare -A seen=()
@@ -110,7 +112,7 @@ fi
 run_one() {
   local dir=$1 name=$2 top=$3 seed=$4 expect=$5
   shift 5
-  local out=build/$name
+  local out=$out_root/$name
   local log=$out/sim.log
   local status=0 passed=0 reason='' verdict start
 
@@ -141,6 +143,7 @@ run_one() {
   printf '%-5s %-32s %4ss%s\n' "$verdict" "$name" "$(($(date +%s) - start))" "${reason:+  ($reason, $log)}"
 }
 export -f run_one
+export out_root
 
 # -----------------------------------------------------------------------------
 # Run and summarize
@@ -163,7 +166,7 @@ known=()
 xpassed=()
 failures=()
 while read -r dir name _; do
-  result=build/$name/result
+  result=$out_root/$name/result
   verdict=FAIL
   [ -f "$result" ] && read -r verdict _ <"$result"
   case $verdict in
