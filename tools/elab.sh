@@ -8,7 +8,8 @@
 # Reads the whole design with the RAM macro path selected (HEP_MACROS) and the
 # macros as black boxes, and refuses latches, combinational loops, undriven
 # and multiply driven nets, also in logic that no output depends on. Exits 0
-# only when the tool exits 0 and reports no error. Log: build/elab/BUILD/.
+# only when the tool exits 0 and reports no error. Log: $HEP_BUILD/elab/BUILD/
+# (HEP_BUILD defaults to build).
 
 set -euo pipefail
 
@@ -28,7 +29,7 @@ cd "$root"
 command -v gatesyn >/dev/null || { echo "elab.sh: gatesyn not found" >&2; exit 127; }
 [ -f "$filelist" ] || { echo "elab.sh: $filelist missing" >&2; exit 1; }
 
-out=build/elab/$build
+out=${HEP_BUILD:-build}/elab/$build
 mkdir -p "$out"
 log=$out/elab.log
 

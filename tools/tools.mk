@@ -35,16 +35,16 @@ SYNTH_FLOP_ARRAY_MAX_BITS = 16384
 # The first library sets the time unit, so the macros come last
 synth-%: check-filelist
 	@command -v $(SYNTH) >/dev/null || { echo "$(SYNTH) not found"; exit 127; }
-	@mkdir -p build/synth/$*
+	@mkdir -p $(BUILD)/synth/$*
 	$(SYNTH) --top $(TOP) \
 	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
 	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
 	  --sdc syn/constraints.sdc --reset rst_n --same-polarity --threads $(JOBS) \
 	  --mem-max-bits $(SYNTH_FLOP_ARRAY_MAX_BITS) \
 	  -D HEP_MACROS $(addprefix -G ,$(PARAMS_$*)) -f $(FILELIST) \
-	  --stat build/synth/$*/stat.txt -o build/synth/$*/$(TOP).v \
-	  > build/synth/$*/synth.log 2>&1 || { tail -n 20 build/synth/$*/synth.log; exit 1; }
-	@grep -E '^Note: \[FLOW-04[0-2]\]' build/synth/$*/synth.log || true
+	  --stat $(BUILD)/synth/$*/stat.txt -o $(BUILD)/synth/$*/$(TOP).v \
+	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-2]\]' $(BUILD)/synth/$*/synth.log || true
 
 # -----------------------------------------------------------------------------
 # Versions
