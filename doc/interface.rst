@@ -197,7 +197,7 @@ The table below lists each reset and its effect.
    * - PF FLR
      - Every function is reset by the four steps. Then all PF BAR0 registers, all ring and queue assignments, translation settings, instance map, default actions, ACL rules, flow table, counters and the fault queue are cleared, and the configuration space of the PF (except sticky AER bits) and of every VF returns to its reset values. VF Enable is cleared.
    * - VF FLR
-     - The VF is reset by the four steps. Its state is cleared: the rings assigned to it are disabled with head and tail set to 0, its prefetched descriptors are discarded, its MSI-X table and PBA are reset, both directions of its mailbox are cleared, its IOTLB entries and walk-cache entries are killed by a generation raise, its flow-table entries are retired by a generation raise, and its queued flow commands and flow results are discarded. Its VF configuration registers return to reset values. PF state survives: ring assignment, translation root and levels, instance map entries, default action, ACL rules and counters.
+     - The VF is reset by the four steps. Its state is cleared: the rings assigned to it are disabled with head and tail set to 0, its prefetched descriptors are discarded, its MSI-X table, PBA and moderation registers are reset and its moderation windows discarded, both directions of its mailbox are cleared, its IOTLB entries and walk-cache entries are killed by a generation raise, its flow-table entries are retired by a generation raise, and its queued flow commands and flow results are discarded. Its VF configuration registers return to reset values. PF state survives: ring assignment, translation root and levels, instance map entries, default action, ACL rules and counters.
    * - Clearing VF Enable
      - Every VF is reset as by a VF FLR, at the same time. Afterwards the VFs do not respond to configuration or memory requests.
 
@@ -408,6 +408,9 @@ locations read 0 and ignore writes.
    * - 30000h
      - 64 B
      - Fault queue
+   * - 31000h
+     - 256 B
+     - MSI-X moderation of the PF's vectors, 8 bytes per vector at ``31000h + v * 8``
    * - 40000h
      - 4 KB
      - Flow command window and flow table status
@@ -469,6 +472,9 @@ the VF page.
    * - 0400h
      - 512 B
      - Queue pair registers of the VF's local queues 0 to 7, at ``0400h + l * 64``
+   * - 0800h
+     - 64 B
+     - MSI-X moderation of the VF's vectors 0 to 7, at ``0800h + v * 8``
    * - 1000h
      - 128 B
      - MSI-X table, 8 entries
@@ -1279,6 +1285,67 @@ event on a vector whose PBA bit is already set is merged with it.
      - from ``RX_CTRL`` or ``TX_CTRL``
      - Ring writeback or ring error
 
+Moderation
+----------
+
+Each vector has a moderation register ``IRQ_MOD`` in the register page of its
+function. The table below gives its location and fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 8 8 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - PF BAR0 31000h + v*8, VF BAR0 0800h + v*8
+     - ``IRQ_MOD``
+     - RW
+     - 0
+     - Bits 9:0 interval *I* in microseconds, bits 23:16 frame threshold *T*
+
+The PF has 32 such registers and each VF has 8. Only a function's own reset
+clears them (a VF FLR, clearing VF Enable, a PF FLR or ``rst_n``), and the
+reset also discards every open window of the function's vectors.
+
+An event carries a frame count. A ring writeback event counts the descriptors
+that its writeback TLP covers (1 to 8), and every other event (ring error,
+mailbox message or fault record) counts 1. An event on a vector without an
+open window opens one, and the window's count starts at the event's count.
+Each later event adds its count, saturating at 255. The window closes at the
+first of these instants:
+
+* the interval expires;
+* an event brings the count to *T* or above, when *T* is not 0;
+* an event arrives while *I* is 0.
+
+When the window closes, the vector's message becomes pending and is sent
+under the mask rules above. An event that arrives while its vector is masked,
+or while the function's MSI-X Enable is clear or Function Mask is set, closes
+the window at once, so it sets the PBA bit at once. Unmasking then sends one
+message for all such events. An event that arrives after the window closes
+opens a new window, even when the previous message has not been sent yet.
+
+Interval 0 is the reset value and sends every event's message at once. A
+vector with *I* above 0 and *T* of 0 is limited by the interval alone.
+
+The interval is counted on a time base shared by all vectors, which ticks once
+every 450 cycles (1 µs at 450 MHz). The resolution is 1 µs and the range is
+1 to 1,023 µs. A window opened by an event in cycle *t* expires no earlier
+than cycle *t* + *I* * 450 and no later than cycle *t* + (*I* + 1) * 450 + 32.
+
+A message is accepted by egress within 16 cycles after its window closes, when
+egress accepts at once and no other message of the block is waiting. Under
+these conditions, and with *T* of 0, two messages of one vector are at least
+*I* * 450 cycles apart however often its events arrive.
+
+The ordering of the requirements holds with moderation. The queue manager
+raises a writeback event only after egress has accepted the writeback, and
+the writeback only after egress has accepted the data writes of its frames.
+A message therefore follows every writeback whose event its window holds.
+
 Concurrent requests
 ===================
 
@@ -1314,6 +1381,8 @@ Where two requests meet on one register or resource, the outcome is as listed.
      - A frame classified before the write uses the old value. The order across the write is free for frames in the classify pipeline.
    * - MSI-X table write while the vector has an event pending
      - The message uses the entry as it is when the message is sent
+   * - ``IRQ_MOD`` write while the vector has an open window
+     - The window keeps the expiry it got when it opened. The new threshold applies from the next event, the new interval from the next window.
    * - ``FQ_HEAD`` write and a new fault record
      - The full test uses the head value at the time the record is written
    * - Mailbox set by one side and clear by the other
