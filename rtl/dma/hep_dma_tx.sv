@@ -533,7 +533,7 @@ module hep_dma_tx
     end else begin
       finish_push_rec = '{
         func: admit_desc_q.func,
-        count: !cfg_func_ctrl.quiesce_req[admit_desc_q.func],
+        count: !func_quiesce[admit_desc_q.func],
         counter: CNT_TX_ERROR,
         ring: admit_desc_q.ring,
         index: admit_desc_q.index,
