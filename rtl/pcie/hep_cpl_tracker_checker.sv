@@ -4,10 +4,13 @@
 
 module hep_cpl_tracker_checker
   import hep_pkg::*;
-(
+#(
+  parameter int TAGS     = NUM_TAGS,
+  parameter int TX_LINES = CPL_TX_LINES
+) (
   input logic                            clk,
   input logic                            rst_n,
-  input logic           [  NUM_TAGS-1:0] tag_free_q,
+  input logic           [      TAGS-1:0] tag_free_q,
   input logic                            alloc_valid     [NUM_CPL_CLIENTS],
   input tag_alloc_req_t                  alloc           [NUM_CPL_CLIENTS],
   input logic                            alloc_ready     [NUM_CPL_CLIENTS],
@@ -18,7 +21,7 @@ module hep_cpl_tracker_checker
   input logic                            sweep_take,
   input logic                            retire_any,
   input logic                            retire_expecting,
-  input logic           [CPL_LINE_W+1:0] tx_committed_q,
+  input logic           [CPL_LINE_W+1:0] tx_committed,
   input logic                            reserve_valid,
   input logic           [  CPL_LINE_W:0] reserve_lines,
   input logic                            reserve_ready
@@ -40,7 +43,7 @@ module hep_cpl_tracker_checker
   // The TX share is never overcommitted
   assert_tx_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_committed_q <= (CPL_LINE_W + 2)'(CPL_TX_LINES));
+      tx_committed <= (CPL_LINE_W + 2)'(TX_LINES));
 
   assert_reserve_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,7 +83,10 @@ module hep_cpl_tracker_checker
 
 endmodule
 
-bind hep_cpl_tracker hep_cpl_tracker_checker u_checker (
+bind hep_cpl_tracker hep_cpl_tracker_checker #(
+  .TAGS    (TAGS),
+  .TX_LINES(TX_LINES)
+) u_checker (
   .clk             (clk),
   .rst_n           (rst_n),
   .tag_free_q      (tag_free_q),
@@ -89,12 +95,12 @@ bind hep_cpl_tracker hep_cpl_tracker_checker u_checker (
   .alloc_ready     (cpl_client_alloc_ready),
   .alloc_tag       (cpl_client_alloc_tag),
   .finish_now      (finish_now),
-  .finish_done_sent(tag_q[finish_tag[TAG_INDEX_W-1:0]].done_sent),
-  .finish_expecting(tag_q[finish_tag[TAG_INDEX_W-1:0]].expecting),
+  .finish_done_sent(tag_q[finish_index].done_sent),
+  .finish_expecting(tag_q[finish_index].expecting),
   .sweep_take      (sweep_take),
   .retire_any      (retire_any),
   .retire_expecting(tag_q[retire_tag].expecting),
-  .tx_committed_q  (tx_committed_q),
+  .tx_committed    (tx_committed),
   .reserve_valid   (dmatx_cpl_reserve_valid),
   .reserve_lines   (dmatx_cpl_reserve_lines),
   .reserve_ready   (cpl_dmatx_reserve_ready)

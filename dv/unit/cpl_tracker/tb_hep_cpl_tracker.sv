@@ -112,6 +112,7 @@ module tb_hep_cpl_tracker;
     fate_e        fate;
     read_status_e expected;
     longint       issued;
+    longint       done_at;
   } read_t;
 
   read_t  reads           [NUM_TAGS];
@@ -126,12 +127,15 @@ module tb_hep_cpl_tracker;
   int     latency;
   int     timeout_cycles;
   bit     reorder;
+  bit     late_reuse;
   longint cycle;
   int     max_in_use;
   int     unexpected_sent;
   int     unexpected_seen;
   int     timeouts_seen;
   int     tx_reserved;
+  bit     late_random;
+  int     strays_waiting;
 
   always @(posedge clk) cycle++;
 
@@ -278,9 +282,9 @@ module tb_hep_cpl_tracker;
   task automatic client_read(int client);
     logic  [63:0] address;
     int           length;
-    int           lines;
     fate_e        fate;
     int           roll;
+    int           tag;
     case (client)
       CPL_CLIENT_XLATE: begin
         address = {$urandom(), $urandom()} & 64'h000F_FFFF_FFFF_FFF8;
@@ -299,11 +303,17 @@ module tb_hep_cpl_tracker;
         address += 64'(start_in_block);
       end
     endcase
-    lines = lines_touched(address, length);
-    roll  = $urandom_range(0, 99);
-    fate  = FATE_OK;
+    roll = $urandom_range(0, 99);
+    fate = FATE_OK;
     if (roll < drop_pct) fate = FATE_DROP;
     else if (roll < drop_pct + error_pct) fate = fate_e'($urandom_range(1, 3));
+    start_read(client, address, length, fate, tag);
+  endtask
+
+  task automatic start_read(int client, logic [63:0] address, int length, fate_e fate,
+                            output int tag);
+    int lines;
+    lines = lines_touched(address, length);
 
     // TX reads draw on a reservation made first
     if (client == CPL_CLIENT_DMA_TX) begin
@@ -325,36 +335,52 @@ module tb_hep_cpl_tracker;
     alloc[client].reserved = client == CPL_CLIENT_DMA_TX;
     @(posedge clk);
     while (!alloc_ready[client]) @(posedge clk);
-    begin
-      int tag;
-      tag = int'(alloc_tag[client]);
-      #1;
-      alloc_valid[client] = 1'b0;
-      if (reads[tag].active) begin
-        $error("tag %0d granted while still in use", tag);
-        errors++;
-      end
-      if (client == CPL_CLIENT_DMA_TX && (tag < 0 || tag >= 80)) begin
-        $error("TX tag %0d outside the TX range", tag);
-        errors++;
-      end
-      reads[tag].active  = 1'b1;
-      reads[tag].client  = client;
-      reads[tag].address = address;
-      reads[tag].length  = length;
-      reads[tag].lines   = lines;
-      reads[tag].fate    = fate;
-      reads[tag].issued  = cycle;
-      case (fate)
-        FATE_OK:     reads[tag].expected = RD_OK;
-        FATE_POISON: reads[tag].expected = RD_POISON;
-        FATE_UR:     reads[tag].expected = RD_UR;
-        FATE_CA:     reads[tag].expected = RD_CA;
-        default:     reads[tag].expected = RD_TIMEOUT;
-      endcase
-      reads_started++;
-      queue_completions(tag);
+    tag = int'(alloc_tag[client]);
+    #1;
+    alloc_valid[client] = 1'b0;
+    if (reads[tag].active) begin
+      $error("tag %0d granted while still in use", tag);
+      errors++;
     end
+    if (client == CPL_CLIENT_DMA_TX && (tag < 0 || tag >= 80)) begin
+      $error("TX tag %0d outside the TX range", tag);
+      errors++;
+    end
+    reads[tag].active  = 1'b1;
+    reads[tag].client  = client;
+    reads[tag].address = address;
+    reads[tag].length  = length;
+    reads[tag].lines   = lines;
+    reads[tag].fate    = fate;
+    reads[tag].issued  = cycle;
+    reads[tag].done_at = 0;
+    case (fate)
+      FATE_OK:     reads[tag].expected = RD_OK;
+      FATE_POISON: reads[tag].expected = RD_POISON;
+      FATE_UR:     reads[tag].expected = RD_UR;
+      FATE_CA:     reads[tag].expected = RD_CA;
+      default:     reads[tag].expected = RD_TIMEOUT;
+    endcase
+    reads_started++;
+    queue_completions(tag);
+  endtask
+
+  // A completion with the whole byte count of a read, data as host memory
+  // holds it at that address, due now
+  task automatic queue_stray(int tag, logic [63:0] address, int length);
+    completion_t c;
+    c.header            = '0;
+    c.header.tag        = TAG_W'(tag);
+    c.header.status     = CPL_SC;
+    c.header.byte_count = 12'(length);
+    c.header.lower_addr = address[6:0];
+    c.header.length_dw  = 10'((int'(address[1:0]) + length + 3) / 4);
+    for (int b = 0; b < c.header.length_dw * 4; b++) begin
+      c.payload.push_back(memory_byte({address[63:2], 2'b00} + 64'(b)));
+    end
+    c.due = cycle;
+    c.tag = 1000 + tag;
+    pending.push_back(c);
   endtask
 
   for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
@@ -367,7 +393,7 @@ module tb_hep_cpl_tracker;
       release_tag[c]   = '0;
       @(posedge rst_n);
       repeat (300) @(posedge clk);
-      while (reads_started < reads_total) begin
+      while (!late_reuse && reads_started < reads_total) begin
         client_read(c);
         repeat ($urandom_range(0, 3)) @(posedge clk);
       end
@@ -401,6 +427,7 @@ module tb_hep_cpl_tracker;
             errors++;
           end else begin
             if (done[c].status == RD_TIMEOUT) timeouts_seen++;
+            reads[tag].done_at = cycle;
             if (c == CPL_CLIENT_XLATE && done[c].status == RD_OK) begin
               for (int b = 0; b < 8; b++) begin
                 if (done[c].first_qword[b*8+:8] != memory_byte(reads[tag].address + 64'(b))) begin
@@ -471,21 +498,21 @@ module tb_hep_cpl_tracker;
         #1;
         release_valid[f.client] = 1'b0;
         reads_done++;
-        // A dropped read may still get a late completion after its timeout
-        if (r.fate == FATE_DROP && $urandom_range(0, 1) == 0) begin
-          completion_t c;
-          c.header            = '0;
-          c.header.tag        = TAG_W'(f.tag);
-          c.header.status     = CPL_SC;
-          c.header.byte_count = 12'(r.length);
-          c.header.lower_addr = r.address[6:0];
-          c.header.length_dw  = 10'((int'(r.address[1:0]) + r.length + 3) / 4);
-          for (int b = 0; b < c.header.length_dw * 4; b++) c.payload.push_back(8'h00);
-          c.due = cycle;
-          c.tag = 1000 + f.tag;
-          // Sent only while the tag is still unused, so it is unexpected
-          pending.push_back(c);
+        // A dropped read may still get a late completion after its timeout.
+        // It comes within half a timeout, inside the quarantine of the tag,
+        // with data that a newer read of the same tag would take for its own.
+        if (late_random && r.fate == FATE_DROP && $urandom_range(0, 1) == 0) begin
+          int gap;
+          gap = $urandom_range(0, timeout_cycles / 2);
+          strays_waiting++;
           unexpected_sent++;
+          fork
+            begin
+              repeat (gap) @(posedge clk);
+              queue_stray(f.tag, r.address ^ 64'h1_0000, r.length);
+              strays_waiting--;
+            end
+          join_none
         end
       end
     end
@@ -536,6 +563,94 @@ module tb_hep_cpl_tracker;
   endtask
 
   // ===========================================================================
+  // Late completion against a reused tag
+  // ===========================================================================
+  // Descriptor tags are granted lowest first, so with one read in flight at a
+  // time every read takes the same tag unless that tag is held back.
+
+  task automatic expect_unexpected(int logged_before, string what);
+    repeat (40) @(posedge clk);
+    checks++;
+    if (unexpected_seen != logged_before + 1) begin
+      $error("%s: %0d unexpected completions logged, expected 1", what,
+             unexpected_seen - logged_before);
+      errors++;
+    end
+  endtask
+
+  task automatic late_reuse_test();
+    logic   [63:0] first_address;
+    logic   [63:0] address;
+    int            first_tag;
+    int            newer_tag;
+    int            tag;
+    int            logged_before;
+    longint        timed_out_at;
+    longint        reused_at;
+    longint        limit;
+
+    // The host never answers the first read, which times out
+    first_address = 64'h0000_0012_3450_0000;
+    start_read(CPL_CLIENT_QMGR, first_address, 64, FATE_DROP, first_tag);
+    wait (reads_done == 1);
+    timed_out_at = reads[first_tag].done_at;
+
+    // Long enough for the retire scan to pass the released tag
+    repeat (2 * NUM_TAGS) @(posedge clk);
+
+    // A newer read, then the late completion of the first, with the data the
+    // first read asked for, while the newer one is in flight
+    logged_before  = unexpected_seen;
+    address = 64'h0000_0067_8900_0040;
+    start_read(CPL_CLIENT_QMGR, address, 64, FATE_OK, newer_tag);
+    checks++;
+    if (newer_tag == first_tag) begin
+      $error("tag %0d granted again %0d cycles after its timeout", first_tag,
+             cycle - timed_out_at);
+      errors++;
+    end
+    queue_stray(first_tag, first_address, 64);
+    expect_unexpected(logged_before, "completion in quarantine, newer read in flight");
+    wait (reads_done == 2);
+
+    // Another late completion later in the quarantine
+    while (cycle < timed_out_at + timeout_cycles / 2) @(posedge clk);
+    logged_before = unexpected_seen;
+    queue_stray(first_tag, first_address, 64);
+    expect_unexpected(logged_before, "completion late in quarantine");
+
+    // A completion for a tag that was never granted
+    logged_before = unexpected_seen;
+    queue_stray(NUM_TAGS - 1, first_address, 8);
+    expect_unexpected(logged_before, "completion for a free tag");
+
+    // Reads one at a time until the first tag is granted again
+    reused_at = 0;
+    limit     = timed_out_at + timeout_cycles + 4 * NUM_TAGS + 4 * latency;
+    while (reused_at == 0 && cycle < limit) begin
+      int done_before;
+      done_before = reads_done;
+      address     = ({$urandom(), $urandom()} & 64'h000F_FFFF_FFFF_FFC0);
+      start_read(CPL_CLIENT_QMGR, address, 64, FATE_OK, tag);
+      if (tag == first_tag) reused_at = reads[tag].issued;
+      wait (reads_done == done_before + 1);
+    end
+    checks++;
+    if (reused_at == 0) begin
+      $error("tag %0d not granted again within %0d cycles of its timeout", first_tag,
+             limit - timed_out_at);
+      errors++;
+    end else if (reused_at + 2 < timed_out_at + timeout_cycles) begin
+      $error("tag %0d granted again %0d cycles after its timeout, quarantine is %0d", first_tag,
+             reused_at - timed_out_at, timeout_cycles);
+      errors++;
+    end
+    $display("late_reuse: tag %0d timed out at %0d, granted again after %0d cycles", first_tag,
+             timed_out_at, reused_at - timed_out_at);
+    reads_total = reads_started;
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -551,6 +666,7 @@ module tb_hep_cpl_tracker;
     checks         = 0;
     reads_started  = 0;
     reads_done     = 0;
+    strays_waiting = 0;
     void'($value$plusargs("READS=%d", reads_total));
     void'($value$plusargs("SPLIT_PCT=%d", split_pct));
     void'($value$plusargs("ERROR_PCT=%d", error_pct));
@@ -558,6 +674,9 @@ module tb_hep_cpl_tracker;
     void'($value$plusargs("LATENCY=%d", latency));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($value$plusargs("REORDER=%d", reorder));
+    late_reuse = $test$plusargs("LATE_REUSE");
+    if (late_reuse && timeout_cycles == 0) timeout_cycles = 2000;
+    late_random = !late_reuse;
     foreach (reads[t]) reads[t].active = 1'b0;
     cfg_func_ctrl   = '0;
     reserve_valid   = 1'b0;
@@ -588,7 +707,9 @@ module tb_hep_cpl_tracker;
       reg_req_valid = 1'b0;
     end
 
+    if (late_reuse) late_reuse_test();
     wait (reads_done == reads_total);
+    wait (strays_waiting == 0 && pending.size() == 0);
     repeat (latency * 2 + 200) @(posedge clk);
     if (outstanding != '0) begin
       $error("outstanding reads reported after every read finished: %0h", outstanding);
@@ -605,7 +726,8 @@ module tb_hep_cpl_tracker;
       errors++;
     end
 
-    // Status after the last release, and the same offsets through a VF BAR
+    // Status after the last quarantine, and the same offsets through a VF BAR
+    if (timeouts_seen > 0) repeat (timeout_cycles + 4 * NUM_TAGS) @(posedge clk);
     check_register(PF_CPL_BASE, 1'b0,
                    64'(timeout_cycles != 0 ? timeout_cycles : CPL_TIMEOUT_DEFAULT));
     check_register(PF_CPL_BASE + 20'h8, 1'b0, {16'b0, 16'(unexpected_seen), 32'b0});
