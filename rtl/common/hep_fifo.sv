@@ -52,6 +52,16 @@ module hep_fifo #(
     return (addr == ADDR_WIDTH'(DEPTH - 1)) ? '0 : addr + 1'b1;
   endfunction
 
+  // The pointers wrap at DEPTH - 1, so this returns its argument. It tells
+  // synthesis so where DEPTH is not a power of two, and folds away where it is.
+  function automatic logic [ADDR_WIDTH-1:0] in_range(logic [ADDR_WIDTH-1:0] addr);
+    return ({1'b0, addr} < (ADDR_WIDTH + 1)'(DEPTH)) ? addr : '0;
+  endfunction
+
+  // Pointers, for the bound checker
+  logic [ADDR_WIDTH-1:0] write_addr;
+  logic [ADDR_WIDTH-1:0] read_addr;
+
   if (!USE_RAM) begin : g_flop
 
     // -------------------------------------------------------------------------
@@ -85,7 +95,9 @@ module hep_fifo #(
     end
 
     assign pop_valid_o = (count_q != '0);
-    assign pop_data_o  = storage_q[read_addr_q];
+    assign pop_data_o  = storage_q[in_range(read_addr_q)];
+    assign write_addr  = write_addr_q;
+    assign read_addr   = read_addr_q;
 
   end else begin : g_ram
 
@@ -162,7 +174,7 @@ module hep_fifo #(
     ) u_ram (
       .clk         (clk),
       .read_i      (ram_read),
-      .read_addr_i (read_addr_q),
+      .read_addr_i (in_range(read_addr_q)),
       .read_data_o (ram_read_data),
       .write_i     (ram_write),
       .write_addr_i(write_addr_q),
@@ -204,6 +216,8 @@ module hep_fifo #(
     end
 
     assign pop_valid_o = (out_count_q != '0);
+    assign write_addr  = write_addr_q;
+    assign read_addr   = read_addr_q;
 
     always_comb begin
       case (out_head_q)

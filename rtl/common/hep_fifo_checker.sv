@@ -7,7 +7,8 @@
 module hep_fifo_checker #(
   parameter  int unsigned WIDTH       = 32,
   parameter  int unsigned DEPTH       = 4,
-  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1)
+  localparam int unsigned COUNT_WIDTH = $clog2(DEPTH + 1),
+  localparam int unsigned ADDR_WIDTH  = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -17,7 +18,9 @@ module hep_fifo_checker #(
   input logic                   pop_valid_o,
   input logic                   pop_ready_i,
   input logic [      WIDTH-1:0] pop_data_o,
-  input logic [COUNT_WIDTH-1:0] count_o
+  input logic [COUNT_WIDTH-1:0] count_o,
+  input logic [ ADDR_WIDTH-1:0] write_addr,
+  input logic [ ADDR_WIDTH-1:0] read_addr
 );
 
   logic push;
@@ -60,6 +63,11 @@ module hep_fifo_checker #(
     pop
   )));
 
+  // Storage pointers never pass the last entry
+  a_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    {1'b0, write_addr} < (ADDR_WIDTH + 1)'(DEPTH) && {1'b0, read_addr} < (ADDR_WIDTH + 1)'(DEPTH));
+
   // Output holds until taken
   a_pop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,7 +93,9 @@ bind hep_fifo hep_fifo_checker #(
   .pop_valid_o (pop_valid_o),
   .pop_ready_i (pop_ready_i),
   .pop_data_o  (pop_data_o),
-  .count_o     (count_o)
+  .count_o     (count_o),
+  .write_addr  (write_addr),
+  .read_addr   (read_addr)
 );
 
 `endif
