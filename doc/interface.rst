@@ -129,7 +129,7 @@ and every output is driven on the rising edge of ``clk``.
    * - ``macN_tx_tvalid`` / ``macN_tx_tready``
      - out / in
      - 1 / 1
-     - Beat handshake. A forwarded frame can have idle cycles between its beats, and the MAC must accept them.
+     - Beat handshake. Once the first beat of a frame is presented, ``tvalid`` stays high in every cycle until the beat with ``tlast`` is taken.
 
 Stream rules
 ------------
@@ -142,6 +142,15 @@ an idle beat inside a TLP.
 The MAC must end each frame with ``tlast`` before the next start of frame.
 Minimum frame length is 60 bytes without FCS, and maximum length is 9,728
 bytes. Frames arrive without FCS. A longer frame is dropped as a MAC error.
+
+MAC TX never has an idle cycle inside a frame, because a 100 GbE MAC underruns
+when ``tvalid`` falls before ``tlast``. Each port sends forwarded frames from
+the other port and host frames from TX DMA, and switches between the two only
+at frame boundaries, with forwarded frames first. A forwarded frame is read out
+of the other port's packet buffer, where forwarding has priority over RX DMA
+for the buffer's read port, so it gets a beat every cycle that MAC TX takes
+one. TX DMA offers a host frame only once it can deliver every beat of the
+frame in consecutive cycles.
 
 Non-posted credits
 ------------------
@@ -1160,7 +1169,7 @@ listed below.
      - End-of-frame error, oversize frame, or frame cut by reset (PF row)
    * - 8
      - Drop RX overflow
-     - No packet buffer space, or the function is over its share
+     - No packet buffer space, the function is over its share, or the port already holds 256 frames (PF row)
    * - 9
      - Drop no descriptor
      - No posted descriptor, queue not assigned or ring disabled, or buffer too small
@@ -1184,7 +1193,7 @@ listed below.
      - A TX descriptor failed (read error, translation fault or bad length)
 
 A drop that happens before the function is known (frame cut by reset, no
-instance) is counted on the PF row. Every other outcome is counted on the row
+instance, no frame record) is counted on the PF row. Every other outcome is counted on the row
 of the function that the instance map gives, which for a malformed frame
 without an instance map entry is the PF row. At the port a MAC error
 (end-of-frame error or oversize frame) takes precedence over RX overflow,
@@ -1247,7 +1256,10 @@ Other settings
 Each port's packet buffer has 256 blocks of 256 bytes. A frame takes
 ``ceil(length / 256)`` blocks from a free list as it arrives, and returns them
 when its outcome is decided and it has left the buffer. A frame that finds no
-free block is truncated and dropped under RX overflow. A delivered frame
+free block is truncated and dropped under RX overflow. A port holds at most
+256 frames between their start and their outcome. A frame that starts while
+256 are held is discarded without reaching the classifier and counted once
+under RX overflow on the PF row. A delivered frame
 whose function already holds more than ``PB_CAP`` blocks is dropped under RX
 overflow, so that one function cannot hold the buffer of the port. RX DMA has
 32 frame contexts. A frame whose function already holds ``RX_CTX_CAP`` of them

@@ -158,6 +158,7 @@ module hep_top
   logic dmarx_port0_frame_ready;
   logic dmarx_port0_rd_valid;
   pkt_addr_t dmarx_port0_rd_addr;
+  logic port0_dmarx_rd_ready;
   logic port0_dmarx_rd_data_valid;
   logic [DATA_W-1:0] port0_dmarx_rd_data;
   logic [PKT_BLOCK_W-1:0] port0_dmarx_rd_next_block;
@@ -178,6 +179,7 @@ module hep_top
   logic dmarx_port1_frame_ready;
   logic dmarx_port1_rd_valid;
   pkt_addr_t dmarx_port1_rd_addr;
+  logic port1_dmarx_rd_ready;
   logic port1_dmarx_rd_data_valid;
   logic [DATA_W-1:0] port1_dmarx_rd_data;
   logic [PKT_BLOCK_W-1:0] port1_dmarx_rd_next_block;
@@ -489,6 +491,7 @@ module hep_top
       .dmarx_port0_frame_ready(dmarx_port0_frame_ready),
       .dmarx_port0_rd_valid(dmarx_port0_rd_valid),
       .dmarx_port0_rd_addr(dmarx_port0_rd_addr),
+      .port0_dmarx_rd_ready(port0_dmarx_rd_ready),
       .port0_dmarx_rd_data_valid(port0_dmarx_rd_data_valid),
       .port0_dmarx_rd_data(port0_dmarx_rd_data),
       .port0_dmarx_rd_next_block(port0_dmarx_rd_next_block),
@@ -499,6 +502,7 @@ module hep_top
       .dmarx_port1_frame_ready(dmarx_port1_frame_ready),
       .dmarx_port1_rd_valid(dmarx_port1_rd_valid),
       .dmarx_port1_rd_addr(dmarx_port1_rd_addr),
+      .port1_dmarx_rd_ready(port1_dmarx_rd_ready),
       .port1_dmarx_rd_data_valid(port1_dmarx_rd_data_valid),
       .port1_dmarx_rd_data(port1_dmarx_rd_data),
       .port1_dmarx_rd_next_block(port1_dmarx_rd_next_block),
@@ -816,6 +820,7 @@ module hep_top
       .dmarx_port_frame_ready(dmarx_port0_frame_ready),
       .dmarx_port_rd_valid(dmarx_port0_rd_valid),
       .dmarx_port_rd_addr(dmarx_port0_rd_addr),
+      .port_dmarx_rd_ready(port0_dmarx_rd_ready),
       .port_dmarx_rd_data_valid(port0_dmarx_rd_data_valid),
       .port_dmarx_rd_data(port0_dmarx_rd_data),
       .port_dmarx_rd_next_block(port0_dmarx_rd_next_block),
@@ -872,6 +877,7 @@ module hep_top
       .dmarx_port_frame_ready(dmarx_port1_frame_ready),
       .dmarx_port_rd_valid(dmarx_port1_rd_valid),
       .dmarx_port_rd_addr(dmarx_port1_rd_addr),
+      .port_dmarx_rd_ready(port1_dmarx_rd_ready),
       .port_dmarx_rd_data_valid(port1_dmarx_rd_data_valid),
       .port_dmarx_rd_data(port1_dmarx_rd_data),
       .port_dmarx_rd_next_block(port1_dmarx_rd_next_block),

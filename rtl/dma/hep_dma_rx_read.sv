@@ -29,11 +29,13 @@ module hep_dma_rx_read
   // Packet buffer read ports
   output logic                        port0_rd_valid,
   output pkt_addr_t                   port0_rd_addr,
+  input  logic                        port0_rd_ready,
   input  logic                        port0_rd_data_valid,
   input  logic      [     DATA_W-1:0] port0_rd_data,
   input  logic      [PKT_BLOCK_W-1:0] port0_rd_next_block,
   output logic                        port1_rd_valid,
   output pkt_addr_t                   port1_rd_addr,
+  input  logic                        port1_rd_ready,
   input  logic                        port1_rd_data_valid,
   input  logic      [     DATA_W-1:0] port1_rd_data,
   input  logic      [PKT_BLOCK_W-1:0] port1_rd_next_block,
@@ -130,6 +132,7 @@ module hep_dma_rx_read
   logic [             7:0] start_end;
   logic [BEAT_COUNT_W-1:0] beat_count;
   logic                    beat_room;
+  logic                    port_ready;
   logic                    response_here;
   logic                    next_known;
   logic [ PKT_BLOCK_W-1:0] next_block;
@@ -137,7 +140,9 @@ module hep_dma_rx_read
   assign beat_room = (beat_count <= BEAT_COUNT_W'(BEAT_DEPTH - BEAT_SLACK));
   assign start = !engine_active_q && cmd_valid && !resume_pending_q[cmd_ctx];
   assign cmd_ready = start;
-  assign fire = engine_active_q && !engine_wait_next_q && beat_room;
+  // The port's forwarding takes the buffer read port first
+  assign port_ready = engine_port_q ? port1_rd_ready : port0_rd_ready;
+  assign fire = engine_active_q && !engine_wait_next_q && beat_room && port_ready;
   assign last_read = (engine_reads_left_q == 4'd1);
 
   // Reads span the payload from its offset inside the first beat

@@ -33,6 +33,7 @@ module hep_port
   input  logic                             dmarx_port_frame_ready,
   input  logic                             dmarx_port_rd_valid,
   input  pkt_addr_t                        dmarx_port_rd_addr,
+  output logic                             port_dmarx_rd_ready,
   output logic                             port_dmarx_rd_data_valid,
   output logic         [       DATA_W-1:0] port_dmarx_rd_data,
   output logic         [  PKT_BLOCK_W-1:0] port_dmarx_rd_next_block,
@@ -114,19 +115,21 @@ module hep_port
   // Packet buffer
   // ===========================================================================
 
-  // One write per cycle for MAC RX. The one read per cycle goes to RX DMA when
-  // it asks, because its reads have no ready, and otherwise to forwarding.
+  // One write per cycle for MAC RX. Forwarding has the one read per cycle
+  // whenever it asks, so a forwarded frame that has started on the peer's MAC
+  // TX always gets its next beat. RX DMA reads wait on port_dmarx_rd_ready.
   logic                        forward_read;
   logic [BUFFER_ADDRESS_W-1:0] forward_read_address;
-  logic                        forward_read_grant;
+  logic                        dmarx_read;
   logic                        ram_read;
   logic [BUFFER_ADDRESS_W-1:0] ram_read_address;
   logic [          DATA_W-1:0] ram_read_data;
 
-  assign forward_read_grant = !dmarx_port_rd_valid;
-  assign ram_read = dmarx_port_rd_valid || forward_read;
-  assign ram_read_address   = dmarx_port_rd_valid ?
-      {dmarx_port_rd_addr.block, dmarx_port_rd_addr.beat} : forward_read_address;
+  assign port_dmarx_rd_ready = !forward_read;
+  assign dmarx_read = dmarx_port_rd_valid && port_dmarx_rd_ready;
+  assign ram_read = dmarx_read || forward_read;
+  assign ram_read_address    = forward_read ? forward_read_address :
+      {dmarx_port_rd_addr.block, dmarx_port_rd_addr.beat};
 
   hep_ram_1r1w #(
     .DEPTH(BUFFER_BEATS),
@@ -197,13 +200,13 @@ module hep_port
       dmarx_read_s1            <= 1'b0;
       port_dmarx_rd_data_valid <= 1'b0;
     end else begin
-      dmarx_read_s1            <= dmarx_port_rd_valid;
+      dmarx_read_s1            <= dmarx_read;
       port_dmarx_rd_data_valid <= dmarx_read_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (dmarx_port_rd_valid) begin
+    if (dmarx_read) begin
       dmarx_next_s1 <= dmarx_lookup_next;
     end
   end
@@ -264,7 +267,6 @@ module hep_port
     .forward_job_ready    (forward_job_ready),
     .forward_read         (forward_read),
     .forward_read_address (forward_read_address),
-    .forward_read_grant   (forward_read_grant),
     .ram_read_data        (ram_read_data),
     .forward_lookup_block (forward_lookup_block),
     .forward_lookup_next  (forward_lookup_next),

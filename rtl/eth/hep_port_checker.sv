@@ -19,7 +19,11 @@ module hep_port_checker
   input rx_frame_t                    port_dmarx_frame,
   input logic                         dmarx_port_frame_ready,
   input logic                         dmarx_port_rd_valid,
+  input logic                         port_dmarx_rd_ready,
   input logic                         port_dmarx_rd_data_valid,
+  input logic                         dmatx_port_valid,
+  input logic                         port_dmatx_ready,
+  input logic                         dmatx_port_last,
   input logic                         port_peer_fwd_valid,
   input axis_beat_t                   port_peer_fwd_beat,
   input logic                         peer_port_fwd_ready,
@@ -66,6 +70,22 @@ module hep_port_checker
     {mac_tx_tdata, mac_tx_tlast}
   ));
 
+  // A frame once started on MAC TX has a beat in every cycle up to its last.
+  // With a_mac_tx_hold this keeps tvalid high from the first beat until the
+  // beat with tlast is taken.
+  a_mac_tx_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mac_tx_tvalid && mac_tx_tready && !mac_tx_tlast |=> mac_tx_tvalid);
+
+  // Both TX mux inputs must continue a started frame without a gap
+  a_peer_fwd_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_peer_fwd_valid && peer_port_fwd_ready && !port_peer_fwd_beat.last |=> port_peer_fwd_valid);
+
+  a_host_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmatx_port_valid && port_dmatx_ready && !dmatx_port_last |=> dmatx_port_valid);
+
   a_mac_tx_no_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !mac_tx_tuser);
 
@@ -102,11 +122,11 @@ module hep_port_checker
 
   a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dmarx_port_rd_valid |-> ##2 port_dmarx_rd_data_valid);
+    dmarx_port_rd_valid && port_dmarx_rd_ready |-> ##2 port_dmarx_rd_data_valid);
 
   a_read_data_only_after_read :
   assert property (@(posedge clk) disable iff (!rst_n) port_dmarx_rd_data_valid |-> $past(
-    dmarx_port_rd_valid, 2
+    dmarx_port_rd_valid && port_dmarx_rd_ready, 2
   ));
 
   a_reg_read_answered :
@@ -164,6 +184,10 @@ bind hep_port hep_port_checker u_checker (
   .port_dmarx_frame        (port_dmarx_frame),
   .dmarx_port_frame_ready  (dmarx_port_frame_ready),
   .dmarx_port_rd_valid     (dmarx_port_rd_valid),
+  .port_dmarx_rd_ready     (port_dmarx_rd_ready),
+  .dmatx_port_valid        (dmatx_port_valid),
+  .port_dmatx_ready        (port_dmatx_ready),
+  .dmatx_port_last         (dmatx_port_beat.last),
   .port_dmarx_rd_data_valid(port_dmarx_rd_data_valid),
   .port_peer_fwd_valid     (port_peer_fwd_valid),
   .port_peer_fwd_beat      (port_peer_fwd_beat),

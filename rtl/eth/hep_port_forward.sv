@@ -13,7 +13,6 @@ module hep_port_forward
   output logic                             forward_job_ready,
   output logic                             forward_read,
   output logic         [PKT_BLOCK_W+2-1:0] forward_read_address,
-  input  logic                             forward_read_grant,
   input  logic         [       DATA_W-1:0] ram_read_data,
   output logic         [  PKT_BLOCK_W-1:0] forward_lookup_block,
   input  logic         [  PKT_BLOCK_W-1:0] forward_lookup_next,
@@ -48,7 +47,7 @@ module hep_port_forward
   // One read in flight at most plus the queued beats must fit the output queue
   assign forward_read = active_q &&
       ({1'b0, out_count} + OUT_COUNT_W'(in_flight_q) < (OUT_COUNT_W + 1)'(OUT_DEPTH));
-  assign issue = forward_read && forward_read_grant;
+  assign issue = forward_read;
   assign forward_read_address = {block_q, beat_q};
   assign last_beat = (beats_left_q == BEAT_COUNT_W'(1));
 

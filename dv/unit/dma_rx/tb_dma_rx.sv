@@ -59,6 +59,7 @@ module tb_dma_rx;
   logic                           frame_ready      [2];
   logic                           rd_valid         [2];
   pkt_addr_t                      rd_addr          [2];
+  logic                           rd_ready         [2];
   logic                           rd_data_valid    [2];
   logic         [     DATA_W-1:0] rd_data          [2];
   logic         [PKT_BLOCK_W-1:0] rd_next_block    [2];
@@ -104,6 +105,7 @@ module tb_dma_rx;
     .dmarx_port0_frame_ready  (frame_ready[0]),
     .dmarx_port0_rd_valid     (rd_valid[0]),
     .dmarx_port0_rd_addr      (rd_addr[0]),
+    .port0_dmarx_rd_ready     (rd_ready[0]),
     .port0_dmarx_rd_data_valid(rd_data_valid[0]),
     .port0_dmarx_rd_data      (rd_data[0]),
     .port0_dmarx_rd_next_block(rd_next_block[0]),
@@ -114,6 +116,7 @@ module tb_dma_rx;
     .dmarx_port1_frame_ready  (frame_ready[1]),
     .dmarx_port1_rd_valid     (rd_valid[1]),
     .dmarx_port1_rd_addr      (rd_addr[1]),
+    .port1_dmarx_rd_ready     (rd_ready[1]),
     .port1_dmarx_rd_data_valid(rd_data_valid[1]),
     .port1_dmarx_rd_data      (rd_data[1]),
     .port1_dmarx_rd_next_block(rd_next_block[1]),
@@ -331,12 +334,16 @@ module tb_dma_rx;
       end
     end
 
-    // Two-cycle read port
+    // Two-cycle read port, taken now and then by forwarding
+    always @(posedge clk) begin
+      rd_ready[p] <= !rst_n || perf_test || ($urandom_range(99) < 80);
+    end
+
     always @(posedge clk) begin
       logic        [DATA_W-1:0] beat;
       int unsigned              owner;
       int                       part;
-      stage_valid      <= rd_valid[p];
+      stage_valid      <= rd_valid[p] && rd_ready[p];
       stage_addr       <= rd_addr[p];
       rd_data_valid[p] <= stage_valid;
       if (stage_valid) begin

@@ -17,7 +17,9 @@ module tb_hep_port
     MODE_RANDOM   = 0,
     MODE_OVERFLOW = 1,
     MODE_CAP      = 2,
-    MODE_RESET    = 3
+    MODE_RESET    = 3,
+    MODE_LINE     = 4,
+    MODE_RECORDS  = 5
   } mode_e;
 
   // ===========================================================================
@@ -127,6 +129,7 @@ module tb_hep_port
   logic                             dmarx_frame_ready;
   logic                             dmarx_rd_valid;
   pkt_addr_t                        dmarx_rd_addr;
+  logic                             dmarx_rd_ready;
   logic                             dmarx_rd_data_valid;
   logic         [       DATA_W-1:0] dmarx_rd_data;
   logic         [  PKT_BLOCK_W-1:0] dmarx_rd_next_block;
@@ -141,6 +144,10 @@ module tb_hep_port
   logic                             fwd_in_valid;
   axis_beat_t                       fwd_in_beat;
   logic                             fwd_in_ready;
+  logic                             loopback;
+  logic                             dut_fwd_in_valid;
+  axis_beat_t                       dut_fwd_in_beat;
+  logic                             dut_fwd_out_ready;
   logic                             count_valid;
   count_event_t                     count;
   logic                             count_ready;
@@ -178,6 +185,7 @@ module tb_hep_port
     .dmarx_port_frame_ready  (dmarx_frame_ready),
     .dmarx_port_rd_valid     (dmarx_rd_valid),
     .dmarx_port_rd_addr      (dmarx_rd_addr),
+    .port_dmarx_rd_ready     (dmarx_rd_ready),
     .port_dmarx_rd_data_valid(dmarx_rd_data_valid),
     .port_dmarx_rd_data      (dmarx_rd_data),
     .port_dmarx_rd_next_block(dmarx_rd_next_block),
@@ -188,9 +196,9 @@ module tb_hep_port
     .port_dmatx_ready        (host_ready),
     .port_peer_fwd_valid     (fwd_out_valid),
     .port_peer_fwd_beat      (fwd_out_beat),
-    .peer_port_fwd_ready     (fwd_out_ready),
-    .peer_port_fwd_valid     (fwd_in_valid),
-    .peer_port_fwd_beat      (fwd_in_beat),
+    .peer_port_fwd_ready     (dut_fwd_out_ready),
+    .peer_port_fwd_valid     (dut_fwd_in_valid),
+    .peer_port_fwd_beat      (dut_fwd_in_beat),
     .port_peer_fwd_ready     (fwd_in_ready),
     .port_stats_count_valid  (count_valid),
     .port_stats_count        (count),
@@ -200,6 +208,12 @@ module tb_hep_port
     .reg_mmio_rsp_valid      (reg_rsp_valid),
     .reg_mmio_rsp            (reg_rsp)
   );
+
+  // In loopback the port forwards into its own MAC TX, so that forwarding
+  // and RX DMA share one packet buffer read port
+  assign dut_fwd_in_valid  = loopback ? fwd_out_valid : fwd_in_valid;
+  assign dut_fwd_in_beat   = loopback ? fwd_out_beat : fwd_in_beat;
+  assign dut_fwd_out_ready = loopback ? fwd_in_ready : fwd_out_ready;
 
   initial begin
     clk = 1'b0;
@@ -227,6 +241,15 @@ module tb_hep_port
   int unsigned reg_reads_checked;
   int          dma_ready_percent;
   int          dma_read_percent;
+  bit          refuse_allowed;
+  bit          verdict_hold;
+  int unsigned refused_expected;
+  int unsigned refused_seen;
+  int unsigned refused_counted;
+  int unsigned records_accepted;
+  int          dma_release_max;
+  longint      line_bytes;
+  longint      line_cycles;
   bit          dma_release_enable;
   int          verdict_deliver_only;
   int          stats_ready_percent;
@@ -325,9 +348,12 @@ module tb_hep_port
     choice.queue  = LOCAL_QUEUE_W'($urandom());
     choice.reason = drop_reasons[$urandom_range(4)];
     pick          = $urandom_range(99);
+    if (refuse_allowed) pick = 99;
     if (verdict_deliver_only != 0) begin
       choice.kind = ACT_DELIVER;
       if (mode == MODE_CAP) choice.func = FUNC_W'(($urandom_range(3) == 0) ? 1 : CAP_FUNC);
+    end else if (mode == MODE_LINE) begin
+      choice.kind = (pick < 50) ? ACT_FORWARD : ACT_DELIVER;
     end else if (pick < 40) begin
       choice.kind = ACT_DELIVER;
     end else if (pick < 75) begin
@@ -342,10 +368,18 @@ module tb_hep_port
     if (rst_n && parser_beat_valid) begin
       if (parser_sof) begin
         check(parser_frame == null, "start of frame inside a frame at the parser");
+        // Frames refused for lack of a record never reach the parser
+        while (refuse_allowed && parser_expected.size() != 0 &&
+               parser_expected[0].beats[0] != parser_beat.data) begin
+          void'(parser_expected.pop_front());
+          refused_expected++;
+          refused_seen++;
+        end
         if (parser_expected.size() == 0) begin
           check(1'b0, "frame at the parser that was not sent");
         end else begin
           parser_frame = parser_expected.pop_front();
+          if (refuse_allowed) records_accepted++;
         end
         parser_beat_index = 0;
       end
@@ -388,7 +422,7 @@ module tb_hep_port
   always @(negedge clk) begin
     verdict_valid = 1'b0;
     verdict       = '0;
-    if (rst_n && verdict_pending.size() != 0 && verdict_due[0] <= cycle) begin
+    if (rst_n && !verdict_hold && verdict_pending.size() != 0 && verdict_due[0] <= cycle) begin
       rx_frame frame;
       frame = verdict_pending.pop_front();
       void'(verdict_due.pop_front());
@@ -411,6 +445,10 @@ module tb_hep_port
       end else if (count.func == FUNC_W'(PF_FUNC) && count.counter == CNT_DROP_MAC_ERROR &&
                    orphans_expected != 0) begin
         orphans_expected--;
+      end else if (count.func == FUNC_W'(PF_FUNC) && count.counter == CNT_DROP_OVERFLOW &&
+                   refused_expected != 0) begin
+        refused_expected--;
+        refused_counted++;
       end else begin
         check(1'b0, $sformatf(
               "count event %p, %0d expected, orphans %0d",
@@ -432,13 +470,20 @@ module tb_hep_port
   always @(negedge clk) fwd_out_ready = ($urandom_range(99) < peer_ready_percent);
 
   always @(posedge clk) begin
-    if (rst_n && fwd_out_valid && fwd_out_ready) begin
+    if (rst_n && fwd_out_valid && dut_fwd_out_ready) begin
       if (forward_frame == null) begin
         if (forward_expected.size() == 0) begin
           check(1'b0, "forwarded beat with no forwarded frame due");
         end else begin
           forward_frame      = forward_expected.pop_front();
           forward_beat_index = 0;
+          if (loopback) begin
+            tx_frame looped;
+            looped        = new();
+            looped.length = forward_frame.length;
+            looped.beats  = forward_frame.beats;
+            peer_sent.push_back(looped);
+          end
         end
       end
       if (forward_frame != null) begin
@@ -479,6 +524,8 @@ module tb_hep_port
   dma_context dma_active    [$];
   dma_context dma_read_owner[$];
   int         dma_read_beat [$];
+  dma_context dma_read_offer;
+  int unsigned dma_reads_refused;
 
   always @(negedge clk) dmarx_frame_ready = ($urandom_range(99) < dma_ready_percent);
 
@@ -531,7 +578,7 @@ module tb_hep_port
         owner.waiting = 1'b0;
         if (beat_index == owner.frame.beats.size() - 1) begin
           owner.done       = 1'b1;
-          owner.release_at = cycle + $urandom_range(0, 300);
+          owner.release_at = cycle + $urandom_range(0, dma_release_max);
           delivers_checked++;
         end
       end
@@ -557,13 +604,24 @@ module tb_hep_port
         end
       end else if (!dma_active[pick].waiting && ($urandom_range(99) < dma_read_percent)) begin
         // A new block's address is known only from the previous block's reply
-        dmarx_rd_valid           = 1'b1;
-        dmarx_rd_addr.block      = PKT_BLOCK_W'(dma_active[pick].block);
-        dmarx_rd_addr.beat       = 2'(dma_active[pick].next_beat % BLOCK_BEATS);
-        dma_active[pick].waiting = 1'b1;
-        dma_read_owner.push_back(dma_active[pick]);
-        dma_read_beat.push_back(dma_active[pick].next_beat);
-        dma_active[pick].next_beat++;
+        dmarx_rd_valid      = 1'b1;
+        dmarx_rd_addr.block = PKT_BLOCK_W'(dma_active[pick].block);
+        dmarx_rd_addr.beat  = 2'(dma_active[pick].next_beat % BLOCK_BEATS);
+        dma_read_offer      = dma_active[pick];
+      end
+    end
+  end
+
+  // A read counts only when the port takes it
+  always @(posedge clk) begin
+    if (rst_n && dmarx_rd_valid) begin
+      if (dmarx_rd_ready) begin
+        dma_read_offer.waiting = 1'b1;
+        dma_read_owner.push_back(dma_read_offer);
+        dma_read_beat.push_back(dma_read_offer.next_beat);
+        dma_read_offer.next_beat++;
+      end else begin
+        dma_reads_refused++;
       end
     end
   end
@@ -616,7 +674,7 @@ module tb_hep_port
         host_beat_index = 0;
         host_sent.push_back(host_current);
       end
-      if (peer_current == null && tx_sources_enable && $urandom_range(99) < 2) begin
+      if (peer_current == null && tx_sources_enable && !loopback && $urandom_range(99) < 2) begin
         peer_current = new();
         peer_current.fill($urandom_range(60, 1500));
         peer_beat_index = 0;
@@ -634,7 +692,7 @@ module tb_hep_port
     fwd_in_ready_q <= fwd_in_ready;
     // Strict priority: a host frame starts only when no peer frame waits
     if (rst_n && host_valid && host_ready && host_beat_index == 0) begin
-      check(!fwd_in_valid, "host frame started while a forwarded frame waited");
+      check(!dut_fwd_in_valid, "host frame started while a forwarded frame waited");
     end
   end
 
@@ -699,6 +757,7 @@ module tb_hep_port
     blocks_claimed   = 0;
     last_verdict_due = 0;
     orphans_expected = 0;
+    refused_expected = 0;
     parser_frame     = null;
     forward_frame    = null;
     dma_active.delete();
@@ -824,7 +883,8 @@ module tb_hep_port
             count_expected.size() != 0 || forward_expected.size() != 0 ||
             forward_frame != null || (dma_release_enable && dma_active.size() != 0) ||
             (dma_ready_percent != 0 && deliver_expected.size() != 0) ||
-            parser_frame != null || orphans_expected != 0) && waited < cycles_max) begin
+            parser_frame != null || orphans_expected != 0 || refused_expected != 0) &&
+           waited < cycles_max) begin
       @(negedge clk);
       waited++;
     end
@@ -870,6 +930,93 @@ module tb_hep_port
       end
       send_frame(frame, choice.beat_gap_percent);
     end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Line rate: forwarding and RX DMA on one buffer read port
+  // ---------------------------------------------------------------------------
+
+  // MAC RX sends each frame's beats back to back and then idles for the rest
+  // of its 100 Gb/s slot (frame plus 20 bytes of preamble and gap, 0.036
+  // cycles a byte at 450 MHz). Half the frames are forwarded into this port's
+  // own MAC TX and half are read by RX DMA at one read a cycle.
+  task automatic run_line(int frame_count);
+    longint start_cycle;
+    loopback           = 1'b1;
+    dma_ready_percent  = 100;
+    dma_read_percent   = 100;
+    dma_release_max    = 20;
+    stats_ready_percent = 100;
+    mac_ready_percent  = 100;
+    start_cycle        = cycle;
+    line_bytes         = 0;
+    for (int n = 0; n < frame_count; n++) begin
+      rx_frame frame;
+      int      length;
+      int      slot;
+      case ($urandom_range(2))
+        0:       length = $urandom_range(60, 128);
+        1:       length = $urandom_range(129, 1500);
+        default: length = $urandom_range(1501, 9000);
+      endcase
+      // Half of the run with a MAC TX that holds tready low now and then
+      if (n == frame_count / 2) mac_ready_percent = 80;
+      frame = new_frame(length, 1'b0);
+      while (blocks_claimed + frame.blocks > PKT_BLOCKS - 8) @(negedge clk);
+      blocks_claimed += frame.blocks;
+      slot = ((length + 20) * 36 + 999) / 1000;
+      send_frame(frame, 0);
+      repeat (slot - frame.beats.size()) mac_idle();
+      line_bytes += length;
+    end
+    line_cycles = cycle - start_cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frame records full: count events stalled, minimum frames at line rate
+  // ---------------------------------------------------------------------------
+
+  // Verdicts are held back, as by a stalled classifier, and count events
+  // cannot leave. The first 256 frames take a record and a block each, and
+  // every later frame is refused until verdicts flow again.
+  task automatic run_records(int frame_count);
+    refuse_allowed      = 1'b1;
+    records_accepted    = 0;
+    verdict_hold        = 1'b1;
+    dma_ready_percent   = 0;
+    stats_ready_percent = 0;
+    for (int n = 0; n < frame_count; n++) begin
+      send_frame(new_frame(60, 1'b0), 0);
+      repeat (3) mac_idle();
+    end
+    wait_quiet_parser(2000);
+    // Close the run: frames never seen at the parser were refused too
+    while (parser_expected.size() != 0) begin
+      void'(parser_expected.pop_front());
+      refused_expected++;
+      refused_seen++;
+    end
+    reg_read(port_offset('h400), 64'(PKT_BLOCKS), "PB_STATUS with records full");
+    check(records_accepted == PKT_BLOCKS, $sformatf(
+          "%0d frames took a record, expected %0d", records_accepted, PKT_BLOCKS));
+    verdict_hold        = 1'b0;
+    stats_ready_percent = 80;
+    dma_ready_percent   = 70;
+    wait_quiet(50000);
+    reg_read(port_offset('h400), 64'(0), "PB_STATUS after the records drain");
+    refuse_allowed = 1'b0;
+    // The port takes ordinary traffic again
+    run_random(100);
+  endtask
+
+  task automatic wait_quiet_parser(int cycles_max);
+    int waited;
+    waited = 0;
+    while ((parser_frame != null || mac_rx_tvalid) && waited < cycles_max) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -991,12 +1138,22 @@ module tb_hep_port
     next_id              = 0;
     dma_ready_percent    = 70;
     dma_read_percent     = 60;
+    dma_release_max      = 300;
+    dma_reads_refused    = 0;
+    loopback             = 1'b0;
+    refuse_allowed       = 1'b0;
+    verdict_hold         = 1'b0;
+    refused_seen         = 0;
+    refused_counted      = 0;
+    records_accepted     = 0;
+    line_bytes           = 0;
+    line_cycles          = 0;
     dma_release_enable   = 1'b1;
     verdict_deliver_only = 0;
     stats_ready_percent  = 80;
     peer_ready_percent   = 75;
     mac_ready_percent    = 70;
-    tx_sources_enable    = (mode == MODE_RANDOM);
+    tx_sources_enable    = (mode == MODE_RANDOM) || (mode == MODE_LINE);
     flush_models();
 
     mac_rx_tvalid = 1'b0;
@@ -1015,6 +1172,8 @@ module tb_hep_port
       MODE_OVERFLOW: run_overflow();
       MODE_CAP:      run_cap();
       MODE_RESET:    run_resets();
+      MODE_LINE:     run_line(frame_count);
+      MODE_RECORDS:  run_records(frame_count);
       default: begin
         // Quiesce and reset acknowledges follow their requests
         cfg_func_ctrl.quiesce_req[5] = 1'b1;
@@ -1053,13 +1212,22 @@ module tb_hep_port
              host_frames_checked, peer_frames_checked, overflow_drops, cap_drops);
     $display("frames in the first cycle after a reset %0d, register reads %0d", first_cycle_frames,
              reg_reads_checked);
+    $display("RX DMA reads held off by forwarding %0d", dma_reads_refused);
+    $display("frames refused for lack of a record %0d, counted %0d", refused_seen, refused_counted);
+    if (mode == MODE_LINE) begin
+      $display("MAC RX %0d bytes in %0d cycles, %0.1f Gb/s at 450 MHz", line_bytes, line_cycles,
+               real'(line_bytes) * 8.0 * 0.45 / real'(line_cycles));
+    end
 
     if (errors == 0 && frames_sent != 0 && counts_checked != 0 && delivers_checked != 0 &&
         (mode != MODE_RANDOM || (forwards_checked != 0 && host_frames_checked != 0 &&
                                   peer_frames_checked != 0 && orphans_sent != 0)) &&
         (mode != MODE_OVERFLOW || overflow_drops != 0) &&
         (mode != MODE_CAP || cap_drops != 0) &&
-        (mode != MODE_RESET || (orphans_sent != 0 && first_cycle_frames != 0))) begin
+        (mode != MODE_RESET || (orphans_sent != 0 && first_cycle_frames != 0)) &&
+        (mode != MODE_LINE || (forwards_checked != 0 && peer_frames_checked == forwards_checked &&
+                               host_frames_checked != 0 && dma_reads_refused != 0)) &&
+        (mode != MODE_RECORDS || (refused_seen != 0 && refused_counted == refused_seen))) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
