@@ -288,6 +288,7 @@ package hep_pkg;
   localparam logic [12:0] VF_MAILBOX_BASE   = 13'h0100;
   localparam logic [12:0] VF_FLOW_BASE      = 13'h0200;
   localparam logic [12:0] VF_QUEUE_BASE     = 13'h0400;
+  localparam logic [12:0] VF_IRQ_MOD_BASE   = 13'h0800;
   localparam logic [12:0] VF_MSIX_TABLE     = 13'h1000;
   localparam logic [12:0] VF_MSIX_PBA       = 13'h1800;
 
@@ -491,9 +492,12 @@ package hep_pkg;
     access_e           access;
   } fault_rec_t;
 
+  localparam int IRQ_FRAMES_W = 4;
+
   typedef struct packed {
-    logic [FUNC_W-1:0]   func;
-    logic [VECTOR_W-1:0] vector;
+    logic [FUNC_W-1:0]       func;
+    logic [VECTOR_W-1:0]     vector;
+    logic [IRQ_FRAMES_W-1:0] frames;
   } irq_event_t;
 
   // ===========================================================================

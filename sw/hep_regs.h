@@ -30,6 +30,7 @@
 #define HEP_PF_QMAP               0x24000u
 #define HEP_PF_QM_SETTINGS        0x26000u
 #define HEP_PF_FAULTQ             0x30000u
+#define HEP_PF_IRQ_MOD            0x31000u
 #define HEP_PF_FLOW               0x40000u
 #define HEP_PF_INSTMAP            0x50000u
 #define HEP_PF_DEFACT             0x60000u
@@ -145,6 +146,15 @@ struct hep_desc {
 #define HEP_FQ_STATUS             0x20u
 #define HEP_FQ_CTRL_ENABLE        (1u << 8)
 #define HEP_FQ_STATUS_OVERFLOW    (1u << 0)
+
+/* ---------------------------------------------------------------------------
+ * MSI-X moderation, one register per vector in the function's register page
+ * ------------------------------------------------------------------------- */
+
+#define HEP_IRQ_MOD(v)            ((v) * 8u)
+#define HEP_IRQ_MOD_INTERVAL(us)  ((us) & 0x3FFu)
+#define HEP_IRQ_MOD_THRESHOLD(n)  (((n) & 0xFFu) << 16)
+#define HEP_IRQ_MOD_TICK_CYCLES   450u
 
 struct hep_fault_record {
   unsigned long long iova;
@@ -271,6 +281,7 @@ enum hep_counter {
 #define HEP_VF_MAILBOX            0x0100u
 #define HEP_VF_FLOW               0x0200u
 #define HEP_VF_QUEUE              0x0400u
+#define HEP_VF_IRQ_MOD            0x0800u
 #define HEP_VF_MSIX_TABLE         0x1000u
 #define HEP_VF_MSIX_PBA           0x1800u
 

@@ -1,1 +1,3 @@
+rtl/dma/hep_irq_pkg.sv
+rtl/dma/hep_irq_moderation.sv
 rtl/dma/hep_irq.sv

@@ -4,6 +4,7 @@
 
 module hep_irq
   import hep_pkg::*;
+  import hep_irq_pkg::*;
 (
   input  logic                        clk,
   input  logic                        rst_n,
@@ -35,8 +36,6 @@ module hep_irq
   // Parameters
   // ===========================================================================
 
-  localparam int ENTRIES = PF_VECTORS + NUM_VF * VF_VECTORS;
-  localparam int INDEX_W = $clog2(ENTRIES);
   localparam int GROUP_SIZE = 32;
   localparam int GROUPS = (ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_W = $clog2(GROUPS);
@@ -61,7 +60,6 @@ module hep_irq
   // ===========================================================================
   // Entry numbering
   // ===========================================================================
-  // PF vectors take entries 0 to 31, VF n takes 32 + (n - 1) * 8 onwards.
 
   logic [ENTRIES-1:0][FUNC_W-1:0] entry_func;
 
@@ -109,7 +107,9 @@ module hep_irq
   logic               table_hit;
   logic               pba_hit;
   logic               fq_hit;
+  logic               mod_hit;
   logic [INDEX_W-1:0] table_index;
+  logic [INDEX_W-1:0] mod_index;
   logic               table_qword;
 
   assign reg_write = mmio_reg_req_valid && mmio_reg_req.write;
@@ -119,9 +119,15 @@ module hep_irq
     table_hit   = 1'b0;
     pba_hit     = 1'b0;
     fq_hit      = 1'b0;
+    mod_hit     = 1'b0;
     table_index = '0;
+    mod_index   = '0;
     table_qword = mmio_reg_req.offset[3];
     if (mmio_reg_req.vf_bar) begin
+      if (mmio_reg_req.offset[12:6] == VF_IRQ_MOD_BASE[12:6]) begin
+        mod_hit   = vector_exists(mmio_reg_req.func, '0);
+        mod_index = entry_index(mmio_reg_req.func, VECTOR_W'(mmio_reg_req.offset[5:3]));
+      end
       if (mmio_reg_req.offset[12:0] >= VF_MSIX_TABLE
           && mmio_reg_req.offset[12:0] < VF_MSIX_TABLE_END) begin
         table_hit   = vector_exists(mmio_reg_req.func, '0);
@@ -133,8 +139,10 @@ module hep_irq
         table_hit   = 1'b1;
         table_index = INDEX_W'(mmio_reg_req.offset[8:4]);
       end
-      pba_hit = mmio_reg_req.offset[19:3] == PF_MSIX_PBA[19:3];
-      fq_hit  = mmio_reg_req.offset[19:8] == PF_FAULTQ_BASE[19:8];
+      pba_hit   = mmio_reg_req.offset[19:3] == PF_MSIX_PBA[19:3];
+      fq_hit    = mmio_reg_req.offset[19:8] == PF_FAULTQ_BASE[19:8];
+      mod_hit   = mmio_reg_req.offset[19:8] == PF_IRQ_MOD_BASE[19:8];
+      mod_index = INDEX_W'(mmio_reg_req.offset[7:3]);
     end
   end
 
@@ -237,29 +245,112 @@ module hep_irq
   end
 
   // ===========================================================================
-  // Events and pending bits
+  // Events
   // ===========================================================================
+  // One event per cycle enters moderation. A written fault record waits in a
+  // flag, and the queue manager and the mailbox take turns.
 
-  logic               event_fault_written;
-  logic               engine_pick;
-  logic [INDEX_W-1:0] pick_index;
-  logic [ENTRIES-1:0] event_set;
+  logic                    event_fault_written;
+  logic                    fault_event_q;
+  logic                    prefer_mmio_q;
+  logic                    take_fault;
+  logic                    take_qmgr;
+  logic                    take_mmio;
+  logic                    moderation_valid;
+  logic                    moderation_ready;
+  logic [     INDEX_W-1:0] moderation_index;
+  logic [IRQ_FRAMES_W-1:0] moderation_frames;
+  logic                    qmgr_event_exists;
+  logic                    mmio_event_exists;
 
-  assign irq_qmgr_event_ready = 1'b1;
-  assign irq_mmio_event_ready = 1'b1;
+  assign qmgr_event_exists = vector_exists(qmgr_irq_event.func, qmgr_irq_event.vector);
+  assign mmio_event_exists = vector_exists(mmio_irq_event.func, mmio_irq_event.vector);
 
   always_comb begin
-    event_set = '0;
-    if (qmgr_irq_event_valid && vector_exists(qmgr_irq_event.func, qmgr_irq_event.vector)) begin
-      event_set[entry_index(qmgr_irq_event.func, qmgr_irq_event.vector)] = 1'b1;
-    end
-    if (mmio_irq_event_valid && vector_exists(mmio_irq_event.func, mmio_irq_event.vector)) begin
-      event_set[entry_index(mmio_irq_event.func, mmio_irq_event.vector)] = 1'b1;
-    end
-    if (event_fault_written) begin
-      event_set[VECTOR_FAULT] = 1'b1;
+    take_fault = 1'b0;
+    take_qmgr  = 1'b0;
+    take_mmio  = 1'b0;
+    if (fault_event_q) begin
+      take_fault = 1'b1;
+    end else if (mmio_irq_event_valid && (prefer_mmio_q || !qmgr_irq_event_valid)) begin
+      take_mmio = 1'b1;
+    end else if (qmgr_irq_event_valid) begin
+      take_qmgr = 1'b1;
     end
   end
+
+  // An event on a vector that does not exist is taken and dropped
+  always_comb begin
+    moderation_valid  = 1'b0;
+    moderation_index  = '0;
+    moderation_frames = IRQ_FRAMES_W'(1);
+    if (take_fault) begin
+      moderation_valid = 1'b1;
+      moderation_index = INDEX_W'(VECTOR_FAULT);
+    end else if (take_mmio) begin
+      moderation_valid  = mmio_event_exists;
+      moderation_index  = entry_index(mmio_irq_event.func, mmio_irq_event.vector);
+      moderation_frames = mmio_irq_event.frames;
+    end else if (take_qmgr) begin
+      moderation_valid  = qmgr_event_exists;
+      moderation_index  = entry_index(qmgr_irq_event.func, qmgr_irq_event.vector);
+      moderation_frames = qmgr_irq_event.frames;
+    end
+  end
+
+  assign irq_qmgr_event_ready = take_qmgr && moderation_ready;
+  assign irq_mmio_event_ready = take_mmio && moderation_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_event_q <= 1'b0;
+      prefer_mmio_q <= 1'b0;
+    end else begin
+      if (event_fault_written) begin
+        fault_event_q <= 1'b1;
+      end else if (take_fault && moderation_ready) begin
+        fault_event_q <= 1'b0;
+      end
+      if (moderation_ready && (take_qmgr || take_mmio)) begin
+        prefer_mmio_q <= take_qmgr;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Moderation and pending bits
+  // ===========================================================================
+
+  logic                       engine_pick;
+  logic         [INDEX_W-1:0] pick_index;
+  logic         [ENTRIES-1:0] event_set;
+  logic         [ENTRIES-1:0] entry_masked;
+  logic                       mod_request;
+  mod_setting_t               mod_write_data;
+  mod_setting_t               mod_read_data;
+
+  assign entry_masked = mask_q | ~entry_function_open;
+  assign mod_request  = mmio_reg_req_valid && mod_hit
+                     && (!mmio_reg_req.write || |mmio_reg_req.byte_enable[3:0]);
+  assign mod_write_data.interval = mmio_reg_req.wdata[MOD_INTERVAL_W-1:0];
+  assign mod_write_data.threshold = mmio_reg_req.wdata[MOD_THRESHOLD_LSB+:MOD_THRESHOLD_W];
+
+  hep_irq_moderation u_moderation (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .entry_in_reset    (entry_in_reset),
+    .entry_masked      (entry_masked),
+    .setting_request   (mod_request),
+    .setting_write     (mmio_reg_req.write),
+    .setting_index     (mod_index),
+    .setting_write_data(mod_write_data),
+    .setting_read_data (mod_read_data),
+    .event_valid       (moderation_valid),
+    .event_index       (moderation_index),
+    .event_frames      (moderation_frames),
+    .event_ready       (moderation_ready),
+    .window_close      (event_set)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -576,6 +667,7 @@ module hep_irq
   // ===========================================================================
 
   logic               read_table_q;
+  logic               read_mod_q;
   logic               read_qword_q;
   logic [INDEX_W-1:0] read_index_q;
   logic [       63:0] read_direct_q;
@@ -620,6 +712,7 @@ module hep_irq
   always_ff @(posedge clk) begin
     if (reg_read) begin
       read_table_q  <= table_hit;
+      read_mod_q    <= mod_hit;
       read_qword_q  <= table_qword;
       read_index_q  <= table_index;
       read_direct_q <= read_direct;
@@ -634,6 +727,12 @@ module hep_irq
         reg_mmio_rsp.rdata[31:0]  <= written_q[DWORD_DATA][read_index_q]
                                      ? ram_read_data[DWORD_DATA] : '0;
         reg_mmio_rsp.rdata[63:32] <= {31'b0, mask_q[read_index_q]};
+      end else if (read_mod_q) begin
+        reg_mmio_rsp.rdata <= 64'({
+          mod_read_data.threshold,
+          {MOD_THRESHOLD_LSB - MOD_INTERVAL_W{1'b0}},
+          mod_read_data.interval
+        });
       end else begin
         reg_mmio_rsp.rdata <= read_direct_q;
       end

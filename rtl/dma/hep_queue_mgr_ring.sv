@@ -774,6 +774,7 @@ module hep_queue_mgr_ring
   assign irq_push_valid = do_error_irq || (do_commit && irq_enable_q[r]);
   assign irq_push.func = owner[r];
   assign irq_push.vector = vector_q[r];
+  assign irq_push.frames = do_commit ? IRQ_FRAMES_W'(op_q.count) : IRQ_FRAMES_W'(1);
 
   // Settings written through the pipeline keep arrival order with ring writes
   assign qmap_write_valid       = op_valid_q && op_q.kind == OP_REG && op_q.reg_op.write

@@ -60,7 +60,7 @@ module hep_mmio
         result.target = REG_TGT_FLOW;
       end else if (offset[12:10] == 3'h1) begin
         result.target = REG_TGT_QMGR;
-      end else if (offset[12]) begin
+      end else if (offset[12:9] == 4'h4 || offset[12]) begin
         result.target = REG_TGT_IRQ;
       end else begin
         result.routed = 1'b0;

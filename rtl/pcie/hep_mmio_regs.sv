@@ -388,6 +388,7 @@ module hep_mmio_regs
     if (event_load) begin
       event_q.func   <= pick;
       event_q.vector <= (pick == FUNC_W'(PF_FUNC)) ? PF_MBX_VECTOR : VF_MBX_VECTOR;
+      event_q.frames <= IRQ_FRAMES_W'(1);
     end
   end
 

@@ -1,9 +1,10 @@
 // =============================================================================
-// tb_hep_irq.sv : MSI-X messages, masking and fault queue
+// tb_hep_irq.sv : MSI-X messages, masking, moderation and fault queue
 // =============================================================================
 
 module tb_hep_irq;
   import hep_pkg::*;
+  import hep_irq_pkg::MOD_TICK_CYCLES;
 
   // ===========================================================================
   // Clock, reset, design
@@ -76,24 +77,27 @@ module tb_hep_irq;
     logic [31:0]       data;
   } message_t;
 
-  logic [63:0] entry_addr             [NUM_FUNC][PF_VECTORS];
-  logic [31:0] entry_data             [NUM_FUNC][PF_VECTORS];
-  bit          entry_mask             [NUM_FUNC][PF_VECTORS];
-  int          expected_messages      [string];
-  int          seen_messages          [string];
-  int          errors;
-  int          checks;
-  int          ready_pct;
-  int          faults;
-  int          fq_log;
-  logic [63:0] fq_base;
-  int          fq_expected_index;
-  int          fq_written;
-  int          fq_dropped_expected;
-  int          consume_every;
-  int          fault_number;
-  int          last_fault_number = -1;
-  int          min_dropped;
+  logic   [63:0] entry_addr             [NUM_FUNC][PF_VECTORS];
+  logic   [31:0] entry_data             [NUM_FUNC][PF_VECTORS];
+  bit            entry_mask             [NUM_FUNC][PF_VECTORS];
+  int            expected_messages      [string];
+  int            seen_messages          [string];
+  int            errors;
+  int            checks;
+  int            ready_pct;
+  int            faults;
+  int            fq_log;
+  logic   [63:0] fq_base;
+  int            fq_expected_index;
+  int            fq_written;
+  int            fq_dropped_expected;
+  int            consume_every;
+  int            fault_number;
+  int            last_fault_number = -1;
+  int            min_dropped;
+  string         scenario;
+  longint        cycle;
+  longint        message_times          [string]  [         $];
 
   function automatic string message_key(logic [FUNC_W-1:0] func, logic [63:0] addr,
                                         logic [31:0] value);
@@ -107,8 +111,12 @@ module tb_hep_irq;
   egress_req_t accepted_q[$];
 
   always @(posedge clk) begin
+    cycle++;
     if (rst_n && req_valid && req_ready) begin
       accepted_q.push_back(req);
+      if (req.byte_count == 13'd4) begin
+        message_times[message_key(req.func, req.addr, 32'h0)].push_back(cycle);
+      end
       if (req.kind != EG_MEM_WR) begin
         $error("irq issued a TLP that is not a memory write");
         errors++;
@@ -227,22 +235,356 @@ module tb_hep_irq;
     entry_mask[func][vector] = masked;
   endtask
 
-  task automatic raise(int func, int vector, bit from_mailbox);
+  // Holds the event until the unit takes it and returns the cycle it was taken
+  task automatic raise_frames(int func, int vector, bit from_mailbox, int frames,
+                              output longint taken);
+    bit accepted;
     @(posedge clk);
     #1;
     if (from_mailbox) begin
       mmio_valid        = 1'b1;
       mmio_event.func   = 7'(func);
       mmio_event.vector = 5'(vector);
+      mmio_event.frames = 4'(frames);
     end else begin
       qmgr_valid        = 1'b1;
       qmgr_event.func   = 7'(func);
       qmgr_event.vector = 5'(vector);
+      qmgr_event.frames = 4'(frames);
     end
-    @(posedge clk);
-    #1;
+    accepted = 1'b0;
+    while (!accepted) begin
+      @(negedge clk);
+      accepted = from_mailbox ? mmio_ready : qmgr_ready;
+      @(posedge clk);
+      #1;
+    end
+    taken      = cycle;
     mmio_valid = 1'b0;
     qmgr_valid = 1'b0;
+  endtask
+
+  task automatic raise(int func, int vector, bit from_mailbox);
+    longint taken;
+    raise_frames(func, vector, from_mailbox, 1, taken);
+  endtask
+
+  // ===========================================================================
+  // Moderation helpers
+  // ===========================================================================
+
+  localparam int TICK = MOD_TICK_CYCLES;
+  localparam int CLOSE_SLACK = 32;
+  localparam int MESSAGE_SLACK = 16;
+
+  function automatic logic [19:0] moderation_offset(int func, int vector);
+    return func == 0 ? PF_IRQ_MOD_BASE + 20'(vector * 8) : 20'(VF_IRQ_MOD_BASE) + 20'(vector * 8);
+  endfunction
+
+  task automatic set_moderation(int func, int vector, int interval, int threshold);
+    reg_write(7'(func), func != 0, moderation_offset(func, vector),
+              64'(interval) | (64'(threshold) << 16));
+  endtask
+
+  function automatic string vector_key(int func, int vector);
+    return message_key(7'(func), entry_addr[func][vector], 32'h0);
+  endfunction
+
+  function automatic int message_count(int func, int vector);
+    string key;
+    key = vector_key(func, vector);
+    return message_times.exists(key) ? message_times[key].size() : 0;
+  endfunction
+
+  function automatic longint message_time(int func, int vector, int n);
+    return message_times[vector_key(func, vector)][n];
+  endfunction
+
+  task automatic check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      $error("%s", text);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Message of a window opened at cycle opened with interval I, n-th message
+  task automatic check_window(int func, int vector, int n, longint opened, int interval);
+    longint sent;
+    check(message_count(func, vector) > n, $sformatf(
+          "%0d/%0d: message %0d of a window opened at %0d not sent", func, vector, n, opened));
+    if (message_count(func, vector) > n) begin
+      sent = message_time(func, vector, n);
+      check(
+        sent >= opened + longint'(interval * TICK)
+            && sent <= opened + longint'((interval + 1) * TICK + CLOSE_SLACK + MESSAGE_SLACK),
+        $sformatf(
+        "%0d/%0d: window opened at %0d with interval %0d sent at %0d",
+        func,
+        vector,
+        opened,
+        interval,
+        sent
+        ));
+    end
+  endtask
+
+  task automatic function_reset(int func);
+    cfg_func_ctrl.quiesce_req[func] = 1'b1;
+    wait_cycles(20);
+    check(quiesce_ack[func], $sformatf("no quiesce ack for function %0d", func));
+    cfg_func_ctrl.reset_req[func] = 1'b1;
+    wait_cycles(5);
+    cfg_func_ctrl.quiesce_req[func] = 1'b0;
+    cfg_func_ctrl.reset_req[func]   = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Moderation scenarios
+  // ===========================================================================
+
+  // One event per window: sent within its interval, never earlier
+  task automatic scenario_mod_lone();
+    int     intervals[3] = '{1, 6, 23};
+    longint opened;
+    program_entry(1, 2, 1'b0);
+    program_entry(0, 7, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    foreach (intervals[i]) begin
+      set_moderation(1, 2, intervals[i], 0);
+      set_moderation(0, 7, intervals[i] + 1, 200);
+      raise_frames(1, 2, 1'b0, 1, opened);
+      check_window_later(1, 2, i, opened, intervals[i]);
+      raise_frames(0, 7, 1'b1, 3, opened);
+      check_window_later(0, 7, i, opened, intervals[i] + 1);
+    end
+    check(message_count(1, 2) == 3 && message_count(0, 7) == 3, "lone events sent more than once");
+  endtask
+
+  task automatic check_window_later(int func, int vector, int n, longint opened, int interval);
+    wait_cycles((interval + 1) * TICK + CLOSE_SLACK + MESSAGE_SLACK + 20);
+    check_window(func, vector, n, opened, interval);
+  endtask
+
+  // Continuous events: messages at least one interval apart, none missing
+  task automatic scenario_mod_rate();
+    int     interval = 4;
+    longint first;
+    longint last;
+    longint start;
+    int     count;
+    program_entry(2, 1, 1'b0);
+    program_entry(2, 5, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    set_moderation(2, 1, interval, 0);
+    start = cycle;
+    for (int n = 0; n < 1500; n++) begin
+      longint taken;
+      raise_frames(2, 1, n % 2, 8, taken);
+      if (n == 0) first = taken;
+      last = taken;
+      // Vector 5 is not moderated and sends every event
+      if (n % 100 == 0) begin
+        raise(2, 5, 1'b0);
+        wait_cycles(12);
+      end
+      wait_cycles($urandom_range(5, 40));
+    end
+    wait_cycles((interval + 1) * TICK + CLOSE_SLACK + MESSAGE_SLACK);
+    count = message_count(2, 1);
+    check(count >= 2, "continuous events gave fewer than two messages");
+    check_window(2, 1, 0, first, interval);
+    for (int n = 1; n < count; n++) begin
+      check(message_time(2, 1, n) - message_time(2, 1, n - 1) >= longint'(interval * TICK),
+            $sformatf(
+            "messages %0d and %0d only %0d cycles apart",
+            n - 1,
+            n,
+            message_time(
+              2, 1, n
+            ) - message_time(
+              2, 1, n - 1
+            )
+            ));
+    end
+    // The events span the run, so windows follow one another closely
+    check(count >= int'((last - first) / ((interval + 1) * TICK + CLOSE_SLACK + MESSAGE_SLACK)),
+          $sformatf("only %0d messages over %0d cycles", count, last - first));
+    check(message_time(2, 1, count - 1) >= last, "last event not covered by a later message");
+    check(message_count(2, 5) == 15, $sformatf(
+          "unmoderated vector sent %0d of 15 messages", message_count(2, 5)));
+    $display("irq: %0d moderated messages over %0d cycles", count, cycle - start);
+  endtask
+
+  // The threshold closes the window long before its interval
+  task automatic scenario_mod_threshold();
+    longint taken;
+    program_entry(0, 4, 1'b0);
+    program_entry(3, 6, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    set_moderation(0, 4, 60, 6);
+    set_moderation(3, 6, 60, 1);
+    raise_frames(0, 4, 1'b0, 2, taken);
+    wait_cycles(100);
+    raise_frames(0, 4, 1'b0, 2, taken);
+    wait_cycles(100);
+    raise_frames(0, 4, 1'b1, 1, taken);
+    wait_cycles(300);
+    check(message_count(0, 4) == 0, "message sent below the threshold");
+    raise_frames(0, 4, 1'b0, 3, taken);
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(0, 4) == 1, "threshold reached without a message");
+    if (message_count(0, 4) == 1) begin
+      check(message_time(0, 4, 0) <= taken + MESSAGE_SLACK, $sformatf(
+            "threshold message at %0d, event at %0d", message_time(0, 4, 0), taken));
+    end
+
+    // A window that closes by threshold leaves nothing open behind it
+    wait_cycles(61 * TICK + CLOSE_SLACK + MESSAGE_SLACK);
+    check(message_count(0, 4) == 1, "second message after a threshold close");
+
+    // The count saturates instead of wrapping, and threshold 1 sends at once
+    set_moderation(0, 4, 5, 255);
+    for (int n = 0; n < 40; n++) raise_frames(0, 4, 1'b0, 8, taken);
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(0, 4) == 2, "count of 320 frames did not reach threshold 255");
+    raise_frames(3, 6, 1'b0, 1, taken);
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(3, 6) == 1 && message_time(3, 6, 0) <= taken + MESSAGE_SLACK,
+          "threshold 1 did not send at once");
+
+    // The 8 events after the close opened a window that ends at its interval
+    wait_cycles(7 * TICK);
+    check(message_count(0, 4) == 3, "events after a threshold close were not sent");
+
+    // A lone event below the threshold still goes out at its interval
+    set_moderation(0, 4, 3, 6);
+    raise_frames(0, 4, 1'b0, 2, taken);
+    check_window_later(0, 4, 3, taken, 3);
+  endtask
+
+  // Mask, events, unmask: exactly one message and the PBA bit follows
+  task automatic scenario_mod_mask();
+    logic   [63:0] value;
+    longint        taken;
+    longint        unmasked;
+    program_entry(2, 3, 1'b1);
+    program_entry(2, 4, 1'b0);
+    program_entry(2, 6, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    set_moderation(2, 3, 10, 0);
+    set_moderation(2, 4, 10, 0);
+    set_moderation(2, 6, 10, 0);
+
+    // Vector mask: the first event sets the pending bit at once
+    raise_frames(2, 3, 1'b0, 1, taken);
+    wait_cycles(8);
+    reg_read(2, 1'b1, 20'(VF_MSIX_PBA), value);
+    check(value == 64'h8, $sformatf("PBA %0h after an event on masked vector 3", value));
+    for (int n = 0; n < 5; n++) begin
+      raise_frames(2, 3, n % 2, 2, taken);
+      wait_cycles(50);
+    end
+    wait_cycles(12 * TICK);
+    check(message_count(2, 3) == 0, "message sent while the vector was masked");
+    reg_write(2, 1'b1, table_offset(2, 3) + 20'h8, {32'b0, entry_data[2][3]}, 8'hF0);
+    unmasked = cycle;
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(2, 3) == 1, $sformatf("unmask sent %0d messages", message_count(2, 3)));
+    reg_read(2, 1'b1, 20'(VF_MSIX_PBA), value);
+    check(value == 0, $sformatf("PBA %0h after unmask", value));
+    wait_cycles(22 * TICK);
+    check(message_count(2, 3) == 1, "more than one message after unmask");
+
+    // Function mask holds the same way
+    cfg_func_ctrl.msix_mask[2] = 1'b1;
+    for (int n = 0; n < 3; n++) raise_frames(2, 4, 1'b0, 1, taken);
+    wait_cycles(8);
+    reg_read(2, 1'b1, 20'(VF_MSIX_PBA), value);
+    check(value == 64'h10, $sformatf("PBA %0h under the function mask", value));
+    wait_cycles(12 * TICK);
+    check(message_count(2, 4) == 0, "message sent under the function mask");
+    cfg_func_ctrl.msix_mask[2] = 1'b0;
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(2, 4) == 1, "function unmask did not send one message");
+    wait_cycles(22 * TICK);
+    check(message_count(2, 4) == 1, "more than one message after the function unmask");
+
+    // A window open when the vector is masked closes into the PBA
+    raise_frames(2, 6, 1'b0, 1, taken);
+    reg_write(2, 1'b1, table_offset(2, 6) + 20'h8, {32'h1, entry_data[2][6]}, 8'hF0);
+    wait_cycles(11 * TICK + CLOSE_SLACK);
+    check(message_count(2, 6) == 0, "message of a masked vector");
+    reg_read(2, 1'b1, 20'(VF_MSIX_PBA), value);
+    check(value == 64'h40, $sformatf("PBA %0h after a window closed while masked", value));
+    reg_write(2, 1'b1, table_offset(2, 6) + 20'h8, {32'h0, entry_data[2][6]}, 8'hF0);
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(2, 6) == 1, "unmask after the window closed did not send");
+  endtask
+
+  // A VF reset clears only its own moderation
+  task automatic scenario_mod_flr();
+    logic   [63:0] value;
+    longint        taken_one;
+    longint        taken_two;
+    program_entry(1, 3, 1'b0);
+    program_entry(2, 3, 1'b0);
+    program_entry(0, 9, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    set_moderation(1, 3, 8, 0);
+    set_moderation(2, 3, 8, 0);
+    set_moderation(0, 9, 8, 40);
+    set_moderation(1, 7, 1023, 255);
+
+    // Registers read back their fields only
+    reg_write(2, 1'b1, moderation_offset(2, 5), 64'hFFFF_FFFF_FFFF_FFFF);
+    reg_read(2, 1'b1, moderation_offset(2, 5), value);
+    check(value == 64'h00FF_03FF, $sformatf("VF 2 IRQ_MOD 5 reads %0h", value));
+    reg_read(1, 1'b1, moderation_offset(1, 7), value);
+    check(value == 64'h00FF_03FF, $sformatf("VF 1 IRQ_MOD 7 reads %0h", value));
+
+    raise_frames(1, 3, 1'b0, 1, taken_one);
+    raise_frames(2, 3, 1'b0, 1, taken_two);
+    wait_cycles(3 * TICK);
+    function_reset(1);
+    for (int v = 0; v < VF_VECTORS; v++) begin
+      reg_read(1, 1'b1, moderation_offset(1, v), value);
+      check(value == 0, $sformatf("VF 1 IRQ_MOD %0d reads %0h after its reset", v, value));
+    end
+    reg_read(2, 1'b1, moderation_offset(2, 3), value);
+    check(value == 64'd8, $sformatf("VF 2 IRQ_MOD 3 reads %0h after the VF 1 reset", value));
+    reg_read(0, 1'b0, moderation_offset(0, 9), value);
+    check(value == 64'h28_0008, $sformatf("PF IRQ_MOD 9 reads %0h after the VF 1 reset", value));
+
+    // VF 2 keeps its timing, VF 1 lost its window with the reset
+    program_entry(1, 3, 1'b0);
+    check_window_later(2, 3, 0, taken_two, 8);
+    check(message_count(1, 3) == 0, "VF 1 window survived its reset");
+
+    // VF 1 now sends at once, VF 2 still waits its interval
+    raise_frames(2, 3, 1'b0, 1, taken_two);
+    raise_frames(1, 3, 1'b0, 1, taken_one);
+    wait_cycles(MESSAGE_SLACK + 4);
+    check(message_count(1, 3) == 1 && message_time(1, 3, 0) <= taken_one + MESSAGE_SLACK,
+          "VF 1 after its reset did not send at once");
+    check(message_count(2, 3) == 1, "VF 2 sent before its interval");
+    check_window_later(2, 3, 1, taken_two, 8);
+
+    // Events to a function in reset leave nothing behind
+    cfg_func_ctrl.quiesce_req[2] = 1'b1;
+    cfg_func_ctrl.reset_req[2]   = 1'b1;
+    raise_frames(2, 3, 1'b0, 1, taken_two);
+    wait_cycles(4);
+    cfg_func_ctrl.quiesce_req[2] = 1'b0;
+    cfg_func_ctrl.reset_req[2]   = 1'b0;
+    program_entry(2, 3, 1'b0);
+    wait_cycles(10 * TICK);
+    check(message_count(2, 3) == 2, "event during a reset was sent");
   endtask
 
   // ===========================================================================
@@ -252,6 +594,8 @@ module tb_hep_irq;
   initial begin
     logic [63:0] value;
     int          vector_count;
+    scenario = "base";
+    void'($value$plusargs("SCENARIO=%s", scenario));
     ready_pct = 90;
     faults    = 40;
     fq_log    = 6;
@@ -278,6 +622,24 @@ module tb_hep_irq;
     #1;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
+
+    if (scenario != "base") begin
+      case (scenario)
+        "mod_lone":      scenario_mod_lone();
+        "mod_rate":      scenario_mod_rate();
+        "mod_threshold": scenario_mod_threshold();
+        "mod_mask":      scenario_mod_mask();
+        "mod_flr":       scenario_mod_flr();
+        default: begin
+          $error("unknown scenario %s", scenario);
+          errors++;
+        end
+      endcase
+      $display("irq %s: %0d checks, %0d errors", scenario, checks, errors);
+      if (errors == 0 && checks > 5) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     // Reset state of a table entry: address 0, data 0, masked
     reg_read(0, 1'b0, table_offset(0, 3) + 20'h8, value);

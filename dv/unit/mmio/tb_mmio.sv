@@ -102,6 +102,7 @@ module tb_mmio;
       if (offset < 'h200) return REG_TGT_MMIO;
       if (offset < 'h400) return REG_TGT_FLOW;
       if (offset < 'h800) return REG_TGT_QMGR;
+      if (offset < 'hA00) return REG_TGT_IRQ;
       if (offset >= 'h1000) return REG_TGT_IRQ;
       return -1;
     end

@@ -243,6 +243,7 @@ module tb_queue_mgr;
   int         reread_count    [NUM_RINGS];
   longint     error_time      [NUM_RINGS];
   int         irq_expected    [ NUM_FUNC] [PF_VECTORS];
+  int         irq_frames      [ NUM_FUNC] [PF_VECTORS];
   int         irq_seen;
   int         prefetch_count;
   int         wb_timer;
@@ -676,7 +677,10 @@ module tb_queue_mgr;
             end
             m.wb_next = m.mask(m.wb_next + count);
             m.written_total += count;
-            if (m.irq_enable) irq_expected[m.func][m.vector]++;
+            if (m.irq_enable) begin
+              irq_expected[m.func][m.vector]++;
+              irq_frames[m.func][m.vector] += count;
+            end
             write_queue.push_back(wr);
           end
         end
@@ -711,6 +715,12 @@ module tb_queue_mgr;
         check(irq_expected[irq_event.func][irq_event.vector] > 0, $sformatf(
               "interrupt %0d/%0d before its writeback or error", irq_event.func, irq_event.vector));
         irq_expected[irq_event.func][irq_event.vector]--;
+        // A writeback event counts its descriptors, an error event counts one
+        check(
+          irq_event.frames >= 1 && irq_event.frames <= 8, $sformatf(
+          "interrupt %0d/%0d counts %0d frames", irq_event.func, irq_event.vector, irq_event.frames
+          ));
+        irq_frames[irq_event.func][irq_event.vector] -= int'(irq_event.frames);
       end
     end
   end
@@ -1034,6 +1044,8 @@ module tb_queue_mgr;
     // One error interrupt is expected on each of the two rings
     irq_expected[rings[2].func][rings[2].vector]++;
     irq_expected[rings[3].func][rings[3].vector]++;
+    irq_frames[rings[2].func][rings[2].vector]++;
+    irq_frames[rings[3].func][rings[3].vector]++;
     rx_run = 1;
     tx_run = 1;
     fork
@@ -1221,6 +1233,7 @@ module tb_queue_mgr;
         rings[r].enabled = 0;
         rings[r].clear();
         irq_expected[victim] = '{default: 0};
+        irq_frames[victim]   = '{default: 0};
         check_ring_registers(r);
       end
     end
@@ -1296,7 +1309,10 @@ module tb_queue_mgr;
       rings[r].enabled = 0;
       rings[r].clear();
     end
-    for (int f = 0; f < NUM_FUNC; f++) irq_expected[f] = '{default: 0};
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      irq_expected[f] = '{default: 0};
+      irq_frames[f]   = '{default: 0};
+    end
     for (int q = 0; q < 8; q++) begin
       reg_read(0, 0, 20'h2_4000 + 20'(q * 8), value);
       check(value == 0, $sformatf("QMAP of pair %0d after PF FLR reads %h", q, value));
@@ -1370,6 +1386,11 @@ module tb_queue_mgr;
       for (int v = 0; v < PF_VECTORS; v++) begin
         if (irq_expected[f][v] != 0)
           fail($sformatf("%0d interrupts missing on %0d/%0d", irq_expected[f][v], f, v));
+        else if (irq_frames[f][v] != 0)
+          fail(
+            $sformatf(
+            "interrupts on %0d/%0d count %0d frames fewer than written back", f, v, irq_frames[f][v]
+            ));
       end
     end
     $display("checks %0d, hand-outs %0d, empty %0d, disabled %0d, interrupts %0d, prefetches %0d",

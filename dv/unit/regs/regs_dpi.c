@@ -27,7 +27,8 @@ static const struct entry entries[] = {
   ENTRY(HEP_TX_HEAD),        ENTRY(HEP_TX_TAIL),      ENTRY(HEP_QUEUE_STRIDE),
   ENTRY(HEP_NUM_VF),         ENTRY(HEP_NUM_QUEUE_PAIRS), ENTRY(HEP_PF_VECTORS),
   ENTRY(HEP_VF_VECTORS),     ENTRY(HEP_NUM_COUNTERS), ENTRY(HEP_PF_BAR0_SIZE),
-  ENTRY(HEP_VF_BAR0_SIZE),   ENTRY(HEP_ID_VALUE),
+  ENTRY(HEP_VF_BAR0_SIZE),   ENTRY(HEP_ID_VALUE),     ENTRY(HEP_PF_IRQ_MOD),
+  ENTRY(HEP_VF_IRQ_MOD),     ENTRY(HEP_IRQ_MOD_TICK_CYCLES),
 };
 
 /* Some simulators compile this file as C++, so the DPI name stays a C name */
