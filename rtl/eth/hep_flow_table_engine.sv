@@ -71,11 +71,21 @@ module hep_flow_table_engine
 
   function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
                                                    logic [FUNC_W-1:0] func);
-    return (int'(func) < NUM_FUNC) ? gens[func] : '0;
+    logic [FLOW_GEN_W-1:0] gen;
+    gen = '0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) gen = gens[f];
+    end
+    return gen;
   endfunction
 
   function automatic logic func_enabled(logic [NUM_FUNC-1:0] enable, logic [FUNC_W-1:0] func);
-    return (int'(func) < NUM_FUNC) ? enable[func] : 1'b0;
+    logic flag;
+    flag = 1'b0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) flag = enable[f];
+    end
+    return flag;
   endfunction
 
   // ===========================================================================
@@ -593,93 +603,24 @@ module hep_flow_table_engine
   // Generations and function resets
   // ===========================================================================
 
-  // A generation value is reused only after a full sweep pass has cleared
-  // every entry that carries it. A raise that would reuse a value still in
-  // the table waits, and the sweep then claims its reserved slots.
-  logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] start_gen_q;
-  logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] oldest_gen_q;
-  logic [NUM_FUNC-1:0]                 stale_live_q;
-  logic [NUM_FUNC-1:0]                 reset_done_q;
-  logic [NUM_FUNC-1:0]                 raise_allowed;
-  logic [NUM_FUNC-1:0]                 raise;
-  logic                                pass_end;
-  logic                                sweep_urgent;
+  logic sweep_urgent;
 
-  assign pass_end = sweep_advance && (sweep_bucket_q == LAST_BUCKET);
-
-  always_comb begin
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      raise_allowed[f] = !(stale_live_q[f] && (gen_q[f] + 1'b1 == oldest_gen_q[f]));
-      raise[f] = (f != PF_FUNC) && !flr && cfg_func_ctrl.reset_req[f] && !reset_done_q[f] &&
-                 raise_allowed[f];
-    end
-  end
-
-  assign sweep_needed = |stale_live_q;
-  assign sweep_urgent = |(cfg_func_ctrl.reset_req & ~reset_done_q & ~raise_allowed);
-
-  logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gen_next;
-  logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] oldest_gen_next;
-  logic [NUM_FUNC-1:0]                 stale_live_next;
-
-  always_comb begin
-    gen_next        = gen_q;
-    oldest_gen_next = oldest_gen_q;
-    stale_live_next = stale_live_q;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (pass_end) begin
-        stale_live_next[f] = (start_gen_q[f] != gen_q[f]);
-        oldest_gen_next[f] = start_gen_q[f];
-      end
-      if (raise[f]) begin
-        gen_next[f] = gen_q[f] + 1'b1;
-        if (!stale_live_next[f]) begin
-          oldest_gen_next[f] = gen_q[f];
-        end
-        stale_live_next[f] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q        <= '0;
-      start_gen_q  <= '0;
-      oldest_gen_q <= '0;
-      stale_live_q <= '0;
-    end else if (flr) begin
-      gen_q        <= '0;
-      start_gen_q  <= '0;
-      oldest_gen_q <= '0;
-      stale_live_q <= '0;
-    end else begin
-      gen_q        <= gen_next;
-      oldest_gen_q <= oldest_gen_next;
-      stale_live_q <= stale_live_next;
-      if (sweep_start) begin
-        start_gen_q <= gen_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reset_done_q       <= '0;
-      flow_cfg_reset_ack <= '0;
-    end else begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        if (!cfg_func_ctrl.reset_req[f]) begin
-          reset_done_q[f] <= 1'b0;
-        end else if (raise[f] || flush_done) begin
-          reset_done_q[f] <= 1'b1;
-        end
-      end
-      flow_cfg_reset_ack <= cfg_func_ctrl.reset_req & reset_done_q;
-    end
-  end
+  hep_flow_table_gen u_gen (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_func_ctrl          (cfg_func_ctrl),
+    .flow_cfg_reset_ack     (flow_cfg_reset_ack),
+    .engine_gen_sweep_start (sweep_start),
+    .engine_gen_pass_end    (sweep_advance && (sweep_bucket_q == LAST_BUCKET)),
+    .engine_gen_flush       (state_q == ENG_FLUSH),
+    .engine_gen_flush_done  (flush_done),
+    .gen_engine_gen         (gen_q),
+    .gen_engine_sweep_needed(sweep_needed),
+    .gen_engine_sweep_urgent(sweep_urgent),
+    .func_clear             (func_clear)
+  );
 
   assign func_gen    = gen_q;
-  assign func_clear  = raise | {NUM_FUNC{state_q == ENG_FLUSH}};
   assign engine_busy = cmd_active_q || regs_engine_cmd_valid || sweep_urgent;
 
 endmodule

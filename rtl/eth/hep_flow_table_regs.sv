@@ -67,7 +67,12 @@ module hep_flow_table_regs
   endfunction
 
   function automatic logic func_staged(logic [NUM_FUNC-1:0] staged, logic [FUNC_W-1:0] func);
-    return (int'(func) < NUM_FUNC) ? staged[func] : 1'b0;
+    logic flag;
+    flag = 1'b0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) flag = staged[f];
+    end
+    return flag;
   endfunction
 
   // ===========================================================================

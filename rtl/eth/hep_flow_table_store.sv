@@ -39,7 +39,12 @@ module hep_flow_table_store
 
   function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
                                                    logic [FUNC_W-1:0] func);
-    return (int'(func) < NUM_FUNC) ? gens[func] : '0;
+    logic [FLOW_GEN_W-1:0] gen;
+    gen = '0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) gen = gens[f];
+    end
+    return gen;
   endfunction
 
   // ===========================================================================

@@ -83,7 +83,7 @@ module hep_xlate_pipe
   xlate_req_t                   s3_req_q;
   logic       [   XL_SET_W-1:0] s3_set_q;
 
-  tlb_entry_t                   s2_entry_q    [XL_WAYS];
+  tlb_entry_t                   s2_entry_q       [XL_WAYS];
   logic       [    XL_WAYS-1:0] s2_match_q;
   logic       [    XL_WAYS-1:0] s2_live_q;
   logic       [    XL_WAYS-1:0] s2_pinned_q;
@@ -91,122 +91,83 @@ module hep_xlate_pipe
   logic                         s2_range_q;
 
   // ===========================================================================
-  // IOTLB clear after reset
+  // Way RAMs
   // ===========================================================================
 
-  // The way RAMs have no reset, so every set is written invalid before the
-  // first lookup is taken.
   logic                         init_active_q;
-  logic       [   XL_SET_W-1:0] init_set_q;
+  logic                         s0_read;
+  pipe_op_t                     s0_op;
+  logic       [    XL_WAYS-1:0] ram_write_s2;
+  tlb_entry_t                   ram_write_data_s2[XL_WAYS];
+  tlb_entry_t                   ram_read_data    [XL_WAYS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_active_q <= 1'b1;
-      init_set_q    <= '0;
-    end else if (init_active_q) begin
-      init_set_q <= init_set_q + 1'b1;
-      if (init_set_q == '1) begin
-        init_active_q <= 1'b0;
-      end
-    end
-  end
+  hep_xlate_tlb u_tlb (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .tlb_pipe_init_active  (init_active_q),
+    .pipe_tlb_read_s0      (s0_read),
+    .pipe_tlb_set_s0       (s0_op.set),
+    .pipe_tlb_write_s2     (ram_write_s2),
+    .pipe_tlb_set_s2       (s2_q.set),
+    .pipe_tlb_write_data_s2(ram_write_data_s2),
+    .tlb_pipe_read_data_s1 (ram_read_data)
+  );
 
   // ===========================================================================
   // Generations and scrub
   // ===========================================================================
 
-  // Entries of function f carry generations in the cyclic interval from
-  // low_q[f] to gen_q[f]. A sweep started when target_q was taken removes
-  // every generation older than target_q, so a raise never wraps onto a
-  // generation that an entry may still carry.
   logic [NUM_FUNC-1:0][XL_GEN_W-1:0] gen_q;
-  logic [NUM_FUNC-1:0][XL_GEN_W-1:0] low_q;
-  logic [NUM_FUNC-1:0][XL_GEN_W-1:0] target_q;
   logic [NUM_FUNC-1:0]               raise_ok;
-  logic [NUM_FUNC-1:0]               raised_q;
-  logic                              sweep_q;
-  logic                              sweep_issued_q;
+  logic                              scrub_ready;
   logic [XL_SET_W-1:0]               scrub_set_q;
-  logic                              sweep_needed;
-  logic                              sweep_start;
   logic                              sweep_end;
   logic                              raise_s2;
   logic [  FUNC_W-1:0]               raise_func_s2;
+  logic                              take_scrub;
 
-  always_comb begin
-    sweep_needed = 1'b0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      raise_ok[f] = (gen_q[f] + 1'b1) != low_q[f];
-      if (low_q[f] != gen_q[f]) begin
-        sweep_needed = 1'b1;
-      end
-    end
-  end
-
-  assign sweep_start = !init_active_q && !sweep_q && sweep_needed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gen_q    <= '0;
-      low_q    <= '0;
-      target_q <= '0;
-    end else begin
-      if (raise_s2) begin
-        gen_q[raise_func_s2] <= gen_q[raise_func_s2] + 1'b1;
-      end
-      if (sweep_start) begin
-        target_q <= gen_q;
-      end
-      if (sweep_end) begin
-        low_q <= target_q;
-      end
-    end
-  end
+  hep_xlate_gen u_gen (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_func_ctrl          (cfg_func_ctrl),
+    .pipe_gen_init_active   (init_active_q),
+    .pipe_gen_raise_s2      (raise_s2),
+    .pipe_gen_raise_func_s2 (raise_func_s2),
+    .pipe_gen_reset_raise_s2(s2_valid_q && (s2_q.kind == OP_RAISE)),
+    .pipe_gen_scrub_take    (take_scrub),
+    .pipe_gen_sweep_end_s2  (sweep_end),
+    .gen_pipe_gen           (gen_q),
+    .gen_pipe_raise_ok      (raise_ok),
+    .gen_pipe_scrub_ready   (scrub_ready),
+    .gen_pipe_scrub_set     (scrub_set_q),
+    .gen_pipe_raised        (pipe_raised)
+  );
 
   // ===========================================================================
   // Pin table
   // ===========================================================================
 
-  logic       pin_valid_q   [NUM_XL_CLIENTS][XL_CTXS];
-  pin_entry_t pin_q         [NUM_XL_CLIENTS][XL_CTXS];
-  logic       take_pin_s2;
-  pin_entry_t take_entry_s2;
+  logic                     take_pin_s2;
+  pin_entry_t               take_entry_s2;
+  logic       [XL_WAYS-1:0] s1_pinned;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
-          pin_valid_q[c][x] <= 1'b0;
-        end
-      end
-    end else begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
-          if (take_pin_s2 && (32'(s2_q.client) == c) && (32'(s2_q.req.ctx) == x)) begin
-            pin_valid_q[c][x] <= 1'b1;
-          end else if (client_xlate_release_valid[c] &&
-                       (32'(client_xlate_release[c].ctx) == x)) begin
-            pin_valid_q[c][x] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_pin_s2) begin
-      pin_q[s2_q.client][s2_q.req.ctx] <= take_entry_s2;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        pipe_inval_released[c*XL_CTXS+x] = client_xlate_release_valid[c] &&
-            (32'(client_xlate_release[c].ctx) == x);
-      end
-    end
-  end
+  hep_xlate_pins u_pins (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .client_xlate_release_valid(client_xlate_release_valid),
+    .client_xlate_release      (client_xlate_release),
+    .pipe_pins_take_s2         (take_pin_s2),
+    .pipe_pins_client_s2       (s2_q.client),
+    .pipe_pins_ctx_s2          (s2_q.req.ctx),
+    .pipe_pins_entry_s2        (take_entry_s2),
+    .pipe_pins_set_s1          (s1_q.set),
+    .pins_pipe_pinned_s1       (s1_pinned),
+    .pipe_pins_func_s2         (s2_q.req.func),
+    .pipe_pins_first_s2        (s2_q.first),
+    .pipe_pins_limit_s2        (s2_q.limit),
+    .pins_inval_snapshot_s2    (pipe_inval_snapshot_s2),
+    .pins_inval_released       (pipe_inval_released)
+  );
 
   // ===========================================================================
   // S0: arbitration
@@ -217,31 +178,27 @@ module hep_xlate_pipe
   // op reads the set after the write. Pins and generation raises decided in
   // S2 are forwarded one cycle to the op behind them.
 
-  logic                          s0_blocked;
-  logic                          scrub_write_s2;
-  logic                          s0_raise_busy;
-  logic     [    INFLIGHT_W-1:0] s0_inflight;
-  logic     [XL_FAULT_CNT_W-1:0] fault_count;
-  logic                          s0_credit;
-  logic                          s0_replay_credit;
-  logic                          raise_pending;
-  logic     [        FUNC_W-1:0] raise_pick;
-  logic                          scrub_boost;
-  logic                          scrub_ready;
-  logic                          take_fill;
-  logic                          take_raise;
-  logic                          take_inval;
-  logic                          take_boost;
-  logic                          take_replay;
-  logic                          take_client;
-  logic                          take_scrub;
-  logic     [   XL_CLIENT_W-1:0] client_pick;
-  logic                          client_any;
-  logic     [   XL_CLIENT_W-1:0] client_rr_q;
-  logic                          s0_issue;
-  pipe_op_t                      s0_op;
-  logic                          s0_read;
-  logic                          inval_raises;
+  logic                      s0_blocked;
+  logic                      scrub_write_s2;
+  logic                      s0_raise_busy;
+  logic [    INFLIGHT_W-1:0] s0_inflight;
+  logic [XL_FAULT_CNT_W-1:0] fault_count;
+  logic                      s0_credit;
+  logic                      s0_replay_credit;
+  logic                      raise_pending;
+  logic [        FUNC_W-1:0] raise_pick;
+  logic                      scrub_boost;
+  logic                      take_fill;
+  logic                      take_raise;
+  logic                      take_inval;
+  logic                      take_boost;
+  logic                      take_replay;
+  logic                      take_client;
+  logic [   XL_CLIENT_W-1:0] client_pick;
+  logic                      client_any;
+  logic [   XL_CLIENT_W-1:0] client_rr_q;
+  logic                      s0_issue;
+  logic                      inval_raises;
 
   assign s0_blocked = init_active_q || (s1_valid_q && writes_ram(
     s1_q.kind, s1_q.scope
@@ -272,7 +229,7 @@ module hep_xlate_pipe
     raise_pending = 1'b0;
     raise_pick    = '0;
     for (int f = NUM_FUNC - 1; f >= 0; f--) begin
-      if (cfg_func_ctrl.reset_req[f] && !raised_q[f]) begin
+      if (cfg_func_ctrl.reset_req[f] && !pipe_raised[f]) begin
         raise_pending = 1'b1;
         raise_pick    = FUNC_W'(f);
       end
@@ -280,11 +237,11 @@ module hep_xlate_pipe
   end
 
   assign inval_raises = inval_pipe_cmd.scope != INV_PAGE;
-  assign scrub_boost = (raise_pending && !raise_ok[raise_pick]) ||
-      (inval_pipe_valid && inval_raises && !raise_ok[func_index(
-    inval_pipe_cmd.func
-  )]);
-  assign scrub_ready = sweep_q && !sweep_issued_q;
+  assign scrub_boost = (raise_pending && !flag_of(
+    raise_ok, raise_pick
+  )) || (inval_pipe_valid && inval_raises && !flag_of(
+    raise_ok, inval_pipe_cmd.func
+  ));
 
   always_comb begin
     client_any  = 1'b0;
@@ -295,20 +252,23 @@ module hep_xlate_pipe
       if (c >= (XL_CLIENT_W + 1)'(NUM_XL_CLIENTS)) begin
         c = c - (XL_CLIENT_W + 1)'(NUM_XL_CLIENTS);
       end
-      if (client_xlate_req_valid[c[XL_CLIENT_W-1:0]]) begin
-        client_any  = 1'b1;
-        client_pick = c[XL_CLIENT_W-1:0];
+      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
+        if ((32'(c) == i) && client_xlate_req_valid[i]) begin
+          client_any  = 1'b1;
+          client_pick = XL_CLIENT_W'(i);
+        end
       end
     end
   end
 
   assign take_fill = !s0_blocked && walk_pipe_fill_valid;
-  assign take_raise = !s0_blocked && !take_fill && raise_pending && raise_ok[raise_pick] &&
-      !s0_raise_busy;
+  assign take_raise = !s0_blocked && !take_fill && raise_pending && flag_of(
+    raise_ok, raise_pick
+  ) && !s0_raise_busy;
   assign take_inval = !s0_blocked && !take_fill && !take_raise && inval_pipe_valid &&
-      (!inval_raises || (raise_ok[func_index(
-    inval_pipe_cmd.func
-  )] && !s0_raise_busy));
+      (!inval_raises || (flag_of(
+    raise_ok, inval_pipe_cmd.func
+  ) && !s0_raise_busy));
   assign take_boost = !s0_blocked && !take_fill && !take_raise && !take_inval && scrub_boost &&
       scrub_ready;
   assign take_replay = !s0_blocked && !take_fill && !take_raise && !take_inval && !take_boost &&
@@ -374,7 +334,11 @@ module hep_xlate_pipe
     end else if (take_client) begin
       s0_op.kind   = OP_LOOKUP;
       s0_op.client = client_pick;
-      s0_op.req    = client_xlate_req[client_pick];
+      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
+        if (32'(client_pick) == i) begin
+          s0_op.req = client_xlate_req[i];
+        end
+      end
     end
     s0_op.set = take_scrub ? scrub_set_q :
       set_hash(s0_op.req.func, s0_op.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
@@ -383,85 +347,21 @@ module hep_xlate_pipe
   assign s0_read = s0_issue && ((s0_op.kind == OP_LOOKUP) || (s0_op.kind == OP_FILL) ||
       (s0_op.kind == OP_SCRUB) || ((s0_op.kind == OP_INVAL) && (s0_op.scope == INV_PAGE)));
 
-  // Scrub position
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_q        <= 1'b0;
-      sweep_issued_q <= 1'b0;
-      scrub_set_q    <= '0;
-    end else begin
-      if (sweep_start) begin
-        sweep_q        <= 1'b1;
-        sweep_issued_q <= 1'b0;
-        scrub_set_q    <= '0;
-      end else if (take_scrub) begin
-        scrub_set_q <= scrub_set_q + 1'b1;
-        if (scrub_set_q == '1) begin
-          sweep_issued_q <= 1'b1;
-        end
-      end
-      if (sweep_end) begin
-        sweep_q        <= 1'b0;
-        sweep_issued_q <= 1'b0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Way RAMs
-  // ===========================================================================
-
-  // One access per way per cycle: the S0 read of every way, or the S2 write
-  // of some ways, never both, because S0 holds while S2 carries a writing op.
-  logic       [XL_WAYS-1:0] ram_write_s2;
-  tlb_entry_t               ram_write_data_s2[XL_WAYS];
-  tlb_entry_t               ram_read_data    [XL_WAYS];
-
-  for (genvar w = 0; w < XL_WAYS; w++) begin : g_way
-    logic                  ram_req;
-    logic                  ram_write;
-    logic [  XL_SET_W-1:0] ram_addr;
-    logic [XL_ENTRY_W-1:0] ram_wdata;
-    logic [XL_ENTRY_W-1:0] ram_rdata;
-
-    assign ram_req   = init_active_q || s0_read || ram_write_s2[w];
-    assign ram_write = init_active_q || ram_write_s2[w];
-    assign ram_addr  = init_active_q ? init_set_q : (ram_write_s2[w] ? s2_q.set : s0_op.set);
-    assign ram_wdata = init_active_q ? '0 : ram_write_data_s2[w];
-
-    hep_ram_sp #(
-      .DEPTH(XL_SETS),
-      .WIDTH(XL_ENTRY_W)
-    ) u_ram (
-      .clk         (clk),
-      .req_i       (ram_req),
-      .write_i     (ram_write),
-      .addr_i      (ram_addr),
-      .write_data_i(ram_wdata),
-      .read_data_o (ram_rdata)
-    );
-
-    assign ram_read_data[w] = tlb_entry_t'(ram_rdata);
-  end
-
   // ===========================================================================
   // S1: compare
   // ===========================================================================
 
   logic [  XL_VPN_W-1:0] s1_vpn;
-  logic [    FUNC_W-1:0] s1_func;
   logic [  XL_GEN_W-1:0] s1_gen;
   logic [   XL_WAYS-1:0] s1_match;
   logic [   XL_WAYS-1:0] s1_live;
-  logic [   XL_WAYS-1:0] s1_pinned;
   logic                  s1_disabled;
   logic                  s1_range;
   logic [XL_LEVEL_W-1:0] s1_levels;
 
   assign s1_vpn    = s1_q.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
-  assign s1_func   = func_index(s1_q.req.func);
-  assign s1_gen    = gen_q[s1_func];
-  assign s1_levels = regs_pipe_levels[s1_func];
+  assign s1_gen    = gen_of(gen_q, s1_q.req.func);
+  assign s1_levels = levels_of(regs_pipe_levels, s1_q.req.func);
 
   always_comb begin
     for (int w = 0; w < XL_WAYS; w++) begin
@@ -469,25 +369,21 @@ module hep_xlate_pipe
           (ram_read_data[w].gen == s1_gen) &&
           ((s1_vpn & ~size_mask(ram_read_data[w].size)) == ram_read_data[w].vpn);
       s1_live[w] = ram_read_data[w].valid &&
-        (ram_read_data[w].gen == gen_q[func_index(ram_read_data[w].func)]);
+        (ram_read_data[w].gen == gen_of(gen_q, ram_read_data[w].func));
     end
   end
 
-  always_comb begin
-    s1_pinned = '0;
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        if (pin_valid_q[c][x] && (pin_q[c][x].handle.set == s1_q.set)) begin
-          s1_pinned[pin_q[c][x].handle.way] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign s1_disabled = (s1_q.req.func == '0) || (s1_q.req.func > FUNC_W'(NUM_VF)) ||
-      !cfg_func_ctrl.enable[s1_func] || !cfg_func_ctrl.bus_master[s1_func] ||
-      cfg_func_ctrl.quiesce_req[s1_func] || cfg_func_ctrl.reset_req[s1_func] ||
-      !regs_pipe_enable[s1_func] || (s1_levels == '0);
+  assign s1_disabled = (s1_q.req.func == '0) || (s1_q.req.func > FUNC_W'(NUM_VF)) || !flag_of(
+    cfg_func_ctrl.enable, s1_q.req.func
+  ) || !flag_of(
+    cfg_func_ctrl.bus_master, s1_q.req.func
+  ) || flag_of(
+    cfg_func_ctrl.quiesce_req, s1_q.req.func
+  ) || flag_of(
+    cfg_func_ctrl.reset_req, s1_q.req.func
+  ) || !flag_of(
+    regs_pipe_enable, s1_q.req.func
+  ) || (s1_levels == '0);
 
   always_comb begin
     case (s1_levels)
@@ -536,7 +432,6 @@ module hep_xlate_pipe
   logic                         fill_write;
   logic          [XL_WAY_W-1:0] fill_way;
   tlb_entry_t                   fill_entry;
-  logic          [XL_WAY_W-1:0] victim_rr_q;
   logic          [ XL_WAYS-1:0] kill_ways;
   logic                         in_space;
 
@@ -617,7 +512,7 @@ module hep_xlate_pipe
     low_bits         = s2_vpn & size_mask(s2_q.size) & ~mask;
     fill_entry.valid = 1'b1;
     fill_entry.func  = s2_q.req.func;
-    fill_entry.gen   = gen_q[s2_func];
+    fill_entry.gen   = gen_of(gen_q, s2_q.req.func);
     fill_entry.size  = size;
     fill_entry.vpn   = s2_vpn & ~mask;
     fill_entry.read  = s2_q.read;
@@ -625,42 +520,16 @@ module hep_xlate_pipe
     fill_entry.ppn   = (s2_q.ppn & ~XL_PPN_W'(size_mask(s2_q.size))) | XL_PPN_W'(low_bits);
   end
 
-  // Victim: a free or dead unpinned way first, then round robin over unpinned
-  logic                fill_free;
-  logic [XL_WAY_W-1:0] fill_free_way;
-  logic                fill_rotate;
-  logic [XL_WAY_W-1:0] fill_rotate_way;
-
-  always_comb begin
-    fill_free       = 1'b0;
-    fill_free_way   = '0;
-    fill_rotate     = 1'b0;
-    fill_rotate_way = '0;
-    for (int w = XL_WAYS - 1; w >= 0; w--) begin
-      if (!s2_pinned[w] && !s2_live_q[w]) begin
-        fill_free     = 1'b1;
-        fill_free_way = XL_WAY_W'(w);
-      end
-    end
-    for (int k = XL_WAYS - 1; k >= 0; k--) begin
-      if (!s2_pinned[victim_rr_q+XL_WAY_W'(k)]) begin
-        fill_rotate     = 1'b1;
-        fill_rotate_way = victim_rr_q + XL_WAY_W'(k);
-      end
-    end
-  end
-
-  assign fill_way = fill_free ? fill_free_way : fill_rotate_way;
-  assign fill_write = s2_valid_q && (s2_q.kind == OP_FILL) && !fill_drop && !s2_hit &&
-      (fill_free || fill_rotate);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      victim_rr_q <= '0;
-    end else if (fill_write) begin
-      victim_rr_q <= victim_rr_q + 1'b1;
-    end
-  end
+  // Victim
+  hep_xlate_victim u_victim (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pipe_victim_fill_s2  (s2_valid_q && (s2_q.kind == OP_FILL) && !fill_drop && !s2_hit),
+    .pipe_victim_pinned_s2(s2_pinned),
+    .pipe_victim_live_s2  (s2_live_q),
+    .victim_pipe_write_s2 (fill_write),
+    .victim_pipe_way_s2   (fill_way)
+  );
 
   // Kills and scrub
   assign in_space = s2_q.req.iova[IOVA_W-1:XL_IOVA_TOP] == '0;
@@ -719,35 +588,6 @@ module hep_xlate_pipe
   assign pipe_inval_done_s2 = s2_valid_q && (s2_q.kind == OP_INVAL);
   assign pipe_inval_cmd_s2 = s2_q.cmd;
 
-  always_comb begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        logic [XL_BOUND_W-1:0] base;
-        logic [XL_BOUND_W-1:0] top;
-        base = {1'b0, pin_q[c][x].vpn};
-        top = {1'b0, pin_q[c][x].vpn | size_mask(pin_q[c][x].size)};
-        pipe_inval_snapshot_s2[c*XL_CTXS+x] = pin_valid_q[c][x] &&
-            (pin_q[c][x].func == s2_q.req.func) && (base < s2_q.limit) && (top >= s2_q.first);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raised_q <= '0;
-    end else begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        if (!cfg_func_ctrl.reset_req[f]) begin
-          raised_q[f] <= 1'b0;
-        end else if (s2_valid_q && (s2_q.kind == OP_RAISE) && (32'(s2_q.req.func) == f)) begin
-          raised_q[f] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  assign pipe_raised = raised_q;
-
   // ===========================================================================
   // Stage registers
   // ===========================================================================
@@ -769,15 +609,17 @@ module hep_xlate_pipe
       s3_fault_q    <= 1'b0;
       s3_miss_q     <= 1'b0;
     end else begin
-      s1_valid_q    <= s0_issue;
-      s2_valid_q    <= s1_valid_q;
-      s3_valid_q    <= s2_valid_q;
+      s1_valid_q <= s0_issue;
+      s2_valid_q <= s1_valid_q;
+      s3_valid_q <= s2_valid_q;
       s3_took_pin_q <= take_pin_s2;
-      s3_answer_q   <= s2_answer;
+      s3_answer_q <= s2_answer;
       // A function in reset gets its lookups refused without fault records,
       // because they only report the reset itself
-      s3_fault_q    <= s2_answer && (s2_status != XL_OK) && !cfg_func_ctrl.quiesce_req[s2_func];
-      s3_miss_q     <= s2_lookup && s2_miss;
+      s3_fault_q <= s2_answer && (s2_status != XL_OK) && !flag_of(
+        cfg_func_ctrl.quiesce_req, s2_q.req.func
+      );
+      s3_miss_q <= s2_lookup && s2_miss;
     end
   end
 
@@ -805,79 +647,34 @@ module hep_xlate_pipe
   // S3: response, fault record, miss
   // ===========================================================================
 
-  xlate_rsp_t s3_rsp;
+  logic fault_push_ready;
 
-  always_comb begin
-    logic [XL_VPN_W-1:0] mask;
-    logic [XL_VPN_W-1:0] vpn;
-    logic [        29:0] offset_mask;
-    mask          = size_mask(s3_size_q);
-    vpn           = s3_req_q.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
-    offset_mask   = {mask[2*PT_INDEX_W-1:0], {PAGE_SHIFT{1'b1}}};
-    s3_rsp        = '0;
-    s3_rsp.ctx    = s3_req_q.ctx;
-    s3_rsp.status = s3_status_q;
-    if (s3_status_q == XL_OK) begin
-      s3_rsp.phys_addr = ADDR_W'({
-        (s3_ppn_q & ~XL_PPN_W'(mask)) | XL_PPN_W'(vpn & mask), s3_req_q.iova[PAGE_SHIFT-1:0]
-      });
-      s3_rsp.bytes_to_end = {1'b0, ~s3_req_q.iova[29:0] & offset_mask} + 31'd1;
-      s3_rsp.page_size = s3_size_q;
-      s3_rsp.handle = '{set: s3_set_q, way: s3_way_q};
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        xlate_client_rsp_valid[c] <= 1'b0;
-      end
-    end else begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        xlate_client_rsp_valid[c] <= s3_answer_q && (32'(s3_client_q) == c);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      if (s3_answer_q && (32'(s3_client_q) == c)) begin
-        xlate_client_rsp[c] <= s3_rsp;
-      end
-    end
-  end
+  hep_xlate_answer u_answer (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pipe_answer_valid_s3   (s3_answer_q),
+    .pipe_answer_fault_s3   (s3_fault_q),
+    .pipe_answer_client_s3  (s3_client_q),
+    .pipe_answer_ctx_s3     (s3_req_q.ctx),
+    .pipe_answer_func_s3    (s3_req_q.func),
+    .pipe_answer_iova_s3    (s3_req_q.iova),
+    .pipe_answer_access_s3  (s3_req_q.access),
+    .pipe_answer_status_s3  (s3_status_q),
+    .pipe_answer_size_s3    (s3_size_q),
+    .pipe_answer_ppn_s3     (s3_ppn_q),
+    .pipe_answer_set_s3     (s3_set_q),
+    .pipe_answer_way_s3     (s3_way_q),
+    .xlate_client_rsp_valid (xlate_client_rsp_valid),
+    .xlate_client_rsp       (xlate_client_rsp),
+    .xlate_irq_fault_valid  (xlate_irq_fault_valid),
+    .xlate_irq_fault        (xlate_irq_fault),
+    .irq_xlate_fault_ready  (irq_xlate_fault_ready),
+    .answer_pipe_fault_count(fault_count),
+    .answer_fault_push_ready(fault_push_ready)
+  );
 
   assign pipe_walk_miss_valid_s3 = s3_miss_q;
   assign pipe_walk_miss_s3       = '{client: s3_client_q, req: s3_req_q, status: XL_OK};
-
-  // Fault records, one per failed pinning lookup
-  fault_rec_t                                fault_push;
-  logic                                      fault_push_ready;
-  logic       [$clog2(XL_FAULT_DEPTH+1)-1:0] fault_count_raw;
-
-  assign fault_push = '{
-      func: s3_req_q.func,
-      reason: s3_status_q,
-      iova: s3_req_q.iova,
-      access : s3_req_q.access
-    };
-
-  hep_fifo #(
-    .WIDTH($bits(fault_rec_t)),
-    .DEPTH(XL_FAULT_DEPTH)
-  ) u_fault_fifo (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .push_valid_i(s3_fault_q),
-    .push_ready_o(fault_push_ready),
-    .push_data_i (fault_push),
-    .pop_valid_o (xlate_irq_fault_valid),
-    .pop_ready_i (irq_xlate_fault_ready),
-    .pop_data_o  (xlate_irq_fault),
-    .count_o     (fault_count_raw)
-  );
-
-  assign fault_count = XL_FAULT_CNT_W'(fault_count_raw);
 
   // ===========================================================================
   // Functions with lookups in flight

@@ -150,6 +150,48 @@ package hep_xlate_pkg;
   // Helpers
   // ===========================================================================
 
+  // Per-function settings. Indices above the last VF read the entry of
+  // function 0, and only whole entries are compared, so no read passes the
+  // end of an array.
+  function automatic logic flag_of(logic [NUM_FUNC-1:0] flags, logic [FUNC_W-1:0] func);
+    logic flag;
+    flag = flags[0];
+    for (int f = 1; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) flag = flags[f];
+    end
+    return flag;
+  endfunction
+
+  function automatic logic [XL_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][XL_GEN_W-1:0] gens,
+                                                 logic [FUNC_W-1:0] func);
+    logic [XL_GEN_W-1:0] gen;
+    gen = gens[0];
+    for (int f = 1; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) gen = gens[f];
+    end
+    return gen;
+  endfunction
+
+  function automatic logic [XL_LEVEL_W-1:0] levels_of(logic [NUM_FUNC-1:0][XL_LEVEL_W-1:0] levels,
+                                                      logic [FUNC_W-1:0] func);
+    logic [XL_LEVEL_W-1:0] level;
+    level = levels[0];
+    for (int f = 1; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) level = levels[f];
+    end
+    return level;
+  endfunction
+
+  function automatic logic [XL_PPN_W-1:0] root_of(logic [NUM_FUNC-1:0][XL_PPN_W-1:0] roots,
+                                                  logic [FUNC_W-1:0] func);
+    logic [XL_PPN_W-1:0] root;
+    root = roots[0];
+    for (int f = 1; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) root = roots[f];
+    end
+    return root;
+  endfunction
+
   // Set index: the 27-bit 4 KB page number folded into bytes, XORed with the
   // function. A large page is reached through the set of the 4 KB page that
   // missed, so its 4 KB pages spread over many sets.

@@ -83,12 +83,28 @@ module hep_xlate_regs
     end
   end
 
+  // Words of the addressed function
+  logic [63:0] root_selected;
+  logic [63:0] ctrl_selected;
+
+  always_comb begin
+    root_selected = '0;
+    ctrl_selected = '0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (xl_func == FUNC_W'(f)) begin
+        root_selected = root_word[f];
+        ctrl_selected = ctrl_word[f];
+      end
+    end
+  end
+
   // Fields outside the register layout are dropped on the write
   logic [        63:0] ctrl_next;
   logic [XL_PPN_W-1:0] root_next;
 
-  assign ctrl_next = merge(ctrl_word[xl_func], mmio_reg_req.wdata, write_mask);
-  assign root_next = (regs_root[xl_func] & ~write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]) |
+  assign ctrl_next = merge(ctrl_selected, mmio_reg_req.wdata, write_mask);
+  assign root_next = (root_selected[PHYS_ADDR_W-1:PAGE_SHIFT] &
+      ~write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]) |
       (mmio_reg_req.wdata[PHYS_ADDR_W-1:PAGE_SHIFT] & write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -228,7 +244,7 @@ module hep_xlate_regs
   always_comb begin
     read_data = '0;
     if (xl_hit) begin
-      read_data = xl_ctrl_sel ? ctrl_word[xl_func] : root_word[xl_func];
+      read_data = xl_ctrl_sel ? ctrl_selected : root_selected;
     end else if (inv_hit) begin
       case (inv_sel)
         REG_INV_CMD:    read_data = inv_cmd_word;

@@ -53,13 +53,6 @@ module hep_xlate_walk
     W_FILL_WAIT = 3'd6
   } walk_state_e;
 
-  typedef enum logic [1:0] {
-    WT_FREE  = 2'd0,
-    WT_NEW   = 2'd1,
-    WT_WAIT  = 2'd2,
-    WT_READY = 2'd3
-  } waiter_state_e;
-
   typedef struct packed {
     logic [FUNC_W-1:0]     func;
     logic [XL_VPN_W-1:0]   vpn;
@@ -71,17 +64,6 @@ module hep_xlate_walk
     logic                  write;
   } walker_t;
 
-  // Walk-cache entry: a level-3 or level-2 table entry, non-leaf or large leaf
-  typedef struct packed {
-    logic [FUNC_W-1:0]         func;
-    logic                      level2;
-    logic [XL_WC_PREFIX_W-1:0] prefix;
-    logic                      leaf;
-    logic                      read;
-    logic                      write;
-    logic [XL_PPN_W-1:0]       ppn;
-  } walk_entry_t;
-
   function automatic logic [PT_INDEX_W-1:0] level_index(logic [XL_VPN_W-1:0] vpn,
                                                         logic [XL_LEVEL_W-1:0] level);
     case (level)
@@ -91,37 +73,22 @@ module hep_xlate_walk
     endcase
   endfunction
 
-  // Walk-cache prefix of a page: its 2 MB region, or its 1 GB region in the
-  // upper bits. The argument is the page number above the level-1 index.
-  function automatic logic [XL_WC_PREFIX_W-1:0] prefix_of(logic [XL_WC_PREFIX_W-1:0] region,
-                                                          logic level2);
-    return level2 ? region : {region[XL_WC_PREFIX_W-1:PT_INDEX_W], PT_INDEX_W'(0)};
-  endfunction
-
   // ===========================================================================
   // State
   // ===========================================================================
 
-  waiter_state_e                       waiter_state_q [   XL_WAITERS];
-  replay_t                             waiter_q       [   XL_WAITERS];
-  logic          [    XL_WALKER_W-1:0] waiter_walker_q[   XL_WAITERS];
-  logic          [XL_WAITER_CNT_W-1:0] waiters_free_q;
-
-  walk_state_e                         walk_state_q   [   XL_WALKERS];
-  walker_t                             walker_q       [   XL_WALKERS];
-  logic          [     XL_WALKERS-1:0] restart_q;
-  logic          [     XL_WALKERS-1:0] stale_q;
-  logic          [     XL_WALKERS-1:0] abort_q;
-
-  logic          [  XL_WALK_CACHE-1:0] wc_valid_q;
-  walk_entry_t                         wc_q           [XL_WALK_CACHE];
+  walk_state_e                    walk_state_q  [XL_WALKERS];
+  walker_t                        walker_q      [XL_WALKERS];
+  logic          [XL_WALKERS-1:0] restart_q;
+  logic          [XL_WALKERS-1:0] stale_q;
+  logic          [XL_WALKERS-1:0] abort_q;
 
   // Per-walker events of this cycle
-  logic          [     XL_WALKERS-1:0] deliver;
-  xlate_status_e                       deliver_status [   XL_WALKERS];
-  logic          [     XL_WALKERS-1:0] kill_restart;
-  logic          [     XL_WALKERS-1:0] kill_stale;
-  logic          [     XL_WALKERS-1:0] abort_now;
+  logic          [XL_WALKERS-1:0] deliver;
+  xlate_status_e                  deliver_status[XL_WALKERS];
+  logic          [XL_WALKERS-1:0] kill_restart;
+  logic          [XL_WALKERS-1:0] kill_stale;
+  logic          [XL_WALKERS-1:0] abort_now;
 
   assign walk_pipe_drop  = restart_q | abort_q;
   assign walk_pipe_stale = stale_q;
@@ -143,227 +110,67 @@ module hep_xlate_walk
       kill_restart[w] = pipe_walk_kill_valid_s2 && active && covered;
       kill_stale[w] = pipe_walk_kill_valid_s2 && active && !covered;
       abort_now[w] = (walk_state_q[w] != W_IDLE) && !abort_q[w] &&
-          (cfg_func_ctrl.quiesce_req[walker_q[w].func] ||
-           cfg_func_ctrl.reset_req[walker_q[w].func]);
+        (flag_of(cfg_func_ctrl.quiesce_req, walker_q[w].func) ||
+         flag_of(cfg_func_ctrl.reset_req, walker_q[w].func));
     end
   end
 
   // ===========================================================================
-  // Waiter allocation
+  // Waiters
   // ===========================================================================
 
-  logic                   miss_alloc;
-  logic [XL_WAITER_W-1:0] miss_slot;
+  logic                                 attach_start;
+  logic [XL_WALKER_W-1:0]               attach_idle_id;
+  logic [     FUNC_W-1:0]               attach_func;
+  logic [   XL_VPN_W-1:0]               attach_vpn;
+  logic [   NUM_FUNC-1:0]               waiters_busy;
+  logic [ XL_WALKERS-1:0]               walker_merge_ok;
+  logic [ XL_WALKERS-1:0]               walker_idle;
+  logic [ XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
+  logic [ XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
 
   always_comb begin
-    miss_slot = '0;
-    for (int i = XL_WAITERS - 1; i >= 0; i--) begin
-      if (waiter_state_q[i] == WT_FREE) begin
-        miss_slot = XL_WAITER_W'(i);
-      end
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      walker_merge_ok[w] = (walk_state_q[w] != W_IDLE) && !abort_q[w];
+      walker_idle[w]     = walk_state_q[w] == W_IDLE;
+      walker_func[w]     = walker_q[w].func;
+      walker_vpn[w]      = walker_q[w].vpn;
     end
   end
 
-  assign miss_alloc = pipe_walk_miss_valid_s3;
-
-  // ===========================================================================
-  // Attach: merge onto a walk of the same page or start a walker
-  // ===========================================================================
-
-  logic [XL_WAITER_W-1:0] attach_ptr_q;
-  logic                   attach_b_valid_q;
-  logic [XL_WAITER_W-1:0] attach_b_id_q;
-  logic                   attach_a_valid;
-  logic [XL_WAITER_W-1:0] attach_a_id;
-
-  always_comb begin
-    attach_a_valid = 1'b0;
-    attach_a_id    = '0;
-    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
-      logic [XL_WAITER_W-1:0] i;
-      i = attach_ptr_q + XL_WAITER_W'(k);
-      if ((waiter_state_q[i] == WT_NEW) && !(attach_b_valid_q && (attach_b_id_q == i))) begin
-        attach_a_valid = 1'b1;
-        attach_a_id    = i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      attach_ptr_q     <= '0;
-      attach_b_valid_q <= 1'b0;
-      attach_b_id_q    <= '0;
-    end else begin
-      attach_b_valid_q <= attach_a_valid;
-      attach_b_id_q    <= attach_a_id;
-      if (attach_a_valid) begin
-        attach_ptr_q <= attach_a_id + 1'b1;
-      end
-    end
-  end
-
-  logic                            attach_pin;
-  logic          [     FUNC_W-1:0] attach_func;
-  logic          [   XL_VPN_W-1:0] attach_vpn;
-  logic                            attach_blocked;
-  logic                            attach_merge;
-  logic          [XL_WALKER_W-1:0] attach_merge_id;
-  logic                            attach_idle;
-  logic          [XL_WALKER_W-1:0] attach_idle_id;
-  logic                            attach_start;
-  waiter_state_e                   attach_next;
-  xlate_status_e                   attach_status;
-
-  assign attach_pin = waiter_q[attach_b_id_q].req.pin;
-  assign attach_func = waiter_q[attach_b_id_q].req.func;
-  assign attach_vpn = waiter_q[attach_b_id_q].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
-  assign attach_blocked = cfg_func_ctrl.quiesce_req[attach_func] ||
-      cfg_func_ctrl.reset_req[attach_func];
-
-  always_comb begin
-    attach_merge    = 1'b0;
-    attach_merge_id = '0;
-    attach_idle     = 1'b0;
-    attach_idle_id  = '0;
-    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
-      if ((walk_state_q[w] != W_IDLE) && !abort_q[w] && (walker_q[w].func == attach_func) &&
-          (walker_q[w].vpn == attach_vpn)) begin
-        attach_merge    = 1'b1;
-        attach_merge_id = XL_WALKER_W'(w);
-      end
-      if (walk_state_q[w] == W_IDLE) begin
-        attach_idle    = 1'b1;
-        attach_idle_id = XL_WALKER_W'(w);
-      end
-    end
-  end
-
-  // Outcome for the waiter in stage B
-  always_comb begin
-    attach_start  = 1'b0;
-    attach_next   = WT_NEW;
-    attach_status = XL_OK;
-    if (attach_blocked) begin
-      attach_next   = attach_pin ? WT_READY : WT_FREE;
-      attach_status = XL_VF_DISABLED;
-    end else if (attach_merge) begin
-      if (deliver[attach_merge_id]) begin
-        attach_next   = attach_pin ? WT_READY : WT_FREE;
-        attach_status = deliver_status[attach_merge_id];
-      end else begin
-        attach_next = attach_pin ? WT_WAIT : WT_FREE;
-      end
-    end else if (attach_idle) begin
-      attach_start = 1'b1;
-      attach_next  = attach_pin ? WT_WAIT : WT_FREE;
-    end else if (!attach_pin) begin
-      // Prefetch with every walker busy is dropped
-      attach_next = WT_FREE;
-    end
-  end
-
-  // ===========================================================================
-  // Replay of woken waiters
-  // ===========================================================================
-
-  logic                   replay_busy_q;
-  logic [XL_WAITER_W-1:0] replay_id_q;
-  logic [XL_WAITER_W-1:0] replay_ptr_q;
-  logic                   replay_pick;
-  logic [XL_WAITER_W-1:0] replay_pick_id;
-
-  always_comb begin
-    replay_pick    = 1'b0;
-    replay_pick_id = '0;
-    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
-      logic [XL_WAITER_W-1:0] i;
-      i = replay_ptr_q + XL_WAITER_W'(k);
-      if (waiter_state_q[i] == WT_READY) begin
-        replay_pick    = 1'b1;
-        replay_pick_id = i;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_busy_q <= 1'b0;
-      replay_id_q   <= '0;
-      replay_ptr_q  <= '0;
-    end else if (!replay_busy_q) begin
-      replay_busy_q <= replay_pick;
-      replay_id_q   <= replay_pick_id;
-      if (replay_pick) begin
-        replay_ptr_q <= replay_pick_id + 1'b1;
-      end
-    end else if (pipe_walk_replay_ready) begin
-      replay_busy_q <= 1'b0;
-    end
-  end
-
-  assign walk_pipe_replay_valid = replay_busy_q;
-  assign walk_pipe_replay       = waiter_q[replay_id_q];
-
-  // ===========================================================================
-  // Waiter table
-  // ===========================================================================
-
-  logic replay_free;
-  logic attach_free;
-
-  assign replay_free = replay_busy_q && pipe_walk_replay_ready;
-  assign attach_free = attach_b_valid_q && (attach_next == WT_FREE);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < XL_WAITERS; i++) begin
-        waiter_state_q[i] <= WT_FREE;
-      end
-      waiters_free_q <= XL_WAITER_CNT_W'(XL_WAITERS);
-    end else begin
-      for (int i = 0; i < XL_WAITERS; i++) begin
-        if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
-          waiter_state_q[i] <= WT_NEW;
-        end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
-          waiter_state_q[i] <= attach_next;
-        end else if (replay_free && (replay_id_q == XL_WAITER_W'(i))) begin
-          waiter_state_q[i] <= WT_FREE;
-        end else if ((waiter_state_q[i] == WT_WAIT) && deliver[waiter_walker_q[i]]) begin
-          waiter_state_q[i] <= WT_READY;
-        end
-      end
-      waiters_free_q <= waiters_free_q - XL_WAITER_CNT_W'(miss_alloc) +
-          XL_WAITER_CNT_W'(replay_free) + XL_WAITER_CNT_W'(attach_free);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < XL_WAITERS; i++) begin
-      if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
-        waiter_q[i] <= pipe_walk_miss_s3;
-      end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
-        waiter_q[i].status <= attach_status;
-        waiter_walker_q[i] <= attach_start ? attach_idle_id : attach_merge_id;
-      end else if ((waiter_state_q[i] == WT_WAIT) && deliver[waiter_walker_q[i]]) begin
-        waiter_q[i].status <= deliver_status[waiter_walker_q[i]];
-      end
-    end
-  end
-
-  assign walk_pipe_waiters_free = waiters_free_q;
+  hep_xlate_waiters u_waiters (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_func_ctrl          (cfg_func_ctrl),
+    .pipe_walk_miss_valid_s3(pipe_walk_miss_valid_s3),
+    .pipe_walk_miss_s3      (pipe_walk_miss_s3),
+    .walk_pipe_waiters_free (walk_pipe_waiters_free),
+    .walk_pipe_replay_valid (walk_pipe_replay_valid),
+    .walk_pipe_replay       (walk_pipe_replay),
+    .pipe_walk_replay_ready (pipe_walk_replay_ready),
+    .walk_waiters_merge_ok  (walker_merge_ok),
+    .walk_waiters_idle      (walker_idle),
+    .walk_waiters_func      (walker_func),
+    .walk_waiters_vpn       (walker_vpn),
+    .walk_waiters_deliver   (deliver),
+    .walk_waiters_status    (deliver_status),
+    .waiters_walk_start     (attach_start),
+    .waiters_walk_start_id  (attach_idle_id),
+    .waiters_walk_func      (attach_func),
+    .waiters_walk_vpn       (attach_vpn),
+    .waiters_walk_busy      (waiters_busy)
+  );
 
   // ===========================================================================
   // Walk start: settings and walk-cache probe
   // ===========================================================================
 
-  logic [  XL_WALKER_W-1:0] start_ptr_q;
-  logic                     start_a_valid;
-  logic [  XL_WALKER_W-1:0] start_a_id;
-  logic                     start_b_valid_q;
-  logic [  XL_WALKER_W-1:0] start_b_id_q;
-  logic [XL_WALK_CACHE-1:0] start_hit2_q;
-  logic [XL_WALK_CACHE-1:0] start_hit3_q;
+  logic [XL_WALKER_W-1:0] start_ptr_q;
+  logic                   start_a_valid;
+  logic [XL_WALKER_W-1:0] start_a_id;
+  logic                   start_b_valid_q;
+  logic [XL_WALKER_W-1:0] start_b_id_q;
+
 
   always_comb begin
     start_a_valid = 1'b0;
@@ -391,71 +198,59 @@ module hep_xlate_walk
       end
     end
   end
-
-  always_ff @(posedge clk) begin
-    for (int e = 0; e < XL_WALK_CACHE; e++) begin
-      start_hit2_q[e] <= wc_valid_q[e] && wc_q[e].level2 &&
-          (wc_q[e].func == walker_q[start_a_id].func) &&
-          (wc_q[e].prefix == prefix_of(
-        walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W], 1'b1
-      ));
-      start_hit3_q[e] <= wc_valid_q[e] && !wc_q[e].level2 &&
-          (wc_q[e].func == walker_q[start_a_id].func) &&
-          (wc_q[e].prefix == prefix_of(
-        walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W], 1'b0
-      ));
-    end
-  end
-
   // Stage B picks the deepest cached entry that the walk's levels allow
   logic [        FUNC_W-1:0] start_func;
   logic [XL_WC_PREFIX_W-1:0] start_region;
   logic [    XL_LEVEL_W-1:0] start_levels;
   logic                      start_use2;
   logic                      start_use3;
-  logic [       XL_WC_W-1:0] start_idx2;
-  logic [       XL_WC_W-1:0] start_idx3;
   logic                      start_leaf;
   logic                      start_read;
   logic                      start_write;
   logic [      XL_PPN_W-1:0] start_ppn;
-  logic [       XL_WC_W-1:0] start_idx;
   logic                      start_disabled;
   logic                      start_range;
 
   assign start_func   = walker_q[start_b_id_q].func;
   assign start_region = walker_q[start_b_id_q].vpn[XL_VPN_W-1:PT_INDEX_W];
-  assign start_levels = regs_walk_levels[start_func];
+  assign start_levels = levels_of(regs_walk_levels, start_func);
 
-  // An entry killed or replaced since the probe no longer counts
-  logic [XL_WALK_CACHE-1:0] start_hit2;
-  logic [XL_WALK_CACHE-1:0] start_hit3;
-  logic [XL_WALK_CACHE-1:0] wc_written_q;
+  logic                      wc_insert;
+  logic [        FUNC_W-1:0] done_walker_func;
+  logic [XL_WC_PREFIX_W-1:0] done_walker_region;
+  logic [    XL_LEVEL_W-1:0] done_walker_level;
+  logic [              63:0] done_entry;
 
-  assign start_hit2 = start_hit2_q & wc_valid_q & ~wc_written_q;
-  assign start_hit3 = start_hit3_q & wc_valid_q & ~wc_written_q;
+  hep_xlate_walk_cache u_cache (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .walk_cache_probe_func    (walker_q[start_a_id].func),
+    .walk_cache_probe_region  (walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W]),
+    .walk_cache_levels_b      (start_levels),
+    .cache_walk_use2_b        (start_use2),
+    .cache_walk_use3_b        (start_use3),
+    .cache_walk_leaf_b        (start_leaf),
+    .cache_walk_read_b        (start_read),
+    .cache_walk_write_b       (start_write),
+    .cache_walk_ppn_b         (start_ppn),
+    .walk_cache_insert        (wc_insert),
+    .walk_cache_insert_func   (done_walker_func),
+    .walk_cache_insert_level2 (done_walker_level == 2'd2),
+    .walk_cache_insert_region (done_walker_region),
+    .walk_cache_insert_entry  (done_entry),
+    .walk_cache_kill          (pipe_walk_kill_valid_s2),
+    .walk_cache_kill_func     (pipe_walk_kill_s2.func),
+    .walk_cache_kill_page_only(pipe_walk_kill_s2.page_only),
+    .walk_cache_kill_region   (pipe_walk_kill_s2.vpn[XL_VPN_W-1:PT_INDEX_W])
+  );
 
-  always_comb begin
-    start_idx2 = '0;
-    start_idx3 = '0;
-    for (int e = XL_WALK_CACHE - 1; e >= 0; e--) begin
-      if (start_hit2[e]) start_idx2 = XL_WC_W'(e);
-      if (start_hit3[e]) start_idx3 = XL_WC_W'(e);
-    end
-  end
-
-  assign start_use2 = (start_levels >= 2'd2) && (start_hit2 != '0);
-  assign start_use3 = !start_use2 && (start_levels == 2'd3) && (start_hit3 != '0);
-  assign start_idx = start_use2 ? start_idx2 : start_idx3;
-  assign start_leaf = wc_q[start_idx].leaf;
-  assign start_read = wc_q[start_idx].read;
-  assign start_write = wc_q[start_idx].write;
-  assign start_ppn = wc_q[start_idx].ppn;
-
-  assign start_disabled = (start_func == '0) ||
-      (start_func > FUNC_W'(NUM_VF)) || !regs_walk_enable[start_func] ||
-      (start_levels == '0) || !cfg_func_ctrl.enable[start_func] ||
-      !cfg_func_ctrl.bus_master[start_func];
+  assign start_disabled = (start_func == '0) || (start_func > FUNC_W'(NUM_VF)) || !flag_of(
+    regs_walk_enable, start_func
+  ) || (start_levels == '0) || !flag_of(
+    cfg_func_ctrl.enable, start_func
+  ) || !flag_of(
+    cfg_func_ctrl.bus_master, start_func
+  );
 
   always_comb begin
     case (start_levels)
@@ -598,14 +393,10 @@ module hep_xlate_walk
   end
 
   // Table entry of the finished read
-  logic [        FUNC_W-1:0] done_walker_func;
-  logic [XL_WC_PREFIX_W-1:0] done_walker_region;
-  logic [    XL_LEVEL_W-1:0] done_walker_level;
-  logic [              63:0] done_entry;
-  logic                      done_present;
-  logic                      done_leaf;
-  logic                      done_restart;
-  logic                      done_stale;
+  logic done_present;
+  logic done_leaf;
+  logic done_restart;
+  logic done_stale;
 
   assign done_walker_func = walker_q[done_id].func;
   assign done_walker_region = walker_q[done_id].vpn[XL_VPN_W-1:PT_INDEX_W];
@@ -617,74 +408,9 @@ module hep_xlate_walk
   assign done_restart = restart_q[done_id] || kill_restart[done_id];
   assign done_stale = stale_q[done_id] || kill_stale[done_id];
 
-  // ===========================================================================
-  // Walk cache
-  // ===========================================================================
-
-  logic                            wc_insert;
-  walk_entry_t                     wc_new;
-  logic        [      XL_WC_W-1:0] wc_victim;
-  logic        [      XL_WC_W-1:0] wc_rr_q;
-  logic        [XL_WALK_CACHE-1:0] wc_kill;
-
   assign wc_insert = done_valid_q && done_match && !abort_q[done_id] && !abort_now[done_id] &&
       !done_restart && !done_stale && (done_q.status == RD_OK) && done_present &&
       (done_walker_level != 2'd1);
-  assign wc_new = '{
-      func: done_walker_func,
-      level2: done_walker_level == 2'd2,
-      prefix: prefix_of(done_walker_region, done_walker_level == 2'd2),
-      leaf: done_entry[PTE_LEAF],
-      read: done_entry[PTE_READ],
-      write: done_entry[PTE_WRITE],
-      ppn: done_entry[PHYS_ADDR_W-1:PAGE_SHIFT]
-    };
-
-  always_comb begin
-    wc_victim = wc_rr_q;
-    for (int e = XL_WALK_CACHE - 1; e >= 0; e--) begin
-      if (!wc_valid_q[e]) begin
-        wc_victim = XL_WC_W'(e);
-      end
-    end
-  end
-
-  // A page command kills the entries whose region holds the page, a raise
-  // every entry of the function.
-  always_comb begin
-    for (int e = 0; e < XL_WALK_CACHE; e++) begin
-      wc_kill[e] = pipe_walk_kill_valid_s2 && (wc_q[e].func == pipe_walk_kill_s2.func) &&
-          (!pipe_walk_kill_s2.page_only ||
-           (wc_q[e].prefix == prefix_of(pipe_walk_kill_s2.vpn[XL_VPN_W-1:PT_INDEX_W],
-                                        wc_q[e].level2)));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wc_valid_q   <= '0;
-      wc_written_q <= '0;
-      wc_rr_q      <= '0;
-    end else begin
-      wc_written_q <= wc_insert ? (XL_WALK_CACHE'(1) << wc_victim) : '0;
-      for (int e = 0; e < XL_WALK_CACHE; e++) begin
-        if (wc_insert && (wc_victim == XL_WC_W'(e))) begin
-          wc_valid_q[e] <= 1'b1;
-        end else if (wc_kill[e]) begin
-          wc_valid_q[e] <= 1'b0;
-        end
-      end
-      if (wc_insert) begin
-        wc_rr_q <= wc_rr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wc_insert) begin
-      wc_q[wc_victim] <= wc_new;
-    end
-  end
 
   // ===========================================================================
   // Fill requests
@@ -781,7 +507,7 @@ module hep_xlate_walk
         logic is_done;
         logic is_fill_done;
         logic is_new;
-        is_new       = attach_b_valid_q && attach_start && (attach_idle_id == XL_WALKER_W'(w));
+        is_new       = attach_start && (attach_idle_id == XL_WALKER_W'(w));
         is_start     = start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w));
         is_done      = done_valid_q && done_match && (done_id == XL_WALKER_W'(w));
         is_fill_done = pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w));
@@ -893,7 +619,7 @@ module hep_xlate_walk
   // Walker datapath
   always_ff @(posedge clk) begin
     for (int w = 0; w < XL_WALKERS; w++) begin
-      if (attach_b_valid_q && attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+      if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
         walker_q[w].func <= attach_func;
         walker_q[w].vpn  <= attach_vpn;
       end else if (start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w))) begin
@@ -905,7 +631,7 @@ module hep_xlate_walk
           walker_q[w].write     <= start_write;
         end else begin
           walker_q[w].level     <= start_levels;
-          walker_q[w].table_ppn <= regs_walk_root[start_func];
+          walker_q[w].table_ppn <= root_of(regs_walk_root, start_func);
         end
       end else if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
         walker_q[w].tag <= cpl_xlate_alloc_tag;
@@ -929,12 +655,7 @@ module hep_xlate_walk
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         logic busy;
-        busy = miss_alloc && (32'(pipe_walk_miss_s3.req.func) == f);
-        for (int i = 0; i < XL_WAITERS; i++) begin
-          if ((waiter_state_q[i] != WT_FREE) && (32'(waiter_q[i].req.func) == f)) begin
-            busy = 1'b1;
-          end
-        end
+        busy = waiters_busy[f];
         for (int w = 0; w < XL_WALKERS; w++) begin
           if ((32'(walker_q[w].func) == f) && (walk_state_q[w] != W_IDLE) &&
               (walk_state_q[w] != W_WAIT)) begin

@@ -1,0 +1,105 @@
+// =============================================================================
+// hep_xlate_pins.sv : published pins and invalidation snapshots
+// =============================================================================
+
+module hep_xlate_pins
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+(
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic                            client_xlate_release_valid[NUM_XL_CLIENTS],
+  input  pin_release_t                    client_xlate_release      [NUM_XL_CLIENTS],
+  input  logic                            pipe_pins_take_s2,
+  input  logic         [ XL_CLIENT_W-1:0] pipe_pins_client_s2,
+  input  logic         [    XL_CTX_W-1:0] pipe_pins_ctx_s2,
+  input  pin_entry_t                      pipe_pins_entry_s2,
+  input  logic         [    XL_SET_W-1:0] pipe_pins_set_s1,
+  output logic         [     XL_WAYS-1:0] pins_pipe_pinned_s1,
+  input  logic         [      FUNC_W-1:0] pipe_pins_func_s2,
+  input  logic         [  XL_BOUND_W-1:0] pipe_pins_first_s2,
+  input  logic         [  XL_BOUND_W-1:0] pipe_pins_limit_s2,
+  output logic         [XL_PIN_SLOTS-1:0] pins_inval_snapshot_s2,
+  output logic         [XL_PIN_SLOTS-1:0] pins_inval_released
+);
+
+  // ===========================================================================
+  // Pin table
+  // ===========================================================================
+
+  logic       pin_valid_q[NUM_XL_CLIENTS][XL_CTXS];
+  pin_entry_t pin_q      [NUM_XL_CLIENTS][XL_CTXS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+        for (int x = 0; x < XL_CTXS; x++) begin
+          pin_valid_q[c][x] <= 1'b0;
+        end
+      end
+    end else begin
+      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+        for (int x = 0; x < XL_CTXS; x++) begin
+          if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
+              (32'(pipe_pins_ctx_s2) == x)) begin
+            pin_valid_q[c][x] <= 1'b1;
+          end else if (client_xlate_release_valid[c] &&
+                       (32'(client_xlate_release[c].ctx) == x)) begin
+            pin_valid_q[c][x] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c)) begin
+        pin_q[c][pipe_pins_ctx_s2] <= pipe_pins_entry_s2;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      for (int x = 0; x < XL_CTXS; x++) begin
+        pins_inval_released[c*XL_CTXS+x] = client_xlate_release_valid[c] &&
+            (32'(client_xlate_release[c].ctx) == x);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ways pinned in the set read by S1
+  // ===========================================================================
+
+  always_comb begin
+    pins_pipe_pinned_s1 = '0;
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      for (int x = 0; x < XL_CTXS; x++) begin
+        if (pin_valid_q[c][x] && (pin_q[c][x].handle.set == pipe_pins_set_s1)) begin
+          pins_pipe_pinned_s1[pin_q[c][x].handle.way] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Snapshot of pins in the command range
+  // ===========================================================================
+
+  always_comb begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      for (int x = 0; x < XL_CTXS; x++) begin
+        logic [XL_BOUND_W-1:0] base;
+        logic [XL_BOUND_W-1:0] top;
+        base = {1'b0, pin_q[c][x].vpn};
+        top = {1'b0, pin_q[c][x].vpn | size_mask(pin_q[c][x].size)};
+        pins_inval_snapshot_s2[c*XL_CTXS+x] = pin_valid_q[c][x] &&
+            (pin_q[c][x].func == pipe_pins_func_s2) && (base < pipe_pins_limit_s2) &&
+            (top >= pipe_pins_first_s2);
+      end
+    end
+  end
+
+endmodule

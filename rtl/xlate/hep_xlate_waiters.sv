@@ -1,0 +1,271 @@
+// =============================================================================
+// hep_xlate_waiters.sv : missed lookups waiting on walks
+// =============================================================================
+
+module hep_xlate_waiters
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+(
+  input  logic                                              clk,
+  input  logic                                              rst_n,
+  input  func_ctrl_t                                        cfg_func_ctrl,
+  input  logic                                              pipe_walk_miss_valid_s3,
+  input  replay_t                                           pipe_walk_miss_s3,
+  output logic          [XL_WAITER_CNT_W-1:0]               walk_pipe_waiters_free,
+  output logic                                              walk_pipe_replay_valid,
+  output replay_t                                           walk_pipe_replay,
+  input  logic                                              pipe_walk_replay_ready,
+  input  logic          [     XL_WALKERS-1:0]               walk_waiters_merge_ok,
+  input  logic          [     XL_WALKERS-1:0]               walk_waiters_idle,
+  input  logic          [     XL_WALKERS-1:0][  FUNC_W-1:0] walk_waiters_func,
+  input  logic          [     XL_WALKERS-1:0][XL_VPN_W-1:0] walk_waiters_vpn,
+  input  logic          [     XL_WALKERS-1:0]               walk_waiters_deliver,
+  input  xlate_status_e                                     walk_waiters_status    [XL_WALKERS],
+  output logic                                              waiters_walk_start,
+  output logic          [    XL_WALKER_W-1:0]               waiters_walk_start_id,
+  output logic          [         FUNC_W-1:0]               waiters_walk_func,
+  output logic          [       XL_VPN_W-1:0]               waiters_walk_vpn,
+  output logic          [       NUM_FUNC-1:0]               waiters_walk_busy
+);
+
+  typedef enum logic [1:0] {
+    WT_FREE  = 2'd0,
+    WT_NEW   = 2'd1,
+    WT_WAIT  = 2'd2,
+    WT_READY = 2'd3
+  } waiter_state_e;
+
+  waiter_state_e                       waiter_state_q [XL_WAITERS];
+  replay_t                             waiter_q       [XL_WAITERS];
+  logic          [    XL_WALKER_W-1:0] waiter_walker_q[XL_WAITERS];
+  logic          [XL_WAITER_CNT_W-1:0] waiters_free_q;
+
+  // ===========================================================================
+  // Waiter allocation
+  // ===========================================================================
+
+  logic                                miss_alloc;
+  logic          [    XL_WAITER_W-1:0] miss_slot;
+
+  always_comb begin
+    miss_slot = '0;
+    for (int i = XL_WAITERS - 1; i >= 0; i--) begin
+      if (waiter_state_q[i] == WT_FREE) begin
+        miss_slot = XL_WAITER_W'(i);
+      end
+    end
+  end
+
+  assign miss_alloc = pipe_walk_miss_valid_s3;
+
+  // ===========================================================================
+  // Attach: merge onto a walk of the same page or start a walker
+  // ===========================================================================
+
+  logic [XL_WAITER_W-1:0] attach_ptr_q;
+  logic                   attach_b_valid_q;
+  logic [XL_WAITER_W-1:0] attach_b_id_q;
+  logic                   attach_a_valid;
+  logic [XL_WAITER_W-1:0] attach_a_id;
+
+  always_comb begin
+    attach_a_valid = 1'b0;
+    attach_a_id    = '0;
+    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
+      logic [XL_WAITER_W-1:0] i;
+      i = attach_ptr_q + XL_WAITER_W'(k);
+      if ((waiter_state_q[i] == WT_NEW) && !(attach_b_valid_q && (attach_b_id_q == i))) begin
+        attach_a_valid = 1'b1;
+        attach_a_id    = i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attach_ptr_q     <= '0;
+      attach_b_valid_q <= 1'b0;
+      attach_b_id_q    <= '0;
+    end else begin
+      attach_b_valid_q <= attach_a_valid;
+      attach_b_id_q    <= attach_a_id;
+      if (attach_a_valid) begin
+        attach_ptr_q <= attach_a_id + 1'b1;
+      end
+    end
+  end
+
+  logic                            attach_pin;
+  logic          [     FUNC_W-1:0] attach_func;
+  logic          [   XL_VPN_W-1:0] attach_vpn;
+  logic                            attach_blocked;
+  logic                            attach_merge;
+  logic          [XL_WALKER_W-1:0] attach_merge_id;
+  logic                            attach_idle;
+  logic          [XL_WALKER_W-1:0] attach_idle_id;
+  logic                            attach_start;
+  waiter_state_e                   attach_next;
+  xlate_status_e                   attach_status;
+
+  assign attach_pin = waiter_q[attach_b_id_q].req.pin;
+  assign attach_func = waiter_q[attach_b_id_q].req.func;
+  assign attach_vpn = waiter_q[attach_b_id_q].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
+  assign attach_blocked = flag_of(
+    cfg_func_ctrl.quiesce_req, attach_func
+  ) || flag_of(
+    cfg_func_ctrl.reset_req, attach_func
+  );
+
+  always_comb begin
+    attach_merge    = 1'b0;
+    attach_merge_id = '0;
+    attach_idle     = 1'b0;
+    attach_idle_id  = '0;
+    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
+      if (walk_waiters_merge_ok[w] && (walk_waiters_func[w] == attach_func) &&
+          (walk_waiters_vpn[w] == attach_vpn)) begin
+        attach_merge    = 1'b1;
+        attach_merge_id = XL_WALKER_W'(w);
+      end
+      if (walk_waiters_idle[w]) begin
+        attach_idle    = 1'b1;
+        attach_idle_id = XL_WALKER_W'(w);
+      end
+    end
+  end
+
+  // Outcome for the waiter in stage B
+  always_comb begin
+    attach_start  = 1'b0;
+    attach_next   = WT_NEW;
+    attach_status = XL_OK;
+    if (attach_blocked) begin
+      attach_next   = attach_pin ? WT_READY : WT_FREE;
+      attach_status = XL_VF_DISABLED;
+    end else if (attach_merge) begin
+      if (walk_waiters_deliver[attach_merge_id]) begin
+        attach_next   = attach_pin ? WT_READY : WT_FREE;
+        attach_status = walk_waiters_status[attach_merge_id];
+      end else begin
+        attach_next = attach_pin ? WT_WAIT : WT_FREE;
+      end
+    end else if (attach_idle) begin
+      attach_start = 1'b1;
+      attach_next  = attach_pin ? WT_WAIT : WT_FREE;
+    end else if (!attach_pin) begin
+      // Prefetch with every walker busy is dropped
+      attach_next = WT_FREE;
+    end
+  end
+
+  // ===========================================================================
+  // Replay of woken waiters
+  // ===========================================================================
+
+  logic                   replay_busy_q;
+  logic [XL_WAITER_W-1:0] replay_id_q;
+  logic [XL_WAITER_W-1:0] replay_ptr_q;
+  logic                   replay_pick;
+  logic [XL_WAITER_W-1:0] replay_pick_id;
+
+  always_comb begin
+    replay_pick    = 1'b0;
+    replay_pick_id = '0;
+    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
+      logic [XL_WAITER_W-1:0] i;
+      i = replay_ptr_q + XL_WAITER_W'(k);
+      if (waiter_state_q[i] == WT_READY) begin
+        replay_pick    = 1'b1;
+        replay_pick_id = i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_busy_q <= 1'b0;
+      replay_id_q   <= '0;
+      replay_ptr_q  <= '0;
+    end else if (!replay_busy_q) begin
+      replay_busy_q <= replay_pick;
+      replay_id_q   <= replay_pick_id;
+      if (replay_pick) begin
+        replay_ptr_q <= replay_pick_id + 1'b1;
+      end
+    end else if (pipe_walk_replay_ready) begin
+      replay_busy_q <= 1'b0;
+    end
+  end
+
+  assign walk_pipe_replay_valid = replay_busy_q;
+  assign walk_pipe_replay       = waiter_q[replay_id_q];
+
+  // ===========================================================================
+  // Waiter table
+  // ===========================================================================
+
+  logic replay_free;
+  logic attach_free;
+
+  assign replay_free = replay_busy_q && pipe_walk_replay_ready;
+  assign attach_free = attach_b_valid_q && (attach_next == WT_FREE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < XL_WAITERS; i++) begin
+        waiter_state_q[i] <= WT_FREE;
+      end
+      waiters_free_q <= XL_WAITER_CNT_W'(XL_WAITERS);
+    end else begin
+      for (int i = 0; i < XL_WAITERS; i++) begin
+        if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
+          waiter_state_q[i] <= WT_NEW;
+        end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
+          waiter_state_q[i] <= attach_next;
+        end else if (replay_free && (replay_id_q == XL_WAITER_W'(i))) begin
+          waiter_state_q[i] <= WT_FREE;
+        end else if ((waiter_state_q[i] == WT_WAIT) && walk_waiters_deliver[waiter_walker_q[i]]) begin
+          waiter_state_q[i] <= WT_READY;
+        end
+      end
+      waiters_free_q <= waiters_free_q - XL_WAITER_CNT_W'(miss_alloc) +
+          XL_WAITER_CNT_W'(replay_free) + XL_WAITER_CNT_W'(attach_free);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < XL_WAITERS; i++) begin
+      if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
+        waiter_q[i] <= pipe_walk_miss_s3;
+      end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
+        waiter_q[i].status <= attach_status;
+        waiter_walker_q[i] <= attach_start ? attach_idle_id : attach_merge_id;
+      end else if ((waiter_state_q[i] == WT_WAIT) && walk_waiters_deliver[waiter_walker_q[i]]) begin
+        waiter_q[i].status <= walk_waiters_status[waiter_walker_q[i]];
+      end
+    end
+  end
+
+  assign walk_pipe_waiters_free = waiters_free_q;
+
+  // ===========================================================================
+  // Walker start and busy functions
+  // ===========================================================================
+
+  assign waiters_walk_start     = attach_b_valid_q && attach_start;
+  assign waiters_walk_start_id  = attach_idle_id;
+  assign waiters_walk_func      = attach_func;
+  assign waiters_walk_vpn       = attach_vpn;
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      waiters_walk_busy[f] = miss_alloc && (32'(pipe_walk_miss_s3.req.func) == f);
+      for (int i = 0; i < XL_WAITERS; i++) begin
+        if ((waiter_state_q[i] != WT_FREE) && (32'(waiter_q[i].req.func) == f)) begin
+          waiters_walk_busy[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
