@@ -569,177 +569,30 @@ module hep_cfg_space
   end
 
   // ===========================================================================
-  // Completions
+  // Completions and error messages
   // ===========================================================================
 
-  typedef struct packed {
-    logic              with_data;
-    logic [FUNC_W-1:0] func;
-    req_info_t         info;
-    logic [31:0]       data;
-  } cfg_cpl_t;
-
-  localparam int CPL_DEPTH = NP_REQ_MAX;
-  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
-
-  cfg_cpl_t                   cpl_push_data;
-  logic                       cpl_push_ready;
-  logic                       cpl_pop_valid;
-  logic                       cpl_pop_ready;
-  cfg_cpl_t                   cpl_pop_data;
-  logic     [CPL_COUNT_W-1:0] cpl_count;
-
-  always_comb begin
-    cpl_push_data = '0;
-    cpl_push_data.with_data = !read_s2_q.write;
-    cpl_push_data.func = read_s2_q.func;
-    cpl_push_data.info = read_s2_q.info;
-    cpl_push_data.data = read_s2_q.write ? 32'd0 : (read_s2_q.is_pf ? pf_rdata_s2 : vf_rdata_s2);
-  end
-
-  // Received non-posted requests are limited to NP_REQ_MAX by credits, and
-  // each holds its credit until its completion leaves, so a push always fits.
-  hep_fifo #(
-    .WIDTH($bits(cfg_cpl_t)),
-    .DEPTH(CPL_DEPTH)
-  ) u_cpl_fifo (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .push_valid_i(req_valid_s2_q),
-    .push_ready_o(cpl_push_ready),
-    .push_data_i (cpl_push_data),
-    .pop_valid_o (cpl_pop_valid),
-    .pop_ready_i (cpl_pop_ready),
-    .pop_data_o  (cpl_pop_data),
-    .count_o     (cpl_count)
+  hep_cfg_space_egress u_egress (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .read_valid_i        (req_valid_s2_q),
+    .read_write_i        (read_s2_q.write),
+    .read_func_i         (read_s2_q.func),
+    .read_info_i         (read_s2_q.info),
+    .read_data_i         (read_s2_q.is_pf ? pf_rdata_s2 : vf_rdata_s2),
+    .msg_cor_i           (aer_msg_cor),
+    .msg_nonfatal_i      (aer_msg_nonfatal),
+    .msg_fatal_i         (aer_msg_fatal),
+    .msg_hold_i          (seq_quiesce_req[PF_FUNC]),
+    .msg_clear_i         (seq_pf_clear),
+    .cfg_tlptx_req_valid (cfg_tlptx_req_valid),
+    .cfg_tlptx_req       (cfg_tlptx_req),
+    .tlptx_cfg_req_ready (tlptx_cfg_req_ready),
+    .cfg_tlptx_data_valid(cfg_tlptx_data_valid),
+    .cfg_tlptx_data      (cfg_tlptx_data),
+    .tlptx_cfg_data_ready(tlptx_cfg_data_ready),
+    .cfg_tlprx_np_done   (cfg_tlprx_np_done)
   );
-
-  // ===========================================================================
-  // Error messages
-  // ===========================================================================
-
-  typedef enum logic [1:0] {
-    MSG_SEL_COR      = 2'd0,
-    MSG_SEL_NONFATAL = 2'd1,
-    MSG_SEL_FATAL    = 2'd2
-  } msg_sel_e;
-
-  logic      [2:0] msg_pending_q;
-  logic      [2:0] msg_set;
-  logic      [2:0] msg_take;
-  logic            msg_available;
-  msg_code_e       msg_code;
-
-  assign msg_set       = {aer_msg_fatal, aer_msg_nonfatal, aer_msg_cor};
-  assign msg_available = (msg_pending_q != '0) && !seq_quiesce_req[PF_FUNC];
-
-  always_comb begin
-    msg_take = '0;
-    msg_code = MSG_ERR_COR;
-    if (msg_pending_q[MSG_SEL_FATAL]) begin
-      msg_take[MSG_SEL_FATAL] = 1'b1;
-      msg_code                = MSG_ERR_FATAL;
-    end else if (msg_pending_q[MSG_SEL_NONFATAL]) begin
-      msg_take[MSG_SEL_NONFATAL] = 1'b1;
-      msg_code                   = MSG_ERR_NONFATAL;
-    end else if (msg_pending_q[MSG_SEL_COR]) begin
-      msg_take[MSG_SEL_COR] = 1'b1;
-    end
-  end
-
-  // ===========================================================================
-  // Egress
-  // ===========================================================================
-
-  logic               out_valid_q;
-  egress_req_t        out_req_q;
-  logic               out_is_cpl_q;
-  logic        [31:0] out_data_q;
-  logic               data_pending_q;
-  logic               prefer_msg_q;
-  logic               out_load;
-  logic               load_msg;
-  logic               load_cpl;
-  logic               req_accept;
-  egress_req_t        cpl_req;
-  egress_req_t        msg_req;
-  logic               np_done_q;
-
-  assign out_load      = !out_valid_q && !data_pending_q;
-  assign load_msg      = out_load && msg_available && (prefer_msg_q || !cpl_pop_valid);
-  assign load_cpl      = out_load && cpl_pop_valid && !load_msg;
-  assign req_accept    = out_valid_q && tlptx_cfg_req_ready;
-
-  assign cpl_pop_ready = load_cpl;
-
-  always_comb begin
-    cpl_req                  = '0;
-    cpl_req.kind             = cpl_pop_data.with_data ? EG_CPL_D : EG_CPL;
-    cpl_req.func             = cpl_pop_data.func;
-    cpl_req.tag              = cpl_pop_data.info.tag;
-    cpl_req.byte_count       = cpl_pop_data.with_data ? BYTE_COUNT_W'(4) : '0;
-    cpl_req.cpl_requester_id = cpl_pop_data.info.requester_id;
-    cpl_req.cpl_status       = CPL_SC;
-    cpl_req.cpl_byte_count   = 12'd4;
-    cpl_req.cpl_tc           = cpl_pop_data.info.tc;
-    cpl_req.cpl_attr         = cpl_pop_data.info.attr;
-  end
-
-  always_comb begin
-    msg_req          = '0;
-    msg_req.kind     = EG_MSG;
-    msg_req.func     = FUNC_W'(PF_FUNC);
-    msg_req.msg_code = msg_code;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msg_pending_q <= '0;
-    end else if (seq_pf_clear) begin
-      msg_pending_q <= msg_set;
-    end else begin
-      msg_pending_q <= (msg_pending_q & ~(load_msg ? msg_take : 3'd0)) | msg_set;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q    <= 1'b0;
-      data_pending_q <= 1'b0;
-      prefer_msg_q   <= 1'b0;
-      np_done_q      <= 1'b0;
-    end else begin
-      np_done_q <= req_accept && out_is_cpl_q;
-      if (load_msg || load_cpl) begin
-        out_valid_q  <= 1'b1;
-        prefer_msg_q <= load_cpl;
-      end else if (req_accept) begin
-        out_valid_q <= 1'b0;
-      end
-      if (req_accept && (out_req_q.kind == EG_CPL_D)) begin
-        data_pending_q <= 1'b1;
-      end else if (data_pending_q && tlptx_cfg_data_ready) begin
-        data_pending_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_msg) begin
-      out_req_q    <= msg_req;
-      out_is_cpl_q <= 1'b0;
-    end else if (load_cpl) begin
-      out_req_q    <= cpl_req;
-      out_is_cpl_q <= 1'b1;
-      out_data_q   <= cpl_pop_data.data;
-    end
-  end
-
-  assign cfg_tlptx_req_valid  = out_valid_q;
-  assign cfg_tlptx_req        = out_req_q;
-  assign cfg_tlptx_data_valid = data_pending_q;
-  assign cfg_tlptx_data       = '{data: DATA_W'(out_data_q), last: 1'b1};
-  assign cfg_tlprx_np_done    = np_done_q;
 
   // ===========================================================================
   // Function control

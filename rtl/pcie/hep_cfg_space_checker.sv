@@ -208,7 +208,9 @@ module hep_cfg_space_checker
 
   a_enable_follows_num_vfs :
   // From the second cycle out of reset, because the first has no past
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> cfg_func_ctrl.enable == {$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+    rst_n
+  ) |-> cfg_func_ctrl.enable == {$past(
     vf_enable_q
   ) ? ~({NUM_VF{1'b1}} << $past(
     num_vfs_q
@@ -231,11 +233,11 @@ bind hep_cfg_space hep_cfg_space_checker u_checker (
   .tlptx_cfg_data_ready(tlptx_cfg_data_ready),
   .cfg_tlprx_np_done   (cfg_tlprx_np_done),
   .cpl_push_valid      (req_valid_s2_q),
-  .cpl_push_ready      (cpl_push_ready),
-  .cpl_count           (cpl_count),
+  .cpl_push_ready      (u_egress.cpl_push_ready),
+  .cpl_count           (u_egress.cpl_count),
   .req_valid_s1        (req_valid_s1_q),
-  .out_valid           (out_valid_q),
-  .out_is_cpl          (out_is_cpl_q),
+  .out_valid           (u_egress.out_valid_q),
+  .out_is_cpl          (u_egress.out_is_cpl_q),
   .seq_in_reset        (seq_in_reset),
   .vf_enable_q         (vf_enable_q),
   .num_vfs_q           (num_vfs_q)
