@@ -79,16 +79,16 @@ module hep_cpl_tracker
   // Tag state
   // ===========================================================================
 
-  cpl_tag_state_t                   tag_q          [TAGS];
-  logic           [  TIMER_W-1:0]   tag_stamp_q    [TAGS];
-  logic           [     TAGS-1:0]   tag_free_q;
-  logic           [     TAGS-1:0]   quarantine_q;
+  cpl_tag_state_t                 tag_q              [TAGS];
+  logic           [  TIMER_W-1:0] tag_stamp_q        [TAGS];
+  logic           [     TAGS-1:0] tag_free_q;
+  logic           [     TAGS-1:0] quarantine_q;
 
-  logic           [  TIMER_W-1:0]   now_q;
-  logic           [  TIMER_W-1:0]   timeout_q;
-  logic           [         15:0]   unexpected_count_q;
-  logic                             pf_reset;
-  logic           [2**FUNC_W-1:0]   quiesce_by_func;
+  logic           [  TIMER_W-1:0] now_q;
+  logic           [  TIMER_W-1:0] timeout_q;
+  logic           [         15:0] unexpected_count_q;
+  logic                           pf_reset;
+  logic           [2**FUNC_W-1:0] quiesce_by_func;
 
   // The request vector is widened to every value of a function field
   assign pf_reset        = cfg_func_ctrl.reset_req[PF_FUNC];
@@ -106,16 +106,16 @@ module hep_cpl_tracker
   // Allocation and TX reservation
   // ===========================================================================
 
-  logic                  alloc_grant     [NUM_CPL_CLIENTS];
+  logic                  alloc_grant       [NUM_CPL_CLIENTS];
   logic                  tx_claim;
   logic [     TAG_W-1:0] tx_claim_tag;
   logic                  retire_any;
   logic                  retire_tx;
   logic [   INDEX_W-1:0] retire_tag;
   logic                  pair_release_idle;
-  logic [     TAG_W-1:0] lookup_tag      [3];
-  logic [CPL_SLOT_W-1:0] lookup_slot     [3];
-  logic [ TX_PAIR_W-1:0] lookup_pair     [3];
+  logic [     TAG_W-1:0] lookup_tag        [              3];
+  logic [CPL_SLOT_W-1:0] lookup_slot       [              3];
+  logic [ TX_PAIR_W-1:0] lookup_pair       [              3];
   logic [CPL_LINE_W+1:0] tx_committed;
 
   hep_cpl_tracker_alloc #(
@@ -125,29 +125,29 @@ module hep_cpl_tracker
     .TX_PAIRS (TX_PAIRS),
     .TX_LINES (TX_LINES)
   ) u_alloc (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .pf_reset           (pf_reset),
-    .tag_free_i         (tag_free_q),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .pf_reset            (pf_reset),
+    .tag_free_i          (tag_free_q),
     .client_alloc_valid_i(client_cpl_alloc_valid),
-    .client_alloc_i     (client_cpl_alloc),
-    .alloc_grant_o      (alloc_grant),
-    .alloc_tag_o        (cpl_client_alloc_tag),
-    .tx_claim_o         (tx_claim),
-    .tx_claim_tag_o     (tx_claim_tag),
-    .retire_tx_i        (retire_tx),
-    .retire_tag_i       (TAG_W'(retire_tag)),
-    .retire_lines_i     (tag_q[retire_tag].lines),
-    .pair_release_idle_o(pair_release_idle),
-    .lookup_tag_i       (lookup_tag),
-    .lookup_slot_i      (lookup_slot),
-    .lookup_pair_o      (lookup_pair),
-    .reserve_valid_i    (dmatx_cpl_reserve_valid),
-    .reserve_lines_i    (dmatx_cpl_reserve_lines),
-    .reserve_ready_o    (cpl_dmatx_reserve_ready),
-    .unreserve_valid_i  (dmatx_cpl_unreserve_valid),
-    .unreserve_lines_i  (dmatx_cpl_unreserve_lines),
-    .tx_committed_o     (tx_committed)
+    .client_alloc_i      (client_cpl_alloc),
+    .alloc_grant_o       (alloc_grant),
+    .alloc_tag_o         (cpl_client_alloc_tag),
+    .tx_claim_o          (tx_claim),
+    .tx_claim_tag_o      (tx_claim_tag),
+    .retire_tx_i         (retire_tx),
+    .retire_tag_i        (TAG_W'(retire_tag)),
+    .retire_lines_i      (tag_q[retire_tag].lines),
+    .pair_release_idle_o (pair_release_idle),
+    .lookup_tag_i        (lookup_tag),
+    .lookup_slot_i       (lookup_slot),
+    .lookup_pair_o       (lookup_pair),
+    .reserve_valid_i     (dmatx_cpl_reserve_valid),
+    .reserve_lines_i     (dmatx_cpl_reserve_lines),
+    .reserve_ready_o     (cpl_dmatx_reserve_ready),
+    .unreserve_valid_i   (dmatx_cpl_unreserve_valid),
+    .unreserve_lines_i   (dmatx_cpl_unreserve_lines),
+    .tx_committed_o      (tx_committed)
   );
 
   assign cpl_client_alloc_ready = alloc_grant;
@@ -156,31 +156,31 @@ module hep_cpl_tracker
   // Completion intake
   // ===========================================================================
 
-  logic                   in_valid;
+  logic                             in_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  tlp_beat_t              in_beat;
+  tlp_beat_t                        in_beat;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   sop;
-  logic [      TAG_W-1:0] hdr_tag;
-  logic [    INDEX_W-1:0] hdr_index;
-  cpl_tag_state_t         hdr_state;
-  logic                   hdr_tag_ok;
-  logic                   cpl_accept;
-  logic                   cpl_unexpected;
-  logic                   hdr_malformed;
-  logic                   hdr_error_status;
-  logic                   hdr_poisoned;
-  read_status_e           sop_error_status;
-  logic                   hdr_finishes;
-  logic [CPL_BYTES_W-1:0] hdr_total;
-  logic [CPL_BYTES_W-1:0] hdr_received_next;
-  logic [            6:0] hdr_start_low;
-  logic [            9:0] hdr_dw_addr;
-  logic [            3:0] hdr_lines;
-  logic                   sop_finish;
-  logic                   done_ready;
-  logic [      TAG_W-1:0] done_ready_tag;
-  read_status_e           done_ready_status;
+  logic                             sop;
+  logic           [      TAG_W-1:0] hdr_tag;
+  logic           [    INDEX_W-1:0] hdr_index;
+  cpl_tag_state_t                   hdr_state;
+  logic                             hdr_tag_ok;
+  logic                             cpl_accept;
+  logic                             cpl_unexpected;
+  logic                             hdr_malformed;
+  logic                             hdr_error_status;
+  logic                             hdr_poisoned;
+  read_status_e                     sop_error_status;
+  logic                             hdr_finishes;
+  logic           [CPL_BYTES_W-1:0] hdr_total;
+  logic           [CPL_BYTES_W-1:0] hdr_received_next;
+  logic           [            6:0] hdr_start_low;
+  logic           [            9:0] hdr_dw_addr;
+  logic           [            3:0] hdr_lines;
+  logic                             sop_finish;
+  logic                             done_ready;
+  logic           [      TAG_W-1:0] done_ready_tag;
+  read_status_e                     done_ready_status;
 
   assign hdr_index = tag_index(hdr_tag);
   assign hdr_state = tag_q[hdr_index];
@@ -222,8 +222,8 @@ module hep_cpl_tracker
   // Line buffer
   // ===========================================================================
 
-  logic [     TAG_W-1:0] finish_tag;
-  logic [          63:0] walk_qword;
+  logic [TAG_W-1:0] finish_tag;
+  logic [     63:0] walk_qword;
 
   hep_cpl_tracker_buffer #(
     .TX_TAGS  (TX_TAGS),
@@ -275,7 +275,7 @@ module hep_cpl_tracker
     end else begin
       sweep_check_q <= 1'b0;
       if (!(done_ready || sweep_check_q)) begin
-        sweep_q       <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
+        sweep_q <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
         sweep_check_q <= (tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
                        || quarantine_q[sweep_q];
       end
@@ -288,10 +288,10 @@ module hep_cpl_tracker
   end
 
   // The tag may have finished since it was sampled, so it is checked again
-  assign sweep_aged     = sweep_check_q && sweep_age_q >= timeout_q;
+  assign sweep_aged = sweep_check_q && sweep_age_q >= timeout_q;
   assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
                         && tag_q[sweep_tag_q].expecting && !(sop && hdr_index == sweep_tag_q);
-  assign sweep_take     = sweep_expired && !done_ready;
+  assign sweep_take = sweep_expired && !done_ready;
   assign quarantine_end = sweep_aged && quarantine_q[sweep_tag_q];
 
   // ===========================================================================
@@ -302,10 +302,10 @@ module hep_cpl_tracker
   // completion or timeout. TX and walk reads still report, and their clients
   // release them as usual.
 
-  logic               finish_now;
-  read_status_e       finish_status;
-  logic [INDEX_W-1:0] finish_index;
-  logic               finish_orphan;
+  logic                       finish_now;
+  read_status_e               finish_status;
+  logic         [INDEX_W-1:0] finish_index;
+  logic                       finish_orphan;
 
   always_comb begin
     finish_now    = 1'b0;
@@ -322,7 +322,7 @@ module hep_cpl_tracker
     end
   end
 
-  assign finish_index  = tag_index(finish_tag);
+  assign finish_index = tag_index(finish_tag);
   assign finish_orphan = quiesce_by_func[tag_q[finish_index].func]
                        && tag_q[finish_index].client == CPL_CLIENT_QMGR;
 
@@ -374,7 +374,7 @@ module hep_cpl_tracker
                     && (tag_q[retire_tag].released || tag_q[retire_tag].orphan)
                     && !tag_q[retire_tag].finishing
                     && !(tag_q[retire_tag].client == CPL_CLIENT_DMA_TX && !pair_release_idle);
-  assign retire_tx  = retire_any && tag_q[retire_tag].client == CPL_CLIENT_DMA_TX;
+  assign retire_tx = retire_any && tag_q[retire_tag].client == CPL_CLIENT_DMA_TX;
   assign retire_quarantined = quarantine_q[retire_tag]
                             && !(quarantine_end && sweep_tag_q == retire_tag);
 

@@ -14,33 +14,33 @@ module hep_cpl_tracker_alloc
   localparam int TAGS      = TX_TAGS + DESC_TAGS + WALK_TAGS,
   localparam int TX_PAIR_W = $clog2(TX_PAIRS)
 ) (
-  input  logic                           clk,
-  input  logic                           rst_n,
-  input  logic                           pf_reset,
-  input  logic           [     TAGS-1:0] tag_free_i,
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic                              pf_reset,
+  input  logic           [        TAGS-1:0] tag_free_i,
   // Client requests and grants
-  input  logic                           client_alloc_valid_i[NUM_CPL_CLIENTS],
-  input  tag_alloc_req_t                 client_alloc_i      [NUM_CPL_CLIENTS],
-  output logic                           alloc_grant_o       [NUM_CPL_CLIENTS],
-  output logic           [    TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
-  output logic                           tx_claim_o,
-  output logic           [    TAG_W-1:0] tx_claim_tag_o,
+  input  logic                              client_alloc_valid_i[NUM_CPL_CLIENTS],
+  input  tag_alloc_req_t                    client_alloc_i      [NUM_CPL_CLIENTS],
+  output logic                              alloc_grant_o       [NUM_CPL_CLIENTS],
+  output logic           [       TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
+  output logic                              tx_claim_o,
+  output logic           [       TAG_W-1:0] tx_claim_tag_o,
   // Retirement of a tag and the return of its pairs
-  input  logic                           retire_tx_i,
-  input  logic           [    TAG_W-1:0] retire_tag_i,
+  input  logic                              retire_tx_i,
+  input  logic           [       TAG_W-1:0] retire_tag_i,
   input  logic           [READ_LINES_W-1:0] retire_lines_i,
-  output logic                           pair_release_idle_o,
+  output logic                              pair_release_idle_o,
   // Pair of a TX line, for the write and read paths
-  input  logic           [    TAG_W-1:0] lookup_tag_i        [3],
-  input  logic           [CPL_SLOT_W-1:0] lookup_slot_i      [3],
-  output logic           [TX_PAIR_W-1:0] lookup_pair_o       [3],
+  input  logic           [       TAG_W-1:0] lookup_tag_i        [              3],
+  input  logic           [  CPL_SLOT_W-1:0] lookup_slot_i       [              3],
+  output logic           [   TX_PAIR_W-1:0] lookup_pair_o       [              3],
   // TX reservation
-  input  logic                           reserve_valid_i,
-  input  logic           [ CPL_LINE_W:0] reserve_lines_i,
-  output logic                           reserve_ready_o,
-  input  logic                           unreserve_valid_i,
-  input  logic           [ CPL_LINE_W:0] unreserve_lines_i,
-  output logic           [CPL_LINE_W+1:0] tx_committed_o
+  input  logic                              reserve_valid_i,
+  input  logic           [    CPL_LINE_W:0] reserve_lines_i,
+  output logic                              reserve_ready_o,
+  input  logic                              unreserve_valid_i,
+  input  logic           [    CPL_LINE_W:0] unreserve_lines_i,
+  output logic           [  CPL_LINE_W+1:0] tx_committed_o
 );
 
   localparam int TX_TAG_BASE = 0;
@@ -135,19 +135,19 @@ module hep_cpl_tracker_alloc
     TX_ALLOC_GRANT
   } tx_alloc_state_e;
 
-  tx_alloc_state_e                                  tx_alloc_state_q;
-  logic            [     TAG_W-1:0]                 tx_alloc_tag_q;
-  logic            [           2:0]                 tx_alloc_pairs_q;
-  logic            [           2:0]                 tx_alloc_popped_q;
-  logic            [           2:0]                 tx_request_pairs;
-  logic                                             init_done_q;
-  logic            [CPL_PAIR_SLOTS-1:0][TX_PAIR_W-1:0] tx_pair_map_q [TX_TAGS];
+  tx_alloc_state_e                                     tx_alloc_state_q;
+  logic            [         TAG_W-1:0]                tx_alloc_tag_q;
+  logic            [               2:0]                tx_alloc_pairs_q;
+  logic            [               2:0]                tx_alloc_popped_q;
+  logic            [               2:0]                tx_request_pairs;
+  logic                                                init_done_q;
+  logic            [CPL_PAIR_SLOTS-1:0][TX_PAIR_W-1:0] tx_pair_map_q     [TX_TAGS];
 
   assign tx_request_pairs = 3'((client_alloc_i[CPL_CLIENT_DMA_TX].lines + 1'b1) >> 1);
   assign tx_claim_o       = tx_alloc_state_q == TX_ALLOC_IDLE && init_done_q && !pf_reset
                           && client_alloc_valid_i[CPL_CLIENT_DMA_TX] && any_free_tx;
-  assign tx_claim_tag_o   = first_free_tx;
-  assign pair_pop         = tx_alloc_state_q == TX_ALLOC_POP && pair_avail;
+  assign tx_claim_tag_o = first_free_tx;
+  assign pair_pop = tx_alloc_state_q == TX_ALLOC_POP && pair_avail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -203,9 +203,9 @@ module hep_cpl_tracker_alloc
   assign alloc_grant_o[CPL_CLIENT_XLATE]  = client_alloc_valid_i[CPL_CLIENT_XLATE] && any_free_walk
                                           && init_done_q && !pf_reset;
 
-  assign alloc_tag_o[CPL_CLIENT_DMA_TX]   = tx_alloc_tag_q;
-  assign alloc_tag_o[CPL_CLIENT_QMGR]     = first_free_desc;
-  assign alloc_tag_o[CPL_CLIENT_XLATE]    = first_free_walk;
+  assign alloc_tag_o[CPL_CLIENT_DMA_TX] = tx_alloc_tag_q;
+  assign alloc_tag_o[CPL_CLIENT_QMGR] = first_free_desc;
+  assign alloc_tag_o[CPL_CLIENT_XLATE] = first_free_walk;
 
   // ===========================================================================
   // Pair return
@@ -214,7 +214,7 @@ module hep_cpl_tracker_alloc
   // then returns its pairs one a cycle.
 
   logic [   TX_PAIR_W:0] init_index_q;
-  logic [    TAG_W-1:0] pair_release_tag_q;
+  logic [     TAG_W-1:0] pair_release_tag_q;
   logic [           2:0] pair_release_left_q;
   logic [CPL_SLOT_W-1:0] pair_release_slot_q;
 
@@ -264,7 +264,7 @@ module hep_cpl_tracker_alloc
   assign tx_release_lines = retire_tx_i ? (RESERVE_W + 1)'(retire_lines_i) : '0;
   assign reserve_ready_o  = reserve_valid_i && !pf_reset
       && (tx_committed_q + (RESERVE_W + 1)'(reserve_lines_i)) <= (RESERVE_W + 1)'(TX_LINES);
-  assign tx_committed_o   = tx_committed_q;
+  assign tx_committed_o = tx_committed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

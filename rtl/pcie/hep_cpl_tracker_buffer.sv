@@ -12,30 +12,30 @@ module hep_cpl_tracker_buffer
   parameter  int TX_PAIRS  = 208,
   localparam int TX_PAIR_W = $clog2(TX_PAIRS)
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
+  input  logic                         clk,
+  input  logic                         rst_n,
   // Registered completion beats and the decision at their sop
-  input  logic                        beat_valid_i,
+  input  logic                         beat_valid_i,
   /* verilator lint_off UNUSEDSIGNAL */
-  input  tlp_beat_t                   beat_i,
+  input  tlp_beat_t                    beat_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  input  logic                        write_lines_i,
-  input  logic                        write_walk_i,
-  input  logic        [    TAG_W-1:0] tag_i,
-  input  logic        [          9:0] dw_addr_i,
-  input  logic        [          3:0] lines_i,
+  input  logic                         write_lines_i,
+  input  logic                         write_walk_i,
+  input  logic        [     TAG_W-1:0] tag_i,
+  input  logic        [           9:0] dw_addr_i,
+  input  logic        [           3:0] lines_i,
   // Pair of a TX line
-  output logic        [    TAG_W-1:0] lookup_tag_o          [3],
-  output logic        [CPL_SLOT_W-1:0] lookup_slot_o        [3],
-  input  logic        [TX_PAIR_W-1:0] lookup_pair_i         [3],
+  output logic        [     TAG_W-1:0] lookup_tag_o            [              3],
+  output logic        [CPL_SLOT_W-1:0] lookup_slot_o           [              3],
+  input  logic        [ TX_PAIR_W-1:0] lookup_pair_i           [              3],
   // Client line reads
-  input  logic                        client_cpl_rd_valid   [NUM_CPL_CLIENTS],
-  input  cpl_rd_req_t                 client_cpl_rd         [NUM_CPL_CLIENTS],
-  output logic                        cpl_client_rd_data_valid [NUM_CPL_CLIENTS],
-  output logic        [   DATA_W-1:0] cpl_client_rd_data    [NUM_CPL_CLIENTS],
+  input  logic                         client_cpl_rd_valid     [NUM_CPL_CLIENTS],
+  input  cpl_rd_req_t                  client_cpl_rd           [NUM_CPL_CLIENTS],
+  output logic                         cpl_client_rd_data_valid[NUM_CPL_CLIENTS],
+  output logic        [    DATA_W-1:0] cpl_client_rd_data      [NUM_CPL_CLIENTS],
   // Walk entry of a finished walk tag
-  input  logic        [    TAG_W-1:0] walk_tag_i,
-  output logic        [         63:0] walk_qword_o
+  input  logic        [     TAG_W-1:0] walk_tag_i,
+  output logic        [          63:0] walk_qword_o
 );
 
   localparam int DESC_TAG_BASE = TX_TAGS;
@@ -58,8 +58,8 @@ module hep_cpl_tracker_buffer
 
   logic [             1:0] line_valid;
   logic [       TAG_W-1:0] line_tag;
-  logic [LINE_INDEX_W-1:0] line_index    [2];
-  logic [      DATA_W-1:0] line_data     [2];
+  logic [LINE_INDEX_W-1:0] line_index [2];
+  logic [      DATA_W-1:0] line_data  [2];
 
   hep_cpl_tracker_align #(
     .LINE_INDEX_W(LINE_INDEX_W)
@@ -157,12 +157,11 @@ module hep_cpl_tracker_buffer
   logic                   tx_read_bank;
   logic                   desc_read_bank;
 
-  assign lookup_tag_o[2]  = client_cpl_rd[CPL_CLIENT_DMA_TX].tag;
+  assign lookup_tag_o[2] = client_cpl_rd[CPL_CLIENT_DMA_TX].tag;
   assign lookup_slot_o[2] = client_cpl_rd[CPL_CLIENT_DMA_TX].line[2:1];
-  assign tx_read_bank     = client_cpl_rd[CPL_CLIENT_DMA_TX].line[0];
-  assign desc_read_bank   = client_cpl_rd[CPL_CLIENT_QMGR].line[0];
-  assign desc_read_pair   = DESC_PAIR_W'(client_cpl_rd[CPL_CLIENT_QMGR].tag
-                                         - TAG_W'(DESC_TAG_BASE));
+  assign tx_read_bank = client_cpl_rd[CPL_CLIENT_DMA_TX].line[0];
+  assign desc_read_bank = client_cpl_rd[CPL_CLIENT_QMGR].line[0];
+  assign desc_read_pair = DESC_PAIR_W'(client_cpl_rd[CPL_CLIENT_QMGR].tag - TAG_W'(DESC_TAG_BASE));
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     hep_ram_1r1w #(

@@ -42,8 +42,7 @@ module hep_cpl_tracker_checker
 
   // The TX share is never overcommitted
   assert_tx_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tx_committed <= (CPL_LINE_W + 2)'(TX_LINES));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_committed <= (CPL_LINE_W + 2)'(TX_LINES));
 
   assert_reserve_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,7 +59,9 @@ module hep_cpl_tracker_checker
 
     assert_alloc_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(client_request));
+        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(
+      client_request
+    ));
 
     assert_alloc_lines :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -82,16 +82,16 @@ module hep_cpl_tracker_intake
   // Header checks
   // ===========================================================================
 
-  logic                   has_data;
-  logic [           12:0] byte_count;
-  logic [           12:0] payload_bytes;
-  logic [CPL_BYTES_W:0]   remaining;
-  logic [           12:0] valid_bytes;
+  logic                 has_data;
+  logic [         12:0] byte_count;
+  logic [         12:0] payload_bytes;
+  logic [CPL_BYTES_W:0] remaining;
+  logic [         12:0] valid_bytes;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [            9:0] rel_addr;
+  logic [          9:0] rel_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [           12:0] line_end;
-  logic                   first;
+  logic [         12:0] line_end;
+  logic                 first;
 
   always_comb begin
     hdr_tag_ok_o   = in_hdr_q.tag < TAG_W'(TAGS) && hdr_state_i.allocated && hdr_state_i.expecting;
@@ -105,9 +105,9 @@ module hep_cpl_tracker_intake
     remaining      = (CPL_BYTES_W + 1)'(total_o) - (CPL_BYTES_W + 1)'(hdr_state_i.received);
 
     // Payload starts at the dword that holds the first valid byte
-    rel_addr    = 10'(start_low_o[5:0]) + 10'(hdr_state_i.received);
-    dw_addr_o   = {rel_addr[9:2], 2'b00};
-    valid_bytes = payload_bytes - 13'(in_hdr_q.lower_addr[1:0]);
+    rel_addr       = 10'(start_low_o[5:0]) + 10'(hdr_state_i.received);
+    dw_addr_o      = {rel_addr[9:2], 2'b00};
+    valid_bytes    = payload_bytes - 13'(in_hdr_q.lower_addr[1:0]);
     if (valid_bytes > 13'(remaining)) begin
       valid_bytes = 13'(remaining);
     end
@@ -116,7 +116,7 @@ module hep_cpl_tracker_intake
     received_next_o = hdr_state_i.received + CPL_BYTES_W'(valid_bytes);
     lines_o         = 4'(((line_end - 13'd1) >> 6) + 13'd1);
 
-    malformed_o = 1'b0;
+    malformed_o     = 1'b0;
     if (!error_status_o) begin
       if (!has_data || byte_count > 13'(MAX_READ_BYTES)) begin
         malformed_o = 1'b1;
@@ -133,9 +133,9 @@ module hep_cpl_tracker_intake
     end
   end
 
-  assign accept_o            = sop_o && hdr_tag_ok_o && !error_status_o && !malformed_o;
-  assign unexpected_o        = sop_o && !hdr_tag_ok_o;
-  assign poisoned_o          = in_hdr_q.poisoned;
+  assign accept_o = sop_o && hdr_tag_ok_o && !error_status_o && !malformed_o;
+  assign unexpected_o = sop_o && !hdr_tag_ok_o;
+  assign poisoned_o = in_hdr_q.poisoned;
   assign error_read_status_o = malformed_o ? RD_MALFORMED
                              : (in_hdr_q.status == CPL_CA) ? RD_CA : RD_UR;
 
@@ -159,11 +159,10 @@ module hep_cpl_tracker_intake
   logic                          sop_finish_error;
   read_status_e                  data_status;
 
-  assign eop_now          = beat_valid_o && beat_o.eop;
-  assign sop_finish_data  = accept_o && finishes_o;
+  assign eop_now = beat_valid_o && beat_o.eop;
+  assign sop_finish_data = accept_o && finishes_o;
   assign sop_finish_error = sop_o && hdr_tag_ok_o && (error_status_o || malformed_o);
-  assign data_status      = (in_hdr_q.poisoned || hdr_state_i.status == RD_POISON)
-                          ? RD_POISON : RD_OK;
+  assign data_status = (in_hdr_q.poisoned || hdr_state_i.status == RD_POISON) ? RD_POISON : RD_OK;
 
   // A read that completes with data is noted at its sop and fires at its eop
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,7 +189,7 @@ module hep_cpl_tracker_intake
   end
 
   always_ff @(posedge clk) begin
-    delay_tag_q[0]    <= sop_o ? in_hdr_q.tag : pending_tag_q;
+    delay_tag_q[0] <= sop_o ? in_hdr_q.tag : pending_tag_q;
     delay_status_q[0] <= sop_finish_error ? error_read_status_o
                        : sop_o ? data_status
                        : pending_status_q;
