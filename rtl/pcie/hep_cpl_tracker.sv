@@ -382,6 +382,14 @@ module hep_cpl_tracker
   // Tag state updates
   // ===========================================================================
 
+  logic release_event[NUM_CPL_CLIENTS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      release_event[c] = client_cpl_release_valid[c];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_free_q   <= '1;
@@ -480,7 +488,7 @@ module hep_cpl_tracker
 
       // Release by the client
       for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        if (client_cpl_release_valid[c]) begin
+        if (release_event[c]) begin
           tag_q[tag_index(client_cpl_release_tag[c])].released <= 1'b1;
         end
       end
