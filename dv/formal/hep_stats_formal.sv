@@ -6,7 +6,9 @@ module hep_stats_formal
   import hep_pkg::*;
 #(
   // 0 starts from reset, 1 from an idle unit with any counter values
-  parameter bit IDLE_START = 1'b0
+  parameter bit IDLE_START = 1'b0,
+  parameter int NUM_ROWS   = NUM_FUNC,
+  parameter int COUNT_W    = COUNTER_W
 ) (
   input logic                                  clk,
   input logic [NUM_COUNT_SRC-1:0]              source_valid,
@@ -59,7 +61,10 @@ module hep_stats_formal
     end
   end
 
-  hep_stats dut (
+  hep_stats #(
+    .NUM_ROWS(NUM_ROWS),
+    .COUNT_W (COUNT_W)
+  ) dut (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cfg_func_ctrl        (func_ctrl),
@@ -72,7 +77,9 @@ module hep_stats_formal
     .reg_mmio_rsp         (rsp)
   );
 
-  hep_stats_props u_props (
+  hep_stats_props #(
+    .COUNT_W(COUNT_W)
+  ) u_props (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cfg_func_ctrl        (func_ctrl),
@@ -99,7 +106,7 @@ module hep_stats_formal
   // Events and snapshots use two functions, the watched one and one other
 
   always @(posedge clk) begin
-    assume (watch_func < FUNC_W'(NUM_FUNC) && other_func < FUNC_W'(NUM_FUNC));
+    assume (watch_func < FUNC_W'(NUM_ROWS) && other_func < FUNC_W'(NUM_ROWS));
     for (int s = 0; s < NUM_COUNT_SRC; s++) begin
       assume (!source_valid[s] || source_func[s] == watch_func || source_func[s] == other_func);
     end
@@ -115,7 +122,7 @@ module hep_stats_formal
   // state is reachable, since every counter value is reached by counting.
 
   if (IDLE_START) begin : g_idle_start
-    logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] watched_row;
+    logic [NUM_COUNTERS-1:0][COUNT_W-1:0] watched_row;
 
     assign watched_row = dut.u_counter_ram.g_flop.storage_q[watch_func];
 

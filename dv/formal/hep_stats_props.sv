@@ -5,7 +5,8 @@
 module hep_stats_props
   import hep_pkg::*;
 #(
-  localparam int ROW_W = NUM_COUNTERS * COUNTER_W
+  parameter  int COUNT_W = COUNTER_W,
+  localparam int ROW_W   = NUM_COUNTERS * COUNT_W
 ) (
   input logic                clk,
   input logic                rst_n,
@@ -33,7 +34,7 @@ module hep_stats_props
 
   typedef struct packed {
     logic                 valid;
-    logic [COUNTER_W-1:0] count;
+    logic [COUNT_W-1:0] count;
   } snap_slot_t;
 
   // ===========================================================================
@@ -45,7 +46,7 @@ module hep_stats_props
   logic                 pf_reset;
   logic                 pf_reset_q;
   logic                 watched_event;
-  logic [COUNTER_W-1:0] model_count_q;
+  logic [COUNT_W-1:0] model_count_q;
 
   assign pf_reset = cfg_func_ctrl.reset_req[PF_FUNC];
 
@@ -97,7 +98,7 @@ module hep_stats_props
 
   // Count at the first slot taken after the last request
   logic                 fresh_taken_q;
-  logic [COUNTER_W-1:0] fresh_count_q;
+  logic [COUNT_W-1:0] fresh_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +116,7 @@ module hep_stats_props
   logic                 data_read;
   logic                 expect_q;
   logic                 expect_taken_q;
-  logic [COUNTER_W-1:0] expect_count_q;
+  logic [COUNT_W-1:0] expect_count_q;
 
   assign data_read = mmio_reg_req_valid && !mmio_reg_req.write && !mmio_reg_req.vf_bar
                    && mmio_reg_req.offset[11:0] == REG_SNAP_DATA + 12'(watch_counter_i) * 12'd8
@@ -141,7 +142,7 @@ module hep_stats_props
   p_snapshot_exact :
   assert property (@(posedge clk) !rst_n || !slot_q[SLOT_STAGES-1].valid
     || (slot_s4_snapshot && slot_s4_func == watch_func_i
-        && row_s4[watch_counter_i*COUNTER_W+:COUNTER_W] == slot_q[SLOT_STAGES-1].count));
+        && row_s4[watch_counter_i*COUNT_W+:COUNT_W] == slot_q[SLOT_STAGES-1].count));
 
   // Done data is the row as read after the last request
   p_snapshot_fresh :

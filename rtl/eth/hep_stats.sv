@@ -4,7 +4,11 @@
 
 module hep_stats
   import hep_pkg::*;
-(
+#(
+  // Smaller sizes are for the formal proofs only
+  parameter int NUM_ROWS = NUM_FUNC,
+  parameter int COUNT_W  = COUNTER_W
+) (
   input  logic         clk,
   input  logic         rst_n,
   input  func_ctrl_t   cfg_func_ctrl,
@@ -21,27 +25,29 @@ module hep_stats
   // Parameters and types
   // ===========================================================================
 
-  localparam int HALF_W = COUNTER_W / 2;
-  localparam int ROW_W = NUM_COUNTERS * COUNTER_W;
+  localparam int HALF_W = COUNT_W / 2;
+  localparam int ROW_W = NUM_COUNTERS * COUNT_W;
+  localparam int ROW_ADDR_W = (NUM_ROWS > 1) ? $clog2(NUM_ROWS) : 1;
   localparam int SRC_W = $clog2(NUM_COUNT_SRC);
   localparam int SNAP_WAIT_MAX = 64;
   localparam int SNAP_WAIT_W = $clog2(SNAP_WAIT_MAX + 1);
+  localparam int SNAP_TAG_W = 3;
 
   localparam logic [11:0] REG_SNAP_CTRL = 12'h000;
   localparam logic [11:0] REG_SNAP_STATUS = 12'h008;
   localparam logic [11:0] REG_SNAP_DATA = 12'h100;
 
-  typedef logic [NUM_COUNTERS-1:0][COUNTER_W-1:0] row_t;
+  typedef logic [NUM_COUNTERS-1:0][COUNT_W-1:0] row_t;
 
   // One slot of the update pipeline: an increment, a snapshot read or a clear
   typedef struct packed {
-    logic              valid;
-    logic              increment;
-    logic              snapshot;
-    logic              clear;
-    logic              request;
-    logic [FUNC_W-1:0] func;
-    counter_e          counter;
+    logic                  valid;
+    logic                  increment;
+    logic                  snapshot;
+    logic                  clear;
+    logic [SNAP_TAG_W-1:0] request;
+    logic [FUNC_W-1:0]     func;
+    counter_e              counter;
   } slot_t;
 
   // ===========================================================================
@@ -69,7 +75,7 @@ module hep_stats
         clear_row_q <= '0;
       end else if (clearing_q) begin
         clear_row_q <= clear_row_q + 1'b1;
-        if (clear_row_q == FUNC_W'(NUM_FUNC - 1)) begin
+        if (clear_row_q == FUNC_W'(NUM_ROWS - 1)) begin
           clearing_q <= 1'b0;
         end
       end
@@ -84,7 +90,7 @@ module hep_stats
   logic                   grant_any;
   logic [      SRC_W-1:0] grant_src;
   logic                   snap_pending_q;
-  logic                   snap_request_q;
+  logic [ SNAP_TAG_W-1:0] snap_request_q;
   logic [     FUNC_W-1:0] snap_func_q;
   logic [SNAP_WAIT_W-1:0] snap_wait_q;
   logic                   snap_take;
@@ -183,15 +189,15 @@ module hep_stats
   end
 
   hep_ram_1r1w #(
-    .DEPTH(NUM_FUNC),
+    .DEPTH(NUM_ROWS),
     .WIDTH(ROW_W)
   ) u_counter_ram (
     .clk         (clk),
     .read_i      (slot_s1.valid && !slot_s1.clear),
-    .read_addr_i (slot_s1.func),
+    .read_addr_i (slot_s1.func[ROW_ADDR_W-1:0]),
     .read_data_o (ram_read_row),
     .write_i     (slot_s4.valid && (slot_s4.increment || slot_s4.clear)),
-    .write_addr_i(slot_s4.func),
+    .write_addr_i(slot_s4.func[ROW_ADDR_W-1:0]),
     .write_data_i(row_s4)
   );
 
@@ -238,12 +244,12 @@ module hep_stats
     row_s3_next = row_s3;
     if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s3.func) begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
-        row_s3_next[c][COUNTER_W-1:HALF_W] = row_s4[c][COUNTER_W-1:HALF_W];
+        row_s3_next[c][COUNT_W-1:HALF_W] = row_s4[c][COUNT_W-1:HALF_W];
       end
     end
     if (slot_s3.increment) begin
-      row_s3_next[slot_s3.counter][COUNTER_W-1:HALF_W] =
-          row_s3_next[slot_s3.counter][COUNTER_W-1:HALF_W] + HALF_W'(carry_s3);
+      row_s3_next[slot_s3.counter][COUNT_W-1:HALF_W] =
+          row_s3_next[slot_s3.counter][COUNT_W-1:HALF_W] + HALF_W'(carry_s3);
     end
     if (slot_s3.clear) begin
       row_s3_next = '0;
@@ -275,22 +281,24 @@ module hep_stats
   assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
   assign reg_offset = mmio_reg_req.offset[11:0];
   assign snap_request = reg_write && reg_offset == REG_SNAP_CTRL && mmio_reg_req.byte_enable[0];
-  // A slot answers only the request it was taken for. Each request toggles
-  // snap_request_q, so the slot of an earlier request for the same row is
-  // not taken as the answer to a later one.
+  // A slot answers only the request it was taken for. Each request advances
+  // the tag snap_request_q. A one-bit tag came back to its old value after
+  // two requests within the four cycles from take to capture, and a stale
+  // slot was captured. At most four requests fit in that window, so three
+  // bits never wrap onto a slot in flight.
   assign snap_capture = slot_s4.valid && slot_s4.snapshot && slot_s4.func == snap_func_q
                       && slot_s4.request == snap_request_q && !snap_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_pending_q <= 1'b0;
-      snap_request_q <= 1'b0;
+      snap_request_q <= '0;
       snap_func_q    <= '0;
       snap_wait_q    <= '0;
       snap_done_q    <= 1'b0;
     end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
       snap_pending_q <= 1'b0;
-      snap_request_q <= 1'b0;
+      snap_request_q <= '0;
       snap_func_q    <= '0;
       snap_wait_q    <= '0;
       snap_done_q    <= 1'b0;
@@ -298,7 +306,7 @@ module hep_stats
       if (snap_request) begin
         snap_pending_q <= 1'b1;
         snap_func_q    <= mmio_reg_req.wdata[FUNC_W-1:0];
-        snap_request_q <= !snap_request_q;
+        snap_request_q <= snap_request_q + 1'b1;
         snap_wait_q    <= '0;
         snap_done_q    <= 1'b0;
       end else begin

@@ -28,19 +28,32 @@ module hep_stats_checker
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken));
 
   for (genvar s = 0; s < NUM_COUNT_SRC; s++) begin : g_source
-    // A packed copy, because sampled functions of an element of an unpacked
-    // struct array are not supported by every simulator
+    // The previous cycle is held in flops here instead of |=> and $stable,
+    // because the coverage build in Verilator 5.052 evaluated those with the
+    // first loop iteration's values for every source.
     count_event_t source_event;
+    logic         waiting_q;
+    count_event_t waiting_event_q;
 
     assign source_event = src_stats_count[s];
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q       <= 1'b0;
+        waiting_event_q <= '0;
+      end else begin
+        waiting_q       <= src_stats_count_valid[s] && !stats_src_count_ready[s];
+        waiting_event_q <= source_event;
+      end
+    end
+
     assert_valid_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        src_stats_count_valid[s] && !stats_src_count_ready[s] |=> src_stats_count_valid[s]);
+        !waiting_q || src_stats_count_valid[s]);
 
     assert_event_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-        src_stats_count_valid[s] && !stats_src_count_ready[s] |=> $stable(source_event));
+        !waiting_q || source_event == waiting_event_q);
 
     assert_function_in_range :
     assert property (@(posedge clk) disable iff (!rst_n)

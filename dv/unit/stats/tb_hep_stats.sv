@@ -99,8 +99,11 @@ module tb_hep_stats;
         count_valid[s]         = 1'b1;
         count_event[s].func    = FUNC_W'($urandom_range(0, funcs_used - 1));
         count_event[s].counter = counter_e'($urandom_range(0, counters_used - 1));
+        // Ready is sampled mid-cycle. Read at the edge, it can already show
+        // the next cycle's value, depending on the simulator's ordering.
+        @(negedge clk);
+        while (!count_ready[s]) @(negedge clk);
         @(posedge clk);
-        while (!count_ready[s]) @(posedge clk);
         #1;
         count_valid[s] = 1'b0;
       end
@@ -196,16 +199,101 @@ module tb_hep_stats;
     end
   endtask
 
+  // Requests in cycles 0, 1 and 3 with one event of the row in cycle 2, the
+  // other sources idle. The slot of the first request is still in flight
+  // when the third is answered. Status and data are then read in turns every
+  // cycle, and the data read right after done must be a row seen after the
+  // last request.
+  task automatic request_cycle(int func, bit request);
+    reg_req             = '0;
+    reg_req.write       = 1'b1;
+    reg_req.offset      = PF_STATS_BASE + 20'h000;
+    reg_req.byte_enable = '1;
+    reg_req.wdata       = 64'(func);
+    reg_req_valid       = request;
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic snapshot_repeat_check(int func);
+    logic [19:0] offset_queue[$];
+    logic [19:0] offset;
+    bit          done_seen;
+    bit          matched;
+    int          cycles;
+
+    @(posedge clk);
+    #1;
+    request_cycle(func, 1'b1);
+    request_cycle(func, 1'b1);
+    reg_req_valid          = 1'b0;
+    count_valid[0]         = 1'b1;
+    count_event[0].func    = FUNC_W'(func);
+    count_event[0].counter = counter_e'(0);
+    @(negedge clk);
+    while (!count_ready[0]) @(negedge clk);
+    @(posedge clk);
+    #1;
+    count_valid[0] = 1'b0;
+    history.delete();
+    snap_func = func;
+    recording = 1'b1;
+    request_cycle(func, 1'b1);
+
+    // Status and data reads in turns, one a cycle
+    done_seen = 1'b0;
+    matched   = 1'b0;
+    cycles    = 0;
+    offset_queue.delete();
+    while (!matched && cycles < 200) begin
+      offset              = (cycles % 2 == 0) ? 20'h008 : 20'h100;
+      reg_req             = '0;
+      reg_req.offset      = PF_STATS_BASE + offset;
+      reg_req_valid       = 1'b1;
+      offset_queue.push_back(offset);
+      @(posedge clk);
+      #1;
+      if (reg_rsp_valid) begin
+        logic [19:0] answered;
+        answered = offset_queue.pop_front();
+        if (answered == 20'h008 && reg_rsp.rdata[0] && reg_rsp.rdata[14:8] == 7'(func)) begin
+          done_seen = 1'b1;
+        end else if (answered == 20'h100 && done_seen) begin
+          foreach (history[h]) begin
+            if (history[h][0] == reg_rsp.rdata) matched = 1'b1;
+          end
+          if (!matched) begin
+            $error("repeated snapshot of row %0d read %0d, older than the last request", func,
+                   reg_rsp.rdata);
+            errors++;
+            break;
+          end
+        end
+      end
+      cycles++;
+    end
+    reg_req_valid = 1'b0;
+    recording     = 1'b0;
+    checks++;
+    if (!done_seen) begin
+      $error("repeated snapshot of row %0d not done", func);
+      errors++;
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
   // ===========================================================================
   // Test
   // ===========================================================================
 
   initial begin
     bit pf_reset;
+    bit repeat_requests;
     funcs_used    = NUM_FUNC;
     counters_used = NUM_COUNTERS;
     rate          = 40;
     pf_reset      = 1'b0;
+    repeat_requests = 1'b0;
     errors        = 0;
     checks        = 0;
     recording     = 1'b0;
@@ -213,6 +301,7 @@ module tb_hep_stats;
     void'($value$plusargs("COUNTERS=%d", counters_used));
     void'($value$plusargs("RATE=%d", rate));
     void'($value$plusargs("PF_RESET=%d", pf_reset));
+    void'($value$plusargs("REPEAT=%d", repeat_requests));
     foreach (counts[f, c]) counts[f][c] = 0;
     cfg_func_ctrl = '0;
     reg_req       = '0;
@@ -221,6 +310,13 @@ module tb_hep_stats;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;
+
+    // Repeated requests without other traffic
+    if (repeat_requests) begin
+      repeat (300) @(posedge clk);
+      for (int n = 0; n < 20; n++) snapshot_repeat_check(n % funcs_used);
+      sources_done = '{default: 1'b1};
+    end
 
     // Snapshots under traffic, then a final exact check of every row used
     while (!(sources_done[0] && sources_done[1] && sources_done[2] && sources_done[3])) begin
