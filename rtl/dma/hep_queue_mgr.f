@@ -4,6 +4,7 @@ rtl/dma/hep_queue_mgr_regs.sv
 rtl/dma/hep_queue_mgr_ring.sv
 rtl/dma/hep_queue_mgr_data.sv
 rtl/dma/hep_queue_mgr_handout.sv
+rtl/dma/hep_queue_mgr_prefetch.sv
 rtl/dma/hep_queue_mgr_fetch.sv
 rtl/dma/hep_queue_mgr_wb.sv
 rtl/dma/hep_queue_mgr.sv

@@ -89,7 +89,6 @@ module hep_queue_mgr_fetch
     S_FAULT    = 4'd10
   } slot_state_e;
 
-  localparam int PREFETCH_DEPTH = 16;
   localparam int RETIRE_DEPTH = READ_SLOTS;
 
   // ===========================================================================
@@ -113,6 +112,11 @@ module hep_queue_mgr_fetch
   logic        [  READ_SLOTS-1:0] tagged_q;
 
   assign slot_stale = stale_q;
+
+  // Quiesce requests padded to the range of a function index
+  logic [2**FUNC_W-1:0] quiesce_padded;
+
+  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
 
   // Free slot pick
   logic [READ_SLOTS-1:0] slot_free_map;
@@ -149,7 +153,7 @@ module hep_queue_mgr_fetch
     xreq_found = 1'b0;
     xreq_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == S_XREQ && !stale_q[s]) begin
+      if (state_q[s] == S_XREQ && !stale_q[s] && !quiesce_padded[func_q[s]]) begin
         xreq_found = 1'b1;
         xreq_pick  = READ_SLOT_W'(s);
       end
@@ -205,7 +209,7 @@ module hep_queue_mgr_fetch
     issue_found = 1'b0;
     issue_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == S_ISSUE && !stale_q[s] && !quiesce_req[func_q[s]]) begin
+      if (state_q[s] == S_ISSUE && !stale_q[s] && !quiesce_padded[func_q[s]]) begin
         issue_found = 1'b1;
         issue_pick  = READ_SLOT_W'(s);
       end
@@ -356,7 +360,7 @@ module hep_queue_mgr_fetch
   // A slot is filled only when its read succeeded and its ring still wants it
   logic fill_use;
   assign fill_use = !failed_q[fill_fifo_q[fill_head_q]] && !stale_q[fill_fifo_q[fill_head_q]]
-                 && !quiesce_req[func_q[fill_fifo_q[fill_head_q]]];
+                 && !quiesce_padded[func_q[fill_fifo_q[fill_head_q]]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -447,105 +451,36 @@ module hep_queue_mgr_fetch
   logic fill_keep;
 
   assign fill_closing      = fill_state_q == F_CLOSE && !wake_push;
-  assign fill_keep         = !stale_q[fill_slot_q] && !quiesce_req[func_q[fill_slot_q]];
+  assign fill_keep         = !stale_q[fill_slot_q] && !quiesce_padded[func_q[fill_slot_q]];
   assign tag_release_valid = fill_closing && tagged_q[fill_slot_q];
   assign tag_release       = tag_q[fill_slot_q];
 
   // ===========================================================================
   // Prefetch of RX buffer pages
   // ===========================================================================
-  // Each RX descriptor of a VF ring gives the first and last page of its
-  // buffer. They wait in a small queue, and a line is read only when the
-  // queue has room for all of its pages.
 
-  xlate_prefetch_t                              prefetch_fifo_q    [PREFETCH_DEPTH];
-  logic                                         prefetch_drop;
-  logic                                         prefetch_pop;
-  logic            [$clog2(PREFETCH_DEPTH)-1:0] prefetch_head_q;
-  logic            [$clog2(PREFETCH_DEPTH)-1:0] prefetch_tail_q;
-  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_count_q;
-  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_pushes;
-  logic            [  $clog2(PREFETCH_DEPTH):0] prefetch_inflight;
-  xlate_prefetch_t                              prefetch_new       [  2*DESC_BATCH];
-  logic            [          2*DESC_BATCH-1:0] prefetch_new_valid;
-  logic                                         fill_prefetch;
+  logic fill_prefetch;
 
   assign fill_prefetch = func_q[fill_slot_q] != FUNC_W'(PF_FUNC)
                       && ring_q[fill_slot_q] < RING_W'(NUM_QUEUE_PAIRS);
 
-  // Room for two pages of four descriptors per line in flight
-  assign prefetch_inflight = ($clog2(
-    PREFETCH_DEPTH
-  ) + 1)'({line_rd_q1, 3'b000}) + ($clog2(
-    PREFETCH_DEPTH
-  ) + 1)'({line_rd_q2, 3'b000});
-  assign prefetch_room = !fill_prefetch || (prefetch_count_q + prefetch_inflight <= ($clog2(
-    PREFETCH_DEPTH
-  ) + 1)'(PREFETCH_DEPTH - 8));
-
-  always_comb begin
-    prefetch_new_valid = '0;
-    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
-      prefetch_new[k] = '0;
-    end
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      logic [ADDR_W-1:0] first;
-      logic [ADDR_W-1:0] last;
-      first = fill_entry[lane][DESC_ENTRY_W-1:16];
-      last = first + ADDR_W'(fill_entry[lane][15:0]) - ADDR_W'(fill_entry[lane][15:0] != '0);
-      prefetch_new[2*lane].func = func_q[fill_slot_q];
-      prefetch_new[2*lane].iova = first;
-      prefetch_new[2*lane+1].func = func_q[fill_slot_q];
-      prefetch_new[2*lane+1].iova = last;
-      if (fill_valid && fill_lanes[lane] && fill_prefetch) begin
-        prefetch_new_valid[2*lane]   = 1'b1;
-        prefetch_new_valid[2*lane+1] = first[ADDR_W-1:PAGE_SHIFT] != last[ADDR_W-1:PAGE_SHIFT];
-      end
-    end
-  end
-
-  always_comb begin
-    prefetch_pushes = '0;
-    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
-      prefetch_pushes = prefetch_pushes + ($clog2(PREFETCH_DEPTH) + 1)'(prefetch_new_valid[k]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prefetch_head_q  <= '0;
-      prefetch_tail_q  <= '0;
-      prefetch_count_q <= '0;
-    end else if (clear_all) begin
-      prefetch_head_q  <= '0;
-      prefetch_tail_q  <= '0;
-      prefetch_count_q <= '0;
-    end else begin
-      prefetch_tail_q <= prefetch_tail_q + $clog2(PREFETCH_DEPTH)'(prefetch_pushes);
-      prefetch_count_q <= prefetch_count_q + prefetch_pushes - ($clog2(
-        PREFETCH_DEPTH
-      ) + 1)'(prefetch_pop);
-      if (prefetch_pop) prefetch_head_q <= prefetch_head_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [$clog2(PREFETCH_DEPTH)-1:0] position;
-    position = prefetch_tail_q;
-    for (int k = 0; k < 2 * DESC_BATCH; k++) begin
-      if (prefetch_new_valid[k]) begin
-        prefetch_fifo_q[position] <= prefetch_new[k];
-        position = position + 1'b1;
-      end
-    end
-  end
-
-  // Pages of a function in quiesce are dropped instead of sent
-
-  assign prefetch       = prefetch_fifo_q[prefetch_head_q];
-  assign prefetch_drop  = prefetch_count_q != '0 && quiesce_req[prefetch.func];
-  assign prefetch_valid = prefetch_count_q != '0 && !quiesce_req[prefetch.func];
-  assign prefetch_pop   = prefetch_drop || (prefetch_valid && prefetch_take);
+  hep_queue_mgr_prefetch u_prefetch (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .clear_all     (clear_all),
+    .quiesce_req   (quiesce_req),
+    .fill_valid    (fill_valid),
+    .fill_prefetch (fill_prefetch),
+    .fill_func     (func_q[fill_slot_q]),
+    .fill_lanes    (fill_lanes),
+    .fill_entry    (fill_entry),
+    .line_rd_q1    (line_rd_q1),
+    .line_rd_q2    (line_rd_q2),
+    .prefetch_room (prefetch_room),
+    .prefetch_valid(prefetch_valid),
+    .prefetch      (prefetch),
+    .prefetch_take (prefetch_take)
+  );
 
   // ===========================================================================
   // Retire queue
@@ -656,14 +591,14 @@ module hep_queue_mgr_fetch
 
       for (int s = 0; s < READ_SLOTS; s++) begin
         logic stop;
-        stop = stale_q[s] || quiesce_req[func_q[s]];
+        stop = stale_q[s] || quiesce_padded[func_q[s]];
 
         // Ring kill and function quiesce
         if (kill_valid && ring_q[s] == kill_ring && state_q[s] != S_FREE) begin
           if (state_q[s] == S_PARKED) state_q[s] <= S_FREE;
           else stale_q[s] <= 1'b1;
         end
-        if (quiesce_req[func_q[s]] && state_q[s] != S_FREE && state_q[s] != S_PARKED
+        if (quiesce_padded[func_q[s]] && state_q[s] != S_FREE && state_q[s] != S_PARKED
             && state_q[s] != S_RETIRE) begin
           stale_q[s] <= 1'b1;
         end
@@ -736,7 +671,7 @@ module hep_queue_mgr_fetch
             if (done_push && done_slot == READ_SLOT_W'(s)) begin
               failed_q[s] <= done.status != RD_OK;
               state_q[s]  <= S_FILL;
-            end else if (quiesce_req[func_q[s]]) begin
+            end else if (quiesce_padded[func_q[s]]) begin
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               state_q[s]  <= S_FREE;

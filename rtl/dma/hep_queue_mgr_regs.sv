@@ -130,8 +130,10 @@ module hep_queue_mgr_regs
       decode_vf_queue_q <= request_vf_queue;
       decode_local_q    <= request_local;
       decode_pair_q     <= mmio_reg_req.offset[12:6];
-      if (request_vf_queue && 32'(map_index(mmio_reg_req.func, request_local)) < MAP_ENTRIES) begin
-        decode_pair_q <= reverse_q[map_index(mmio_reg_req.func, request_local)];
+      if (request_vf_queue) begin
+        if (32'(map_index(mmio_reg_req.func, request_local)) < MAP_ENTRIES) begin
+          decode_pair_q <= reverse_q[map_index(mmio_reg_req.func, request_local)];
+        end
       end
     end
   end

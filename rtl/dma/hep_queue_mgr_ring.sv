@@ -150,16 +150,22 @@ module hep_queue_mgr_ring
     return index[WSLOT_W+SLOT_W-1:SLOT_W];
   endfunction
 
-  // Owner and service of each ring
+  // Owner and service of each ring. Function vectors are padded to the
+  // range of a function index.
   logic [NUM_RINGS-1:0] blocked;
-  logic [   FUNC_W-1:0] owner   [NUM_RINGS];
+  logic [   FUNC_W-1:0] owner          [NUM_RINGS];
+  logic [2**FUNC_W-1:0] quiesce_padded;
+  logic [2**FUNC_W-1:0] reset_padded;
+
+  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
+  assign reset_padded   = (2 ** FUNC_W)'(reset_req);
 
   always_comb begin
     for (int n = 0; n < NUM_RINGS; n++) begin
       owner[n] = qmap[n[QUEUE_W-1:0]].func;
       blocked[n] = !qmap[n[QUEUE_W-1:0]].valid
-                || quiesce_req[qmap[n[QUEUE_W-1:0]].func]
-                || reset_req[qmap[n[QUEUE_W-1:0]].func];
+                || quiesce_padded[qmap[n[QUEUE_W-1:0]].func]
+                || reset_padded[qmap[n[QUEUE_W-1:0]].func];
     end
   end
 
@@ -308,20 +314,22 @@ module hep_queue_mgr_ring
   // were in reset when it started. Rings then free their chunks, and the
   // functions are acknowledged when no ring is draining.
 
-  logic                sweep_active_q;
-  logic                sweep_wait_q;
-  logic [  RING_W-1:0] sweep_ring_q;
-  logic [NUM_FUNC-1:0] sweep_mask_q;
-  logic [NUM_FUNC-1:0] reset_ack_q;
-  logic [NUM_FUNC-1:0] reset_pending;
-  logic                sweep_hit;
-  logic                reset_take;
-  logic                pipe_reset_busy;
+  logic                 sweep_active_q;
+  logic                 sweep_wait_q;
+  logic [   RING_W-1:0] sweep_ring_q;
+  logic [ NUM_FUNC-1:0] sweep_mask_q;
+  logic [ NUM_FUNC-1:0] reset_ack_q;
+  logic [ NUM_FUNC-1:0] reset_pending;
+  logic                 sweep_hit;
+  logic                 reset_take;
+  logic                 pipe_reset_busy;
+  logic [2**FUNC_W-1:0] sweep_mask_padded;
 
   assign reset_pending = reset_req & ~reset_ack_q;
-  assign sweep_hit     = sweep_active_q && !sweep_wait_q
-                      && qmap[sweep_ring_q[QUEUE_W-1:0]].valid
-                      && sweep_mask_q[qmap[sweep_ring_q[QUEUE_W-1:0]].func];
+  assign sweep_mask_padded = (2 ** FUNC_W)'(sweep_mask_q);
+  assign sweep_hit         = sweep_active_q && !sweep_wait_q
+                          && qmap[sweep_ring_q[QUEUE_W-1:0]].valid
+                          && sweep_mask_padded[qmap[sweep_ring_q[QUEUE_W-1:0]].func];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,15 +414,17 @@ module hep_queue_mgr_ring
   logic                   tx_refund;
   logic                   tx_spend;
 
-  logic [            4:0] shared_valid;
+  // Five requesters, padded to the range of the rotated index
+  logic [            7:0] shared_valid;
   logic [            2:0] shared_winner;
   logic                   shared_any;
 
-  assign shared_valid[0] = handout_valid;
-  assign shared_valid[1] = push_pick_valid && tx_credit_q != '0;
-  assign shared_valid[2] = wb_pick_valid && record_avail;
-  assign shared_valid[3] = fetch_pick_valid && slot_avail;
-  assign shared_valid[4] = idle_pick_valid;
+  assign shared_valid[0]   = handout_valid;
+  assign shared_valid[1]   = push_pick_valid && tx_credit_q != '0;
+  assign shared_valid[2]   = wb_pick_valid && record_avail;
+  assign shared_valid[3]   = fetch_pick_valid && slot_avail;
+  assign shared_valid[4]   = idle_pick_valid;
+  assign shared_valid[7:5] = '0;
 
   always_comb begin
     shared_any    = 1'b0;

@@ -66,18 +66,23 @@ module hep_queue_mgr_wb
   // Record table
   // ===========================================================================
 
-  record_state_e                  state_q  [WB_RECORDS];
-  logic          [    RING_W-1:0] ring_q   [WB_RECORDS];
-  logic          [    FUNC_W-1:0] func_q   [WB_RECORDS];
-  logic          [           3:0] count_q  [WB_RECORDS];
-  logic          [   CHUNK_W-1:0] chunk_q  [WB_RECORDS];
-  logic          [    ADDR_W-1:0] addr_q   [WB_RECORDS];
-  pin_handle_t                    handle_q [WB_RECORDS];
+  record_state_e                  state_q        [WB_RECORDS];
+  logic          [    RING_W-1:0] ring_q         [WB_RECORDS];
+  logic          [    FUNC_W-1:0] func_q         [WB_RECORDS];
+  logic          [           3:0] count_q        [WB_RECORDS];
+  logic          [   CHUNK_W-1:0] chunk_q        [WB_RECORDS];
+  logic          [    ADDR_W-1:0] addr_q         [WB_RECORDS];
+  pin_handle_t                    handle_q       [WB_RECORDS];
   logic          [WB_RECORDS-1:0] pinned_q;
   logic          [WB_RECORDS-1:0] unpin_q;
   logic          [WB_RECORDS-1:0] fault_q;
 
-  logic          [WB_RECORDS-1:0] free_map;
+  // Quiesce requests padded to the range of a function index
+  logic          [ 2**FUNC_W-1:0] quiesce_padded;
+
+  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
+
+  logic [WB_RECORDS-1:0] free_map;
 
   always_comb begin
     for (int k = 0; k < WB_RECORDS; k++) free_map[k] = state_q[k] == W_FREE && !unpin_q[k];
@@ -128,7 +133,7 @@ module hep_queue_mgr_wb
     xreq_found = 1'b0;
     xreq_pick  = '0;
     for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_XREQ && !quiesce_req[func_q[k]]) begin
+      if (state_q[k] == W_XREQ && !quiesce_padded[func_q[k]]) begin
         xreq_found = 1'b1;
         xreq_pick  = WB_RECORD_W'(k);
       end
@@ -191,7 +196,7 @@ module hep_queue_mgr_wb
     send_found = 1'b0;
     send_pick  = '0;
     for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_READY && !quiesce_req[func_q[k]]) begin
+      if (state_q[k] == W_READY && !quiesce_padded[func_q[k]]) begin
         send_found = 1'b1;
         send_pick  = WB_RECORD_W'(k);
       end
@@ -365,7 +370,7 @@ module hep_queue_mgr_wb
 
       for (int k = 0; k < WB_RECORDS; k++) begin
         logic stop;
-        stop = quiesce_req[func_q[k]];
+        stop = quiesce_padded[func_q[k]];
         case (state_q[k])
           W_FREE: begin
             if (record_take && record_avail && record_id == WB_RECORD_W'(k)) begin

@@ -246,8 +246,14 @@ module tb_queue_mgr;
   int         irq_frames      [ NUM_FUNC] [PF_VECTORS];
   int         irq_seen;
   int         prefetch_count;
+  bit         prefetched      [longint];
+  longint     pages_needed    [        $];
   int         wb_timer;
   int         fetched_index   [NUM_RINGS] [int];
+
+  function automatic longint page_key(int func, logic [63:0] iova);
+    return (longint'(func) << 52) | longint'(iova >> 12);
+  endfunction
 
   function void fail(string message);
     errors++;
@@ -409,6 +415,7 @@ module tb_queue_mgr;
         if (!xl_req.pin) begin
           prefetch_count++;
           check(xl_req.func != 0, "prefetch for a PF buffer");
+          prefetched[page_key(xl_req.func, xl_req.iova)] = 1;
         end else begin
           xlate_pending_t entry;
           int             ring;
@@ -816,6 +823,16 @@ module tb_queue_mgr;
               desc_rsp.buffer == m.buffer[desc_rsp.index]
                   && desc_rsp.length == m.length[desc_rsp.index],
               $sformatf("ring %0d index %0d descriptor contents", desc_rsp.ring, desc_rsp.index));
+            // Every page that a frame can reach must be prefetched
+            if (desc_rsp.ring < 128 && m.func != 0) begin
+              longint span;
+              span = desc_rsp.length > MAX_FRAME_BYTES ? MAX_FRAME_BYTES : desc_rsp.length;
+              for (
+                longint a = desc_rsp.buffer >> 12; a <= (desc_rsp.buffer + span - 1) >> 12; a++
+              ) begin
+                pages_needed.push_back(page_key(m.func, a << 12));
+              end
+            end
             m.handout = m.mask(int'(desc_rsp.index) + 1);
             m.handed_total++;
             report_done(desc_rsp.ring, desc_rsp.index, 0);
@@ -1377,6 +1394,15 @@ module tb_queue_mgr;
 
     // Every pin and tag is returned, every interrupt was raised
     wait_cycles(500);
+    if (scenario == "traffic" || scenario == "single") begin
+      int missing;
+      missing = 0;
+      foreach (pages_needed[i]) if (!prefetched.exists(pages_needed[i])) missing++;
+      check(missing == 0, $sformatf(
+            "%0d of %0d buffer pages handed out were never prefetched", missing, pages_needed.size()
+            ));
+      $display("buffer pages handed out %0d, all prefetched", pages_needed.size());
+    end
     for (int p = 0; p < 64; p++)
     check(!pin_held[p], $sformatf("pin of context %0d not released", p));
     for (int t = 0; t < TAGS; t++) begin

@@ -1,0 +1,146 @@
+// =============================================================================
+// hep_queue_mgr_prefetch.sv : translation prefetch of RX buffer pages
+// =============================================================================
+
+module hep_queue_mgr_prefetch
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+(
+  input  logic                               clk,
+  input  logic                               rst_n,
+  input  logic                               clear_all,
+  input  logic            [    NUM_FUNC-1:0] quiesce_req,
+  input  logic                               fill_valid,
+  input  logic                               fill_prefetch,
+  input  logic            [      FUNC_W-1:0] fill_func,
+  input  logic            [  DESC_BATCH-1:0] fill_lanes,
+  input  logic            [DESC_ENTRY_W-1:0] fill_entry    [DESC_BATCH],
+  input  logic                               line_rd_q1,
+  input  logic                               line_rd_q2,
+  output logic                               prefetch_room,
+  output logic                               prefetch_valid,
+  output xlate_prefetch_t                    prefetch,
+  input  logic                               prefetch_take
+);
+
+  localparam int DEPTH = 16;
+  localparam int DEPTH_W = $clog2(DEPTH);
+  localparam int LINE_DESCS = 4;
+  localparam int PAGE_W = IOVA_W - PAGE_SHIFT;
+
+  // A buffer is prefetched up to the longest frame, which spans at most
+  // four 4 KB pages
+  localparam logic [15:0] SPAN_MAX = 16'(MAX_FRAME_BYTES);
+
+  typedef struct packed {
+    logic [FUNC_W-1:0] func;
+    logic [IOVA_W-1:0] iova;
+    logic [1:0]        last_page;
+  } buffer_t;
+
+  // ===========================================================================
+  // Buffers of the returning line
+  // ===========================================================================
+  // One entry per RX descriptor of a VF ring. A line is read only when the
+  // queue has room for its four descriptors and those of the lines in flight.
+
+  buffer_t                  queue_q        [     DEPTH];
+  logic    [   DEPTH_W-1:0] head_q;
+  logic    [   DEPTH_W-1:0] tail_q;
+  logic    [     DEPTH_W:0] count_q;
+  logic    [     DEPTH_W:0] pushes;
+  logic    [     DEPTH_W:0] inflight;
+  buffer_t                  incoming       [DESC_BATCH];
+  logic    [DESC_BATCH-1:0] incoming_valid;
+  logic                     pop;
+  logic                     drop;
+
+  assign inflight = (DEPTH_W + 1)'(line_rd_q1 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 1)'(line_rd_q2 ? LINE_DESCS : 0);
+  assign prefetch_room = !fill_prefetch || count_q + inflight <= (DEPTH_W + 1)'(DEPTH - LINE_DESCS);
+
+  // The page count needs only the low page bits because a span covers at
+  // most four pages
+  always_comb begin
+    incoming_valid = '0;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      logic [    IOVA_W-1:0] first;
+      logic [          15:0] span;
+      logic [PAGE_SHIFT+1:0] last_low;
+      first = fill_entry[lane][DESC_ENTRY_W-1:16];
+      span = fill_entry[lane][15:0] > SPAN_MAX ? SPAN_MAX : fill_entry[lane][15:0];
+      last_low = first[PAGE_SHIFT+1:0] + (PAGE_SHIFT + 2)'(span) - (PAGE_SHIFT + 2)'(span != '0);
+      incoming[lane].func = fill_func;
+      incoming[lane].iova = first;
+      incoming[lane].last_page = last_low[PAGE_SHIFT+:2] - first[PAGE_SHIFT+:2];
+      incoming_valid[lane] = fill_valid && fill_lanes[lane] && fill_prefetch;
+    end
+  end
+
+  always_comb begin
+    pushes = '0;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      pushes = pushes + (DEPTH_W + 1)'(incoming_valid[lane]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else if (clear_all) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+    end else begin
+      tail_q  <= tail_q + DEPTH_W'(pushes);
+      count_q <= count_q + pushes - (DEPTH_W + 1)'(pop);
+      if (pop) head_q <= head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [DEPTH_W-1:0] position;
+    position = tail_q;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      if (incoming_valid[lane]) begin
+        queue_q[position] <= incoming[lane];
+        position = position + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Page requests
+  // ===========================================================================
+  // The head buffer sends one request per page, the first at the buffer
+  // address and the others at their page starts. Buffers of a function in
+  // quiesce are dropped instead of sent.
+
+  buffer_t                 head;
+  logic    [          1:0] page_q;
+  logic    [   PAGE_W-1:0] page_number;
+  logic    [2**FUNC_W-1:0] quiesce_padded;
+
+  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
+  assign head           = queue_q[head_q];
+  assign page_number    = head.iova[IOVA_W-1:PAGE_SHIFT] + PAGE_W'(page_q);
+
+  assign prefetch.func  = head.func;
+  assign prefetch.iova  = page_q == '0 ? head.iova : {page_number, {PAGE_SHIFT{1'b0}}};
+  assign drop           = count_q != '0 && quiesce_padded[head.func];
+  assign prefetch_valid = count_q != '0 && !quiesce_padded[head.func];
+  assign pop            = drop || (prefetch_valid && prefetch_take && page_q == head.last_page);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_q <= '0;
+    end else if (clear_all || pop) begin
+      page_q <= '0;
+    end else if (prefetch_valid && prefetch_take) begin
+      page_q <= page_q + 1'b1;
+    end
+  end
+
+endmodule
