@@ -61,13 +61,12 @@ module hep_irq
   // Entry numbering
   // ===========================================================================
 
-  logic [ENTRIES-1:0][FUNC_W-1:0] entry_func;
-
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      entry_func[e] = (e < PF_VECTORS) ? '0 : FUNC_W'((e - PF_VECTORS) / VF_VECTORS + 1);
+  function automatic logic [FUNC_W-1:0] entry_func(logic [INDEX_W-1:0] index);
+    if (index < INDEX_W'(PF_VECTORS)) begin
+      return '0;
     end
-  end
+    return FUNC_W'((index - INDEX_W'(PF_VECTORS)) >> $clog2(VF_VECTORS)) + 1'b1;
+  endfunction
 
   function automatic logic [INDEX_W-1:0] entry_index(logic [FUNC_W-1:0] func,
                                                      logic [VECTOR_W-1:0] vector);
@@ -90,13 +89,24 @@ module hep_irq
   logic [ENTRIES-1:0] entry_function_open;
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      entry_in_reset[e] = cfg_func_ctrl.reset_req[entry_func[e]];
-      entry_quiesce[e] = cfg_func_ctrl.quiesce_req[entry_func[e]];
-      entry_function_open[e] = cfg_func_ctrl.msix_enable[entry_func[e]]
-                             && !cfg_func_ctrl.msix_mask[entry_func[e]];
+    for (int e = 0; e < PF_VECTORS; e++) begin
+      entry_in_reset[e] = cfg_func_ctrl.reset_req[PF_FUNC];
+      entry_quiesce[e] = cfg_func_ctrl.quiesce_req[PF_FUNC];
+      entry_function_open[e] = cfg_func_ctrl.msix_enable[PF_FUNC]
+                             && !cfg_func_ctrl.msix_mask[PF_FUNC];
+    end
+    for (int e = PF_VECTORS; e < ENTRIES; e++) begin
+      entry_in_reset[e] = cfg_func_ctrl.reset_req[(e-PF_VECTORS)/VF_VECTORS+1];
+      entry_quiesce[e] = cfg_func_ctrl.quiesce_req[(e-PF_VECTORS)/VF_VECTORS+1];
+      entry_function_open[e] = cfg_func_ctrl.msix_enable[(e-PF_VECTORS)/VF_VECTORS+1]
+                             && !cfg_func_ctrl.msix_mask[(e-PF_VECTORS)/VF_VECTORS+1];
     end
   end
+
+  // Entry vectors padded to the range of an entry index, for reads
+  logic [2**INDEX_W-1:0] entry_in_reset_padded;
+
+  assign entry_in_reset_padded = (2 ** INDEX_W)'(entry_in_reset);
 
   // ===========================================================================
   // Register decode
@@ -158,21 +168,31 @@ module hep_irq
   localparam int DWORD_DATA = 2;
   localparam int TABLE_DWORDS = 3;
 
-  logic [TABLE_DWORDS-1:0][ENTRIES-1:0] written_q;
-  logic [     ENTRIES-1:0]              mask_q;
-  logic [     ENTRIES-1:0]              pending_q;
+  logic [TABLE_DWORDS-1:0][   ENTRIES-1:0] written_q;
+  logic [     ENTRIES-1:0]                 mask_q;
+  logic [     ENTRIES-1:0]                 pending_q;
 
-  logic [TABLE_DWORDS-1:0]              ram_request;
-  logic [TABLE_DWORDS-1:0]              ram_write;
-  logic [     INDEX_W-1:0]              ram_address;
-  logic [TABLE_DWORDS-1:0][       31:0] ram_write_data;
-  logic [TABLE_DWORDS-1:0][       31:0] ram_read_data;
+  logic [TABLE_DWORDS-1:0]                 ram_request;
+  logic [TABLE_DWORDS-1:0]                 ram_write;
+  logic [     INDEX_W-1:0]                 ram_address;
+  logic [TABLE_DWORDS-1:0][          31:0] ram_write_data;
+  logic [TABLE_DWORDS-1:0][          31:0] ram_read_data;
 
-  logic                                 engine_read;
-  logic [     INDEX_W-1:0]              engine_index;
-  logic                                 table_write;
-  logic                                 table_read;
+  logic                                    engine_read;
+  logic [     INDEX_W-1:0]                 engine_index;
+  logic                                    table_write;
+  logic                                    table_read;
 
+  logic [TABLE_DWORDS-1:0][2**INDEX_W-1:0] written_padded;
+  logic [  2**INDEX_W-1:0]                 mask_padded;
+
+  always_comb begin
+    for (int d = 0; d < TABLE_DWORDS; d++) begin
+      written_padded[d] = (2 ** INDEX_W)'(written_q[d]);
+    end
+  end
+
+  assign mask_padded = (2 ** INDEX_W)'(mask_q);
   assign table_write = reg_write && table_hit;
   assign table_read  = reg_read && table_hit;
 
@@ -231,7 +251,7 @@ module hep_irq
           mask_q[e] <= 1'b1;
         end
       end
-      if (table_write && !entry_in_reset[table_index]) begin
+      if (table_write && !entry_in_reset_padded[table_index]) begin
         for (int d = 0; d < TABLE_DWORDS; d++) begin
           if (ram_write[d]) begin
             written_q[d][table_index] <= 1'b1;
@@ -381,7 +401,12 @@ module hep_irq
   logic [      INDEX_W-1:0]                 found_index_s2;
   logic [ENCODE_STAGES-1:0]                 fresh_q;
 
+  logic [   2**INDEX_W-1:0]                 deliverable_padded;
+  logic [   2**INDEX_W-1:0]                 pending_padded;
+
   assign deliverable = pending_q & ~mask_q & entry_function_open & ~entry_quiesce & ~entry_in_reset;
+  assign deliverable_padded = (2 ** INDEX_W)'(deliverable);
+  assign pending_padded = (2 ** INDEX_W)'(pending_q);
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -443,7 +468,7 @@ module hep_irq
   logic                        message_sent;
 
   assign engine_pick  = engine_state_q == ENGINE_IDLE && found_s2 && fresh_q[ENCODE_STAGES-1]
-                      && deliverable[found_index_s2];
+                      && deliverable_padded[found_index_s2];
   assign pick_index = found_index_s2;
   assign engine_index = engine_index_q;
   assign engine_read = engine_state_q == ENGINE_READ && !table_write && !table_read;
@@ -468,11 +493,11 @@ module hep_irq
       engine_index_q <= pick_index;
     end
     if (engine_state_q == ENGINE_DATA) begin
-      message_addr_q[31:2]  <= written_q[DWORD_ADDR_LO][engine_index_q]
+      message_addr_q[31:2]  <= written_padded[DWORD_ADDR_LO][engine_index_q]
                                ? ram_read_data[DWORD_ADDR_LO][31:2] : '0;
-      message_addr_q[63:32] <= written_q[DWORD_ADDR_HI][engine_index_q]
+      message_addr_q[63:32] <= written_padded[DWORD_ADDR_HI][engine_index_q]
                                ? ram_read_data[DWORD_ADDR_HI] : '0;
-      message_data_q <= written_q[DWORD_DATA][engine_index_q] ? ram_read_data[DWORD_DATA] : '0;
+      message_data_q <= written_padded[DWORD_DATA][engine_index_q] ? ram_read_data[DWORD_DATA] : '0;
     end
   end
 
@@ -655,7 +680,7 @@ module hep_irq
       irq_tlptx_data.data[80]    = fq_record_q.access;
       irq_tlptx_data.data[95:88] = 8'h01;
     end else begin
-      irq_tlptx_req.func        = entry_func[engine_index_q];
+      irq_tlptx_req.func        = entry_func(engine_index_q);
       irq_tlptx_req.addr        = {message_addr_q, 2'b00};
       irq_tlptx_req.byte_count  = BYTE_COUNT_W'(4);
       irq_tlptx_data.data[31:0] = message_data_q;
@@ -680,7 +705,7 @@ module hep_irq
       if (mmio_reg_req.vf_bar) begin
         for (int v = 0; v < VF_VECTORS; v++) begin
           if (vector_exists(mmio_reg_req.func, '0)) begin
-            read_direct[v] = pending_q[entry_index(mmio_reg_req.func, VECTOR_W'(v))];
+            read_direct[v] = pending_padded[entry_index(mmio_reg_req.func, VECTOR_W'(v))];
           end
         end
       end else begin
@@ -719,14 +744,14 @@ module hep_irq
     end
     if (read_pending_q) begin
       if (read_table_q && !read_qword_q) begin
-        reg_mmio_rsp.rdata[31:0]  <= written_q[DWORD_ADDR_LO][read_index_q]
+        reg_mmio_rsp.rdata[31:0]  <= written_padded[DWORD_ADDR_LO][read_index_q]
                                      ? ram_read_data[DWORD_ADDR_LO] : '0;
-        reg_mmio_rsp.rdata[63:32] <= written_q[DWORD_ADDR_HI][read_index_q]
+        reg_mmio_rsp.rdata[63:32] <= written_padded[DWORD_ADDR_HI][read_index_q]
                                      ? ram_read_data[DWORD_ADDR_HI] : '0;
       end else if (read_table_q) begin
-        reg_mmio_rsp.rdata[31:0]  <= written_q[DWORD_DATA][read_index_q]
+        reg_mmio_rsp.rdata[31:0]  <= written_padded[DWORD_DATA][read_index_q]
                                      ? ram_read_data[DWORD_DATA] : '0;
-        reg_mmio_rsp.rdata[63:32] <= {31'b0, mask_q[read_index_q]};
+        reg_mmio_rsp.rdata[63:32] <= {31'b0, mask_padded[read_index_q]};
       end else if (read_mod_q) begin
         reg_mmio_rsp.rdata <= 64'({
           mod_read_data.threshold,
@@ -752,8 +777,9 @@ module hep_irq
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         irq_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f]
-            && !(engine_state_q != ENGINE_IDLE && entry_func[engine_index_q] == FUNC_W'(f))
-            && !(f == PF_FUNC && fq_writing_q);
+            && !(engine_state_q != ENGINE_IDLE && entry_func(
+          engine_index_q
+        ) == FUNC_W'(f)) && !(f == PF_FUNC && fq_writing_q);
         irq_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
       end
     end
