@@ -7,21 +7,42 @@
 module hep_flow_table_checker
   import hep_pkg::*;
 (
-  input logic                      clk,
-  input logic                      rst_n,
-  input func_ctrl_t                cfg_func_ctrl,
-  input logic       [NUM_FUNC-1:0] flow_cfg_quiesce_ack,
-  input logic       [NUM_FUNC-1:0] flow_cfg_reset_ack,
-  input logic                      cls_flow_lookup_valid,
-  input logic                      flow_cls_lookup_ready,
-  input logic                      flow_cls_rsp_valid,
-  input logic                      mmio_reg_req_valid,
-  input logic                      mmio_reg_req_write,
-  input logic                      reg_mmio_rsp_valid,
-  input logic                      engine_busy,
-  input logic                      engine_store_req,
-  input logic                      store_engine_grant
+  input logic                                            clk,
+  input logic                                            rst_n,
+  input func_ctrl_t                                      cfg_func_ctrl,
+  input logic        [     NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
+  input logic        [     NUM_FUNC-1:0]                 flow_cfg_reset_ack,
+  input logic                                            cls_flow_lookup_valid,
+  input logic                                            flow_cls_lookup_ready,
+  input logic                                            flow_cls_rsp_valid,
+  input logic                                            mmio_reg_req_valid,
+  input logic                                            mmio_reg_req_write,
+  input logic                                            reg_mmio_rsp_valid,
+  input logic                                            engine_busy,
+  input logic                                            engine_store_req,
+  input logic                                            store_engine_grant,
+  // Engine state
+  input logic                                            engine_store_write,
+  input logic        [FLOW_BUCKET_W-1:0]                 engine_write_bucket,
+  input flow_entry_t                                     engine_store_entry,
+  input logic        [              2:0]                 engine_phase,
+  input logic                                            engine_eval,
+  input logic        [              7:0]                 engine_stale_s5,
+  input logic        [   FLOW_GEN_W-1:0]                 engine_stamp,
+  input logic        [     NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
+  input logic                                            sweep_active,
+  input logic        [FLOW_BUCKET_W-1:0]                 sweep_bucket,
+  input logic        [     NUM_FUNC-1:0]                 reset_done,
+  input logic        [     NUM_FUNC-1:0]                 raise_allowed
 );
+
+  // Engine phase encoding, as in hep_flow_table_engine
+  localparam logic [2:0] PHASE_MOVE = 3'd3;
+  localparam logic [2:0] PHASE_FINAL = 3'd4;
+  localparam logic [2:0] PHASE_SWEEP = 3'd5;
+
+  // Longest sweep pass, from the specification, section Flow table
+  localparam int SWEEP_PASS_MAX = 49_152;
 
   localparam int LOOKUP_LATENCY = 6;
 
@@ -91,6 +112,68 @@ module hep_flow_table_checker
     cfg_func_ctrl.quiesce_req
   )) == '0);
 
+  // ===========================================================================
+  // Generations and the sweep
+  // ===========================================================================
+
+  logic engine_write;
+  logic sweep_read;
+  logic sweep_open_q;
+
+  assign engine_write = store_engine_grant && engine_store_write;
+  assign sweep_read   = store_engine_grant && !engine_store_write && (engine_phase == PHASE_SWEEP);
+
+  // A sweep read stays open until its clear, or until the compare finds
+  // nothing to clear
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_open_q <= 1'b0;
+    end else if (sweep_read) begin
+      sweep_open_q <= 1'b1;
+    end else if (engine_write || (engine_eval && (engine_stale_s5 == '0)) ||
+                 cfg_func_ctrl.reset_req[PF_FUNC]) begin
+      sweep_open_q <= 1'b0;
+    end
+  end
+
+  // Rule F4: no engine write meets a bucket between the sweep's read and
+  // clear of it, except that clear
+  a_sweep_not_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sweep_open_q && engine_write |->
+      (engine_phase == PHASE_SWEEP) && (engine_write_bucket == sweep_bucket));
+
+  // Rule F5: a new entry carries the stamp of its command
+  a_entry_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_write && (engine_phase == PHASE_FINAL) && engine_store_entry.valid |->
+      engine_store_entry.gen == engine_stamp);
+
+  // Rule F6: a move copies only entries of the current generation
+  a_move_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_write && (engine_phase == PHASE_MOVE) && engine_store_entry.valid |->
+      engine_store_entry.gen == engine_gen[engine_store_entry.key.func]);
+
+  // A function reset never waits for the sweep
+  a_raise_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !cfg_func_ctrl.reset_req[PF_FUNC] |->
+      ((cfg_func_ctrl.reset_req & ~reset_done & ~raise_allowed) == '0));
+
+  int unsigned sweep_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_cycles_q <= 0;
+    end else begin
+      sweep_cycles_q <= sweep_active ? sweep_cycles_q + 1 : 0;
+    end
+  end
+
+  a_sweep_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_cycles_q <= SWEEP_PASS_MAX);
+
 endmodule
 
 bind hep_flow_table hep_flow_table_checker u_checker (
@@ -107,7 +190,19 @@ bind hep_flow_table hep_flow_table_checker u_checker (
   .reg_mmio_rsp_valid   (reg_mmio_rsp_valid),
   .engine_busy          (engine_busy),
   .engine_store_req     (engine_store_req),
-  .store_engine_grant   (store_engine_grant)
+  .store_engine_grant   (store_engine_grant),
+  .engine_store_write   (u_engine.engine_store_write),
+  .engine_write_bucket  (u_engine.write_bucket_q[0]),
+  .engine_store_entry   (u_engine.engine_store_entry),
+  .engine_phase         (u_engine.phase_q),
+  .engine_eval          (u_engine.state_q == 4'd5),
+  .engine_stale_s5      (u_engine.store_engine_stale_s5),
+  .engine_stamp         (u_engine.cmd_q.stamp),
+  .engine_gen           (u_engine.gen_q),
+  .sweep_active         (u_engine.sweep_active_q),
+  .sweep_bucket         (u_engine.sweep_bucket_q),
+  .reset_done           (u_engine.u_gen.reset_done_q),
+  .raise_allowed        (u_engine.u_gen.raise_allowed)
 );
 
 `endif

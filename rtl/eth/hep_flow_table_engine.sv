@@ -42,6 +42,8 @@ module hep_flow_table_engine
   // ===========================================================================
 
   localparam int WAY_W = $clog2(FLOW_WAYS);
+  localparam int SWEEP_BURST = 8;
+  localparam int SWEEP_BURST_W = $clog2(SWEEP_BURST + 1);
   localparam logic [FLOW_BUCKET_W-1:0] LAST_BUCKET = FLOW_BUCKET_W'(FLOW_BUCKETS - 1);
 
   typedef logic [FLOW_BUCKET_W-1:0] bucket_t;
@@ -273,9 +275,27 @@ module hep_flow_table_engine
   assign result_stale = cmd_stale;
   assign flush_done = (state_q == ENG_FLUSH) && (regs_engine_cmd_count == '0);
 
-  logic sweep_start;
-  logic sweep_advance;
-  logic sweep_needed;
+  logic                     sweep_start;
+  logic                     sweep_advance;
+  logic                     sweep_needed;
+  logic                     sweep_turn;
+
+  // After each command the sweep takes SWEEP_BURST buckets ahead of the
+  // commands waiting, so that a steady stream of commands cannot hold a
+  // pass open, and a pass ends within its stated bound.
+  logic [SWEEP_BURST_W-1:0] sweep_owed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_owed_q <= '0;
+    end else if ((state_q == ENG_IDLE) && !sweep_turn && regs_engine_cmd_valid) begin
+      sweep_owed_q <= SWEEP_BURST_W'(SWEEP_BURST);
+    end else if (sweep_advance && (sweep_owed_q != '0)) begin
+      sweep_owed_q <= sweep_owed_q - 1'b1;
+    end
+  end
+
+  assign sweep_turn = sweep_active_q && (!regs_engine_cmd_valid || (sweep_owed_q != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -295,13 +315,14 @@ module hep_flow_table_engine
     end else begin
       case (state_q)
         ENG_IDLE: begin
-          if (regs_engine_cmd_valid) begin
-            state_q      <= ENG_CHECK;
-            cmd_active_q <= 1'b1;
-          end else if (sweep_active_q) begin
+          if (sweep_turn) begin
             state_q <= ENG_READ;
             phase_q <= PHASE_SWEEP;
-          end else if (sweep_needed) begin
+          end else if (regs_engine_cmd_valid) begin
+            state_q      <= ENG_CHECK;
+            cmd_active_q <= 1'b1;
+          end
+          if (sweep_start) begin
             sweep_active_q <= 1'b1;
             sweep_bucket_q <= '0;
           end
@@ -440,8 +461,7 @@ module hep_flow_table_engine
     end
   end
 
-  assign sweep_start   = (state_q == ENG_IDLE) && !regs_engine_cmd_valid && !sweep_active_q &&
-                         sweep_needed && !flr;
+  assign sweep_start = (state_q == ENG_IDLE) && !sweep_active_q && sweep_needed && !flr;
   assign sweep_advance = !flr && (phase_q == PHASE_SWEEP) &&
                          (((state_q == ENG_EVAL) && !(|store_engine_stale_s5)) ||
                           ((state_q == ENG_WRITE) && store_engine_grant));
@@ -450,10 +470,11 @@ module hep_flow_table_engine
   // Command, path and access registers
   // ===========================================================================
 
-  assign engine_regs_cmd_pop = ((state_q == ENG_IDLE) && !flr) || (state_q == ENG_FLUSH);
+  assign engine_regs_cmd_pop = ((state_q == ENG_IDLE) && !flr && !sweep_turn) ||
+      (state_q == ENG_FLUSH);
 
   always_ff @(posedge clk) begin
-    if ((state_q == ENG_IDLE) && regs_engine_cmd_valid) begin
+    if ((state_q == ENG_IDLE) && !sweep_turn && regs_engine_cmd_valid) begin
       cmd_q <= regs_engine_cmd;
     end
 
@@ -466,7 +487,7 @@ module hep_flow_table_engine
       read_bucket_q <= {hash_bucket1, hash_bucket0};
     end
 
-    if ((state_q == ENG_IDLE) && sweep_active_q) begin
+    if ((state_q == ENG_IDLE) && sweep_turn) begin
       read_bucket_q <= {sweep_bucket_q, sweep_bucket_q};
     end
 
@@ -542,7 +563,10 @@ module hep_flow_table_engine
           end
         end
         PHASE_MOVE: begin
+          // A stale entry is dropped rather than copied, because its copy
+          // could land in a bucket that the sweep has already passed
           write_entry_q            <= store_engine_entry_s5;
+          write_entry_q.valid      <= !store_engine_stale_s5[capture_way_q];
           write_entry_q.alt_bucket <= move_bucket;
           write_bucket_q           <= {2{next_bucket}};
           write_mask_q             <= 8'(1) << {next_side, next_way};
@@ -621,6 +645,6 @@ module hep_flow_table_engine
   );
 
   assign func_gen    = gen_q;
-  assign engine_busy = cmd_active_q || regs_engine_cmd_valid || sweep_urgent;
+  assign engine_busy = cmd_active_q || regs_engine_cmd_valid || sweep_active_q || sweep_urgent;
 
 endmodule

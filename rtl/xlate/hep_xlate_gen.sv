@@ -17,7 +17,9 @@ module hep_xlate_gen
   input  logic                                    pipe_gen_sweep_end_s2,
   output logic       [NUM_FUNC-1:0][XL_GEN_W-1:0] gen_pipe_gen,
   output logic       [NUM_FUNC-1:0]               gen_pipe_raise_ok,
+  output logic       [NUM_FUNC-1:0]               gen_pipe_command_ok,
   output logic                                    gen_pipe_scrub_ready,
+  output logic                                    gen_pipe_scrub_due,
   output logic       [XL_SET_W-1:0]               gen_pipe_scrub_set,
   output logic       [NUM_FUNC-1:0]               gen_pipe_raised
 );
@@ -29,7 +31,13 @@ module hep_xlate_gen
   // Entries of function f carry generations in the cyclic interval from
   // low_q[f] to gen_q[f]. A sweep started when target_q was taken removes
   // every generation older than target_q, so a raise never wraps onto a
-  // generation that an entry may still carry.
+  // generation that an entry may still carry. Invalidation commands may use
+  // only the lower half of the interval, and the rest is kept for resets,
+  // which are too far apart to fill it within two sweep passes.
+  localparam logic [XL_GEN_W-1:0] COMMAND_SPAN = XL_GEN_W'(1) << (XL_GEN_W - 1);
+  localparam int SCRUB_WAIT_W = 3;
+  localparam logic [SCRUB_WAIT_W-1:0] SCRUB_WAIT_MAX = SCRUB_WAIT_W'(4);
+
   logic [NUM_FUNC-1:0][XL_GEN_W-1:0] gen_q;
   logic [NUM_FUNC-1:0][XL_GEN_W-1:0] low_q;
   logic [NUM_FUNC-1:0][XL_GEN_W-1:0] target_q;
@@ -43,7 +51,8 @@ module hep_xlate_gen
   always_comb begin
     sweep_needed = 1'b0;
     for (int f = 0; f < NUM_FUNC; f++) begin
-      gen_pipe_raise_ok[f] = (gen_q[f] + 1'b1) != low_q[f];
+      gen_pipe_raise_ok[f]   = (gen_q[f] + 1'b1) != low_q[f];
+      gen_pipe_command_ok[f] = (gen_q[f] - low_q[f]) < COMMAND_SPAN;
       if (low_q[f] != gen_q[f]) begin
         sweep_needed = 1'b1;
       end
@@ -102,7 +111,22 @@ module hep_xlate_gen
   end
 
   assign gen_pipe_scrub_ready = sweep_q && !sweep_issued_q;
-  assign gen_pipe_scrub_set   = scrub_set_q;
+
+  // Cycles that the next scrub has waited for S0
+  logic [SCRUB_WAIT_W-1:0] scrub_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q <= '0;
+    end else if (!gen_pipe_scrub_ready || pipe_gen_scrub_take) begin
+      scrub_wait_q <= '0;
+    end else if (scrub_wait_q != SCRUB_WAIT_MAX) begin
+      scrub_wait_q <= scrub_wait_q + 1'b1;
+    end
+  end
+
+  assign gen_pipe_scrub_due = gen_pipe_scrub_ready && (scrub_wait_q == SCRUB_WAIT_MAX);
+  assign gen_pipe_scrub_set = scrub_set_q;
 
   // ===========================================================================
   // Reset raises

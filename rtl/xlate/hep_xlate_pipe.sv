@@ -119,7 +119,9 @@ module hep_xlate_pipe
 
   logic [NUM_FUNC-1:0][XL_GEN_W-1:0] gen_q;
   logic [NUM_FUNC-1:0]               raise_ok;
+  logic [NUM_FUNC-1:0]               command_raise_ok;
   logic                              scrub_ready;
+  logic                              scrub_due;
   logic [XL_SET_W-1:0]               scrub_set_q;
   logic                              sweep_end;
   logic                              raise_s2;
@@ -138,7 +140,9 @@ module hep_xlate_pipe
     .pipe_gen_sweep_end_s2  (sweep_end),
     .gen_pipe_gen           (gen_q),
     .gen_pipe_raise_ok      (raise_ok),
+    .gen_pipe_command_ok    (command_raise_ok),
     .gen_pipe_scrub_ready   (scrub_ready),
+    .gen_pipe_scrub_due     (scrub_due),
     .gen_pipe_scrub_set     (scrub_set_q),
     .gen_pipe_raised        (pipe_raised)
   );
@@ -179,6 +183,7 @@ module hep_xlate_pipe
   // S2 are forwarded one cycle to the op behind them.
 
   logic                      s0_blocked;
+  logic                      s0_held;
   logic                      scrub_write_s2;
   logic                      s0_raise_busy;
   logic [    INFLIGHT_W-1:0] s0_inflight;
@@ -240,7 +245,7 @@ module hep_xlate_pipe
   assign scrub_boost = (raise_pending && !flag_of(
     raise_ok, raise_pick
   )) || (inval_pipe_valid && inval_raises && !flag_of(
-    raise_ok, inval_pipe_cmd.func
+    command_raise_ok, inval_pipe_cmd.func
   ));
 
   always_comb begin
@@ -261,22 +266,25 @@ module hep_xlate_pipe
     end
   end
 
-  assign take_fill = !s0_blocked && walk_pipe_fill_valid;
-  assign take_raise = !s0_blocked && !take_fill && raise_pending && flag_of(
+  // A scrub that has waited too long goes ahead of every other op, which
+  // bounds the sweep pass under any lookup load.
+  assign s0_held = s0_blocked || scrub_due;
+  assign take_fill = !s0_held && walk_pipe_fill_valid;
+  assign take_raise = !s0_held && !take_fill && raise_pending && flag_of(
     raise_ok, raise_pick
   ) && !s0_raise_busy;
-  assign take_inval = !s0_blocked && !take_fill && !take_raise && inval_pipe_valid &&
+  assign take_inval = !s0_held && !take_fill && !take_raise && inval_pipe_valid &&
       (!inval_raises || (flag_of(
-    raise_ok, inval_pipe_cmd.func
+    command_raise_ok, inval_pipe_cmd.func
   ) && !s0_raise_busy));
-  assign take_boost = !s0_blocked && !take_fill && !take_raise && !take_inval && scrub_boost &&
+  assign take_boost = !s0_held && !take_fill && !take_raise && !take_inval && scrub_boost &&
       scrub_ready;
-  assign take_replay = !s0_blocked && !take_fill && !take_raise && !take_inval && !take_boost &&
+  assign take_replay = !s0_held && !take_fill && !take_raise && !take_inval && !take_boost &&
       s0_replay_credit && walk_pipe_replay_valid;
-  assign take_client = !s0_blocked && !take_fill && !take_raise && !take_inval && !take_boost &&
+  assign take_client = !s0_held && !take_fill && !take_raise && !take_inval && !take_boost &&
       !take_replay && s0_credit && client_any;
-  assign take_scrub = take_boost || (!s0_blocked && !take_fill && !take_raise && !take_inval &&
-      !take_replay && !take_client && scrub_ready);
+  assign take_scrub = (!s0_blocked && scrub_due) || take_boost || (!s0_held && !take_fill &&
+      !take_raise && !take_inval && !take_replay && !take_client && scrub_ready);
 
   assign s0_issue = take_fill || take_raise || take_inval || take_replay || take_client ||
       take_scrub;

@@ -1,3 +1,4 @@
++incdir+dv/unit/flow_table
 rtl/hep_pkg.sv
 -f rtl/common/hep_common.f
 -f rtl/common/hep_common_sva.f

@@ -924,6 +924,8 @@ module tb_flow_table;
     lookups_settle();
   endtask
 
+  `include "tb_flow_table_protocol.svh"
+
   // Function resets, stale commands and generation reuse
   task automatic scenario_reset();
     flow_key_t           key;
@@ -993,8 +995,9 @@ module tb_flow_table;
     issue(3, FLOW_OP_DELETE, key, source.action());
     drain(3);
 
-    // Twenty resets of VF 5, each after new entries, with few lookups so
-    // that the sweep runs, then with many so that it must be urged
+    // Forty resets of VF 5, each after new entries, first with few lookups
+    // and then with a lookup offered every cycle. No raise may wait for the
+    // sweep, so every reset is acknowledged within a few cycles.
     for (int round = 0; round < 40; round++) begin
       lookup_percent = (round < 20) ? 30 : 100;
       for (int i = 0; i < 4; i++) begin
@@ -1005,13 +1008,13 @@ module tb_flow_table;
         round_keys.push_back(key);
       end
       drain(5);
-      function_reset(5, 200000);
+      function_reset(5, RESET_ACK_MAX);
       // Keys of the round that carried the generation value now current
       if (round >= 16) begin
         for (int i = 0; i < 4; i++) probe(round_keys[(round-16)*4+i], 8);
       end
     end
-    check(generation_stalls > 0, "the generation raise never waited for the sweep");
+    check(generation_stalls == 0, "a generation raise waited for the sweep");
     $display("generation raises that waited: %0d", generation_stalls);
 
     // PF FLR clears everything
@@ -1150,6 +1153,10 @@ module tb_flow_table;
       "results":  scenario_results();
       "reset":    scenario_reset();
       "rate":     scenario_rate();
+      "reset_burst": scenario_reset_burst();
+      "sweep_split": scenario_sweep_split();
+      "gen_at_write": scenario_gen_at_write();
+      "stale_move": scenario_stale_move();
       default:    check(1'b0, {"unknown scenario ", scenario});
     endcase
 
