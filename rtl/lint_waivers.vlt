@@ -43,9 +43,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'acl_cls_rsp_vali
 lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'parser*_cls_key'*"
 
 // FIFOs sized by credit: push readiness and fill are read only by the bound checker
-lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'issue_push_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'cmd_push_ready'"
-lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'finish_count'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_issue.sv" -match "*'issue_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_issue.sv" -match "*'cmd_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_finish.sv" -match "*'finish_count'"
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_read.sv" -match "*'beat_push_ready'"
 
 // Page size is not needed because bytes_to_end already bounds the page

@@ -181,10 +181,10 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .mmio_reg_req             (mmio_reg_req),
   .reg_mmio_rsp_valid       (reg_mmio_rsp_valid),
   .sched_valid_s2           (sched_valid_s2),
-  .issue_push_ready         (issue_push_ready),
-  .cmd_push_ready           (cmd_push_ready),
-  .finish_push              (finish_push),
-  .finish_push_ready        (finish_push_ready)
+  .issue_push_ready         (u_issue.issue_push_ready),
+  .cmd_push_ready           (u_issue.cmd_push_ready),
+  .finish_push              (u_finish.finish_push),
+  .finish_push_ready        (u_finish.finish_push_ready)
 );
 
 `endif

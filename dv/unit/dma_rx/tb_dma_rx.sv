@@ -926,11 +926,13 @@ module tb_dma_rx;
     check(writes.size() == 0, "writes left without payload");
     if (writes.size() != 0) begin
       $display("stuck: engine active %b wait %b ctx %0d block %0d beat %0d left %0d pending %b",
-               dut.u_read.engine_active_q, dut.u_read.engine_wait_next_q, dut.u_read.engine_ctx_q,
-               dut.u_read.engine_block_q, dut.u_read.engine_beat_q, dut.u_read.engine_reads_left_q,
-               dut.u_read.resume_pending_q);
-      $display("stuck: cmd valid %b ctx %0d beats %0d ahead %0d", dut.u_read.cmd_valid,
-               dut.u_read.cmd_ctx, dut.u_read.beat_count, dut.u_read.accepted_ahead_q);
+               dut.u_issue.u_read.engine_active_q, dut.u_issue.u_read.engine_wait_next_q,
+               dut.u_issue.u_read.engine_ctx_q, dut.u_issue.u_read.engine_block_q,
+               dut.u_issue.u_read.engine_beat_q, dut.u_issue.u_read.engine_reads_left_q,
+               dut.u_issue.u_read.resume_pending_q);
+      $display("stuck: cmd valid %b ctx %0d beats %0d ahead %0d", dut.u_issue.u_read.cmd_valid,
+               dut.u_issue.u_read.cmd_ctx, dut.u_issue.u_read.beat_count,
+               dut.u_issue.u_read.accepted_ahead_q);
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
