@@ -57,7 +57,18 @@ module hep_xlate_checker
   input logic                              done_match,
   input logic                              record_valid,
   input logic                              record_ready,
-  input logic           [XL_PIN_SLOTS-1:0] record_snapshot
+  input logic           [XL_PIN_SLOTS-1:0] record_snapshot,
+  input logic                              lookup_hit_s2,
+  input logic           [      FUNC_W-1:0] lookup_func_s2,
+  input logic           [    XL_SET_W-1:0] lookup_set_s2,
+  input logic           [    XL_WAY_W-1:0] lookup_way_s2,
+  input logic           [     XL_WAYS-1:0] kill_ways_s2,
+  input logic           [    XL_SET_W-1:0] kill_set_s2,
+  input logic                              raise_s2,
+  input logic           [      FUNC_W-1:0] raise_func_s2,
+  input logic           [    NUM_FUNC-1:0] raise_ok,
+  input logic           [    NUM_FUNC-1:0] raised,
+  input logic                              sweep_active
 );
 
   localparam int PIN_COUNT_MAX = (1 << XL_PIN_COUNT_W) - 1;
@@ -263,6 +274,62 @@ module hep_xlate_checker
   )) == '0);
 
   // ===========================================================================
+  // Kills and generations
+  // ===========================================================================
+
+  // Rule X2: a lookup deciding in the cycle after a kill or a raise read the
+  // IOTLB before it, so it must not hit what that kill or raise removed
+  logic [ XL_WAYS-1:0] kill_ways_q;
+  logic [XL_SET_W-1:0] kill_set_q;
+  logic                raise_q;
+  logic [  FUNC_W-1:0] raise_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_ways_q <= '0;
+      raise_q     <= 1'b0;
+    end else begin
+      kill_ways_q <= kill_ways_s2;
+      raise_q     <= raise_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    kill_set_q   <= kill_set_s2;
+    raise_func_q <= raise_func_s2;
+  end
+
+  a_lookup_sees_kill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_hit_s2 |-> !(kill_ways_q[lookup_way_s2] && (kill_set_q == lookup_set_s2)));
+
+  a_lookup_sees_raise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_hit_s2 |-> !(raise_q && (raise_func_q == lookup_func_s2)));
+
+  // A function reset never waits for the scrub
+  a_raise_never_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (cfg_func_ctrl.reset_req & ~raised & ~raise_ok) == '0);
+
+  // Longest scrub pass, from the specification, section Pinning and
+  // invalidation
+  localparam int SWEEP_PASS_MAX = 1800;
+
+  int unsigned sweep_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_cycles_q <= 0;
+    end else begin
+      sweep_cycles_q <= sweep_active ? sweep_cycles_q + 1 : 0;
+    end
+  end
+
+  a_sweep_pass_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_cycles_q <= SWEEP_PASS_MAX);
+
+  // ===========================================================================
   // Register reads
   // ===========================================================================
 
@@ -326,7 +393,18 @@ bind hep_xlate hep_xlate_checker u_checker (
   .done_match                (u_walk.done_match),
   .record_valid              (u_inval.inval_record_valid),
   .record_ready              (u_inval.inval_record_ready),
-  .record_snapshot           (u_inval.snap_q[u_inval.record_id_q])
+  .record_snapshot           (u_inval.snap_q[u_inval.record_id_q]),
+  .lookup_hit_s2             (u_pipe.s2_lookup && u_pipe.s2_hit),
+  .lookup_func_s2            (u_pipe.s2_q.req.func),
+  .lookup_set_s2             (u_pipe.s2_q.set),
+  .lookup_way_s2             (u_pipe.s2_hit_way),
+  .kill_ways_s2              (u_pipe.kill_ways),
+  .kill_set_s2               (u_pipe.s2_q.set),
+  .raise_s2                  (u_pipe.raise_s2),
+  .raise_func_s2             (u_pipe.s2_q.req.func),
+  .raise_ok                  (u_pipe.raise_ok),
+  .raised                    (u_pipe.pipe_raised),
+  .sweep_active              (u_pipe.u_gen.sweep_q)
 );
 
 `endif

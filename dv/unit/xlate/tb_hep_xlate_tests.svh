@@ -576,6 +576,8 @@ task automatic test_random();
   join
 endtask
 
+`include "tb_hep_xlate_protocol.svh"
+
 task automatic run_test(string name);
   case (name)
     "sizes":      test_sizes();
@@ -594,6 +596,11 @@ task automatic run_test(string name);
     "gen_wrap":   test_gen_wrap();
     "queue_full": test_queue_full();
     "random":     test_random();
+    "reset_burst": test_reset_burst();
+    "late_read":  test_late_read();
+    "publish_race": test_publish_race();
+    "walk_starve": test_walk_starve();
+    "timeout_tag": test_timeout_tag();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,339 @@
+// =============================================================================
+// tb_hep_xlate_protocol.svh : resets and protocol rule scenarios
+// =============================================================================
+
+// Acknowledge bounds of a function reset in this unit. A raise that waited
+// for the scrub would take up to a sweep pass, so these show that none did.
+localparam int VF_RESET_ACK_MAX = 32;
+localparam int PF_RESET_ACK_MAX = 400;
+
+// Longest scrub pass under any lookup load, from the specification, section
+// Pinning and invalidation
+localparam int SWEEP_PASS_MAX = 1800;
+
+longint sweep_run;
+longint sweep_run_max;
+int     sweep_passes;
+bit     background_on;
+
+always @(posedge clk) begin
+  if (!rst_n || !dut.u_pipe.u_gen.sweep_q) begin
+    if (rst_n && sweep_run != 0) sweep_passes++;
+    sweep_run <= 0;
+  end else begin
+    sweep_run <= sweep_run + 1;
+    if (sweep_run + 1 > sweep_run_max) sweep_run_max <= sweep_run + 1;
+  end
+end
+
+// Lookups of functions 2 to 4 offered by every client while background_on
+task automatic background_lookups();
+  while (background_on) begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      if (queue_of[c].size() < 4) begin
+        lookup_item item;
+        int         func;
+        func = 2 + $urandom_range(2);
+        item = make(c, func, random_in_page(func), $urandom_range(1), $urandom_range(9) != 0,
+                    $urandom_range(12));
+        issue(item);
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Runs the four reset steps for a set of functions and returns the cycles
+// from the reset request to its acknowledge
+task automatic reset_funcs(logic [NUM_FUNC-1:0] funcs, output int took);
+  int waited;
+  cfg_func_ctrl.quiesce_req |= funcs;
+  waited = 0;
+  while (((quiesce_ack & funcs) != funcs) && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true((quiesce_ack & funcs) == funcs, "quiesce acknowledged");
+  cfg_func_ctrl.quiesced |= funcs;
+  waited = 0;
+  while (waited < 5000) begin
+    bit busy;
+    busy = 1'b0;
+    foreach (tag_state[t]) if (tag_state[t] != TAG_FREE && funcs[tag_func[t]]) busy = 1'b1;
+    if (!busy) break;
+    @(posedge clk);
+    waited++;
+  end
+  cfg_func_ctrl.reset_req |= funcs;
+  took = 0;
+  while (((reset_ack & funcs) != funcs) && took < 2048) begin
+    @(posedge clk);
+    took++;
+  end
+  expect_true((reset_ack & funcs) == funcs, "reset acknowledged within 2048 cycles");
+  cfg_func_ctrl.quiesce_req &= ~funcs;
+  cfg_func_ctrl.quiesced &= ~funcs;
+  cfg_func_ctrl.reset_req &= ~funcs;
+  @(posedge clk);
+endtask
+
+// Maps the 4 KB pages of function 1 to a new place, as a host may after a
+// reset of the function, so that an entry that survived would translate to
+// the old place
+task automatic remap_func1(int round);
+  for (int k = 0; k < 24; k++) begin
+    host.map(1, 64'h0000_0000_0010_0000 + 64'(k) * SIZE_4K * 7, 1,
+             PHYS_BASE + 64'h100_0000 * (round + 1) + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+endtask
+
+// ===========================================================================
+// Back-to-back resets of one function and two PF resets
+// ===========================================================================
+
+task automatic test_reset_burst();
+  int         took;
+  int         took_max;
+  lookup_item item;
+  build_tables();
+  background_on = 1'b1;
+  fork
+    background_lookups();
+  join_none
+
+  // 100 resets of VF 1 under lookups of the other functions. After each
+  // reset its pages move, and lookups of VF 1 must find the new place.
+  took_max = 0;
+  for (int round = 0; round < 100; round++) begin
+    reset_funcs(NUM_FUNC'(1) << 1, took);
+    if (took > took_max) took_max = took;
+    expect_true(took <= VF_RESET_ACK_MAX, $sformatf(
+                "reset %0d of VF 1 acknowledged after %0d cycles", round, took));
+    remap_func1(round);
+    if (round % 4 == 0) begin
+      for (int k = 0; k < 3; k++) begin
+        lookup($urandom_range(NUM_XL_CLIENTS - 1), 1,
+               64'h0000_0000_0010_0000 + 64'($urandom_range(23)) * SIZE_4K * 7 + 64'h88, 1'b1,
+               item);
+      end
+    end
+  end
+  $display("100 resets of VF 1: slowest acknowledge %0d cycles", took_max);
+
+  // Two PF resets in a row
+  background_on = 1'b0;
+  settle();
+  reset_funcs('1, took);
+  expect_true(took <= PF_RESET_ACK_MAX, $sformatf("first PF reset took %0d cycles", took));
+  reset_funcs('1, took);
+  expect_true(took <= PF_RESET_ACK_MAX, $sformatf("second PF reset took %0d cycles", took));
+
+  // Settings are cleared. New tables of VF 1 give new translations.
+  setup_func(1, 3);
+  host.map(1, 64'h7000, 1, PHYS_BASE + 64'h9_9000, 1'b1, 1'b1);
+  lookup(0, 1, 64'h7010, 1'b0, item);
+  expect_true(item.rsp.status == XL_OK && item.rsp.phys_addr == PHYS_BASE + 64'h9_9010,
+              "translation after two PF resets");
+  wait_cycles(2 * SWEEP_PASS_MAX);
+  $display("%0d scrub passes, longest %0d cycles", sweep_passes, sweep_run_max);
+  expect_true(sweep_passes > 0, "no scrub pass measured");
+  expect_true(sweep_run_max <= SWEEP_PASS_MAX, $sformatf(
+              "scrub pass of %0d cycles, bound %0d", sweep_run_max, SWEEP_PASS_MAX));
+endtask
+
+// ===========================================================================
+// Read issued under a pin after the snapshot (rules X3, X4)
+// ===========================================================================
+
+// A TX context holds its pin while a read issued after the command took
+// effect is still in flight. The record waits for the release that follows
+// the read's last completion.
+task automatic test_late_read();
+  lookup_item        item;
+  lookup_item        again;
+  bit         [31:0] cookie;
+  longint            at;
+  longint            released_at;
+  setup_func(2, 2);
+  host.map(2, 64'h3000, 1, PHYS_BASE, 1'b1, 1'b1);
+  for (int n = 0; n < 4; n++) begin
+    item                = make(XL_CLIENT_DMA_TX, 2, 64'h3100, 1'b0, 1'b1);
+    item.manual_release = 1'b1;
+    issue(item);
+    wait_done(item);
+    expect_true(item.rsp.status == XL_OK, "TX pin taken");
+    host.map(2, 64'h3000, 1, PHYS_BASE + 64'h10_0000 * (n + 1), 1'b1, 1'b1);
+    invalidate(2, 0, 64'h3000, 0, cookie);
+    // The read goes out after the snapshot and completes 300 to 600 cycles
+    // later, and only then is the pin released
+    wait_cycles(50 + 100 * n);
+    expect_true(record_index(cookie) < 0, "record before the read under the pin completed");
+    wait_cycles(300);
+    expect_true(record_index(cookie) < 0, "record while the read under the pin is in flight");
+    released_at = cycle;
+    release_pin(item);
+    wait_record(cookie, INVAL_LIMIT + 50, at);
+    expect_true(at > released_at && at - released_at <= INVAL_LIMIT,
+                "record within its bound after the release");
+    lookup(XL_CLIENT_DMA_TX, 2, 64'h3100, 1'b0, again);
+    expect_true(again.rsp.phys_addr == PHYS_BASE + 64'h10_0000 * (n + 1) + 64'h100,
+                "new mapping after the record");
+  end
+endtask
+
+// ===========================================================================
+// Pin published with its hit (rule X1) and kill seen by the next lookup (X2)
+// ===========================================================================
+
+// A pinning lookup and a page command on the same page are sent at offsets
+// from 8 cycles before to 8 after each other. A lookup that got the old
+// translation holds a pin that the record must wait for, and a lookup that
+// entered the pipeline after the command must get the new one.
+longint inval_s0_cycle;
+longint client_s0_cycle[NUM_XL_CLIENTS][NUM_CTX];
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_pipe.take_inval) inval_s0_cycle <= cycle;
+  for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+    if (rst_n && dut.u_pipe.xlate_client_req_ready[c] && dut.u_pipe.client_xlate_req_valid[c]) begin
+      client_s0_cycle[c][dut.u_pipe.client_xlate_req[c].ctx] <= cycle;
+    end
+  end
+end
+
+task automatic test_publish_race();
+  bit [63:0] old_phys;
+  bit [63:0] new_phys;
+  bit [63:0] page;
+  int        old_seen;
+  int        behind_seen;
+  setup_func(3, 1);
+  old_seen    = 0;
+  behind_seen = 0;
+  for (int offset = -8; offset <= 8; offset++) begin
+    lookup_item        warm;
+    lookup_item        racer     [NUM_XL_CLIENTS];
+    longint            entered   [NUM_XL_CLIENTS];
+    bit         [31:0] cookie;
+    longint            at;
+    longint            last_release;
+    old_phys = PHYS_BASE + 64'h1000 * 64'(offset + 16);
+    new_phys = PHYS_BASE + 64'h80_0000 + 64'h1000 * 64'(offset + 16);
+    page     = 64'h1_0000 + 64'h1000 * 64'(offset + 8);
+    host.map(3, page, 1, old_phys, 1'b1, 1'b1);
+    lookup(0, 3, page, 1'b0, warm);
+    host.map(3, page, 1, new_phys, 1'b1, 1'b1);
+    inval_s0_cycle = -1;
+    fork
+      begin
+        if (offset > 0) wait_cycles(offset);
+        invalidate(3, 0, page, 0, cookie);
+      end
+      begin
+        // INV_RECORD is the fourth register write, about eight cycles on
+        if (offset < 0) wait_cycles(-offset);
+        wait_cycles(8);
+        for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+          racer[c]                = make(c, 3, page + 64'h40, 1'b1, 1'b1);
+          racer[c].manual_release = 1'b1;
+          racer[c].check          = 1'b0;
+          issue(racer[c]);
+        end
+      end
+    join
+    foreach (racer[c]) wait_done(racer[c]);
+    wait_cycles(120);
+    last_release = cycle;
+    foreach (racer[c]) begin
+      entered[c] = client_s0_cycle[c][racer[c].rsp.ctx];
+      expect_true(racer[c].rsp.status == XL_OK, $sformatf(
+                  "offset %0d: racing lookup status %s", offset, racer[c].rsp.status.name()));
+      expect_true((racer[c].rsp.phys_addr == old_phys + 64'h40) ||
+                  (racer[c].rsp.phys_addr == new_phys + 64'h40), "racing lookup address");
+      if ((inval_s0_cycle >= 0) && (entered[c] > inval_s0_cycle)) begin
+        behind_seen++;
+        expect_true(racer[c].rsp.phys_addr == new_phys + 64'h40, $sformatf(
+                    "offset %0d: lookup behind the command hit the killed entry", offset));
+      end
+      if (racer[c].rsp.phys_addr == old_phys + 64'h40) begin
+        old_seen++;
+        expect_true(record_index(cookie) < 0, $sformatf(
+                    "offset %0d: record while an old translation is pinned", offset));
+      end
+      release_pin(racer[c]);
+      wait_cycles(3);
+    end
+    wait_record(cookie, INVAL_LIMIT + 50, at);
+  end
+  $display("%0d racing lookups got the old translation, %0d entered behind the command", old_seen,
+           behind_seen);
+  expect_true(old_seen > 0 && behind_seen > 0, "the race window was not reached from both sides");
+endtask
+
+// ===========================================================================
+// Walk kept against commands on other pages (rule X6)
+// ===========================================================================
+
+// P0 and P1 share a 2 MB page. While the walk for P1 waits on a slow host,
+// single-page commands on P0 arrive every 30 cycles. The walk must not be
+// restarted and must finish in about one read time.
+task automatic test_walk_starve();
+  lookup_item        item;
+  bit         [31:0] cookie;
+  longint            start;
+  bit         [63:0] p0;
+  bit         [63:0] p1;
+  latency_min     = 800;
+  latency_max     = 900;
+  sample_at_issue = 1'b1;
+  setup_func(4, 2);
+  p0 = 64'h0040_0000;
+  p1 = 64'h0040_7000;
+  host.map(4, p0, 1, PHYS_BASE + 64'h1_0000, 1'b1, 1'b1);
+  host.map(4, p1, 1, PHYS_BASE + 64'h2_0000, 1'b1, 1'b1);
+  for (int n = 0; n < 3; n++) begin
+    int reads_before;
+    reads_before = reads_of_addr.exists(leaf_addr(4, p1, 1)) ? reads_of_addr[leaf_addr(4, p1, 1)] : 0;
+    start = cycle;
+    item  = make(n % NUM_XL_CLIENTS, 4, p1 + 64'h20, 1'b0, 1'b1);
+    issue(item);
+    while (!item.done) begin
+      wait_cycles(30);
+      if (!item.done) invalidate(4, 0, p0, 0, cookie);
+    end
+    expect_true(reads_of_addr[leaf_addr(4, p1, 1)] == reads_before + 1,
+                "walk restarted by a command on another page");
+    expect_true(cycle - start < 3 * latency_max + 400, "walk starved by commands on another page");
+    // Flush P1 so that the next round walks again
+    invalidate(4, 0, p1, 0, cookie);
+    settle();
+  end
+endtask
+
+// ===========================================================================
+// Timed-out walk read and its tag (rule X9)
+// ===========================================================================
+
+// A walk read times out and gives a table read error. Its tag comes back to
+// the pool and serves the next walk, which must get its own data.
+task automatic test_timeout_tag();
+  lookup_item item;
+  bit [63:0]  addr;
+  setup_func(2, 1);
+  host.map(2, 64'h4000, 1, PHYS_BASE + 64'h4000, 1'b1, 1'b1);
+  host.map(2, 64'h5000, 1, PHYS_BASE + 64'h5000, 1'b1, 1'b1);
+  addr               = leaf_addr(2, 64'h4000, 1);
+  inject[addr]      = RD_TIMEOUT;
+  inject_once[addr] = 1'b1;
+  item              = make(0, 2, 64'h4010, 1'b0, 1'b1);
+  item.check        = 1'b0;
+  issue(item);
+  wait_done(item);
+  expect_true(item.rsp.status == XL_READ_ERROR, "timed-out walk read is a table read error");
+  for (int n = 0; n < 8; n++) begin
+    lookup(n % NUM_XL_CLIENTS, 2, (n % 2) ? 64'h5018 : 64'h4018, 1'b0, item);
+    expect_true(item.rsp.status == XL_OK, "walk after a timed-out read");
+    expect_true(item.rsp.phys_addr == PHYS_BASE + ((n % 2) ? 64'h5018 : 64'h4018),
+                "walk after a timed-out read got its own data");
+  end
+endtask
