@@ -337,3 +337,46 @@ task automatic test_timeout_tag();
                 "walk after a timed-out read got its own data");
   end
 endtask
+
+// ===========================================================================
+// Walk overtaken by a command on another page of its large page (rule X6)
+// ===========================================================================
+
+// P0 and P1 lie in one 2 MB page and hash to one IOTLB set. The walk for P1
+// reads the 2 MB leaf, then the host splits the page to move P0 and
+// invalidates P0 before the walk completes. The walk may fill only a 4 KB
+// entry for P1, so that P0 walks again and finds its new place.
+task automatic test_uncovered_fill();
+  lookup_item        item;
+  lookup_item        check_p0;
+  bit         [31:0] cookie;
+  longint            at;
+  bit         [63:0] region;
+  bit         [63:0] p0;
+  bit         [63:0] p1;
+  latency_min     = 600;
+  latency_max     = 700;
+  sample_at_issue = 1'b1;
+  setup_func(2, 2);
+  for (int n = 0; n < 3; n++) begin
+    region = 64'h0080_0000 + 64'(n) * SIZE_2M;
+    p0     = region;
+    p1     = region + 64'h10_1000;
+    expect_true(hep_xlate_pkg::set_hash(2, p0[38:12]) == hep_xlate_pkg::set_hash(2, p1[38:12]),
+                "P0 and P1 share a set");
+    host.map(2, region, 2, PHYS_BASE + 64'(n) * SIZE_2M, 1'b1, 1'b1);
+    item = make(n % NUM_XL_CLIENTS, 2, p1 + 64'h30, 1'b0, 1'b1);
+    issue(item);
+    wait_cycles(150);
+    expect_true(!item.done, "walk of P1 still reading");
+    host.map(2, p0, 1, PHYS_BASE + 64'h40_0000 + 64'(n) * SIZE_4K, 1'b1, 1'b1);
+    invalidate(2, 0, p0, 0, cookie);
+    wait_done(item);
+    expect_true(item.rsp.status == XL_OK && item.rsp.page_size == PAGE_4K,
+                "overtaken walk fills a 4 KB entry");
+    wait_record(cookie, 4 * latency_max, at);
+    lookup((n + 1) % NUM_XL_CLIENTS, 2, p0 + 64'h30, 1'b0, check_p0);
+    expect_true(check_p0.rsp.phys_addr == PHYS_BASE + 64'h40_0030 + 64'(n) * SIZE_4K,
+                "P0 finds its new place after the record");
+  end
+endtask

@@ -601,6 +601,7 @@ task automatic run_test(string name);
     "publish_race": test_publish_race();
     "walk_starve": test_walk_starve();
     "timeout_tag": test_timeout_tag();
+    "uncovered_fill": test_uncovered_fill();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
