@@ -69,7 +69,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"
 lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr.sv" -match "*'count_o'*"
 
 // The group slot of a ring index is bits 5:3, taken from whole indices
-lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_ring.sv" -match "*'index'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_pkg.sv" -match "*'index'*"
 
 // Stage records carry every field to the last stage, which reads only some
 lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_data.sv" -match "*'stage4_q'*"

@@ -1,6 +1,8 @@
 rtl/dma/hep_queue_mgr_pkg.sv
 rtl/dma/hep_queue_mgr_pick.sv
 rtl/dma/hep_queue_mgr_regs.sv
+rtl/dma/hep_queue_mgr_select.sv
+rtl/dma/hep_queue_mgr_stage.sv
 rtl/dma/hep_queue_mgr_ring.sv
 rtl/dma/hep_queue_mgr_data.sv
 rtl/dma/hep_queue_mgr_handout.sv

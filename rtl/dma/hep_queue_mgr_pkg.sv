@@ -140,6 +140,41 @@ package hep_queue_mgr_pkg;
     logic [RING_INDEX_W-1:0] wake_start;
   } stage_t;
 
+  // State of the ring that the ring stage works on
+  localparam int RING_COUNT_W = 4;
+
+  typedef struct packed {
+    logic                       enable;
+    logic                       error;
+    logic                       irq_enable;
+    logic                       drain;
+    logic                       blocked;
+    logic                       base_low_set;
+    logic                       base_high_set;
+    logic                       wb_busy;
+    logic                       wb_expired;
+    logic                       idle_hold;
+    logic [FUNC_W-1:0]          owner;
+    logic [VECTOR_W-1:0]        vector;
+    logic [3:0]                 size_log;
+    logic [RING_INDEX_W-1:0]    tail;
+    logic [RING_INDEX_W-1:0]    fetch;
+    logic [RING_INDEX_W-1:0]    ready;
+    logic [RING_INDEX_W-1:0]    handout;
+    logic [RING_INDEX_W-1:0]    head;
+    logic [CHUNKS_PER_RING-1:0] chunk_valid;
+    logic [RING_COUNT_W-1:0]    chunk_count;
+    logic [RING_COUNT_W-1:0]    read_count;
+  } ring_view_t;
+
+  function automatic logic [RING_INDEX_W-1:0] size_mask(logic [3:0] size_log);
+    return RING_INDEX_W'((13'd1 << size_log) - 13'd1);
+  endfunction
+
+  function automatic logic [WSLOT_W-1:0] wslot(logic [RING_INDEX_W-1:0] index);
+    return index[WSLOT_W+SLOT_W-1:SLOT_W];
+  endfunction
+
   typedef struct packed {
     logic [READ_SLOT_W-1:0]  slot;
     logic [RING_W-1:0]       ring;

@@ -64,15 +64,16 @@ module hep_queue_mgr_prefetch
   always_comb begin
     incoming_valid = '0;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      logic [    IOVA_W-1:0] first;
-      logic [          15:0] span;
-      logic [PAGE_SHIFT+1:0] last_low;
+      logic [IOVA_W-1:0] first;
+      logic [      15:0] span;
+      logic [       1:0] last_page_low;
       first = fill_entry[lane][DESC_ENTRY_W-1:16];
       span = fill_entry[lane][15:0] > SPAN_MAX ? SPAN_MAX : fill_entry[lane][15:0];
-      last_low = first[PAGE_SHIFT+1:0] + (PAGE_SHIFT + 2)'(span) - (PAGE_SHIFT + 2)'(span != '0);
+      last_page_low = 2'((first[PAGE_SHIFT+1:0] + (PAGE_SHIFT + 2)'(span)
+                          - (PAGE_SHIFT + 2)'(span != '0)) >> PAGE_SHIFT);
       incoming[lane].func = fill_func;
       incoming[lane].iova = first;
-      incoming[lane].last_page = last_low[PAGE_SHIFT+:2] - first[PAGE_SHIFT+:2];
+      incoming[lane].last_page = last_page_low - first[PAGE_SHIFT+:2];
       incoming_valid[lane] = fill_valid && fill_lanes[lane] && fill_prefetch;
     end
   end
