@@ -191,6 +191,47 @@ Step 4 completes within 2,048 cycles after step 3 ends. Frames classified to a
 function that is disabled or in reset are dropped under the reason VF
 disabled.
 
+In step 4 the translation unit and the flow table retire the function's
+entries by raising its generation, which takes a few cycles. A background
+sweep in each clears entries of old generations, and a generation value is
+reused only after a full sweep pass has cleared it. The generations are wide
+enough that no series of resets of one function, however short, can need a
+value that the sweep has not yet cleared, so step 4 never waits for a sweep.
+The calculation is given in the table below. Two raises of one function are
+at least 4 cycles apart, because a reset request stays high until the unit's
+registered acknowledge and then falls for at least one cycle. Entries of a
+function carry at most the generations raised within two sweep passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Item
+     - IOTLB
+     - Flow table
+   * - Shortest reset of one function
+     - 4 cycles
+     - 4 cycles
+   * - Sweep pass under any lookup and command load
+     - 1,800 cycles
+     - 49,152 cycles
+   * - Raises of one function within two passes
+     - 901
+     - 24,577
+   * - Generation width
+     - 11 bits
+     - 15 bits
+   * - Values available to resets
+     - 1,022 (range commands may use the other 1,024)
+     - 32,767
+
+The IOTLB pass is 256 sets at 7 cycles each, because a scrub that has waited
+4 cycles goes ahead of every other lookup-pipeline operation and then waits
+at most 2 cycles behind an IOTLB write. The flow-table pass is 2,048 buckets
+at 8 cycles each (a read and a clear in two engine slots, one slot in every
+4 cycles under full lookup load), with one command of at most 128 cycles
+between each 8 buckets.
+
 The table below lists each reset and its effect.
 
 .. list-table::
@@ -904,8 +945,13 @@ cycles after the last such transfer finishes. After the record is written, no
 TLP issues under an invalidated translation and no completion data of such a
 translation is used. A single-page command also removes every cached large leaf
 and table entry of the function that covers the page. A range or
-whole-function command invalidates every translation of the function. A walk
-in flight is restarted only if its page lies in the command's range.
+whole-function command invalidates every translation of the function by
+raising its generation. Such commands of one function may take at most 1,024
+generation values that the scrub has not yet cleared, and the rest are kept
+for function resets (section Resets). A command that finds its share taken
+waits for the scrub, which can happen only when one function queues range or
+whole-function commands faster than one every 3.5 cycles. A walk in flight is
+restarted only if its page lies in the command's range.
 
 Protocol rules
 --------------
@@ -917,6 +963,8 @@ reference model follow them.
 
 * A pinning hit publishes its pin in the same cycle as it decides the hit, and
   an invalidation's snapshot waits for the lookups ahead of it.
+* A lookup that enters the pipeline after an invalidation sees that
+  invalidation's kill or generation raise, however closely it follows.
 * Overlap with a command's range is computed on the page and size of the pin,
   so a 2 MB pin overlaps every 4 KB page of its 2 MB.
 * A read transfer keeps its pin from before egress accepts its first read
@@ -931,6 +979,9 @@ reference model follow them.
 * Walk reads carry the requester ID of the function whose translation they
   serve. During a function's quiesce its lookups get no pin and its walks are
   aborted, and their results are dropped when their reads end.
+* A walk read that times out ends its walk with a table read error. A
+  completion that arrives for it later is discarded by the completion tracker,
+  so it never reaches a later walk that holds the same tag.
 * A flow lookup reads every way of both buckets in one cycle, in which the
   maintenance engine accesses no way. The engine takes every fourth cycle
   after three in which it waited.
@@ -940,7 +991,8 @@ reference model follow them.
 * An entry takes the generation stamped on its command when the command was
   accepted. Entries of old generations count as occupied until the sweep
   clears them, and no engine write meets a bucket between the sweep's read
-  and clear of it. A generation value is reused only after a full sweep pass.
+  and clear of it. A generation value is reused only after a full sweep pass,
+  and a function reset never waits for one (section Resets).
 
 Classification
 ==============
@@ -1079,11 +1131,16 @@ An ``FC_GO`` write with operation 2 or 3 queues nothing. An action of kind 3
 drops the frame as kind 2 does. A result that finds the
 function's result FIFO full is dropped. A command is stamped with its
 function's flow generation when the FIFO accepts it, and is discarded without
-a result if the function has been reset before it executes.
+a result if the function has been reset before it executes. A command whose
+function is reset while it executes gives no result, and an entry that it
+writes carries its stamp and never matches.
 
 A lookup that overlaps an insert, move or delete of its key returns the old or
 the new entry, and a key present throughout is always found. Entries of an old
-generation never match and are cleared by a background sweep.
+generation never match and are cleared by a background sweep. While a sweep
+pass runs, the engine clears 8 buckets after each command before it starts
+the next, so a command can start up to 64 cycles later than it would
+otherwise.
 
 The buckets of a key are found from a CRC-32 (polynomial 04C11DB7h, initial
 value FFFFFFFFh, no reflection, no final inversion) over the 304-bit key record

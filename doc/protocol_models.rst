@@ -379,6 +379,51 @@ generation.
 4. A second function reset raises the generation back to 0. The stale copy
    is now a current entry of a key that the new owner never inserted.
 
+4.10 Tests of the counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each counterexample has a directed test in the unit testbench of the
+translation unit or of the flow table, with expected values taken from the
+specification. Three also have an assertion in the unit's bound checker, which
+runs in every test that instantiates the unit. The table below lists them.
+
+=====  =========================================  ========================  =====================
+Case   Counterexample                             Test                      Assertion
+=====  =========================================  ========================  =====================
+4.1    Late read completion                       ``xlate_inval_pin``
+4.2    Read issued after the snapshot             ``xlate_late_read``
+4.3    Walk-cache refill                          ``xlate_dr05``
+4.4    Uncovered walk fills a 2 MB entry          ``xlate_uncovered_fill``
+4.5    Pin published after the hit                ``xlate_publish_race``
+4.6    Walk restarted by commands on other pages  ``xlate_walk_starve``
+4.7    Sweep clear split by a command             ``flow_sweep_split``      ``a_sweep_not_split``
+4.8    Entry generation taken at write            ``flow_gen_at_write``     ``a_entry_stamp``
+4.9    Stale entry moved behind the sweep         ``flow_stale_move``       ``a_move_current``
+=====  =========================================  ========================  =====================
+
+``flow_stale_move`` failed on the engine as first built, which copied stale
+entries in a move, and passes since moves drop them (rule F6). The rules of
+section 5 that the counterexamples do not reach on their own are checked as
+listed below.
+
+======  ==================================================================
+Rule    Test or assertion
+======  ==================================================================
+X2      ``a_lookup_sees_kill`` and ``a_lookup_sees_raise`` in the
+        translation checker, and ``xlate_publish_race``, where lookups
+        enter the pipeline on both sides of a page command
+X9      ``xlate_timeout_tag``: a timed-out walk read gives a table read
+        error and its tag serves the next walks with their own data. The
+        discard of a late completion belongs to the completion tracker and
+        is not tested here.
+F4      ``a_sweep_not_split`` in the flow-table checker
+F5      ``a_entry_stamp`` in the flow-table checker
+F6      ``a_move_current`` in the flow-table checker
+F7      ``flow_stale_move``: an insert into a closed bucket pair of stale
+        entries is refused as table full before the sweep reaches the pair,
+        and accepted after it
+======  ==================================================================
+
 5. Rules for the specification
 ------------------------------
 
