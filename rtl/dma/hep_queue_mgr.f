@@ -7,6 +7,7 @@ rtl/dma/hep_queue_mgr_ring.sv
 rtl/dma/hep_queue_mgr_data.sv
 rtl/dma/hep_queue_mgr_handout.sv
 rtl/dma/hep_queue_mgr_prefetch.sv
+rtl/dma/hep_queue_mgr_fill.sv
 rtl/dma/hep_queue_mgr_fetch.sv
 rtl/dma/hep_queue_mgr_wb.sv
 rtl/dma/hep_queue_mgr.sv

@@ -216,11 +216,6 @@ module hep_queue_mgr_fetch
     end
   end
 
-  function automatic logic [READ_LINES_W-1:0] lines_of(logic [SLOT_W-1:0] start, logic [3:0] count);
-    return (start[2] == 1'b0 && 4'(start[1:0]) + count > 4'd4) ? READ_LINES_W'(2)
-                                                               : READ_LINES_W'(1);
-  endfunction
-
   assign alloc_valid    = alloc_valid_q;
   assign alloc.func     = func_q[alloc_slot_q];
   assign alloc.lines    = lines_of(start_q[alloc_slot_q][SLOT_W-1:0], count_q[alloc_slot_q]);
@@ -280,16 +275,18 @@ module hep_queue_mgr_fetch
   // ===========================================================================
   // Fill
   // ===========================================================================
-  // Slots whose read is done queue here. Each is read one line a cycle, its
-  // descriptors written as the lines return, then its tag is released and it
-  // goes to the retire queue.
 
-  logic [READ_SLOT_W-1:0] fill_fifo_q  [READ_SLOTS];
-  logic [READ_SLOT_W-1:0] fill_head_q;
-  logic [READ_SLOT_W-1:0] fill_tail_q;
-  logic [  READ_SLOT_W:0] fill_count_q;
   logic                   fill_push;
-  logic                   fill_pop;
+  logic [READ_SLOT_W-1:0] fill_slot_q;
+  logic                   fill_closing;
+  logic                   fill_keep;
+  logic                   fill_busy;
+  logic                   retire_push;
+  logic                   wake_push;
+  logic [READ_SLOT_W-1:0] wake_slot;
+  logic                   line_rd_q1;
+  logic                   line_rd_q2;
+  logic                   prefetch_room;
 
   // A failed translation takes the fill path without line reads, after
   // any done event of the same cycle.
@@ -313,149 +310,42 @@ module hep_queue_mgr_fetch
   assign fault_push = fault_found && !done_push;
   assign fill_push  = done_push || fault_push;
 
-  typedef enum logic [1:0] {
-    F_IDLE  = 2'd0,
-    F_READ  = 2'd1,
-    F_WAIT  = 2'd2,
-    F_CLOSE = 2'd3
-  } fill_state_e;
 
-  fill_state_e                   fill_state_q;
-  logic        [READ_SLOT_W-1:0] fill_slot_q;
-  logic        [            1:0] fill_line_q;
-  logic        [            1:0] fill_lines_q;
-  logic        [            1:0] fill_back_q;
-  logic                          fill_closing;
-  logic                          retire_push;
-  logic                          wake_push;
-  logic        [READ_SLOT_W-1:0] wake_slot;
-  logic                          line_rd_q1;
-  logic                          line_rd_q2;
-  logic                          line_index_q1;
-  logic                          line_index_q2;
-  logic                          prefetch_room;
+  hep_queue_mgr_fill u_fill (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .clear_all        (clear_all),
+    .quiesce_padded   (quiesce_padded),
+    .fill_push        (fill_push),
+    .fill_push_slot   (done_push ? done_slot : fault_pick),
+    .slot_start       (start_q),
+    .slot_count       (count_q),
+    .slot_tag         (tag_q),
+    .slot_chunk       (chunk_q),
+    .slot_func        (func_q),
+    .slot_failed      (failed_q),
+    .slot_stale       (stale_q),
+    .slot_tagged      (tagged_q),
+    .wake_push        (wake_push),
+    .prefetch_room    (prefetch_room),
+    .line_rd_valid    (line_rd_valid),
+    .line_rd          (line_rd),
+    .line_data_valid  (line_data_valid),
+    .line_data        (line_data),
+    .line_rd_q1       (line_rd_q1),
+    .line_rd_q2       (line_rd_q2),
+    .tag_release_valid(tag_release_valid),
+    .tag_release      (tag_release),
+    .fill_valid       (fill_valid),
+    .fill_chunk       (fill_chunk),
+    .fill_lanes       (fill_lanes),
+    .fill_entry       (fill_entry),
+    .fill_slot_q      (fill_slot_q),
+    .fill_closing     (fill_closing),
+    .fill_keep        (fill_keep),
+    .fill_busy        (fill_busy)
+  );
 
-  assign fill_pop = fill_state_q == F_IDLE && fill_count_q != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_head_q  <= '0;
-      fill_tail_q  <= '0;
-      fill_count_q <= '0;
-    end else if (clear_all) begin
-      fill_head_q  <= '0;
-      fill_tail_q  <= '0;
-      fill_count_q <= '0;
-    end else begin
-      if (fill_push) fill_tail_q <= fill_tail_q + 1'b1;
-      if (fill_pop) fill_head_q <= fill_head_q + 1'b1;
-      fill_count_q <= fill_count_q + (READ_SLOT_W + 1)'(fill_push) - (READ_SLOT_W + 1)'(fill_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_push) fill_fifo_q[fill_tail_q] <= done_push ? done_slot : fault_pick;
-  end
-
-  // A slot is filled only when its read succeeded and its ring still wants it
-  logic fill_use;
-  assign fill_use = !failed_q[fill_fifo_q[fill_head_q]] && !stale_q[fill_fifo_q[fill_head_q]]
-                 && !quiesce_padded[func_q[fill_fifo_q[fill_head_q]]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_state_q <= F_IDLE;
-      fill_slot_q  <= '0;
-      fill_line_q  <= '0;
-      fill_lines_q <= '0;
-      fill_back_q  <= '0;
-    end else if (clear_all) begin
-      fill_state_q <= F_IDLE;
-    end else begin
-      // Lines may return while later lines are still being requested
-      if (line_data_valid) fill_back_q <= fill_back_q + 1'b1;
-
-      case (fill_state_q)
-        F_IDLE: begin
-          if (fill_pop) begin
-            fill_slot_q <= fill_fifo_q[fill_head_q];
-            fill_line_q <= '0;
-            fill_back_q <= '0;
-            fill_lines_q <= 2'(lines_of(
-              start_q[fill_fifo_q[fill_head_q]][SLOT_W-1:0], count_q[fill_fifo_q[fill_head_q]]
-            ));
-            fill_state_q <= fill_use ? F_READ : F_CLOSE;
-          end
-        end
-        F_READ: begin
-          if (prefetch_room) begin
-            fill_line_q <= fill_line_q + 1'b1;
-            if (fill_line_q + 1'b1 == fill_lines_q) fill_state_q <= F_WAIT;
-          end
-        end
-        F_WAIT: begin
-          if (line_data_valid && fill_back_q + 1'b1 == fill_lines_q) fill_state_q <= F_CLOSE;
-        end
-        default: begin
-          if (fill_closing) fill_state_q <= F_IDLE;
-        end
-      endcase
-    end
-  end
-
-  assign line_rd_valid = fill_state_q == F_READ && prefetch_room;
-  assign line_rd.tag   = tag_q[fill_slot_q];
-  assign line_rd.line  = (READ_LINES_W - 1)'(fill_line_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_rd_q1    <= 1'b0;
-      line_rd_q2    <= 1'b0;
-      line_index_q1 <= '0;
-      line_index_q2 <= '0;
-    end else begin
-      line_rd_q1    <= line_rd_valid;
-      line_rd_q2    <= line_rd_q1;
-      line_index_q1 <= fill_line_q[0];
-      line_index_q2 <= line_index_q1;
-    end
-  end
-
-  // Descriptors of the returning line
-  logic [2:0] line_first_slot;
-  logic [2:0] read_first_slot;
-  logic [3:0] read_end_slot;
-
-  assign read_first_slot = start_q[fill_slot_q][2:0];
-  assign read_end_slot   = 4'(read_first_slot) + count_q[fill_slot_q];
-  assign line_first_slot = {read_first_slot[2] | line_index_q2, 2'b00};
-
-  always_comb begin
-    fill_valid = line_rd_q2 && line_data_valid;
-    fill_chunk = chunk_q[fill_slot_q];
-    fill_lanes = '0;
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      fill_entry[lane] = '0;
-    end
-    for (int j = 0; j < 4; j++) begin
-      logic [2:0] lane;
-      lane = line_first_slot + 3'(j);
-      if (4'(lane) >= 4'(read_first_slot) && 4'(lane) < read_end_slot) begin
-        fill_lanes[lane] = 1'b1;
-      end
-      fill_entry[lane] = {line_data[j*128+:64], line_data[j*128+64+:16]};
-    end
-  end
-
-  // Closing: release the tag, queue the retire unless the ring dropped it
-  logic fill_keep;
-
-  assign fill_closing      = fill_state_q == F_CLOSE && !wake_push;
-  assign fill_keep         = !stale_q[fill_slot_q] && !quiesce_padded[func_q[fill_slot_q]];
-  assign tag_release_valid = fill_closing && tagged_q[fill_slot_q];
-  assign tag_release       = tag_q[fill_slot_q];
-
-  // ===========================================================================
   // Prefetch of RX buffer pages
   // ===========================================================================
 
@@ -730,7 +620,7 @@ module hep_queue_mgr_fetch
       end
       if (unpin_q[s]) func_busy[func_q[s]] = 1'b1;
     end
-    if (fill_state_q != F_IDLE) func_busy[func_q[fill_slot_q]] = 1'b1;
+    if (fill_busy) func_busy[func_q[fill_slot_q]] = 1'b1;
   end
 
 endmodule

@@ -171,6 +171,12 @@ package hep_queue_mgr_pkg;
     return RING_INDEX_W'((13'd1 << size_log) - 13'd1);
   endfunction
 
+  // Lines of 64 bytes that a read of count descriptors from start spans
+  function automatic logic [READ_LINES_W-1:0] lines_of(logic [SLOT_W-1:0] start, logic [3:0] count);
+    return (start[2] == 1'b0 && 4'(start[1:0]) + count > 4'd4) ? READ_LINES_W'(2)
+                                                               : READ_LINES_W'(1);
+  endfunction
+
   function automatic logic [WSLOT_W-1:0] wslot(logic [RING_INDEX_W-1:0] index);
     return index[WSLOT_W+SLOT_W-1:SLOT_W];
   endfunction

@@ -1,0 +1,196 @@
+// =============================================================================
+// hep_queue_mgr_fill.sv : descriptor lines of finished reads into the store
+// =============================================================================
+
+module hep_queue_mgr_fill
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+(
+  input logic                 clk,
+  input logic                 rst_n,
+  input logic                 clear_all,
+  input logic [2**FUNC_W-1:0] quiesce_padded,
+
+  // Slots whose read is done, and the slot table
+  input logic                    fill_push,
+  input logic [ READ_SLOT_W-1:0] fill_push_slot,
+  input logic [RING_INDEX_W-1:0] slot_start    [READ_SLOTS],
+  input logic [             3:0] slot_count    [READ_SLOTS],
+  input logic [       TAG_W-1:0] slot_tag      [READ_SLOTS],
+  input logic [     CHUNK_W-1:0] slot_chunk    [READ_SLOTS],
+  input logic [      FUNC_W-1:0] slot_func     [READ_SLOTS],
+  input logic [  READ_SLOTS-1:0] slot_failed,
+  input logic [  READ_SLOTS-1:0] slot_stale,
+  input logic [  READ_SLOTS-1:0] slot_tagged,
+  input logic                    wake_push,
+  input logic                    prefetch_room,
+
+  // Completion buffer lines
+  output logic                     line_rd_valid,
+  output cpl_rd_req_t              line_rd,
+  input  logic                     line_data_valid,
+  input  logic        [DATA_W-1:0] line_data,
+  output logic                     line_rd_q1,
+  output logic                     line_rd_q2,
+  output logic                     tag_release_valid,
+  output logic        [ TAG_W-1:0] tag_release,
+
+  // Descriptor store and slot closing
+  output logic                    fill_valid,
+  output logic [     CHUNK_W-1:0] fill_chunk,
+  output logic [  DESC_BATCH-1:0] fill_lanes,
+  output logic [DESC_ENTRY_W-1:0] fill_entry  [DESC_BATCH],
+  output logic [ READ_SLOT_W-1:0] fill_slot_q,
+  output logic                    fill_closing,
+  output logic                    fill_keep,
+  output logic                    fill_busy
+);
+
+  // Slots whose read is done queue here. Each is read one line a cycle, its
+  // descriptors written as the lines return, then its tag is released and it
+  // goes to the retire queue.
+
+  logic [READ_SLOT_W-1:0] fill_fifo_q  [READ_SLOTS];
+  logic [READ_SLOT_W-1:0] fill_head_q;
+  logic [READ_SLOT_W-1:0] fill_tail_q;
+  logic [  READ_SLOT_W:0] fill_count_q;
+  logic                   fill_pop;
+
+  typedef enum logic [1:0] {
+    F_IDLE  = 2'd0,
+    F_READ  = 2'd1,
+    F_WAIT  = 2'd2,
+    F_CLOSE = 2'd3
+  } fill_state_e;
+
+  fill_state_e       fill_state_q;
+  logic        [1:0] fill_line_q;
+  logic        [1:0] fill_lines_q;
+  logic        [1:0] fill_back_q;
+  logic              line_index_q1;
+  logic              line_index_q2;
+
+  assign fill_pop = fill_state_q == F_IDLE && fill_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      fill_count_q <= '0;
+    end else if (clear_all) begin
+      fill_head_q  <= '0;
+      fill_tail_q  <= '0;
+      fill_count_q <= '0;
+    end else begin
+      if (fill_push) fill_tail_q <= fill_tail_q + 1'b1;
+      if (fill_pop) fill_head_q <= fill_head_q + 1'b1;
+      fill_count_q <= fill_count_q + (READ_SLOT_W + 1)'(fill_push) - (READ_SLOT_W + 1)'(fill_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_push) fill_fifo_q[fill_tail_q] <= fill_push_slot;
+  end
+
+  // A slot is filled only when its read succeeded and its ring still wants it
+  logic fill_use;
+  assign fill_use = !slot_failed[fill_fifo_q[fill_head_q]] && !slot_stale[fill_fifo_q[fill_head_q]]
+                 && !quiesce_padded[slot_func[fill_fifo_q[fill_head_q]]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_state_q <= F_IDLE;
+      fill_slot_q  <= '0;
+      fill_line_q  <= '0;
+      fill_lines_q <= '0;
+      fill_back_q  <= '0;
+    end else if (clear_all) begin
+      fill_state_q <= F_IDLE;
+    end else begin
+      // Lines may return while later lines are still being requested
+      if (line_data_valid) fill_back_q <= fill_back_q + 1'b1;
+
+      case (fill_state_q)
+        F_IDLE: begin
+          if (fill_pop) begin
+            fill_slot_q <= fill_fifo_q[fill_head_q];
+            fill_line_q <= '0;
+            fill_back_q <= '0;
+            fill_lines_q <= 2'(lines_of(
+              slot_start[fill_fifo_q[fill_head_q]][SLOT_W-1:0], slot_count[fill_fifo_q[fill_head_q]]
+            ));
+            fill_state_q <= fill_use ? F_READ : F_CLOSE;
+          end
+        end
+        F_READ: begin
+          if (prefetch_room) begin
+            fill_line_q <= fill_line_q + 1'b1;
+            if (fill_line_q + 1'b1 == fill_lines_q) fill_state_q <= F_WAIT;
+          end
+        end
+        F_WAIT: begin
+          if (line_data_valid && fill_back_q + 1'b1 == fill_lines_q) fill_state_q <= F_CLOSE;
+        end
+        default: begin
+          if (fill_closing) fill_state_q <= F_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign line_rd_valid = fill_state_q == F_READ && prefetch_room;
+  assign line_rd.tag   = slot_tag[fill_slot_q];
+  assign line_rd.line  = (READ_LINES_W - 1)'(fill_line_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_rd_q1    <= 1'b0;
+      line_rd_q2    <= 1'b0;
+      line_index_q1 <= '0;
+      line_index_q2 <= '0;
+    end else begin
+      line_rd_q1    <= line_rd_valid;
+      line_rd_q2    <= line_rd_q1;
+      line_index_q1 <= fill_line_q[0];
+      line_index_q2 <= line_index_q1;
+    end
+  end
+
+  // Descriptors of the returning line
+  logic [2:0] line_first_slot;
+  logic [2:0] read_first_slot;
+  logic [3:0] read_end_slot;
+
+  assign read_first_slot = slot_start[fill_slot_q][2:0];
+  assign read_end_slot   = 4'(read_first_slot) + slot_count[fill_slot_q];
+  assign line_first_slot = {read_first_slot[2] | line_index_q2, 2'b00};
+
+  always_comb begin
+    fill_valid = line_rd_q2 && line_data_valid;
+    fill_chunk = slot_chunk[fill_slot_q];
+    fill_lanes = '0;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      fill_entry[lane] = '0;
+    end
+    for (int j = 0; j < 4; j++) begin
+      logic [2:0] lane;
+      lane = line_first_slot + 3'(j);
+      if (4'(lane) >= 4'(read_first_slot) && 4'(lane) < read_end_slot) begin
+        fill_lanes[lane] = 1'b1;
+      end
+      fill_entry[lane] = {line_data[j*128+:64], line_data[j*128+64+:16]};
+    end
+  end
+
+  // Closing: release the tag, queue the retire unless the ring dropped it
+
+  assign fill_closing      = fill_state_q == F_CLOSE && !wake_push;
+  assign fill_keep         = !slot_stale[fill_slot_q] && !quiesce_padded[slot_func[fill_slot_q]];
+  assign tag_release_valid = fill_closing && slot_tagged[fill_slot_q];
+  assign tag_release       = slot_tag[fill_slot_q];
+
+  // ===========================================================================
+
+  assign fill_busy         = fill_state_q != F_IDLE;
+
+endmodule
