@@ -16,9 +16,9 @@ module hep_xlate_pins
   input  pin_entry_t                      pipe_pins_entry_s2,
   input  logic         [    XL_SET_W-1:0] pipe_pins_set_s1,
   output logic         [     XL_WAYS-1:0] pins_pipe_pinned_s1,
-  input  logic         [      FUNC_W-1:0] pipe_pins_func_s2,
-  input  logic         [  XL_BOUND_W-1:0] pipe_pins_first_s2,
-  input  logic         [  XL_BOUND_W-1:0] pipe_pins_limit_s2,
+  input  logic         [      FUNC_W-1:0] pipe_pins_func_s1,
+  input  logic         [  XL_BOUND_W-1:0] pipe_pins_first_s1,
+  input  logic         [  XL_BOUND_W-1:0] pipe_pins_limit_s1,
   output logic         [XL_PIN_SLOTS-1:0] pins_inval_snapshot_s2,
   output logic         [XL_PIN_SLOTS-1:0] pins_inval_released
 );
@@ -88,16 +88,55 @@ module hep_xlate_pins
   // Snapshot of pins in the command range
   // ===========================================================================
 
+  function automatic logic overlaps(pin_entry_t pin, logic [FUNC_W-1:0] func,
+                                    logic [XL_BOUND_W-1:0] first, logic [XL_BOUND_W-1:0] limit);
+    logic [XL_BOUND_W-1:0] base;
+    logic [XL_BOUND_W-1:0] top;
+    base = {1'b0, pin.vpn};
+    top  = {1'b0, pin.vpn | size_mask(pin.size)};
+    return (pin.func == func) && (base < limit) && (top >= first);
+  endfunction
+
+  // The compares run while the command is in S1, one cycle ahead of its
+  // snapshot, to keep them off the S2 path. In between, the pin table can
+  // lose pins by release and gain the one pin taken by the lookup in S2, so
+  // the compare of that pin is made on the take and replaces its slot.
+  logic [XL_PIN_SLOTS-1:0] overlap_q;
+  logic                    take_q;
+  logic                    take_overlap_q;
+  logic [ XL_CLIENT_W-1:0] take_client_q;
+  logic [    XL_CTX_W-1:0] take_ctx_q;
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      for (int x = 0; x < XL_CTXS; x++) begin
+        overlap_q[c*XL_CTXS+x] <= pin_valid_q[c][x] &&
+          overlaps(pin_q[c][x], pipe_pins_func_s1, pipe_pins_first_s1, pipe_pins_limit_s1);
+      end
+    end
+    take_overlap_q <= overlaps(
+      pipe_pins_entry_s2, pipe_pins_func_s1, pipe_pins_first_s1, pipe_pins_limit_s1
+    );
+    take_client_q <= pipe_pins_client_s2;
+    take_ctx_q <= pipe_pins_ctx_s2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= pipe_pins_take_s2;
+    end
+  end
+
   always_comb begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
       for (int x = 0; x < XL_CTXS; x++) begin
-        logic [XL_BOUND_W-1:0] base;
-        logic [XL_BOUND_W-1:0] top;
-        base = {1'b0, pin_q[c][x].vpn};
-        top = {1'b0, pin_q[c][x].vpn | size_mask(pin_q[c][x].size)};
-        pins_inval_snapshot_s2[c*XL_CTXS+x] = pin_valid_q[c][x] &&
-            (pin_q[c][x].func == pipe_pins_func_s2) && (base < pipe_pins_limit_s2) &&
-            (top >= pipe_pins_first_s2);
+        if (take_q && (32'(take_client_q) == c) && (32'(take_ctx_q) == x)) begin
+          pins_inval_snapshot_s2[c*XL_CTXS+x] = take_overlap_q;
+        end else begin
+          pins_inval_snapshot_s2[c*XL_CTXS+x] = overlap_q[c*XL_CTXS+x] && pin_valid_q[c][x];
+        end
       end
     end
   end

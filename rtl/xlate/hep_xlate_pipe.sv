@@ -166,9 +166,9 @@ module hep_xlate_pipe
     .pipe_pins_entry_s2        (take_entry_s2),
     .pipe_pins_set_s1          (s1_q.set),
     .pins_pipe_pinned_s1       (s1_pinned),
-    .pipe_pins_func_s2         (s2_q.req.func),
-    .pipe_pins_first_s2        (s2_q.first),
-    .pipe_pins_limit_s2        (s2_q.limit),
+    .pipe_pins_func_s1         (s1_q.req.func),
+    .pipe_pins_first_s1        (s1_q.first),
+    .pipe_pins_limit_s1        (s1_q.limit),
     .pins_inval_snapshot_s2    (pipe_inval_snapshot_s2),
     .pins_inval_released       (pipe_inval_released)
   );
