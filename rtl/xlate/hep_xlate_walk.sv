@@ -165,12 +165,19 @@ module hep_xlate_walk
   // Walk start: settings and walk-cache probe
   // ===========================================================================
 
-  logic [XL_WALKER_W-1:0] start_ptr_q;
-  logic                   start_a_valid;
-  logic [XL_WALKER_W-1:0] start_a_id;
-  logic                   start_b_valid_q;
-  logic [XL_WALKER_W-1:0] start_b_id_q;
-
+  // Stage A picks a starting walker, stage P probes the walk cache with its
+  // page, and stage B uses the deepest hit. A walker that leaves W_START
+  // before stage P is dropped from the probe, so a walker freed and started
+  // again never takes the probe of its earlier page.
+  logic [   XL_WALKER_W-1:0] start_ptr_q;
+  logic                      start_a_valid;
+  logic [   XL_WALKER_W-1:0] start_a_id;
+  logic                      start_p_valid_q;
+  logic [   XL_WALKER_W-1:0] start_p_id_q;
+  logic [        FUNC_W-1:0] probe_func_q;
+  logic [XL_WC_PREFIX_W-1:0] probe_region_q;
+  logic                      start_b_valid_q;
+  logic [   XL_WALKER_W-1:0] start_b_id_q;
 
   always_comb begin
     start_a_valid = 1'b0;
@@ -178,7 +185,8 @@ module hep_xlate_walk
     for (int k = XL_WALKERS - 1; k >= 0; k--) begin
       logic [XL_WALKER_W-1:0] w;
       w = start_ptr_q + XL_WALKER_W'(k);
-      if ((walk_state_q[w] == W_START) && !(start_b_valid_q && (start_b_id_q == w))) begin
+      if ((walk_state_q[w] == W_START) && !(start_p_valid_q && (start_p_id_q == w)) &&
+          !(start_b_valid_q && (start_b_id_q == w))) begin
         start_a_valid = 1'b1;
         start_a_id    = w;
       end
@@ -188,16 +196,28 @@ module hep_xlate_walk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_ptr_q     <= '0;
+      start_p_valid_q <= 1'b0;
+      start_p_id_q    <= '0;
       start_b_valid_q <= 1'b0;
       start_b_id_q    <= '0;
     end else begin
-      start_b_valid_q <= start_a_valid;
-      start_b_id_q    <= start_a_id;
+      start_p_valid_q <= start_a_valid;
+      start_p_id_q    <= start_a_id;
+      start_b_valid_q <= start_p_valid_q && (walk_state_q[start_p_id_q] == W_START);
+      start_b_id_q    <= start_p_id_q;
       if (start_a_valid) begin
         start_ptr_q <= start_a_id + 1'b1;
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (start_a_valid) begin
+      probe_func_q   <= walker_q[start_a_id].func;
+      probe_region_q <= walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W];
+    end
+  end
+
   // Stage B picks the deepest cached entry that the walk's levels allow
   logic [        FUNC_W-1:0] start_func;
   logic [XL_WC_PREFIX_W-1:0] start_region;
@@ -224,8 +244,8 @@ module hep_xlate_walk
   hep_xlate_walk_cache u_cache (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .walk_cache_probe_func    (walker_q[start_a_id].func),
-    .walk_cache_probe_region  (walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W]),
+    .walk_cache_probe_func    (probe_func_q),
+    .walk_cache_probe_region  (probe_region_q),
     .walk_cache_levels_b      (start_levels),
     .cache_walk_use2_b        (start_use2),
     .cache_walk_use3_b        (start_use3),
