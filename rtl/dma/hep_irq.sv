@@ -41,21 +41,13 @@ module hep_irq
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int IN_GROUP_W = $clog2(GROUP_SIZE);
   localparam int ENCODE_STAGES = 2;
-  localparam int FQ_INDEX_W = 12;
   localparam int FQ_RECORD_BYTES = 16;
-  localparam int FQ_SIZE_LOG_MIN = 4;
-  localparam int FQ_SIZE_LOG_MAX = 12;
 
   localparam int VECTOR_FAULT = 0;
 
   localparam logic [19:0] PF_MSIX_TABLE_END = PF_MSIX_TABLE + 20'(PF_VECTORS * 16);
   localparam logic [12:0] VF_MSIX_TABLE_END = VF_MSIX_TABLE + 13'(VF_VECTORS * 16);
 
-  localparam logic [7:0] FQ_REG_BASE = 8'h00;
-  localparam logic [7:0] FQ_REG_CTRL = 8'h08;
-  localparam logic [7:0] FQ_REG_HEAD = 8'h10;
-  localparam logic [7:0] FQ_REG_TAIL = 8'h18;
-  localparam logic [7:0] FQ_REG_STATUS = 8'h20;
 
   // ===========================================================================
   // Entry numbering
@@ -505,112 +497,34 @@ module hep_irq
   // Fault queue
   // ===========================================================================
 
-  logic       [PHYS_ADDR_W-1:PAGE_SHIFT] fq_base_q;
-  logic       [                     3:0] fq_size_log_q;
-  logic                                  fq_enable_q;
-  logic       [          FQ_INDEX_W-1:0] fq_head_q;
-  logic       [          FQ_INDEX_W-1:0] fq_tail_q;
-  logic                                  fq_overflow_q;
-  logic       [                    31:0] fq_dropped_q;
-  logic       [          FQ_INDEX_W-1:0] fq_size_mask;
-  logic                                  fq_full;
-  logic                                  fq_writing_q;
-  fault_rec_t                            fq_record_q;
-  logic                                  fault_request;
-  logic                                  fault_granted;
-  logic                                  fault_sent;
-  logic                                  fq_reg_write;
-  logic                                  pf_reset;
+  fault_rec_t              fq_record_q;
+  logic       [ADDR_W-1:0] fq_address_q;
+  logic                    fq_writing_q;
+  logic                    fault_request;
+  logic                    fault_granted;
+  logic                    fault_sent;
+  logic       [      63:0] fq_read_data;
 
-  assign pf_reset     = cfg_func_ctrl.reset_req[PF_FUNC];
-  assign fq_reg_write = reg_write && fq_hit;
+  assign event_fault_written = fault_sent;
 
-  always_comb begin
-    logic [3:0] size_log;
-    size_log = fq_size_log_q;
-    if (size_log < 4'(FQ_SIZE_LOG_MIN)) size_log = 4'(FQ_SIZE_LOG_MIN);
-    if (size_log > 4'(FQ_SIZE_LOG_MAX)) size_log = 4'(FQ_SIZE_LOG_MAX);
-    fq_size_mask = FQ_INDEX_W'((1 << size_log) - 1);
-  end
-
-  assign fq_full               = ((fq_tail_q + 1'b1) & fq_size_mask) == (fq_head_q & fq_size_mask);
-
-  // A record is taken when the writer is idle. A record that finds the queue
-  // full or disabled is dropped at once and counted.
-  assign irq_xlate_fault_ready = !fq_writing_q && !cfg_func_ctrl.quiesce_req[PF_FUNC] && !pf_reset;
-  assign fault_request         = fq_writing_q;
-  assign event_fault_written   = fault_sent;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fq_base_q     <= '0;
-      fq_size_log_q <= '0;
-      fq_enable_q   <= 1'b0;
-      fq_head_q     <= '0;
-      fq_tail_q     <= '0;
-      fq_overflow_q <= 1'b0;
-      fq_dropped_q  <= '0;
-      fq_writing_q  <= 1'b0;
-    end else if (pf_reset) begin
-      fq_base_q     <= '0;
-      fq_size_log_q <= '0;
-      fq_enable_q   <= 1'b0;
-      fq_head_q     <= '0;
-      fq_tail_q     <= '0;
-      fq_overflow_q <= 1'b0;
-      fq_dropped_q  <= '0;
-      fq_writing_q  <= 1'b0;
-    end else begin
-      if (fq_reg_write) begin
-        case (mmio_reg_req.offset[7:0])
-          FQ_REG_BASE: begin
-            if (&mmio_reg_req.byte_enable[3:0]) begin
-              fq_base_q[31:PAGE_SHIFT] <= mmio_reg_req.wdata[31:PAGE_SHIFT];
-            end
-            if (&mmio_reg_req.byte_enable[7:4]) begin
-              fq_base_q[PHYS_ADDR_W-1:32] <= mmio_reg_req.wdata[PHYS_ADDR_W-1:32];
-            end
-          end
-          FQ_REG_CTRL: begin
-            if (mmio_reg_req.byte_enable[0]) fq_size_log_q <= mmio_reg_req.wdata[3:0];
-            if (mmio_reg_req.byte_enable[1]) fq_enable_q <= mmio_reg_req.wdata[8];
-          end
-          FQ_REG_HEAD: begin
-            if (|mmio_reg_req.byte_enable[1:0]) fq_head_q <= mmio_reg_req.wdata[FQ_INDEX_W-1:0];
-          end
-          FQ_REG_STATUS: begin
-            if (mmio_reg_req.byte_enable[0] && mmio_reg_req.wdata[0]) fq_overflow_q <= 1'b0;
-          end
-          default: ;
-        endcase
-      end
-
-      if (xlate_irq_fault_valid && irq_xlate_fault_ready) begin
-        if (!fq_enable_q || fq_full) begin
-          fq_overflow_q <= 1'b1;
-          fq_dropped_q  <= fq_dropped_q + 1'b1;
-        end else begin
-          fq_writing_q <= 1'b1;
-        end
-      end
-
-      // The tail moves only once egress has accepted the record
-      if (fault_sent) begin
-        fq_writing_q <= 1'b0;
-        fq_tail_q    <= (fq_tail_q + 1'b1) & fq_size_mask;
-      end
-    end
-  end
-
-  // Record address computed when the record is taken, off the egress path
-  logic [ADDR_W-1:0] fq_address_q;
-
-  always_ff @(posedge clk) begin
-    if (xlate_irq_fault_valid && irq_xlate_fault_ready) begin
-      fq_record_q  <= xlate_irq_fault;
-      fq_address_q <= ADDR_W'({fq_base_q, {PAGE_SHIFT{1'b0}}}) + ADDR_W'({fq_tail_q, 4'b0000});
-    end
-  end
+  hep_irq_fault u_fault (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pf_reset             (cfg_func_ctrl.reset_req[PF_FUNC]),
+    .pf_quiesce           (cfg_func_ctrl.quiesce_req[PF_FUNC]),
+    .xlate_irq_fault_valid(xlate_irq_fault_valid),
+    .xlate_irq_fault      (xlate_irq_fault),
+    .irq_xlate_fault_ready(irq_xlate_fault_ready),
+    .fq_reg_write         (reg_write && fq_hit),
+    .mmio_reg_req         (mmio_reg_req),
+    .read_offset          (mmio_reg_req.offset[7:0]),
+    .read_data            (fq_read_data),
+    .fault_request        (fault_request),
+    .fault_sent           (fault_sent),
+    .fq_writing_q         (fq_writing_q),
+    .fq_address_q         (fq_address_q),
+    .fq_record_q          (fq_record_q)
+  );
 
   // ===========================================================================
   // Egress
@@ -713,14 +627,7 @@ module hep_irq
       end
     end
     if (fq_hit) begin
-      case (mmio_reg_req.offset[7:0])
-        FQ_REG_BASE:   read_direct[PHYS_ADDR_W-1:0] = {fq_base_q, {PAGE_SHIFT{1'b0}}};
-        FQ_REG_CTRL:   read_direct[8:0] = {fq_enable_q, 4'b0000, fq_size_log_q};
-        FQ_REG_HEAD:   read_direct[FQ_INDEX_W-1:0] = fq_head_q;
-        FQ_REG_TAIL:   read_direct[FQ_INDEX_W-1:0] = fq_tail_q;
-        FQ_REG_STATUS: read_direct = {fq_dropped_q, 31'b0, fq_overflow_q};
-        default:       read_direct = '0;
-      endcase
+      read_direct = fq_read_data;
     end
   end
 
