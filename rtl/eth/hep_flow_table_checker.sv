@@ -7,33 +7,35 @@
 module hep_flow_table_checker
   import hep_pkg::*;
 (
-  input logic                                            clk,
-  input logic                                            rst_n,
-  input func_ctrl_t                                      cfg_func_ctrl,
-  input logic        [     NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
-  input logic        [     NUM_FUNC-1:0]                 flow_cfg_reset_ack,
-  input logic                                            cls_flow_lookup_valid,
-  input logic                                            flow_cls_lookup_ready,
-  input logic                                            flow_cls_rsp_valid,
-  input logic                                            mmio_reg_req_valid,
-  input logic                                            mmio_reg_req_write,
-  input logic                                            reg_mmio_rsp_valid,
-  input logic                                            engine_busy,
-  input logic                                            engine_store_req,
-  input logic                                            store_engine_grant,
+  input logic                                           clk,
+  input logic                                           rst_n,
+  input func_ctrl_t                                     cfg_func_ctrl,
+  input logic       [     NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
+  input logic       [     NUM_FUNC-1:0]                 flow_cfg_reset_ack,
+  input logic                                           cls_flow_lookup_valid,
+  input logic                                           flow_cls_lookup_ready,
+  input logic                                           flow_cls_rsp_valid,
+  input logic                                           mmio_reg_req_valid,
+  input logic                                           mmio_reg_req_write,
+  input logic                                           reg_mmio_rsp_valid,
+  input logic                                           engine_busy,
+  input logic                                           engine_store_req,
+  input logic                                           store_engine_grant,
   // Engine state
-  input logic                                            engine_store_write,
-  input logic        [FLOW_BUCKET_W-1:0]                 engine_write_bucket,
-  input flow_entry_t                                     engine_store_entry,
-  input logic        [              2:0]                 engine_phase,
-  input logic                                            engine_eval,
-  input logic        [              7:0]                 engine_stale_s5,
-  input logic        [   FLOW_GEN_W-1:0]                 engine_stamp,
-  input logic        [     NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
-  input logic                                            sweep_active,
-  input logic        [FLOW_BUCKET_W-1:0]                 sweep_bucket,
-  input logic        [     NUM_FUNC-1:0]                 reset_done,
-  input logic        [     NUM_FUNC-1:0]                 raise_allowed
+  input logic                                           engine_store_write,
+  input logic       [FLOW_BUCKET_W-1:0]                 engine_write_bucket,
+  input logic                                           engine_entry_valid,
+  input logic       [   FLOW_GEN_W-1:0]                 engine_entry_gen,
+  input logic       [       FUNC_W-1:0]                 engine_entry_func,
+  input logic       [              2:0]                 engine_phase,
+  input logic                                           engine_eval,
+  input logic       [              7:0]                 engine_stale_s5,
+  input logic       [   FLOW_GEN_W-1:0]                 engine_stamp,
+  input logic       [     NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
+  input logic                                           sweep_active,
+  input logic       [FLOW_BUCKET_W-1:0]                 sweep_bucket,
+  input logic       [     NUM_FUNC-1:0]                 reset_done,
+  input logic       [     NUM_FUNC-1:0]                 raise_allowed
 );
 
   // Engine phase encoding, as in hep_flow_table_engine
@@ -146,14 +148,14 @@ module hep_flow_table_checker
   // Rule F5: a new entry carries the stamp of its command
   a_entry_stamp :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_write && (engine_phase == PHASE_FINAL) && engine_store_entry.valid |->
-      engine_store_entry.gen == engine_stamp);
+    engine_write && (engine_phase == PHASE_FINAL) && engine_entry_valid |->
+      engine_entry_gen == engine_stamp);
 
   // Rule F6: a move copies only entries of the current generation
   a_move_current :
   assert property (@(posedge clk) disable iff (!rst_n)
-    engine_write && (engine_phase == PHASE_MOVE) && engine_store_entry.valid |->
-      engine_store_entry.gen == engine_gen[engine_store_entry.key.func]);
+    engine_write && (engine_phase == PHASE_MOVE) && engine_entry_valid |->
+      engine_entry_gen == engine_gen[engine_entry_func]);
 
   // A function reset never waits for the sweep
   a_raise_never_waits :
@@ -193,7 +195,9 @@ bind hep_flow_table hep_flow_table_checker u_checker (
   .store_engine_grant   (store_engine_grant),
   .engine_store_write   (u_engine.engine_store_write),
   .engine_write_bucket  (u_engine.write_bucket_q[0]),
-  .engine_store_entry   (u_engine.engine_store_entry),
+  .engine_entry_valid   (u_engine.engine_store_entry.valid),
+  .engine_entry_gen     (u_engine.engine_store_entry.gen),
+  .engine_entry_func    (u_engine.engine_store_entry.key.func),
   .engine_phase         (u_engine.phase_q),
   .engine_eval          (u_engine.state_q == 4'd5),
   .engine_stale_s5      (u_engine.store_engine_stale_s5),

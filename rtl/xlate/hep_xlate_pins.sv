@@ -88,13 +88,14 @@ module hep_xlate_pins
   // Snapshot of pins in the command range
   // ===========================================================================
 
-  function automatic logic overlaps(pin_entry_t pin, logic [FUNC_W-1:0] func,
+  function automatic logic overlaps(logic [FUNC_W-1:0] pin_func, logic [XL_VPN_W-1:0] pin_vpn,
+                                    page_size_e pin_size, logic [FUNC_W-1:0] func,
                                     logic [XL_BOUND_W-1:0] first, logic [XL_BOUND_W-1:0] limit);
     logic [XL_BOUND_W-1:0] base;
     logic [XL_BOUND_W-1:0] top;
-    base = {1'b0, pin.vpn};
-    top  = {1'b0, pin.vpn | size_mask(pin.size)};
-    return (pin.func == func) && (base < limit) && (top >= first);
+    base = {1'b0, pin_vpn};
+    top  = {1'b0, pin_vpn | size_mask(pin_size)};
+    return (pin_func == func) && (base < limit) && (top >= first);
   endfunction
 
   // The compares run while the command is in S1, one cycle ahead of its
@@ -110,12 +111,23 @@ module hep_xlate_pins
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
       for (int x = 0; x < XL_CTXS; x++) begin
-        overlap_q[c*XL_CTXS+x] <= pin_valid_q[c][x] &&
-          overlaps(pin_q[c][x], pipe_pins_func_s1, pipe_pins_first_s1, pipe_pins_limit_s1);
+        overlap_q[c*XL_CTXS+x] <= pin_valid_q[c][x] && overlaps(
+          pin_q[c][x].func,
+          pin_q[c][x].vpn,
+          pin_q[c][x].size,
+          pipe_pins_func_s1,
+          pipe_pins_first_s1,
+          pipe_pins_limit_s1
+        );
       end
     end
     take_overlap_q <= overlaps(
-      pipe_pins_entry_s2, pipe_pins_func_s1, pipe_pins_first_s1, pipe_pins_limit_s1
+      pipe_pins_entry_s2.func,
+      pipe_pins_entry_s2.vpn,
+      pipe_pins_entry_s2.size,
+      pipe_pins_func_s1,
+      pipe_pins_first_s1,
+      pipe_pins_limit_s1
     );
     take_client_q <= pipe_pins_client_s2;
     take_ctx_q <= pipe_pins_ctx_s2;
