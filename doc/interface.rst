@@ -1292,8 +1292,8 @@ Other settings
    * - 94000h + f*8
      - ``RX_CTX_CAP``
      - RW
-     - 32
-     - Bits 5:0 RX DMA contexts the function may hold at once
+     - 16
+     - Bits 5:0 RX DMA contexts the function may hold at once. A value above 16 is stored as 16.
    * - 98000h + f*8
      - ``TX_PORT``
      - RW
@@ -1318,10 +1318,23 @@ free block is truncated and dropped under RX overflow. A port holds at most
 256 are held is discarded without reaching the classifier and counted once
 under RX overflow on the PF row. A delivered frame
 whose function already holds more than ``PB_CAP`` blocks is dropped under RX
-overflow, so that one function cannot hold the buffer of the port. RX DMA has
-32 frame contexts. A frame whose function already holds ``RX_CTX_CAP`` of them
-while others are free is dropped under RX overflow. While every context is
-busy, frames wait in the packet buffer.
+overflow, so that one function cannot hold the buffer of the port.
+
+RX DMA has 32 frame contexts, and a function holds at most ``RX_CTX_CAP`` of
+them, never more than 16. Each port queues its delivered frames per function
+in arrival order and offers RX DMA the oldest frame of one function at a time,
+chosen round robin among the functions whose frames RX DMA can take. RX DMA
+takes a frame while its function holds fewer than ``RX_CTX_CAP`` contexts,
+counting a frame taken and not yet given a context. A port withdraws an offer
+that RX DMA no longer takes and offers another function's frame. A function
+whose frames wait on translations, descriptors or egress therefore delays only
+its own frames, which wait in the packet buffer within its ``PB_CAP`` share,
+and the frames of other functions are delivered past them. Frames of one
+function from one port are taken in arrival order, and the order across
+functions is free. While every context is busy, frames wait in the packet
+buffer. Frames of a function that is disabled or in reset, or whose
+``RX_CTX_CAP`` is 0, are always taken and dropped without a context, under VF
+disabled or RX overflow.
 
 Interrupts
 ==========

@@ -159,6 +159,7 @@ module hep_top
   logic dmarx_port0_rd_valid;
   pkt_addr_t dmarx_port0_rd_addr;
   logic port0_dmarx_rd_ready;
+  logic [NUM_FUNC-1:0] dmarx_port_func_ready;
   logic port0_dmarx_rd_data_valid;
   logic [DATA_W-1:0] port0_dmarx_rd_data;
   logic [PKT_BLOCK_W-1:0] port0_dmarx_rd_next_block;
@@ -503,6 +504,7 @@ module hep_top
       .dmarx_port1_rd_valid(dmarx_port1_rd_valid),
       .dmarx_port1_rd_addr(dmarx_port1_rd_addr),
       .port1_dmarx_rd_ready(port1_dmarx_rd_ready),
+      .dmarx_port_func_ready(dmarx_port_func_ready),
       .port1_dmarx_rd_data_valid(port1_dmarx_rd_data_valid),
       .port1_dmarx_rd_data(port1_dmarx_rd_data),
       .port1_dmarx_rd_next_block(port1_dmarx_rd_next_block),
@@ -818,6 +820,7 @@ module hep_top
       .port_dmarx_frame_valid(port0_dmarx_frame_valid),
       .port_dmarx_frame(port0_dmarx_frame),
       .dmarx_port_frame_ready(dmarx_port0_frame_ready),
+      .dmarx_port_func_ready(dmarx_port_func_ready),
       .dmarx_port_rd_valid(dmarx_port0_rd_valid),
       .dmarx_port_rd_addr(dmarx_port0_rd_addr),
       .port_dmarx_rd_ready(port0_dmarx_rd_ready),
@@ -875,6 +878,7 @@ module hep_top
       .port_dmarx_frame_valid(port1_dmarx_frame_valid),
       .port_dmarx_frame(port1_dmarx_frame),
       .dmarx_port_frame_ready(dmarx_port1_frame_ready),
+      .dmarx_port_func_ready(dmarx_port_func_ready),
       .dmarx_port_rd_valid(dmarx_port1_rd_valid),
       .dmarx_port_rd_addr(dmarx_port1_rd_addr),
       .port_dmarx_rd_ready(port1_dmarx_rd_ready),

@@ -50,6 +50,7 @@ module hep_dma_rx
   input  logic                           port1_dmarx_frame_valid,
   input  rx_frame_t                      port1_dmarx_frame,
   output logic                           dmarx_port1_frame_ready,
+  output logic         [   NUM_FUNC-1:0] dmarx_port_func_ready,
   output logic                           dmarx_port1_rd_valid,
   output pkt_addr_t                      dmarx_port1_rd_addr,
   input  logic                           port1_dmarx_rd_ready,
@@ -154,7 +155,8 @@ module hep_dma_rx
     .intake_drop            (intake_drop),
     .alloc                  (alloc),
     .alloc_ctx              (alloc_ctx),
-    .func_quiesce           (func_quiesce)
+    .func_quiesce           (func_quiesce),
+    .dmarx_port_func_ready  (dmarx_port_func_ready)
   );
 
   // ===========================================================================

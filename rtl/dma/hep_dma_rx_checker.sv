@@ -7,45 +7,59 @@
 module hep_dma_rx_checker
   import hep_pkg::*;
 (
-  input logic                        clk,
-  input logic                        rst_n,
-  input func_ctrl_t                  cfg_func_ctrl,
-  input logic         [NUM_FUNC-1:0] dmarx_cfg_quiesce_ack,
-  input logic                        dmarx_tlptx_req_valid,
-  input egress_req_t                 dmarx_tlptx_req,
-  input logic                        tlptx_dmarx_req_ready,
-  input logic                        dmarx_tlptx_data_valid,
-  input egress_data_t                dmarx_tlptx_data,
-  input logic                        tlptx_dmarx_data_ready,
-  input logic                        dmarx_xlate_req_valid,
-  input xlate_req_t                  dmarx_xlate_req,
-  input logic                        xlate_dmarx_req_ready,
-  input logic                        dmarx_qmgr_desc_req_valid,
-  input desc_req_t                   dmarx_qmgr_desc_req,
-  input logic                        qmgr_dmarx_desc_req_ready,
-  input logic                        dmarx_qmgr_done_valid,
-  input desc_done_t                  dmarx_qmgr_done,
-  input logic                        qmgr_dmarx_done_ready,
-  input logic                        dmarx_stats_count_valid,
-  input count_event_t                dmarx_stats_count,
-  input logic                        stats_dmarx_count_ready,
-  input logic                        port0_dmarx_frame_valid,
-  input logic                        dmarx_port0_frame_ready,
-  input logic                        port1_dmarx_frame_valid,
-  input logic                        dmarx_port1_frame_ready,
-  input logic                        dmarx_port0_rd_valid,
-  input logic                        dmarx_port1_rd_valid,
-  input logic                        port0_dmarx_rd_data_valid,
-  input logic                        port1_dmarx_rd_data_valid,
-  input logic                        mmio_reg_req_valid,
-  input reg_req_t                    mmio_reg_req,
-  input logic                        reg_mmio_rsp_valid,
-  input logic                        sched_valid_s2,
-  input logic                        issue_push_ready,
-  input logic                        cmd_push_ready,
-  input logic                        finish_push,
-  input logic                        finish_push_ready
+  input logic                             clk,
+  input logic                             rst_n,
+  input func_ctrl_t                       cfg_func_ctrl,
+  input logic         [NUM_FUNC-1:0]      dmarx_cfg_quiesce_ack,
+  input logic                             dmarx_tlptx_req_valid,
+  input egress_req_t                      dmarx_tlptx_req,
+  input logic                             tlptx_dmarx_req_ready,
+  input logic                             dmarx_tlptx_data_valid,
+  input egress_data_t                     dmarx_tlptx_data,
+  input logic                             tlptx_dmarx_data_ready,
+  input logic                             dmarx_xlate_req_valid,
+  input xlate_req_t                       dmarx_xlate_req,
+  input logic                             xlate_dmarx_req_ready,
+  input logic                             dmarx_qmgr_desc_req_valid,
+  input desc_req_t                        dmarx_qmgr_desc_req,
+  input logic                             qmgr_dmarx_desc_req_ready,
+  input logic                             dmarx_qmgr_done_valid,
+  input desc_done_t                       dmarx_qmgr_done,
+  input logic                             qmgr_dmarx_done_ready,
+  input logic                             dmarx_stats_count_valid,
+  input count_event_t                     dmarx_stats_count,
+  input logic                             stats_dmarx_count_ready,
+  input logic                             port0_dmarx_frame_valid,
+  input logic                             dmarx_port0_frame_ready,
+  input logic                             port1_dmarx_frame_valid,
+  input logic                             dmarx_port1_frame_ready,
+  input logic                             dmarx_port0_rd_valid,
+  input logic                             dmarx_port1_rd_valid,
+  input logic                             port0_dmarx_rd_data_valid,
+  input logic                             port1_dmarx_rd_data_valid,
+  input logic                             mmio_reg_req_valid,
+  input reg_req_t                         mmio_reg_req,
+  input logic                             reg_mmio_rsp_valid,
+  input logic                             sched_valid_s2,
+  input logic                             issue_push_ready,
+  input logic                             cmd_push_ready,
+  input logic                             finish_push,
+  input logic                             finish_push_ready,
+  input logic         [NUM_FUNC-1:0][5:0] held
 );
+
+  // No function holds more than half of the contexts
+  logic held_over_max;
+
+  always_comb begin
+    held_over_max = 1'b0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (held[f] > 6'(DMA_RX_CTX / 2)) held_over_max = 1'b1;
+    end
+  end
+
+  a_held_within_max :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_over_max);
 
   // Requests hold until taken
   a_req_hold :
@@ -184,7 +198,8 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .issue_push_ready         (u_issue.issue_push_ready),
   .cmd_push_ready           (u_issue.cmd_push_ready),
   .finish_push              (u_finish.finish_push),
-  .finish_push_ready        (u_finish.finish_push_ready)
+  .finish_push_ready        (u_finish.finish_push_ready),
+  .held                     (u_intake.held_q)
 );
 
 `endif

@@ -35,10 +35,11 @@ module hep_dma_rx_intake
   output logic                       intake_drop,
   output logic                       alloc,
   output logic       [    CTX_W-1:0] alloc_ctx,
-  output logic       [FUNC_SPAN-1:0] func_quiesce
+  output logic       [FUNC_SPAN-1:0] func_quiesce,
+  output logic       [ NUM_FUNC-1:0] dmarx_port_func_ready
 );
 
-  localparam logic [CAP_W-1:0] CAP_RESET = CAP_W'(32);
+  localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(DMA_RX_CTX / 2);
   localparam logic [9:0] CAP_REGION = PF_DMA_RX_BASE[19:10];
 
   logic [ NUM_FUNC-1:0][CAP_W-1:0] held_q;
@@ -51,7 +52,6 @@ module hep_dma_rx_intake
   // VF then reads as a closed function rather than past the end.
   logic [FUNC_SPAN-1:0]            func_open;
   logic [    CAP_W-1:0]            cap_view  [FUNC_SPAN];
-  logic [    CAP_W-1:0]            held_view [FUNC_SPAN];
 
   logic [    CAP_W-1:0]            ctx_cap_q [ NUM_FUNC];
   logic [   FUNC_W-1:0]            reg_func;
@@ -64,12 +64,13 @@ module hep_dma_rx_intake
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_cap
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ctx_cap_q[f] <= CAP_RESET;
+        ctx_cap_q[f] <= CAP_MAX;
       end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
-        ctx_cap_q[f] <= CAP_RESET;
+        ctx_cap_q[f] <= CAP_MAX;
       end else if (mmio_reg_req_valid && mmio_reg_req.write && reg_hit &&
                    mmio_reg_req.byte_enable[0] && reg_func == FUNC_W'(f)) begin
-        ctx_cap_q[f] <= mmio_reg_req.wdata[CAP_W-1:0];
+        ctx_cap_q[f] <= (mmio_reg_req.wdata[CAP_W-1:0] > CAP_MAX) ? CAP_MAX :
+            mmio_reg_req.wdata[CAP_W-1:0];
       end
     end
   end
@@ -90,19 +91,58 @@ module hep_dma_rx_intake
   // Intake
   // ===========================================================================
 
-  logic intake_valid_q;
-  logic intake_prefer_q;
-  logic intake_take;
-  logic intake_pick;
-  logic intake_done;
-  logic intake_over_cap;
+  logic                 intake_valid_q;
+  logic                 intake_prefer_q;
+  logic                 intake_take;
+  logic                 intake_pick;
+  logic                 intake_done;
+  logic                 intake_no_share;
+  logic [FUNC_SPAN-1:0] func_take;
+  logic                 offer0;
+  logic                 offer1;
 
-  assign intake_take = !intake_valid_q || intake_done;
+  assign func_open = {
+    {(FUNC_SPAN - NUM_FUNC) {1'b0}},
+    cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req
+  };
+  assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req};
+
+  // A frame is taken while its function holds fewer contexts than its cap,
+  // counting the frame in the intake register. Frames of a closed function
+  // or of a cap of zero are always taken, to be dropped here.
+  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
+    if (f < NUM_FUNC) begin : g_real
+      logic [CAP_W:0] claimed;
+
+      assign claimed = {1'b0, held_q[f]} +
+          (CAP_W + 1)'(intake_valid_q && (intake_frame_q.func == FUNC_W'(f)));
+      assign func_take[f] = !func_open[f] || (ctx_cap_q[f] == '0) ||
+          (claimed < {1'b0, ctx_cap_q[f]});
+      assign cap_view[f] = ctx_cap_q[f];
+    end else begin : g_pad
+      assign func_take[f] = 1'b1;
+      assign cap_view[f]  = '0;
+    end
+  end
+
+  // The ports pick their offers from this view, one cycle old. The take
+  // decision below is exact, and a port withdraws an offer that is refused.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dmarx_port_func_ready <= '0;
+    end else begin
+      dmarx_port_func_ready <= func_take[NUM_FUNC-1:0];
+    end
+  end
+
+  assign intake_take             = !intake_valid_q || intake_done;
+  assign offer0                  = port0_dmarx_frame_valid && func_take[port0_dmarx_frame.func];
+  assign offer1                  = port1_dmarx_frame_valid && func_take[port1_dmarx_frame.func];
 
   // Alternate between the ports when both offer a frame
-  assign intake_pick = port1_dmarx_frame_valid && (!port0_dmarx_frame_valid || intake_prefer_q);
+  assign intake_pick             = offer1 && (!offer0 || intake_prefer_q);
 
-  assign dmarx_port0_frame_ready = intake_take && !intake_pick;
+  assign dmarx_port0_frame_ready = intake_take && offer0 && !intake_pick;
   assign dmarx_port1_frame_ready = intake_take && intake_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -111,9 +151,9 @@ module hep_dma_rx_intake
       intake_port_q   <= 1'b0;
       intake_prefer_q <= 1'b0;
     end else if (intake_take) begin
-      intake_valid_q <= port0_dmarx_frame_valid || port1_dmarx_frame_valid;
+      intake_valid_q <= offer0 || offer1;
       intake_port_q  <= intake_pick;
-      if (port0_dmarx_frame_valid || port1_dmarx_frame_valid) begin
+      if (offer0 || offer1) begin
         intake_prefer_q <= !intake_pick;
       end
     end
@@ -125,29 +165,9 @@ module hep_dma_rx_intake
     end
   end
 
-  assign func_open = {
-    {(FUNC_SPAN - NUM_FUNC) {1'b0}},
-    cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req
-  };
-  assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req};
-
-  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
-    if (f < NUM_FUNC) begin : g_real
-      assign cap_view[f]  = ctx_cap_q[f];
-      assign held_view[f] = held_q[f];
-    end else begin : g_pad
-      assign cap_view[f]  = '0;
-      assign held_view[f] = '0;
-    end
-  end
-
   assign intake_disabled = !func_open[intake_frame_q.func];
-  // The cap drops a frame only while other contexts are free. With every
-  // context busy the frame waits in the packet buffer, because a drop there
-  // would turn an ordinary miss burst into loss.
-  assign intake_over_cap = (held_view[intake_frame_q.func] >= cap_view[intake_frame_q.func])
-                         && (|ctx_free);
-  assign intake_drop = intake_valid_q && (intake_disabled || intake_over_cap);
+  assign intake_no_share = (cap_view[intake_frame_q.func] == '0);
+  assign intake_drop     = intake_valid_q && (intake_disabled || intake_no_share);
 
   always_comb begin
     alloc_ctx = '0;

@@ -18,6 +18,7 @@ module hep_port_checker
   input logic                         port_dmarx_frame_valid,
   input rx_frame_t                    port_dmarx_frame,
   input logic                         dmarx_port_frame_ready,
+  input logic         [ NUM_FUNC-1:0] dmarx_port_func_ready,
   input logic                         dmarx_port_rd_valid,
   input logic                         port_dmarx_rd_ready,
   input logic                         port_dmarx_rd_data_valid,
@@ -89,9 +90,12 @@ module hep_port_checker
   a_mac_tx_no_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !mac_tx_tuser);
 
+  // An offer is withdrawn only when RX DMA stops taking its function
   a_dmarx_frame_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    port_dmarx_frame_valid && !dmarx_port_frame_ready |=> port_dmarx_frame_valid && $stable(
+    port_dmarx_frame_valid && !dmarx_port_frame_ready &&
+        dmarx_port_func_ready[port_dmarx_frame.func] |=>
+      port_dmarx_frame_valid && $stable(
     port_dmarx_frame
   ));
 
@@ -183,6 +187,7 @@ bind hep_port hep_port_checker u_checker (
   .port_dmarx_frame_valid  (port_dmarx_frame_valid),
   .port_dmarx_frame        (port_dmarx_frame),
   .dmarx_port_frame_ready  (dmarx_port_frame_ready),
+  .dmarx_port_func_ready   (dmarx_port_func_ready),
   .dmarx_port_rd_valid     (dmarx_port_rd_valid),
   .port_dmarx_rd_ready     (port_dmarx_rd_ready),
   .dmatx_port_valid        (dmatx_port_valid),

@@ -17,6 +17,7 @@ module hep_port_dispatch
   output logic                            port_dmarx_frame_valid,
   output rx_frame_t                       port_dmarx_frame,
   input  logic                            dmarx_port_frame_ready,
+  input  logic          [   NUM_FUNC-1:0] dmarx_port_func_ready,
   output logic                            forward_job_valid,
   output forward_job_t                    forward_job,
   input  logic                            forward_job_ready,
@@ -132,8 +133,24 @@ module hep_port_dispatch
   logic                      release_needed;
   logic                      charge;
 
-  assign head_func  = head_verdict_q.func;
-  assign over_share = (held_q[head_func] > pb_cap[head_func]);
+  assign head_func = head_verdict_q.func;
+  // Views padded to the whole function index range
+  localparam int FUNC_SPAN = 1 << FUNC_W;
+
+  logic [PB_COUNT_W-1:0] held_view[FUNC_SPAN];
+  logic [PB_COUNT_W-1:0] cap_view [FUNC_SPAN];
+
+  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
+    if (f < NUM_FUNC) begin : g_real
+      assign held_view[f] = held_q[f];
+      assign cap_view[f]  = pb_cap[f];
+    end else begin : g_pad
+      assign held_view[f] = '0;
+      assign cap_view[f]  = '0;
+    end
+  end
+
+  assign over_share = (held_view[head_func] > cap_view[head_func]);
   assign has_blocks = (head_record_q.blocks != '0);
 
   // End-of-frame errors first, then buffer overflow, then the verdict
@@ -216,10 +233,10 @@ module hep_port_dispatch
   // Delivery and forwarding queues
   // ===========================================================================
 
-  // Every queued frame holds at least one block, so PKT_BLOCKS entries never fill
+  // Every queued frame holds at least one block, so PKT_BLOCKS entries never
+  // fill. Delivered frames wait in one list per function.
   rx_frame_t                         deliver_entry;
   forward_job_t                      forward_entry;
-  logic         [RECORD_COUNT_W-1:0] deliver_count;
   logic         [RECORD_COUNT_W-1:0] forward_count;
 
   assign deliver_entry.func        = head_func;
@@ -230,20 +247,16 @@ module hep_port_dispatch
   assign forward_entry.first_block = head_record_q.first_block;
   assign forward_entry.length      = head_record_q.length;
 
-  hep_fifo #(
-    .WIDTH  ($bits(rx_frame_t)),
-    .DEPTH  (PKT_BLOCKS),
-    .USE_RAM(1'b1)
-  ) u_deliver_queue (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .push_valid_i(head_valid_q && (outcome == OUT_DELIVER)),
-    .push_ready_o(deliver_ready),
-    .push_data_i (deliver_entry),
-    .pop_valid_o (port_dmarx_frame_valid),
-    .pop_ready_i (dmarx_port_frame_ready),
-    .pop_data_o  (port_dmarx_frame),
-    .count_o     (deliver_count)
+  hep_port_deliver u_deliver (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .push_valid            (head_valid_q && (outcome == OUT_DELIVER)),
+    .push_frame            (deliver_entry),
+    .push_ready            (deliver_ready),
+    .dmarx_port_func_ready (dmarx_port_func_ready),
+    .port_dmarx_frame_valid(port_dmarx_frame_valid),
+    .port_dmarx_frame      (port_dmarx_frame),
+    .dmarx_port_frame_ready(dmarx_port_frame_ready)
   );
 
   hep_fifo #(
@@ -265,6 +278,6 @@ module hep_port_dispatch
   // Room and occupancy are checked by assertion only
   logic unused_queue_state;
   assign unused_queue_state = record_push_ready ^ verdict_push_ready ^ (^verdict_count) ^
-      (^deliver_count) ^ (^forward_count);
+      (^forward_count);
 
 endmodule

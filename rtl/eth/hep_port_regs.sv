@@ -75,11 +75,24 @@ module hep_port_regs
     end
   end
 
+  // Shares padded to the whole function index range
+  localparam int FUNC_SPAN = 1 << FUNC_W;
+
+  logic [PB_COUNT_W-1:0] cap_view[FUNC_SPAN];
+
+  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
+    if (f < NUM_FUNC) begin : g_real
+      assign cap_view[f] = pb_cap[f];
+    end else begin : g_pad
+      assign cap_view[f] = '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (mmio_reg_req_valid && !mmio_reg_req.write) begin
       reg_mmio_rsp.rdata <= '0;
       if (cap_hit) begin
-        reg_mmio_rsp.rdata[PB_COUNT_W-1:0] <= pb_cap[cap_index];
+        reg_mmio_rsp.rdata[PB_COUNT_W-1:0] <= cap_view[cap_index];
       end else if (status_hit) begin
         reg_mmio_rsp.rdata[PB_COUNT_W-1:0] <= blocks_in_use;
       end

@@ -14,6 +14,10 @@ module tb_dma_rx;
   localparam int unsigned CAP_ZERO_FUNC = 7;
   localparam int unsigned NO_BM_FUNC = 8;
   localparam int unsigned QUIESCE_FUNC = 3;
+  localparam int unsigned STALL_FUNC = 1;
+  localparam int unsigned STALL_CAP = 4;
+  localparam int unsigned STALL_OTHERS = 300;
+  localparam int unsigned CAP_MAX = DMA_RX_CTX / 2;
   localparam longint unsigned XL_KEY = 64'h0000_2000_0000_0000;
 
   int unsigned                    frame_target;
@@ -23,6 +27,8 @@ module tb_dma_rx;
   bit                             small_frames;
   bit                             quiesce_test;
   bit                             perf_test;
+  bit                             stall_test;
+  bit                             stall_active;
 
   // ===========================================================================
   // Design under test
@@ -57,6 +63,7 @@ module tb_dma_rx;
   logic                           frame_valid      [2];
   rx_frame_t                      frame            [2];
   logic                           frame_ready      [2];
+  logic         [   NUM_FUNC-1:0] func_ready;
   logic                           rd_valid         [2];
   pkt_addr_t                      rd_addr          [2];
   logic                           rd_ready         [2];
@@ -114,6 +121,7 @@ module tb_dma_rx;
     .port1_dmarx_frame_valid  (frame_valid[1]),
     .port1_dmarx_frame        (frame[1]),
     .dmarx_port1_frame_ready  (frame_ready[1]),
+    .dmarx_port_func_ready    (func_ready),
     .dmarx_port1_rd_valid     (rd_valid[1]),
     .dmarx_port1_rd_addr      (rd_addr[1]),
     .port1_dmarx_rd_ready     (rd_ready[1]),
@@ -198,6 +206,8 @@ module tb_dma_rx;
     int unsigned      received;
     bit               done_seen;
     bit               may_abort;
+    longint unsigned  made_cycle;
+    longint unsigned  taken_cycle;
 
     function new(int unsigned id, int unsigned port, int unsigned func, int unsigned queue);
       this.id      = id;
@@ -246,12 +256,43 @@ module tb_dma_rx;
   // Port models: frames, block chains, reads, releases
   // ===========================================================================
 
-  int unsigned block_owner [2]            [PKT_BLOCKS];
-  int          block_part  [2]            [PKT_BLOCKS];
-  int unsigned block_next  [2]            [PKT_BLOCKS];
-  int unsigned free_blocks [2]            [         $];
-  rx_frame     port_pending[2];
-  rx_frame     id_frame    [int unsigned];
+  int unsigned     block_owner            [2]            [PKT_BLOCKS];
+  int              block_part             [2]            [PKT_BLOCKS];
+  int unsigned     block_next             [2]            [PKT_BLOCKS];
+  int unsigned     free_blocks            [2]            [         $];
+  rx_frame         port_pending           [2];
+  rx_frame         id_frame               [int unsigned];
+
+  // One function's translations stall while the others run
+  int unsigned     withdrawals;
+  int unsigned     stall_outstanding;
+  int unsigned     stall_outstanding_max;
+  int unsigned     others_closed_in_stall;
+  int unsigned     others_closed;
+  longint unsigned base_cycles;
+  longint unsigned others_wait_max;
+  longint unsigned stall_start;
+  longint unsigned stall_end;
+
+  function automatic void port_taken(rx_frame f);
+    if (f.func == STALL_FUNC) begin
+      stall_outstanding++;
+    end else if (stall_active && cycle - f.made_cycle > others_wait_max) begin
+      others_wait_max = cycle - f.made_cycle;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (stall_test && rst_n) begin
+      check(stall_outstanding <= STALL_CAP, $sformatf(
+            "function %0d holds %0d frames, over its cap of %0d",
+            STALL_FUNC,
+            stall_outstanding,
+            STALL_CAP
+            ));
+      if (stall_outstanding > stall_outstanding_max) stall_outstanding_max = stall_outstanding;
+    end
+  end
 
   function automatic rx_frame make_frame(int unsigned port);
     rx_frame     f;
@@ -259,7 +300,13 @@ module tb_dma_rx;
     int unsigned queue;
     int unsigned tries;
     // The two functions that always drop get few frames
-    if (!perf_test && (frames_made % 16) == 15) begin
+    if (stall_test) begin
+      for (tries = 0; tries < 16; tries++) begin
+        func  = ($urandom_range(1) == 0) ? STALL_FUNC : $urandom_range(2, CAP_ZERO_FUNC - 1);
+        queue = $urandom_range(STREAM_QUEUES - 1);
+        if (stream_frame[func][queue] == null) break;
+      end
+    end else if (!perf_test && (frames_made % 16) == 15) begin
       func  = $urandom_range(NO_BM_FUNC, CAP_ZERO_FUNC);
       queue = 0;
     end else begin
@@ -273,7 +320,7 @@ module tb_dma_rx;
     if (stream_frame[func][queue] != null) return null;
     if (quiesce_active && func == QUIESCE_FUNC) return null;
     f = new(frames_made + 1, port, func, queue);
-    f.pick_length(small_frames || perf_test);
+    f.pick_length(small_frames || perf_test || stall_test);
     if (free_blocks[port].size() < (f.length + 255) / 256) return null;
     for (int unsigned k = 0; k < (f.length + 255) / 256; k++) begin
       int unsigned b;
@@ -305,30 +352,60 @@ module tb_dma_rx;
     pkt_addr_t   stage_addr;
     int unsigned gap;
 
+    rx_frame     waiting     [$];
+
+    // Frames wait at the port until RX DMA takes them. The port offers one
+    // whose function RX DMA takes and withdraws it when that stops.
     always @(posedge clk) begin
       if (!rst_n) begin
         frame_valid[p] <= 1'b0;
         gap = 0;
       end else begin
         if (frame_valid[p] && frame_ready[p]) begin
+          foreach (waiting[i]) begin
+            if (waiting[i] == port_pending[p]) begin
+              waiting.delete(i);
+              break;
+            end
+          end
+          port_pending[p].taken_cycle = cycle;
+          port_taken(port_pending[p]);
           frame_valid[p] <= 1'b0;
           port_pending[p] = null;
+        end else if (frame_valid[p] && !func_ready[port_pending[p].func]) begin
+          frame_valid[p] <= 1'b0;
+          port_pending[p] = null;
+          withdrawals++;
         end
-        if (port_pending[p] == null && frames_made < frame_target) begin
+        if (waiting.size() < (stall_test ? 12 : 1) && frames_made < frame_target) begin
           if (gap != 0) begin
             gap--;
           end else begin
-            port_pending[p] = make_frame(p);
-            if (port_pending[p] != null) begin
-              frame_valid[p] <= 1'b1;
-              frame[p] <= '{
-                func: FUNC_W'(port_pending[p].func),
-                queue: LOCAL_QUEUE_W'(port_pending[p].queue),
-                block: PKT_BLOCK_W'(port_pending[p].blocks[0]),
-                length: FRAME_LEN_W'(port_pending[p].length)
-              };
-              gap = perf_test ? 0 : $urandom_range(12);
+            rx_frame f;
+            f = make_frame(p);
+            if (f != null) begin
+              f.made_cycle = cycle;
+              waiting.push_back(f);
+              // A stall run offers less than RX DMA can take
+              gap = perf_test ? 0 : stall_test ? $urandom_range(30, 50) : $urandom_range(12);
             end
+          end
+        end
+        if (port_pending[p] == null && !frame_valid[p]) begin
+          foreach (waiting[i]) begin
+            if (func_ready[waiting[i].func]) begin
+              port_pending[p] = waiting[i];
+              break;
+            end
+          end
+          if (port_pending[p] != null) begin
+            frame_valid[p] <= 1'b1;
+            frame[p] <= '{
+              func: FUNC_W'(port_pending[p].func),
+              queue: LOCAL_QUEUE_W'(port_pending[p].queue),
+              block: PKT_BLOCK_W'(port_pending[p].blocks[0]),
+              length: FRAME_LEN_W'(port_pending[p].length)
+            };
           end
         end
       end
@@ -379,6 +456,12 @@ module tb_dma_rx;
     end
     stream_frame[f.func][f.queue] = null;
     frames_closed++;
+    if (f.func == STALL_FUNC) begin
+      stall_outstanding--;
+    end else begin
+      others_closed++;
+      if (stall_active) others_closed_in_stall++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -576,7 +659,9 @@ module tb_dma_rx;
             xl_req.iova == f.buffer + f.accepted, $sformatf(
             "frame %0d pin lookup at %h, next byte at %h", f.id, xl_req.iova, f.buffer + f.accepted
             ));
-          t.due     = cycle + (perf_test ? 4 : $urandom_range(60, 1));
+          t.due = cycle + (perf_test ? 4 : $urandom_range(60, 1));
+          // Cold translations of one function, held until the stall ends
+          if (stall_active && xl_req.func == STALL_FUNC) t.due = '1;
           t.rsp     = '0;
           t.rsp.ctx = xl_req.ctx;
           if (cfg_func_ctrl.quiesce_req[xl_req.func]) begin
@@ -600,14 +685,18 @@ module tb_dma_rx;
         end
       end
 
-      // Responses leave in any order once due
+      // Responses leave in any order once due. Held ones stand aside.
       xl_rsp_valid <= 1'b0;
-      if (xlate_due.size() != 0) begin
-        automatic int pick = $urandom_range(xlate_due.size() - 1);
-        if (xlate_due[pick].due <= cycle) begin
-          xl_rsp_valid <= 1'b1;
-          xl_rsp       <= xlate_due[pick].rsp;
-          xlate_due.delete(pick);
+      begin
+        automatic int open_index[$];
+        foreach (xlate_due[i]) if (xlate_due[i].due != '1) open_index.push_back(i);
+        if (open_index.size() != 0) begin
+          automatic int pick = open_index[$urandom_range(open_index.size()-1)];
+          if (xlate_due[pick].due <= cycle) begin
+            xl_rsp_valid <= 1'b1;
+            xl_rsp       <= xlate_due[pick].rsp;
+            xlate_due.delete(pick);
+          end
         end
       end
       xl_req_ready <= perf_test || ($urandom_range(99) < 75);
@@ -876,10 +965,18 @@ module tb_dma_rx;
     ready_percent   = 70;
     void'($value$plusargs("frames=%d", frame_target));
     void'($value$plusargs("ready=%d", ready_percent));
-    mps_small    = $test$plusargs("mps128");
-    small_frames = $test$plusargs("small");
-    quiesce_test = $test$plusargs("quiesce");
-    perf_test    = $test$plusargs("perf");
+    mps_small              = $test$plusargs("mps128");
+    small_frames           = $test$plusargs("small");
+    quiesce_test           = $test$plusargs("quiesce");
+    perf_test              = $test$plusargs("perf");
+    stall_test             = $test$plusargs("stall");
+    stall_active           = 1'b0;
+    withdrawals            = 0;
+    stall_outstanding      = 0;
+    stall_outstanding_max  = 0;
+    others_closed_in_stall = 0;
+    others_closed          = 0;
+    others_wait_max        = 0;
     for (int p = 0; p < 2; p++) begin
       for (int b = 0; b < PKT_BLOCKS; b++) begin
         free_blocks[p].push_back(b);
@@ -901,13 +998,35 @@ module tb_dma_rx;
     rst_n = 1'b1;
 
     // Context caps
-    reg_read(32'h94000 + 5 * 8, 32);
+    reg_read(32'h94000 + 5 * 8, CAP_MAX);
+    reg_write(32'h94000 + 5 * 8, 40);
+    reg_read(32'h94000 + 5 * 8, CAP_MAX);
     reg_write(32'h94000 + CAP_ZERO_FUNC * 8, 0);
     reg_read(32'h94000 + CAP_ZERO_FUNC * 8, 0);
     reg_read(32'h94000 + 70 * 8, 0);
     reg_read(32'h94008 + 4, 0);
 
+    if (stall_test) begin
+      reg_write(32'h94000 + STALL_FUNC * 8, STALL_CAP);
+    end
+
     fork
+      begin
+        if (stall_test) begin
+          // Rate of the other functions without a stall, then with one
+          base_cycles = cycle;
+          wait (others_closed >= STALL_OTHERS || cycle >= watchdog_cycles);
+          base_cycles  = cycle - base_cycles;
+          stall_active = 1'b1;
+          stall_start  = cycle;
+          wait (others_closed_in_stall >= STALL_OTHERS || cycle >= watchdog_cycles);
+          stall_end    = cycle;
+          stall_active = 1'b0;
+          foreach (xlate_due[i]) begin
+            if (xlate_due[i].due == '1) xlate_due[i].due = cycle;
+          end
+        end
+      end
       begin
         if (quiesce_test) begin
           wait (frames_made > frame_target / 3);
@@ -952,12 +1071,25 @@ module tb_dma_rx;
       cfg_func_ctrl.reset_req = '1;
       repeat (3) @(negedge clk);
       cfg_func_ctrl.reset_req = '0;
-      reg_read(32'h94000 + 2 * 8, 32);
+      reg_read(32'h94000 + 2 * 8, CAP_MAX);
     end
     $display("frames %0d, delivered %0d, dropped %0d, payload beats %0d", frames_made, delivered,
              dropped, data_beats);
     for (int c = 0; c < NUM_COUNTERS; c++) begin
       if (counter_totals[c] != 0) $display("  counter %0d: %0d", c, counter_totals[c]);
+    end
+    if (stall_test) begin
+      $display(
+        "other functions: %0d frames in %0d cycles before the stall, in %0d cycles during it",
+        STALL_OTHERS, base_cycles, stall_end - stall_start);
+      $display("stalled function held %0d frames, %0d offers withdrawn, longest wait %0d cycles",
+               stall_outstanding_max, withdrawals, others_wait_max);
+      check(others_closed_in_stall >= STALL_OTHERS, "other functions stopped during the stall");
+      check(stall_end - stall_start <= base_cycles + base_cycles / 10,
+            "other functions more than 10% slower during the stall");
+      check(stall_outstanding_max == STALL_CAP, "the stalled function never reached its cap");
+      check(withdrawals != 0, "no offer of the stalled function was withdrawn");
+      check(others_wait_max <= 100, "a frame of another function waited over 100 cycles");
     end
     if (perf_test) begin
       automatic real rate = real'(delivered) / real'(last_data_cycle - first_accept_cycle + 1);

@@ -12,6 +12,7 @@ module tb_hep_port
   localparam int RELEASE_MARGIN = 1200;
   localparam int CAP_FUNC = 3;
   localparam int CAP_BLOCKS = 10;
+  localparam int STOP_FUNC = 5;
 
   typedef enum int {
     MODE_RANDOM   = 0,
@@ -19,7 +20,8 @@ module tb_hep_port
     MODE_CAP      = 2,
     MODE_RESET    = 3,
     MODE_LINE     = 4,
-    MODE_RECORDS  = 5
+    MODE_RECORDS  = 5,
+    MODE_STOP     = 6
   } mode_e;
 
   // ===========================================================================
@@ -127,6 +129,7 @@ module tb_hep_port
   logic                             dmarx_frame_valid;
   rx_frame_t                        dmarx_frame;
   logic                             dmarx_frame_ready;
+  logic         [     NUM_FUNC-1:0] dmarx_func_ready;
   logic                             dmarx_rd_valid;
   pkt_addr_t                        dmarx_rd_addr;
   logic                             dmarx_rd_ready;
@@ -183,6 +186,7 @@ module tb_hep_port
     .port_dmarx_frame_valid  (dmarx_frame_valid),
     .port_dmarx_frame        (dmarx_frame),
     .dmarx_port_frame_ready  (dmarx_frame_ready),
+    .dmarx_port_func_ready   (dmarx_func_ready),
     .dmarx_port_rd_valid     (dmarx_rd_valid),
     .dmarx_port_rd_addr      (dmarx_rd_addr),
     .port_dmarx_rd_ready     (dmarx_rd_ready),
@@ -242,6 +246,7 @@ module tb_hep_port
   int          dma_ready_percent;
   int          dma_read_percent;
   bit          refuse_allowed;
+  int unsigned stop_waiting;
   bit          verdict_hold;
   int unsigned refused_expected;
   int unsigned refused_seen;
@@ -273,7 +278,15 @@ module tb_hep_port
   longint       last_verdict_due;
   count_event_t count_expected   [       $];
   rx_frame      forward_expected [       $];
-  rx_frame      deliver_expected [       $];
+  // Delivered frames keep their order within a function only
+  rx_frame      deliver_expected [NUM_FUNC][$];
+
+  function automatic int deliver_count();
+    int total;
+    total = 0;
+    foreach (deliver_expected[f]) total += deliver_expected[f].size();
+    return total;
+  endfunction
 
   // Upper bound of the blocks in use, for throttling MAC RX in random traffic
   int           blocks_claimed;
@@ -317,7 +330,7 @@ module tb_hep_port
         cap_drops++;
       end else begin
         held_model[frame.verdict.func] += frame.blocks;
-        deliver_expected.push_back(frame);
+        deliver_expected[frame.verdict.func].push_back(frame);
         return;
       end
     end else begin
@@ -352,6 +365,7 @@ module tb_hep_port
     if (verdict_deliver_only != 0) begin
       choice.kind = ACT_DELIVER;
       if (mode == MODE_CAP) choice.func = FUNC_W'(($urandom_range(3) == 0) ? 1 : CAP_FUNC);
+      if (mode == MODE_STOP) choice.func = FUNC_W'($urandom_range(STOP_FUNC, STOP_FUNC + 3));
     end else if (mode == MODE_LINE) begin
       choice.kind = (pick < 50) ? ACT_FORWARD : ACT_DELIVER;
     end else if (pick < 40) begin
@@ -527,16 +541,37 @@ module tb_hep_port
   dma_context dma_read_offer;
   int unsigned dma_reads_refused;
 
-  always @(negedge clk) dmarx_frame_ready = ($urandom_range(99) < dma_ready_percent);
+  // RX DMA stops taking a few functions now and then, as at their context
+  // caps, and takes a frame only of a function that it takes
+  int func_stop_percent;
+
+  bit func_stop_hold;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dmarx_func_ready = '1;
+    end else if (func_stop_hold) begin
+      dmarx_func_ready            = '1;
+      dmarx_func_ready[STOP_FUNC] = 1'b0;
+    end else if (func_stop_percent == 0) begin
+      dmarx_func_ready = '1;
+    end else if ($urandom_range(99) < func_stop_percent) begin
+      dmarx_func_ready[$urandom_range(NUM_FUNC - 1)] = 1'b0;
+    end else if ($urandom_range(99) < func_stop_percent) begin
+      dmarx_func_ready = '1;
+    end
+    dmarx_frame_ready = dmarx_frame_valid && ($urandom_range(99) < dma_ready_percent) &&
+        dmarx_func_ready[dmarx_frame.func];
+  end
 
   always @(posedge clk) begin
     if (rst_n && dmarx_frame_valid && dmarx_frame_ready) begin
       dma_context context_new;
-      if (deliver_expected.size() == 0) begin
+      if (deliver_expected[dmarx_frame.func].size() == 0) begin
         check(1'b0, $sformatf("delivered frame with none due: %p", dmarx_frame));
       end else begin
         rx_frame frame;
-        frame = deliver_expected.pop_front();
+        frame = deliver_expected[dmarx_frame.func].pop_front();
         check(
           dmarx_frame.func == frame.verdict.func && dmarx_frame.queue == frame.verdict.queue &&
                   dmarx_frame.length == FRAME_LEN_W'(frame.length),
@@ -751,7 +786,7 @@ module tb_hep_port
     verdict_due.delete();
     count_expected.delete();
     forward_expected.delete();
-    deliver_expected.delete();
+    foreach (deliver_expected[f]) deliver_expected[f].delete();
     blocks_returning.delete();
     blocks_return_at.delete();
     blocks_claimed   = 0;
@@ -882,7 +917,7 @@ module tb_hep_port
     while ((parser_expected.size() != 0 || verdict_pending.size() != 0 ||
             count_expected.size() != 0 || forward_expected.size() != 0 ||
             forward_frame != null || (dma_release_enable && dma_active.size() != 0) ||
-            (dma_ready_percent != 0 && deliver_expected.size() != 0) ||
+            (dma_ready_percent != 0 && deliver_count() != 0) ||
             parser_frame != null || orphans_expected != 0 || refused_expected != 0) &&
            waited < cycles_max) begin
       @(negedge clk);
@@ -1020,6 +1055,34 @@ module tb_hep_port
   endtask
 
   // ---------------------------------------------------------------------------
+  // One function stopped at RX DMA, the others delivered past it
+  // ---------------------------------------------------------------------------
+
+  task automatic run_stop(int frame_count);
+    int others_left;
+    verdict_deliver_only = 1;
+    dma_ready_percent    = 100;
+    func_stop_hold       = 1'b1;
+    for (int n = 0; n < frame_count; n++) begin
+      send_frame(new_frame($urandom_range(60, 300), 1'b0), 0);
+      repeat (3) mac_idle();
+    end
+    repeat (200) @(negedge clk);
+    others_left = 0;
+    for (int f = STOP_FUNC + 1; f <= STOP_FUNC + 3; f++) others_left += deliver_expected[f].size();
+    check(others_left == 0 && deliver_expected[STOP_FUNC].size() != 0, $sformatf(
+          "with function %0d stopped: %0d of its frames wait, %0d of other functions",
+          STOP_FUNC,
+          deliver_expected[STOP_FUNC].size(),
+          others_left
+          ));
+    stop_waiting = deliver_expected[STOP_FUNC].size();
+    func_stop_hold = 1'b0;
+    wait_quiet(50000);
+    verdict_deliver_only = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Buffer full: delivered frames are held until every block is taken
   // ---------------------------------------------------------------------------
 
@@ -1094,7 +1157,7 @@ module tb_hep_port
       // A reset between frames, then a frame in the first cycle after it
       wait_quiet(20000);
       check(
-        count_expected.size() == 0 && deliver_expected.size() == 0 &&
+        count_expected.size() == 0 && deliver_count() == 0 &&
                 forward_expected.size() == 0 && orphans_expected == 0,
         $sformatf(
         "round %0d: outcomes missing before the reset (counts %0d, orphans %0d)",
@@ -1139,10 +1202,13 @@ module tb_hep_port
     dma_ready_percent    = 70;
     dma_read_percent     = 60;
     dma_release_max      = 300;
+    func_stop_percent    = (mode == MODE_RANDOM) ? 5 : 0;
     dma_reads_refused    = 0;
     loopback             = 1'b0;
     refuse_allowed       = 1'b0;
     verdict_hold         = 1'b0;
+    func_stop_hold       = 1'b0;
+    stop_waiting         = 0;
     refused_seen         = 0;
     refused_counted      = 0;
     records_accepted     = 0;
@@ -1174,6 +1240,7 @@ module tb_hep_port
       MODE_RESET:    run_resets();
       MODE_LINE:     run_line(frame_count);
       MODE_RECORDS:  run_records(frame_count);
+      MODE_STOP:     run_stop(frame_count);
       default: begin
         // Quiesce and reset acknowledges follow their requests
         cfg_func_ctrl.quiesce_req[5] = 1'b1;
@@ -1189,7 +1256,7 @@ module tb_hep_port
 
     check(
       parser_expected.size() == 0 && count_expected.size() == 0 &&
-              forward_expected.size() == 0 && deliver_expected.size() == 0 &&
+              forward_expected.size() == 0 && deliver_count() == 0 &&
               dma_active.size() == 0 && orphans_expected == 0,
       $sformatf(
       {
@@ -1199,7 +1266,7 @@ module tb_hep_port
       parser_expected.size(),
       count_expected.size(),
       forward_expected.size(),
-      deliver_expected.size(),
+      deliver_count(),
       dma_active.size(),
       orphans_expected
       ));
@@ -1214,12 +1281,14 @@ module tb_hep_port
              reg_reads_checked);
     $display("RX DMA reads held off by forwarding %0d", dma_reads_refused);
     $display("frames refused for lack of a record %0d, counted %0d", refused_seen, refused_counted);
+    $display("frames waiting behind a stopped function %0d", stop_waiting);
     if (mode == MODE_LINE) begin
       $display("MAC RX %0d bytes in %0d cycles, %0.1f Gb/s at 450 MHz", line_bytes, line_cycles,
                real'(line_bytes) * 8.0 * 0.45 / real'(line_cycles));
     end
 
-    if (errors == 0 && frames_sent != 0 && counts_checked != 0 && delivers_checked != 0 &&
+    if (errors == 0 && frames_sent != 0 && (counts_checked != 0 || mode == MODE_STOP) &&
+        delivers_checked != 0 &&
         (mode != MODE_RANDOM || (forwards_checked != 0 && host_frames_checked != 0 &&
                                   peer_frames_checked != 0 && orphans_sent != 0)) &&
         (mode != MODE_OVERFLOW || overflow_drops != 0) &&
@@ -1227,7 +1296,8 @@ module tb_hep_port
         (mode != MODE_RESET || (orphans_sent != 0 && first_cycle_frames != 0)) &&
         (mode != MODE_LINE || (forwards_checked != 0 && peer_frames_checked == forwards_checked &&
                                host_frames_checked != 0 && dma_reads_refused != 0)) &&
-        (mode != MODE_RECORDS || (refused_seen != 0 && refused_counted == refused_seen))) begin
+        (mode != MODE_RECORDS || (refused_seen != 0 && refused_counted == refused_seen)) &&
+        (mode != MODE_STOP || stop_waiting != 0)) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
