@@ -46,13 +46,15 @@ The models of the environment are listed below.
    * - ``hep_mac_rx_driver``
      - One per port. Sends frames with the start-of-frame flag on the first beat and the error flag with ``tlast``, either at 100 GbE line rate, back to back, or with a fixed gap.
    * - ``hep_mac_tx_sink``
-     - One per port. Random ``tready``, frame collection, the rules on ``tkeep`` and ``tuser``, and a count of the idle cycles inside each frame.
+     - One per port. Random ``tready``, frame collection, the rules on ``tkeep`` and ``tuser``, and a count of the idle cycles inside each frame. An idle cycle inside any frame fails the test, because a 100 GbE MAC would underrun on it.
    * - ``hep_ref_model``
      - Reference model, section 2.
    * - ``hep_scoreboard``
      - Compares frames on the MAC ports, ring writebacks, RX data, ordering, MSI-X messages and fault records with the model.
    * - ``hep_env``
      - Builds the models and holds the register helpers: configuration and MMIO access, enumeration, MSI-X, fault queue, translation, rings, instance map, default actions, flow commands, ACL commits and counter snapshots.
+   * - ``hep_host_driver``
+     - Host driver of the full-load tests (section Full-load tests). Keeps rings at a bounded number of posted descriptors and checks each writeback as it arrives.
 
 Line-rate pacing keeps time in ninths of a byte. One port carries 12.5 GB/s,
 which is 250/9 bytes a cycle at 450 MHz, and a frame costs its length plus 4
@@ -90,6 +92,8 @@ The state that the model keeps is listed below.
      - Instance map, default actions, flow entries by key and function, flow command results per window, the 256 ACL rules, and the parser (next table).
    * - Observables
      - 16 counters per function row, the expected fault records, the MSI-X table entries and every frame outcome.
+   * - Moderation
+     - ``IRQ_MOD`` interval and threshold per vector, cleared by the function's own reset. For a series of events on one vector the model gives the cycles at which each window closes, once with every window expiring as early and once as late as the specification allows.
 
 The parser model decodes Ethernet II with up to two 802.1Q or 802.1ad tags,
 IPv4 with options, IPv6 with up to two hop-by-hop, routing or destination
@@ -152,7 +156,7 @@ The scoreboard checks the items below.
    * - Item
      - Check
    * - MAC TX frames
-     - Every frame leaving a port equals exactly one forwarded or TX frame that the model sends to that port. None is missing at the end. A TX frame has no idle cycle between its beats, and a forwarded frame may have some. Order across frames is not checked.
+     - Every frame leaving a port equals exactly one forwarded or TX frame that the model sends to that port. None is missing at the end. No frame has an idle cycle between its beats (checked by the MAC TX sink). Order across frames is not checked.
    * - Writebacks
      - Every used descriptor is written back with its buffer address, status, done flag and zero reserved bytes. Length is checked for every status except delivered.
    * - RX data
@@ -284,6 +288,104 @@ counts as met only when the test that measures it passes.
 Note that the delivery measurement keeps sixteen buffers to a 4 KB page, so at
 most one frame in sixteen (6.25%) can miss the IOTLB. The requirement states
 95% hits, which is close to but not the same load.
+
+Full-load tests
+===============
+
+The tests of this section load the block at the rates that the requirements
+state, compare every frame, writeback, message and counter with the model,
+and fail on any mismatch and on any missed target. Each prints its figures on
+``measure:`` lines and lines named after the test.
+
+Host driver
+-----------
+
+In these tests ``hep_host_driver`` acts as the host's driver. Each ring it
+serves starts with a window of posted descriptors, not a full ring. The driver
+polls ring memory every 4 cycles, checks each writeback as it lands, and posts
+the buffer again 200 cycles later, in batches of eight or after a second 200
+cycles, with one ``TAIL`` write per batch. An RX writeback must carry the
+buffer posted in its slot, and the bytes there must equal a frame that the
+model delivered into that ring, whose last data write precedes the writeback
+on the link. A TX writeback must carry the model's status and length. After
+the run, a message of the ring's vector must follow its last writeback.
+
+The model takes a frame's descriptor when the frame is queued to the MAC
+model, a few frames ahead of the design. The windows are large enough that no
+ring runs dry in either view at the offered rate.
+
+Buffers come back in last-in first-out order, so their pages stay in the
+IOTLB. At a rate set per test a buffer is replaced by a fresh one, in pages
+never mapped before, which the driver counts as cold. The rate is chosen so
+that about one page use in twenty is cold, the 95% hits of the requirement.
+The hit ratio seen is one minus the host's reads of leaf entries of buffer
+pages over the page uses of delivered frames, so a page walked twice counts
+twice. Buffer regions of different rings are 293 pages apart, so that rings
+start in different IOTLB sets.
+
+Tests
+-----
+
+The table below lists the tests and their pass conditions. A run that reaches
+its cycle watchdog fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Test
+     - Stimulus
+     - Pass condition
+   * - ``rx_line_rate_256``
+     - Port 0 at line rate, 500 warm-up frames then 5,000 frames of 256 bytes (with FCS) to VLANs of VFs 1 to 8, each VF with two rings (an ACL rule sends odd UDP source ports to local queue 1). Windows of 40 descriptors, 256-byte buffers. Port 1 forwards line-rate frames of 64 to 1,504 bytes to port 0 throughout.
+     - Offered rate of 99.9 Gb/s or more after warm-up, every frame written back into its ring, no RX overflow or no-descriptor drop, counters equal to the model
+   * - ``rx_line_rate_mix``
+     - As ``rx_line_rate_256`` with lengths drawn from 256 to 9,216 bytes, buffers of 9,216 bytes and windows of 8
+     - As ``rx_line_rate_256``
+   * - ``vf_flr_load``
+     - VFs 1 to 8 each receive on port 0 at line rate (256 to 1,504 bytes) and send 1,500-byte frames on port 1. VF 1's frames stop 8,000 cycles in. Its reads are held from 10,000 cycles, and at 12,000 cycles it gets an FLR. At the FLR every other outstanding read of VF 1 is dropped by the host and times out (``CPL_TIMEOUT`` 4,000), and the others complete 600 cycles later. The same run from reset with the same frames and no hold or FLR follows.
+     - Reset over within 2,048 cycles after the last completion or timeout, no request of VF 1 after 1,000 cycles from the FLR, and the other VFs' frames and bytes that start in the 20,000 cycles from the FLR and are written back by 2,000 cycles after them (a test bound) within 1% of the run without it
+   * - ``vf_flr_repeat``
+     - 100 FLRs of VF 1, each with four 3,000-byte TX frames whose data reads the host holds and releases 100 to 500 cycles after the FLR. VFs 2 to 5 receive frames through the driver throughout.
+     - Every reset over within 2,048 cycles after its last completion, no request of VF 1 after 1,000 cycles from each FLR, every frame of VFs 2 to 5 delivered
+   * - ``pf_flr_repeat``
+     - A PF FLR under RX delivery, forwarding and held TX reads of VF 4, then, as soon as it has ended, a second PF FLR with held PF TX reads
+     - Both resets over within 2,048 cycles after the last completion, frames that left before the first reset whole, nothing sent after the second, every counter row clear
+   * - ``tx_line_rate_9216``, ``_1500``, ``_256``
+     - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, MAC always ready. Rate and the host's read bytes in flight over 40,000 cycles after 10,000 of warm-up.
+     - 12.5 GB/s of frame data or more
+   * - ``tx_port_holdoff``
+     - Eight TX rings of 1,500-byte frames, four on each port. Port 0's MAC accepts nothing for 22,500 cycles (50 µs).
+     - Port 1's rate during the hold, leaving out its first 2,000 cycles, at least 99% of its rate before it (or 12.5 GB/s if that is lower), and every frame of port 0 sent after it
+   * - ``tx_ring_mix``
+     - Eight TX rings of port 0, four with 9,216-byte frames and four with 64-byte frames, for 70,000 cycles
+     - Every ring sends a frame in each of six 10,000-cycle windows after warm-up
+   * - ``mac_tx_no_gap``
+     - Both ports at line rate with 64 to 1,504-byte frames, half forwarded to the other port and half delivered into rings of VFs 1 to 4
+     - No idle cycle inside any frame on MAC TX
+   * - ``tx_read_remap``
+     - A 1,000-byte TX frame whose data read the host holds, and one whose read never completes (``CPL_TIMEOUT`` 6,000). Both pages are remapped and invalidated page by page while the reads are outstanding, and the held read is released after 1,500 cycles.
+     - No completion record before its read completed or timed out, each within 512 cycles of it, the held frame sent with the data from before the remap, the other written back with status 3, a later frame from the remapped page sent with the new data
+   * - ``msix_mod_rate``
+     - 3,000 frames of 256 bytes at line rate into one ring whose vector has an interval of 4 µs and no threshold
+     - Messages no more than one per interval over the run, and their number and times within the model's windows
+   * - ``msix_mod_lone``
+     - Lone frames with intervals of 10, 3, 0 and 1 µs
+     - Each message from *I* × 450 to (*I* + 1) × 450 + 32 cycles after its writeback, with the slack below
+   * - ``msix_mod_threshold``
+     - Interval 100 µs. Eight frames in one writeback with a threshold of 8, then four single writebacks with a threshold of 4.
+     - One message each, within the slack of the writeback that reaches the threshold
+   * - ``msix_mod_mask``
+     - Interval 5 µs. Five frames while the vector is masked, then the unmask.
+     - No message while masked, the PBA bit set, exactly one message after the unmask and the PBA bit clear
+   * - ``msix_mod_flr``
+     - VFs 1 and 2 with intervals of 20 µs each receive a frame, then VF 1 gets an FLR inside both windows. VF 1 is set up again without writing ``IRQ_MOD``, and both VFs receive another frame.
+     - VF 2's messages within their windows, no message of VF 1 for the frame before its reset, VF 1's ``IRQ_MOD`` read as 0 and VF 2's kept, VF 1's next message at once
+
+The moderation tests take an event to lie within 64 cycles of its writeback
+on the link, and a message to reach the link within 80 cycles of its window's
+close (16 cycles of the specification and 64 of link delay). These are test
+bounds, not limits of the specification.
 
 Coverage
 ========

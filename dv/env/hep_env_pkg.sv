@@ -20,5 +20,6 @@ package hep_env_pkg;
   `include "hep_scoreboard.svh"
   `include "hep_coverage.svh"
   `include "hep_env.svh"
+  `include "hep_host_driver.svh"
 
 endpackage

@@ -133,6 +133,10 @@ class hep_mac_tx_sink;
   longint unsigned   first_cycle;
   longint unsigned   stall_cycles = 0;
 
+  // A MAC underruns on an idle cycle inside a frame, so every one is an error
+  bit                check_gaps = 1;
+  longint unsigned   gap_cycles_total = 0;
+
   function new(hep_vif_t vif, int port);
     this.vif = vif;
     this.port = port;
@@ -152,9 +156,13 @@ class hep_mac_tx_sink;
         continue;
       end
       if (valid === 1'b1 && !ready) stall_cycles++;
-      // Forwarded frames may pause between beats, host frames may not. The
-      // scoreboard tells them apart, so gaps are only counted here.
-      if (in_frame && valid !== 1'b1) frame_gaps++;
+      if (in_frame && valid !== 1'b1) begin
+        frame_gaps++;
+        gap_cycles_total++;
+        if (check_gaps)
+          hep_check::fail($sformatf("mac%0d_tx_tvalid low inside a frame at cycle %0d, %0d beats in",
+                                    port, vif.cycle, bytes.size() / BEAT_BYTES));
+      end
       if (valid === 1'b1)
         hep_check::ok(vif.mac_tx_tuser[port] === 1'b0,
                       $sformatf("mac%0d_tx_tuser asserted", port));

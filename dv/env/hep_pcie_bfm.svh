@@ -457,6 +457,10 @@ class hep_host_responder;
   longint unsigned   injected_count[4];
   int                last_tag = -1;
 
+  // Bytes of reads received and not yet completed, as the host sees them
+  longint unsigned   outstanding_bytes = 0;
+  longint unsigned   peak_outstanding_bytes = 0;
+
   // Reads matching a hold stay pending until the hold is released
   bit                hold_all = 0;
   bit                hold_function[int];
@@ -472,6 +476,7 @@ class hep_host_responder;
 
   function void on_reset();
     pending.delete();
+    outstanding_bytes = 0;
   endfunction
 
   function bit held(hep_tlp request);
@@ -563,6 +568,8 @@ class hep_host_responder;
         read.due = vif.cycle + latency + $urandom_range(jitter);
         read.built = 0;
         pending[request.tag] = read;
+        outstanding_bytes += request.request_bytes();
+        if (outstanding_bytes > peak_outstanding_bytes) peak_outstanding_bytes = outstanding_bytes;
       end
 
       // One completion per cycle at most, from a random tag that is due
@@ -580,6 +587,7 @@ class hep_host_responder;
           last_tag = tag;
         end
         if (pending[tag].parts.size() == 0) begin
+          outstanding_bytes -= pending[tag].request.request_bytes();
           pending.delete(tag);
           monitor.release_tag(tag);
         end

@@ -140,6 +140,10 @@ class hep_ref_model;
   bit [31:0]        msix_data[NUM_FUNC][PF_VECTORS];
   bit               msix_masked[NUM_FUNC][PF_VECTORS];
 
+  // MSI-X moderation per vector: interval in microseconds and frame threshold
+  int               irq_interval[NUM_FUNC][PF_VECTORS];
+  int               irq_threshold[NUM_FUNC][PF_VECTORS];
+
   function new(hep_host_mem host);
     this.host = host;
     foreach (rx_ring[q]) begin
@@ -181,6 +185,7 @@ class hep_ref_model;
         msix_data[f][v] = 0;
         msix_masked[f][v] = 1;
       end
+      moderation_clear(f);
     end
     foreach (qmap_valid[q]) begin
       qmap_valid[q] = 0;
@@ -330,6 +335,7 @@ class hep_ref_model;
       msix_data[f][v] = 0;
       msix_masked[f][v] = 1;
     end
+    moderation_clear(f);
     foreach (qmap_valid[q]) if (qmap_valid[q] && qmap_func[q] == f) begin
       rx_ring[q].enable = 0;
       rx_ring[q].clear();
@@ -392,6 +398,8 @@ class hep_ref_model;
         6'h10: fq_head = int'(value[11:0]);
         default: ;
       endcase
+    end else if (offset >= 20'h31000 && offset < 20'h31000 + 8 * PF_VECTORS) begin
+      moderation_write(0, int'((offset - 20'h31000) >> 3), value);
     end else if (offset >= 20'h40000 && offset < 20'h40040) begin
       flow_window_write(0, offset[7:0], value);
     end else if (offset >= 20'h50000 && offset < 20'h60000) begin
@@ -416,6 +424,8 @@ class hep_ref_model;
       mailbox_write(f, 1, offset[6:0], value);
     end else if (offset >= 13'h0200 && offset < 13'h0240) begin
       flow_window_write(f, offset[7:0], value);
+    end else if (offset >= 13'h0800 && offset < 13'h0800 + 8 * VF_VECTORS) begin
+      moderation_write(f, int'((offset - 13'h0800) >> 3), value);
     end else if (offset >= 13'h0400 && offset < 13'h0600) begin
       int q = pair_of_local(f, int'((offset - 13'h0400) >> 6));
       if (q >= 0) queue_register_write(q, offset[5:0], value);
@@ -444,6 +454,76 @@ class hep_ref_model;
     end else begin
       msix_address[f][v] = value;
     end
+  endfunction
+
+  // ===========================================================================
+  // MSI-X moderation
+  // ===========================================================================
+
+  localparam int MOD_TICK_CYCLES = 450;
+  localparam int MOD_LATE_CYCLES = 32;
+
+  function void moderation_clear(int f);
+    for (int v = 0; v < PF_VECTORS; v++) begin
+      irq_interval[f][v] = 0;
+      irq_threshold[f][v] = 0;
+    end
+  endfunction
+
+  function void moderation_write(int f, int v, bit [63:0] value);
+    irq_interval[f][v] = int'(value[9:0]);
+    irq_threshold[f][v] = int'(value[23:16]);
+  endfunction
+
+  // Cycles at which the windows of one unmasked vector close, for events at
+  // the given cycles with the given frame counts. With late set, each window
+  // expires at the latest cycle the specification allows, otherwise at the
+  // earliest.
+  function void moderation_schedule(int f, int v, const ref longint unsigned event_cycle[$],
+                                    const ref int event_count[$], input bit late,
+                                    ref longint unsigned closes[$]);
+    int interval = irq_interval[f][v];
+    int threshold = irq_threshold[f][v];
+    bit open = 0;
+    int count = 0;
+    longint unsigned expiry = 0;
+    closes.delete();
+    foreach (event_cycle[i]) begin
+      longint unsigned now = event_cycle[i];
+      if (open && now >= expiry) begin
+        closes.push_back(expiry);
+        open = 0;
+      end
+      if (interval == 0) begin
+        closes.push_back(now);
+        continue;
+      end
+      if (!open) begin
+        open = 1;
+        count = 0;
+        expiry = late ? now + (interval + 1) * MOD_TICK_CYCLES + MOD_LATE_CYCLES
+                      : now + interval * MOD_TICK_CYCLES;
+      end
+      count += event_count[i];
+      if (count > 255) count = 255;
+      if (threshold != 0 && count >= threshold) begin
+        closes.push_back(now);
+        open = 0;
+      end
+    end
+    if (open) closes.push_back(expiry);
+  endfunction
+
+  // Windows of each expected message: the earliest schedule from the earliest
+  // event cycles, the latest from the latest. The message counts of the two
+  // differ only when an event falls where the expiry is not fixed.
+  function void moderation_windows(int f, int v, const ref longint unsigned event_first[$],
+                                   const ref longint unsigned event_last[$],
+                                   const ref int event_count[$],
+                                   ref longint unsigned close_min[$],
+                                   ref longint unsigned close_max[$]);
+    moderation_schedule(f, v, event_first, event_count, 0, close_min);
+    moderation_schedule(f, v, event_last, event_count, 1, close_max);
   endfunction
 
   function void queue_register_write(int q, bit [5:0] offset, bit [63:0] value);

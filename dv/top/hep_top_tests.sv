@@ -35,6 +35,7 @@ package hep_top_tests_pkg;
         default: begin
           bit known;
           run_more(name, known);
+          if (!known) run_load(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -936,6 +937,7 @@ package hep_top_tests_pkg;
     endtask
 
 `include "hep_top_tests_more.sv"
+`include "hep_top_tests_load.sv"
 
   endclass
 
