@@ -319,9 +319,12 @@ module hep_tlp_rx
   logic                           req_malformed_s3;
   logic                           req_pf_hit_s3;
   logic    [VF_BAR0_SIZE_LOG+6:0] req_vf_low_s3;
+  logic    [                31:0] req_vf_high_s3;
 
-  // The VF aperture offset is a 51-bit subtract, split over two stages with
-  // the borrow of the low 19 bits carried in the top bit of req_vf_low_s3.
+  // The VF aperture offset is a 51-bit subtract. Both halves are taken in
+  // s3, the borrow of the low half in the top bit of req_vf_low_s3, and s4
+  // folds the borrow into a compare of the high half, so no stage carries
+  // more than one 32-bit subtract.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid_s3 <= 1'b0;
@@ -339,6 +342,7 @@ module hep_tlp_rx
       req_pf_hit_s3    <= (dec_hdr_s2.req.addr[ADDR_W-1:PF_BAR0_SIZE_LOG] == cfg_tlprx_bar_map.pf_bar0);
       req_vf_low_s3    <= {1'b0, dec_hdr_s2.req.addr[31:VF_BAR0_SIZE_LOG]} -
                           {1'b0, cfg_tlprx_bar_map.vf_bar0[31:VF_BAR0_SIZE_LOG]};
+      req_vf_high_s3   <= dec_hdr_s2.req.addr[63:32] - cfg_tlprx_bar_map.vf_bar0[63:32];
     end
   end
 
@@ -347,7 +351,7 @@ module hep_tlp_rx
   logic                           req_malformed_s4;
   logic                           req_pf_hit_s4;
   logic    [VF_BAR0_SIZE_LOG+5:0] req_vf_low_s4;
-  logic    [                31:0] req_vf_high_s4;
+  logic                           req_vf_high_zero_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -363,8 +367,8 @@ module hep_tlp_rx
       req_malformed_s4 <= req_malformed_s3;
       req_pf_hit_s4 <= req_pf_hit_s3;
       req_vf_low_s4 <= req_vf_low_s3[VF_BAR0_SIZE_LOG+5:0];
-      req_vf_high_s4   <= req_hdr_s3.addr[63:32] - cfg_tlprx_bar_map.vf_bar0[63:32] -
-                          32'(req_vf_low_s3[VF_BAR0_SIZE_LOG+6]);
+      req_vf_high_zero_s4 <= req_vf_low_s3[VF_BAR0_SIZE_LOG+6] ? (req_vf_high_s3 == 32'd1)
+                                                                : (req_vf_high_s3 == '0);
     end
   end
 
@@ -388,7 +392,7 @@ module hep_tlp_rx
       req_hdr_s5 <= req_hdr_s4;
       req_malformed_s5 <= req_malformed_s4;
       req_pf_hit_s5 <= req_pf_hit_s4;
-      req_vf_hit_s5    <= (req_vf_high_s4 == '0) &&
+      req_vf_hit_s5    <= req_vf_high_zero_s4 &&
                           (req_vf_low_s4[VF_BAR0_SIZE_LOG+5:FUNC_W] == '0) &&
                           (req_vf_low_s4[FUNC_W-1:0] < cfg_tlprx_bar_map.num_vfs);
       req_vf_func_s5 <= req_vf_low_s4[FUNC_W-1:0] + 1'b1;

@@ -110,6 +110,7 @@ module hep_tlp_tx
   logic [DATA_CREDIT_W-1:0] data_avail_q[NUM_CLASS];
   logic [ HDR_CREDIT_W-1:0] hdr_delta   [NUM_CLASS];
   logic [DATA_CREDIT_W-1:0] data_delta  [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_grown  [NUM_CLASS];
   logic [ HDR_CREDIT_W-1:0] hdr_after   [NUM_CLASS];
   logic [    NUM_CLASS-1:0] hdr_ok;
 
@@ -125,6 +126,7 @@ module hep_tlp_tx
     for (int c = 0; c < NUM_CLASS; c++) begin
       hdr_delta[c]  = hdr_limit_q[c] - hdr_limit_prev_q[c];
       data_delta[c] = data_limit_q[c] - data_limit_prev_q[c];
+      data_grown[c] = data_avail_q[c] + data_delta[c];
       hdr_after[c]  = hdr_avail_q[c] - HDR_CREDIT_W'(1);
       hdr_ok[c]     = hdr_infinite_q[c] || hdr_fits(hdr_after[c]);
     end
@@ -162,8 +164,10 @@ module hep_tlp_tx
         src_data_need[s] = '0;
       end
 
+      // The credit return is added before the class is known, so the next
+      // value is one subtract after the need, as the fit check is
       src_data_after[s] = data_avail_q[src_class[s]] - src_data_need[s];
-      src_data_next[s] = src_data_after[s] + data_delta[src_class[s]];
+      src_data_next[s] = data_grown[src_class[s]] - src_data_need[s];
       data_ok = (src_data_need[s] == '0) || data_infinite_q[src_class[s]] ||
         data_fits(src_data_after[s]);
 
@@ -235,7 +239,7 @@ module hep_tlp_tx
           data_avail_q[c] <= src_data_next[arb_index];
         end else begin
           hdr_avail_q[c]  <= hdr_avail_q[c] + hdr_delta[c];
-          data_avail_q[c] <= data_avail_q[c] + data_delta[c];
+          data_avail_q[c] <= data_grown[c];
         end
       end
     end
