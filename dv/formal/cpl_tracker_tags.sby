@@ -1,16 +1,15 @@
 # =============================================================================
-# cpl_tracker_tags.sby : hep_cpl_tracker walk tag ownership and done events
+# cpl_tracker_tags.sby : hep_cpl_tracker tag ownership, quarantine and done events
 # =============================================================================
 
 [options]
-mode bmc
-depth 256
+mode prove
 
 [engines]
-abc bmc3
+abc pdr
 
 [script]
-read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_align.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal
+read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_pkg.sv hep_cpl_tracker_align.sv hep_cpl_tracker_alloc.sv hep_cpl_tracker_intake.sv hep_cpl_tracker_buffer.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal
 prep -top hep_cpl_tracker_formal
 setundef -anyseq
 
@@ -18,7 +17,11 @@ setundef -anyseq
 rtl/hep_pkg.sv
 rtl/common/hep_fifo.sv
 rtl/common/hep_ram_1r1w.sv
+rtl/pcie/hep_cpl_tracker_pkg.sv
 rtl/pcie/hep_cpl_tracker_align.sv
+rtl/pcie/hep_cpl_tracker_alloc.sv
+rtl/pcie/hep_cpl_tracker_intake.sv
+rtl/pcie/hep_cpl_tracker_buffer.sv
 rtl/pcie/hep_cpl_tracker.sv
 dv/formal/hep_cpl_tracker_props.sv
 dv/formal/hep_cpl_tracker_formal.sv

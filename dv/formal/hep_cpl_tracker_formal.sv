@@ -4,20 +4,28 @@
 
 module hep_cpl_tracker_formal
   import hep_pkg::*;
-(
-  input logic                   clk,
-  input logic                   alloc_valid,
-  input tag_alloc_req_t         alloc_req,
-  input logic                   release_valid,
-  input logic [TAG_INDEX_W-1:0] release_tag,
-  input logic                   cpl_valid,
-  input cpl_hdr_t               cpl_hdr,
-  input logic [            1:0] quiesce,
-  input logic                   reg_valid,
-  input reg_req_t               reg_req
+#(
+  parameter int TX_TAGS   = 2,
+  parameter int DESC_TAGS = 2,
+  parameter int WALK_TAGS = 2,
+  parameter int TX_LINES  = 8,
+  parameter int TX_PAIRS  = 4,
+  parameter int FUNCS     = 2,
+  parameter int TIMER_W   = 3
+) (
+  input logic                       clk,
+  input logic                       alloc_valid  [NUM_CPL_CLIENTS],
+  input tag_alloc_req_t             alloc_req    [NUM_CPL_CLIENTS],
+  input logic                       release_valid[NUM_CPL_CLIENTS],
+  input logic           [TAG_W-1:0] release_tag  [NUM_CPL_CLIENTS],
+  input logic                       cpl_valid,
+  input cpl_hdr_t                   cpl_hdr,
+  input logic           [      1:0] quiesce,
+  input logic                       reg_valid,
+  input reg_req_t                   reg_req
 );
 
-  localparam int WALK_TAG_BASE = 112;
+  localparam int TAGS = TX_TAGS + DESC_TAGS + WALK_TAGS;
 
   // ===========================================================================
   // Reset and free constants
@@ -31,28 +39,28 @@ module hep_cpl_tracker_formal
   assign rst_n = started_q;
 
   // Uninitialized and never written, so it holds one arbitrary tag
-  logic [TAG_INDEX_W-1:0] watch_tag;
+  logic [TAG_W-1:0] watch_tag;
 
   always_ff @(posedge clk) watch_tag <= watch_tag;
 
+  always @(posedge clk) begin
+    assume (watch_tag < TAG_W'(TAGS));
+  end
+
   // ===========================================================================
-  // Unit under test, walk client only
+  // Unit under test at reduced sizes
   // ===========================================================================
 
-  func_ctrl_t     func_ctrl;
-  tlp_beat_t      beat;
-  logic           client_alloc_valid  [NUM_CPL_CLIENTS];
-  tag_alloc_req_t client_alloc        [NUM_CPL_CLIENTS];
-  logic           alloc_ready         [NUM_CPL_CLIENTS];
-  logic [TAG_W-1:0] alloc_tag         [NUM_CPL_CLIENTS];
-  logic           done_valid          [NUM_CPL_CLIENTS];
-  read_done_t     done                [NUM_CPL_CLIENTS];
-  logic           rd_valid            [NUM_CPL_CLIENTS];
-  cpl_rd_req_t    rd_req              [NUM_CPL_CLIENTS];
-  logic           rd_data_valid       [NUM_CPL_CLIENTS];
-  logic [DATA_W-1:0] rd_data          [NUM_CPL_CLIENTS];
-  logic           client_release_valid[NUM_CPL_CLIENTS];
-  logic [TAG_W-1:0] client_release_tag[NUM_CPL_CLIENTS];
+  func_ctrl_t               func_ctrl;
+  tlp_beat_t                beat;
+  logic                     alloc_ready  [NUM_CPL_CLIENTS];
+  logic        [ TAG_W-1:0] alloc_tag    [NUM_CPL_CLIENTS];
+  logic                     done_valid   [NUM_CPL_CLIENTS];
+  read_done_t               done         [NUM_CPL_CLIENTS];
+  logic                     rd_valid     [NUM_CPL_CLIENTS];
+  cpl_rd_req_t              rd_req       [NUM_CPL_CLIENTS];
+  logic                     rd_data_valid[NUM_CPL_CLIENTS];
+  logic        [DATA_W-1:0] rd_data      [NUM_CPL_CLIENTS];
 
   always_comb begin
     func_ctrl             = '0;
@@ -61,17 +69,21 @@ module hep_cpl_tracker_formal
     beat.sop              = 1'b1;
     beat.eop              = 1'b1;
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      client_alloc_valid[c]   = (c == CPL_CLIENT_XLATE) && alloc_valid;
-      client_alloc[c]         = alloc_req;
-      rd_valid[c]             = 1'b0;
-      rd_req[c]               = '0;
-      client_release_valid[c] = (c == CPL_CLIENT_XLATE) && release_valid;
-      client_release_tag[c]   = TAG_W'(release_tag);
+      rd_valid[c] = 1'b0;
+      rd_req[c]   = '0;
     end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
-  hep_cpl_tracker dut (
+  hep_cpl_tracker #(
+    .TX_TAGS  (TX_TAGS),
+    .DESC_TAGS(DESC_TAGS),
+    .WALK_TAGS(WALK_TAGS),
+    .TX_LINES (TX_LINES),
+    .TX_PAIRS (TX_PAIRS),
+    .FUNCS    (FUNCS),
+    .TIMER_W  (TIMER_W)
+  ) dut (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .tlprx_cpl_valid          (cpl_valid),
@@ -83,8 +95,8 @@ module hep_cpl_tracker_formal
     .cfg_func_ctrl            (func_ctrl),
     .cpl_cfg_quiesce_ack      (),
     .cpl_cfg_reset_ack        (),
-    .client_cpl_alloc_valid   (client_alloc_valid),
-    .client_cpl_alloc         (client_alloc),
+    .client_cpl_alloc_valid   (alloc_valid),
+    .client_cpl_alloc         (alloc_req),
     .cpl_client_alloc_ready   (alloc_ready),
     .cpl_client_alloc_tag     (alloc_tag),
     .cpl_client_done_valid    (done_valid),
@@ -93,8 +105,8 @@ module hep_cpl_tracker_formal
     .client_cpl_rd            (rd_req),
     .cpl_client_rd_data_valid (rd_data_valid),
     .cpl_client_rd_data       (rd_data),
-    .client_cpl_release_valid (client_release_valid),
-    .client_cpl_release_tag   (client_release_tag),
+    .client_cpl_release_valid (release_valid),
+    .client_cpl_release_tag   (release_tag),
     .dmatx_cpl_reserve_valid  (1'b0),
     .dmatx_cpl_reserve_lines  ('0),
     .cpl_dmatx_reserve_ready  (),
@@ -107,51 +119,75 @@ module hep_cpl_tracker_formal
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  hep_cpl_tracker_props u_props (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .pf_reset   (func_ctrl.reset_req[PF_FUNC]),
-    .alloc_ready(alloc_ready),
-    .alloc_tag  (alloc_tag),
-    .done_valid (done_valid),
-    .done       (done),
-    .finish_now (dut.finish_now),
-    .finish_tag (dut.finish_tag),
-    .retire_any (dut.retire_any),
-    .retire_tag (dut.retire_tag),
-    .watch_tag_i(watch_tag)
+  hep_cpl_tracker_props #(
+    .TAGS   (TAGS),
+    .TIMER_W(TIMER_W)
+  ) u_props (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pf_reset      (func_ctrl.reset_req[PF_FUNC]),
+    .alloc_ready   (alloc_ready),
+    .alloc_tag     (alloc_tag),
+    .done_valid    (done_valid),
+    .done          (done),
+    .tx_claim      (dut.tx_claim),
+    .tx_claim_tag  (dut.tx_claim_tag),
+    .finish_now    (dut.finish_now),
+    .finish_tag    (dut.finish_tag),
+    .finish_status (dut.finish_status),
+    .finish_orphan (dut.finish_orphan),
+    .retire_any    (dut.retire_any),
+    .retire_tag    (TAG_W'(dut.retire_tag)),
+    .cpl_sop       (dut.sop),
+    .cpl_tag       (dut.hdr_tag),
+    .cpl_accept    (dut.cpl_accept),
+    .cpl_unexpected(dut.cpl_unexpected),
+    .tag_free      (dut.tag_free_q),
+    .quarantine    (dut.quarantine_q),
+    .timeout       (dut.timeout_q),
+    .watch_tag_i   (watch_tag)
   );
 
   // ===========================================================================
-  // Walk client
+  // Clients
   // ===========================================================================
-  // The client holds its request until granted, asks for one line of function
-  // 0 or 1, and releases a tag once, after its done event.
+  // Each client holds its request until granted, asks for a line count it
+  // may use, of function 0 or 1, and releases a tag once, after its done
+  // event.
 
-  logic [NUM_TAGS-1:0] client_done_q;
-  logic                alloc_wait_q;
-  tag_alloc_req_t      alloc_held_q;
+  logic           [TAGS-1:0] client_done_q[NUM_CPL_CLIENTS];
+  logic                      alloc_wait_q [NUM_CPL_CLIENTS];
+  tag_alloc_req_t            alloc_held_q [NUM_CPL_CLIENTS];
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      client_done_q <= '0;
-      alloc_wait_q  <= 1'b0;
-    end else begin
-      alloc_wait_q <= alloc_valid && !alloc_ready[CPL_CLIENT_XLATE];
-      alloc_held_q <= alloc_req;
-      if (done_valid[CPL_CLIENT_XLATE]) begin
-        client_done_q[done[CPL_CLIENT_XLATE].tag[TAG_INDEX_W-1:0]] <= 1'b1;
-      end
-      if (release_valid) begin
-        client_done_q[release_tag] <= 1'b0;
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      if (!rst_n) begin
+        client_done_q[c] <= '0;
+        alloc_wait_q[c]  <= 1'b0;
+      end else begin
+        alloc_wait_q[c] <= alloc_valid[c] && !alloc_ready[c];
+        alloc_held_q[c] <= alloc_req[c];
+        if (done_valid[c] && done[c].tag < TAG_W'(TAGS)) begin
+          client_done_q[c][done[c].tag] <= 1'b1;
+        end
+        if (release_valid[c] && release_tag[c] < TAG_W'(TAGS)) begin
+          client_done_q[c][release_tag[c]] <= 1'b0;
+        end
       end
     end
   end
 
   always @(posedge clk) begin
-    assume (!alloc_wait_q || (alloc_valid && alloc_req == alloc_held_q));
-    assume (!alloc_valid || (alloc_req.lines == READ_LINES_W'(1) && alloc_req.func < FUNC_W'(2)));
-    assume (!release_valid || client_done_q[release_tag]);
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      assume (!alloc_wait_q[c] || (alloc_valid[c] && alloc_req[c] == alloc_held_q[c]));
+      assume (!alloc_valid[c] || (alloc_req[c].func < FUNC_W'(FUNCS) && alloc_req[c].lines != '0));
+      assume (!release_valid[c]
+              || (release_tag[c] < TAG_W'(TAGS) && client_done_q[c][release_tag[c]]));
+    end
+    assume (!alloc_valid[CPL_CLIENT_XLATE] || alloc_req[CPL_CLIENT_XLATE].lines == READ_LINES_W'(1));
+    assume (!alloc_valid[CPL_CLIENT_QMGR] || alloc_req[CPL_CLIENT_QMGR].lines <= READ_LINES_W'(2));
+    assume (!alloc_valid[CPL_CLIENT_DMA_TX]
+            || alloc_req[CPL_CLIENT_DMA_TX].lines <= READ_LINES_W'(READ_LINES_MAX));
   end
 
 endmodule

@@ -1,23 +1,39 @@
 // =============================================================================
-// hep_cpl_tracker_props.sv : tag ownership and done events of one tag
+// hep_cpl_tracker_props.sv : tag ownership, quarantine and done events
 // =============================================================================
 
 module hep_cpl_tracker_props
   import hep_pkg::*;
-(
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic                   pf_reset,
-  input logic                   alloc_ready   [NUM_CPL_CLIENTS],
-  input logic [      TAG_W-1:0] alloc_tag     [NUM_CPL_CLIENTS],
-  input logic                   done_valid    [NUM_CPL_CLIENTS],
-  input read_done_t             done          [NUM_CPL_CLIENTS],
-  input logic                   finish_now,
-  input logic [      TAG_W-1:0] finish_tag,
-  input logic                   retire_any,
-  input logic [TAG_INDEX_W-1:0] retire_tag,
-  input logic [TAG_INDEX_W-1:0] watch_tag_i
+#(
+  parameter int TAGS    = NUM_TAGS,
+  parameter int TIMER_W = 32
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       pf_reset,
+  input logic                       alloc_ready   [NUM_CPL_CLIENTS],
+  input logic         [  TAG_W-1:0] alloc_tag     [NUM_CPL_CLIENTS],
+  input logic                       done_valid    [NUM_CPL_CLIENTS],
+  input read_done_t                 done          [NUM_CPL_CLIENTS],
+  input logic                       tx_claim,
+  input logic         [  TAG_W-1:0] tx_claim_tag,
+  input logic                       finish_now,
+  input logic         [  TAG_W-1:0] finish_tag,
+  input read_status_e               finish_status,
+  input logic                       finish_orphan,
+  input logic                       retire_any,
+  input logic         [  TAG_W-1:0] retire_tag,
+  input logic                       cpl_sop,
+  input logic         [  TAG_W-1:0] cpl_tag,
+  input logic                       cpl_accept,
+  input logic                       cpl_unexpected,
+  input logic         [   TAGS-1:0] tag_free,
+  input logic         [   TAGS-1:0] quarantine,
+  input logic         [TIMER_W-1:0] timeout,
+  input logic         [  TAG_W-1:0] watch_tag_i
 );
+
+  localparam int AGE_W = TIMER_W + 1;
 
   // ===========================================================================
   // Life of the watched tag
@@ -25,44 +41,85 @@ module hep_cpl_tracker_props
 
   logic [NUM_CPL_CLIENTS-1:0] grant;
   logic [NUM_CPL_CLIENTS-1:0] done_event;
+  logic                       claim;
   logic                       retire;
   logic                       finish;
+  logic                       timeout_event;
+  logic                       watch_free;
+  logic                       watch_quarantine;
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      grant[c]      = alloc_ready[c] && alloc_tag[c] == TAG_W'(watch_tag_i);
-      done_event[c] = done_valid[c] && done[c].tag == TAG_W'(watch_tag_i);
+      grant[c]      = alloc_ready[c] && alloc_tag[c] == watch_tag_i;
+      done_event[c] = done_valid[c] && done[c].tag == watch_tag_i;
     end
   end
 
-  assign retire = retire_any && retire_tag == watch_tag_i;
-  assign finish = finish_now && finish_tag == TAG_W'(watch_tag_i);
+  assign claim            = tx_claim && tx_claim_tag == watch_tag_i;
+  assign retire           = retire_any && retire_tag == watch_tag_i;
+  assign finish           = finish_now && finish_tag == watch_tag_i;
+  assign timeout_event    = finish && finish_status == RD_TIMEOUT;
+  assign watch_free       = tag_free[watch_tag_i];
+  assign watch_quarantine = quarantine[watch_tag_i];
 
   logic                       held_q;
+  logic                       claimed_q;
   logic                       finished_q;
   logic                       done_q;
+  logic                       report_q;
+  logic                       timed_out_q;
+  logic [          AGE_W-1:0] quarantine_age_q;
+  logic [        TIMER_W-1:0] least_timeout_q;
   logic [NUM_CPL_CLIENTS-1:0] owner_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q     <= 1'b0;
+      claimed_q  <= 1'b0;
       finished_q <= 1'b0;
       done_q     <= 1'b0;
+      report_q   <= 1'b0;
       owner_q    <= '0;
     end else if (pf_reset) begin
       held_q     <= 1'b0;
+      claimed_q  <= 1'b0;
       finished_q <= 1'b0;
       done_q     <= 1'b0;
+      report_q   <= 1'b0;
       owner_q    <= '0;
-    end else if (grant != '0) begin
-      held_q     <= 1'b1;
-      finished_q <= 1'b0;
-      done_q     <= 1'b0;
-      owner_q    <= grant;
     end else begin
-      if (retire) held_q <= 1'b0;
-      if (finish) finished_q <= 1'b1;
-      if (done_event != '0) done_q <= 1'b1;
+      report_q <= finish && !finish_orphan;
+      if (claim) claimed_q <= 1'b1;
+      if (grant != '0) begin
+        held_q     <= 1'b1;
+        claimed_q  <= 1'b0;
+        finished_q <= 1'b0;
+        done_q     <= 1'b0;
+        owner_q    <= grant;
+      end else begin
+        if (retire) held_q <= 1'b0;
+        if (finish) finished_q <= 1'b1;
+        if (done_event != '0) done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Cycles since the last timeout of the watched tag, and the least
+  // CPL_TIMEOUT seen since then
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timed_out_q      <= 1'b0;
+      quarantine_age_q <= '0;
+      least_timeout_q  <= '0;
+    end else if (timeout_event) begin
+      timed_out_q      <= 1'b1;
+      quarantine_age_q <= AGE_W'(1);
+      least_timeout_q  <= timeout;
+    end else if (grant != '0) begin
+      timed_out_q <= 1'b0;
+    end else begin
+      if (quarantine_age_q != '1) quarantine_age_q <= quarantine_age_q + 1'b1;
+      if (timeout < least_timeout_q) least_timeout_q <= timeout;
     end
   end
 
@@ -77,10 +134,36 @@ module hep_cpl_tracker_props
   p_grant_single :
   assert property (@(posedge clk) !rst_n || (grant & (grant - 1'b1)) == '0);
 
-  // One done event per allocation, to its owner
+  // The pool holds the tag exactly when no read, claim or quarantine has it
+  p_pool_exact :
+  assert property (@(posedge clk) !rst_n || pf_reset
+    || watch_free == !(held_q || claimed_q || watch_quarantine));
+
+  // No reuse before one CPL_TIMEOUT after a timeout
+  p_quarantine_after_timeout :
+  assert property (@(posedge clk) !rst_n || !watch_quarantine || timed_out_q);
+
+  p_reuse_after_quarantine :
+  assert property (@(posedge clk) !rst_n || grant == '0 || !timed_out_q
+    || quarantine_age_q >= AGE_W'(least_timeout_q));
+
+  // Data is taken only by the read that holds the tag, before it finishes,
+  // and any other completion for the tag is logged as unexpected
+  p_accept_owner :
+  assert property (@(posedge clk) !rst_n || !(cpl_accept && cpl_tag == watch_tag_i)
+    || (held_q && !finished_q));
+
+  p_stray_unexpected :
+  assert property (@(posedge clk) !rst_n || !(cpl_sop && cpl_tag == watch_tag_i)
+    || (held_q && !finished_q) || cpl_unexpected);
+
+  // One done event per allocation, to its owner, unless orphaned
   p_done_once :
   assert property (@(posedge clk) !rst_n || done_event == '0
     || (held_q && !done_q && done_event == owner_q));
+
+  p_done_reported :
+  assert property (@(posedge clk) !rst_n || pf_reset || !report_q || done_event == owner_q);
 
   // Retirement after the last completion or the timeout
   p_retire_after_end :

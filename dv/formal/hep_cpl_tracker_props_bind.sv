@@ -2,17 +2,32 @@
 // hep_cpl_tracker_props_bind.sv : simulation bind of the tag properties
 // =============================================================================
 
-bind hep_cpl_tracker hep_cpl_tracker_props u_props (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .pf_reset   (pf_reset),
-  .alloc_ready(cpl_client_alloc_ready),
-  .alloc_tag  (cpl_client_alloc_tag),
-  .done_valid (cpl_client_done_valid),
-  .done       (cpl_client_done),
-  .finish_now (finish_now),
-  .finish_tag (finish_tag),
-  .retire_any (retire_any),
-  .retire_tag (retire_tag),
-  .watch_tag_i(hep_pkg::TAG_INDEX_W'(112))
+// Tag 80 is the first descriptor tag, the one the late completion test reuses
+bind hep_cpl_tracker hep_cpl_tracker_props #(
+  .TAGS   (TAGS),
+  .TIMER_W(TIMER_W)
+) u_props (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .pf_reset      (pf_reset),
+  .alloc_ready   (cpl_client_alloc_ready),
+  .alloc_tag     (cpl_client_alloc_tag),
+  .done_valid    (cpl_client_done_valid),
+  .done          (cpl_client_done),
+  .tx_claim      (tx_claim),
+  .tx_claim_tag  (tx_claim_tag),
+  .finish_now    (finish_now),
+  .finish_tag    (finish_tag),
+  .finish_status (finish_status),
+  .finish_orphan (finish_orphan),
+  .retire_any    (retire_any),
+  .retire_tag    (hep_pkg::TAG_W'(retire_tag)),
+  .cpl_sop       (sop),
+  .cpl_tag       (hdr_tag),
+  .cpl_accept    (cpl_accept),
+  .cpl_unexpected(cpl_unexpected),
+  .tag_free      (tag_free_q),
+  .quarantine    (quarantine_q),
+  .timeout       (timeout_q),
+  .watch_tag_i   (hep_pkg::TAG_W'(80))
 );
