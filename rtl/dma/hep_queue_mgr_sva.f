@@ -1,1 +1,2 @@
 rtl/dma/hep_queue_mgr_checker.sv
+rtl/dma/hep_queue_mgr_prefetch_checker.sv
