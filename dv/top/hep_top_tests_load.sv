@@ -29,6 +29,7 @@
         "tx_port_holdoff":     tx_port_holdoff();
         "tx_ring_mix":         tx_ring_mix();
         "msix_mod_rate":       msix_mod_rate();
+        "rx_one_ring_sustained": rx_one_ring_sustained();
         "msix_mod_lone":       msix_mod_lone();
         "msix_mod_threshold":  msix_mod_threshold();
         "msix_mod_mask":       msix_mod_mask();
@@ -1209,15 +1210,57 @@
       return hep_frame::udp4(252, 12'(100 + f), $urandom, $urandom, 1, 2);
     endfunction
 
+    // Frames of 256 bytes (with FCS) at line rate into pair 2 of VF 1, with
+    // every descriptor posted before the traffic. Frames that the block drops
+    // under RX overflow are found from the writebacks and the model redone.
+    task one_ring_line_rate(int frames, output int overflowed, output real offered);
+      hep_outcome group[$];
+      hep_frame traffic[$];
+      int q = 2;
+      rx_ring_up(1, q, 0, 12, 0, pair_ring_iova(q, 0), pair_buffer_iova(q, 0), 0);
+      for (int i = 0; i < frames; i++) begin
+        bit [63:0] buffer = pair_buffer_iova(q, 0) + 64'(i) * 256;
+        if (i % 16 == 0) void'(env.tables[1].map_buffer(buffer, 4096));
+        env.write_descriptor(1, env.model.rx_ring[q].base, i, buffer, 256);
+      end
+      env.ring_tail(q, 0, frames);
+      env.wait_cycles(4000);
+      env.mac_rx[0].pace = MAC_PACE_LINE_RATE;
+      for (int i = 0; i < frames; i++)
+        traffic.push_back(hep_frame::udp4(252, 101, $urandom, $urandom, 1, 2));
+      send_group(0, traffic, group);
+      env.wait_mac_idle(500);
+      wait_writes_settle(3000, 200000);
+      settle_overflow(q, 0, group, overflowed);
+      env.wait_quiet(100000);
+      env.check_all();
+      offered = real'(frames - 1) * 450.0 /
+                real'(traffic[frames - 1].sof_cycle - traffic[0].sof_cycle);
+    endtask
+
+    // DR-02 over a long run: one ring takes line rate without RX overflow
+    task rx_one_ring_sustained();
+      int frames = 4000;
+      int overflowed;
+      real offered;
+      void'($value$plusargs("FRAMES=%d", frames));
+      bring_up(2);
+      env.fault_queue_setup();
+      load_vfs(1, 1, 0);
+      one_ring_line_rate(frames, overflowed, offered);
+      $display("rx_one_ring_sustained: offered %0.2f Mpps, %0d of %0d frames dropped under RX overflow",
+               offered, overflowed, frames);
+      target("rx_one_ring_sustained", offered * real'(frames - overflowed) / real'(frames), "Mpps",
+             45.3, overflowed == 0 && offered >= 45.2);
+    endtask
+
     // Line rate into one ring with an interval of 4 us: the message rate is
     // bounded by the interval
     task msix_mod_rate();
       int interval = 4;
       int frames = 3000;
-      int vlans[$] = '{101};
-      hep_frame sent[$];
-      hep_driven_ring ring;
-      longint unsigned drops[NUM_COUNTERS];
+      int overflowed;
+      real offered;
       longint unsigned event_cycle[$];
       int event_count[$];
       longint unsigned message_cycle[$];
@@ -1226,36 +1269,25 @@
       int bound;
 
       void'($value$plusargs("FRAMES=%d", frames));
-      stimulus_state ^= 64'($urandom);
+      void'($value$plusargs("INTERVAL=%d", interval));
       bring_up(2);
       env.fault_queue_setup();
       load_vfs(1, 1, 0);
       moderation_set(1, 1, interval, 0);
-      driver = new(env);
-      // One ring at 45 Mpps needs about 90 descriptors ahead of the driver's round trip
-      load_ring(1, 0, 0, 8, 160, 256, 256, 800, ring);
-      driver.fill(ring);
-      env.wait_cycles(3000);
-      env.mac_rx[0].pace = MAC_PACE_LINE_RATE;
-      fork
-        driver.run();
-      join_none
-      feed(0, frames, 252, 252, vlans, sent);
-      load_drain(100000);
-      load_checks(1, drops);
+      one_ring_line_rate(frames, overflowed, offered);
 
       moderation_record(1, 2, 1, 0, event_cycle, event_count, message_cycle);
       for (int k = 1; k < message_cycle.size(); k++)
         if (message_cycle[k] - message_cycle[k - 1] < min_gap)
           min_gap = message_cycle[k] - message_cycle[k - 1];
-      span = message_cycle[message_cycle.size() - 1] - message_cycle[0];
-      bound = int'(span / (interval * 450)) + 1;
-      $display("msix_mod_rate: %0d frames, %0d writebacks, %0d messages over %0d cycles, closest messages %0d cycles apart, interval %0d cycles",
-               frames, event_cycle.size(), message_cycle.size(), span, min_gap, interval * 450);
+      span = (message_cycle.size() > 1) ? message_cycle[message_cycle.size() - 1] - message_cycle[0] : 0;
+      bound = (interval > 0) ? int'(span / (interval * 450)) + 1 : event_cycle.size();
+      $display("msix_mod_rate: %0d frames offered at %0.2f Mpps (%0d dropped under RX overflow), %0d writebacks, %0d messages over %0d cycles, closest messages %0d cycles apart, interval %0d cycles",
+               frames, offered, overflowed, event_cycle.size(), message_cycle.size(), span, min_gap,
+               interval * 450);
       moderation_compare(1, 1, "msix_mod_rate", event_cycle, event_count, message_cycle);
       target("msix_mod_rate_messages", real'(message_cycle.size()), "messages", real'(bound),
              message_cycle.size() <= bound && message_cycle.size() > 1);
-      hep_check::equal(model_lost, 0, "frames that found no descriptor in the model");
     endtask
 
     // Writeback of descriptor index of pair q, and the first message after it
