@@ -183,7 +183,7 @@ Function resets run in four steps:
    the block.
 3. The block waits until no read of the function is outstanding. Completions
    for its tags are discarded as they arrive, and a tag is freed only at its
-   last completion or its timeout.
+   last completion or at the end of the quarantine that follows its timeout.
 4. Every unit clears the state of the function, listed below, and
    acknowledges.
 
@@ -295,8 +295,8 @@ The table below gives the outcome of each received request.
      - UR completion if non-posted, dropped if posted, logged as unsupported request
    * - Messages
      - Dropped without error
-   * - Completion whose tag is not outstanding
-     - Dropped, logged as unexpected completion
+   * - Completion whose tag is free or in quarantine
+     - Dropped with its data, logged as unexpected completion
    * - TLP whose payload length differs from its Length field, or a memory write longer than 256 bytes
      - Dropped, logged as malformed TLP
 
@@ -323,9 +323,22 @@ Completions received are accepted split at any 64-byte boundary and in any
 order across tags, as the PCI Express Base Specification allows. A read fails
 if a completion of it has UR or CA status, carries EP, or does not arrive
 before the completion timeout (register ``CPL_TIMEOUT``). The timeout is
-counted from tag allocation. A tag is reused only after its last completion or
-its timeout, and a late completion for a timed-out tag is dropped as
-unexpected.
+counted from tag allocation.
+
+A tag returns to the pool after its last completion. A tag whose read timed
+out is held out of the pool for a quarantine of ``CPL_TIMEOUT`` cycles more,
+counted from the timeout, and returns only when both the quarantine has ended
+and its client has released it. A tag is therefore never granted again
+earlier than twice ``CPL_TIMEOUT`` after it was allocated for a read that
+timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
+each is taken some cycles after its period ends, never before. A completion
+for a tag in quarantine, or for a tag that is not allocated, is an unexpected
+completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
+in AER, and no read is affected. The host must return every completion
+within twice ``CPL_TIMEOUT`` of the request, because a completion after the
+quarantine can be taken for a newer read of the same tag. A PF FLR or hot
+reset keeps every tag in quarantine there, and puts a tag whose read still
+expects data into quarantine from the reset.
 
 Ordering
 --------
@@ -1288,7 +1301,7 @@ Other settings
      - ``CPL_STATUS``
      - RO
      - 0
-     - Bits 7:0 tags in use, bits 47:32 unexpected completions
+     - Bits 7:0 tags in use (allocated or in quarantine), bits 47:32 unexpected completions
    * - 94000h + f*8
      - ``RX_CTX_CAP``
      - RW
@@ -1469,5 +1482,7 @@ Where two requests meet on one register or resource, the outcome is as listed.
      - The full test uses the head value at the time the record is written
    * - Mailbox set by one side and clear by the other
      - Applied in arrival order
+   * - Completion for a read that timed out, and a new read of the same client
+     - The new read gets another tag, because the timed-out tag is in quarantine. The completion is dropped as unexpected and the new read receives only its own data.
    * - ``SNAP_CTRL`` write while a snapshot is in progress
      - The new snapshot replaces it. ``SNAP_DATA`` then holds the new row once done is set.

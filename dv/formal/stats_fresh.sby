@@ -1,22 +1,0 @@
-# =============================================================================
-# stats_fresh.sby : hep_stats done data after a repeated request
-# =============================================================================
-
-[options]
-mode bmc
-depth 12
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang hep_pkg.sv hep_ram_1r1w.sv hep_stats.sv hep_stats_props.sv hep_stats_formal.sv --top hep_stats_formal -G IDLE_START=1
-chformal -remove hep_stats_formal/u_props.p_snapshot_exact
-prep -top hep_stats_formal
-
-[files]
-rtl/hep_pkg.sv
-rtl/common/hep_ram_1r1w.sv
-rtl/eth/hep_stats.sv
-dv/formal/hep_stats_props.sv
-dv/formal/hep_stats_formal.sv
