@@ -45,8 +45,14 @@ module hep_dma_rx_checker
   input logic                             cmd_push_ready,
   input logic                             finish_push,
   input logic                             finish_push_ready,
-  input logic         [NUM_FUNC-1:0][5:0] held
+  input logic         [NUM_FUNC-1:0][5:0] held,
+  input logic                             beat_push,
+  input logic                             beat_push_ready
 );
+
+  // The read engine leaves room for every beat in its pipeline
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_push_ready);
 
   // No function holds more than half of the contexts
   logic held_over_max;
@@ -199,7 +205,9 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .cmd_push_ready           (u_issue.cmd_push_ready),
   .finish_push              (u_finish.finish_push),
   .finish_push_ready        (u_finish.finish_push_ready),
-  .held                     (u_intake.held_q)
+  .held                     (u_intake.held_q),
+  .beat_push                (u_issue.u_read.push),
+  .beat_push_ready          (u_issue.u_read.beat_push_ready)
 );
 
 `endif

@@ -54,8 +54,10 @@ module hep_dma_rx_read
   localparam int unsigned AHEAD_W = $clog2(TLPS_MAX + 1);
 
   // Reads issued but not yet in the beat FIFO: three in the read pipeline,
-  // one in the response register and one pending flush
-  localparam int unsigned BEAT_SLACK = 6;
+  // one in the response register, one in the fine shift stage and one
+  // pending flush
+  localparam int unsigned BEAT_SLACK = 7;
+  localparam int unsigned COARSE_W = DATA_W + 64;
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -297,28 +299,39 @@ module hep_dma_rx_read
     end
   end
 
-  function automatic logic [DATA_W-1:0] shift_down(logic [DATA_W-1:0] upper,
-                                                   logic [DATA_W-1:0] lower, logic [5:0] shift);
-    return DATA_W'({upper, lower} >> {shift, 3'b000});
+  // The byte shift is split over two stages to keep an 8-way mux in each,
+  // first by 8-byte words and then by bytes
+  function automatic logic [COARSE_W-1:0] shift_words(logic [DATA_W-1:0] upper,
+                                                      logic [DATA_W-1:0] lower, logic [2:0] words);
+    return COARSE_W'({upper, lower} >> {words, 6'b000000});
   endfunction
 
   // A payload's output beat k joins reads k and k + 1. The beat after the
   // last read is flushed in the next cycle without a response, or together
   // with the first read of the next payload, which gives no beat itself.
-  logic                    push;
-  logic [BEAT_ENTRY_W-1:0] push_entry;
-  logic                    flush_now;
-  logic                    join_now;
+  logic                flush_now;
+  logic                join_now;
+  logic                coarse_valid;
+  logic [COARSE_W-1:0] coarse;
+  logic [         2:0] coarse_bytes;
+  logic                coarse_last;
+  logic [   CTX_W-1:0] coarse_ctx;
 
-  assign flush_now = flush_pending_q && (!beat_valid_s3 || first_s3);
-  assign join_now  = beat_valid_s3 && !first_s3;
-  assign push      = flush_now || join_now;
+  assign flush_now    = flush_pending_q && (!beat_valid_s3 || first_s3);
+  assign join_now     = beat_valid_s3 && !first_s3;
+  assign coarse_valid = flush_now || join_now;
 
   always_comb begin
     if (join_now) begin
-      push_entry = {shift_down(beat_s3, hold_q, shift_s3), last_s3 && !flush_s3, ctx_s3};
+      coarse       = shift_words(beat_s3, hold_q, shift_s3[5:3]);
+      coarse_bytes = shift_s3[2:0];
+      coarse_last  = last_s3 && !flush_s3;
+      coarse_ctx   = ctx_s3;
     end else begin
-      push_entry = {shift_down('0, hold_q, flush_shift_q), 1'b1, flush_ctx_q};
+      coarse       = shift_words('0, hold_q, flush_shift_q[5:3]);
+      coarse_bytes = flush_shift_q[2:0];
+      coarse_last  = 1'b1;
+      coarse_ctx   = flush_ctx_q;
     end
   end
 
@@ -341,6 +354,33 @@ module hep_dma_rx_read
       hold_q <= beat_s3;
     end
   end
+
+  // Fine shift
+  logic                    push;
+  logic [BEAT_ENTRY_W-1:0] push_entry;
+  logic [    COARSE_W-1:0] coarse_s4;
+  logic [             2:0] bytes_s4;
+  logic                    last_s4;
+  logic [       CTX_W-1:0] ctx_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push <= 1'b0;
+    end else begin
+      push <= coarse_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (coarse_valid) begin
+      coarse_s4 <= coarse;
+      bytes_s4  <= coarse_bytes;
+      last_s4   <= coarse_last;
+      ctx_s4    <= coarse_ctx;
+    end
+  end
+
+  assign push_entry = {DATA_W'(coarse_s4 >> {bytes_s4, 3'b000}), last_s4, ctx_s4};
 
   // ===========================================================================
   // Beat FIFO and egress data
