@@ -6,6 +6,7 @@
 
 module hep_dma_tx_checker
   import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
 (
   input logic                          clk,
   input logic                          rst_n,
@@ -44,7 +45,11 @@ module hep_dma_tx_checker
   input logic                          alloc_grant,
   input logic                          issue_push_ready,
   input logic                          finish_push,
-  input logic                          finish_push_ready
+  input logic                          finish_push_ready,
+  input logic           [CPL_LINE_W:0] port0_lines_used,
+  input logic           [CPL_LINE_W:0] port1_lines_used,
+  input logic           [         7:0] port0_tags_used,
+  input logic           [         7:0] port1_tags_used
 );
 
   // Requests hold until taken
@@ -163,6 +168,22 @@ module hep_dma_tx_checker
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
 
+  // Each port stays within its own share of lines, and both within the tags
+  a_port0_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(port0_lines_used) <= PORT_LINES);
+
+  a_port1_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(port1_lines_used) <= PORT_LINES);
+
+  a_tags_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(port0_tags_used) + 32'(port1_tags_used) <= CPL_TX_TAGS);
+
+  // Every pin slot named to the translation unit belongs to a context
+  a_pin_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmatx_xlate_req_valid |-> 32'(dmatx_xlate_req.ctx) < DMA_TX_CTX * PIN_SLOTS);
+
   // One read response for each register read, within the bound
   a_reg_response :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,7 +234,11 @@ bind hep_dma_tx hep_dma_tx_checker u_checker (
   .alloc_grant            (alloc_grant),
   .issue_push_ready       (issue_push_ready),
   .finish_push            (finish_push),
-  .finish_push_ready      (finish_push_ready)
+  .finish_push_ready      (finish_push_ready),
+  .port0_lines_used       (u_admit.lines_used_q[0]),
+  .port1_lines_used       (u_admit.lines_used_q[1]),
+  .port0_tags_used        (u_admit.tags_used_q[0]),
+  .port1_tags_used        (u_admit.tags_used_q[1])
 );
 
 `endif

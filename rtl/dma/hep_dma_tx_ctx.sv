@@ -10,7 +10,7 @@ module hep_dma_tx_ctx
   input  logic                                rst_n,
   input  logic                                quiesce,
   input  logic                                alloc_here,
-  input  logic          [         FUNC_W-1:0] admit_func,
+  input  logic                                admit_pf,
   input  logic          [         ADDR_W-1:0] admit_buffer,
   input  logic          [    FRAME_LEN_W-1:0] admit_length,
   input  logic          [       CPL_LINE_W:0] admit_lines,
@@ -21,35 +21,91 @@ module hep_dma_tx_ctx
   input  logic          [               30:0] xlate_bytes_to_end,
   input  pin_handle_t                         xlate_handle,
   input  logic                                release_here,
+  input  logic          [     PIN_SLOT_W-1:0] release_slot,
   input  logic                                sched_pick_here,
   input  logic                                load_here,
   input  logic          [                9:0] read_length,
   input  logic          [   READ_LINES_W-1:0] read_lines,
   input  logic                                grant_here,
   input  logic          [    TAG_INDEX_W-1:0] grant_tag,
-  input  logic                                accept_here,
   input  logic                                done_here,
+  input  logic          [     PIN_SLOT_W-1:0] done_slot,
   input  logic                                done_error,
   input  logic                                stream_here,
   input  logic                                end_here,
   output ctx_progress_t                       progress_q,
-  output logic          [ADDR_W-1:PAGE_SHIFT] iova_page_q,
-  output logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q
+  output logic          [         ADDR_W-1:0] look_iova,
+  output logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q,
+  output logic          [      PIN_SLOTS-1:0] want_release,
+  output pin_handle_t                         slot_handle_q     [PIN_SLOTS]
 );
 
-  logic          [PAGE_SHIFT:0] offset_next;
-  ctx_progress_t                p;
-  ctx_progress_t                p_next;
+  localparam int unsigned PAGE_HI_W = ADDR_W - PAGE_SHIFT;
 
-  assign p           = progress_q;
+  ctx_progress_t                   p;
+  ctx_progress_t                   p_next;
+  logic          [   PAGE_SHIFT:0] offset_next;
+  logic          [  PIN_SLOTS-1:0] pinned_q;
+  logic          [  PIN_SLOTS-1:0] pinned_next;
+  logic          [     OPEN_W-1:0] open_q       [PIN_SLOTS];
+  logic          [  PAGE_HI_W-1:0] slot_phys_q  [PIN_SLOTS];
+  logic          [FRAME_LEN_W-1:0] slot_length_q[PIN_SLOTS];
+  logic          [  PAGE_HI_W-1:0] look_page_q;
+  logic          [ PIN_SLOT_W-1:0] look_index;
+  logic          [ PIN_SLOT_W-1:0] read_index;
+  logic          [FRAME_LEN_W-1:0] covered;
+  logic          [            2:0] look_pages;
+  logic                            stop;
+  logic                            arm;
+  logic                            opens_clear;
+
+  assign p = progress_q;
   assign offset_next = {1'b0, p.offset} + (PAGE_SHIFT + 1)'(read_length);
+  assign look_index = p.look_slot[PIN_SLOT_W-1:0];
+  assign read_index = p.read_slot[PIN_SLOT_W-1:0];
+  assign stop = p.aborting || (p.status != DESC_ST_OK);
+
+  // The first lookup is made before any read, while the offset is the buffer's
+  assign look_iova = {look_page_q, (p.look_slot == '0) ? p.offset : {PAGE_SHIFT{1'b0}}};
+
+  // Bytes of the frame under the pin being taken
+  assign covered  = (xlate_bytes_to_end < 31'(p.look_left)) ? FRAME_LEN_W'(xlate_bytes_to_end) :
+                                                              p.look_left;
+  assign look_pages = 3'(((PAGE_SHIFT + 3)'(look_iova[PAGE_SHIFT-1:0]) +
+                          (PAGE_SHIFT + 3)'(covered)) >> PAGE_SHIFT);
+
+  assign arm = (p.state == CTX_ACTIVE) && !p.armed && !stop && (p.remaining != '0) &&
+               (p.read_slot < SLOT_COUNT_W'(PIN_SLOTS)) && pinned_q[read_index];
 
   always_comb begin
-    p_next             = p;
+    opens_clear = 1'b1;
+    for (int k = 0; k < PIN_SLOTS; k++) begin
+      if (open_q[k] != '0) opens_clear = 1'b0;
+    end
+  end
 
-    // Reads waiting for their done event, and for egress
-    p_next.outstanding = p.outstanding + 7'(load_here) - 7'(done_here);
-    p_next.unaccepted  = p.unaccepted + 4'(load_here) - 4'(accept_here);
+  // ===========================================================================
+  // Releases
+  // ===========================================================================
+
+  // A slot is released once every read under it has its done event and no
+  // further read can be loaded under it.
+  for (genvar k = 0; k < PIN_SLOTS; k++) begin : g_release
+    logic loads_over;
+
+    assign loads_over = (p.read_slot > SLOT_COUNT_W'(k)) ||
+                        (stop && !(p.sched_busy && read_index == PIN_SLOT_W'(k)));
+    assign want_release[k] = (p.state == CTX_ACTIVE) && pinned_q[k] && (open_q[k] == '0) &&
+                             loads_over;
+  end
+
+  // ===========================================================================
+  // Progress
+  // ===========================================================================
+
+  always_comb begin
+    p_next      = p;
+    pinned_next = pinned_q;
 
     if (p.state != CTX_FREE && quiesce) begin
       p_next.aborting = 1'b1;
@@ -58,6 +114,29 @@ module hep_dma_tx_ctx
       p_next.status = DESC_ST_READ_ERROR;
     end
 
+    // Lookups, one at a time and in page order
+    if (pin_grant_here) begin
+      p_next.look_busy = 1'b1;
+    end
+    if (xlate_rsp_here) begin
+      p_next.look_busy = 1'b0;
+      if (xlate_status == XL_OK) begin
+        pinned_next[look_index] = 1'b1;
+        p_next.look_left        = p.look_left - covered;
+        p_next.look_slot        = p.look_slot + 1'b1;
+      end else if (p_next.status == DESC_ST_OK) begin
+        p_next.status = DESC_ST_XLATE;
+      end
+    end
+    if (release_here) begin
+      pinned_next[release_slot] = 1'b0;
+    end
+
+    // Reads under the armed slot
+    if (arm) begin
+      p_next.armed     = 1'b1;
+      p_next.read_left = slot_length_q[read_index];
+    end
     if (sched_pick_here) begin
       p_next.sched_busy = 1'b1;
     end
@@ -65,8 +144,12 @@ module hep_dma_tx_ctx
       p_next.sched_busy = 1'b0;
       p_next.offset     = offset_next[PAGE_SHIFT-1:0];
       p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);
-      p_next.page_left  = p.page_left - FRAME_LEN_W'(read_length);
+      p_next.read_left  = p.read_left - FRAME_LEN_W'(read_length);
       p_next.lines_left = p.lines_left - (CPL_LINE_W + 1)'(read_lines);
+      if (p.read_left == FRAME_LEN_W'(read_length)) begin
+        p_next.armed     = 1'b0;
+        p_next.read_slot = p.read_slot + 1'b1;
+      end
     end
     if (grant_here) begin
       p_next.tags     = p.tags + 7'd1;
@@ -78,71 +161,29 @@ module hep_dma_tx_ctx
       CTX_FREE: begin
         if (alloc_here) begin
           p_next            = '0;
+          pinned_next       = '0;
+          p_next.state      = CTX_ACTIVE;
           p_next.status     = DESC_ST_OK;
           p_next.offset     = admit_buffer[PAGE_SHIFT-1:0];
           p_next.remaining  = admit_length;
           p_next.lines_left = admit_lines;
-          if (admit_func == FUNC_W'(PF_FUNC)) begin
-            p_next.state     = CTX_READ;
-            p_next.page_left = admit_length;
+          // PF reads are not translated and run under no pin
+          if (admit_pf) begin
+            p_next.armed     = 1'b1;
+            p_next.read_left = admit_length;
           end else begin
-            p_next.state = CTX_PIN_REQ;
+            p_next.look_left = admit_length;
           end
         end
       end
 
-      CTX_PIN_REQ: begin
-        if (p.aborting) begin
-          p_next.state  = CTX_READY;
-          p_next.status = DESC_ST_XLATE;
-        end else if (pin_grant_here) begin
-          p_next.state = CTX_PIN_WAIT;
-        end
-      end
-
-      CTX_PIN_WAIT: begin
-        if (xlate_rsp_here) begin
-          if (xlate_status == XL_OK) begin
-            p_next.pinned = 1'b1;
-            p_next.handle = xlate_handle;
-            if (p_next.aborting) begin
-              p_next.state  = CTX_RELEASE;
-              p_next.status = DESC_ST_XLATE;
-            end else begin
-              p_next.state = CTX_READ;
-              p_next.page_left = (xlate_bytes_to_end < 31'(p.remaining)) ?
-                                 FRAME_LEN_W'(xlate_bytes_to_end) : p.remaining;
-            end
-          end else begin
-            p_next.state  = CTX_READY;
-            p_next.status = DESC_ST_XLATE;
-          end
-        end
-      end
-
-      CTX_READ: begin
-        // A page is done when every read under it has its done event
-        if ((p.page_left == '0 || p.aborting || p.status != DESC_ST_OK) &&
-            !p.sched_busy && !sched_pick_here && p_next.outstanding == '0 &&
-            p_next.unaccepted == '0) begin
+      CTX_ACTIVE: begin
+        // Ends when nothing is left to read or read is stopped, and no lookup,
+        // read or pin is outstanding
+        if ((p.remaining == '0 || stop) && !p.look_busy && !p.sched_busy && !sched_pick_here &&
+            !load_here && opens_clear && !done_here && pinned_next == '0 && pinned_q == '0) begin
+          p_next.state = CTX_READY;
           if (p.aborting && p_next.status == DESC_ST_OK) p_next.status = DESC_ST_XLATE;
-          if (p.pinned) begin
-            p_next.state = CTX_RELEASE;
-          end else begin
-            p_next.state = CTX_READY;
-          end
-        end
-      end
-
-      CTX_RELEASE: begin
-        if (release_here) begin
-          p_next.pinned = 1'b0;
-          if (p.aborting && p.status == DESC_ST_OK) p_next.status = DESC_ST_XLATE;
-          if (p.remaining == '0 || p.aborting || p.status != DESC_ST_OK) begin
-            p_next.state = CTX_READY;
-          end else begin
-            p_next.state = CTX_PIN_REQ;
-          end
         end
       end
 
@@ -165,25 +206,66 @@ module hep_dma_tx_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       progress_q <= '0;
+      pinned_q   <= '0;
     end else begin
       progress_q <= p_next;
+      pinned_q   <= pinned_next;
     end
   end
 
-  // Page numbers move on when a read ends on a 4 KB boundary
+  // ===========================================================================
+  // Reads outstanding per slot
+  // ===========================================================================
+
+  for (genvar k = 0; k < PIN_SLOTS; k++) begin : g_open
+    logic up;
+    logic down;
+
+    assign up   = load_here && (read_index == PIN_SLOT_W'(k));
+    assign down = done_here && (done_slot == PIN_SLOT_W'(k));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        open_q[k] <= '0;
+      end else if (alloc_here) begin
+        open_q[k] <= '0;
+      end else if (up != down) begin
+        open_q[k] <= up ? open_q[k] + 1'b1 : open_q[k] - 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slot translations and page numbers
+  // ===========================================================================
+
+  for (genvar k = 0; k < PIN_SLOTS; k++) begin : g_slot
+    always_ff @(posedge clk) begin
+      if (xlate_rsp_here && xlate_status == XL_OK && look_index == PIN_SLOT_W'(k)) begin
+        slot_phys_q[k]   <= xlate_phys_page;
+        slot_length_q[k] <= covered;
+        slot_handle_q[k] <= xlate_handle;
+      end
+    end
+  end
+
+  // The next lookup starts where the pin just taken ends, on a page boundary
   always_ff @(posedge clk) begin
     if (alloc_here) begin
-      iova_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT];
+      look_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT];
+    end else if (xlate_rsp_here && xlate_status == XL_OK) begin
+      look_page_q <= look_page_q + PAGE_HI_W'(look_pages);
+    end
+  end
+
+  // Physical page moves on when a read ends on a 4 KB boundary
+  always_ff @(posedge clk) begin
+    if (alloc_here) begin
       phys_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT];
-    end else begin
-      if (xlate_rsp_here) begin
-        phys_page_q <= xlate_phys_page;
-      end else if (load_here && offset_next[PAGE_SHIFT]) begin
-        phys_page_q <= phys_page_q + 1'b1;
-      end
-      if (load_here && offset_next[PAGE_SHIFT]) begin
-        iova_page_q <= iova_page_q + 1'b1;
-      end
+    end else if (arm) begin
+      phys_page_q <= slot_phys_q[read_index];
+    end else if (load_here && offset_next[PAGE_SHIFT]) begin
+      phys_page_q <= phys_page_q + 1'b1;
     end
   end
 

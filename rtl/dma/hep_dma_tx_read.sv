@@ -1,0 +1,321 @@
+// =============================================================================
+// hep_dma_tx_read.sv : TX pins, read scheduling and tag table
+// =============================================================================
+
+module hep_dma_tx_read
+  import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
+#(
+  parameter  int unsigned CONTEXTS    = DMA_TX_CTX,
+  parameter  int unsigned ISSUE_DEPTH = 8,
+  localparam int unsigned CTX_W       = $clog2(CONTEXTS)
+) (
+  input logic clk,
+  input logic rst_n,
+
+  // Contexts
+  input ctx_desc_t                           desc_q       [CONTEXTS],
+  input ctx_progress_t                       progress_q   [CONTEXTS],
+  input logic          [         ADDR_W-1:0] look_iova    [CONTEXTS],
+  input logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q  [CONTEXTS],
+  input logic          [      PIN_SLOTS-1:0] want_release [CONTEXTS],
+  input pin_handle_t                         slot_handle_q[CONTEXTS][PIN_SLOTS],
+
+  // Context events
+  output logic                    pin_load,
+  output logic [       CTX_W-1:0] pin_grant_ctx,
+  output logic                    xlate_rsp_valid,
+  output logic [       CTX_W-1:0] xlate_rsp_ctx,
+  output logic                    release_valid,
+  output logic [       CTX_W-1:0] release_ctx,
+  output logic [  PIN_SLOT_W-1:0] release_slot,
+  output logic                    sched_pick,
+  output logic [       CTX_W-1:0] sched_grant_ctx,
+  output logic                    alloc_load,
+  output logic [       CTX_W-1:0] sched_ctx_s1,
+  output logic [             9:0] length_s1,
+  output logic [READ_LINES_W-1:0] lines_s1,
+  output logic                    alloc_grant,
+  output logic [       CTX_W-1:0] alloc_ctx_q,
+  output logic [ TAG_INDEX_W-1:0] grant_tag,
+  output logic                    done_valid,
+  output logic [       CTX_W-1:0] done_ctx,
+  output logic [  PIN_SLOT_W-1:0] done_slot,
+  output logic                    done_error,
+
+  // Tag table reads by the port streams and the budget
+  input  logic [ TAG_INDEX_W-1:0] chain_tag   [TX_PORTS],
+  output logic [ TAG_INDEX_W-1:0] chain_next  [TX_PORTS],
+  output logic [             9:0] chain_length[TX_PORTS],
+  input  logic [ TAG_INDEX_W-1:0] return_tag,
+  output logic [READ_LINES_W-1:0] return_lines,
+  output logic [       CTX_W-1:0] return_ctx,
+
+  // Translation
+  output logic                        xlate_req_valid,
+  output xlate_req_t                  xlate_req,
+  input  logic                        xlate_req_ready,
+  input  logic                        xlate_rsp_in_valid,
+  input  logic         [XL_CTX_W-1:0] xlate_rsp_in_ctx,
+  output logic                        xlate_release_valid,
+  output pin_release_t                xlate_release,
+
+  // Completion tracker and egress
+  output logic                             cpl_alloc_valid,
+  output tag_alloc_req_t                   cpl_alloc,
+  input  logic                             cpl_alloc_ready,
+  input  logic           [      TAG_W-1:0] cpl_alloc_tag,
+  input  logic                             cpl_done_valid,
+  input  logic           [TAG_INDEX_W-1:0] cpl_done_tag,
+  input  read_status_e                     cpl_done_status,
+  output logic                             tlptx_req_valid,
+  output egress_req_t                      tlptx_req,
+  input  logic                             tlptx_req_ready,
+  output logic                             issue_push_ready
+);
+
+  localparam int unsigned ISSUE_W = $clog2(ISSUE_DEPTH + 1);
+  localparam int unsigned SLOT_REQ = CONTEXTS * PIN_SLOTS;
+
+  // ===========================================================================
+  // Requests of the contexts
+  // ===========================================================================
+
+  logic [CONTEXTS-1:0] want_pin;
+  logic [CONTEXTS-1:0] want_sched;
+  logic [SLOT_REQ-1:0] want_slot_release;
+
+  for (genvar c = 0; c < CONTEXTS; c++) begin : g_want
+    logic active;
+
+    assign active = (progress_q[c].state == CTX_ACTIVE) && !progress_q[c].aborting &&
+                    (progress_q[c].status == DESC_ST_OK);
+    assign want_pin[c] = active && !progress_q[c].look_busy && (progress_q[c].look_left != '0);
+    assign want_sched[c] = active && progress_q[c].armed && !progress_q[c].sched_busy &&
+                           (progress_q[c].read_left != '0);
+    assign want_slot_release[c*PIN_SLOTS+:PIN_SLOTS] = want_release[c];
+  end
+
+  // ===========================================================================
+  // Lookups and releases
+  // ===========================================================================
+
+  // A pin slot of the translation unit is named by context and slot
+  logic pin_grant_valid;
+
+  assign pin_load = pin_grant_valid && (!xlate_req_valid || xlate_req_ready);
+
+  hep_rr_arbiter #(
+    .COUNT(CONTEXTS)
+  ) u_pin_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (want_pin),
+    .advance    (pin_load),
+    .grant_valid(pin_grant_valid),
+    .grant_index(pin_grant_ctx)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_req_valid <= 1'b0;
+      xlate_req       <= '0;
+    end else if (pin_load) begin
+      xlate_req_valid <= 1'b1;
+      xlate_req <= '{
+        ctx: XL_CTX_W'({pin_grant_ctx, progress_q[pin_grant_ctx].look_slot[PIN_SLOT_W-1:0]}),
+        func: desc_q[pin_grant_ctx].func,
+        iova: look_iova[pin_grant_ctx],
+        access : ACCESS_READ,
+        pin: 1'b1
+      };
+    end else if (xlate_req_ready) begin
+      xlate_req_valid <= 1'b0;
+    end
+  end
+
+  assign xlate_rsp_ctx = CTX_W'(xlate_rsp_in_ctx >> PIN_SLOT_W);
+  assign xlate_rsp_valid = xlate_rsp_in_valid &&
+                           progress_q[xlate_rsp_ctx].look_busy &&
+                           (progress_q[xlate_rsp_ctx].state == CTX_ACTIVE);
+
+  logic                        release_grant_valid;
+  logic [CTX_W+PIN_SLOT_W-1:0] release_grant;
+
+  hep_rr_arbiter #(
+    .COUNT(SLOT_REQ)
+  ) u_release_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (want_slot_release),
+    .advance    (1'b1),
+    .grant_valid(release_grant_valid),
+    .grant_index(release_grant)
+  );
+
+  assign release_valid = release_grant_valid;
+  assign release_ctx   = release_grant[CTX_W+PIN_SLOT_W-1:PIN_SLOT_W];
+  assign release_slot  = release_grant[PIN_SLOT_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_release_valid <= 1'b0;
+      xlate_release       <= '0;
+    end else begin
+      xlate_release_valid <= release_grant_valid;
+      if (release_grant_valid) begin
+        xlate_release <= '{
+          ctx: XL_CTX_W'(release_grant),
+          handle: slot_handle_q[release_ctx][release_slot]
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read scheduling
+  // ===========================================================================
+
+  // S0 picks a context, S1 sizes its next read, then the read waits in the
+  // tag request register until the tracker grants a tag.
+  logic                    sched_grant_valid;
+  logic                    sched_valid_s1;
+  logic [             9:0] mrrs_s1;
+  logic [             9:0] chunk_s1;
+  logic [      ADDR_W-1:0] alloc_addr_q;
+  logic [             9:0] alloc_length_q;
+  logic [READ_LINES_W-1:0] alloc_lines_q;
+  logic [  PIN_SLOT_W-1:0] alloc_slot_q;
+  logic [     ISSUE_W-1:0] issue_count;
+  logic [  PAGE_SHIFT-1:0] offset_s1;
+  logic [ FRAME_LEN_W-1:0] read_left_s1;
+
+  assign alloc_grant = cpl_alloc_valid && cpl_alloc_ready;
+  // The read in the tag register and the one loaded both need a queue slot
+  assign alloc_load  = sched_valid_s1 && (!cpl_alloc_valid || alloc_grant) &&
+                       (32'(issue_count) + 32'(cpl_alloc_valid) < ISSUE_DEPTH);
+  assign sched_pick = sched_grant_valid && (!sched_valid_s1 || alloc_load);
+
+  hep_rr_arbiter #(
+    .COUNT(CONTEXTS)
+  ) u_sched_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (want_sched),
+    .advance    (sched_pick),
+    .grant_valid(sched_grant_valid),
+    .grant_index(sched_grant_ctx)
+  );
+
+  // Reads end at the next naturally aligned MRRS boundary, and so inside 4 KB
+  assign offset_s1    = progress_q[sched_ctx_s1].offset;
+  assign read_left_s1 = progress_q[sched_ctx_s1].read_left;
+  assign mrrs_s1      = desc_q[sched_ctx_s1].mrrs;
+  assign chunk_s1     = mrrs_s1 - (10'(offset_s1) & (mrrs_s1 - 10'd1));
+  assign length_s1    = (FRAME_LEN_W'(chunk_s1) < read_left_s1) ? chunk_s1 : 10'(read_left_s1);
+  assign lines_s1     = READ_LINES_W'((10'(offset_s1[5:0]) + length_s1 + 10'd63) >> 6);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_valid_s1  <= 1'b0;
+      cpl_alloc_valid <= 1'b0;
+    end else begin
+      if (sched_pick) begin
+        sched_valid_s1 <= 1'b1;
+      end else if (alloc_load) begin
+        sched_valid_s1 <= 1'b0;
+      end
+      if (alloc_load) begin
+        cpl_alloc_valid <= 1'b1;
+      end else if (alloc_grant) begin
+        cpl_alloc_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_pick) begin
+      sched_ctx_s1 <= sched_grant_ctx;
+    end
+    if (alloc_load) begin
+      alloc_ctx_q    <= sched_ctx_s1;
+      alloc_addr_q   <= {phys_page_q[sched_ctx_s1], offset_s1};
+      alloc_length_q <= length_s1;
+      alloc_lines_q  <= lines_s1;
+      alloc_slot_q   <= progress_q[sched_ctx_s1].read_slot[PIN_SLOT_W-1:0];
+      cpl_alloc      <= '{func: desc_q[sched_ctx_s1].func, lines: lines_s1, reserved: 1'b1};
+    end
+  end
+
+  // Read requests to egress after the tag grant
+  egress_req_t issue_push_req;
+
+  assign issue_push_req = '{
+      kind: EG_MEM_RD,
+      func: desc_q[alloc_ctx_q].func,
+      tag: cpl_alloc_tag,
+      addr: alloc_addr_q,
+      byte_count: BYTE_COUNT_W'(alloc_length_q),
+      cpl_requester_id: '0,
+      cpl_status: CPL_SC,
+      cpl_byte_count: '0,
+      cpl_lower_addr: '0,
+      cpl_tc: '0,
+      cpl_attr: '0,
+      msg_code: MSG_ERR_COR
+    };
+
+  hep_fifo #(
+    .WIDTH($bits(egress_req_t)),
+    .DEPTH(ISSUE_DEPTH)
+  ) u_issue_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(alloc_grant),
+    .push_ready_o(issue_push_ready),
+    .push_data_i (issue_push_req),
+    .pop_valid_o (tlptx_req_valid),
+    .pop_ready_i (tlptx_req_ready),
+    .pop_data_o  (tlptx_req),
+    .count_o     (issue_count)
+  );
+
+  // ===========================================================================
+  // Tags
+  // ===========================================================================
+
+  logic [       CTX_W-1:0] tag_ctx_q   [NUM_TAGS];
+  logic [  PIN_SLOT_W-1:0] tag_slot_q  [NUM_TAGS];
+  logic [ TAG_INDEX_W-1:0] tag_next_q  [NUM_TAGS];
+  logic [             9:0] tag_length_q[NUM_TAGS];
+  logic [READ_LINES_W-1:0] tag_lines_q [NUM_TAGS];
+  logic [ TAG_INDEX_W-1:0] done_tag;
+
+  assign grant_tag  = cpl_alloc_tag[TAG_INDEX_W-1:0];
+  assign done_tag   = cpl_done_tag;
+  assign done_valid = cpl_done_valid;
+  assign done_ctx   = tag_ctx_q[done_tag];
+  assign done_slot  = tag_slot_q[done_tag];
+  assign done_error = (cpl_done_status != RD_OK);
+
+  always_ff @(posedge clk) begin
+    if (alloc_grant) begin
+      tag_ctx_q[grant_tag]    <= alloc_ctx_q;
+      tag_slot_q[grant_tag]   <= alloc_slot_q;
+      tag_length_q[grant_tag] <= alloc_length_q;
+      tag_lines_q[grant_tag]  <= alloc_lines_q;
+      if (progress_q[alloc_ctx_q].tags != '0) begin
+        tag_next_q[progress_q[alloc_ctx_q].last_tag] <= grant_tag;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < TX_PORTS; s++) begin : g_chain
+    assign chain_next[s]   = tag_next_q[chain_tag[s]];
+    assign chain_length[s] = tag_length_q[chain_tag[s]];
+  end
+
+  assign return_lines = tag_lines_q[return_tag];
+  assign return_ctx   = tag_ctx_q[return_tag];
+
+endmodule
