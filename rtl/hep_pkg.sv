@@ -375,6 +375,7 @@ package hep_pkg;
   localparam int CPL_BUF_LINES     = 512;
   localparam int CPL_LINE_W        = 9;
   localparam int CPL_TX_LINES      = 384;
+  localparam int CPL_TX_TAGS       = 80;
   localparam int CPL_DESC_LINES    = 64;
   localparam int CPL_WALK_LINES    = 16;
   localparam int READ_LINES_MAX    = MRRS_BYTES_MAX / LINE_BYTES;

@@ -562,6 +562,7 @@ module hep_top
       .qmgr_dmatx_desc_valid(qmgr_dmatx_desc_valid),
       .qmgr_dmatx_desc(qmgr_dmatx_desc),
       .dmatx_qmgr_desc_ready(dmatx_qmgr_desc_ready),
+      .dmatx_qmgr_func_hold(),
       .dmatx_qmgr_done_valid(dmatx_qmgr_done_valid),
       .dmatx_qmgr_done(dmatx_qmgr_done),
       .qmgr_dmatx_done_ready(qmgr_dmatx_done_ready),
