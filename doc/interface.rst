@@ -821,6 +821,61 @@ aligned group of 8, when 8 are done or ``QM_WB_TIMER`` cycles have passed
 since the oldest unwritten completion. Then ``HEAD`` advances, and the
 interrupt is raised if enabled.
 
+TX frames
+---------
+
+TX DMA sends each TX frame on the port set in its function's ``TX_PORT``,
+taken when the descriptor reaches TX DMA. Each port has its own intake queue of
+8 descriptors and owns half of the resources of TX DMA, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Resource
+     - Per port
+     - Total
+   * - Frame contexts
+     - 8
+     - 16
+   * - Completion-buffer lines (64 bytes)
+     - 192
+     - 384
+   * - Read tags
+     - 40
+     - 80
+
+A descriptor is admitted at the head of its port's queue when the port has a
+free context, the lines that the buffer's address range spans fit in the
+port's share and are reserved in the completion buffer, and the frame's reads
+fit in the port's tags. A frame takes one tag for each naturally aligned
+block of Max_Read_Request_Size that its buffer touches. A frame that waits
+keeps its place at the head, so later frames of that port do not pass it, and
+the two ports take turns for the reservation. Because neither port can use the
+other's share, a frame for a port held off by MAC backpressure or by forwarded
+frames never delays a frame for the other port. The only exception is a frame
+of more than 40 reads, possible only with a Max_Read_Request_Size of 128 bytes
+and a frame longer than 4,993 bytes, which is admitted while its port holds no
+tag and then borrows tags of the other port.
+
+The queue manager hands out the TX descriptors of a port's rings in round
+robin. TX DMA raises ``dmatx_qmgr_func_hold`` for every function whose port
+queue holds 3 or more descriptors, and the queue manager hands out no TX
+descriptor of a held function, so the descriptor stream that both ports share
+never waits on a held-off port.
+
+Frames of one ring leave their port in ring order. Frames of different rings
+may leave in any order. A descriptor whose function is disabled, in reset or
+quiescing when it reaches the head of its queue completes with status 2 and
+sends nothing, and one with a bad length completes with status 4.
+
+A frame is streamed only when all its reads have completed. Its beats are
+moved from the completion buffer into a queue of 128 beats for its port, and
+the port sees the first beat once the whole frame, or 96 beats of it, is in
+the queue. The two ports share the completion buffer's read port and each gets
+at least every other line, so every beat of a started frame is available in
+consecutive cycles however fast the port takes them.
+
 Fault queue
 -----------
 
@@ -950,6 +1005,16 @@ transfer uses it until the last completion of its last read under the page has
 arrived or timed out, because a read is served by host memory only when its
 completion returns.
 
+A TX frame looks up the pages of its buffer in page order, one lookup at a
+time, from the moment it is admitted, and keeps each translation pinned until
+the last completion of its last read under that page has arrived or timed out.
+It may therefore hold the pins of every page its buffer spans at once, which is
+at most four because a buffer of up to 9,728 bytes spans at most four 4 KB
+pages. The reads of one page issue while those of the page before are still in
+flight. Each pin a frame holds has its own pin slot in the translation unit
+(slot 4c + k of the TX client for page k of context c), and every held pin
+takes part in invalidation snapshots.
+
 An invalidation command completes when every transfer that was using a
 translation in the command's range when the command took effect has finished
 with it. Transfers that start to use a translation in the range after that
@@ -989,6 +1054,15 @@ reference model follow them.
   nothing to the walk cache.
 * A pinned way is never chosen as a victim. A fill into a set whose four ways
   are pinned is dropped, and its lookups walk again.
+* A TX frame asks for the translation of a page only once every earlier page
+  of its buffer is pinned. The reads under a pin it holds need only a tag and
+  egress, and the frame was admitted with completion-buffer lines and tags
+  reserved for all of its reads, so they never wait for another translation.
+  A frame that waits for a lookup holds only pins of earlier pages, whose
+  reads go on. Every pin is therefore released within the completion timeout
+  of its reads, whatever lookups wait, and a set whose four ways are pinned
+  always drains. The same holds for RX and descriptor transfers, which pin one
+  page at a time and only when they can issue under it.
 * Walk reads carry the requester ID of the function whose translation they
   serve. During a function's quiesce its lookups get no pin and its walks are
   aborted, and their results are dropped when their reads end.
