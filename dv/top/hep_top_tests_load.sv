@@ -27,6 +27,7 @@
         "vf_flr_repeat":       vf_flr_repeat();
         "pf_flr_repeat":       pf_flr_repeat();
         "tx_port_holdoff":     tx_port_holdoff();
+        "vf_hold_isolation":   vf_hold_isolation();
         "tx_ring_mix":         tx_ring_mix();
         "msix_mod_rate":       msix_mod_rate();
         "rx_one_ring_sustained": rx_one_ring_sustained();
@@ -904,6 +905,7 @@
       hep_driven_ring rings[$];
       hep_driven_ring tx_ring;
       bit [63:0] pf_buffers[4];
+      bit hold_all = 0;
       longint unsigned step3_end;
       longint unsigned left_before[NUM_PORTS];
       longint signed after[2];
@@ -924,7 +926,10 @@
         rings.push_back(ring);
       end
       load_ring(4, 0, 1, 5, 8, 4096, 8192, 0, tx_ring);
+      // With +HOLD_ALL the descriptor and walk reads of VF 4 are held too
+      void'($value$plusargs("HOLD_ALL=%d", hold_all));
       foreach (rings[r]) driver.fill(rings[r]);
+      if (hold_all) env.responder.hold_function[4] = 1;
       driver.fill(tx_ring);
       foreach (tx_ring.slot_buffer[i])
         env.responder.hold_range(driver.buffer_phys(4, tx_ring.slot_buffer[i]) & ~64'hFFF, 8192);
@@ -1020,6 +1025,70 @@
       target("pf_flr_repeat_worst", real'((after[0] > after[1]) ? after[0] : after[1]), "cycles",
              real'(FLR_BOUND), after[0] >= 0 && after[1] >= 0 && after[0] <= FLR_BOUND &&
              after[1] <= FLR_BOUND);
+    endtask
+
+    // =========================================================================
+    // vf_hold_isolation
+    // =========================================================================
+
+    // Every read of VF 4 (descriptor, walk and data) is held by the host while
+    // VFs 1 to 3 receive at line rate. Their frames must keep flowing.
+    task vf_hold_isolation();
+      int frames = 1500;
+      int vlans[$] = '{101, 102, 103};
+      hep_frame sent[$];
+      hep_driven_ring rings[$];
+      hep_driven_ring tx_ring;
+      longint unsigned drops[NUM_COUNTERS];
+      longint unsigned latency_sum = 0;
+      longint unsigned latency_max = 0;
+      int delivered = 0;
+
+      void'($value$plusargs("FRAMES=%d", frames));
+      stimulus_state ^= 64'($urandom);
+      bring_up(4);
+      env.fault_queue_setup();
+      env.mmio_write(0, 20'h90000, 1000000);
+      load_vfs(1, 3, 0);
+      vf_up(4);
+      driver = new(env);
+      driver.tx_length_min = 4000;
+      driver.tx_length_max = 4000;
+      for (int f = 1; f <= 3; f++) begin
+        hep_driven_ring ring;
+        load_ring(f, 0, 0, 7, 48, 2048, 2048, 50, ring);
+        rings.push_back(ring);
+      end
+      load_ring(4, 0, 1, 5, 8, 4096, 8192, 0, tx_ring);
+      foreach (rings[r]) driver.fill(rings[r]);
+      env.wait_cycles(4000);
+      env.responder.hold_function[4] = 1;
+      driver.fill(tx_ring);
+      fork
+        driver.run();
+      join_none
+      env.mac_rx[0].pace = MAC_PACE_LINE_RATE;
+      feed(0, frames, 252, 1500, vlans, sent);
+      env.wait_mac_idle(2000);
+      hep_check::ok(env.responder.held_count() > 0, "no read of VF 4 held");
+      $display("vf_hold_isolation: %0d reads of VF 4 held at the end of the traffic",
+               env.responder.held_count());
+      env.responder.release_holds();
+      load_drain(200000);
+      load_checks(4, drops);
+      foreach (fed[i])
+        if (fed[i].kind == OUT_DELIVER && fed[i].frame.done_cycle != 0) begin
+          longint unsigned latency = fed[i].frame.done_cycle - fed[i].frame.sof_cycle;
+          delivered++;
+          latency_sum += latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+      $display("vf_hold_isolation: %0d frames of VFs 1 to 3 at %0.1f Gb/s, %0d delivered, start of frame to writeback seen: mean %0.0f, worst %0d cycles; drops by reason:%s",
+               frames, wire_gbps(sent, 0, sent.size() - 1), delivered,
+               real'(latency_sum) / real'((delivered > 0) ? delivered : 1), latency_max,
+               drop_text(drops));
+      target("vf_hold_isolation_lost", real'(frames - delivered), "frames", 0.0,
+             model_lost == 0 && delivered == frames);
     endtask
 
     // =========================================================================
