@@ -280,7 +280,7 @@
           while (env.mac_rx[0].queue.size() == 0 && sent.size() == 0) env.wait_cycles(1);
           while (sent.size() < warm + frames) begin
             hep_frame one[$];
-            feed(1, 1, 60, 1500, forward_vlans, one);
+            feed(1, 1, mix ? 1000 : 60, 1500, forward_vlans, one);
             forwarded.push_back(one[0]);
           end
         end
@@ -669,6 +669,7 @@
                            output longint unsigned flr_at);
       int held = 0;
       int dropped = 0;
+      int tags[$];
       longint unsigned last_timeout = 0;
       longint unsigned step3_end;
       int timeout = 4000;
@@ -685,16 +686,17 @@
       env.monitor.silent_from[1] = flr_at + QUIESCE_BOUND;
       env.model.abort_used(env.model.tx_ring[tx_ring.pair], 1);
       env.model.abort_used(env.model.rx_ring[rx_ring.pair], 1);
-      foreach (env.responder.pending[tag]) begin
-        hep_host_read read = env.responder.pending[tag];
-        if (read.request.requester_id[7:0] != 1) continue;
+      foreach (env.responder.pending[tag])
+        if (env.responder.pending[tag].request.requester_id[7:0] == 1) tags.push_back(tag);
+      foreach (tags[i]) begin
+        hep_host_read read = env.responder.pending[tags[i]];
         held++;
         if (held % 2 == 0) begin
           dropped++;
           if (read.request.cycle + timeout > last_timeout) last_timeout = read.request.cycle + timeout;
           env.responder.outstanding_bytes -= read.request.request_bytes();
-          env.responder.pending.delete(tag);
-          env.monitor.release_tag(tag);
+          env.responder.pending.delete(tags[i]);
+          env.monitor.release_tag(tags[i]);
         end
       end
       $display("vf_flr_load: FLR of VF 1 at cycle %0d with %0d reads outstanding, %0d left to time out",
