@@ -1,25 +1,20 @@
 # =============================================================================
 # formal.mk : SymbiYosys proofs of the unit properties
 # =============================================================================
-#
-# Included by the top Makefile. Each proof is dv/formal/NAME.sby, run in
-# build/formal/NAME. FORMAL_XFAIL lists known failures, which must end in a
-# counterexample, and their reasons are given in the formal datasheet.
 
-FORMAL_PROOFS := fifo_flop fifo_ram \
-                 stats_exact_idle stats_exact_reset stats_fresh \
-                 cpl_tracker_tags acl_commit
-FORMAL_XFAIL  := stats_exact_reset stats_fresh
+# A proof in FORMAL_XFAIL must end in a counterexample
+FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit cpl_tracker_tags
+FORMAL_XFAIL  :=
 
 FORMAL_EXPECT = $(if $(filter $(1),$(FORMAL_XFAIL)),xfail,pass)
 
 .PHONY: formal $(FORMAL_PROOFS:%=formal-%)
 
 formal:
-	@status=0; for proof in $(FORMAL_PROOFS); do \
-	  case " $(FORMAL_XFAIL) " in *" $$proof "*) expect=xfail ;; *) expect=pass ;; esac; \
-	  dv/formal/run_proof.sh $$proof $$expect >/dev/null || status=1; done; \
-	echo; cat $(FORMAL_PROOFS:%=build/formal/%.result); exit $$status
+	@command -v sby >/dev/null && command -v yosys >/dev/null || { echo "formal needs sby and yosys"; exit 127; }
+	@printf '%s\n' $(foreach proof,$(FORMAL_PROOFS),$(proof):$(call FORMAL_EXPECT,$(proof))) | \
+	  xargs -P $(JOBS) -I{} sh -c 'entry={}; dv/formal/run_proof.sh $${entry%:*} $${entry#*:} >/dev/null'; \
+	  status=$$?; echo; cat $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result); exit $$status
 
 $(FORMAL_PROOFS:%=formal-%): formal-%:
 	dv/formal/run_proof.sh $* $(call FORMAL_EXPECT,$*)

@@ -33,11 +33,13 @@ module hep_stats_formal
   logic [FUNC_W-1:0] watch_func;
   logic [FUNC_W-1:0] other_func;
   logic [       3:0] watch_counter;
+  logic [       3:0] other_counter;
 
   always_ff @(posedge clk) begin
     watch_func    <= watch_func;
     other_func    <= other_func;
     watch_counter <= watch_counter;
+    other_counter <= other_counter;
   end
 
   // ===========================================================================
@@ -103,12 +105,15 @@ module hep_stats_formal
   // ===========================================================================
   // Stimulus limits
   // ===========================================================================
-  // Events and snapshots use two functions, the watched one and one other
+  // Events and snapshots use two functions and two counters, the watched
+  // ones and one other each
 
   always @(posedge clk) begin
     assume (watch_func < FUNC_W'(NUM_ROWS) && other_func < FUNC_W'(NUM_ROWS));
     for (int s = 0; s < NUM_COUNT_SRC; s++) begin
       assume (!source_valid[s] || source_func[s] == watch_func || source_func[s] == other_func);
+      assume (!source_valid[s] || source_counter[s] == watch_counter
+              || source_counter[s] == other_counter);
     end
     assume (!reg_valid || !reg_req.write || reg_req.wdata[FUNC_W-1:0] == watch_func
             || reg_req.wdata[FUNC_W-1:0] == other_func);

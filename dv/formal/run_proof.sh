@@ -5,8 +5,8 @@
 #
 # dv/formal/run_proof.sh NAME pass|xfail
 #
-# Runs dv/formal/NAME.sby in build/formal/NAME and writes one verdict line to
-# build/formal/NAME.result. PASS needs the status PASS from SymbiYosys. A
+# Runs dv/formal/NAME.sby in BUILD/formal/NAME, where BUILD is $HEP_BUILD
+# (default build), and writes one verdict line to BUILD/formal/NAME.result. PASS needs the status PASS from SymbiYosys. A
 # proof marked xfail is a known failure and must end in a counterexample
 # (XFAIL). An error, an unknown result or a time-out fails either way.
 
@@ -22,9 +22,9 @@ expect=$2
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 
-out=build/formal/$name
+out=${HEP_BUILD:-build}/formal/$name
 limit=${HEP_FORMAL_TIMEOUT:-600}
-mkdir -p build/formal
+mkdir -p "${HEP_BUILD:-build}/formal"
 rm -f "$out.result"
 
 if ! command -v sby >/dev/null; then

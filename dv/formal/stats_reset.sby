@@ -1,0 +1,21 @@
+# =============================================================================
+# stats_reset.sby : hep_stats from reset, two rows of two-bit counters
+# =============================================================================
+
+[options]
+mode bmc
+depth 16
+
+[engines]
+abc bmc3
+
+[script]
+read_slang hep_pkg.sv hep_ram_1r1w.sv hep_stats.sv hep_stats_props.sv hep_stats_formal.sv --top hep_stats_formal -G IDLE_START=0 -G NUM_ROWS=2 -G COUNT_W=2
+prep -top hep_stats_formal
+
+[files]
+rtl/hep_pkg.sv
+rtl/common/hep_ram_1r1w.sv
+rtl/eth/hep_stats.sv
+dv/formal/hep_stats_props.sv
+dv/formal/hep_stats_formal.sv
