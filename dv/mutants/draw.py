@@ -26,6 +26,7 @@ from pathlib import Path
 TOTAL = 30
 RANDOM_SOURCE = Path("dv/mutants/random_source.bin")
 TABLE = Path("dv/mutants/table.csv")
+TABLE_NOTE = "# Deliberate test bugs, each applied to a copy of the tree only and never to the design\n"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "waiver"]
 
 # Test of each unit that a mutant runs against
@@ -338,7 +339,7 @@ def main():
     rows = []
     if TABLE.is_file():
         with TABLE.open(newline="") as handle:
-            rows = list(csv.DictReader(handle))
+            rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     held = {(row["file"], row["old"]) for row in rows}
 
     pool = {unit: [line for path in paths for line in candidates(path)] for unit, paths in unit_files().items()}
@@ -377,6 +378,7 @@ def main():
         return
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
+        handle.write(TABLE_NOTE)
         writer.writeheader()
         writer.writerows(rows + added)
 

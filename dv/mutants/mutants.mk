@@ -1,20 +1,12 @@
 # =============================================================================
-# mutants.mk
-# Mutation check of the unit tests
+# mutants.mk : mutation check of the unit tests
 # =============================================================================
 
-MUTANT_JOBS ?= $(JOBS)
-
-.PHONY: mutants mutants-draw mutants-eqy
+.PHONY: mutants mutants-draw
 
 mutants:
-	python3 dv/mutants/run.py -j $(MUTANT_JOBS)
+	@command -v slang >/dev/null && command -v eqy >/dev/null || { echo "mutants need slang and eqy"; exit 127; }
+	python3 dv/mutants/run.py -j $(JOBS)
 
 mutants-draw:
 	python3 dv/mutants/draw.py
-
-# Equivalence proofs of surviving mutants, outside CI (minutes each)
-MUTANT_PROOFS = $(basename $(notdir $(wildcard dv/mutants/eqy/*.eqy)))
-
-mutants-eqy:
-	@status=0; for id in $(MUTANT_PROOFS); do dv/mutants/eqy.sh $$id || status=1; done; exit $$status

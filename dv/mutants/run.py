@@ -8,7 +8,7 @@ Run from the repository root: python3 dv/mutants/run.py [-j JOBS] [--pending] [I
 
 Rows of units not listed in dv/mutants/units.txt are pending and are not run
 unless --pending is given. Every mutant runs in its own copy of rtl/, dv/ and
-tools/ under build/mutants/ID/.
+tools/ under BUILD/mutants/ID/, where BUILD is $HEP_BUILD (default build).
 """
 
 import argparse
@@ -23,12 +23,13 @@ from pathlib import Path
 
 TABLE = Path("dv/mutants/table.csv")
 UNITS = Path("dv/mutants/units.txt")
-BUILD = Path("build/mutants")
+BUILD = Path(os.environ.get("HEP_BUILD", "build")) / "mutants"
 EQY = Path("dv/mutants/eqy")
 COPIED = ("rtl", "dv", "tools")
 
-# Wall-clock limit of one run in seconds, far above any unit test
+# Wall-clock limits of one run and of one equivalence proof, in seconds
 TIMEOUT = os.environ.get("HEP_SIM_TIMEOUT", "300")
+EQY_TIMEOUT = os.environ.get("HEP_EQY_TIMEOUT", "1200")
 
 # Outcomes that count as a pass and as a failure of the check
 PASSED = {"killed", "equivalent"}
@@ -75,22 +76,46 @@ def build_check(root, sim_list, top, options):
 # =============================================================================
 
 
+def locate(root, row):
+    """(file, line) of the row's old text in the copy, or (None, reason).
+
+    The text at the recorded line is taken first. Otherwise it must occur
+    exactly once in the recorded file and the unit's other files, which
+    covers a line moved within its file or into a file split out of it.
+    """
+    recorded = Path(row["file"])
+    path = root / recorded
+    if path.is_file():
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            return recorded, number
+    files = [recorded] + sorted({file.relative_to(root) for file in (root / "rtl").glob(f"*/hep_{row['unit']}*.sv")}
+                                - {recorded})
+    matches = [(file, number) for file in files if (root / file).is_file()
+               for number, line in enumerate((root / file).read_text().splitlines(), start=1)
+               if line.strip() == row["old"]]
+    if len(matches) == 1:
+        return matches[0]
+    if not matches:
+        return None, "old text not found in the file or the unit's other files"
+    places = ", ".join(f"{file.name}:{number}" for file, number in matches)
+    return None, f"old text found {len(matches)} times ({places}), the table's line must name one"
+
+
 def apply(root, row):
     """Writes the mutant into the copy. Returns (outcome, detail)."""
-    path = root / row["file"]
-    if not path.is_file():
-        return "gone", f"{row['file']} missing"
+    file, number = locate(root, row)
+    if file is None:
+        return ("no result" if "times" in number else "gone"), number
+    path = root / file
     lines = path.read_text().splitlines(keepends=True)
-    recorded = int(row["line"])
-    matches = [number for number, line in enumerate(lines, start=1) if line.strip() == row["old"]]
-    if not matches:
-        return "gone", "old text not found"
-    number = min(matches, key=lambda candidate: abs(candidate - recorded))
     line = lines[number - 1]
     indent = line[:len(line) - len(line.lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
-    return "", "" if number == recorded else f"line moved to {number}"
+    moved = file != Path(row["file"]) or number != int(row["line"])
+    return "", f"line now at {file}:{number}" if moved else ""
 
 
 def simulate(root, unit, entry):
@@ -159,9 +184,37 @@ def run_mutant(row, baseline):
         first = next((line for line in text.splitlines() if re.search(r"error|fatal", line, re.I)), "")
         return "no result", f"{note}hook exit {status}, no TEST line: {first.strip()[:100]}"
     if test_passed(status, text):
+        if proved(row):
+            return prove(row, note)
         return "survived", f"{note}{row['test']} passed"
     first = next((line for line in text.splitlines() if re.search(r"error|FAILED", line)), "")
     return "killed", f"{note}{first.strip()[:100]}"
+
+
+def prove(row, note):
+    """Runs the row's equivalence proof on the file with the mutant."""
+    config = EQY / f"{row['id']}.eqy"
+    if not config.is_file():
+        return "survived", f"{note}equivalence proof {config} missing"
+    work = BUILD / "eqy" / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    file, number = locate(Path("."), row)
+    if file is None:
+        return "no result", number
+    lines = file.read_text().splitlines(keepends=True)
+    (work / "gold.sv").write_text("".join(lines))
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"])
+    (work / "gate.sv").write_text("".join(lines))
+    (work / "proof.eqy").write_text(config.read_text().replace("@ROOT@", str(Path.cwd())))
+    try:
+        subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, stdout=subprocess.DEVNULL,
+                       stderr=subprocess.DEVNULL, timeout=int(EQY_TIMEOUT))
+    except subprocess.TimeoutExpired:
+        return "survived", f"{note}equivalence proof stopped after {EQY_TIMEOUT} s"
+    if (work / "proof" / "PASS").is_file():
+        return "equivalent", f"{note}proved by eqy: {row['waiver'].strip()[4:].strip()}"
+    return "survived", f"{note}equivalence proof did not pass, see {work}"
 
 
 # =============================================================================
@@ -177,7 +230,7 @@ def main():
     arguments = parser.parse_args()
 
     with TABLE.open(newline="") as handle:
-        rows = list(csv.DictReader(handle))
+        rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     if arguments.ids:
         rows = [row for row in rows if row["id"] in arguments.ids]
     if not rows:
@@ -207,13 +260,7 @@ def main():
         writer.writerow(["id", "unit", "test", "outcome", "detail"])
         for row in rows:
             outcome, detail = results.get(row["id"], ("pending", f"unit {row['unit']} not in {UNITS}"))
-            if outcome == "survived" and proved(row):
-                proof = EQY / f"{row['id']}.eqy"
-                if proof.is_file():
-                    outcome, detail = "equivalent", row["waiver"].strip()
-                else:
-                    detail = f"equivalence proof {proof} missing"
-            elif outcome == "survived" and row["waiver"].strip():
+            if outcome == "survived" and row["waiver"].strip() and not proved(row):
                 outcome, detail = "waived", row["waiver"].strip()
             counts[outcome] = counts.get(outcome, 0) + 1
             passed += outcome in PASSED
