@@ -1,14 +1,14 @@
 # =============================================================================
-# coverage.mk
-# Line and branch coverage of the RTL in Verilator
+# coverage.mk : line and branch coverage in Verilator
 # =============================================================================
 
-# COVERAGE_XFAIL=1 also runs the xfail tests, for their cover points only
-COVERAGE_XFAIL ?=
+COVERAGE_DIRS    = $(sort $(dir $(wildcard dv/unit/*/tests.txt))) dv/top/
+COVERAGE_TIMEOUT ?= 900
 
 .PHONY: coverage
 
 coverage: check-filelist
-	python3 dv/coverage/coverage.py -j $(JOBS) --top $(TOP) --filelist $(FILELIST) \
-	  --checkers $(SVA_LIST) $(foreach build,$(BUILDS),--design '$(PARAMS_$(build))') \
-	  $(if $(COVERAGE_XFAIL),--xfail) $(TEST_DIRS)
+	@command -v verilator >/dev/null && command -v verilator_coverage >/dev/null || \
+	  { echo "coverage needs verilator and verilator_coverage"; exit 127; }
+	python3 dv/coverage/coverage.py -j $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  --out $(BUILD)/coverage $(or $(TEST_DIRS),$(COVERAGE_DIRS))
