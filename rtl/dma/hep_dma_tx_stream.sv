@@ -57,8 +57,8 @@ module hep_dma_tx_stream
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
   localparam int unsigned BEAT_ENTRY_W = DATA_W + BEAT_BYTES + 1;
 
-  // Line reads in flight, the packer register and a flush of the last beat
-  localparam int unsigned BEAT_SLACK = 6;
+  // Line reads in flight, two packer stages and a flush of the last beat
+  localparam int unsigned BEAT_SLACK = 7;
 
   typedef enum logic [2:0] {
     STREAM_IDLE,
@@ -159,13 +159,15 @@ module hep_dma_tx_stream
   // Packing lines into frame beats
   // ===========================================================================
 
+  // S3 rotates the line by the bytes already packed, S4 merges it with the
+  // packer register. The rotation is the only 64-way byte mux, and S4 takes
+  // each byte from one of two places, so neither stage holds more than one
+  // wide mux level.
   logic              line_valid_s3;
   logic [       6:0] bytes_s3;
   logic              frame_last_s3;
   logic [DATA_W-1:0] line_s3;
-  logic [DATA_W-1:0] pack_q;
   logic [       5:0] pack_count_q;
-  logic              pack_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,42 +189,89 @@ module hep_dma_tx_stream
     return (bytes >= 7'd64) ? '1 : BEAT_BYTES'((65'd1 << bytes) - 65'd1);
   endfunction
 
-  logic [    DATA_W-1:0] line_masked;
-  logic [    DATA_W-1:0] pack_masked;
-  logic [  2*DATA_W-1:0] joined;
+  // Bytes past a read's data are cleared, then the line is rotated to the
+  // first free byte of the packer
+  logic [DATA_W-1:0] line_masked;
+  logic [DATA_W-1:0] line_rotated;
+
+  always_comb begin
+    line_masked = line_s3;
+    for (int b = 0; b < BEAT_BYTES; b++) begin
+      if (!byte_mask(bytes_s3) [b]) line_masked[b*8+:8] = '0;
+    end
+  end
+
+  assign line_rotated = DATA_W'({line_masked, line_masked} << {pack_count_q, 3'b000} >> DATA_W);
+
+  // Bytes packed before each line, reset at every frame's end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_count_q <= '0;
+    end else if (line_valid_s3) begin
+      pack_count_q <= frame_last_s3 ? 6'd0 : 6'(7'(pack_count_q) + bytes_s3);
+    end
+  end
+
+  logic              line_valid_s4;
+  logic [       5:0] count_s4;
+  logic [       6:0] bytes_s4;
+  logic              frame_last_s4;
+  logic [DATA_W-1:0] rotated_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_s4 <= 1'b0;
+    end else begin
+      line_valid_s4 <= line_valid_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_valid_s3) begin
+      count_s4      <= pack_count_q;
+      bytes_s4      <= bytes_s3;
+      frame_last_s4 <= frame_last_s3;
+      rotated_s4    <= line_rotated;
+    end
+  end
+
+  logic [    DATA_W-1:0] pack_q;
+  logic [           5:0] flush_count_q;
+  logic                  pack_flush_q;
+  logic [BEAT_BYTES-1:0] below_count;
+  logic [    DATA_W-1:0] merged;
+  logic [    DATA_W-1:0] carried;
   logic [           7:0] total;
   logic                  push;
   logic [    DATA_W-1:0] push_data;
   logic [BEAT_BYTES-1:0] push_keep;
   logic                  push_last;
 
-  // Bytes past a read's data and left from the previous frame are cleared
+  // Below the count a byte comes from the packer, above it from the line. The
+  // rotated bytes below the count are the ones that spill into the next beat.
+  assign below_count = byte_mask(7'(count_s4));
+  assign total       = 8'(count_s4) + 8'(bytes_s4);
+
   always_comb begin
-    line_masked = line_s3;
-    pack_masked = pack_q;
     for (int b = 0; b < BEAT_BYTES; b++) begin
-      if (!byte_mask(bytes_s3) [b]) line_masked[b*8+:8] = '0;
-      if (!byte_mask(7'(pack_count_q)) [b]) pack_masked[b*8+:8] = '0;
+      merged[b*8+:8]  = below_count[b] ? pack_q[b*8+:8] : rotated_s4[b*8+:8];
+      carried[b*8+:8] = below_count[b] ? rotated_s4[b*8+:8] : 8'd0;
     end
   end
-
-  assign joined = ({{DATA_W{1'b0}}, line_masked} << {pack_count_q, 3'b000}) |
-                  {{DATA_W{1'b0}}, pack_masked};
-  assign total = 8'(pack_count_q) + 8'(bytes_s3);
 
   // A frame's last line may leave a partial beat, flushed in the next cycle
   always_comb begin
     push      = 1'b0;
     push_data = pack_q;
-    push_keep = byte_mask(7'(pack_count_q));
+    push_keep = byte_mask(7'(flush_count_q));
     push_last = 1'b1;
-    if (line_valid_s3) begin
-      push_data = joined[DATA_W-1:0];
+    if (line_valid_s4) begin
+      push_data = merged;
       if (total >= 8'd64) begin
         push      = 1'b1;
         push_keep = '1;
-        push_last = frame_last_s3 && (total == 8'd64);
-      end else if (frame_last_s3) begin
+        push_last = frame_last_s4 && (total == 8'd64);
+      end else if (frame_last_s4) begin
         push      = 1'b1;
         push_keep = byte_mask(7'(total));
       end
@@ -233,24 +282,19 @@ module hep_dma_tx_stream
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_count_q <= '0;
-      pack_flush_q <= 1'b0;
-    end else if (line_valid_s3) begin
-      pack_flush_q <= frame_last_s3 && (total > 8'd64);
-      if (frame_last_s3 && total <= 8'd64) begin
-        pack_count_q <= '0;
-      end else begin
-        pack_count_q <= 6'(total);
-      end
+      pack_flush_q  <= 1'b0;
+      flush_count_q <= '0;
+    end else if (line_valid_s4) begin
+      pack_flush_q  <= frame_last_s4 && (total > 8'd64);
+      flush_count_q <= 6'(total);
     end else if (pack_flush_q) begin
       pack_flush_q <= 1'b0;
-      pack_count_q <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (line_valid_s3) begin
-      pack_q <= (total >= 8'd64) ? joined[2*DATA_W-1:DATA_W] : joined[DATA_W-1:0];
+    if (line_valid_s4) begin
+      pack_q <= (total >= 8'd64) ? carried : merged;
     end
   end
 
