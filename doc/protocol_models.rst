@@ -110,8 +110,20 @@ The following are not in the model.
 * Walk faults other than a timeout, fault records, and the timing bounds
   (512 cycles for an invalidation, 2,048 for a function reset).
 * A second context, so two pins on one entry are not explored.
-* A completion that arrives after its read has timed out. The model assumes
-  none does (rule X9).
+* The quarantine of a timed-out tag (rule X9). The model frees the tag at
+  its timeout and assumes that no completion of it arrives afterwards. The
+  design holds the tag out of the pool for one more timeout period and
+  discards a completion that arrives meanwhile, with no effect on any read,
+  walk or translation. Every run of the design is therefore a run of the
+  model in which the free tag is not chosen until the quarantine ends and
+  the discarded completion is a step that changes nothing, so the checks of
+  the model hold for it. A completion after the quarantine is outside the
+  specification. A version of the model with the quarantine, in which a late
+  completion may arrive until the quarantine ends and a tag in quarantine
+  cannot be allocated, passed every check and cover point, liveness
+  included, over 7,660,476 states in 231 s of checker time on a heavily
+  loaded machine. It was run once by hand and is not part of the make
+  target, because it doubles the state count.
 
 2. Flow table pipeline model
 ----------------------------
@@ -414,8 +426,9 @@ X2      ``a_lookup_sees_kill`` and ``a_lookup_sees_raise`` in the
         enter the pipeline on both sides of a page command
 X9      ``xlate_timeout_tag``: a timed-out walk read gives a table read
         error and its tag serves the next walks with their own data. The
-        discard of a late completion belongs to the completion tracker and
-        is not tested here.
+        quarantine and the discard of a late completion are tested in the
+        completion tracker's testbench by ``cpl_late_reuse`` and proved by
+        the formal proof ``cpl_tracker_tags``.
 F4      ``a_sweep_not_split`` in the flow-table checker
 F5      ``a_entry_stamp`` in the flow-table checker
 F6      ``a_move_current`` in the flow-table checker
@@ -462,9 +475,9 @@ X7      A single-page command kills every walk-cache entry of the function that
 X8      An entry killed while pinned keeps its pin count, and a way with a
         non-zero pin count is never a victim. A fill into a set whose ways are
         all pinned waits.
-X9      A timed-out read gets no completion afterwards, or its tag must not be
-        reused until such a completion can no longer arrive. The models assume
-        the first.
+X9      A timed-out tag is held out of the pool for one more timeout period, and
+        a completion for it meanwhile is discarded as unexpected. No completion
+        is assumed to arrive after that quarantine.
 X10     The walker takes the generation when each walk attempt starts and fills
         with it. A generation raise, by command or function reset, waits until
         the scrub has cleared the next value.
