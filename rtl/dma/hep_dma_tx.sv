@@ -160,7 +160,9 @@ module hep_dma_tx
   logic                                unreserve_port;
   logic          [    TAG_INDEX_W-1:0] return_tag;
   logic          [   READ_LINES_W-1:0] return_lines;
-  logic          [          CTX_W-1:0] return_ctx;
+  logic                                return_port;
+  logic                                alloc_port;
+  logic          [       CONTEXTS-1:0] ctx_port;
 
   assign return_tag = dmatx_cpl_release_tag[TAG_INDEX_W-1:0];
 
@@ -183,6 +185,7 @@ module hep_dma_tx
     .ctx_free        (ctx_free),
     .alloc_valid     (admit_alloc),
     .alloc_ctx       (alloc_ctx),
+    .alloc_port      (alloc_port),
     .alloc_desc      (alloc_desc),
     .alloc_lines     (alloc_lines),
     .alloc_mrrs      (alloc_mrrs),
@@ -193,13 +196,14 @@ module hep_dma_tx
     .reject_bad      (reject_bad),
     .reject_take     (reject_take),
     .tag_return_valid(dmatx_cpl_release_valid),
-    .tag_return_port (return_ctx[CTX_W-1]),
+    .tag_return_port (return_port),
     .tag_return_lines(return_lines),
     .unreserve_valid (dmatx_cpl_unreserve_valid),
     .unreserve_port  (unreserve_port),
     .unreserve_lines (dmatx_cpl_unreserve_lines),
     .end_valid       (end_valid),
     .end_ctx         (end_ctx),
+    .end_port        (desc_q[end_ctx].port),
     .end_tags        (progress_q[end_ctx].tags)
   );
 
@@ -239,6 +243,7 @@ module hep_dma_tx
     logic stream_here;
 
     assign ctx_free[c] = (progress_q[c].state == CTX_FREE);
+    assign ctx_port[c] = desc_q[c].port;
     assign ctx_active[c] = (progress_q[c].state != CTX_FREE);
     // Frames of one ring leave in admission order
     assign want_stream[c] = (progress_q[c].state == CTX_READY) && (older_q[c] == '0);
@@ -254,7 +259,7 @@ module hep_dma_tx
           ring: alloc_desc.ring,
           index: alloc_desc.index,
           length: FRAME_LEN_W'(alloc_desc.length),
-          port: 1'(c / PORT_CTX),
+          port: alloc_port,
           mrrs: alloc_mrrs
         };
       end
@@ -359,7 +364,7 @@ module hep_dma_tx
     .chain_length       (chain_length),
     .return_tag         (return_tag),
     .return_lines       (return_lines),
-    .return_ctx         (return_ctx),
+    .return_port        (return_port),
     .xlate_req_valid    (dmatx_xlate_req_valid),
     .xlate_req          (dmatx_xlate_req),
     .xlate_req_ready    (xlate_dmatx_req_ready),
@@ -390,6 +395,7 @@ module hep_dma_tx
     .clk                (clk),
     .rst_n              (rst_n),
     .want_stream        (want_stream),
+    .ctx_port           (ctx_port),
     .progress_q         (progress_q),
     .stream_take        (stream_take),
     .stream_ctx         (stream_ctx),

@@ -36,6 +36,7 @@ module hep_dma_tx_admit
   input  logic     [CONTEXTS-1:0] ctx_free,
   output logic                    alloc_valid,
   output logic     [   CTX_W-1:0] alloc_ctx,
+  output logic                    alloc_port,
   output tx_desc_t                alloc_desc,
   output logic     [CPL_LINE_W:0] alloc_lines,
   output logic     [         9:0] alloc_mrrs,
@@ -57,12 +58,13 @@ module hep_dma_tx_admit
   input logic [    CPL_LINE_W:0] unreserve_lines,
   input logic                    end_valid,
   input logic [       CTX_W-1:0] end_ctx,
+  input logic                    end_port,
   input logic [             6:0] end_tags
 );
 
   localparam int unsigned SLOT_W = $clog2(INTAKE_DEPTH);
   localparam int unsigned COUNT_W = $clog2(INTAKE_DEPTH + 1);
-  localparam int unsigned PORT_CTX_W = $clog2(PORT_CTX);
+  localparam int unsigned CTX_USED_W = $clog2(CONTEXTS + 1);
 
   // ===========================================================================
   // Intake stage
@@ -193,33 +195,50 @@ module hep_dma_tx_admit
   // Budgets per port
   // ===========================================================================
 
-  // Each port owns half of the contexts, the TX lines and the TX tags, so
-  // frames waiting on one port never hold what the other port needs.
+  // While the other port has a frame waiting, a port may hold at most half of
+  // the contexts, the TX lines and the TX tags, so frames stuck on one port
+  // never hold what the other port is owed. A port alone may use all of them.
+  logic [  CTX_USED_W-1:0] ctx_used_q  [TX_PORTS];
   logic [LINES_USED_W-1:0] lines_used_q[TX_PORTS];
   logic [ TAGS_USED_W-1:0] tags_used_q [TX_PORTS];
+  logic [LINES_USED_W-1:0] lines_total;
   logic [ TAGS_USED_W-1:0] tags_total;
   logic [     READS_W-1:0] ctx_reads_q [CONTEXTS];
-  logic                    end_port;
   logic [     READS_W-1:0] end_unused;
-  logic [    TX_PORTS-1:0] free_any;
-  logic [  PORT_CTX_W-1:0] free_index  [TX_PORTS];
+  logic                    free_any;
+  logic [       CTX_W-1:0] free_index;
   logic [    TX_PORTS-1:0] eligible;
   logic [    TX_PORTS-1:0] refuse;
+  logic [    TX_PORTS-1:0] waiting;
   logic                    busy_q;
   logic                    port_q;
 
-  assign tags_total = tags_used_q[0] + tags_used_q[1];
-  assign end_port   = end_ctx[CTX_W-1];
-  assign end_unused = ctx_reads_q[end_ctx] - READS_W'(end_tags);
+  assign lines_total = lines_used_q[0] + lines_used_q[1];
+  assign tags_total  = tags_used_q[0] + tags_used_q[1];
+  assign end_unused  = ctx_reads_q[end_ctx] - READS_W'(end_tags);
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_index = '0;
+    for (int c = CONTEXTS - 1; c >= 0; c--) begin
+      if (ctx_free[c]) begin
+        free_any   = 1'b1;
+        free_index = CTX_W'(c);
+      end
+    end
+  end
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_budget
     logic                    grant_here;
+    logic                    shared;
     logic [LINES_USED_W-1:0] lines_down;
     logic [ TAGS_USED_W-1:0] tags_down;
+    logic                    ctx_fit;
     logic                    lines_fit;
     logic                    tags_fit;
 
-    assign grant_here = alloc_valid && (alloc_ctx[CTX_W-1] == 1'(q));
+    assign grant_here = alloc_valid && (port_q == 1'(q));
+    assign shared = waiting[1-q];
     assign lines_down = ((tag_return_valid && tag_return_port == 1'(q)) ?
                          LINES_USED_W'(tag_return_lines) : '0) +
                         ((unreserve_valid && unreserve_port == 1'(q)) ?
@@ -229,9 +248,12 @@ module hep_dma_tx_admit
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        ctx_used_q[q]   <= '0;
         lines_used_q[q] <= '0;
         tags_used_q[q]  <= '0;
       end else begin
+        ctx_used_q[q]   <= ctx_used_q[q] + CTX_USED_W'(grant_here) -
+                           CTX_USED_W'(end_valid && end_port == 1'(q));
         lines_used_q[q] <= lines_used_q[q] - lines_down +
                            (grant_here ? LINES_USED_W'(alloc_lines) : '0);
         tags_used_q[q]  <= tags_used_q[q] - tags_down +
@@ -239,26 +261,18 @@ module hep_dma_tx_admit
       end
     end
 
-    // A frame of more reads than the port's share, possible only at an MRRS
-    // of 128 bytes, is admitted when its port holds no tag.
-    assign lines_fit = (32'(lines_used_q[q]) + 32'(head[q].lines) <= PORT_LINES);
-    assign tags_fit  = ((32'(tags_used_q[q]) + 32'(head[q].reads) <= PORT_TAGS) ||
-                        (tags_used_q[q] == '0)) &&
-                       (32'(tags_total) + 32'(head[q].reads) <= CPL_TX_TAGS);
+    // A frame of more reads than half the tags, possible only at an MRRS of
+    // 128 bytes, is admitted when its port holds no tag.
+    assign ctx_fit = free_any && (!shared || 32'(ctx_used_q[q]) < PORT_CTX);
+    assign lines_fit = (32'(lines_total) + 32'(head[q].lines) <= CPL_TX_LINES) &&
+                       (!shared || 32'(lines_used_q[q]) + 32'(head[q].lines) <= PORT_LINES);
+    assign tags_fit  = (32'(tags_total) + 32'(head[q].reads) <= CPL_TX_TAGS) &&
+                       (!shared || tags_used_q[q] == '0 ||
+                        32'(tags_used_q[q]) + 32'(head[q].reads) <= PORT_TAGS);
 
-    always_comb begin
-      free_any[q]   = 1'b0;
-      free_index[q] = '0;
-      for (int c = PORT_CTX - 1; c >= 0; c--) begin
-        if (ctx_free[q*PORT_CTX+c]) begin
-          free_any[q]   = 1'b1;
-          free_index[q] = PORT_CTX_W'(c);
-        end
-      end
-    end
-
-    assign refuse[q]   = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
-    assign eligible[q] = head_valid[q] && !refuse[q] && free_any[q] && lines_fit && tags_fit;
+    assign refuse[q] = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
+    assign waiting[q] = head_valid[q] && !refuse[q];
+    assign eligible[q] = waiting[q] && ctx_fit && lines_fit && tags_fit;
   end
 
   always_ff @(posedge clk) begin
@@ -281,7 +295,8 @@ module hep_dma_tx_admit
   assign reserve_valid = busy_q;
   assign reserve_lines = head[port_q].lines;
   assign alloc_valid   = busy_q && reserve_ready;
-  assign alloc_ctx     = {port_q, free_index[port_q]};
+  assign alloc_ctx     = free_index;
+  assign alloc_port    = port_q;
   assign alloc_desc    = head[port_q].desc;
   assign alloc_lines   = head[port_q].lines;
   assign alloc_mrrs    = head[port_q].mrrs;

@@ -168,12 +168,10 @@ module hep_dma_tx_checker
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
 
-  // Each port stays within its own share of lines, and both within the tags
-  a_port0_lines :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(port0_lines_used) <= PORT_LINES);
-
-  a_port1_lines :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(port1_lines_used) <= PORT_LINES);
+  // Both ports together stay within the TX lines and tags
+  a_lines_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(port0_lines_used) + 32'(port1_lines_used) <= CPL_TX_LINES);
 
   a_tags_total :
   assert property (@(posedge clk) disable iff (!rst_n)

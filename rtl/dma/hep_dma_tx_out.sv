@@ -14,6 +14,7 @@ module hep_dma_tx_out
 
   // Frames ready to stream
   input  logic          [CONTEXTS-1:0] want_stream,
+  input  logic          [CONTEXTS-1:0] ctx_port,
   input  ctx_progress_t                progress_q [CONTEXTS],
   output logic          [TX_PORTS-1:0] stream_take,
   output logic          [   CTX_W-1:0] stream_ctx [TX_PORTS],
@@ -47,8 +48,6 @@ module hep_dma_tx_out
   output axis_beat_t port1_beat,
   input  logic       port1_ready
 );
-
-  localparam int unsigned PORT_CTX_W = $clog2(PORT_CTX);
 
   typedef struct packed {
     logic                   port;
@@ -93,21 +92,21 @@ module hep_dma_tx_out
   // ===========================================================================
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_port
-    logic [PORT_CTX_W-1:0] pick;
+    logic [CONTEXTS-1:0] request;
 
-    // Each port streams the frames of its own half of the contexts
+    // Each port streams the frames admitted for it
+    assign request = want_stream & ((q == 0) ? ~ctx_port : ctx_port);
+
     hep_rr_arbiter #(
-      .COUNT(PORT_CTX)
+      .COUNT(CONTEXTS)
     ) u_start_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (want_stream[q*PORT_CTX+:PORT_CTX]),
+      .request    (request),
       .advance    (start_take[q]),
       .grant_valid(start_valid[q]),
-      .grant_index(pick)
+      .grant_index(start_ctx[q])
     );
-
-    assign start_ctx[q]  = {1'(q), pick};
     assign start_take[q] = start_valid[q] && start_ready[q];
 
     hep_dma_tx_stream #(

@@ -49,7 +49,7 @@ module hep_dma_tx_read
   output logic [             9:0] chain_length[TX_PORTS],
   input  logic [ TAG_INDEX_W-1:0] return_tag,
   output logic [READ_LINES_W-1:0] return_lines,
-  output logic [       CTX_W-1:0] return_ctx,
+  output logic                    return_port,
 
   // Translation
   output logic                        xlate_req_valid,
@@ -286,6 +286,7 @@ module hep_dma_tx_read
 
   logic [       CTX_W-1:0] tag_ctx_q   [NUM_TAGS];
   logic [  PIN_SLOT_W-1:0] tag_slot_q  [NUM_TAGS];
+  logic                    tag_port_q  [NUM_TAGS];
   logic [ TAG_INDEX_W-1:0] tag_next_q  [NUM_TAGS];
   logic [             9:0] tag_length_q[NUM_TAGS];
   logic [READ_LINES_W-1:0] tag_lines_q [NUM_TAGS];
@@ -302,6 +303,7 @@ module hep_dma_tx_read
     if (alloc_grant) begin
       tag_ctx_q[grant_tag]    <= alloc_ctx_q;
       tag_slot_q[grant_tag]   <= alloc_slot_q;
+      tag_port_q[grant_tag]   <= desc_q[alloc_ctx_q].port;
       tag_length_q[grant_tag] <= alloc_length_q;
       tag_lines_q[grant_tag]  <= alloc_lines_q;
       if (progress_q[alloc_ctx_q].tags != '0) begin
@@ -316,6 +318,6 @@ module hep_dma_tx_read
   end
 
   assign return_lines = tag_lines_q[return_tag];
-  assign return_ctx   = tag_ctx_q[return_tag];
+  assign return_port  = tag_port_q[return_tag];
 
 endmodule

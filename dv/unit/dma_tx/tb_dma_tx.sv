@@ -257,9 +257,10 @@ module tb_dma_tx;
 
   function automatic int unsigned pick_func();
     int unsigned func = $urandom_range(FUNCS - 1);
-    // Rate runs use VFs of both ports, the ring run the eight rings of port 0
+    // Rate runs use two VFs of port 0, the hold-off run four VFs of both
+    // ports, and the ring run the eight rings of port 0
     if (perf_test) begin
-      func      = 1 + perf_turn % 4;
+      func      = holdoff_test ? 1 + perf_turn % 4 : 2 + 2 * (perf_turn % 2);
       perf_turn = perf_turn + 1;
     end
     if (ring_test) func = (ring_turn < 4) ? 2 : 4;
