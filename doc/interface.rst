@@ -826,14 +826,18 @@ TX frames
 
 TX DMA sends each TX frame on the port set in its function's ``TX_PORT``,
 taken when the descriptor reaches TX DMA. Each port has its own intake queue of
-8 descriptors and owns half of the resources of TX DMA, as listed below.
+8 descriptors. The frame contexts, the TX lines of the completion buffer and
+the TX read tags are shared, and while the other port has a descriptor waiting
+at the head of its queue a port may hold at most the half listed below. A port
+whose partner has nothing waiting may use all of them, so one port alone can
+reach its full rate.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20
 
    * - Resource
-     - Per port
+     - Half
      - Total
    * - Frame contexts
      - 8
@@ -845,18 +849,20 @@ taken when the descriptor reaches TX DMA. Each port has its own intake queue of
      - 40
      - 80
 
-A descriptor is admitted at the head of its port's queue when the port has a
-free context, the lines that the buffer's address range spans fit in the
-port's share and are reserved in the completion buffer, and the frame's reads
-fit in the port's tags. A frame takes one tag for each naturally aligned
-block of Max_Read_Request_Size that its buffer touches. A frame that waits
-keeps its place at the head, so later frames of that port do not pass it, and
-the two ports take turns for the reservation. Because neither port can use the
-other's share, a frame for a port held off by MAC backpressure or by forwarded
-frames never delays a frame for the other port. The only exception is a frame
-of more than 40 reads, possible only with a Max_Read_Request_Size of 128 bytes
-and a frame longer than 4,993 bytes, which is admitted while its port holds no
-tag and then borrows tags of the other port.
+A descriptor is admitted at the head of its port's queue when a context is
+free, the lines that the buffer's address range spans and the frame's reads
+fit in what is free and in the port's allowance, and the completion buffer has
+reserved the lines. A frame takes one tag for each naturally aligned block of
+Max_Read_Request_Size that its buffer touches. A frame that waits keeps its
+place at the head, so later frames of that port do not pass it, and the two
+ports take turns for the reservation. A port that is held off by MAC
+backpressure or by forwarded frames while the other port has frames waiting
+therefore never holds more than its half, and never delays a frame for the
+other port. Two exceptions remain. Frames that a port admitted beyond its half
+while the other port had nothing waiting delay the other port's frames until
+they have left. A frame of more than 40 reads, possible only with a
+Max_Read_Request_Size of 128 bytes and a frame longer than 4,993 bytes, is
+admitted while its port holds no tag and may then use tags of the other half.
 
 The queue manager hands out the TX descriptors of a port's rings in round
 robin. TX DMA raises ``dmatx_qmgr_func_hold`` for every function whose port
