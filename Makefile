@@ -21,7 +21,7 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab synth model clean check-filelist tool-versions
+.PHONY: all lint test elab synth model random clean check-filelist tool-versions
 
 all: lint test elab
 
@@ -61,6 +61,16 @@ synth: $(BUILDS:%=synth-%)
 model:
 	@test -d dv/murphi || { echo "dv/murphi missing"; exit 1; }
 	$(MAKE) -C dv/murphi
+
+# Further seeds of the random top-level regression, outside CI
+SEEDS     ?= 20
+SEED_BASE ?= 1000
+
+random:
+	@mkdir -p $(BUILD)/random && cp dv/top/sim.f $(BUILD)/random/sim.f
+	@seq $(SEED_BASE) $$(($(SEED_BASE) + $(SEEDS) - 1)) | awk '{ print "rand_" $$1, "tb_hep", $$1, \
+	  "+TEST=random +WATCHDOG=4000000" }' >$(BUILD)/random/tests.txt
+	dv/run_tests.sh -j $(JOBS) $(BUILD)/random
 
 clean:
 	rm -rf $(BUILD)

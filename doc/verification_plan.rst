@@ -18,8 +18,10 @@ The top-level testbench ``tb_hep`` instances ``hep_top`` as ``dut`` with the
 450 MHz (2,222 ps period). Every model drives its inputs at the falling edge
 and samples the outputs there, so no model races the design's flops. The
 classes live in the package ``hep_env_pkg`` (``dv/env``). They are plain
-classes joined by mailboxes and tasks. Nothing is randomized with
-``randomize()``, so the same code runs in the simulator and in Verilator.
+classes joined by mailboxes and tasks. The directed tests draw their values
+with ``$urandom``. The random regression calls ``randomize()`` on scalar
+fields only and sizes and fills every array in ``post_randomize()``, so the
+same code runs in the simulator and in Verilator.
 
 The models of the environment are listed below.
 
@@ -340,8 +342,11 @@ its cycle watchdog fails.
      - Port 0 at line rate, 500 warm-up frames then 5,000 frames of 256 bytes (with FCS) to VLANs of VFs 1 to 8, each VF with two rings (an ACL rule sends odd UDP source ports to local queue 1). Windows of 40 descriptors, 256-byte buffers. Port 1 forwards line-rate frames of 64 to 1,504 bytes to port 0 throughout.
      - Offered rate of 99.9 Gb/s or more after warm-up, every frame written back into its ring, no RX overflow or no-descriptor drop, counters equal to the model
    * - ``rx_line_rate_mix``
-     - As ``rx_line_rate_256`` with lengths drawn from 256 to 9,216 bytes, buffers of 9,216 bytes and windows of 8
+     - As ``rx_line_rate_256`` with lengths drawn from 256 to 9,216 bytes, buffers of 9,216 bytes and windows of 8. Port 1 forwards frames of 1,004 to 1,504 bytes.
      - As ``rx_line_rate_256``
+   * - ``rx_one_ring_sustained``
+     - 4,000 frames of 256 bytes at line rate into one ring of VF 1 with every descriptor posted before the traffic, one buffer page in sixteen cold
+     - No frame dropped under RX overflow
    * - ``vf_flr_load``
      - VFs 1 to 8 each receive on port 0 at line rate (256 to 1,504 bytes) and send 1,500-byte frames on port 1. VF 1's frames stop 8,000 cycles in. Its reads are held from 10,000 cycles, and at 12,000 cycles it gets an FLR. At the FLR every other outstanding read of VF 1 is dropped by the host and times out (``CPL_TIMEOUT`` 4,000), and the others complete 600 cycles later. The same run from reset with the same frames and no hold or FLR follows.
      - Reset over within 2,048 cycles after the last completion or timeout, no request of VF 1 after 1,000 cycles from the FLR, and the other VFs' frames and bytes that start in the 20,000 cycles from the FLR and are written back by 2,000 cycles after them (a test bound) within 1% of the run without it
@@ -349,8 +354,11 @@ its cycle watchdog fails.
      - 100 FLRs of VF 1, each with four 3,000-byte TX frames whose data reads the host holds and releases 100 to 500 cycles after the FLR. VFs 2 to 5 receive frames through the driver throughout.
      - Every reset over within 2,048 cycles after its last completion, no request of VF 1 after 1,000 cycles from each FLR, every frame of VFs 2 to 5 delivered
    * - ``pf_flr_repeat``
-     - A PF FLR under RX delivery, forwarding and held TX reads of VF 4, then, as soon as it has ended, a second PF FLR with held PF TX reads
-     - Both resets over within 2,048 cycles after the last completion, frames that left before the first reset whole, nothing sent after the second, every counter row clear
+     - A PF FLR under RX delivery, forwarding and held TX data reads of VF 4, then, as soon as it has ended, a second PF FLR with held PF TX reads. ``pf_flr_held_walk`` holds VF 4's descriptor and walk reads as well.
+     - Both resets over within 2,048 cycles after the last completion, no VF request after 1,000 cycles from the first FLR, frames that left before the first reset whole, nothing sent after the second, every counter row clear
+   * - ``vf_hold_isolation``
+     - Every read of VF 4 (descriptor, walk and data) held by the host while VFs 1 to 3 receive 1,500 frames at line rate, then released
+     - Every frame of VFs 1 to 3 delivered, VF 4's TX frames sent after the release
    * - ``tx_line_rate_9216``, ``_1500``, ``_256``
      - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, MAC always ready. Rate and the host's read bytes in flight over 40,000 cycles after 10,000 of warm-up.
      - 12.5 GB/s of frame data or more
@@ -367,7 +375,7 @@ its cycle watchdog fails.
      - A 1,000-byte TX frame whose data read the host holds, and one whose read never completes (``CPL_TIMEOUT`` 6,000). Both pages are remapped and invalidated page by page while the reads are outstanding, and the held read is released after 1,500 cycles.
      - No completion record before its read completed or timed out, each within 512 cycles of it, the held frame sent with the data from before the remap, the other written back with status 3, a later frame from the remapped page sent with the new data
    * - ``msix_mod_rate``
-     - 3,000 frames of 256 bytes at line rate into one ring whose vector has an interval of 4 µs and no threshold
+     - 3,000 frames of 256 bytes at line rate into one ring whose vector has an interval of 4 µs and no threshold, every descriptor posted before the traffic. Frames dropped under RX overflow are found from the writebacks and taken out of the model.
      - Messages no more than one per interval over the run, and their number and times within the model's windows
    * - ``msix_mod_lone``
      - Lone frames with intervals of 10, 3, 0 and 1 µs
@@ -386,6 +394,81 @@ The moderation tests take an event to lie within 64 cycles of its writeback
 on the link, and a message to reach the link within 80 cycles of its window's
 close (16 cycles of the specification and 64 of link delay). These are test
 bounds, not limits of the specification.
+
+Random regression
+=================
+
+The test ``random`` (``dv/top/hep_top_random.sv``) runs a random number of
+epochs on a random configuration, with classes of ``dv/env`` whose names start
+with ``hep_rand_``. Each epoch posts descriptors, sends frames on both ports,
+queues flow commands and side requests at the same time, waits until every
+expected effect is seen, checks everything against the model, and then draws
+an event. The state of the run is printed on lines that start with
+``random:``, which give the stimulus of a failing seed up to its failure.
+
+What is drawn is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Item
+     - Range
+   * - Run
+     - NumVFs 4 to 16 with 3 to 6 VFs set up, 8 to 10 epochs of 50 to 100 frames, 4 to 24 ACL rules on function, protocol and destination port
+   * - Host and link
+     - Read latency 100 to 900 cycles plus up to 200 of jitter, completions split at 64-byte boundaries in 0 to 90% of places and interleaved across tags, ``pcie_tx_ready`` 60 to 100%, finite or infinite completion credits, ``CPL_TIMEOUT`` 3,000 to 6,000 cycles
+   * - MAC
+     - Frames at up to line rate with a random gap after each, ``tready`` 40 to 100% per port
+   * - VF
+     - 1 to 3 table levels, its port and TX port, 1 to 3 VLANs and untagged frames for the first VF of a port, 1 or 2 RX rings of 16 to 64 descriptors, a TX ring of 8 to 32, buffers of 2,048, 4,096 or 9,216 bytes, interrupt enable, default action
+   * - Buffer
+     - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present page, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed
+   * - Frame
+     - 60 to 9,216 bytes, 0 to 2 tags of 8100h or 88A8h, IPv4 with 0 to 10 option words, IPv6 with 0 to 3 extension headers, fragments, TCP, UDP, ICMP and another protocol, EtherType 0806h, bad IPv4 version or IHL, IP length beyond the frame, transport header cut at the minimum length, end-of-frame error and oversize, about half with a flow key of their VF
+   * - TX descriptor
+     - 60 to 9,216 bytes, bad lengths of 0 and above 9,728, and a data read that is poisoned, UR, CA or never completed
+   * - Flow command
+     - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and commands for a function that does not exist
+   * - Side request
+     - Invalidation of every scope under traffic, a page moved and invalidated at a quiet point, mailbox messages both ways, counter snapshots, and one credit type starved for 200 to 800 cycles, types in turn
+   * - Event
+     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy
+
+After a few epochs the flow table is loaded through the PF window to more
+than 80% of its 16,384 entries, in groups of eight inserts whose results are
+read before the next group, and later epochs run at that load. A run that has
+crossed no reset of the whole block by its third epoch from the end takes
+``rst_n`` there.
+
+A VF FLR with traffic busy stops that VF's frames, waits until every effect
+of them is seen and compared, and then resets the VF while the other VFs carry
+traffic. A reset of the whole block with traffic busy happens with DMA and
+forwarding in flight and the MAC receivers idle, and only the frames that
+left before it are compared. Each reset is followed by an access in the first
+cycle the specification allows (``rst_n`` and hot reset) or by polling (PF
+and VF FLR). Because the specification gives no time at which a PF FLR or hot
+reset is over, the test polls until the PF's BAR reads 0 and then waits a
+read timeout and 2,048 cycles before enumeration.
+
+At each check the scoreboard compares the items of the table of section 2
+(MAC frames, writebacks, RX data, the order of data, writeback and message,
+MSI-X messages, fault records and counters) and also reads ``RX_HEAD``,
+``TX_HEAD`` and ``FQ_TAIL``. Flow results are read after every eight commands
+of a window and compared in order. A table-full result is taken only for an
+insert of a new key whose two buckets each hold four keys in the model,
+counting keys of reset functions that the sweep may not yet have cleared, and
+the key then leaves the model. Invalidation records must arrive with the
+cookie, and after a page is moved the next frame into it must land in the new
+page. A snapshot under traffic must lie between the counts of the last check
+and the model's counts.
+
+The seeds of ``make test`` are ``rand_s1`` to ``rand_s8`` in
+``dv/top/tests.txt``, the last on the lite build, and ``rand_tx_odd``, which
+also places TX buffers on any byte. More seeds run with
+``make random SEEDS=N SEED_BASE=S``, which writes their list under the build
+folder and runs them in the same way. A seed that fails stays in the list,
+marked xfail, and is listed in the known issues.
 
 Coverage
 ========
@@ -412,8 +495,39 @@ data file (``dv/top/verilate.sh``).
    * - Credit stall
      - Posted, non-posted and completion header credits starved
 
+The random regression adds the covergroups below. Their names and the names
+of their cover points and crosses are those of the coverage data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 42
+
+   * - Covergroup
+     - Cover points and crosses
+     - Bins
+   * - ``outcome_port_cg``
+     - ``outcome_reason_cp``, ``outcome_port_cp``, ``reason_by_port_cx``
+     - RX delivered, RX forwarded and each drop reason, by input port
+   * - ``frame_shape_cg``
+     - ``shape_tags_cp``, ``shape_l3_cp``, ``shape_l4_cp``, ``shape_extensions_cp``, ``shape_options_cp``, ``shape_fragment_cp``, ``shape_fault_cp``, ``shape_ending_cp``, ``shape_length_cp``, ``l3_by_l4_cx``, ``l3_by_tags_cx``
+     - 0 to 2 tags, IPv4, IPv6 or other, TCP, UDP, ICMP or other, 0 to 3 extension headers, no, some or all IPv4 options, fragment, the malformed shapes, end-of-frame error and oversize, lengths from 60 to 9,216 bytes and above 9,728
+   * - ``page_fault_cg``
+     - ``buffer_page_cp``, ``buffer_kind_cp``, ``page_by_kind_cx``
+     - 4 KB, 2 MB and 1 GB pages by mapped, hole, missing permission, out of range and walk read error
+   * - ``invalidation_cg``
+     - ``inval_scope_cp``, ``inval_pinned_cp``, ``scope_by_pinned_cx``
+     - Page, range, whole function and no function, issued at a quiet point or under traffic
+   * - ``reset_cg``
+     - ``reset_kind_cp``, ``reset_traffic_cp``, ``kind_by_traffic_cx``
+     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write, with traffic idle or busy
+   * - ``flow_cg``
+     - ``flow_op_cp``, ``flow_result_cp``, ``flow_load_cp``, ``op_by_load_cx``, ``result_by_load_cx``
+     - Insert and delete, the six results, table load below 25, 50 and 80% and above 80%
+
 The split cover point records only whether split and whole reads occurred,
-not the number of parts.
+not the number of parts. The pinned bin of ``inval_pinned_cp`` records an
+invalidation issued while frames of the function were being sent, which makes
+a pinned entry likely but does not observe the pin.
 
 Design-review cases
 ===================

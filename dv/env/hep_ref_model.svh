@@ -140,6 +140,13 @@ class hep_ref_model;
   bit [31:0]        msix_data[NUM_FUNC][PF_VECTORS];
   bit               msix_masked[NUM_FUNC][PF_VECTORS];
 
+  // Read errors injected on TX data fail the frame, when set
+  bit               tx_read_faults = 0;
+
+  // Keys that may sit in each flow bucket, retired entries included, so that a
+  // table-full result is taken only where both buckets of a key may be full
+  int               flow_bucket_load[2][FLOW_BUCKETS];
+
   // MSI-X moderation per vector: interval in microseconds and frame threshold
   int               irq_interval[NUM_FUNC][PF_VECTORS];
   int               irq_threshold[NUM_FUNC][PF_VECTORS];
@@ -301,6 +308,7 @@ class hep_ref_model;
           mrrs_bytes = (value[14:12] == 0) ? 128 : (value[14:12] == 1) ? 256 : 512;
         end
         if (f != 0 && be[1] && value[15]) vf_reset(f);
+        if (f == 0 && be[1] && value[15]) pf_reset();
       end
       12'h080: if (be[3]) begin
         msix_enable[f] = value[31];
@@ -345,6 +353,13 @@ class hep_ref_model;
     foreach (flow_action[key]) if (key_function(key) == f) flow_action.delete(key);
     flow_results[f].delete();
     mailbox_clear(f);
+  endfunction
+
+  // A PF FLR clears all state but the captured bus number
+  function void pf_reset();
+    bit [7:0] kept_bus = bus;
+    reset_all();
+    bus = kept_bus;
   endfunction
 
   function int key_function(string key);
@@ -595,6 +610,7 @@ class hep_ref_model;
       flow_key_t key;
       string name;
       int result;
+      bit may_be_full = 0;
       foreach (words[i]) words[i] = flow_stage[f][i];
       target = (f == 0) ? int'(words[0][6:0]) : f;
       key = key_of_words(words, target);
@@ -603,14 +619,51 @@ class hep_ref_model;
         result = FLOW_RES_DENIED;
       end else if (value[1:0] == FLOW_OP_INSERT) begin
         result = flow_action.exists(name) ? FLOW_RES_UPDATED : FLOW_RES_INSERTED;
+        if (result == FLOW_RES_INSERTED) may_be_full = flow_occupy(key, 1);
         flow_action[name] = words[5][10:0];
       end else begin
         result = flow_action.exists(name) ? FLOW_RES_DELETED : FLOW_RES_NOT_FOUND;
+        if (result == FLOW_RES_DELETED) void'(flow_occupy(key, -1));
         flow_action.delete(name);
       end
       if (flow_results[f].size() < FLOW_RESULT_DEPTH)
-        flow_results[f].push_back({value[31:16], 13'h0, 3'(result)});
+        flow_results[f].push_back({value[31:16], 12'h0, may_be_full, 3'(result)});
     end
+  endfunction
+
+  // Bucket of each sub-table from the CRC-32 of the key record
+  static function void flow_buckets(flow_key_t key, output int bucket[2]);
+    bit [31:0] crc = '1;
+    for (int i = FLOW_KEY_W - 1; i >= 0; i--) begin
+      bit feedback = crc[31] ^ key[i];
+      crc = crc << 1;
+      if (feedback) crc ^= FLOW_CRC_POLY;
+    end
+    bucket[0] = int'(crc[10:0]);
+    bucket[1] = int'(crc[26:16]);
+  endfunction
+
+  // Adds or removes a key, and returns whether both its buckets may have been full
+  function bit flow_occupy(flow_key_t key, int change);
+    int bucket[2];
+    bit full;
+    flow_buckets(key, bucket);
+    full = flow_bucket_load[0][bucket[0]] >= FLOW_WAYS && flow_bucket_load[1][bucket[1]] >= FLOW_WAYS;
+    for (int t = 0; t < 2; t++) flow_bucket_load[t][bucket[t]] += change;
+    return full;
+  endfunction
+
+  // An insert that the block answered with table full
+  function void flow_refused(string name);
+    flow_key_t key;
+    if (!flow_action.exists(name)) return;
+    void'($sscanf(name, "%h", key));
+    void'(flow_occupy(key, -1));
+    flow_action.delete(name);
+  endfunction
+
+  function void flow_occupancy_clear();
+    foreach (flow_bucket_load[t, b]) flow_bucket_load[t][b] = 0;
   endfunction
 
   function void acl_write(bit [7:0] offset, bit [63:0] value);
@@ -809,6 +862,21 @@ class hep_ref_model;
   // Host frames
   // ===========================================================================
 
+  // An injected read error on any byte of the frame fails the whole frame
+  function bit tx_read_fails(posted_desc_t desc, const ref bit [63:0] phys[$]);
+    inject_kind_e kind;
+    bit [63:0] address = desc.buffer;
+    int remaining = desc.length;
+    foreach (phys[page]) begin
+      int bytes = 4096 - int'(address & 64'hFFF);
+      if (bytes > remaining) bytes = remaining;
+      if (host.injected((phys[page] & ~64'hFFF) | (address & 64'hFFF), bytes, kind, 0)) return 1;
+      address += bytes;
+      remaining -= bytes;
+    end
+    return 0;
+  endfunction
+
   function void transmit(int q, hep_ring_model ring, int index, posted_desc_t desc);
     hep_outcome outcome = new();
     int f = qmap_func[q];
@@ -830,8 +898,9 @@ class hep_ref_model;
       outcome.fault = translate_range(f, desc.buffer, desc.length, ACCESS_READ, outcome.phys);
       if (outcome.fault != null) begin
         outcome.wb_status = DESC_ST_XLATE;
-        count(f, fault_counter(outcome.fault.reason));
         record_fault(outcome.fault);
+      end else if (tx_read_faults && tx_read_fails(desc, outcome.phys)) begin
+        outcome.wb_status = DESC_ST_READ_ERROR;
       end else begin
         bit [63:0] address = desc.buffer;
         outcome.frame = new();

@@ -11,6 +11,7 @@ class hep_scoreboard;
   bit [63:0]        msix_window_start = 64'hFEE0_0000;
   bit [63:0]        msix_window_stop  = 64'hFEF0_0000;
   longint unsigned  messages_from = 0;
+  longint unsigned  faults_from = 0;
 
   function new(hep_ref_model model, hep_host_mem host);
     this.model = model;
@@ -57,6 +58,7 @@ class hep_scoreboard;
           found = e;
           break;
         end
+        if (found < 0) describe_near_miss(seen, expected, host_frame);
         if (hep_check::ok(found >= 0, $sformatf("port %0d sent a frame of %0d bytes that no model outcome sends there",
                                                p, seen.length()))) begin
           if (host_frame[found])
@@ -71,6 +73,47 @@ class hep_scoreboard;
                        $sformatf("frames expected on port %0d and not sent", p));
       foreach (expected[e])
         if (e < 5) $display("  missing on port %0d: %s", p, expected[e].describe());
+    end
+  endfunction
+
+  // Names the expected frame of the same length and its first differing byte
+  function void describe_near_miss(hep_frame seen, hep_frame expected[$], bit host_frame[$]);
+    foreach (expected[e]) if (expected[e].length() == seen.length()) begin
+      int differ = 0;
+      int first = -1;
+      int last = -1;
+      foreach (seen.bytes[i]) if (seen.bytes[i] != expected[e].bytes[i]) begin
+        if (first < 0) first = i;
+        last = i;
+        differ++;
+      end
+      $display("  near miss: %s %s differs in %0d bytes from byte %0d to %0d (seen %02h, expected %02h), %0d idle cycles",
+               host_frame[e] ? "TX" : "forwarded", expected[e].describe(), differ, first, last,
+               seen.bytes[first], expected[e].bytes[first], seen.gap_cycles);
+    end
+  endfunction
+
+  // After a reset cut the traffic: every frame that left a port is one that the
+  // model sends there, and frames may be missing
+  function void check_ports_sent();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hep_frame expected[$];
+      foreach (model.outcomes[i]) begin
+        hep_outcome outcome = model.outcomes[i];
+        if ((outcome.kind == OUT_FORWARD && outcome.port != p) ||
+            (outcome.kind == OUT_TX_SENT && outcome.port == p))
+          expected.push_back(outcome.frame);
+      end
+      foreach (sinks[p].received[r]) begin
+        int found = -1;
+        foreach (expected[e]) if (expected[e].same_bytes(sinks[p].received[r].bytes)) begin
+          found = e;
+          break;
+        end
+        if (hep_check::ok(found >= 0, $sformatf("port %0d sent a frame of %0d bytes across a reset that no model outcome sends there",
+                                               p, sinks[p].received[r].length())))
+          expected.delete(found);
+      end
     end
   endfunction
 
@@ -248,7 +291,9 @@ class hep_scoreboard;
     if (!model.fq_enable) return;
     foreach (host.writes[i]) begin
       host_write_t write = host.writes[i];
-      if (write.address < model.fq_base || write.address >= model.fq_base + 16 * size) continue;
+      if (write.address < model.fq_base || write.address >= model.fq_base + 16 * size ||
+          write.link_order < faults_from)
+        continue;
       for (int offset = 0; offset + 16 <= write.bytes.size(); offset += 16) begin
         bit [63:0] iova;
         int found = -1;

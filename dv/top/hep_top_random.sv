@@ -1,0 +1,1130 @@
+// =============================================================================
+// hep_top_random.sv : constrained-random top-level regression
+// =============================================================================
+
+    // Test bounds, not design limits
+    localparam int RANDOM_QUIET_BOUND   = 100000;
+    localparam int RANDOM_RECORD_BOUND  = 60000;
+    localparam int RANDOM_READY_BOUND   = 60000;
+    localparam int RANDOM_PRELOAD_LIMIT = 17000;
+
+    // Specified limits
+    localparam int FLOW_ENTRIES         = 2 * FLOW_BUCKETS * FLOW_WAYS;
+    localparam int FLOW_COMMAND_PERIOD  = 256;
+
+    hep_rand_config   rand_config;
+    hep_rand_slot     rand_slots[$];
+    int               rand_epoch;
+    int               rand_cookie = 1;
+    int               rand_resets = 0;
+    bit               rand_vlan_used[2][4096];
+    bit [63:0]        rand_record_base;
+    longint unsigned  rand_checked_counts[NUM_FUNC][NUM_COUNTERS];
+    int               rand_starve_kind = 0;
+    int               rand_full_results = 0;
+    bit               rand_tx_odd_offsets = 0;
+
+    task run_random(string name, output bit known);
+      known = name == "random";
+      if (known) random_test();
+    endtask
+
+    function void random_note(string text);
+      $display("random: cycle %0d epoch %0d: %s", env.vif.cycle, rand_epoch, text);
+    endfunction
+
+    // =========================================================================
+    // Run
+    // =========================================================================
+
+    task random_test();
+      rand_config = new();
+      if (!hep_check::ok(rand_config.randomize(), "run settings do not randomize")) return;
+      random_note(rand_config.describe());
+      env.model.tx_read_faults = 1;
+      rand_tx_odd_offsets = $test$plusargs("TX_ODD_OFFSETS");
+      random_knobs();
+      random_bring_up(1);
+
+      for (rand_epoch = 0; rand_epoch < rand_config.epochs; rand_epoch++) begin
+        hep_rand_event draw = new();
+        draw.active_vfs = rand_slots.size();
+        void'(draw.randomize());
+        // Every run crosses a reset of the whole block
+        if (rand_epoch == rand_config.epochs - 3 && rand_resets == 0)
+          draw.kind = EVENT_RST_N;
+        random_note({"event ", draw.describe()});
+        random_epoch(draw);
+        if (rand_epoch == rand_config.preload_epoch) random_preload();
+        if (hep_check::errors > 0) break;
+      end
+
+      random_note($sformatf("done, %0d resets crossed, %0d flow entries, %0d table-full results",
+                            rand_resets, env.model.flow_action.size(), rand_full_results));
+    endtask
+
+    task random_knobs();
+      env.responder.latency = rand_config.host_latency;
+      env.responder.jitter = rand_config.host_jitter;
+      env.responder.split_percent = rand_config.split_percent;
+      env.monitor.ready_percent = rand_config.pcie_ready_percent;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.mac_tx[p].ready_percent = rand_config.mac_ready_percent[p];
+        env.mac_rx[p].pace = MAC_PACE_LINE_RATE;
+      end
+      if (rand_config.finite_completion_credits) begin
+        env.credits.infinite[CREDIT_CPLH] = 0;
+        env.credits.infinite[CREDIT_CPLD] = 0;
+      end
+    endtask
+
+    // =========================================================================
+    // Bring-up of the PF and the VFs
+    // =========================================================================
+
+    // Programs everything after enumeration, with fresh tables and buffers
+    task random_bring_up(bit full_reset);
+      if (full_reset) bring_up(rand_config.num_vfs);
+      env.fault_queue_setup(8);
+      env.msix_setup(0, 0);
+      env.msix_setup(0, 1);
+      env.mmio_write(0, 20'h90000, rand_config.completion_timeout);
+      rand_record_base = env.host.alloc(4096, 4096, 1);
+      foreach (rand_vlan_used[p, v]) rand_vlan_used[p][v] = 0;
+
+      rand_slots.delete();
+      begin
+        int functions[$];
+        for (int f = 1; f <= rand_config.num_vfs; f++) functions.push_back(f);
+        functions.shuffle();
+        for (int i = 0; i < rand_config.active_vfs; i++) begin
+          hep_rand_slot slot = new();
+          slot.func = functions[i];
+          slot.setup = new();
+          slot.setup.func = slot.func;
+          void'(slot.setup.randomize());
+          rand_slots.push_back(slot);
+        end
+      end
+      foreach (rand_slots[s]) random_slot_up(rand_slots[s], s);
+      random_acl();
+      foreach (rand_slots[s]) random_post(rand_slots[s], 0);
+      env.flush_writes();
+      for (int f = 0; f < NUM_FUNC; f++)
+        for (int c = 0; c < NUM_COUNTERS; c++) rand_checked_counts[f][c] = env.model.counters[f][c];
+    endtask
+
+    function bit [63:0] align_up(bit [63:0] value, longint unsigned align);
+      return (value + align - 1) & ~(64'(align) - 1);
+    endfunction
+
+    task random_slot_up(hep_rand_slot slot, int index);
+      int f = slot.func;
+      hep_rand_vf setup = slot.setup;
+      bit [63:0] ring_region = (setup.levels == 1) ? 64'h1_0000 : 64'h10_0000;
+      random_note(setup.describe());
+
+      vf_up(f, setup.levels);
+      slot.next_iova = (setup.levels == 1) ? 64'h4_0000 : 64'h20_0000;
+      slot.rx_pairs.delete();
+      slot.rx_base.delete();
+      slot.rx_buffer.delete();
+      slot.rx_kind.delete();
+      slot.rx_page.delete();
+      slot.tx_buffer.delete();
+      slot.tx_kind.delete();
+      slot.vlan_ids.delete();
+      slot.keys.delete();
+      slot.busy_key.delete();
+      slot.up = 1;
+      slot.excluded = 0;
+
+      // RX rings on local queues 0 and 1, the TX ring on the pair of queue 0
+      for (int r = 0; r < setup.rx_rings; r++) begin
+        int q = 4 * index + r;
+        bit [63:0] base = env.ring_memory(f, ring_region + 64'(r) * 4096, setup.rx_size_log);
+        slot.rx_pairs.push_back(q);
+        slot.rx_base.push_back(base);
+        slot.rx_length[r] = setup.buffer_bytes;
+        env.queue_assign(q, f, r);
+        env.ring_setup(q, 0, base, setup.rx_size_log, 1, setup.irq_enable);
+        for (int i = 0; i < (1 << setup.rx_size_log); i++) begin
+          buffer_kind_e kind;
+          page_size_e page;
+          slot.rx_buffer[r][i] = random_buffer(slot, 1, setup.buffer_bytes, kind, page);
+          slot.rx_kind[r][i] = kind;
+          slot.rx_page[r][i] = page;
+        end
+      end
+      slot.tx_pair = slot.rx_pairs[0];
+      slot.tx_base = env.ring_memory(f, ring_region + 64'h8000, setup.tx_size_log);
+      env.ring_setup(slot.tx_pair, 1, slot.tx_base, setup.tx_size_log, 1, setup.irq_enable);
+      env.mmio_write(0, 20'h98000 + 20'(8 * f), setup.tx_port);
+      for (int i = 0; i < (1 << setup.tx_size_log); i++) begin
+        buffer_kind_e kind;
+        page_size_e page;
+        slot.tx_buffer[i] = random_buffer(slot, 0, MAX_FRAME_BYTES, kind, page);
+        slot.tx_kind[i] = kind;
+      end
+
+      // Classification: VLANs on the VF's port, untagged frames to the first VF of a port
+      for (int v = 0; v < setup.vlans; v++) begin
+        int vlan;
+        do vlan = $urandom_range(3999, 1); while (rand_vlan_used[setup.port][vlan]);
+        rand_vlan_used[setup.port][vlan] = 1;
+        slot.vlan_ids.push_back(12'(vlan));
+        env.instance_map(setup.port, vlan, f);
+      end
+      if (!rand_vlan_used[setup.port][0]) begin
+        rand_vlan_used[setup.port][0] = 1;
+        slot.vlan_ids.push_back(12'h0);
+        env.instance_map(setup.port, 0, f);
+      end
+      env.default_action(f, setup.default_kind, setup.default_queue);
+      for (int k = 0; k < setup.keys; k++) slot.keys.push_back(random_key(f));
+    endtask
+
+    // After a reset of the VF alone: PF state survives, VF state is set again
+    task random_slot_restart(hep_rand_slot slot);
+      int f = slot.func;
+      env.enable_function(f);
+      env.msix_setup(f, 1);
+      foreach (slot.rx_pairs[r])
+        env.ring_setup(slot.rx_pairs[r], 0, slot.rx_base[r], slot.setup.rx_size_log, 1,
+                       slot.setup.irq_enable);
+      env.ring_setup(slot.tx_pair, 1, slot.tx_base, slot.setup.tx_size_log, 1,
+                     slot.setup.irq_enable);
+      slot.up = 1;
+      random_post(slot, 0);
+      env.flush_writes();
+    endtask
+
+    function flow_key_t random_key(int f);
+      flow_key_t key = '0;
+      int kind = $urandom_range(9);
+      key.func = 7'(f);
+      key.ip_v6 = (kind >= 6);
+      key.protocol = (kind % 3 == 0) ? 8'd6 : (kind % 3 == 1) ? 8'd17 : (key.ip_v6 ? 8'd58 : 8'd1);
+      if (key.ip_v6) begin
+        key.src_addr = {$urandom, $urandom, 32'h0, $urandom};
+        key.dst_addr = {64'h2001_0DB8_0000_0000, $urandom, $urandom};
+      end else begin
+        key.src_addr = {96'h0, $urandom};
+        key.dst_addr = {96'h0, $urandom};
+      end
+      key.src_port = $urandom;
+      key.dst_port = ($urandom_range(1)) ? 16'($urandom_range(15)) : 16'($urandom);
+      if (key.protocol inside {8'd1, 8'd58}) key.dst_port = 0;
+      return key;
+    endfunction
+
+    // =========================================================================
+    // Buffers: page size, offset and the fault each should raise
+    // =========================================================================
+
+    function bit [63:0] random_buffer(hep_rand_slot slot, bit rx, int bytes,
+                                      output buffer_kind_e kind, output page_size_e page);
+      hep_rand_buffer draw = new();
+      int f = slot.func;
+      int levels = slot.setup.levels;
+      bit [63:0] iova;
+      longint unsigned pages;
+      draw.levels = levels;
+      draw.page_1g = 1;
+      draw.rx = rx;
+      draw.odd_offsets = rx || rand_tx_odd_offsets;
+      void'(draw.randomize());
+      kind = draw.kind;
+      page = draw.page_size;
+      pages = (draw.offset + bytes + 4095) / 4096;
+
+      case (draw.kind)
+        BUFFER_MAPPED: begin
+          case (draw.page_size)
+            PAGE_2M: begin
+              bit [63:0] base = align_up(slot.next_iova, 64'h20_0000);
+              env.tables[f].map(base, env.host.alloc(64'h20_0000, 64'h20_0000), PAGE_2M);
+              iova = base + draw.offset;
+              slot.next_iova = base + 64'h20_0000;
+            end
+            PAGE_1G: begin
+              bit [63:0] base = align_up(slot.next_iova, 64'h4000_0000);
+              env.tables[f].map(base, env.host.alloc(64'h4000_0000, 64'h4000_0000), PAGE_1G);
+              iova = base + draw.offset;
+              slot.next_iova = base + 64'h4000_0000;
+            end
+            default: begin
+              iova = align_up(slot.next_iova, 4096) + draw.offset;
+              void'(env.tables[f].map_buffer(iova, bytes));
+              slot.next_iova = align_up(iova + bytes, 4096);
+            end
+          endcase
+        end
+        BUFFER_HOLE: begin
+          iova = align_up(slot.next_iova, 4096) + draw.offset;
+          slot.next_iova = align_up(iova + bytes, 4096);
+        end
+        BUFFER_NO_PERMISSION: begin
+          iova = align_up(slot.next_iova, 4096) + draw.offset;
+          void'(env.tables[f].map_buffer(iova, bytes, !rx, rx));
+          slot.next_iova = align_up(iova + bytes, 4096);
+        end
+        BUFFER_OUT_OF_RANGE: begin
+          iova = (64'h1 << (12 + 9 * levels)) + 64'(pages) * 4096 * $urandom_range(64) + draw.offset;
+        end
+        default: begin
+          // Own table page, so that only this buffer's walk reads the failing entry
+          bit [63:0] base = align_up(slot.next_iova, 64'h20_0000);
+          bit [63:0] entry;
+          inject_kind_e failure = inject_kind_e'($urandom_range(3));
+          iova = base + draw.offset;
+          void'(env.tables[f].map_buffer(iova, bytes));
+          entry = env.tables[f].entry_address(iova, 1, 0);
+          env.host.inject(entry, 8, failure);
+          slot.next_iova = base + 64'h20_0000;
+        end
+      endcase
+      coverage.sample_buffer(draw.page_size, draw.kind);
+      return iova;
+    endfunction
+
+    // =========================================================================
+    // Descriptors
+    // =========================================================================
+
+    // Posts every free RX slot and up to tx_count TX descriptors
+    task random_post(hep_rand_slot slot, int tx_count);
+      int f = slot.func;
+      foreach (slot.rx_pairs[r]) begin
+        int q = slot.rx_pairs[r];
+        hep_ring_model ring = env.model.rx_ring[q];
+        int size = ring.size();
+        int tail = ring.tail;
+        int stop = (ring.next + size - 1) % size;
+        if (tail == stop) continue;
+        while (tail != stop) begin
+          env.write_descriptor(f, slot.rx_base[r], tail, slot.rx_buffer[r][tail], slot.rx_length[r]);
+          tail = (tail + 1) % size;
+        end
+        env.ring_tail(q, 0, tail);
+      end
+
+      if (tx_count > 0) begin
+        hep_ring_model ring = env.model.tx_ring[slot.tx_pair];
+        int size = ring.size();
+        int tail = ring.tail;
+        int free_slots = (ring.next + size - 1 - tail) % size;
+        if (tx_count > free_slots) tx_count = free_slots;
+        for (int i = 0; i < tx_count; i++) begin
+          random_tx_descriptor(slot, tail);
+          tail = (tail + 1) % size;
+        end
+        if (tx_count > 0) env.ring_tail(slot.tx_pair, 1, tail);
+      end
+    endtask
+
+    // A host frame in the buffer of TX descriptor index, with its length and failure
+    task random_tx_descriptor(hep_rand_slot slot, int index);
+      int f = slot.func;
+      hep_rand_tx draw = new();
+      bit [63:0] buffer = slot.tx_buffer[index];
+      int length;
+      void'(draw.randomize());
+      length = draw.length;
+      if (draw.bad_length) length = ($urandom_range(1)) ? 0 : MAX_FRAME_BYTES + 1 + $urandom_range(100);
+      if (slot.tx_kind[index] == BUFFER_MAPPED && length > 0 && length <= MAX_FRAME_BYTES) begin
+        hep_rand_frame content = new();
+        bit [63:0] phys[$];
+        hep_fault fault;
+        content.vlan = 12'($urandom_range(4095, 1));
+        content.keyed = 0;
+        void'(content.randomize() with { length == local::length; ending == SHAPE_END_OK;
+                                          fault == SHAPE_SOUND; });
+        fault = env.model.translate_range(f, buffer, length, ACCESS_READ, phys);
+        if (fault == null) begin
+          for (int i = 0; i < length; i++) begin
+            int page = int'(((buffer & 64'hFFF) + i) >> 12);
+            env.host.write8((phys[page] & ~64'hFFF) | ((buffer + i) & 64'hFFF),
+                            content.frame.bytes[i]);
+          end
+          if (draw.read_error) begin
+            bit [63:0] start = (phys[0] & ~64'hFFF) | (buffer & 64'hFFF);
+            env.host.inject(start, length, draw.error_kind, 1);
+          end
+        end
+      end
+      env.write_descriptor(f, slot.tx_base, index, buffer, length);
+    endtask
+
+    // =========================================================================
+    // ACL rules
+    // =========================================================================
+
+    task random_acl();
+      for (int i = 0; i < rand_config.acl_rules; i++) begin
+        hep_rand_acl draw = new();
+        bit [63:0] value[5] = '{default: 0};
+        bit [63:0] mask[5] = '{default: 0};
+        int rule = $urandom_range(ACL_RULES - 1);
+        void'(draw.randomize());
+        if (draw.match_function) begin
+          value[0][6:0] = 7'(rand_slots[$urandom_range(rand_slots.size() - 1)].func);
+          mask[0][6:0] = '1;
+        end
+        if (draw.match_protocol) begin
+          value[0][23:16] = draw.protocol;
+          mask[0][23:16] = '1;
+        end
+        if (draw.match_port) begin
+          value[0][63:48] = draw.port;
+          mask[0][63:48] = '1;
+        end
+        env.acl_commit(rule, value, mask, draw.kind, draw.local_queue, draw.valid);
+      end
+    endtask
+
+    // =========================================================================
+    // Epoch: traffic, commands and side requests, then a check and an event
+    // =========================================================================
+
+    task random_epoch(hep_rand_event draw);
+      hep_rand_slot flr_slot = null;
+      bit busy_global = draw.traffic == TRAFFIC_BUSY &&
+                        draw.kind inside {EVENT_PF_FLR, EVENT_HOT_RESET, EVENT_RST_N};
+
+      foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(6, 1));
+      foreach (rand_slots[s]) begin
+        rand_slots[s].busy_key.delete();
+        for (int k = 0; k < 3; k++)
+          rand_slots[s].busy_key[$urandom_range(rand_slots[s].keys.size() - 1)] = 1;
+      end
+      if (draw.kind == EVENT_VF_FLR && draw.traffic == TRAFFIC_BUSY) flr_slot = rand_slots[draw.target];
+      if ($urandom_range(2) == 0) random_remap();
+      env.flush_writes();
+
+      fork
+        random_traffic();
+        random_commands(flr_slot);
+        random_side(flr_slot);
+        if (flr_slot != null) random_vf_flr_busy(flr_slot);
+        if (draw.kind == EVENT_NUMVFS_WRITE && draw.traffic == TRAFFIC_BUSY)
+          random_numvfs_write(TRAFFIC_BUSY);
+      join
+
+      if (busy_global) begin
+        random_global_reset(draw.kind, 1);
+        return;
+      end
+      random_checkpoint();
+      case (draw.kind)
+        EVENT_VF_FLR: if (flr_slot == null) begin
+          coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_IDLE);
+          random_vf_flr(rand_slots[draw.target]);
+        end
+        EVENT_PF_FLR,
+        EVENT_HOT_RESET,
+        EVENT_RST_N:           random_global_reset(draw.kind, 0);
+        EVENT_VF_ENABLE_CYCLE: random_vf_enable_cycle();
+        EVENT_NUMVFS_WRITE:    if (draw.traffic == TRAFFIC_IDLE) random_numvfs_write(TRAFFIC_IDLE);
+        default: ;
+      endcase
+    endtask
+
+    // =========================================================================
+    // Frames
+    // =========================================================================
+
+    task random_traffic();
+      int count = rand_config.frames_per_epoch;
+      for (int i = 0; i < count; i++) begin
+        hep_rand_frame draw = new();
+        hep_rand_slot slot = null;
+        int port;
+        if ($urandom_range(99) < 90) begin
+          slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+          if (slot.excluded) slot = null;
+        end
+        if (slot != null) begin
+          int key_index = $urandom_range(slot.keys.size() - 1);
+          port = slot.setup.port;
+          draw.vlan = slot.vlan_ids[$urandom_range(slot.vlan_ids.size() - 1)];
+          draw.keyed = $urandom_range(1) && !slot.busy_key.exists(key_index);
+          draw.key = slot.keys[key_index];
+        end else begin
+          port = $urandom_range(1);
+          draw.vlan = 12'($urandom_range(4095, 4000));
+          draw.keyed = 0;
+        end
+        if (!draw.randomize()) begin
+          hep_check::fail("frame does not randomize");
+          continue;
+        end
+        coverage.sample_shape(draw);
+        random_buffer_room(port, draw.frame.length());
+        while (env.mac_rx[port].queue.size() >= 2) env.wait_cycles(1);
+        rand_in_buffer[port].push_back(env.send_frame(port, draw.frame));
+        env.wait_cycles($urandom_range(draw.frame.length() / 40 + 8, 1));
+      end
+    endtask
+
+    // The model cannot know when a port's packet buffer fills, so a frame is
+    // sent only while the frames that may still hold blocks of that port leave
+    // room for it within half of the buffer
+    localparam int RANDOM_BUFFER_BLOCKS = 128;
+    localparam int RANDOM_VERDICT_CYCLES = 400;
+
+    hep_outcome rand_in_buffer[NUM_PORTS][$];
+
+    task random_buffer_room(int port, int length);
+      longint unsigned start = env.vif.cycle;
+      forever begin
+        int blocks = (length + 255) / 256;
+        for (int i = rand_in_buffer[port].size() - 1; i >= 0; i--) begin
+          if (random_left_buffer(rand_in_buffer[port][i])) rand_in_buffer[port].delete(i);
+          else blocks += (rand_in_buffer[port][i].frame.length() + 255) / 256;
+        end
+        if (blocks <= RANDOM_BUFFER_BLOCKS || env.vif.cycle > start + RANDOM_QUIET_BOUND) return;
+        env.wait_cycles(16);
+      end
+    endtask
+
+    // A frame has left the buffer once its descriptor is written back, once it
+    // is seen on the other port, or a while after its end for a drop
+    function bit random_left_buffer(hep_outcome outcome);
+      hep_frame frame = outcome.frame;
+      if (frame.sof_cycle == 0) return 0;
+      if (outcome.pair >= 0 && outcome.index >= 0) begin
+        hep_ring_model ring = env.model.rx_ring[outcome.pair];
+        if (!ring.used.exists(outcome.index) || ring.used[outcome.index] != outcome) return 1;
+        return env.board.written_back(outcome.func, ring, outcome.index) ||
+               env.board.ring_slot_phys(outcome.func, ring, outcome.index) == 0;
+      end
+      if (outcome.kind == OUT_FORWARD) begin
+        foreach (env.mac_tx[1 - outcome.port].received[r])
+          if (frame.same_bytes(env.mac_tx[1 - outcome.port].received[r].bytes)) return 1;
+        return 0;
+      end
+      return env.vif.cycle > frame.sof_cycle + frame.length() / 64 + RANDOM_VERDICT_CYCLES;
+    endfunction
+
+    // =========================================================================
+    // Flow commands, at least the specified period apart during traffic
+    // =========================================================================
+
+    task random_commands(hep_rand_slot avoid);
+      int count = $urandom_range(12, 4);
+      int pending[int];
+      string names[int][$];
+      for (int i = 0; i < count; i++) begin
+        hep_rand_flow draw = new();
+        hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+        flow_key_t key;
+        int window;
+        string name;
+        if (slot == avoid || slot.excluded) continue;
+        void'(draw.randomize());
+        window = draw.vf_window ? slot.func : 0;
+        if ($urandom_range(9) < 6 && slot.busy_key.size() > 0) begin
+          int keys[$];
+          foreach (slot.busy_key[k]) keys.push_back(k);
+          key = slot.keys[keys[$urandom_range(keys.size() - 1)]];
+        end else begin
+          key = random_key(slot.func);
+        end
+        if (draw.absent_function) key.func = 7'(rand_config.num_vfs + 1 + $urandom_range(NUM_VF - rand_config.num_vfs - 1));
+        name = $sformatf("%h", key);
+        random_flow_command(window, key, draw.kind, draw.local_queue, draw.op, name);
+        pending[window] = pending.exists(window) ? pending[window] + 1 : 1;
+        if (pending[window] >= FLOW_RESULT_DEPTH) begin
+          random_flow_results(window, pending[window]);
+          pending.delete(window);
+        end
+        env.wait_cycles($urandom_range(3 * FLOW_COMMAND_PERIOD, FLOW_COMMAND_PERIOD));
+      end
+      foreach (pending[window]) random_flow_results(window, pending[window]);
+    endtask
+
+    // Names of the keys of queued commands, by window, for table-full results
+    string flow_pending_names[int][$];
+
+    task random_flow_command(int window, flow_key_t key, action_kind_e kind, int local_queue,
+                             flow_op_e op, string name);
+      env.flow_queue(window, key, kind, local_queue, op, 16'(rand_cookie++));
+      flow_pending_names[window].push_back(name);
+      coverage.sample_flow_command(op, env.model.flow_action.size() * 100 / FLOW_ENTRIES);
+    endtask
+
+    // Pops count results of a window with reads in flight together, and compares
+    // them in order with the model. A table-full result is taken only where
+    // both buckets of the key may be full.
+    task random_flow_results(int window, int count);
+      bit [19:0] offset = ((window == 0) ? 20'h40000 : 20'h00200) + 20'h40;
+      int seen = 0;
+      longint unsigned start = env.vif.cycle;
+      while (seen < count && env.vif.cycle < start + 20000) begin
+        int tags[$];
+        for (int i = 0; i < count - seen && i < NP_REQ_MAX; i++) begin
+          int tag = env.rc.allocate_tag();
+          env.rc.send(hep_tlp::mem_read(env.bar_address(window, offset), 8, env.rc.requester_id,
+                                        8'(tag)));
+          tags.push_back(tag);
+        end
+        foreach (tags[i]) begin
+          hep_tlp completion;
+          bit [63:0] result = 0;
+          env.rc.wait_completion(tags[i], env.completion_timeout, completion);
+          if (!hep_check::ok(completion != null && completion.status == 0 &&
+                             completion.data.size() >= 8,
+                             $sformatf("FC_RESULT read of window %0d not completed", window)))
+            return;
+          for (int b = 0; b < 8; b++) result[8*b +: 8] = completion.data[b];
+          if (!result[63]) continue;
+          seen++;
+          if (!hep_check::ok(env.model.flow_results[window].size() > 0,
+                             $sformatf("flow result cookie %0h of window %0d not expected",
+                                       result[31:16], window)))
+            continue;
+          begin
+            bit [31:0] expected = env.model.flow_results[window].pop_front();
+            string name = flow_pending_names[window].size() > 0 ?
+                          flow_pending_names[window].pop_front() : "";
+            hep_check::equal(result[31:16], expected[31:16],
+                             $sformatf("flow result cookie of window %0d", window));
+            if (result[2:0] == FLOW_RES_FULL && expected[2:0] == FLOW_RES_INSERTED &&
+                expected[3]) begin
+              rand_full_results++;
+              env.model.flow_refused(name);
+            end else begin
+              hep_check::equal(result[2:0], expected[2:0],
+                               $sformatf("flow result code of cookie %0h in window %0d",
+                                         result[31:16], window));
+            end
+            coverage.sample_flow_result(int'(result[2:0]),
+                                        env.model.flow_action.size() * 100 / FLOW_ENTRIES);
+          end
+        end
+        if (seen < count) env.wait_cycles(32);
+      end
+      hep_check::equal(seen, count, $sformatf("flow results of window %0d", window));
+    endtask
+
+    // Inserts through the PF window in groups of eight until the table holds
+    // more than 80% of its entries
+    task random_preload();
+      int target = FLOW_ENTRIES * 81 / 100;
+      int issued = 0;
+      longint unsigned start = env.vif.cycle;
+      random_note($sformatf("preload from %0d entries", env.model.flow_action.size()));
+      while (env.model.flow_action.size() < target && issued < RANDOM_PRELOAD_LIMIT &&
+             hep_check::errors == 0) begin
+        random_preload_group();
+        issued += 2 * FLOW_RESULT_DEPTH;
+      end
+      random_note($sformatf("preload done, %0d entries (%0d%%) after %0d inserts in %0d cycles, %0d table-full results",
+                            env.model.flow_action.size(),
+                            env.model.flow_action.size() * 100 / FLOW_ENTRIES, issued,
+                            env.vif.cycle - start, rand_full_results));
+      hep_check::ok(env.model.flow_action.size() >= target,
+                    $sformatf("flow table loaded to %0d entries only", env.model.flow_action.size()));
+    endtask
+
+    // Eight inserts through the PF window and eight through a VF's own, which
+    // fill the command FIFO. The inserts of a window share addresses and action,
+    // so that only FC_KEY and FC_GO are written for each after the first.
+    task random_preload_group();
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      int windows[2] = '{0, slot.func};
+      foreach (windows[w]) begin
+        flow_key_t key = random_key(slot.func);
+        bit [19:0] base = (windows[w] == 0) ? 20'h40000 : 20'h00200;
+        bit [63:0] words[5];
+        hep_ref_model::words_of_key(key, words);
+        for (int i = 1; i < 5; i++) env.mmio_write(windows[w], base + 20'(8 * i), words[i]);
+        env.mmio_write(windows[w], base + 20'h28, ($urandom_range(2) << 8) | $urandom_range(2));
+        for (int i = 0; i < FLOW_RESULT_DEPTH; i++) begin
+          if (windows[w] == 0) key.func = 7'($urandom_range(rand_config.num_vfs, 1));
+          key.src_port = $urandom;
+          key.dst_port = $urandom;
+          hep_ref_model::words_of_key(key, words);
+          env.mmio_write(windows[w], base, words[0]);
+          env.mmio_write(windows[w], base + 20'h30, {32'h0, 16'(rand_cookie++), 14'h0, FLOW_OP_INSERT});
+          flow_pending_names[windows[w]].push_back($sformatf("%h", key));
+          coverage.sample_flow_command(FLOW_OP_INSERT, env.model.flow_action.size() * 100 / FLOW_ENTRIES);
+        end
+      end
+      env.wait_cycles(64);
+      foreach (windows[w]) random_flow_results(windows[w], FLOW_RESULT_DEPTH);
+    endtask
+
+    // =========================================================================
+    // Side requests during traffic
+    // =========================================================================
+
+    task random_side(hep_rand_slot avoid);
+      int steps = $urandom_range(4, 2);
+      for (int i = 0; i < steps; i++) begin
+        env.wait_cycles($urandom_range(1500, 100));
+        case ($urandom_range(3))
+          0: random_invalidate_pinned(avoid);
+          1: random_mailbox(avoid);
+          2: random_snapshot();
+          default: random_starve();
+        endcase
+      end
+    endtask
+
+    // Credits of one kind held back for a while, kinds in turn
+    task random_starve();
+      int kinds[3] = '{CREDIT_PH, CREDIT_NPH, CREDIT_CPLH};
+      int kind = kinds[rand_starve_kind % 3];
+      int cycles = $urandom_range(800, 200);
+      rand_starve_kind++;
+      random_note($sformatf("credit kind %0d starved for %0d cycles", kind, cycles));
+      env.credits.starve(kind, 1);
+      env.credits.starve(kind + 1, 1);
+      env.wait_cycles(cycles);
+      env.credits.starve(kind, 0);
+      env.credits.starve(kind + 1, 0);
+      coverage.sample_credit_stall(kind);
+    endtask
+
+    // Snapshot of a row between the counts checked last and the model's counts
+    task random_snapshot();
+      int f = ($urandom_range(3) == 0) ? 0 : rand_slots[$urandom_range(rand_slots.size() - 1)].func;
+      longint unsigned values[NUM_COUNTERS];
+      bit done;
+      env.snapshot(f, values, done);
+      if (!done) return;
+      for (int c = 0; c < NUM_COUNTERS; c++)
+        hep_check::ok(values[c] >= rand_checked_counts[f][c] && values[c] <= env.model.counters[f][c],
+                      $sformatf("snapshot of row %0d counter %0d reads %0d, outside %0d to %0d", f,
+                                c, values[c], rand_checked_counts[f][c], env.model.counters[f][c]));
+    endtask
+
+    task random_mailbox(hep_rand_slot avoid);
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      hep_rand_message draw = new();
+      int f = slot.func;
+      bit [19:0] pf_side = 20'h08000 + 20'(128 * f);
+      bit [63:0] value;
+      if (slot == avoid || slot.excluded) return;
+      void'(draw.randomize());
+      if (!draw.from_vf) begin
+        for (int i = 0; i < 4; i++) env.mmio_write(0, pf_side + 20'(8 * i), draw.words[i]);
+        env.mmio_write(0, pf_side + 20'h40, 1);
+        for (int i = 0; i < 4; i++) begin
+          env.mmio_read(f, 20'h0100 + 20'(8 * i), value);
+          hep_check::equal(value, env.model.pf_message[f][i], $sformatf("VF %0d PF_MSG[%0d]", f, i));
+        end
+        env.mmio_read(f, 20'h0140, value);
+        hep_check::equal(value[1:0], {env.model.vf_to_pf_pending[f], env.model.pf_to_vf_pending[f]},
+                         $sformatf("VF %0d MBX_CTRL", f));
+        if (draw.clear_after) env.mmio_write(f, 20'h0140, 1);
+      end else begin
+        bit [63:0] pending = 0;
+        for (int i = 0; i < 4; i++) env.mmio_write(f, 20'h0120 + 20'(8 * i), draw.words[i]);
+        env.mmio_write(f, 20'h0140, 2);
+        for (int i = 0; i < 4; i++) begin
+          env.mmio_read(0, pf_side + 20'h20 + 20'(8 * i), value);
+          hep_check::equal(value, env.model.vf_message[f][i], $sformatf("PF view of VF %0d VF_MSG[%0d]", f, i));
+        end
+        for (int v = 1; v <= NUM_VF; v++) pending[v - 1] = env.model.vf_to_pf_pending[v];
+        env.mmio_read(0, 20'h00020, value);
+        hep_check::equal(value, pending, "MBX_PENDING");
+        if (draw.clear_after) env.mmio_write(0, pf_side + 20'h40, 2);
+      end
+    endtask
+
+    // =========================================================================
+    // Invalidations
+    // =========================================================================
+
+    // A buffer of an RX ring, translated and mapped with 4 KB pages or larger
+    function bit random_mapped_buffer(hep_rand_slot slot, output int ring, output int index);
+      for (int tries = 0; tries < 32; tries++) begin
+        ring = $urandom_range(slot.rx_pairs.size() - 1);
+        index = $urandom_range((1 << slot.setup.rx_size_log) - 1);
+        if (slot.rx_kind[ring][index] == BUFFER_MAPPED) return 1;
+      end
+      return 0;
+    endfunction
+
+    task random_invalidation(int f, inval_scope_e scope, bit [63:0] start, longint unsigned bytes,
+                             bit pinned);
+      bit [31:0] cookie = 32'(rand_cookie++) | 32'hA000_0000;
+      bit [63:0] record = rand_record_base + 8 * (cookie % 512);
+      int target = (scope == INVAL_NO_FUNCTION) ? 0 : f;
+      int index;
+      longint unsigned issued = env.vif.cycle;
+      case (scope)
+        INVAL_PAGE:  env.invalidate(target, 0, start & ~64'hFFF, 0, cookie, record);
+        INVAL_RANGE: env.invalidate(target, 1, start & ~64'hFFF,
+                                    align_up((start & 64'hFFF) + bytes, 4096), cookie, record);
+        default:     env.invalidate(target, 2, 0, 0, cookie, record);
+      endcase
+      env.wait_record(record, cookie, RANDOM_RECORD_BOUND, index);
+      coverage.sample_invalidation(scope, pinned);
+      random_note($sformatf("invalidation %s of VF %0d at %h done in %0d cycles%s", scope.name(),
+                            target, start, env.vif.cycle - issued, pinned ? " under traffic" : ""));
+    endtask
+
+    // Mapping kept, issued while frames may be using the pages
+    task random_invalidate_pinned(hep_rand_slot avoid);
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      hep_rand_inval draw = new();
+      int ring;
+      int index;
+      if (slot == avoid || slot.excluded) return;
+      if (!random_mapped_buffer(slot, ring, index)) return;
+      void'(draw.randomize() with { pinned == 1; });
+      random_invalidation(slot.func, draw.scope, slot.rx_buffer[ring][index],
+                          slot.rx_length[ring], 1);
+    endtask
+
+    // At a quiet point: a 4 KB page of a buffer moved to a new physical page,
+    // then invalidated, so that the next frame into it must land in the new page
+    task random_remap();
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      hep_rand_inval draw = new();
+      int ring;
+      int index;
+      bit [63:0] buffer;
+      bit [63:0] page;
+      bit [63:0] old_phys;
+      bit [63:0] new_phys;
+      walk_result_t walk;
+      if (!random_mapped_buffer(slot, ring, index)) return;
+      if (slot.rx_page[ring][index] != PAGE_4K) return;
+      void'(draw.randomize() with { pinned == 0; remap == 1; });
+      buffer = slot.rx_buffer[ring][index];
+      page = buffer & ~64'hFFF;
+      walk = hep_page_table::walk(env.host, env.tables[slot.func].root, env.tables[slot.func].levels,
+                                  page, ACCESS_WRITE, 1);
+      if (walk.status != XL_OK) return;
+      old_phys = walk.phys;
+      new_phys = env.host.alloc(4096);
+      env.tables[slot.func].map(page, new_phys, PAGE_4K);
+      random_invalidation(slot.func, draw.scope, buffer, slot.rx_length[ring], 0);
+      random_note($sformatf("VF %0d page %h moved from %h to %h", slot.func, page, old_phys, new_phys));
+    endtask
+
+    // =========================================================================
+    // Checks at a quiet point
+    // =========================================================================
+
+    task random_checkpoint();
+      random_quiet();
+      sample_coverage_ports();
+      begin
+        int errors_before = hep_check::errors;
+        env.board.check_ports();
+        if (hep_check::errors > errors_before) random_report_tx_reads();
+      end
+      env.board.check_rings();
+      void'(env.board.check_messages());
+      env.board.check_faults();
+      env.check_counters();
+      foreach (rand_slots[s]) begin
+        hep_rand_slot slot = rand_slots[s];
+        foreach (slot.rx_pairs[r]) begin
+          int q = slot.rx_pairs[r];
+          expect_register(0, 20'h20000 + 20'(64 * q) + 20'h10, env.model.rx_ring[q].next, 64'hFFF,
+                          $sformatf("RX_HEAD of pair %0d", q));
+        end
+        expect_register(0, 20'h20000 + 20'(64 * slot.tx_pair) + 20'h30,
+                        env.model.tx_ring[slot.tx_pair].next, 64'hFFF,
+                        $sformatf("TX_HEAD of pair %0d", slot.tx_pair));
+      end
+      expect_register(0, 20'h30018, env.model.fq_tail, 64'hFFF, "FQ_TAIL");
+      random_retire();
+      random_note($sformatf("checked, %0d errors so far", hep_check::errors));
+    endtask
+
+    // Waits for every expected effect, and names what is missing at the bound
+    task random_quiet();
+      int errors_before = hep_check::errors;
+      env.wait_quiet(RANDOM_QUIET_BOUND);
+      if (hep_check::errors == errors_before) return;
+      for (int p = 0; p < NUM_PORTS; p++)
+        $display("  port %0d: %0d frames received, %0d expected", p, env.mac_tx[p].received.size(),
+                 env.board.expected_on_port(p));
+      foreach (env.model.rx_ring[q]) begin
+        hep_ring_model rings[2] = '{env.model.rx_ring[q], env.model.tx_ring[q]};
+        foreach (rings[t])
+          if (!env.board.ring_complete(q, rings[t]))
+            foreach (rings[t].used[index])
+              if (!env.board.written_back(env.model.qmap_func[q], rings[t], index))
+                $display("  %s pair %0d descriptor %0d not written back: %s", t ? "TX" : "RX", q,
+                         index, rings[t].used[index].describe());
+      end
+      $display("  host reads pending %0d, tags in use by the monitor %0d", env.responder.pending.size(),
+               env.rc.waiting.size());
+    endtask
+
+    // Compared outcomes and records leave the model, and the fault queue is read
+    task random_retire();
+      env.model.forget_history();
+      for (int p = 0; p < NUM_PORTS; p++) rand_in_buffer[p].delete();
+      for (int p = 0; p < NUM_PORTS; p++) env.mac_tx[p].received.delete();
+      env.board.messages_from = env.monitor.link_order;
+      env.board.faults_from = env.monitor.link_order;
+      env.mmio_write(0, 20'h30010, env.model.fq_tail);
+      for (int f = 0; f < NUM_FUNC; f++)
+        for (int c = 0; c < NUM_COUNTERS; c++) rand_checked_counts[f][c] = env.model.counters[f][c];
+    endtask
+
+    function void sample_coverage_ports();
+      foreach (env.model.outcomes[i])
+        if (env.model.outcomes[i].frame != null &&
+            env.model.outcomes[i].kind inside {OUT_FORWARD, OUT_DELIVER, OUT_DROP}) begin
+          coverage.sample_outcome(env.model.outcomes[i]);
+          coverage.sample_outcome_port(env.model.outcomes[i]);
+        end
+    endfunction
+
+    // Reads of every TX frame, printed when a port shows a frame the model does not send
+    function void random_report_tx_reads();
+      foreach (env.model.outcomes[i]) begin
+        hep_outcome outcome = env.model.outcomes[i];
+        if (outcome.kind != OUT_TX_SENT) continue;
+        $display("  TX outcome frame %0d len %0d func %0d buffer %h phys %p", outcome.frame.id,
+                 outcome.frame.length(), outcome.func, outcome.buffer, outcome.phys);
+        foreach (env.monitor.read_log[r]) begin
+          hep_tlp read = env.monitor.read_log[r];
+          foreach (outcome.phys[p])
+            if ((read.first_byte() >> 12) == (outcome.phys[p] >> 12))
+              $display("    read %h of %0d bytes tag %0d cycle %0d", read.first_byte(),
+                       read.request_bytes(), read.tag, read.cycle);
+        end
+      end
+    endfunction
+
+    // =========================================================================
+    // Events
+    // =========================================================================
+
+    task random_vf_flr(hep_rand_slot slot);
+      longint unsigned ready_cycle;
+      bit ready;
+      int f = slot.func;
+      random_note($sformatf("FLR of VF %0d", f));
+      env.vf_flr(f);
+      env.wait_vf_ready(f, RANDOM_READY_BOUND, ready_cycle, ready);
+      hep_check::ok(ready, $sformatf("VF %0d does not answer after its FLR", f));
+      foreach (slot.rx_pairs[r]) expect_ring_reset(slot.rx_pairs[r], 0, $sformatf("VF %0d after FLR", f));
+      expect_ring_reset(slot.tx_pair, 1, $sformatf("VF %0d after FLR", f));
+      rand_resets++;
+      random_slot_restart(slot);
+    endtask
+
+    // FLR of one VF while the others carry traffic. The VF's own traffic is
+    // stopped and finished first, so that every outcome stays decided.
+    task random_vf_flr_busy(hep_rand_slot slot);
+      int f = slot.func;
+      env.wait_cycles($urandom_range(3000, 500));
+      slot.excluded = 1;
+      for (int p = 0; p < NUM_PORTS; p++)
+        while (env.mac_rx[p].queue.size() > 0 || env.mac_rx[p].current != null) env.wait_cycles(1);
+      begin
+        longint unsigned start = env.vif.cycle;
+        while (!random_settled(slot) && env.vif.cycle < start + RANDOM_QUIET_BOUND) env.wait_cycles(16);
+        hep_check::ok(random_settled(slot), $sformatf("VF %0d traffic not finished before its FLR", f));
+      end
+      // Messages follow their writebacks
+      env.wait_cycles(600);
+      foreach (slot.rx_pairs[r]) begin
+        env.board.check_ring(slot.rx_pairs[r], 0);
+        env.model.rx_ring[slot.rx_pairs[r]].used.delete();
+      end
+      env.board.check_ring(slot.tx_pair, 1);
+      env.model.tx_ring[slot.tx_pair].used.delete();
+      coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_BUSY);
+      random_vf_flr(slot);
+      slot.excluded = 0;
+    endtask
+
+    // Every ring of the slot written back and every frame of it sent
+    function bit random_settled(hep_rand_slot slot);
+      foreach (slot.rx_pairs[r])
+        if (!env.board.ring_complete(slot.rx_pairs[r], env.model.rx_ring[slot.rx_pairs[r]])) return 0;
+      if (!env.board.ring_complete(slot.tx_pair, env.model.tx_ring[slot.tx_pair])) return 0;
+      foreach (env.model.outcomes[i]) begin
+        hep_outcome outcome = env.model.outcomes[i];
+        int port;
+        bit found = 0;
+        if (outcome.func != slot.func || !(outcome.kind inside {OUT_FORWARD, OUT_TX_SENT})) continue;
+        port = (outcome.kind == OUT_FORWARD) ? 1 - outcome.port : outcome.port;
+        foreach (env.mac_tx[port].received[r])
+          if (outcome.frame.same_bytes(env.mac_tx[port].received[r].bytes)) begin
+            found = 1;
+            break;
+          end
+        if (!found) return 0;
+      end
+      return 1;
+    endfunction
+
+    task random_numvfs_write(traffic_state_e traffic);
+      int value = (rand_config.num_vfs == NUM_VF) ? 1 : rand_config.num_vfs + 1;
+      env.wait_cycles($urandom_range(2000, 10));
+      random_note($sformatf("NumVFs write of %0d while VF Enable is set", value));
+      env.cfg_write(0, 12'h160, value, 4'b0011);
+      env.cfg_expect(0, 12'h160, rand_config.num_vfs, 32'h0000_FFFF, "NumVFs after a write while VF Enable is set");
+      coverage.sample_reset(EVENT_NUMVFS_WRITE, traffic);
+    endtask
+
+    task random_vf_enable_cycle();
+      bit [31:0] data;
+      bit [2:0] status;
+      int f = rand_slots[0].func;
+      random_note("VF Enable cleared and set");
+      env.cfg_write(0, 12'h158, 32'h0000_0018, 4'b0001);
+      env.cfg_request(0, f, 12'h000, 0, 4'hF, data, status);
+      hep_check::equal(status, 3'b001, $sformatf("configuration read of VF %0d with VF Enable clear", f));
+      env.cfg_write(0, 12'h158, 32'h0000_0019, 4'b0001);
+      env.cfg_request(0, f, 12'h000, 0, 4'hF, data, status);
+      hep_check::equal(status, 3'b000, $sformatf("first configuration read of VF %0d after VF Enable", f));
+      hep_check::equal(data, 32'hFFFF_FFFF, $sformatf("VF %0d vendor and device ID", f));
+      coverage.sample_reset(EVENT_VF_ENABLE_CYCLE, TRAFFIC_IDLE);
+      rand_resets++;
+      foreach (rand_slots[s]) random_slot_restart(rand_slots[s]);
+    endtask
+
+    // rst_n, hot reset or PF FLR. With traffic busy, DMA is in flight and the
+    // MAC receivers are idle at the reset, and only what left before it is
+    // compared: each frame out of a port must be one the model sends there.
+    task random_global_reset(event_kind_e kind, bit busy);
+      if (busy) begin
+        for (int p = 0; p < NUM_PORTS; p++)
+          while (env.mac_rx[p].queue.size() > 0 || env.mac_rx[p].current != null) env.wait_cycles(1);
+        env.wait_cycles($urandom_range(200, 1));
+      end
+      random_note($sformatf("%s with traffic %s", kind.name(), busy ? "busy" : "idle"));
+      coverage.sample_reset(kind, busy ? TRAFFIC_BUSY : TRAFFIC_IDLE);
+      case (kind)
+        EVENT_RST_N:     random_rst_n();
+        EVENT_HOT_RESET: random_hot_reset();
+        default:         random_pf_flr();
+      endcase
+      if (busy) env.board.check_ports_sent();
+      rand_resets++;
+      env.host.clear_injections();
+      random_retire();
+      env.mac_tx[0].received.delete();
+      env.mac_tx[1].received.delete();
+      if (kind == EVENT_RST_N) env.model.flow_occupancy_clear();
+      random_bring_up(0);
+    endtask
+
+    // A configuration read waits through the reset and is taken in the first
+    // normal cycle, and a frame starts in the cycle after it
+    task random_rst_n();
+      hep_tlp request;
+      hep_tlp completion;
+      hep_frame early;
+      longint unsigned release_cycle;
+      int tag;
+      int port = $urandom_range(1);
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 0;
+      env.rc.on_reset();
+      env.credits.on_reset();
+      env.monitor.on_reset();
+      env.responder.on_reset();
+      env.model.reset_all();
+      env.monitor.bus = 0;
+      tag = env.rc.allocate_tag();
+      request = hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h000, 0, 4'hF,
+                                        env.rc.requester_id, 8'(tag));
+      env.rc.send(request);
+      env.wait_cycles($urandom_range(40, 4));
+      env.vif.rst_n = 1;
+      env.vif.pcie_link_up = 1;
+      release_cycle = env.vif.cycle;
+      early = hep_frame::udp4(60 + $urandom_range(200), 12'($urandom_range(4095)), $urandom,
+                              $urandom, 1, 2);
+      early.not_before = release_cycle + 3;
+      env.mac_rx[port].pace = MAC_PACE_BACK_TO_BACK;
+      void'(env.send_frame(port, early));
+      env.rc.wait_completion(tag, env.completion_timeout, completion);
+      hep_check::equal(env.rc.last_accept_cycle - release_cycle, 2,
+                       "cycle of the first request accepted after rst_n");
+      if (hep_check::ok(completion != null && completion.data.size() == 4,
+                        "no completion of the first request after rst_n"))
+        hep_check::equal({completion.data[3], completion.data[2], completion.data[1],
+                          completion.data[0]}, 32'h0100_ABCD, "PF IDs after rst_n");
+      while (env.vif.cycle < release_cycle + 4) env.wait_cycles(1);
+      hep_check::equal(early.sof_cycle, release_cycle + 3, "frame start in the first normal cycle");
+      env.mac_rx[port].pace = MAC_PACE_LINE_RATE;
+      env.wait_mac_idle(400);
+      env.enumerate(rand_config.num_vfs);
+      env.enable_function(0);
+    endtask
+
+    task random_hot_reset();
+      hep_tlp request;
+      hep_tlp completion;
+      longint unsigned pulse_cycle;
+      int tag;
+      env.responder.hold_all = 1;
+      while (env.rc.send_queue.size() > 0 || env.rc.current != null) env.wait_cycles(1);
+      @(negedge env.vif.clk);
+      env.vif.pcie_hot_reset = 1;
+      pulse_cycle = env.vif.cycle;
+      tag = env.rc.allocate_tag();
+      request = hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h000, 0, 4'hF,
+                                        env.rc.requester_id, 8'(tag));
+      #1;
+      env.rc.send(request);
+      @(negedge env.vif.clk);
+      env.vif.pcie_hot_reset = 0;
+      #1;
+      hep_check::equal(env.rc.last_accept_cycle, pulse_cycle + 1,
+                       "cycle of the request presented after the hot reset pulse");
+      env.responder.hold_all = 0;
+      env.rc.wait_completion(tag, RANDOM_READY_BOUND, completion);
+      if (hep_check::ok(completion != null && completion.status == 0 && completion.data.size() == 4,
+                        "no completion of the first request after the hot reset"))
+        hep_check::equal({completion.data[3], completion.data[2], completion.data[1],
+                          completion.data[0]}, 32'h0100_ABCD, "PF IDs after the hot reset");
+      env.model.reset_all();
+      env.monitor.bus = 0;
+      random_config_cleared("hot reset");
+      env.enumerate(rand_config.num_vfs);
+      env.enable_function(0);
+    endtask
+
+    // The interface gives no time after which a PF FLR or hot reset is over, so
+    // the PF's BAR is polled until its address reads 0, and a read timeout plus
+    // the specified bound of the last step are waited out before enumeration
+    task random_config_cleared(string what);
+      bit [31:0] data = '1;
+      longint unsigned start = env.vif.cycle;
+      // Completions before the next CfgWr0 may carry bus 0, so only status is read
+      while (data[31:4] != 0 && env.vif.cycle < start + RANDOM_READY_BOUND) begin
+        hep_tlp completion;
+        int tag = env.rc.allocate_tag();
+        env.rc.send(hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h010, 0, 4'hF,
+                                            env.rc.requester_id, 8'(tag)));
+        env.rc.wait_completion(tag, env.completion_timeout, completion);
+        data = '1;
+        if (completion != null && completion.status == 0 && completion.data.size() == 4)
+          data = {completion.data[3], completion.data[2], completion.data[1], completion.data[0]};
+      end
+      hep_check::equal(data[31:4], 0, {"PF BAR0 address after ", what});
+      random_note($sformatf("%s: BAR0 cleared after %0d cycles", what, env.vif.cycle - start));
+      env.wait_cycles(rand_config.completion_timeout + FLR_BOUND);
+    endtask
+
+    task random_pf_flr();
+      int mps = env.monitor.mps_bytes;
+      int mrrs = env.monitor.mrrs_bytes;
+      env.cfg_write(0, 12'h048, 32'h0000_8000, 4'b0010);
+      // Requests issued before the quiesce point still use the old sizes
+      env.monitor.mps_bytes = mps;
+      env.monitor.mrrs_bytes = mrrs;
+      random_config_cleared("PF FLR");
+      env.enumerate(rand_config.num_vfs);
+      env.enable_function(0);
+      expect_register(0, 20'h00000, 64'h4845_5001, 64'hFFFF_FFFF, "HEP_ID after PF FLR");
+    endtask
