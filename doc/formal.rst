@@ -93,12 +93,13 @@ measured on a shared machine under heavy load and are wall-clock times.
      - 15 s
      - Idle start as ``stats_exact_idle``
    * - ``cpl_tracker_tags``
-     - ``abc bmc3``
-     - bounded, 256
-     - not decided
-     - not measured
-     - Walk client only, one-line reads of functions 0 and 1, one-beat
-       completions with any header, quiesce of functions 0 and 1, no PF reset
+     - ``abc pdr``
+     - full
+     - proved
+     - 391 s
+     - Two tags per client, four TX line pairs, two functions, 3-bit timer,
+       one-beat completions with any header, quiesce of functions 0 and 1,
+       no PF reset
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -193,14 +194,16 @@ the wrap of a counter.
 Completion tags
 ---------------
 
-The harness of ``hep_cpl_tracker`` drives the walk client only, whose 16 tags
-are the first reached by the retire scan after the 208 cycles of the pair
-free list fill. This keeps a grant, its completion, the release, the
-retirement and a second grant of one tag within the depth. The client holds a
-request until it is granted and releases a tag once, after its done event.
-Completions have one beat, with every header field free, so unexpected,
-error, malformed and poisoned completions all occur. The completion timeout
-register can be written with any value.
+The harness of ``hep_cpl_tracker`` reduces the unit by its parameters: two
+tags for each of the three clients, a TX share of eight lines in four pairs,
+two functions and a 3-bit timer. The pair free list fills in four cycles, so
+grants start at once. Each client holds a request until it is granted, asks
+for a line count it may use (one for walks, up to two for descriptors, up to
+eight for TX), and releases a tag once, after its done event. Completions
+have one beat, with every header field free, so unexpected, error, malformed,
+poisoned and late completions all occur. The completion timeout register can
+be written with any value at any cycle, and the timer wraps, so timeouts and
+quarantines of every length are covered. The watched tag is a free constant.
 
 .. list-table::
    :header-rows: 1
@@ -211,21 +214,54 @@ register can be written with any value.
      - Checker assertion
    * - ``p_grant_free``
      - The watched tag is never granted between its grant and its retirement.
-     - new, ``hep_cpl_tracker_props`` (``assert_walk_tag_free`` checks the
-       free bitmap only)
+     - new, ``hep_cpl_tracker_props`` (``assert_walk_tag_free`` and
+       ``assert_desc_tag_free`` check the free bitmap only)
    * - ``p_grant_single``
      - No two clients are granted the watched tag in one cycle.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_pool_exact``
+     - The watched tag is in the pool exactly when no read holds it, no TX
+       allocation has claimed it and it is not in quarantine, so no tag is
+       lost or granted twice.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_quarantine_after_timeout``
+     - The watched tag is in quarantine only after a timeout of its read.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_reuse_after_quarantine``
+     - After a timeout, the watched tag is granted again only when at least
+       the least ``CPL_TIMEOUT`` value held since the timeout has passed.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_accept_owner``
+     - Completion data for the watched tag is taken only while a read holds
+       it and has not finished.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_stray_unexpected``
+     - Any other completion for the watched tag, in quarantine or free, is
+       reported as unexpected.
      - new, ``hep_cpl_tracker_props``
    * - ``p_done_once``
      - The watched tag has at most one done event per allocation, sent to the
        client it was granted to.
      - new, ``hep_cpl_tracker_props`` (``assert_done_once`` checks the
        ``done_sent`` flag)
+   * - ``p_done_reported``
+     - Every finish of the watched tag that is not orphaned by a quiesce is
+       reported to its owner in the next cycle.
+     - new, ``hep_cpl_tracker_props``
    * - ``p_retire_after_end``
      - The watched tag retires only while allocated and after its last
        completion or timeout has been reported.
      - new, ``hep_cpl_tracker_props`` (``assert_retire_after_last`` checks
        the ``expecting`` flag)
+
+In simulation the bind watches tag 80, the first descriptor tag, which
+``cpl_late_reuse`` times out and reuses after its quarantine.
+
+The proof time depends strongly on the load of the machine. The 391 s of the
+table were taken with a load average near 100 on eight cores. An earlier run
+of ``make formal-cpl_tracker_tags`` under the same load reached the 600 s
+limit and failed, and runs outside the make target took 299 s with a 2-bit
+timer and 568 s with a 4-bit timer.
 
 ACL commit
 ----------
@@ -283,34 +319,26 @@ free start state.
    second slot is captured, a read returns the row from before the second
    request, without an event accepted after it.
 
-Undecided proof
-===============
-
-``cpl_tracker_tags`` has not been run under ``make formal``, and it is not
-expected to finish within the time limit, so ``make formal`` fails on it. The allocation of every client waits for the pair free list to
-fill, which takes 208 cycles after reset, so no depth below about 215 checks
-a grant at all. In the one run made outside ``make formal``, ``abc bmc3``
-unrolled 63 of the 256 cycles in about 190 s of solver time, with the cost of
-each cycle still growing, and the run was stopped. The properties ran in
-simulation only (``dv/formal/sim/cpl_tracker``).
-
 Limits
 ======
 
-1. Every proof of ``hep_stats``, ``hep_cpl_tracker`` and ``hep_acl`` uses the
-   package sizes. Only ``hep_fifo`` is reduced, through its parameters.
+1. Every proof of ``hep_stats`` and ``hep_acl`` uses the package sizes.
+   ``hep_fifo`` and ``hep_cpl_tracker`` are reduced through their
+   parameters.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
-3. ``hep_cpl_tracker`` is run with the walk client alone and one-beat
-   completions, so the TX pair allocation, the descriptor tags and multi-beat
-   completions are not covered by the proof.
-4. A bounded proof of ``hep_cpl_tracker`` reaches at most one reuse of a walk
-   tag, because the retire scan visits a tag once every 128 cycles.
-5. ``acl_commit`` was first run as a k-induction of depth 8. The base case
+3. ``hep_cpl_tracker`` is run with one-beat completions and without a PF
+   reset, TX reservation or line reads, so multi-beat reassembly, the TX
+   budget and the quarantine kept across a PF reset are not covered by the
+   proof. A completion that arrives after the quarantine of its tag is taken
+   as data of a newer read by design, and the proof does not exclude it.
+   That a quarantine or a timeout ends at all is not proved, because the
+   sweep can be held off by finishing reads.
+4. ``acl_commit`` was first run as a k-induction of depth 8. The base case
    passed, and the induction step had not ended after 600 s. A bounded check
    of depth 12 had not finished cycle 9 after 600 s either. At depth 9 the
    lookups of cycles 1 and 2 are answered in cycles 7 and 8, and every commit
    of cycles 1 to 7 overlaps one of them.
-6. Yosys reports a missing asynchronous load value for two block-local
+5. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
