@@ -132,7 +132,7 @@
     endtask
 
     // Wire rate in Gb/s of frames first to last - 1, from start to start
-    function real wire_gbps(const ref hep_frame sent[$], int first, int last);
+    function real wire_gbps(const ref hep_frame sent[$], input int first, input int last);
       longint unsigned bytes = 0;
       for (int i = first; i < last; i++) bytes += sent[i].length() + 24;
       return real'(bytes) * 8.0 * 0.45 / real'(sent[last].sof_cycle - sent[first].sof_cycle);
@@ -156,8 +156,11 @@
 
     function string drop_text(longint unsigned drops[NUM_COUNTERS]);
       string text = "";
-      for (int c = CNT_DROP_MALFORMED; c <= CNT_DROP_VF_DISABLED; c++)
-        if (drops[c] > 0) text = {text, $sformatf(" %s %0d", counter_e'(c).name(), drops[c])};
+      // The cast goes through a variable, because Verilator takes no method call on a cast
+      for (int c = CNT_DROP_MALFORMED; c <= CNT_DROP_VF_DISABLED; c++) begin
+        counter_e counter = counter_e'(c);
+        if (drops[c] > 0) text = {text, $sformatf(" %s %0d", counter.name(), drops[c])};
+      end
       return (text == "") ? " none" : text;
     endfunction
 
