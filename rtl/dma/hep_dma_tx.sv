@@ -126,13 +126,17 @@ module hep_dma_tx
   // Context arrays
   // ===========================================================================
 
-  ctx_desc_t                           desc_q         [CONTEXTS];
-  ctx_progress_t                       progress_q     [CONTEXTS];
-  logic          [         ADDR_W-1:0] look_iova      [CONTEXTS];
-  logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q    [CONTEXTS];
-  logic          [      PIN_SLOTS-1:0] want_release   [CONTEXTS];
-  pin_handle_t                         slot_handle_q  [CONTEXTS] [PIN_SLOTS];
-  logic          [       CONTEXTS-1:0] older_q        [CONTEXTS];
+  ctx_desc_t                           desc_q             [CONTEXTS];
+  ctx_progress_t                       progress_q         [CONTEXTS];
+  logic          [         ADDR_W-1:0] look_iova          [CONTEXTS];
+  logic          [         ADDR_W-1:0] prefetch_iova      [CONTEXTS];
+  logic          [       CONTEXTS-1:0] want_prefetch;
+  logic                                prefetch_load;
+  logic          [          CTX_W-1:0] prefetch_grant_ctx;
+  logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
+  logic          [      PIN_SLOTS-1:0] want_release       [CONTEXTS];
+  pin_handle_t                         slot_handle_q      [CONTEXTS] [PIN_SLOTS];
+  logic          [       CONTEXTS-1:0] older_q            [CONTEXTS];
   logic          [       CONTEXTS-1:0] ctx_active;
   logic          [       CONTEXTS-1:0] want_stream;
 
@@ -289,6 +293,7 @@ module hep_dma_tx
       .admit_length      (FRAME_LEN_W'(alloc_desc.length)),
       .admit_lines       (alloc_lines),
       .pin_grant_here    (pin_load && (pin_grant_ctx == CTX_W'(c))),
+      .prefetch_here     (prefetch_load && (prefetch_grant_ctx == CTX_W'(c))),
       .xlate_rsp_here    (xlate_rsp_valid && (xlate_rsp_ctx == CTX_W'(c))),
       .xlate_status      (xlate_rsp.status),
       .xlate_phys_page   (xlate_rsp.phys_addr[ADDR_W-1:PAGE_SHIFT]),
@@ -309,6 +314,8 @@ module hep_dma_tx
       .end_here          (end_valid && (end_ctx == CTX_W'(c))),
       .progress_q        (progress_q[c]),
       .look_iova         (look_iova[c]),
+      .want_prefetch     (want_prefetch[c]),
+      .prefetch_iova     (prefetch_iova[c]),
       .phys_page_q       (phys_page_q[c]),
       .want_release      (want_release[c]),
       .slot_handle_q     (slot_handle_q[c])
@@ -336,11 +343,15 @@ module hep_dma_tx
     .desc_q             (desc_q),
     .progress_q         (progress_q),
     .look_iova          (look_iova),
+    .prefetch_iova      (prefetch_iova),
+    .want_prefetch      (want_prefetch),
     .phys_page_q        (phys_page_q),
     .want_release       (want_release),
     .slot_handle_q      (slot_handle_q),
     .pin_load           (pin_load),
     .pin_grant_ctx      (pin_grant_ctx),
+    .prefetch_load      (prefetch_load),
+    .prefetch_grant_ctx (prefetch_grant_ctx),
     .xlate_rsp_valid    (xlate_rsp_valid),
     .xlate_rsp_ctx      (xlate_rsp_ctx),
     .release_valid      (release_valid),

@@ -177,6 +177,10 @@ module hep_dma_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(port0_tags_used) + 32'(port1_tags_used) <= CPL_TX_TAGS);
 
+  // The pin slots of every context fit in the TX client's slots
+  a_pin_slots_fit :
+  assert property (@(posedge clk) DMA_TX_CTX * PIN_SLOTS <= (1 << XL_CTX_W));
+
   // Every pin slot named to the translation unit belongs to a context
   a_pin_slot :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ module hep_dma_tx_ctx
   input  logic          [    FRAME_LEN_W-1:0] admit_length,
   input  logic          [       CPL_LINE_W:0] admit_lines,
   input  logic                                pin_grant_here,
+  input  logic                                prefetch_here,
   input  logic                                xlate_rsp_here,
   input  xlate_status_e                       xlate_status,
   input  logic          [ADDR_W-1:PAGE_SHIFT] xlate_phys_page,
@@ -35,6 +36,8 @@ module hep_dma_tx_ctx
   input  logic                                end_here,
   output ctx_progress_t                       progress_q,
   output logic          [         ADDR_W-1:0] look_iova,
+  output logic                                want_prefetch,
+  output logic          [         ADDR_W-1:0] prefetch_iova,
   output logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q,
   output logic          [      PIN_SLOTS-1:0] want_release,
   output pin_handle_t                         slot_handle_q     [PIN_SLOTS]
@@ -81,6 +84,37 @@ module hep_dma_tx_ctx
     opens_clear = 1'b1;
     for (int k = 0; k < PIN_SLOTS; k++) begin
       if (open_q[k] != '0) opens_clear = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Warming lookups
+  // ===========================================================================
+
+  // The later pages of a VF frame are looked up without a pin at admission,
+  // so that their pinning lookups, made one at a time, find them in the IOTLB.
+  logic [PAGE_HI_W-1:0] prefetch_page_q;
+  logic [          1:0] prefetch_count_q;
+  assign want_prefetch = (p.state == CTX_ACTIVE) && !stop && (prefetch_count_q != '0);
+  assign prefetch_iova = {prefetch_page_q, {PAGE_SHIFT{1'b0}}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_count_q <= '0;
+    end else if (alloc_here) begin
+      prefetch_count_q <= admit_pf ? 2'd0 :
+                          2'(({1'b0, admit_buffer[PAGE_SHIFT-1:0]} + 14'(admit_length) - 14'd1) >>
+                             PAGE_SHIFT);
+    end else if (prefetch_here) begin
+      prefetch_count_q <= prefetch_count_q - 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_here) begin
+      prefetch_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT] + 1'b1;
+    end else if (prefetch_here) begin
+      prefetch_page_q <= prefetch_page_q + 1'b1;
     end
   end
 

@@ -17,6 +17,8 @@ module hep_dma_tx_read
   input ctx_desc_t                           desc_q       [CONTEXTS],
   input ctx_progress_t                       progress_q   [CONTEXTS],
   input logic          [         ADDR_W-1:0] look_iova    [CONTEXTS],
+  input logic          [         ADDR_W-1:0] prefetch_iova[CONTEXTS],
+  input logic          [       CONTEXTS-1:0] want_prefetch,
   input logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q  [CONTEXTS],
   input logic          [      PIN_SLOTS-1:0] want_release [CONTEXTS],
   input pin_handle_t                         slot_handle_q[CONTEXTS][PIN_SLOTS],
@@ -24,6 +26,8 @@ module hep_dma_tx_read
   // Context events
   output logic                    pin_load,
   output logic [       CTX_W-1:0] pin_grant_ctx,
+  output logic                    prefetch_load,
+  output logic [       CTX_W-1:0] prefetch_grant_ctx,
   output logic                    xlate_rsp_valid,
   output logic [       CTX_W-1:0] xlate_rsp_ctx,
   output logic                    release_valid,
@@ -116,6 +120,23 @@ module hep_dma_tx_read
     .grant_index(pin_grant_ctx)
   );
 
+  // Warming lookups take the request register when no pin is asked for
+  logic prefetch_grant_valid;
+
+  assign prefetch_load = prefetch_grant_valid && !pin_grant_valid &&
+                         (!xlate_req_valid || xlate_req_ready);
+
+  hep_rr_arbiter #(
+    .COUNT(CONTEXTS)
+  ) u_prefetch_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (want_prefetch),
+    .advance    (prefetch_load),
+    .grant_valid(prefetch_grant_valid),
+    .grant_index(prefetch_grant_ctx)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xlate_req_valid <= 1'b0;
@@ -128,6 +149,15 @@ module hep_dma_tx_read
         iova: look_iova[pin_grant_ctx],
         access : ACCESS_READ,
         pin: 1'b1
+      };
+    end else if (prefetch_load) begin
+      xlate_req_valid <= 1'b1;
+      xlate_req <= '{
+        ctx: XL_CTX_W'({prefetch_grant_ctx, PIN_SLOT_W'(0)}),
+        func: desc_q[prefetch_grant_ctx].func,
+        iova: prefetch_iova[prefetch_grant_ctx],
+        access : ACCESS_READ,
+        pin: 1'b0
       };
     end else if (xlate_req_ready) begin
       xlate_req_valid <= 1'b0;

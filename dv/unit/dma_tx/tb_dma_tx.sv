@@ -201,6 +201,7 @@ module tb_dma_tx;
     bit              may_abort;
     bit              reserved;
     bit              done_seen;
+    desc_status_e    done_status;
     bit              sent;
     int unsigned     read_offset;
     int unsigned     reads_open;
@@ -233,6 +234,7 @@ module tb_dma_tx;
   pin_handle_t slot_handle    [       64];
   int unsigned slot_reads_open[       64];
   int unsigned peak_pins;
+  int unsigned warm_lookups;
   int unsigned ring_next_index[NUM_RINGS];
   int          expected_counts[ NUM_FUNC] [NUM_COUNTERS];
   int unsigned flex_counts    [ NUM_FUNC];
@@ -360,7 +362,8 @@ module tb_dma_tx;
       end
       check(f != null, $sformatf("report for unknown ring %0d index %0d", done.ring, done.index));
       if (f != null) begin
-        f.done_seen = 1'b1;
+        f.done_seen   = 1'b1;
+        f.done_status = done.status;
         descs_done++;
         if (f.may_abort && done.status == DESC_ST_XLATE && done.length == 0) begin
           // aborted by the quiesce
@@ -646,10 +649,18 @@ module tb_dma_tx;
       xl_req_ready <= 1'b0;
       xl_rsp_valid <= 1'b0;
     end else begin
-      if (xl_req_valid && xl_req_ready) begin
+      // A lookup without a pin warms a later page of the frame and gets no answer
+      if (xl_req_valid && xl_req_ready && !xl_req.pin) begin
+        automatic tx_frame f = frame_of_read(xl_req.func, translate(xl_req.func, xl_req.iova));
+        check(xl_req.access == ACCESS_READ, "warming lookup for writing");
+        check(f != null && xl_req.iova[11:0] == 12'd0 && xl_req.iova > f.buffer, $sformatf(
+              "warming lookup at %h is not a later page of an admitted buffer", xl_req.iova));
+        warm_lookups++;
+      end
+      if (xl_req_valid && xl_req_ready && xl_req.pin) begin
         automatic tx_frame      f = frame_of_read(xl_req.func, translate(xl_req.func, xl_req.iova));
         automatic timed_xlate_t t;
-        check(xl_req.pin && xl_req.access == ACCESS_READ, "lookup without pin or for writing");
+        check(xl_req.access == ACCESS_READ, "lookup for writing");
         check(xl_req.func != 0, "translation request for the PF");
         check(f != null, $sformatf("lookup at %h hits no admitted buffer", xl_req.iova));
         if (f != null) begin
@@ -766,7 +777,9 @@ module tb_dma_tx;
                 automatic tx_frame f = ring_queue[r][k];
                 automatic bit      same;
                 if (f.expect_status != DESC_ST_OK && !f.may_abort) continue;
-                if (f.done_seen && f.may_abort && !f.sent) continue;
+                // An aborted frame reports failure and never leaves. A frame
+                // reported sent may still be in the port queue.
+                if (f.done_seen && f.may_abort && f.done_status != DESC_ST_OK) continue;
                 same = (f.port == p) && (f.length == bytes.size());
                 for (int i = 0; i < bytes.size() && same; i++) begin
                   if (bytes[i] !== frame_byte(f, i)) same = 1'b0;
@@ -797,6 +810,11 @@ module tb_dma_tx;
                 end
                 $display("  candidate frame %0d ring %0d buffer %h: first differing byte %0d",
                          f.id, f.ring, f.buffer, first_bad);
+                foreach (ring_queue[f.ring][k]) begin
+                  automatic tx_frame o = ring_queue[f.ring][k];
+                  $display("    ring %0d entry %0d: frame %0d status %0d done %0d abort %0d sent %0d",
+                           f.ring, k, o.id, o.expect_status, o.done_seen, o.may_abort, o.sent);
+                end
               end
             end
             bytes.delete();
@@ -1051,6 +1069,7 @@ module tb_dma_tx;
     foreach (slot_frame[i]) slot_frame[i] = null;
     foreach (slot_active[i]) slot_active[i] = 1'b0;
     peak_pins = 0;
+    warm_lookups = 0;
     for (int f = 0; f < NUM_FUNC; f++) func_port[f] = 1'(f % 2);
     cfg_func_ctrl            = '0;
     cfg_func_ctrl.enable     = '1;
@@ -1141,8 +1160,8 @@ module tb_dma_tx;
     end
 
     $display(
-      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak reserved %0d lines",
-      descs_made, frames_sent, errors_seen, peak_in_flight, peak_reserved);
+      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak reserved %0d lines, peak pins %0d, warming lookups %0d",
+      descs_made, frames_sent, errors_seen, peak_in_flight, peak_reserved, peak_pins, warm_lookups);
     if (perf_test && window_done) begin
       automatic longint unsigned cycles = window_cycle_end - window_cycle_start;
       automatic real rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) *
