@@ -1017,7 +1017,8 @@ the last completion of its last read under that page has arrived or timed out.
 It may therefore hold the pins of every page its buffer spans at once, which is
 at most four because a buffer of up to 9,728 bytes spans at most four 4 KB
 pages. The reads of one page issue while those of the page before are still in
-flight. Each pin a frame holds has its own pin slot in the translation unit
+flight. When a VF frame is admitted it also looks up each later page of its
+buffer without a pin, so that a walk for it starts early. Each pin a frame holds has its own pin slot in the translation unit
 (slot 4c + k of the TX client for page k of context c), and every held pin
 takes part in invalidation snapshots.
 
