@@ -15,7 +15,7 @@ Method
 
 The proofs run under SymbiYosys, with the SystemVerilog front end of Yosys
 (``read_slang``). Each proof is one ``.sby`` file in ``dv/formal`` and runs in
-``build/formal/NAME``. A formal harness instances the unit, drives its inputs
+``BUILD/formal/NAME``. A formal harness instances the unit, drives its inputs
 from free values, restricts them where the table below says so, and picks the
 watched item (a FIFO entry, a counter, a rule or a tag) as a free constant.
 
@@ -34,21 +34,20 @@ property.
 Running
 =======
 
-``make formal`` runs every proof and prints one verdict a line. It fails when a
-proof fails, errors, ends undecided or passes the time limit of 600 s
-(``HEP_FORMAL_TIMEOUT``). A proof listed in ``FORMAL_XFAIL`` is a known
-failure of the design. It must end in a counterexample (XFAIL), and a pass is
-reported as XPASS so that its mark can be removed. ``make formal-NAME`` runs
-one proof.
-
-The targets are defined in ``dv/formal/formal.mk``, which the top Makefile
-includes. They are not part of the per-landing checks.
+``make formal`` runs every proof, ``JOBS`` at a time, and prints one verdict a
+line. It fails when a proof fails, errors, ends undecided or passes the time
+limit of 600 s (``HEP_FORMAL_TIMEOUT``). A proof listed in ``FORMAL_XFAIL`` is
+a known failure of the design. It must end in a counterexample (XFAIL), and a
+pass is reported as XPASS so that its mark can be removed. No proof is listed
+today. ``make formal-NAME`` runs one proof. The targets are defined in
+``dv/formal/formal.mk``, and ``make formal`` is one of the CI checks.
 
 Results
 =======
 
-The table gives each proof as last run by ``make formal``. The run times were
-measured on a shared machine under heavy load and are wall-clock times.
+The table gives each proof as last run by ``make formal``. The run times are
+wall-clock times on eight cores shared with other jobs, at a load average near
+100, and are several times those of an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -73,25 +72,20 @@ measured on a shared machine under heavy load and are wall-clock times.
      - 21 s
      - ``WIDTH`` 4, ``DEPTH`` 5, RAM storage with output buffer, reset at
        any cycle
-   * - ``stats_exact_idle``
-     - ``smtbmc`` bitwuzla
-     - bounded, 9
+   * - ``stats_reset``
+     - ``abc bmc3``
+     - bounded, 16
      - no failure
-     - 114 s
-     - Idle start with any counter values, events of two functions, no PF
-       reset
-   * - ``stats_exact_reset``
-     - ``smtbmc`` yices
-     - bounded, 84
-     - known failure
-     - 39 s
-     - Start in reset, events of two functions, no PF reset
-   * - ``stats_fresh``
-     - ``smtbmc`` bitwuzla
-     - bounded, 12
-     - known failure
-     - 15 s
-     - Idle start as ``stats_exact_idle``
+     - 121 s
+     - Start in reset, two rows of two-bit counters, events of two functions
+       and two counters, no PF reset
+   * - ``stats_idle``
+     - ``abc bmc3``
+     - bounded, 8
+     - no failure
+     - 46 s
+     - Idle start with any values in two rows of eight-bit counters, events
+       as ``stats_reset``
    * - ``cpl_tracker_tags``
      - ``abc pdr``
      - full
@@ -162,17 +156,32 @@ Counters
 --------
 
 The harness of ``hep_stats`` watches one function and one counter, both free.
-Events are limited to the watched function and one other, which exercises the
-forwarding between slots of the same row and of different rows. The reference
-count is the number of events accepted for the watched counter since the row
-was cleared.
+Events use the watched function and counter and one other of each, which
+exercises the forwarding between slots of the same row and of different rows.
+The reference count is the number of events accepted for the watched counter
+since the row was cleared.
 
-Two starts are used. From reset, the clear engine takes 65 cycles, so the
-counters stay small and the carry between the two halves of a counter is never
-reached. From an idle unit, no slot, clear or snapshot is in flight and the RAM
-holds any values, with the reference count set to the watched counter's value.
-Every such state is reachable by counting, and this start reaches the carry and
-the wrap of a counter.
+The unit takes its row count and counter width as parameters, and both proofs
+use two rows. From reset (``stats_reset``) the counters are two bits wide, so
+the carry from the low half into the high half comes with the second event and
+the wrap with the fourth, well within the depth of 16. From an idle unit
+(``stats_idle``) no slot, clear or snapshot is in flight, the eight-bit
+counters hold any values, and the reference count starts at the watched
+counter's value. Every such state is reachable by counting. A depth of 8 is
+the shortest that takes a snapshot request through to a register read of its
+result.
+
+An earlier form of the fresh-data proof failed on three snapshot requests for
+one row, the second in the cycle in which the first took its slot and the
+third two cycles later. The one-bit request tag of ``hep_stats`` had then come
+back to the value of the first slot, which was captured while the third
+request's slot was still in flight, so done was raised with a row read before
+the last request. The carry into the high half in that trace came from the
+free start values and played no part. This was a fault of the design. The tag
+is now three bits wide, because at most four requests fit between a slot's
+take and its capture, and ``stats_snap_repeat`` in ``dv/unit/stats`` shows the
+case in simulation. The proof from reset had timed out at full size, where the
+clear engine alone takes 65 cycles, and is now run at two rows.
 
 .. list-table::
    :header-rows: 1
@@ -291,54 +300,46 @@ whatever commits follow during the lookup.
        action is the one it had at the same instant.
      - new, ``hep_acl_props``
 
-Known failures
-==============
+Faults found
+============
 
-The two failures below are design faults found by the proofs. The proofs stay
-in the suite, marked in ``FORMAL_XFAIL``. Both faults have since been fixed in
-the counters (a clear slot zeroes its row in s2, and a snapshot slot carries
-the parity of the request it answers), and the unit tests still pass. After
-the fixes ``stats_exact_reset`` ran past its 600 s limit and ``stats_fresh``
-still fails at step 8 on a trace in which the watched counter carries from its
-low half to its high half (0x7FFFFFFFFFFF to 0x800000000001). That trace has
-not been analysed yet, so it may be a third fault or a limit of the harness's
-free start state.
+The proofs of the counters found the three design faults below. Each is fixed
+in ``hep_stats``, and no proof is marked as a known failure.
 
-1. ``stats_exact_reset``, ``p_snapshot_exact`` at step 71. The clear engine
-   writes row 64 last. A snapshot of function 64 taken in the first cycle
-   after the clear ends reads a low half of 0x800000 instead of zero. The
-   slot in s2 forwards the low halves from the clear slot in s3, but a clear
-   zeroes its row only on the way from s3 to s4, so s3 holds the stale data of
-   the last RAM read. An increment of function 64 accepted in that cycle adds
-   to the same stale value. The fault follows every reset and every PF reset,
-   and only the function cleared last is exposed.
-2. ``stats_fresh``, ``p_snapshot_fresh`` at step 8. A snapshot of function F
-   is requested and takes its slot, and a second request for F follows before
-   the first slot reaches s4. The first slot is captured when it reaches s4,
-   because the capture only compares the function, and done is set. Until the
-   second slot is captured, a read returns the row from before the second
-   request, without an event accepted after it.
+1. A snapshot of the function cleared last, taken in the first cycle after the
+   clear engine ended, read a stale low half. The slot in s2 forwarded the low
+   halves from the clear slot in s3, but a clear zeroed its row only on the way
+   from s3 to s4. A clear slot now zeroes its row in s2.
+2. A second snapshot request for a row, given before the first request's slot
+   reached s4, let that slot be captured as the answer, because the capture
+   compared only the function. A slot now carries a tag of the request it
+   answers.
+3. The tag of item 2 was one bit, which comes back to its old value after two
+   requests. Three requests within the four cycles from a slot's take to its
+   capture again captured a stale slot, as described under Counters. The tag
+   is now three bits wide.
 
 Limits
 ======
 
-1. Every proof of ``hep_stats`` and ``hep_acl`` uses the package sizes.
-   ``hep_fifo`` and ``hep_cpl_tracker`` are reduced through their
-   parameters.
+1. ``acl_commit`` uses the package sizes. ``hep_fifo``, ``hep_stats`` and
+   ``hep_cpl_tracker`` are reduced through their parameters.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
-3. ``hep_cpl_tracker`` is run with one-beat completions and without a PF
+3. The queue manager's descriptor pool has no proof. That nothing in it is
+   lost or handed out twice rests on simulation only.
+4. ``hep_cpl_tracker`` is run with one-beat completions and without a PF
    reset, TX reservation or line reads, so multi-beat reassembly, the TX
    budget and the quarantine kept across a PF reset are not covered by the
    proof. A completion that arrives after the quarantine of its tag is taken
    as data of a newer read by design, and the proof does not exclude it.
    That a quarantine or a timeout ends at all is not proved, because the
    sweep can be held off by finishing reads.
-4. ``acl_commit`` was first run as a k-induction of depth 8. The base case
+5. ``acl_commit`` was first run as a k-induction of depth 8. The base case
    passed, and the induction step had not ended after 600 s. A bounded check
    of depth 12 had not finished cycle 9 after 600 s either. At depth 9 the
    lookups of cycles 1 and 2 are answered in cycles 7 and 8, and every commit
    of cycles 1 to 7 overlaps one of them.
-5. Yosys reports a missing asynchronous load value for two block-local
+6. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
