@@ -286,11 +286,14 @@ module hep_parser
   assign ip6_cut             = (limit_s1 < LIMIT_W'(IPV6_HDR_BYTES));
   assign ip6_payload_bad     = ended_s1 && (ip6_end > {9'b0, limit_s1});
 
-  // Second header starts 48 to 176 bytes into L3 when it lies in the window
+  // Second header starts 48 to 176 bytes into L3 when it lies in the window.
+  // Each length has its own constant slice, so no read can pass the window.
   always_comb begin
     ip6_ext2_word = '0;
-    if (ip6_ext1_length <= 8'd16) begin
-      ip6_ext2_word = l3_s1[8*(IPV6_HDR_BYTES+8)+64*ip6_ext1_length[4:0]+:32];
+    for (int unsigned length = 0; length <= 16; length++) begin
+      if (ip6_ext1_length == 8'(length)) begin
+        ip6_ext2_word = l3_s1[8*(IPV6_HDR_BYTES+8)+64*length+:32];
+      end
     end
   end
 
