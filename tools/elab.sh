@@ -7,8 +7,9 @@
 #
 # Reads the whole design with the RAM macro path selected (HEP_MACROS) and the
 # macros as black boxes, and refuses latches, combinational loops, undriven
-# and multiply driven nets, also in logic that no output depends on. Exits 0
-# only when the tool exits 0 and reports no error. Log: $HEP_BUILD/elab/BUILD/
+# and multiply driven nets, also in logic that no output depends on, and array
+# reads that can pass their end. Exits 0 only when the tool exits 0 and reports
+# none of these. Log: $HEP_BUILD/elab/BUILD/
 # (HEP_BUILD defaults to build).
 
 set -euo pipefail
@@ -50,6 +51,12 @@ args+=(-f "$filelist")
 status=0
 gatesyn "${args[@]}" >"$log" 2>&1 || status=$?
 if grep -q '^ERROR' "$log"; then
+  [ "$status" -ne 0 ] || status=1
+fi
+
+# An array read that can pass its end gives X in simulation and any value in
+# a netlist, so that warning fails the check as well
+if grep -q '^Warning: \[SV-276\]' "$log"; then
   [ "$status" -ne 0 ] || status=1
 fi
 
