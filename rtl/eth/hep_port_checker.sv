@@ -7,46 +7,48 @@
 module hep_port_checker
   import hep_pkg::*;
 (
-  input logic                         clk,
-  input logic                         rst_n,
-  input logic                         mac_tx_tvalid,
-  input logic                         mac_tx_tready,
-  input logic                         mac_tx_tlast,
-  input logic                         mac_tx_tuser,
-  input logic         [   DATA_W-1:0] mac_tx_tdata,
-  input logic                         port_parser_beat_valid,
-  input logic                         port_dmarx_frame_valid,
-  input rx_frame_t                    port_dmarx_frame,
-  input logic                         dmarx_port_frame_ready,
-  input logic         [ NUM_FUNC-1:0] dmarx_port_func_ready,
-  input logic                         dmarx_port_rd_valid,
-  input logic                         port_dmarx_rd_ready,
-  input logic                         port_dmarx_rd_data_valid,
-  input logic                         dmatx_port_valid,
-  input logic                         port_dmatx_ready,
-  input logic                         dmatx_port_last,
-  input logic                         port_peer_fwd_valid,
-  input axis_beat_t                   port_peer_fwd_beat,
-  input logic                         peer_port_fwd_ready,
-  input logic                         port_stats_count_valid,
-  input count_event_t                 port_stats_count,
-  input logic                         stats_port_count_ready,
-  input logic                         mmio_reg_req_valid,
-  input logic                         mmio_reg_req_write,
-  input logic                         reg_mmio_rsp_valid,
-  input logic         [ NUM_FUNC-1:0] quiesce_req,
-  input logic         [ NUM_FUNC-1:0] reset_req,
-  input logic         [ NUM_FUNC-1:0] port_cfg_quiesce_ack,
-  input logic         [ NUM_FUNC-1:0] port_cfg_reset_ack,
-  input logic                         cls_port_verdict_valid,
-  input logic                         verdict_push_ready,
-  input logic                         record_push,
-  input logic                         record_push_ready,
-  input logic                         dmarx_port_release_valid,
-  input logic                         release_push_ready,
-  input logic         [PKT_BLOCK_W:0] blocks_in_use,
-  input logic         [         15:0] orphan_pending,
-  input logic         [         15:0] refused_pending
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic                           mac_tx_tvalid,
+  input logic                           mac_tx_tready,
+  input logic                           mac_tx_tlast,
+  input logic                           mac_tx_tuser,
+  input logic         [     DATA_W-1:0] mac_tx_tdata,
+  input logic                           port_parser_beat_valid,
+  input logic                           port_dmarx_frame_valid,
+  input rx_frame_t                      port_dmarx_frame,
+  input logic                           dmarx_port_frame_ready,
+  input logic         [   NUM_FUNC-1:0] dmarx_port_func_ready,
+  input logic         [   NUM_FUNC-1:0] deliver_pending,
+  input logic         [PKT_BLOCK_W-1:0] deliver_head            [NUM_FUNC],
+  input logic                           dmarx_port_rd_valid,
+  input logic                           port_dmarx_rd_ready,
+  input logic                           port_dmarx_rd_data_valid,
+  input logic                           dmatx_port_valid,
+  input logic                           port_dmatx_ready,
+  input logic                           dmatx_port_last,
+  input logic                           port_peer_fwd_valid,
+  input axis_beat_t                     port_peer_fwd_beat,
+  input logic                           peer_port_fwd_ready,
+  input logic                           port_stats_count_valid,
+  input count_event_t                   port_stats_count,
+  input logic                           stats_port_count_ready,
+  input logic                           mmio_reg_req_valid,
+  input logic                           mmio_reg_req_write,
+  input logic                           reg_mmio_rsp_valid,
+  input logic         [   NUM_FUNC-1:0] quiesce_req,
+  input logic         [   NUM_FUNC-1:0] reset_req,
+  input logic         [   NUM_FUNC-1:0] port_cfg_quiesce_ack,
+  input logic         [   NUM_FUNC-1:0] port_cfg_reset_ack,
+  input logic                           cls_port_verdict_valid,
+  input logic                           verdict_push_ready,
+  input logic                           record_push,
+  input logic                           record_push_ready,
+  input logic                           dmarx_port_release_valid,
+  input logic                           release_push_ready,
+  input logic         [  PKT_BLOCK_W:0] blocks_in_use,
+  input logic         [           15:0] orphan_pending,
+  input logic         [           15:0] refused_pending
 );
 
   // ===========================================================================
@@ -98,6 +100,12 @@ module hep_port_checker
       port_dmarx_frame_valid && $stable(
     port_dmarx_frame
   ));
+
+  // The offer is the oldest frame of a function with frames queued
+  a_dmarx_frame_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port_dmarx_frame_valid |-> deliver_pending[port_dmarx_frame.func] &&
+        (deliver_head[port_dmarx_frame.func] == port_dmarx_frame.block));
 
   a_peer_fwd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,6 +196,8 @@ bind hep_port hep_port_checker u_checker (
   .port_dmarx_frame        (port_dmarx_frame),
   .dmarx_port_frame_ready  (dmarx_port_frame_ready),
   .dmarx_port_func_ready   (dmarx_port_func_ready),
+  .deliver_pending         (u_dispatch.u_deliver.pending_q),
+  .deliver_head            (u_dispatch.u_deliver.head_q),
   .dmarx_port_rd_valid     (dmarx_port_rd_valid),
   .port_dmarx_rd_ready     (port_dmarx_rd_ready),
   .dmatx_port_valid        (dmatx_port_valid),
