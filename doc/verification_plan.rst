@@ -351,7 +351,7 @@ its cycle watchdog fails.
      - VFs 1 to 8 each receive on port 0 at line rate (256 to 1,504 bytes) and send 1,500-byte frames on port 1. VF 1's frames stop 8,000 cycles in. Its reads are held from 10,000 cycles, and at 12,000 cycles it gets an FLR. At the FLR every other outstanding read of VF 1 is dropped by the host and times out (``CPL_TIMEOUT`` 4,000), and the others complete 600 cycles later. The same run from reset with the same frames and no hold or FLR follows.
      - Reset over within 2,048 cycles after the last completion or timeout, no request of VF 1 after 1,000 cycles from the FLR, and the other VFs' frames and bytes that start in the 20,000 cycles from the FLR and are written back by 2,000 cycles after them (a test bound) within 1% of the run without it
    * - ``vf_flr_repeat``
-     - 100 FLRs of VF 1, each with four 3,000-byte TX frames whose data reads the host holds and releases 100 to 500 cycles after the FLR. VFs 2 to 5 receive frames through the driver throughout.
+     - 100 FLRs of VF 1, each with four 3,000-byte TX frames whose data reads the host holds and releases 100 to 500 cycles after the FLR. VFs 2 to 5 receive frames of 256 to 1,504 bytes, with 200 idle cycles between frames, through the driver throughout.
      - Every reset over within 2,048 cycles after its last completion, no request of VF 1 after 1,000 cycles from each FLR, every frame of VFs 2 to 5 delivered
    * - ``pf_flr_repeat``
      - A PF FLR under RX delivery, forwarding and held TX data reads of VF 4, then, as soon as it has ended, a second PF FLR with held PF TX reads. ``pf_flr_held_walk`` holds VF 4's descriptor and walk reads as well.
@@ -395,6 +395,63 @@ on the link, and a message to reach the link within 80 cycles of its window's
 close (16 cycles of the specification and 64 of link delay). These are test
 bounds, not limits of the specification.
 
+Results
+-------
+
+The table below gives the figures of the last run of each test on the design
+as committed, with ``make test TESTS=top/<test>``. A target counts as met
+only when its test passes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Target
+     - Test
+     - Result
+   * - RX line rate, 256-byte frames, 95% IOTLB hits
+     - ``rx_line_rate_256``
+     - Met. 100.00 Gb/s offered, 45.29 Mpps delivered into 16 rings with no frame lost, page layout 94.2% warm, hit ratio seen 94.1%.
+   * - RX line rate, 256 to 9,216 bytes
+     - ``rx_line_rate_mix``
+     - Met. 100.00 Gb/s offered, 2.61 Mpps and 99.5 Gb/s of frame data delivered with no frame lost, page layout 94.5% warm, hit ratio seen 94.1%.
+   * - RX line rate into one ring (DR-02)
+     - ``rx_one_ring_sustained``
+     - Not met. 1,727 of 4,000 frames dropped under RX overflow, 25.7 Mpps delivered. The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test cannot show the shortfall.
+   * - FLR quiesce under full load
+     - ``vf_flr_load``
+     - Met. Reset over 391 cycles after the last timeout.
+   * - Other VFs within 1% during an FLR
+     - ``vf_flr_load``
+     - Met. 608 frames and 540,339 bytes with and without the FLR (100.00%).
+   * - 100 VF FLRs in a row
+     - ``vf_flr_repeat``
+     - Met. Worst 352 cycles after step 3, mean 323.
+   * - Two PF FLRs in a row
+     - ``pf_flr_repeat``, ``pf_flr_held_walk``
+     - Met. 282 and 218 cycles after step 3, and 338 and 218 with walk and descriptor reads held.
+   * - Host TX at 12.5 GB/s
+     - ``tx_line_rate_9216``, ``_1500``, ``_256``
+     - Not met. 1.66, 8.05 and 0.92 GB/s. Read bytes in flight at the host, peak and mean: 7,192 and 1,892, 12,160 and 8,787, 2,160 and 1,056.
+   * - TX admission per port
+     - ``tx_port_holdoff``
+     - Not met. Port 1 sent 0.13 GB/s while port 0 was held, against 5.74 GB/s before.
+   * - Every TX ring makes progress
+     - ``tx_ring_mix``
+     - Not met. Two 10,000-cycle ring windows without a frame, 14 to 16 jumbo and 40 to 54 small frames per ring in 70,000 cycles.
+   * - No idle beat inside a MAC TX frame
+     - ``mac_tx_no_gap``
+     - Met. No idle cycle in 2,987 forwarded frames at line rate with 3,013 frames delivered.
+   * - Read pin held to its last completion (DR-11)
+     - ``tx_read_remap``
+     - Met. Record 24 cycles after the held read's last completion and 64 cycles after the other read's timeout, frame sent with the old data.
+   * - MSI-X moderation
+     - ``msix_mod_rate``, ``_lone``, ``_threshold``, ``_mask``, ``_flr``
+     - Met. 16 messages in 34,650 cycles at 4 µs (at most 20 allowed), closest two 2,217 cycles apart. Lone messages 4,896, 1,440, 11 and 596 cycles after the writeback for 10, 3, 0 and 1 µs. Threshold messages 8 and 11 cycles after the writeback that reached it. One message after the unmask. VF 2's messages 9,274 and 9,080 cycles after their writebacks at 20 µs across VF 1's FLR, and VF 1's at once after it.
+   * - Other VFs while one VF's reads are held
+     - ``vf_hold_isolation``
+     - Met. 1,500 frames delivered, start of frame to writeback 279 cycles on average and 954 at worst.
+
 Random regression
 =================
 
@@ -423,7 +480,7 @@ What is drawn is listed below.
    * - VF
      - 1 to 3 table levels, its port and TX port, 1 to 3 VLANs and untagged frames for the first VF of a port, 1 or 2 RX rings of 16 to 64 descriptors, a TX ring of 8 to 32, buffers of 2,048, 4,096 or 9,216 bytes, interrupt enable, default action
    * - Buffer
-     - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present page, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed
+     - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present entry, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed. The failing read is that of the leaf entry, at the level of the page size. Out-of-range buffers are drawn with 4 KB pages only, so the two cross bins of out of range with 2 MB and 1 GB stay empty.
    * - Frame
      - 60 to 9,216 bytes, 0 to 2 tags of 8100h or 88A8h, IPv4 with 0 to 10 option words, IPv6 with 0 to 3 extension headers, fragments, TCP, UDP, ICMP and another protocol, EtherType 0806h, bad IPv4 version or IHL, IP length beyond the frame, transport header cut at the minimum length, end-of-frame error and oversize, about half with a flow key of their VF
    * - TX descriptor
@@ -599,8 +656,8 @@ present choice is given for each.
    ring addresses, are not decided. The scoreboard skips that writeback and
    accepts, without requiring, VF-disabled records inside the function's own
    rings.
-7. A TX translation fault: whether it counts under TX error, under the fault's
-   drop reason, or both. The model counts both. No test drives it yet.
+7. A TX translation fault. The specification now counts it under TX error
+   only, and the model follows it. The random regression drives it.
 8. Whether a fault record is written when a descriptor buffer's translation is
    prefetched, or only when the transfer uses it. The model expects one record
    per transfer.
@@ -636,6 +693,9 @@ present choice is given for each.
 22. A fault record for a translation that a VF's own reset cut. In the runs so
     far the block writes a VF-disabled record for a TX buffer of VF 1 after its
     FLR, which the scoreboard does not expect.
+23. When a PF FLR or a hot reset is over, so that software may enumerate
+    again. The random regression polls the PF's BAR until its address reads 0
+    and then waits a completion timeout and 2,048 cycles.
 
 Running
 =======

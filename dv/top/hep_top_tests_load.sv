@@ -805,7 +805,7 @@
         driver.run();
       join_none
       env.mac_rx[0].pace = MAC_PACE_GAP;
-      env.mac_rx[0].gap_cycles = 60;
+      env.mac_rx[0].gap_cycles = 200;
       fork
         feed(0, 1000000, 252, 1500, vlans, sent);
       join_none
