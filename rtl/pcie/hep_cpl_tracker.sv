@@ -106,17 +106,20 @@ module hep_cpl_tracker
   // Allocation and TX reservation
   // ===========================================================================
 
-  logic                  alloc_grant       [NUM_CPL_CLIENTS];
-  logic                  tx_claim;
-  logic [     TAG_W-1:0] tx_claim_tag;
-  logic                  retire_any;
-  logic                  retire_tx;
-  logic [   INDEX_W-1:0] retire_tag;
-  logic                  pair_release_idle;
-  logic [     TAG_W-1:0] lookup_tag        [              3];
-  logic [CPL_SLOT_W-1:0] lookup_slot       [              3];
-  logic [ TX_PAIR_W-1:0] lookup_pair       [              3];
-  logic [CPL_LINE_W+1:0] tx_committed;
+  logic                    alloc_grant       [NUM_CPL_CLIENTS];
+  logic                    tx_claim;
+  logic                    tx_busy;
+  logic                    tx_cancel;
+  logic [READ_LINES_W-1:0] tx_cancel_lines;
+  logic [       TAG_W-1:0] tx_claim_tag;
+  logic                    retire_any;
+  logic                    retire_tx;
+  logic [     INDEX_W-1:0] retire_tag;
+  logic                    pair_release_idle;
+  logic [       TAG_W-1:0] lookup_tag        [              3];
+  logic [  CPL_SLOT_W-1:0] lookup_slot       [              3];
+  logic [   TX_PAIR_W-1:0] lookup_pair       [              3];
+  logic [  CPL_LINE_W+1:0] tx_committed;
 
   hep_cpl_tracker_alloc #(
     .TX_TAGS  (TX_TAGS),
@@ -135,9 +138,13 @@ module hep_cpl_tracker
     .alloc_tag_o         (cpl_client_alloc_tag),
     .tx_claim_o          (tx_claim),
     .tx_claim_tag_o      (tx_claim_tag),
+    .tx_busy_o           (tx_busy),
+    .tx_cancel_o         (tx_cancel),
+    .tx_cancel_lines_o   (tx_cancel_lines),
     .retire_tx_i         (retire_tx),
     .retire_tag_i        (TAG_W'(retire_tag)),
     .retire_lines_i      (tag_q[retire_tag].lines),
+    .retire_committed_i  (tag_q[retire_tag].committed),
     .pair_release_idle_o (pair_release_idle),
     .lookup_tag_i        (lookup_tag),
     .lookup_slot_i       (lookup_slot),
@@ -370,7 +377,7 @@ module hep_cpl_tracker
   end
 
   assign retire_tag = retire_scan_q;
-  assign retire_any = tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
+  assign retire_any = !pf_reset && tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
                     && (tag_q[retire_tag].released || tag_q[retire_tag].orphan)
                     && !tag_q[retire_tag].finishing
                     && !(tag_q[retire_tag].client == CPL_CLIENT_DMA_TX && !pair_release_idle);
@@ -381,6 +388,18 @@ module hep_cpl_tracker
   // ===========================================================================
   // Tag state updates
   // ===========================================================================
+
+  // A TX tag whose grant a PF reset cancelled, held only to return its pairs
+  cpl_tag_state_t cancelled_tag;
+
+  always_comb begin
+    cancelled_tag           = '0;
+    cancelled_tag.allocated = 1'b1;
+    cancelled_tag.released  = 1'b1;
+    cancelled_tag.client    = CPL_CLIENT_DMA_TX;
+    cancelled_tag.lines     = tx_cancel_lines;
+    cancelled_tag.status    = RD_OK;
+  end
 
   logic release_event[NUM_CPL_CLIENTS];
 
@@ -398,16 +417,28 @@ module hep_cpl_tracker
         tag_q[t] <= '0;
       end
     end else if (pf_reset) begin
-      // A read still expecting data is taken into quarantine, and a tag in
-      // quarantine stays there
+      // An allocated tag ends its read and is released, so that it retires
+      // and returns its TX pairs, whose lines the reset has already taken off
+      // the reservation. A read still expecting data is taken into
+      // quarantine, and a tag in quarantine stays there.
       for (int t = 0; t < TAGS; t++) begin
-        tag_q[t] <= '0;
-        if (quarantine_q[t] || (tag_q[t].allocated && tag_q[t].expecting)) begin
-          quarantine_q[t] <= 1'b1;
-          tag_free_q[t]   <= 1'b0;
+        if (tag_q[t].allocated) begin
+          tag_q[t].expecting <= 1'b0;
+          tag_q[t].released  <= 1'b1;
+          tag_q[t].committed <= 1'b0;
+          tag_free_q[t]      <= 1'b0;
+          if (tag_q[t].expecting) begin
+            quarantine_q[t] <= 1'b1;
+          end
         end else begin
-          tag_free_q[t] <= 1'b1;
+          tag_q[t] <= '0;
+          tag_free_q[t] <= !quarantine_q[t] && !(tx_busy && tag_index(
+            cpl_client_alloc_tag[CPL_CLIENT_DMA_TX]
+          ) == INDEX_W'(t));
         end
+      end
+      if (tx_cancel) begin
+        tag_q[tag_index(cpl_client_alloc_tag[CPL_CLIENT_DMA_TX])] <= cancelled_tag;
       end
     end else begin
       // Allocation
@@ -422,11 +453,15 @@ module hep_cpl_tracker
           tag_q[t].client    <= cpl_client_e'(c);
           tag_q[t].func      <= client_cpl_alloc[c].func;
           tag_q[t].lines     <= client_cpl_alloc[c].lines;
+          tag_q[t].committed <= cpl_client_e'(c) == CPL_CLIENT_DMA_TX;
           tag_q[t].status    <= RD_OK;
         end
       end
       if (tx_claim) begin
         tag_free_q[tag_index(tx_claim_tag)] <= 1'b0;
+      end
+      if (tx_cancel) begin
+        tag_q[tag_index(cpl_client_alloc_tag[CPL_CLIENT_DMA_TX])] <= cancelled_tag;
       end
 
       // Completion accounting at the sop

@@ -25,10 +25,14 @@ module hep_cpl_tracker_alloc
   output logic           [       TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
   output logic                              tx_claim_o,
   output logic           [       TAG_W-1:0] tx_claim_tag_o,
+  output logic                              tx_busy_o,
+  output logic                              tx_cancel_o,
+  output logic           [READ_LINES_W-1:0] tx_cancel_lines_o,
   // Retirement of a tag and the return of its pairs
   input  logic                              retire_tx_i,
   input  logic           [       TAG_W-1:0] retire_tag_i,
   input  logic           [READ_LINES_W-1:0] retire_lines_i,
+  input  logic                              retire_committed_i,
   output logic                              pair_release_idle_o,
   // Pair of a TX line, for the write and read paths
   input  logic           [       TAG_W-1:0] lookup_tag_i        [              3],
@@ -149,6 +153,25 @@ module hep_cpl_tracker_alloc
   assign tx_claim_tag_o = first_free_tx;
   assign pair_pop = tx_alloc_state_q == TX_ALLOC_POP && pair_avail;
 
+  // A PF reset while a TX tag takes its pairs cancels the grant, because the
+  // client may no longer wait for it. The tag is then handed back to retire,
+  // which returns its pairs.
+  logic tx_alloc_cancel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_alloc_cancel_q <= 1'b0;
+    end else if (tx_alloc_state_q == TX_ALLOC_IDLE) begin
+      tx_alloc_cancel_q <= 1'b0;
+    end else if (pf_reset) begin
+      tx_alloc_cancel_q <= 1'b1;
+    end
+  end
+
+  assign tx_busy_o         = tx_alloc_state_q != TX_ALLOC_IDLE;
+  assign tx_cancel_o       = tx_alloc_state_q == TX_ALLOC_GRANT && (tx_alloc_cancel_q || pf_reset);
+  assign tx_cancel_lines_o = READ_LINES_W'({tx_alloc_pairs_q, 1'b0});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_alloc_state_q  <= TX_ALLOC_IDLE;
@@ -197,7 +220,8 @@ module hep_cpl_tracker_alloc
   // Grants
   // ===========================================================================
 
-  assign alloc_grant_o[CPL_CLIENT_DMA_TX] = tx_alloc_state_q == TX_ALLOC_GRANT;
+  assign alloc_grant_o[CPL_CLIENT_DMA_TX] = tx_alloc_state_q == TX_ALLOC_GRANT
+                                          && !tx_alloc_cancel_q && !pf_reset;
   assign alloc_grant_o[CPL_CLIENT_QMGR]   = client_alloc_valid_i[CPL_CLIENT_QMGR] && any_free_desc
                                           && init_done_q && !pf_reset;
   assign alloc_grant_o[CPL_CLIENT_XLATE]  = client_alloc_valid_i[CPL_CLIENT_XLATE] && any_free_walk
@@ -261,7 +285,8 @@ module hep_cpl_tracker_alloc
   logic [RESERVE_W:0] tx_committed_q;
   logic [RESERVE_W:0] tx_release_lines;
 
-  assign tx_release_lines = retire_tx_i ? (RESERVE_W + 1)'(retire_lines_i) : '0;
+  assign tx_release_lines = (retire_tx_i && retire_committed_i) ? (RESERVE_W + 1)'(retire_lines_i)
+                                                                : '0;
   assign reserve_ready_o  = reserve_valid_i && !pf_reset
       && (tx_committed_q + (RESERVE_W + 1)'(reserve_lines_i)) <= (RESERVE_W + 1)'(TX_LINES);
   assign tx_committed_o = tx_committed_q;

@@ -6,7 +6,8 @@ module hep_cpl_tracker_checker
   import hep_pkg::*;
 #(
   parameter int TAGS     = NUM_TAGS,
-  parameter int TX_LINES = CPL_TX_LINES
+  parameter int TX_LINES = CPL_TX_LINES,
+  parameter int TX_PAIRS = 208
 ) (
   input logic                            clk,
   input logic                            rst_n,
@@ -24,8 +25,16 @@ module hep_cpl_tracker_checker
   input logic           [CPL_LINE_W+1:0] tx_committed,
   input logic                            reserve_valid,
   input logic           [  CPL_LINE_W:0] reserve_lines,
-  input logic                            reserve_ready
+  input logic                            reserve_ready,
+  input logic                            tx_tags_free,
+  input logic                            pairs_settled,
+  input logic           [          15:0] pair_count
 );
+
+  // Every line pair is back in the free list while every TX tag is free
+  assert_pairs_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pairs_settled && tx_tags_free |-> pair_count == 16'(TX_PAIRS));
 
   // A tag returns to the pool only after its last completion or timeout
   assert_retire_after_last :
@@ -86,7 +95,8 @@ endmodule
 
 bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .TAGS    (TAGS),
-  .TX_LINES(TX_LINES)
+  .TX_LINES(TX_LINES),
+  .TX_PAIRS(TX_PAIRS)
 ) u_checker (
   .clk             (clk),
   .rst_n           (rst_n),
@@ -104,5 +114,8 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .tx_committed    (tx_committed),
   .reserve_valid   (dmatx_cpl_reserve_valid),
   .reserve_lines   (dmatx_cpl_reserve_lines),
-  .reserve_ready   (cpl_dmatx_reserve_ready)
+  .reserve_ready   (cpl_dmatx_reserve_ready),
+  .tx_tags_free    (&tag_free_q[TX_TAGS-1:0]),
+  .pairs_settled   (u_alloc.init_done_q && !tx_busy && pair_release_idle),
+  .pair_count      (16'(u_alloc.pair_count))
 );

@@ -17,6 +17,7 @@ package hep_cpl_tracker_pkg;
     logic                    orphan;
     logic                    released;
     logic                    finishing;
+    logic                    committed;
     cpl_client_e             client;
     logic [FUNC_W-1:0]       func;
     logic [READ_LINES_W-1:0] lines;
