@@ -5,7 +5,9 @@
 
 import argparse
 import concurrent.futures
+import os
 import re
+import shutil
 import subprocess
 import sys
 import time
@@ -21,6 +23,11 @@ FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user
 MAKE_OPTIONS = "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 PLAN = "dv/env/hep_coverage.svh"
+
+# randomize() calls an SMT solver. yices answers several times faster than
+# Verilator's default z3, but rejects some queries, and such a run is repeated
+# with z3.
+SOLVERS = ["yices-smt2 --incremental", "z3 --in"] if shutil.which("yices-smt2") else ["z3 --in"]
 SEPARATOR = re.compile("[\x01\x02]")
 errors = []
 
@@ -102,13 +109,16 @@ def run(test, executable, timeout):
     command = [str(executable.resolve()), f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+0",
                f"+verilator+coverage+file+{data.resolve()}", *test["plusargs"]]
     start = time.time()
-    try:
-        with open(out / "sim.log", "w") as log:
-            status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=timeout).returncode
-    except subprocess.TimeoutExpired:
-        status = f"stopped after {timeout} s"
-    text = (out / "sim.log").read_text(errors="replace")
+    for solver in SOLVERS:
+        try:
+            with open(out / "sim.log", "w") as log:
+                status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
+                                        env=dict(os.environ, VERILATOR_SOLVER=solver)).returncode
+        except subprocess.TimeoutExpired:
+            status = f"stopped after {timeout} s"
+        text = (out / "sim.log").read_text(errors="replace")
+        if not re.search(r"Solver (did not answer|died)", text):
+            break
     passed = (status == 0 and re.search(r"^TEST PASSED", text, re.M) and "TEST FAILED" not in text
               and not re.search(r"%(Error|Fatal)", text) and data.is_file())
     verdict = {(True, False): "PASS", (False, False): "FAIL",
