@@ -32,19 +32,22 @@ SYNTH_DONT_USE   = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # arrays up to that size are allowed. Larger arrays still stop the run.
 SYNTH_FLOP_ARRAY_MAX_BITS = 16384
 
-# The first library sets the time unit, so the macros come last
+# The script writes the netlist, cell counts and the timing reports, which
+# syn/synth_paths.py reads.
+SYNTH_SCRIPT = tools/synth.tcl
+
+synth_args = top=$(1) filelist=$(2) out=$(3) sdc=$(SDC) threads=$(JOBS) \
+  mem_max_bits=$(SYNTH_FLOP_ARRAY_MAX_BITS) defines=HEP_MACROS \
+  'libs=$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)' 'dont_use=$(SYNTH_DONT_USE)' \
+  'params=$(4)'
+
 synth-%: check-filelist
 	@command -v $(SYNTH) >/dev/null || { echo "$(SYNTH) not found"; exit 127; }
 	@mkdir -p $(BUILD)/synth/$*
-	$(SYNTH) --top $(TOP) \
-	  $(foreach lib,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS),--lib $(lib)) \
-	  $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
-	  --sdc syn/constraints.sdc --reset rst_n --same-polarity --threads $(JOBS) \
-	  --mem-max-bits $(SYNTH_FLOP_ARRAY_MAX_BITS) \
-	  -D HEP_MACROS $(addprefix -G ,$(PARAMS_$*)) -f $(FILELIST) \
-	  --stat $(BUILD)/synth/$*/stat.txt -o $(BUILD)/synth/$*/$(TOP).v \
+	$(SYNTH) $(SYNTH_SCRIPT) $(call synth_args,$(TOP),$(FILELIST),$(BUILD)/synth/$*,$(PARAMS_$*)) \
 	  > $(BUILD)/synth/$*/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/$*/synth.log; exit 1; }
 	@grep -E '^Note: \[FLOW-04[0-2]\]' $(BUILD)/synth/$*/synth.log || true
+	$(SYNTH_PATHS) $(BUILD)/synth/$*
 
 # -----------------------------------------------------------------------------
 # Versions
@@ -53,3 +56,32 @@ synth-%: check-filelist
 tool-versions:
 	@for tool in poppy $(SYNTH) $(PNR) $(EQCHECK); do \
 	  printf '%-8s ' $$tool; $$tool --version 2>&1 | head -n 1; done
+
+# -----------------------------------------------------------------------------
+# Layout of one unit under the OpenROAD flow
+# -----------------------------------------------------------------------------
+
+# gatesyn runs under the flow's own variables (--orfs) through the flow's
+# run-yosys target, so the unit, its parameters, libraries and corners come
+# from syn/config.mk alone. laypnr then takes that netlist through the stock
+# flow in place of openroad.
+PNR_WORK     = $(abspath $(BUILD))/pnr/$(1)
+PNR_NETLIST  = $(call PNR_WORK,$(1))/netlist/hep_$(1).v
+PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+                 DESIGN_CONFIG=$(abspath syn/config.mk) HEP_UNIT=$(1) \
+                 WORK_HOME=$(call PNR_WORK,$(1)) NUM_CORES=$(JOBS) PNR_TOOL=$(PNR)
+
+pnr-%:
+	@command -v $(SYNTH) >/dev/null && command -v $(PNR) >/dev/null || \
+	  { echo "pnr needs $(SYNTH) and $(PNR)"; exit 127; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	@rm -rf $(call PNR_WORK,$*) && mkdir -p $(dir $(call PNR_NETLIST,$*)) \
+	  $(call PNR_WORK,$*)/results/asap7/hep_$*/base $(call PNR_WORK,$*)/reports/asap7/hep_$*/base
+	$(call PNR_FLOW,$*) run-yosys YOSYS_EXE=$$(command -v $(SYNTH)) \
+	  RUN_YOSYS_ARGS='--orfs -o $(call PNR_NETLIST,$*)' \
+	  > $(call PNR_WORK,$*)/synth.log 2>&1 || { tail -n 20 $(call PNR_WORK,$*)/synth.log; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-2]\]' $(call PNR_WORK,$*)/synth.log || true
+	$(call PNR_FLOW,$*) OPENROAD_EXE=$$(command -v $(PNR)) \
+	  SYNTH_NETLIST_FILES=$(call PNR_NETLIST,$*) \
+	  > $(call PNR_WORK,$*)/flow.log 2>&1 || { tail -n 30 $(call PNR_WORK,$*)/flow.log; exit 1; }
+	$(PNR_REPORT) $(call PNR_WORK,$*)
