@@ -16,12 +16,19 @@ export HEP_BUILD := $(BUILD)
 PARAMS_default := ACL_EN=1 PAGE_1G_EN=1
 PARAMS_lite    := ACL_EN=0 PAGE_1G_EN=0
 
+SDC         := syn/constraints.sdc
+SYNTH_PATHS := python3 syn/synth_paths.py
+PNR_REPORT  := python3 syn/pnr_report.py
+
+# Units laid out one at a time (syn/config.mk gives their sizes)
+PNR_UNITS   := parser stats tlp_tx
+
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab synth model random clean check-filelist tool-versions
+.PHONY: all lint test elab synth pnr model random clean check-filelist tool-versions
 
 all: lint test elab
 
@@ -57,6 +64,9 @@ elab: check-filelist
 	  $(ELAB) $$build $(TOP) $(FILELIST) $(PARAMS_$$build) || status=1; done; exit $$status
 
 synth: $(BUILDS:%=synth-%)
+
+# Layout of each unit, outside CI
+pnr: $(PNR_UNITS:%=pnr-%)
 
 model:
 	@test -d dv/murphi || { echo "dv/murphi missing"; exit 1; }

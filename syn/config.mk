@@ -1,14 +1,33 @@
 # =============================================================================
 # config.mk
-# Layout flow settings of hep_top on ASAP7
+# Layout flow settings of hep_top and its units on ASAP7
 # =============================================================================
 
 HEP_ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 HEP_BUILD  ?= default
 
+# A unit (HEP_UNIT=stats for hep_stats) is laid out alone, at the size that
+# its row below gives. Without HEP_UNIT the whole top is taken.
+HEP_UNIT   ?=
+
 export PLATFORM        = asap7
+ifeq ($(HEP_UNIT),)
 export DESIGN_NAME     = hep_top
 export DESIGN_NICKNAME = hep_$(HEP_BUILD)
+else
+export DESIGN_NAME     = hep_$(HEP_UNIT)
+export DESIGN_NICKNAME = hep_$(HEP_UNIT)
+endif
+
+# -----------------------------------------------------------------------------
+# Units and their size parameters
+# -----------------------------------------------------------------------------
+
+# A unit too large for one layout gets a row here, with pairs of parameter
+# name and value as VERILOG_TOP_PARAMS takes them. HEP_UNIT_PARAMS on the
+# command line replaces the row. The units of PNR_UNITS need none and are laid
+# out at full size.
+HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 
 # -----------------------------------------------------------------------------
 # Sources
@@ -29,9 +48,15 @@ export VERILOG_FILES   = $(hep_sources)
 export VERILOG_DEFINES = -D HEP_MACROS
 export SDC_FILE        = $(HEP_ROOT)/syn/constraints.sdc
 
-ifeq ($(HEP_BUILD),lite)
+ifneq ($(HEP_UNIT),)
+export VERILOG_TOP_PARAMS = $(HEP_UNIT_PARAMS)
+else ifeq ($(HEP_BUILD),lite)
 export VERILOG_TOP_PARAMS = ACL_EN 0 PAGE_1G_EN 0
 endif
+
+# Flop arrays up to the flow table's 16,384 occupancy bits are intended, as in
+# the synthesis of the whole design
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # -----------------------------------------------------------------------------
 # RAM macros that the RAM wrappers can choose
@@ -64,3 +89,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export NUM_CORES        ?= $(shell nproc)
+
+# A unit's reset is timed from clock tree synthesis on, once the flow has
+# buffered it. Before that its fan-out of thousands of flops would swamp
+# repair with a net that is not yet built.
+ifneq ($(HEP_UNIT),)
+export PRE_CTS_TCL = $(HEP_ROOT)/syn/reset_timing.tcl
+endif
+
+# Figures that syn/pnr_report.py reads
+export POST_FINAL_REPORT_TCL = $(HEP_ROOT)/syn/signoff_checks.tcl

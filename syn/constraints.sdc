@@ -1,6 +1,6 @@
 # =============================================================================
 # constraints.sdc
-# Clock and port timing of hep_top
+# Clock and port timing of hep_top and its units
 # =============================================================================
 
 # Times are in picoseconds, the unit of the ASAP7 libraries.
@@ -30,5 +30,7 @@ set_output_delay -clock clk -max $output_delay_max [all_outputs]
 set_output_delay -clock clk -min $output_delay_min [all_outputs]
 
 # rst_n is asynchronous and reaches the logic only through the reset
-# synchronizer, whose release is timed by its own recovery check.
+# synchronizer, whose release is timed by its own recovery check. A unit laid
+# out alone gets its reset from that synchronizer, so reset_timing.tcl lifts
+# this exception once the layout has buffered the net.
 set_false_path -from [get_ports rst_n]
