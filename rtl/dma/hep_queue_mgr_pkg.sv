@@ -13,11 +13,13 @@ package hep_queue_mgr_pkg;
   localparam int CHUNK_W = 9;
   localparam int SHARED_CHUNKS = 256;
   localparam int CHUNKS_PER_RING = DESC_RING_CAP / DESC_BATCH;
-  localparam int WSLOT_W = 3;
+  localparam int RING_CAP_LOG = $clog2(DESC_RING_CAP);
+  localparam int DONE_COUNT_W = RING_CAP_LOG + 1;
+  localparam int WSLOT_W = $clog2(CHUNKS_PER_RING);
   localparam int SLOT_W = 3;
   localparam int READ_SLOTS = 32;
   localparam int READ_SLOT_W = 5;
-  localparam int READS_PER_RING = 8;
+  localparam int READS_PER_RING = 16;
   localparam int WB_RECORDS = 8;
   localparam int WB_RECORD_W = 3;
   localparam int WAIT_ENTRIES = DMA_RX_CTX;
@@ -141,7 +143,9 @@ package hep_queue_mgr_pkg;
   } stage_t;
 
   // State of the ring that the ring stage works on
-  localparam int RING_COUNT_W = 4;
+  localparam int RING_COUNT_W = $clog2(
+    (CHUNKS_PER_RING > READS_PER_RING ? CHUNKS_PER_RING : READS_PER_RING) + 1
+  );
 
   typedef struct packed {
     logic                       enable;

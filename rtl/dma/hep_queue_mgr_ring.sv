@@ -126,7 +126,7 @@ module hep_queue_mgr_ring
   logic [      NUM_RINGS-1:0] wb_expired_q;
   logic [      NUM_RINGS-1:0] wb_armed_q;
   logic [        STAMP_W-1:0] wb_stamp_q      [NUM_RINGS];
-  logic [                6:0] done_count_q    [NUM_RINGS];
+  logic [   DONE_COUNT_W-1:0] done_count_q    [NUM_RINGS];
   logic [        STAMP_W-1:0] idle_stamp_q    [NUM_RINGS];
   logic [      NUM_RINGS-1:0] idle_req_q;
   logic [      NUM_RINGS-1:0] idle_hold_q;
@@ -176,7 +176,7 @@ module hep_queue_mgr_ring
       logic chunk_ok;
       ring_serving = enable_q[n] && !error_q[n] && !blocked[n] && !drain_q[n];
       chunk_ok = chunk_valid_q[n][wslot(fetch_q[n])] ?
-        (fetch_q[n][2:0] != '0 || size_log_q[n] <= 4'd6) :
+        (fetch_q[n][2:0] != '0 || size_log_q[n] <= 4'(RING_CAP_LOG)) :
         (chunk_count_q[n] == '0 || (chunk_count_q[n] < COUNT_W'(CHUNKS_PER_RING) &&
                                     !idle_hold_q[n] && borrowed_q < CHUNK_W'(SHARED_CHUNKS)));
       fetch_ready[n]   = ring_serving && tail_q[n] != fetch_q[n]
@@ -324,7 +324,7 @@ module hep_queue_mgr_ring
   logic       [             3:0] size_written;
   logic                          chunk_inc;
   logic                          chunk_dec;
-  logic       [             2:0] chunk_dec_wslot;
+  logic       [     WSLOT_W-1:0] chunk_dec_wslot;
 
   assign r         = op_q.ring;
   assign pair_idle = !enable_q[{1'b0, op_q.reg_op.pair}] && !enable_q[{1'b1, op_q.reg_op.pair}];
@@ -594,9 +594,9 @@ module hep_queue_mgr_ring
         wb_busy_q[r] <= 1'b0;
         wb_expired_q[r] <= 1'b0;
         // Completions left over restart the timer now, which is never early
-        done_count_q[r] <= done_count_q[r] - 7'(op_q.count)
-                         + 7'(done_arm_valid && done_arm_ring == r);
-        if (done_count_q[r] != 7'(op_q.count) || (done_arm_valid && done_arm_ring == r)) begin
+        done_count_q[r] <= done_count_q[r] - DONE_COUNT_W'(op_q.count)
+                         + DONE_COUNT_W'(done_arm_valid && done_arm_ring == r);
+        if (done_count_q[r] != DONE_COUNT_W'(op_q.count) || (done_arm_valid && done_arm_ring == r)) begin
           wb_check_q[r] <= 1'b1;
           wb_armed_q[r] <= 1'b1;
           wb_stamp_q[r] <= now_q[15:0];

@@ -45,7 +45,7 @@ module hep_queue_mgr_stage
   output logic [             3:0] size_written,
   output logic                    chunk_inc,
   output logic                    chunk_dec,
-  output logic [             2:0] chunk_dec_wslot,
+  output logic [     WSLOT_W-1:0] chunk_dec_wslot,
   output logic                    pool_take,
   output logic                    tx_refund,
 
@@ -125,7 +125,7 @@ module hep_queue_mgr_stage
   assign fetch_go    = serving && tail_distance != '0
                     && view.read_count < COUNT_W'(READS_PER_RING)
                     && (fetch_chunk_valid
-                        ? (view.fetch[2:0] != '0 || view.size_log <= 4'd6)
+                        ? (view.fetch[2:0] != '0 || view.size_log <= 4'(RING_CAP_LOG))
                         : (pool_avail
                            && (view.chunk_count == '0
                                || (view.chunk_count < COUNT_W'(CHUNKS_PER_RING)
@@ -411,7 +411,7 @@ module hep_queue_mgr_stage
       OP_FREE: begin
         stage_next.act        = do_free && free_found;
         stage_next.free_chunk = do_free && free_found;
-        stage_next.index      = {6'd0, free_wslot, 3'd0};
+        stage_next.index      = RING_INDEX_W'({free_wslot, 3'd0});
       end
       OP_IDLE: begin
         stage_next.act        = do_idle;

@@ -227,29 +227,31 @@ module tb_queue_mgr;
   // ===========================================================================
 
   host_memory memory = new();
-  ring_model  rings           [NUM_RINGS];
+  ring_model  rings            [NUM_RINGS];
 
   longint     cycle;
   int         checks;
   int         errors;
   int         ready_pct;
   int         latency_max;
+  int         latency_min;
+  int         done_latency_max;
   int         read_error_ring;
   int         fault_ring;
   bit         rx_run;
   bit         tx_run;
-  bit         func_stopped    [ NUM_FUNC];
-  int         mrd_count       [NUM_RINGS];
-  int         reread_count    [NUM_RINGS];
-  longint     error_time      [NUM_RINGS];
-  int         irq_expected    [ NUM_FUNC] [PF_VECTORS];
-  int         irq_frames      [ NUM_FUNC] [PF_VECTORS];
+  bit         func_stopped     [ NUM_FUNC];
+  int         mrd_count        [NUM_RINGS];
+  int         reread_count     [NUM_RINGS];
+  longint     error_time       [NUM_RINGS];
+  int         irq_expected     [ NUM_FUNC] [PF_VECTORS];
+  int         irq_frames       [ NUM_FUNC] [PF_VECTORS];
   int         irq_seen;
   int         prefetch_count;
-  bit         prefetched      [longint];
-  longint     pages_needed    [        $];
+  bit         prefetched       [longint];
+  longint     pages_needed     [        $];
   int         wb_timer;
-  int         fetched_index   [NUM_RINGS] [int];
+  int         fetched_index    [NUM_RINGS] [int];
 
   function automatic longint page_key(int func, logic [63:0] iova);
     return (longint'(func) << 52) | longint'(iova >> 12);
@@ -625,7 +627,7 @@ module tb_queue_mgr;
           tags[t].issued    = 1;
           tags[t].addr      = eg_req.addr;
           tags[t].bytes     = eg_req.byte_count;
-          tags[t].due       = cycle + $urandom_range(4, latency_max);
+          tags[t].due       = cycle + $urandom_range(latency_min, latency_max);
           tags[t].fail_read = (ring == read_error_ring) && ($urandom_range(0, 3) == 0);
           if (ring >= 0) begin
             int first;
@@ -755,7 +757,7 @@ module tb_queue_mgr;
 
   function automatic void report_done(int ring, int index, bit tx);
     report_t entry;
-    entry.due           = cycle + $urandom_range(1, latency_max);
+    entry.due           = cycle + $urandom_range(1, done_latency_max);
     entry.report.ring   = RING_W'(ring);
     entry.report.index  = RING_INDEX_W'(index);
     entry.report.length = 16'($urandom_range(0, int'(rings[ring].length[index])));
@@ -1353,6 +1355,52 @@ module tb_queue_mgr;
     end
   endtask
 
+  // One RX ring at 100 GbE line rate for 256-byte frames needs a hand-out
+  // every 9.9 cycles. The host reposts buffers as they are written back, and
+  // the rate is taken over the hand-outs after the first RATE_WARM.
+  localparam real LINE_RATE_INTERVAL = 9.9;
+
+  task automatic scenario_rate();
+    int     count;
+    int     warm;
+    longint first;
+    longint last;
+    longint stop_at;
+    real    interval;
+    if (!$value$plusargs("RATE_COUNT=%d", count)) count = 6000;
+    if (!$value$plusargs("RATE_WARM=%d", warm)) warm = 500;
+    setup_pairs(1, 1, 1, 12, 0);
+    post(0, rings[0].free_slots());
+    wait_cycles(4 * latency_max + 200);
+
+    rx_run  = 1;
+    first   = 0;
+    stop_at = cycle + 40 * count;
+    while (rings[0].handed_total < count && cycle < stop_at) begin
+      if (first == 0 && rings[0].handed_total >= warm) first = cycle;
+      if (rings[0].free_slots() >= 64) post(0, rings[0].free_slots());
+      wait_cycles(1);
+    end
+    last = cycle;
+    check(rings[0].handed_total >= count, $sformatf(
+          "%0d of %0d descriptors handed out", rings[0].handed_total, count));
+
+    interval = real'(last - first) / real'(count - warm);
+    $display(
+      "measure: one ring hand-out every %0.2f cycles (%0.1f Mpps at 450 MHz) over %0d hand-outs, %0d written back, target %0.1f cycles",
+      interval, 450.0 / interval, count - warm, rings[0].written_total, LINE_RATE_INTERVAL);
+    check(interval <= LINE_RATE_INTERVAL, $sformatf(
+          "one ring hands out a descriptor every %0.2f cycles, slower than %0.1f",
+          interval,
+          LINE_RATE_INTERVAL
+          ));
+    check(rings[0].written_total >= count - 2 * DESC_RING_CAP, $sformatf(
+          "only %0d descriptors written back", rings[0].written_total));
+    drain(200000);
+    rx_run = 0;
+    check_ring_registers(0);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1363,6 +1411,8 @@ module tb_queue_mgr;
     string scenario;
     if (!$value$plusargs("READY_PCT=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("LATENCY=%d", latency_max)) latency_max = 120;
+    if (!$value$plusargs("LATENCY_MIN=%d", latency_min)) latency_min = 4;
+    if (!$value$plusargs("DONE_LATENCY=%d", done_latency_max)) done_latency_max = latency_max;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "traffic";
     for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
@@ -1389,6 +1439,7 @@ module tb_queue_mgr;
       "registers": scenario_registers();
       "reset":     scenario_reset();
       "pf_flr":    scenario_pf_flr();
+      "rate":      scenario_rate();
       default:     fail({"unknown scenario ", scenario});
     endcase
 
