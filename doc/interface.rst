@@ -781,6 +781,47 @@ A ``QMAP`` write is applied only while both rings of the pair are disabled, and
 is ignored otherwise. Two pairs must not map to the same local queue of one
 function. A pair with valid clear belongs to no function and is not served.
 
+Descriptor prefetch
+-------------------
+
+Posted descriptors are read ahead of use into a store of 4,096 descriptor
+slots, held in chunks of 8. Every ring always holds one chunk and borrows
+further chunks from a shared set. A descriptor counts against its ring from
+the read that fetches it until its writeback has been sent. Whenever a ring is
+enabled, has posted descriptors not yet read and is under its limit, a read of
+up to 8 descriptors is issued, never past the end of an aligned group of 8 or
+past ``TAIL``. A ring that hands out nothing for
+``QM_IDLE_TIMER`` cycles returns the borrowed chunks that lie beyond its
+hand-out point, and borrows again only after its next hand-out.
+
+The limits are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Limit
+     - Value
+   * - Descriptor slots in the store
+     - 4,096
+   * - Chunks borrowed by all rings together
+     - 256
+   * - Descriptors per ring, prefetched or not yet written back
+     - 256
+   * - Descriptor reads in flight per ring
+     - 16
+
+The per-ring limit is set by one ring at 100 GbE line rate for 256-byte
+frames, 45.3 Mpps or one descriptor every 9.9 cycles, at 1 µs host read
+latency. A descriptor is held for about 1.3 µs from its read until it arrives,
+then for about 1.1 µs until the translation prefetch of its buffer has
+finished, because a walk that misses needs a host read, and for about 0.2 µs
+from hand-out until its writeback is sent. These 2.6 µs hold about 118
+descriptors. Chunks are taken and freed 8 descriptors at a time, which adds up
+to 16 more, so a limit of 128 is short and the limit is the next power of two.
+With 16 reads of 8 in flight a ring is supplied 128 descriptors per 1.3 µs
+round trip, against the 59 that line rate uses.
+
 Descriptors
 -----------
 
