@@ -278,6 +278,22 @@ counts as met only when the test that measures it passes.
      - Frames sent in ``tx_jumbo_rings``
      - 24 of 24
      - Met, 24 sent in 45,426 cycles (``make test TESTS=top/tx_jumbo_rings``)
+   * - TX DMA frame rate, 9,216-byte frames
+     - Frame data on port 0 over the middle 80% of 400 frames of two VFs, 1 µs read latency, in the TX DMA testbench (``dma_tx_rate_9216``)
+     - 12.5 GB/s
+     - Met, 13.79 GB/s, reads in flight peak 18,432 and mean 13,788 bytes (``make test TESTS=dma_tx_rate_9216``)
+   * - TX DMA frame rate, 1,500-byte frames
+     - As above with 2,000 frames (``dma_tx_rate_1500``)
+     - 12.5 GB/s
+     - Met, 19.25 GB/s, reads in flight mean 19,248 bytes (``make test TESTS=dma_tx_rate_1500``)
+   * - TX DMA frame rate, 256-byte frames
+     - As above with 4,000 frames (``dma_tx_rate_256``)
+     - 12.5 GB/s
+     - Not met, 3.65 GB/s, because 16 contexts hold at most 4 KB of reads (``make test TESTS=dma_tx_rate_256``, marked xfail)
+   * - TX port independence
+     - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
+     - At least 95% of the rate before
+     - Met, 9.12 GB/s before and 9.09 GB/s during (``make test TESTS=dma_tx_holdoff``)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles

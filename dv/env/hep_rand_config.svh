@@ -144,7 +144,7 @@ class hep_rand_buffer;
     page_size dist {PAGE_4K := 6, PAGE_2M := 3, PAGE_1G := 1};
     if (levels < 2) page_size == PAGE_4K;
     if (levels < 3 || !page_1g) page_size != PAGE_1G;
-    if (kind != BUFFER_MAPPED) page_size == PAGE_4K;
+    if (kind == BUFFER_OUT_OF_RANGE) page_size == PAGE_4K;
   }
 
   constraint offset_c {

@@ -260,28 +260,31 @@
             end
           endcase
         end
-        BUFFER_HOLE: begin
-          iova = align_up(slot.next_iova, 4096) + draw.offset;
-          slot.next_iova = align_up(iova + bytes, 4096);
-        end
-        BUFFER_NO_PERMISSION: begin
-          iova = align_up(slot.next_iova, 4096) + draw.offset;
-          void'(env.tables[f].map_buffer(iova, bytes, !rx, rx));
-          slot.next_iova = align_up(iova + bytes, 4096);
-        end
         BUFFER_OUT_OF_RANGE: begin
           iova = (64'h1 << (12 + 9 * levels)) + 64'(pages) * 4096 * $urandom_range(64) + draw.offset;
         end
         default: begin
-          // Own table page, so that only this buffer's walk reads the failing entry
-          bit [63:0] base = align_up(slot.next_iova, 64'h20_0000);
-          bit [63:0] entry;
-          inject_kind_e failure = inject_kind_e'($urandom_range(3));
+          // A large page gets a region of its own. A 4 KB page with a failing
+          // walk gets its own table page too, so that only this buffer's walk
+          // reads the failing entry.
+          longint unsigned span = (draw.page_size == PAGE_1G) ? 64'h4000_0000 : 64'h20_0000;
+          bit [63:0] base = (draw.page_size == PAGE_4K && draw.kind != BUFFER_WALK_ERROR) ?
+                            align_up(slot.next_iova, 4096) : align_up(slot.next_iova, span);
           iova = base + draw.offset;
-          void'(env.tables[f].map_buffer(iova, bytes));
-          entry = env.tables[f].entry_address(iova, 1, 0);
-          env.host.inject(entry, 8, failure);
-          slot.next_iova = base + 64'h20_0000;
+          if (draw.page_size == PAGE_4K) begin
+            if (draw.kind == BUFFER_NO_PERMISSION) void'(env.tables[f].map_buffer(iova, bytes, !rx, rx));
+            else if (draw.kind == BUFFER_WALK_ERROR) void'(env.tables[f].map_buffer(iova, bytes));
+            slot.next_iova = (draw.kind == BUFFER_WALK_ERROR) ? base + span : align_up(iova + bytes, 4096);
+          end else begin
+            if (draw.kind != BUFFER_HOLE)
+              env.tables[f].map(base, env.host.alloc(span, span), draw.page_size,
+                                draw.kind != BUFFER_NO_PERMISSION || !rx,
+                                draw.kind != BUFFER_NO_PERMISSION || rx);
+            slot.next_iova = base + span;
+          end
+          if (draw.kind == BUFFER_WALK_ERROR)
+            env.host.inject(env.tables[f].entry_address(iova, int'(draw.page_size) + 1, 0), 8,
+                            inject_kind_e'($urandom_range(3)));
         end
       endcase
       coverage.sample_buffer(draw.page_size, draw.kind);
@@ -854,12 +857,29 @@
           if (!env.board.ring_complete(q, rings[t]))
             foreach (rings[t].used[index])
               if (!env.board.written_back(env.model.qmap_func[q], rings[t], index))
-                $display("  %s pair %0d descriptor %0d not written back: %s", t ? "TX" : "RX", q,
-                         index, rings[t].used[index].describe());
+                random_report_stuck(q, t, index, rings[t].used[index]);
       end
       $display("  host reads pending %0d, tags in use by the monitor %0d", env.responder.pending.size(),
                env.rc.waiting.size());
     endtask
+
+    // A descriptor without writeback, with the last host reads of its slot and buffer
+    function void random_report_stuck(int q, bit tx, int index, hep_outcome outcome);
+      int f = env.model.qmap_func[q];
+      hep_ring_model ring = tx ? env.model.tx_ring[q] : env.model.rx_ring[q];
+      bit [63:0] slot = env.board.ring_slot_phys(f, ring, index);
+      longint slot_read = -1;
+      longint data_read = -1;
+      foreach (env.monitor.read_log[r]) begin
+        hep_tlp read = env.monitor.read_log[r];
+        bit [63:0] start = read.first_byte();
+        if (slot >= start && slot < start + read.request_bytes()) slot_read = read.cycle;
+        foreach (outcome.phys[p])
+          if ((start >> 12) == (outcome.phys[p] >> 12)) data_read = read.cycle;
+      end
+      $display("  %s pair %0d descriptor %0d not written back, slot read at cycle %0d, data read at cycle %0d: %s",
+               tx ? "TX" : "RX", q, index, slot_read, data_read, outcome.describe());
+    endfunction
 
     // Compared outcomes and records leave the model, and the fault queue is read
     task random_retire();
@@ -879,6 +899,10 @@
             env.model.outcomes[i].kind inside {OUT_FORWARD, OUT_DELIVER, OUT_DROP}) begin
           coverage.sample_outcome(env.model.outcomes[i]);
           coverage.sample_outcome_port(env.model.outcomes[i]);
+          if (env.model.outcomes[i].kind == OUT_DELIVER)
+            coverage.sample_page(env.model.translate(env.model.outcomes[i].func,
+                                                     env.model.outcomes[i].buffer,
+                                                     ACCESS_WRITE).page_size);
         end
     endfunction
 
