@@ -89,8 +89,8 @@ wall-clock times on eight cores shared with other jobs, at a load average near
    * - ``cpl_tracker_tags``
      - ``abc pdr``
      - full
-     - proved
-     - 391 s
+     - time-out
+     - 600 s
      - Two tags per client, four TX line pairs, two functions, 3-bit timer,
        one-beat completions with any header, quiesce of functions 0 and 1,
        no PF reset
@@ -266,11 +266,16 @@ quarantines of every length are covered. The watched tag is a free constant.
 In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
 
-The proof time depends strongly on the load of the machine. The 391 s of the
-table were taken with a load average near 100 on eight cores. An earlier run
-of ``make formal-cpl_tracker_tags`` under the same load reached the 600 s
-limit and failed, and runs outside the make target took 299 s with a 2-bit
-timer and 568 s with a 4-bit timer.
+Every property is proved, but the proof time depends strongly on the load of
+the machine, and at a load average of 60 to 100 on eight cores it lies close
+to the limit of 600 s. Alone, ``make formal-cpl_tracker_tags`` proved it once
+in 391 s and reached the limit once. In the last ``make formal``, run two
+proofs at a time beside ``acl_commit``, it reached the limit, so that target
+fails on it. After the last change to the unit (the tag release at a PF
+reset), the proof run outside the make target passed in 649 s with the
+3-bit timer of the harness and in 826 s with a 2-bit timer. Runs outside the
+make target before that change took 299 s with a 2-bit timer, 385 s with a
+3-bit timer and 568 s with a 4-bit timer.
 
 ACL commit
 ----------
