@@ -289,11 +289,11 @@ counts as met only when the test that measures it passes.
    * - TX DMA frame rate, 256-byte frames
      - As above with 4,000 frames (``dma_tx_rate_256``)
      - 12.5 GB/s
-     - Not met, 3.65 GB/s, because 16 contexts hold at most 4 KB of reads (``make test TESTS=dma_tx_rate_256``, marked xfail)
+     - Not met, 3.66 GB/s, because 16 contexts hold at most 4 KB of reads (``make test TESTS=dma_tx_rate_256``, marked xfail)
    * - TX port independence
      - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
      - At least 95% of the rate before
-     - Met, 9.12 GB/s before and 9.09 GB/s during (``make test TESTS=dma_tx_holdoff``)
+     - Met, 9.07 GB/s before and 9.22 GB/s during (``make test TESTS=dma_tx_holdoff``)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles
