@@ -63,27 +63,27 @@ wall-clock times on eight cores shared with other jobs, at a load average near
      - ``abc pdr``
      - full
      - proved
-     - 6 s
+     - 14 s
      - ``WIDTH`` 4, ``DEPTH`` 3, flop storage, reset at any cycle
    * - ``fifo_ram``
      - ``abc pdr``
      - full
      - proved
-     - 21 s
+     - 115 s
      - ``WIDTH`` 4, ``DEPTH`` 5, RAM storage with output buffer, reset at
        any cycle
    * - ``stats_reset``
      - ``abc bmc3``
      - bounded, 16
      - no failure
-     - 121 s
+     - 134 s
      - Start in reset, two rows of two-bit counters, events of two functions
        and two counters, no PF reset
    * - ``stats_idle``
      - ``abc bmc3``
      - bounded, 8
      - no failure
-     - 46 s
+     - 64 s
      - Idle start with any values in two rows of eight-bit counters, events
        as ``stats_reset``
    * - ``cpl_tracker_tags``
@@ -97,9 +97,13 @@ wall-clock times on eight cores shared with other jobs, at a load average near
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
-     - no failure
-     - 178 s
+     - not decided
+     - over 600 s
      - All 256 rules, any key, any register traffic, PF reset at any cycle
+
+``acl_commit`` passed at depth 9 in 178 s in an earlier run. In the last two
+runs of ``make formal`` the job got about a tenth of a core, its model
+preparation in Yosys had not ended at the 600 s limit, and it counts as failed.
 
 Properties
 ==========
