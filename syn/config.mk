@@ -90,6 +90,12 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export NUM_CORES        ?= $(shell nproc)
 
+# Units have thousands of ports on a small die, so pins take every track
+# rather than every second one
+ifneq ($(HEP_UNIT),)
+export PLACE_PINS_ARGS ?= -min_distance 1 -min_distance_in_tracks
+endif
+
 # A unit's reset is timed from clock tree synthesis on, once the flow has
 # buffered it. Before that its fan-out of thousands of flops would swamp
 # repair with a net that is not yet built.
