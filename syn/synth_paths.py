@@ -14,7 +14,7 @@ PATHS_PER_UNIT = 3
 ESTIMATE_LINES = {
     "module": re.compile(r"Module (\S+): period ([\d.]+)"),
     "figures": re.compile(r"Figures \(ps, fF\): "),
-    "note": re.compile(r"Times count from the edge"),
+    "note": re.compile(r"(Times count from the edge|Cells have no names here)"),
     "path": re.compile(r"Path from (\S+) to (\S+): starts at [-\d.]+, arrives at [-\d.]+, "
                        r"is needed at [-\d.]+, slack (-?[\d.]+)$"),
     "columns": re.compile(r"\s+arrival\s+load\s+slew\s+pins\s+cell$"),
@@ -50,7 +50,7 @@ def read_estimate(path):
         kinds[kind] += 1
         if kind == "path":
             paths.append((float(match[3]), match[1], match[2]))
-    for kind in ("module", "figures", "path", "operators"):
+    for kind in ("module", "figures", "path"):
         if not kinds[kind]:
             fail(f"{path}: no '{kind}' section")
     return paths
