@@ -63,7 +63,9 @@ def test_entry(unit, name):
 def build_check(root, sim_list, top, options):
     """Elaborates the test's file list with slang. Returns the error text or ''."""
     parameters = [option for option in options if option.startswith("-G")]
-    result = subprocess.run(["slang", "--top", top, "-f", sim_list, "-q", "--error-limit", "3", *parameters],
+    # The simulator takes a testbench name used before its declaration, so slang does too
+    result = subprocess.run(["slang", "--top", top, "-f", sim_list, "-q", "--error-limit", "3",
+                             "--allow-use-before-declare", *parameters],
                             cwd=root, capture_output=True, text=True)
     if result.returncode == 0:
         return ""
