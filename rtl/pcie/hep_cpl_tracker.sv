@@ -198,6 +198,7 @@ module hep_cpl_tracker
   ) u_intake (
     .clk                (clk),
     .rst_n              (rst_n),
+    .flush_i            (pf_reset),
     .tlprx_cpl_valid    (tlprx_cpl_valid),
     .tlprx_cpl_beat     (tlprx_cpl_beat),
     .tlprx_cpl_hdr      (tlprx_cpl_hdr),
@@ -265,6 +266,9 @@ module hep_cpl_tracker
   // out once its age reaches CPL_TIMEOUT. A timed-out tag is stamped again
   // and stays out of the pool until one more CPL_TIMEOUT has passed, so a
   // late completion finds it not expecting and is dropped as unexpected.
+  // The sweep never waits for the finish slot. A timeout takes it, and a
+  // completion's finish in the same cycle is deferred to the retire scan.
+  // A PF reset drops a check in flight, because its age predates the reset.
 
   logic [INDEX_W-1:0] sweep_q;
   logic [INDEX_W-1:0] sweep_tag_q;
@@ -279,9 +283,11 @@ module hep_cpl_tracker
     if (!rst_n) begin
       sweep_q       <= '0;
       sweep_check_q <= 1'b0;
+    end else if (pf_reset) begin
+      sweep_check_q <= 1'b0;
     end else begin
       sweep_check_q <= 1'b0;
-      if (!(done_ready || sweep_check_q)) begin
+      if (!sweep_check_q) begin
         sweep_q <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
         sweep_check_q <= (tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
                        || quarantine_q[sweep_q];
@@ -298,7 +304,7 @@ module hep_cpl_tracker
   assign sweep_aged = sweep_check_q && sweep_age_q >= timeout_q;
   assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
                         && tag_q[sweep_tag_q].expecting && !(sop && hdr_index == sweep_tag_q);
-  assign sweep_take = sweep_expired && !done_ready;
+  assign sweep_take = sweep_expired;
   assign quarantine_end = sweep_aged && quarantine_q[sweep_tag_q];
 
   // ===========================================================================
@@ -309,23 +315,39 @@ module hep_cpl_tracker
   // completion or timeout. TX and walk reads still report, and their clients
   // release them as usual.
 
+  // Finish slot order: timeout, deferred finish, completion. A deferred
+  // finish is sent when the retire scan reaches its tag, with the status kept
+  // in the tag state. It waits one scan, and one more for each timeout that
+  // takes the slot in the cycle the scan reaches it.
+
   logic                       finish_now;
   read_status_e               finish_status;
   logic         [INDEX_W-1:0] finish_index;
   logic                       finish_orphan;
+  logic                       deferred_take;
+  logic                       done_deferred;
+  logic         [INDEX_W-1:0] done_ready_index;
+
+  assign done_ready_index = tag_index(done_ready_tag);
+  assign deferred_take    = tag_q[retire_tag].deferred && !sweep_take;
+  assign done_deferred    = done_ready && (sweep_take || deferred_take);
 
   always_comb begin
     finish_now    = 1'b0;
     finish_tag    = '0;
     finish_status = RD_OK;
-    if (done_ready) begin
-      finish_now    = 1'b1;
-      finish_tag    = done_ready_tag;
-      finish_status = done_ready_status;
-    end else if (sweep_take) begin
+    if (sweep_take) begin
       finish_now    = 1'b1;
       finish_tag    = TAG_W'(sweep_tag_q);
       finish_status = RD_TIMEOUT;
+    end else if (deferred_take) begin
+      finish_now    = 1'b1;
+      finish_tag    = TAG_W'(retire_tag);
+      finish_status = tag_q[retire_tag].status;
+    end else if (done_ready) begin
+      finish_now    = 1'b1;
+      finish_tag    = done_ready_tag;
+      finish_status = done_ready_status;
     end
   end
 
@@ -426,6 +448,8 @@ module hep_cpl_tracker
           tag_q[t].expecting <= 1'b0;
           tag_q[t].released  <= 1'b1;
           tag_q[t].committed <= 1'b0;
+          tag_q[t].finishing <= 1'b0;
+          tag_q[t].deferred  <= 1'b0;
           tag_free_q[t]      <= 1'b0;
           if (tag_q[t].expecting) begin
             quarantine_q[t] <= 1'b1;
@@ -503,9 +527,15 @@ module hep_cpl_tracker
         end
       end
 
+      // Finish displaced by a timeout or a deferred finish
+      if (done_deferred) begin
+        tag_q[done_ready_index].deferred <= 1'b1;
+      end
+
       // Done sent, or orphaned by a quiesce of the function
       if (finish_now) begin
         tag_q[finish_index].finishing <= 1'b0;
+        tag_q[finish_index].deferred  <= 1'b0;
         if (finish_orphan) begin
           tag_q[finish_index].orphan <= 1'b1;
         end else begin

@@ -7,7 +7,9 @@ module hep_cpl_tracker_checker
 #(
   parameter int TAGS     = NUM_TAGS,
   parameter int TX_LINES = CPL_TX_LINES,
-  parameter int TX_PAIRS = 208
+  parameter int TX_PAIRS = 208,
+  parameter int FUNCS    = NUM_FUNC,
+  parameter int COUNT_W  = 8
 ) (
   input logic                            clk,
   input logic                            rst_n,
@@ -16,7 +18,10 @@ module hep_cpl_tracker_checker
   input tag_alloc_req_t                  alloc           [NUM_CPL_CLIENTS],
   input logic                            alloc_ready     [NUM_CPL_CLIENTS],
   input logic           [     TAG_W-1:0] alloc_tag       [NUM_CPL_CLIENTS],
+  input logic                            pf_reset,
   input logic                            finish_now,
+  input logic           [    FUNC_W-1:0] finish_func,
+  input logic           [   COUNT_W-1:0] outstanding     [          FUNCS],
   input logic                            finish_done_sent,
   input logic                            finish_expecting,
   input logic                            sweep_take,
@@ -48,6 +53,17 @@ module hep_cpl_tracker_checker
   assert_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish_now && !sweep_take |-> !finish_expecting);
+
+  // Outstanding reads of a function never wrap, so a function reset that
+  // waits for none cannot hang
+  assert_outstanding_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_now && !pf_reset |-> outstanding[finish_func] != '0);
+
+  for (genvar f = 0; f < FUNCS; f++) begin : g_func
+    assert_outstanding_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) outstanding[f] <= COUNT_W'(TAGS));
+  end
 
   // The TX share is never overcommitted
   assert_tx_budget :
@@ -96,7 +112,9 @@ endmodule
 bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .TAGS    (TAGS),
   .TX_LINES(TX_LINES),
-  .TX_PAIRS(TX_PAIRS)
+  .TX_PAIRS(TX_PAIRS),
+  .FUNCS   (FUNCS),
+  .COUNT_W (COUNT_W)
 ) u_checker (
   .clk             (clk),
   .rst_n           (rst_n),
@@ -105,7 +123,10 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .alloc           (client_cpl_alloc),
   .alloc_ready     (cpl_client_alloc_ready),
   .alloc_tag       (cpl_client_alloc_tag),
+  .pf_reset        (pf_reset),
   .finish_now      (finish_now),
+  .finish_func     (finish_func),
+  .outstanding     (outstanding_q),
   .finish_done_sent(tag_q[finish_index].done_sent),
   .finish_expecting(tag_q[finish_index].expecting),
   .sweep_take      (sweep_take),

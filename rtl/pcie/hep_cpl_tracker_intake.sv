@@ -11,6 +11,7 @@ module hep_cpl_tracker_intake
 ) (
   input  logic                             clk,
   input  logic                             rst_n,
+  input  logic                             flush_i,
   input  logic                             tlprx_cpl_valid,
   input  tlp_beat_t                        tlprx_cpl_beat,
   input  cpl_hdr_t                         tlprx_cpl_hdr,
@@ -164,12 +165,16 @@ module hep_cpl_tracker_intake
   assign sop_finish_error = sop_o && hdr_tag_ok_o && (error_status_o || malformed_o);
   assign data_status = (in_hdr_q.poisoned || hdr_state_i.status == RD_POISON) ? RD_POISON : RD_OK;
 
-  // A read that completes with data is noted at its sop and fires at its eop
+  // A read that completes with data is noted at its sop and fires at its eop.
+  // A flush (PF reset) drops every finish in flight, because the reads they
+  // belong to have ended at the reset.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_finish_q <= 1'b0;
       pending_tag_q    <= '0;
       pending_status_q <= RD_OK;
+    end else if (flush_i) begin
+      pending_finish_q <= 1'b0;
     end else if (sop_o) begin
       pending_finish_q <= sop_finish_data;
       pending_tag_q    <= in_hdr_q.tag;
@@ -179,6 +184,8 @@ module hep_cpl_tracker_intake
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      delay_valid_q <= '0;
+    end else if (flush_i) begin
       delay_valid_q <= '0;
     end else begin
       delay_valid_q <= {

@@ -17,6 +17,7 @@ package hep_cpl_tracker_pkg;
     logic                    orphan;
     logic                    released;
     logic                    finishing;
+    logic                    deferred;
     logic                    committed;
     cpl_client_e             client;
     logic [FUNC_W-1:0]       func;

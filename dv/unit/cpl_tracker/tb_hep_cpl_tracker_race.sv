@@ -1,0 +1,472 @@
+// =============================================================================
+// tb_hep_cpl_tracker_race.sv : PF reset and timeout sweep races
+// =============================================================================
+
+module tb_hep_cpl_tracker_race;
+  import hep_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset, design
+  // ===========================================================================
+
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int SWEEP_BOUND = 2 * NUM_TAGS + 8;
+  localparam int STEP3_BOUND = 16;
+  localparam int RACE_OFFSETS = 8;
+  localparam int VF_FUNC = 1;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n;
+  logic                          cpl_valid;
+  tlp_beat_t                     cpl_beat;
+  cpl_hdr_t                      cpl_hdr;
+  logic                          err_valid;
+  err_event_t                    err;
+  logic           [NUM_FUNC-1:0] outstanding;
+  func_ctrl_t                    cfg_func_ctrl;
+  logic           [NUM_FUNC-1:0] quiesce_ack;
+  logic           [NUM_FUNC-1:0] reset_ack;
+  logic                          alloc_valid   [NUM_CPL_CLIENTS];
+  tag_alloc_req_t                alloc         [NUM_CPL_CLIENTS];
+  logic                          alloc_ready   [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] alloc_tag     [NUM_CPL_CLIENTS];
+  logic                          done_valid    [NUM_CPL_CLIENTS];
+  read_done_t                    done          [NUM_CPL_CLIENTS];
+  logic                          rd_valid      [NUM_CPL_CLIENTS];
+  cpl_rd_req_t                   rd            [NUM_CPL_CLIENTS];
+  logic                          rd_data_valid [NUM_CPL_CLIENTS];
+  logic           [  DATA_W-1:0] rd_data       [NUM_CPL_CLIENTS];
+  logic                          release_valid [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] release_tag   [NUM_CPL_CLIENTS];
+  logic                          reserve_valid;
+  logic           [CPL_LINE_W:0] reserve_lines;
+  logic                          reserve_ready;
+  reg_req_t                      reg_req;
+  logic                          reg_req_valid;
+  logic                          reg_rsp_valid;
+  reg_rsp_t                      reg_rsp;
+
+  always #2 clk = ~clk;
+
+  hep_cpl_tracker dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .tlprx_cpl_valid          (cpl_valid),
+    .tlprx_cpl_beat           (cpl_beat),
+    .tlprx_cpl_hdr            (cpl_hdr),
+    .cpl_cfg_err_valid        (err_valid),
+    .cpl_cfg_err              (err),
+    .cpl_cfg_outstanding      (outstanding),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .cpl_cfg_quiesce_ack      (quiesce_ack),
+    .cpl_cfg_reset_ack        (reset_ack),
+    .client_cpl_alloc_valid   (alloc_valid),
+    .client_cpl_alloc         (alloc),
+    .cpl_client_alloc_ready   (alloc_ready),
+    .cpl_client_alloc_tag     (alloc_tag),
+    .cpl_client_done_valid    (done_valid),
+    .cpl_client_done          (done),
+    .client_cpl_rd_valid      (rd_valid),
+    .client_cpl_rd            (rd),
+    .cpl_client_rd_data_valid (rd_data_valid),
+    .cpl_client_rd_data       (rd_data),
+    .client_cpl_release_valid (release_valid),
+    .client_cpl_release_tag   (release_tag),
+    .dmatx_cpl_reserve_valid  (reserve_valid),
+    .dmatx_cpl_reserve_lines  (reserve_lines),
+    .cpl_dmatx_reserve_ready  (reserve_ready),
+    .dmatx_cpl_unreserve_valid(1'b0),
+    .dmatx_cpl_unreserve_lines('0),
+    .mmio_reg_req             (reg_req),
+    .mmio_reg_req_valid       (reg_req_valid),
+    .reg_mmio_rsp_valid       (reg_rsp_valid),
+    .reg_mmio_rsp             (reg_rsp)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int     errors;
+  int     checks;
+  longint cycle;
+  int     timeout_cycles;
+  bit     stream_on;
+  bit     stream_clients;
+  int     stream_reads;
+  int     stream_done;
+  longint stream_cycles;
+  longint stream_done_cycles;
+
+  // Tag state seen by the clients: granted, and granted before the last PF reset
+  bit     held               [NUM_TAGS];
+  bit     stale              [NUM_TAGS];
+  longint granted_at         [NUM_TAGS];
+  bit     silent             [NUM_TAGS];
+
+  int     silent_tag;
+  longint silent_done_at;
+  int     stale_done;
+
+  always @(posedge clk) cycle++;
+
+  // ===========================================================================
+  // Completions: one beat each, queued by tag, one sent a cycle
+  // ===========================================================================
+
+  int cpl_queue[$];
+
+  function automatic cpl_hdr_t read_header(int tag);
+    cpl_hdr_t h;
+    h            = '0;
+    h.tag        = TAG_W'(tag);
+    h.status     = CPL_SC;
+    h.byte_count = 12'd8;
+    h.lower_addr = 7'h08;
+    h.length_dw  = 10'd2;
+    return h;
+  endfunction
+
+  initial begin
+    cpl_valid = 1'b0;
+    cpl_beat  = '0;
+    cpl_hdr   = '0;
+    forever begin
+      @(posedge clk);
+      #1;
+      cpl_valid = 1'b0;
+      if (cpl_queue.size() != 0) begin
+        int tag;
+        tag                 = cpl_queue.pop_front();
+        cpl_valid           = 1'b1;
+        cpl_beat            = '0;
+        cpl_beat.sop        = 1'b1;
+        cpl_beat.eop        = 1'b1;
+        cpl_beat.eop_dw     = 4'd4;
+        cpl_beat.data[95:0] = {$urandom(), $urandom(), $urandom()};
+        cpl_hdr             = read_header(tag);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Clients
+  // ===========================================================================
+
+  task automatic grant(int client, int func, int lines, output int tag);
+    if (client == CPL_CLIENT_DMA_TX) begin
+      @(posedge clk);
+      #1;
+      reserve_valid = 1'b1;
+      reserve_lines = (CPL_LINE_W + 1)'(lines);
+      @(posedge clk);
+      while (!reserve_ready) @(posedge clk);
+      #1;
+      reserve_valid = 1'b0;
+    end
+    @(posedge clk);
+    #1;
+    alloc_valid[client]    = 1'b1;
+    alloc[client].func     = FUNC_W'(func);
+    alloc[client].lines    = READ_LINES_W'(lines);
+    alloc[client].reserved = client == CPL_CLIENT_DMA_TX;
+    @(posedge clk);
+    while (!alloc_ready[client]) @(posedge clk);
+    tag = int'(alloc_tag[client]);
+    #1;
+    alloc_valid[client] = 1'b0;
+    checks++;
+    if (held[tag]) begin
+      $error("tag %0d granted while still in use", tag);
+      errors++;
+    end
+    held[tag]       = 1'b1;
+    stale[tag]      = 1'b0;
+    granted_at[tag] = cycle;
+  endtask
+
+  // Done monitor: a done event of a read granted before a PF reset is an
+  // error, any other is released at once
+  for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_done
+    always @(posedge clk) begin
+      if (rst_n) begin
+        #1;
+        release_valid[c] = 1'b0;
+        if (done_valid[c]) begin
+          int tag;
+          tag = int'(done[c].tag);
+          checks++;
+          if (stale[tag]) begin
+            $error("done event for tag %0d, a read from before the PF reset", tag);
+            errors++;
+            stale_done++;
+          end else if (!held[tag]) begin
+            $error("done event for tag %0d that client %0d did not hold", tag, c);
+            errors++;
+          end else begin
+            if (silent[tag]) begin
+              silent_done_at = cycle;
+              if (done[c].status != RD_TIMEOUT) begin
+                $error("tag %0d: status %s, expected a timeout", tag, done[c].status.name());
+                errors++;
+              end
+            end else if (done[c].status != RD_OK) begin
+              $error("tag %0d: status %s, expected OK", tag, done[c].status.name());
+              errors++;
+            end
+            if (stream_on) stream_done_cycles++;
+            stream_done++;
+            held[tag]        = 1'b0;
+            silent[tag]      = 1'b0;
+            release_valid[c] = 1'b1;
+            release_tag[c]   = TAG_W'(tag);
+          end
+        end
+      end
+    end
+  end
+
+  // Stream clients: a request every cycle while streaming, held until its
+  // grant, and every read answered at once. TX reads draw on reservations
+  // of one line made ahead.
+  int tx_credit;
+  int client_reads[NUM_CPL_CLIENTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (reserve_valid && reserve_ready) tx_credit += 1;
+      #1;
+      reserve_valid = (reserve_valid && !reserve_ready) || (stream_on && tx_credit < 200);
+      reserve_lines = (CPL_LINE_W + 1)'(1);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_stream
+    always @(posedge clk) begin
+      if (rst_n && stream_clients) begin
+        bit granted;
+        granted = alloc_valid[c] && alloc_ready[c];
+        if (granted) begin
+          int tag;
+          tag = int'(alloc_tag[c]);
+          checks++;
+          if (held[tag]) begin
+            $error("tag %0d granted while still in use", tag);
+            errors++;
+          end
+          held[tag]       = 1'b1;
+          stale[tag]      = 1'b0;
+          granted_at[tag] = cycle;
+          if (c == CPL_CLIENT_DMA_TX) tx_credit -= 1;
+          cpl_queue.push_back(tag);
+          stream_reads++;
+          client_reads[c]++;
+        end
+        #1;
+        alloc_valid[c]    = (alloc_valid[c] && !granted)
+                          || (stream_on && (c != CPL_CLIENT_DMA_TX || tx_credit >= 1));
+        alloc[c].func = '0;
+        alloc[c].lines = READ_LINES_W'(1);
+        alloc[c].reserved = c == CPL_CLIENT_DMA_TX;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Registers and function control
+  // ===========================================================================
+
+  task automatic write_timeout(int cycles);
+    @(posedge clk);
+    #1;
+    reg_req             = '0;
+    reg_req.write       = 1'b1;
+    reg_req.offset      = PF_CPL_BASE;
+    reg_req.byte_enable = '1;
+    reg_req.wdata       = 64'(cycles);
+    reg_req_valid       = 1'b1;
+    @(posedge clk);
+    #1;
+    reg_req_valid = 1'b0;
+  endtask
+
+  task automatic pf_reset_pulse();
+    @(posedge clk);
+    #1;
+    cfg_func_ctrl.reset_req[PF_FUNC] = 1'b1;
+    @(posedge clk);
+    #1;
+    cfg_func_ctrl.reset_req[PF_FUNC] = 1'b0;
+
+    // Done events are held off while the reset is asserted, and any after it
+    // belongs to a read the reset has ended
+    foreach (held[t]) begin
+      if (held[t]) begin
+        stale[t] = 1'b1;
+        held[t]  = 1'b0;
+      end
+    end
+  endtask
+
+  // Step 3 of a function reset: no read of the function may stay outstanding
+  task automatic function_reset(int func, int bound);
+    int waited;
+    @(posedge clk);
+    #1;
+    cfg_func_ctrl.reset_req[func] = 1'b1;
+    waited                        = 0;
+    while (outstanding[func] && waited < bound) begin
+      @(posedge clk);
+      #1;
+      waited++;
+    end
+    checks++;
+    if (outstanding[func]) begin
+      $error("function %0d reset: reads still outstanding %0d cycles into step 3 (count %0d)",
+             func, bound, dut.outstanding_q[func]);
+      errors++;
+    end
+    cfg_func_ctrl.reset_req[func] = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // PF reset with done events in flight
+  // ===========================================================================
+  // A read of a VF finishes by its completion while a PF reset is asserted at
+  // each cycle around its finish. Nothing of the VF is in flight after the
+  // reset, so step 3 of the next reset of the VF must end at once.
+
+  task automatic pf_reset_race();
+    for (int offset = 0; offset < RACE_OFFSETS; offset++) begin
+      int tag;
+      grant(CPL_CLIENT_XLATE, VF_FUNC, 1, tag);
+      repeat (2) @(posedge clk);
+      cpl_queue.push_back(tag);
+      repeat (offset) @(posedge clk);
+      pf_reset_pulse();
+      repeat (12) @(posedge clk);
+      function_reset(VF_FUNC, STEP3_BOUND);
+      repeat (4) @(posedge clk);
+    end
+    checks++;
+    if (stale_done != 0) begin
+      $error("%0d done events of reads from before a PF reset", stale_done);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Timeout under a continuous completion stream
+  // ===========================================================================
+  // One descriptor read gets no completion while every other read is answered
+  // at once. Tag reuse waits for the retire scan, so the stream finishes a
+  // read in about two cycles of three, which is as much as the tag pool
+  // sustains. The timeout must still be reported within SWEEP_BOUND cycles of
+  // CPL_TIMEOUT. At a CPL_TIMEOUT of 3,100 a sweep that waits for a free slot
+  // reaches the tag too late.
+
+  task automatic sweep_starve();
+    longint deadline;
+    longint started;
+    int     tag;
+    write_timeout(timeout_cycles);
+    grant(CPL_CLIENT_QMGR, 0, 1, tag);
+    silent[tag]    = 1'b1;
+    silent_tag     = tag;
+    silent_done_at = 0;
+    deadline       = granted_at[tag] + timeout_cycles + SWEEP_BOUND;
+    stream_clients = 1'b1;
+    stream_on      = 1'b1;
+    started        = cycle;
+    while (silent_done_at == 0 && cycle < deadline + 2000) @(posedge clk);
+    stream_cycles = cycle - started;
+    stream_on     = 1'b0;
+    repeat (8) @(posedge clk);
+    checks++;
+    if (silent_done_at == 0) begin
+      $error("tag %0d: no timeout within %0d cycles of CPL_TIMEOUT", silent_tag,
+             SWEEP_BOUND + 2000);
+      errors++;
+    end else if (silent_done_at > deadline) begin
+      $error("tag %0d: timeout reported %0d cycles after CPL_TIMEOUT, bound %0d", silent_tag,
+             silent_done_at - granted_at[silent_tag] - timeout_cycles, SWEEP_BOUND);
+      errors++;
+    end
+    $display(
+      "sweep_starve: %0d reads (%0d, %0d, %0d by client) in %0d cycles, done events in %0d%% of them",
+      stream_reads, client_reads[0], client_reads[1], client_reads[2], stream_cycles,
+      100 * stream_done_cycles / stream_cycles);
+    checks++;
+    if (100 * stream_done_cycles < 60 * stream_cycles) begin
+      $error("completion stream too thin to load the finish slot");
+      errors++;
+    end
+
+    // Every streamed read reports
+    while (cpl_queue.size() != 0) @(posedge clk);
+    repeat (4 * NUM_TAGS) @(posedge clk);
+    checks++;
+    if (stream_done != stream_reads + 1 || outstanding != '0) begin
+      $error("%0d of %0d reads reported, outstanding %0h", stream_done, stream_reads + 1,
+             outstanding);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    errors             = 0;
+    checks             = 0;
+    stale_done         = 0;
+    stream_on          = 1'b0;
+    stream_clients     = 1'b0;
+    tx_credit          = 0;
+    client_reads       = '{default: 0};
+    stream_reads       = 0;
+    stream_done        = 0;
+    stream_done_cycles = 0;
+    timeout_cycles     = 400;
+    void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
+    foreach (held[t]) begin
+      held[t]   = 1'b0;
+      stale[t]  = 1'b0;
+      silent[t] = 1'b0;
+    end
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      alloc_valid[c]   = 1'b0;
+      alloc[c]         = '0;
+      rd_valid[c]      = 1'b0;
+      rd[c]            = '0;
+      release_valid[c] = 1'b0;
+      release_tag[c]   = '0;
+    end
+    cfg_func_ctrl = '0;
+    reserve_valid = 1'b0;
+    reserve_lines = '0;
+    reg_req       = '0;
+    reg_req_valid = 1'b0;
+    rst_n         = 1'b0;
+    repeat (4) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    repeat (300) @(posedge clk);
+
+    if ($test$plusargs("PF_RESET_RACE")) pf_reset_race();
+    if ($test$plusargs("SWEEP_STARVE")) sweep_starve();
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $error("watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
