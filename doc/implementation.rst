@@ -72,6 +72,7 @@ Unit           Synthesis  Layout   Nets routed    DRC  WC setup  WC hold  BC set
 =============  =========  =======  =============  ===  ========  =======  ========  =======  ======
 hep_parser     13,615     17,642   18,293/18,293  0    293.6     34.5     846.0     23.9     pass
 hep_cfg_space  12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx     23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
 hep_tlp_tx     30,628     43,060   48,739/48,739  0    -234.9    58.9     110.6     27.0     fail
 hep_stats      12,569     stopped  stopped        926  n/a       n/a      n/a       n/a      fail
 =============  =========  =======  =============  ===  ========  =======  ========  =======  ======
