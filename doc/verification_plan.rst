@@ -436,25 +436,25 @@ only when its test passes.
      - Not met. 1,727 of 4,000 frames dropped under RX overflow, 25.7 Mpps delivered. The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test cannot show the shortfall.
    * - FLR quiesce under full load
      - ``vf_flr_load``
-     - Met. Reset over 391 cycles after the last timeout.
+     - Met. Reset over 311 cycles after the last timeout.
    * - Other VFs within 1% during an FLR
      - ``vf_flr_load``
      - Met. 608 frames and 540,339 bytes with and without the FLR (100.00%).
    * - 100 VF FLRs in a row
      - ``vf_flr_repeat``
-     - Met. Worst 352 cycles after step 3, mean 323.
+     - Met. Worst 343 cycles after step 3, mean 321.
    * - Two PF FLRs in a row
      - ``pf_flr_repeat``, ``pf_flr_held_walk``
-     - Met. 282 and 218 cycles after step 3, and 338 and 218 with walk and descriptor reads held.
+     - Met. 210 and 216 cycles after step 3, and 338 and 218 with walk and descriptor reads held.
    * - Host TX at 12.5 GB/s
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Not met. 1.66, 8.05 and 0.92 GB/s. Read bytes in flight at the host, peak and mean: 7,192 and 1,892, 12,160 and 8,787, 2,160 and 1,056.
+     - Met for 1,500-byte frames, 13.58 GB/s. Not met for 9,216 and 256-byte frames, 5.70 and 2.75 GB/s. Read bytes in flight at the host, peak and mean: 18,496 and 7,176 for 9,216 bytes, 21,160 and 15,504 for 1,500 bytes, 4,416 and 3,105 for 256 bytes.
    * - TX admission per port
      - ``tx_port_holdoff``
-     - Not met. Port 1 sent 0.13 GB/s while port 0 was held, against 5.74 GB/s before.
+     - Not met. Port 1 sent 0.40 GB/s while port 0 was held, against 6.14 GB/s before. The specification (section TX frames) leaves each port at least half of the shared TX resources while the other is held.
    * - Every TX ring makes progress
      - ``tx_ring_mix``
-     - Not met. Two 10,000-cycle ring windows without a frame, 14 to 16 jumbo and 40 to 54 small frames per ring in 70,000 cycles.
+     - Met. Every ring sent in every window, 36 to 40 jumbo and 62 to 77 small frames per ring in 70,000 cycles.
    * - No idle beat inside a MAC TX frame
      - ``mac_tx_no_gap``
      - Met. No idle cycle in 2,987 forwarded frames at line rate with 3,013 frames delivered.
@@ -494,13 +494,13 @@ What is drawn is listed below.
    * - MAC
      - Frames at up to line rate with a random gap after each, ``tready`` 40 to 100% per port
    * - VF
-     - 1 to 3 table levels, its port and TX port, 1 to 3 VLANs and untagged frames for the first VF of a port, 1 or 2 RX rings of 16 to 64 descriptors, a TX ring of 8 to 32, buffers of 2,048, 4,096 or 9,216 bytes, interrupt enable, default action
+     - 1 to 3 table levels, its port and TX port, 1 to 3 VLANs and untagged frames for the first VF of a port, 1 or 2 RX rings of 8 to 32 descriptors, a TX ring of 8 or 16, buffers of 2,048, 4,096 or 9,216 bytes, interrupt enable, default action
    * - Buffer
      - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present entry, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed. The failing read is that of the leaf entry, at the level of the page size. Out-of-range buffers are drawn with 4 KB pages only, so the two cross bins of out of range with 2 MB and 1 GB stay empty.
    * - Frame
      - 60 to 9,216 bytes, 0 to 2 tags of 8100h or 88A8h, IPv4 with 0 to 10 option words, IPv6 with 0 to 3 extension headers, fragments, TCP, UDP, ICMP and another protocol, EtherType 0806h, bad IPv4 version or IHL, IP length beyond the frame, transport header cut at the minimum length, end-of-frame error and oversize, about half with a flow key of their VF
    * - TX descriptor
-     - 60 to 9,216 bytes, bad lengths of 0 and above 9,728, and a data read that is poisoned, UR, CA or never completed
+     - 3 to 8 a VF an epoch, 60 to 9,216 bytes, bad lengths of 0 and above 9,728, and a data read that is poisoned, UR, CA or never completed
    * - Flow command
      - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and commands for a function that does not exist
    * - Side request
