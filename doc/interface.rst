@@ -184,6 +184,9 @@ Function resets run in four steps:
 3. The block waits until no read of the function is outstanding. Completions
    for its tags are discarded as they arrive, and a tag is freed only at its
    last completion or at the end of the quarantine that follows its timeout.
+   A PF reset ends every read in flight, and a finish of such a read that is
+   still in the completion pipeline at the reset is dropped, so it never
+   counts against a later reset.
 4. Every unit clears the state of the function, listed below, and
    acknowledges.
 
@@ -331,7 +334,9 @@ counted from the timeout, and returns only when both the quarantine has ended
 and its client has released it. A tag is therefore never granted again
 earlier than twice ``CPL_TIMEOUT`` after it was allocated for a read that
 timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
-each is taken some cycles after its period ends, never before. A completion
+each is taken after its period ends, never before, and at most 264 cycles
+after it whatever the completion traffic. A timeout is reported by the done
+event of the read in the next cycle. A completion
 for a tag in quarantine, or for a tag that is not allocated, is an unexpected
 completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion
@@ -1043,6 +1048,15 @@ The IOTLB caches leaves by function and page, including 2 MB and 1 GB pages,
 and a walk cache keeps non-leaf entries and large leaves. Host page tables may
 therefore be cached until an invalidation completes. Faults are not cached.
 
+A lookup without a pin is a prefetch. It gets no response, and a prefetch that
+misses starts a walk so that a later pinning lookup of the page hits. The
+translation unit runs 16 walks at once, and a miss of a page whose walk is
+already running joins that walk. A prefetch that finds every walker busy waits
+in the translation unit and starts its walk when a walker frees. At most 16
+prefetches wait. Beyond that the translation unit does not accept further
+prefetches until one leaves, so a prefetch is never dropped while its function
+is enabled.
+
 Pinning and invalidation
 ------------------------
 
@@ -1050,7 +1064,9 @@ A transfer pins the translation of a page while it uses it. A write transfer
 uses it until egress has accepted its last write TLP under the page. A read
 transfer uses it until the last completion of its last read under the page has
 arrived or timed out, because a read is served by host memory only when its
-completion returns.
+completion returns. A pinning lookup that misses joins a running walk of its
+page, a prefetch's walk included, and otherwise takes the next free walker
+ahead of every waiting prefetch.
 
 A TX frame looks up the pages of its buffer in page order, one lookup at a
 time, from the moment it is admitted, and keeps each translation pinned until
