@@ -87,8 +87,56 @@ test hits is listed by name.
 Results
 =======
 
-No complete run of ``make coverage`` on a settled tree exists yet. The table
-will hold the figures of the first such run.
+No complete run of ``make coverage`` exists yet. The last run started at a
+load average near 90 on eight shared cores, with three jobs. After 40 minutes
+it had run 159 of the 199 tests, and the figures below were read from the 115
+that had passed, with the flow's own report functions. They are not a result
+of the target and must be replaced by those of a complete run. The target
+itself fails on the test failures listed after the table.
+
+The table gives the points hit and counted for each unit.
+
+================  ===========  ======  ===========  ======
+Unit              Lines        %       Branches     %
+================  ===========  ======  ===========  ======
+``acl``           31/33        93.9    50/50        100.0
+``cfg_space``     164/168      97.6    121/122      99.2
+``classify``      40/40        100.0   64/66        97.0
+``common``        42/42        100.0   63/64        98.4
+``cpl_tracker``   92/103       89.3    171/198      86.4
+``dma_rx``        72/81        88.9    145/148      98.0
+``dma_tx``        103/105      98.1    209/212      98.6
+``flow_table``    125/169      74.0    154/182      84.6
+``irq``           97/101       96.0    146/164      89.0
+``mmio``          112/112      100.0   100/102      98.0
+``parser``        39/48        81.2    59/64        92.2
+``port``          88/88        100.0   129/134      96.3
+``queue_mgr``     321/326      98.5    384/402      95.5
+``stats``         27/27        100.0   56/56        100.0
+``tlp_rx``        53/53        100.0   100/108      92.6
+``tlp_tx``        68/68        100.0   82/82        100.0
+``xlate``         260/272      95.6    306/312      98.1
+Total             1734/1836    94.4    2339/2466    94.8
+================  ===========  ======  ===========  ======
+
+The macro wrappers (``hep_ram_sp_asap7.sv``, ``hep_ram_1r1w_asap7.sv``) had no
+point yet, because their tests had not run, so they are missing from the
+totals. Of the 227 bins of the plan's covergroups, 23 were hit, because the
+top-level tests that sample them fail in Verilator.
+
+The failures seen in that run are listed below.
+
+* Every test of ``dv/unit/cpl_tracker`` and every top-level test that reads
+  through the completion tracker stops on ``assert_alloc_held`` of its
+  checker. The handshake is correct. Verilator 5.052 evaluates ``|=>`` and
+  ``$stable`` inside the checker's ``for`` generate loop with the values of the
+  first iteration, as it did in the counter checker, which now holds the
+  previous cycle in flops instead.
+* The random top-level regression (``rand_s1``, ``rand_s2``, ``rand_s7``)
+  stops on an unsatisfied ``dist`` constraint of the page size in Verilator's
+  ``randomize()``.
+* The counter tests failed in Verilator for the same checker fault before the
+  counter checker was changed, and now pass.
 
 Exclusions
 ==========
