@@ -37,7 +37,7 @@ class hep_rand_event;
   int                  active_vfs = 1;
 
   constraint kind_c {
-    kind dist {EVENT_NONE := 3, EVENT_VF_FLR := 4, EVENT_PF_FLR := 1, EVENT_HOT_RESET := 1,
+    kind dist {EVENT_NONE := 6, EVENT_VF_FLR := 3, EVENT_PF_FLR := 1, EVENT_HOT_RESET := 1,
                EVENT_RST_N := 1, EVENT_VF_ENABLE_CYCLE := 1, EVENT_NUMVFS_WRITE := 1};
     traffic dist {TRAFFIC_IDLE := 1, TRAFFIC_BUSY := 1};
     target inside {[0:active_vfs - 1]};

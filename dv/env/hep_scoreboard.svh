@@ -98,11 +98,14 @@ class hep_scoreboard;
   function void check_ports_sent();
     for (int p = 0; p < NUM_PORTS; p++) begin
       hep_frame expected[$];
+      bit host_frame[$];
       foreach (model.outcomes[i]) begin
         hep_outcome outcome = model.outcomes[i];
         if ((outcome.kind == OUT_FORWARD && outcome.port != p) ||
-            (outcome.kind == OUT_TX_SENT && outcome.port == p))
+            (outcome.kind == OUT_TX_SENT && outcome.port == p)) begin
           expected.push_back(outcome.frame);
+          host_frame.push_back(outcome.kind == OUT_TX_SENT);
+        end
       end
       foreach (sinks[p].received[r]) begin
         int found = -1;
@@ -110,9 +113,12 @@ class hep_scoreboard;
           found = e;
           break;
         end
+        if (found < 0) describe_near_miss(sinks[p].received[r], expected, host_frame);
         if (hep_check::ok(found >= 0, $sformatf("port %0d sent a frame of %0d bytes across a reset that no model outcome sends there",
-                                               p, sinks[p].received[r].length())))
+                                               p, sinks[p].received[r].length()))) begin
           expected.delete(found);
+          host_frame.delete(found);
+        end
       end
     end
   endfunction

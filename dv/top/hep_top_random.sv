@@ -23,6 +23,8 @@
     int               rand_starve_kind = 0;
     int               rand_full_results = 0;
     bit               rand_tx_odd_offsets = 0;
+    int               rand_ring_uses[string];
+    int               rand_ring_size[string];
 
     task run_random(string name, output bit known);
       known = name == "random";
@@ -61,6 +63,17 @@
 
       random_note($sformatf("done, %0d resets crossed, %0d flow entries, %0d table-full results",
                             rand_resets, env.model.flow_action.size(), rand_full_results));
+      begin
+        int wrapped = 0;
+        int most = 0;
+        foreach (rand_ring_uses[name]) begin
+          int laps = rand_ring_uses[name] / rand_ring_size[name];
+          if (laps >= 2) wrapped++;
+          if (laps > most) most = laps;
+        end
+        random_note($sformatf("%0d ring setups, %0d of them wrapped twice or more, at most %0d times",
+                              rand_ring_uses.size(), wrapped, most));
+      end
     endtask
 
     task random_knobs();
@@ -395,7 +408,7 @@
       bit busy_global = draw.traffic == TRAFFIC_BUSY &&
                         draw.kind inside {EVENT_PF_FLR, EVENT_HOT_RESET, EVENT_RST_N};
 
-      foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(6, 1));
+      foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(8, 3));
       foreach (rand_slots[s]) begin
         rand_slots[s].busy_key.delete();
         for (int k = 0; k < 3; k++)
@@ -883,6 +896,18 @@
 
     // Compared outcomes and records leave the model, and the fault queue is read
     task random_retire();
+      foreach (rand_slots[s]) begin
+        hep_rand_slot slot = rand_slots[s];
+        string name;
+        foreach (slot.rx_pairs[r]) begin
+          name = $sformatf("RX %0d of VF %0d at %0d", slot.rx_pairs[r], slot.func, rand_resets);
+          rand_ring_uses[name] += env.model.rx_ring[slot.rx_pairs[r]].used.size();
+          rand_ring_size[name] = env.model.rx_ring[slot.rx_pairs[r]].size();
+        end
+        name = $sformatf("TX %0d of VF %0d at %0d", slot.tx_pair, slot.func, rand_resets);
+        rand_ring_uses[name] += env.model.tx_ring[slot.tx_pair].used.size();
+        rand_ring_size[name] = env.model.tx_ring[slot.tx_pair].size();
+      end
       env.model.forget_history();
       for (int p = 0; p < NUM_PORTS; p++) rand_in_buffer[p].delete();
       for (int p = 0; p < NUM_PORTS; p++) env.mac_tx[p].received.delete();
@@ -1011,6 +1036,14 @@
       hep_check::equal(data, 32'hFFFF_FFFF, $sformatf("VF %0d vendor and device ID", f));
       coverage.sample_reset(EVENT_VF_ENABLE_CYCLE, TRAFFIC_IDLE);
       rand_resets++;
+      // The reset of every VF may still run after VF Enable is set again
+      foreach (rand_slots[s]) begin
+        longint unsigned ready_cycle;
+        bit ready;
+        env.wait_vf_ready(rand_slots[s].func, RANDOM_READY_BOUND, ready_cycle, ready);
+        hep_check::ok(ready, $sformatf("VF %0d does not answer after VF Enable is set",
+                                       rand_slots[s].func));
+      end
       foreach (rand_slots[s]) random_slot_restart(rand_slots[s]);
     endtask
 
