@@ -32,9 +32,12 @@ def fail(message):
 
 
 def unit_of(name):
-    # Flattened names keep the instance path, so the first level is the unit
-    head, separator, _ = name.partition(".")
-    return head if separator else "(top ports and glue)"
+    # Flattened names keep the instance path, so the first instance below any
+    # generate scope (g_acl.u_acl) is the unit
+    levels = name.split(".")[:-1]
+    while levels and levels[0].startswith("g_"):
+        levels.pop(0)
+    return levels[0] if levels else "(top ports and glue)"
 
 
 def read_estimate(path):
