@@ -53,6 +53,41 @@ latest paths of the synthesis estimate and the worst endpoints of each unit
 wires estimated by fan-out, so they differ from the estimate that includes
 the layout.
 
+The default build, synthesized from the sources at the time of writing, has 1,999,345 cells (438,318 registers)
+and an area of 678,804 um\ :sup:`2`. The clock is missed by 1,191 ps by the
+estimate. The latest path runs in the translation pipeline from ``s1_q`` to
+``s2_disabled_q``, through the function checks of ``s1_disabled`` (range,
+enable, bus master, quiesce, reset and pipe enable, each looked up by
+function). Because the clock is out of reach, synthesis no longer trades time
+for area elsewhere, and other paths can miss by up to the same amount.
+
+The table below gives the worst endpoint of each unit in that run, timed
+with ideal clocks, for every unit with negative slack.
+
+==========  ==========  ===================================================  ==================================
+Unit        Slack (ps)  Start                                                End
+==========  ==========  ===================================================  ==================================
+u_qmgr      -1,942.4    u_ring.u_select.op_q[142]                            u_ring.chunk_valid_q[245][6]
+u_xlate     -1,501.5    u_walk.start_b_id_q[3]                               u_walk.u_waiters.waiter_q[4][1]
+u_flow      -1,359.0    u_engine.state_q[1]                                  u_store.occupied_s4[4]
+u_dma_tx    -953.9      u_read.sched_ctx_s1[3]                               g_ctx[0].u_ctx.phys_page_q[54]
+u_dma_rx    -942.3      u_xlate.u_inval.head_q[1]                            g_ctx[5].u_ctx.prefetch_page_q[14]
+u_cpl       -886.7      u_intake.in_hdr_q[56]                                tag_q[88][18]
+u_tlp_tx    -769.9      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  data_avail_q[0][11]
+u_port1     -714.6      u_forward.u_out_queue.count_q[2]                     u_buffer macro raddr_in[1]
+u_port0     -640.2      u_forward.u_out_queue.count_q[0]                     u_buffer macro raddr_in[0]
+u_irq       -525.5      u_moderation.event_index_q[7]                        u_moderation.count_q[4220]
+u_stats     -509.5      slot_s4[8]                                           row_s3[167]
+u_classify  -505.4      g_port[0].u_key_fifo.count_q[2]                      u_map.written_s1
+u_mmio      -488.2      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  pending_q[46][1]
+u_tlp_rx    -257.9      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  credit_pending_q[4]
+==========  ==========  ===================================================  ==================================
+
+Names are relative to the unit's instance. A start that begins with another
+unit's instance (``u_dma_rx``, ``u_xlate``) lies in that unit. ``u_cfg``,
+``u_parser0``, ``u_parser1``, ``u_acl`` and ``u_reset_sync`` have positive
+slack (73.8 ps and more).
+
 
 Layout of units
 ===============
@@ -75,6 +110,7 @@ hep_cfg_space  12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.
 hep_tlp_rx     23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
 hep_tlp_tx     30,628     43,060   48,739/48,739  0    -234.9    58.9     110.6     27.0     fail
 hep_stats      12,569     stopped  stopped        926  n/a       n/a      n/a       n/a      fail
+hep_mmio       21,279     n/a      n/a            345  n/a       n/a      n/a       n/a      fail
 =============  =========  =======  =============  ===  ========  =======  ========  =======  ======
 
 The setup total of ``hep_tlp_tx`` at WC is -1,854.0 ps over the eight
@@ -88,6 +124,12 @@ within 0.5 um of the left or right edge of a ``fakeregfile_128x64`` macro of
 the counter memory, where the macro pins are. The run was
 stopped after 26 minutes. Its timing was not measured. This run was made
 before unit pins were placed on every track.
+
+The router also left 345 violations on ``hep_mmio``, 340 of them on M4
+(Metal Spacing, end-of-line and corner spacing), and the extraction of the
+final report then stopped on two nets that touch, so no cell count
+or timing was reported. This unit also holds ``fakeregfile_128x64`` macros
+(the mailbox memory).
 
 The remaining units were not laid out. ``hep_acl`` has no parameter for its
 rule count, so it cannot be reduced below its full size, which is far past
