@@ -230,7 +230,7 @@ tree only.
      - not run
    * - M05
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:454``
+     - ``hep_cpl_tracker.sv:478``
      - data
      - index
      - ``tag_q[t].func      <= client_cpl_alloc[c].func;``
@@ -239,7 +239,7 @@ tree only.
      - not run
    * - M06
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:526``
+     - ``hep_cpl_tracker.sv:556``
      - control
      - index
      - ``if (release_event[c]) begin``
@@ -248,7 +248,7 @@ tree only.
      - not run
    * - M07
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:691``
+     - ``hep_cpl_tracker.sv:721``
      - data
      - const
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};``
@@ -329,7 +329,7 @@ tree only.
      - not run
    * - M17
      - parser
-     - ``hep_parser.sv:458``
+     - ``hep_parser.sv:461``
      - data
      - const
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd0;``
