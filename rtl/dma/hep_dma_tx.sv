@@ -264,7 +264,8 @@ module hep_dma_tx
           index: alloc_desc.index,
           length: FRAME_LEN_W'(alloc_desc.length),
           port: alloc_port,
-          mrrs: alloc_mrrs
+          mrrs: alloc_mrrs,
+          line_offset: alloc_desc.buffer[5:0]
         };
       end
     end
@@ -407,6 +408,7 @@ module hep_dma_tx
     .rst_n              (rst_n),
     .want_stream        (want_stream),
     .ctx_port           (ctx_port),
+    .desc_q             (desc_q),
     .progress_q         (progress_q),
     .stream_take        (stream_take),
     .stream_ctx         (stream_ctx),

@@ -15,6 +15,7 @@ module hep_dma_tx_out
   // Frames ready to stream
   input  logic          [CONTEXTS-1:0] want_stream,
   input  logic          [CONTEXTS-1:0] ctx_port,
+  input  ctx_desc_t                    desc_q     [CONTEXTS],
   input  ctx_progress_t                progress_q [CONTEXTS],
   output logic          [TX_PORTS-1:0] stream_take,
   output logic          [   CTX_W-1:0] stream_ctx [TX_PORTS],
@@ -53,6 +54,7 @@ module hep_dma_tx_out
     logic                   port;
     logic                   read;
     logic [TAG_INDEX_W-1:0] tag;
+    logic [5:0]             skip;
     logic [6:0]             bytes;
     logic                   read_last;
     logic                   frame_last;
@@ -62,6 +64,7 @@ module hep_dma_tx_out
   logic       [TX_PORTS-1:0] line_grant;
   logic       [TX_PORTS-1:0] line_read;
   logic       [         2:0] line_index      [TX_PORTS];
+  logic       [         5:0] line_skip       [TX_PORTS];
   logic       [         6:0] line_bytes      [TX_PORTS];
   logic       [TX_PORTS-1:0] line_read_last;
   logic       [TX_PORTS-1:0] line_frame_last;
@@ -121,6 +124,7 @@ module hep_dma_tx_out
       .start_tags      (progress_q[start_ctx[q]].tags),
       .start_error     (progress_q[start_ctx[q]].status != DESC_ST_OK),
       .start_lines_left(progress_q[start_ctx[q]].lines_left),
+      .start_offset    (desc_q[start_ctx[q]].line_offset),
       .chain_tag       (chain_tag[q]),
       .chain_next      (chain_next[q]),
       .chain_length    (chain_length[q]),
@@ -128,10 +132,12 @@ module hep_dma_tx_out
       .line_grant      (line_grant[q]),
       .line_read       (line_read[q]),
       .line_index      (line_index[q]),
+      .line_skip       (line_skip[q]),
       .line_bytes      (line_bytes[q]),
       .line_read_last  (line_read_last[q]),
       .line_frame_last (line_frame_last[q]),
       .data_valid      (data_valid[q]),
+      .data_skip       (meta_s2.skip),
       .data_bytes      (meta_s2.bytes),
       .data_frame_last (meta_s2.frame_last),
       .data            (cpl_rd_data),
@@ -198,6 +204,7 @@ module hep_dma_tx_out
         port: line_port,
         read: line_read[line_port],
         tag: chain_tag[line_port],
+        skip: line_skip[line_port],
         bytes: line_bytes[line_port],
         read_last: line_read_last[line_port],
         frame_last: line_frame_last[line_port]

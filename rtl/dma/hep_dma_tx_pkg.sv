@@ -51,6 +51,7 @@ package hep_dma_tx_pkg;
     logic [FRAME_LEN_W-1:0]  length;
     logic                    port;
     logic [9:0]              mrrs;
+    logic [5:0]              line_offset;
   } ctx_desc_t;
 
   // Progress of a context

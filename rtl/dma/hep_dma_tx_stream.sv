@@ -21,6 +21,7 @@ module hep_dma_tx_stream
   input  logic [            6:0] start_tags,
   input  logic                   start_error,
   input  logic [   CPL_LINE_W:0] start_lines_left,
+  input  logic [            5:0] start_offset,
 
   // Length and successor of the read now addressed
   output logic [TAG_INDEX_W-1:0] chain_tag,
@@ -32,12 +33,14 @@ module hep_dma_tx_stream
   input  logic       line_grant,
   output logic       line_read,
   output logic [2:0] line_index,
+  output logic [5:0] line_skip,
   output logic [6:0] line_bytes,
   output logic       line_read_last,
   output logic       line_frame_last,
 
   // Line data returned for this port
   input logic              data_valid,
+  input logic [       5:0] data_skip,
   input logic [       6:0] data_bytes,
   input logic              data_frame_last,
   input logic [DATA_W-1:0] data,
@@ -78,24 +81,36 @@ module hep_dma_tx_stream
   logic          [             6:0] tags_left_q;
   logic          [             2:0] line_q;
   logic          [    CPL_LINE_W:0] lines_left_q;
+  logic          [             5:0] skip_q;
   logic                             room;
   logic                             line_fire;
   logic                             read_last_line;
   logic          [             2:0] read_last_index;
+  logic          [             9:0] read_end;
+  logic          [             6:0] line_begin;
+  logic          [             6:0] line_end;
   logic          [BEAT_COUNT_W-1:0] beat_count;
 
   assign start_ready = (state_q == STREAM_IDLE);
   assign chain_tag = tag_q;
   assign room = (beat_count <= BEAT_COUNT_W'(BEAT_DEPTH - BEAT_SLACK));
-  assign read_last_index = 3'((chain_length - 10'd1) >> 6);
+
+  // The tracker keeps a read's data at its address within the lines, so the
+  // first read of a buffer that does not start on a line begins at skip_q in
+  // its line 0. Later reads start on an MRRS boundary.
+  assign read_end = chain_length + 10'(skip_q);
+  assign read_last_index = 3'((read_end - 10'd1) >> 6);
   assign read_last_line = (line_q == read_last_index);
+  assign line_begin = (line_q == '0) ? 7'(skip_q) : 7'd0;
+  assign line_end = read_last_line ? 7'(read_end - 10'({read_last_index, 6'd0})) : 7'd64;
 
   assign line_request    = ((state_q == STREAM_LINES) && room) ||
                            ((state_q == STREAM_DISCARD) && (tags_left_q != '0));
   assign line_fire = line_request && line_grant;
   assign line_read = (state_q == STREAM_LINES);
   assign line_index = line_q;
-  assign line_bytes = read_last_line ? 7'(chain_length - {read_last_index, 6'd0}) : 7'd64;
+  assign line_skip = line_begin[5:0];
+  assign line_bytes = line_end - line_begin;
   assign line_read_last = read_last_line || (state_q == STREAM_DISCARD);
   assign line_frame_last = read_last_line && (tags_left_q == 7'd1);
 
@@ -111,6 +126,7 @@ module hep_dma_tx_stream
       tags_left_q  <= '0;
       line_q       <= '0;
       lines_left_q <= '0;
+      skip_q       <= '0;
     end else begin
       case (state_q)
         STREAM_IDLE: begin
@@ -120,6 +136,7 @@ module hep_dma_tx_stream
             tags_left_q  <= start_tags;
             line_q       <= '0;
             lines_left_q <= start_lines_left;
+            skip_q       <= start_offset;
             state_q      <= (start_error || start_tags == '0) ? STREAM_DISCARD : STREAM_LINES;
           end
         end
@@ -130,6 +147,7 @@ module hep_dma_tx_stream
               line_q <= line_q + 3'd1;
             end else begin
               line_q      <= '0;
+              skip_q      <= '0;
               tag_q       <= chain_next;
               tags_left_q <= tags_left_q - 7'd1;
               if (tags_left_q == 7'd1) state_q <= STREAM_END;
@@ -164,6 +182,8 @@ module hep_dma_tx_stream
   // each byte from one of two places, so neither stage holds more than one
   // wide mux level.
   logic              line_valid_s3;
+  logic [       5:0] skip_s3;
+  logic [       6:0] end_s3;
   logic [       6:0] bytes_s3;
   logic              frame_last_s3;
   logic [DATA_W-1:0] line_s3;
@@ -179,6 +199,8 @@ module hep_dma_tx_stream
 
   always_ff @(posedge clk) begin
     if (data_valid) begin
+      skip_s3       <= data_skip;
+      end_s3        <= 7'(data_skip) + data_bytes;
       bytes_s3      <= data_bytes;
       frame_last_s3 <= data_frame_last;
       line_s3       <= data;
@@ -189,19 +211,24 @@ module hep_dma_tx_stream
     return (bytes >= 7'd64) ? '1 : BEAT_BYTES'((65'd1 << bytes) - 65'd1);
   endfunction
 
-  // Bytes past a read's data are cleared, then the line is rotated to the
-  // first free byte of the packer
-  logic [DATA_W-1:0] line_masked;
-  logic [DATA_W-1:0] line_rotated;
+  // Bytes outside a read's data are cleared, then the line is rotated so that
+  // its first data byte lands on the first free byte of the packer
+  logic [    DATA_W-1:0] line_masked;
+  logic [    DATA_W-1:0] line_rotated;
+  logic [BEAT_BYTES-1:0] data_mask;
+  logic [           5:0] rotate_bytes;
+
+  assign data_mask    = byte_mask(end_s3) & ~byte_mask(7'(skip_s3));
+  assign rotate_bytes = pack_count_q - skip_s3;
 
   always_comb begin
     line_masked = line_s3;
     for (int b = 0; b < BEAT_BYTES; b++) begin
-      if (!byte_mask(bytes_s3) [b]) line_masked[b*8+:8] = '0;
+      if (!data_mask[b]) line_masked[b*8+:8] = '0;
     end
   end
 
-  assign line_rotated = DATA_W'({line_masked, line_masked} << {pack_count_q, 3'b000} >> DATA_W);
+  assign line_rotated = DATA_W'({line_masked, line_masked} << {rotate_bytes, 3'b000} >> DATA_W);
 
   // Bytes packed before each line, reset at every frame's end
   always_ff @(posedge clk or negedge rst_n) begin

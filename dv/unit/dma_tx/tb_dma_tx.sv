@@ -18,12 +18,13 @@ module tb_dma_tx;
   int unsigned                   latency_min;
   int unsigned                   latency_max;
   int unsigned                   watchdog_cycles;
-  bit                            mrrs_small;
+  int unsigned                   mrrs_bytes;
   bit                            quiesce_test;
   bit                            perf_test;
   bit                            jumbo_only;
   bit                            holdoff_test;
   bit                            ring_test;
+  bit                            odd_test;
   int unsigned                   frame_size;
   longint unsigned               holdoff_start;
   longint unsigned               holdoff_cycles;
@@ -176,7 +177,7 @@ module tb_dma_tx;
   endfunction
 
   function automatic int unsigned mrrs_limit();
-    return mrrs_small ? 256 : 512;
+    return mrrs_bytes;
   endfunction
 
   // ===========================================================================
@@ -299,7 +300,23 @@ module tb_dma_tx;
       2:       f.buffer += 64'(4096 * $urandom_range(3));
       default: f.buffer += 64'($urandom_range(20000));
     endcase
-    if (!perf_test && !ring_test && $urandom_range(99) < 4) begin
+    // Odd-offset run: every byte offset of a line in turn, half of the buffers
+    // ending their first page within a few lines, so that they cross into the
+    // next page, and lengths from one byte to the largest frame
+    if (odd_test) begin
+      automatic int unsigned lead = descs_made % 64;
+      automatic int unsigned span = $urandom_range(99);
+      if (span < 25) f.length = $urandom_range(64, 1);
+      else if (span < 60) f.length = $urandom_range(700, 65);
+      else f.length = $urandom_range(MAX_FRAME_BYTES, 701);
+      f.buffer = (buffer_window - 1) << 16 | (64'($urandom_range(1)) << 34);
+      if ($urandom_range(1) == 0) begin
+        f.buffer += 64'(4096 * $urandom_range(3) + 4096 - 64 * $urandom_range(12, 1) + lead);
+      end else begin
+        f.buffer += 64'(4096 * $urandom_range(3) + 64 * $urandom_range(63) + lead);
+      end
+    end
+    if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 4) begin
       f.bad_length = 1'b1;
       f.length     = $urandom_range(1) ? 0 : $urandom_range(16000, MAX_FRAME_BYTES + 1);
     end
@@ -307,10 +324,11 @@ module tb_dma_tx;
     f.expect_status = DESC_ST_OK;
     if (f.bad_length) begin
       f.expect_status = DESC_ST_BAD_LENGTH;
-    end else if (!perf_test && !ring_test && f.func != 0 && $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && f.func != 0 &&
+                 $urandom_range(99) < 8) begin
       f.fault_lookup  = f.large_pages ? 0 : $urandom_range(f.page_count() - 1);
       f.expect_status = DESC_ST_XLATE;
-    end else if (!perf_test && !ring_test && $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 8) begin
       f.error_offset  = $urandom_range(f.length - 1);
       f.error_kind    = read_status_e'($urandom_range(4, 1));
       f.expect_status = DESC_ST_READ_ERROR;
@@ -537,14 +555,23 @@ module tb_dma_tx;
       automatic int unsigned t = cpl_rd.tag;
       check(t < NUM_TAGS && tags[t].allocated && tags[t].done && tags[t].issued, $sformatf(
             "line read of tag %0d that holds no finished read", t));
-      check(t < NUM_TAGS && int'(cpl_rd.line) * 64 < int'(tags[t].length), $sformatf(
-            "line %0d of tag %0d beyond its data", cpl_rd.line, t));
+      check(t < NUM_TAGS && int'(cpl_rd.line) * 64 < int'(tags[t].phys % 64 + tags[t].length),
+            $sformatf("line %0d of tag %0d beyond its data", cpl_rd.line, t));
     end
+    // The tracker places a read's data at its address within 64-byte lines,
+    // so the first line of a read that starts inside a line holds the data
+    // from that byte on. Bytes of a line outside the read are left stale.
     if (line_stage_valid) begin
       automatic int unsigned t = line_stage.tag;
       for (int b = 0; b < BEAT_BYTES; b++) begin
-        cpl_rd_data[b*8+:8] <= (t < NUM_TAGS) ?
-          host_byte(tags[t].phys + 64'(line_stage.line) * 64 + 64'(b)) : 8'hEE;
+        automatic longint unsigned address = (t < NUM_TAGS) ?
+          (tags[t].phys & ~64'd63) + 64'(line_stage.line) * 64 + 64'(b) : 0;
+        if (t < NUM_TAGS && address >= tags[t].phys &&
+            address < tags[t].phys + tags[t].length) begin
+          cpl_rd_data[b*8+:8] <= host_byte(address);
+        end else begin
+          cpl_rd_data[b*8+:8] <= 8'($urandom);
+        end
       end
     end else begin
       cpl_rd_data <= {16{32'hBAAD_F00D}};
@@ -1045,7 +1072,9 @@ module tb_dma_tx;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
-    mrrs_small   = $test$plusargs("mrrs256");
+    mrrs_bytes   = $test$plusargs("mrrs256") ? 256 : 512;
+    void'($value$plusargs("mrrs=%d", mrrs_bytes));
+    odd_test     = $test$plusargs("odd");
     quiesce_test = $test$plusargs("quiesce");
     perf_test    = $test$plusargs("perf");
     jumbo_only   = $test$plusargs("jumbo");
@@ -1075,7 +1104,8 @@ module tb_dma_tx;
     cfg_func_ctrl.enable     = '1;
     cfg_func_ctrl.bus_master = '1;
     cfg_func_ctrl.mps        = MPS_256;
-    cfg_func_ctrl.mrrs       = mrrs_small ? MRRS_256 : MRRS_512;
+    cfg_func_ctrl.mrrs       = (mrrs_bytes == 128) ? MRRS_128 :
+                               (mrrs_bytes == 256) ? MRRS_256 : MRRS_512;
     reg_req_valid            = 1'b0;
     reg_req                  = '0;
     desc_valid               = 1'b0;
@@ -1184,6 +1214,21 @@ module tb_dma_tx;
                rate_during);
       check(holdoff_mark[2] != 0 && rate_before > 0.0, "hold-off window not reached");
       check(rate_during >= 0.95 * rate_before, "port 1 slowed while port 0 was held off");
+    end
+    // Every byte offset in a line is sent, within a page and across pages
+    if (odd_test) begin
+      automatic int unsigned crossing[64];
+      automatic int unsigned one_page[64];
+      foreach (all_frames[i]) begin
+        automatic tx_frame f = all_frames[i];
+        if (f.sent && f.page_count() > 1) crossing[f.buffer % 64]++;
+        if (f.sent && f.page_count() == 1) one_page[f.buffer % 64]++;
+      end
+      for (int b = 0; b < 64; b++) begin
+        check(crossing[b] != 0 && one_page[b] != 0, $sformatf(
+              "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b],
+              one_page[b]));
+      end
     end
     if (ring_test) begin
       $display("ring run: %0d windows of %0d cycles checked", ring_windows, RING_WINDOW);
