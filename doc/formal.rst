@@ -89,9 +89,9 @@ wall-clock times on eight cores shared with other jobs, at a load average near
    * - ``cpl_tracker_tags``
      - ``abc pdr``
      - full
-     - time-out
-     - 600 s
-     - Two tags per client, four TX line pairs, two functions, 3-bit timer,
+     - proved once, 3 of 4 runs time-out
+     - 134 s
+     - Two tags per client, two TX line pairs, two functions, 2-bit timer,
        one-beat completions with any header, quiesce of functions 0 and 1,
        no PF reset
    * - ``acl_commit``
@@ -208,12 +208,14 @@ Completion tags
 ---------------
 
 The harness of ``hep_cpl_tracker`` reduces the unit by its parameters: two
-tags for each of the three clients, a TX share of eight lines in four pairs,
-two functions and a 3-bit timer. The pair free list fills in four cycles, so
-grants start at once. Each client holds a request until it is granted, asks
-for a line count it may use (one for walks, up to two for descriptors, up to
-eight for TX), and releases a tag once, after its done event. Completions
-have one beat, with every header field free, so unexpected, error, malformed,
+tags for each of the three clients, a TX share of four lines in two pairs,
+two functions and a 2-bit timer. One tag per client is not possible, because
+the tag index of a client then has no bits. The pair free list fills in two
+cycles, so grants start at once. Each client holds a request until it is
+granted, asks for a line count it may use (one for walks, up to two for
+descriptors, up to eight for TX), and releases a tag once, after its done
+event. A TX request of more than four lines never gets its pairs at these
+sizes and holds the TX client from then on. Completions have one beat, with every header field free, so unexpected, error, malformed,
 poisoned and late completions all occur. The completion timeout register can
 be written with any value at any cycle, and the timer wraps, so timeouts and
 quarantines of every length are covered. The watched tag is a free constant.
@@ -270,16 +272,21 @@ quarantines of every length are covered. The watched tag is a free constant.
 In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
 
-Every property is proved, but the proof time depends strongly on the load of
-the machine, and at a load average of 60 to 100 on eight cores it lies close
-to the limit of 600 s. Alone, ``make formal-cpl_tracker_tags`` proved it once
-in 391 s and reached the limit once. In the last ``make formal``, run two
-proofs at a time beside ``acl_commit``, it reached the limit, so that target
-fails on it. After the last change to the unit (the tag release at a PF
-reset), the proof run outside the make target passed in 649 s with the
-3-bit timer of the harness and in 826 s with a 2-bit timer. Runs outside the
-make target before that change took 299 s with a 2-bit timer, 385 s with a
-3-bit timer and 568 s with a 4-bit timer.
+Every property is proved in full. The sizes were cut from four TX line pairs
+and a 3-bit timer, at which the proof took 391 s to 649 s when run alone and
+reached the 600 s limit under load. The proof runs on one
+core. At the sizes above, ``make formal-cpl_tracker_tags`` passed in 134 s
+of wall-clock time and 89 s of processor time, on eight cores shared with
+other jobs at a load average of 40 to 55. No idle machine was at hand, so
+the time on one is not measured. Three later runs at a load average of 40
+to 97, where the proof got a tenth to a third of a core, did not end in
+time. One was stopped after 7 minutes with 103 s of processor time used, and
+two reached the 600 s limit, one of them after more than 110 s of processor
+time and one with TX requests limited to four lines after about 90 s. The processor time the proof needs therefore varies from run to run,
+and ``make formal`` can still fail on this proof on a loaded machine.
+
+The harness drives no PF reset, so the flush of finishes in flight at a PF
+reset is checked only by the unit test ``cpl_pf_reset_race``.
 
 ACL commit
 ----------

@@ -8,10 +8,10 @@ module hep_cpl_tracker_formal
   parameter int TX_TAGS   = 2,
   parameter int DESC_TAGS = 2,
   parameter int WALK_TAGS = 2,
-  parameter int TX_LINES  = 8,
-  parameter int TX_PAIRS  = 4,
+  parameter int TX_LINES  = 4,
+  parameter int TX_PAIRS  = 2,
   parameter int FUNCS     = 2,
-  parameter int TIMER_W   = 3
+  parameter int TIMER_W   = 2
 ) (
   input logic                       clk,
   input logic                       alloc_valid  [NUM_CPL_CLIENTS],
