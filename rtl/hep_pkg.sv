@@ -507,7 +507,7 @@ package hep_pkg;
 
   localparam int DESC_BYTES    = 16;
   localparam int DESC_BATCH    = 8;
-  localparam int DESC_RING_CAP = 64;
+  localparam int DESC_RING_CAP = 256;
   localparam int DMA_RX_CTX    = 32;
   localparam int DMA_TX_CTX    = 16;
 

@@ -231,7 +231,7 @@ module hep_queue_mgr_data
 
   assign map_b_read = stage2_valid && stage2.act && !stage2.chunk_known && stage2.kind != OP_REG
                    && !(stage2.kind == OP_HANDOUT && stage2.result != HO_OK);
-  assign map_b_addr = {stage2.ring, stage2.index[5:3]};
+  assign map_b_addr = {stage2.ring, wslot(stage2.index)};
   assign base_read = stage2_valid && stage2.need_base;
 
   assign wake_valid = stage2_valid && stage2.kind == OP_RETIRE && stage2.act;
@@ -445,7 +445,7 @@ module hep_queue_mgr_data
   end
 
   assign map_a_read = intake_valid_q && intake_in_range;
-  assign map_a_addr = {intake_q.ring, intake_q.index[5:3]};
+  assign map_a_addr = {intake_q.ring, wslot(intake_q.index)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
