@@ -1066,11 +1066,8 @@ therefore be cached until an invalidation completes. Faults are not cached.
 A lookup without a pin is a prefetch. It gets no response, and a prefetch that
 misses starts a walk so that a later pinning lookup of the page hits. The
 translation unit runs 16 walks at once, and a miss of a page whose walk is
-already running joins that walk. A prefetch that finds every walker busy waits
-in the translation unit and starts its walk when a walker frees. At most 16
-prefetches wait. Beyond that the translation unit does not accept further
-prefetches until one leaves, so a prefetch is never dropped while its function
-is enabled.
+already running joins that walk. A prefetch that finds every walker busy and
+no running walk of its page is dropped, and its requester is not told.
 
 Pinning and invalidation
 ------------------------
@@ -1080,8 +1077,7 @@ uses it until egress has accepted its last write TLP under the page. A read
 transfer uses it until the last completion of its last read under the page has
 arrived or timed out, because a read is served by host memory only when its
 completion returns. A pinning lookup that misses joins a running walk of its
-page, a prefetch's walk included, and otherwise takes the next free walker
-ahead of every waiting prefetch.
+page, a prefetch's walk included, and otherwise waits for a free walker.
 
 A TX frame looks up the pages of its buffer in page order, one lookup at a
 time, from the moment it is admitted, and keeps each translation pinned until

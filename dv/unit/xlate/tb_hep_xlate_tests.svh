@@ -275,6 +275,76 @@ task automatic test_prefetch();
               "pinning lookup hits the prefetched entry");
 endtask
 
+// Pages of the prefetch burst, one leaf each
+function automatic bit [63:0] burst_page(int k);
+  return 64'h0000_0000_0040_0000 + 64'(k) * SIZE_4K;
+endfunction
+
+task automatic issue_prefetches(int first, int count);
+  for (int k = first; k < first + count; k++) begin
+    lookup_item prefetch;
+    prefetch = make(2, 1, burst_page(k) + 64'h40, 1'b0, 1'b0);
+    issue(prefetch);
+  end
+endtask
+
+task automatic test_prefetch_burst();
+  localparam int Pages = XL_WALKERS + hep_xlate_pkg::XL_PREFETCH_QUEUE;
+  lookup_item item;
+  lookup_item pinned[$];
+  int         reads_start;
+  int         waited;
+  bit         all_read;
+  setup_func(1, 3);
+  for (int k = 0; k < 2 * Pages; k++) begin
+    host.map(1, burst_page(k), 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+
+  // Burst alone: every prefetch walks once, later pins read nothing
+  issue_prefetches(0, Pages);
+  waited   = 0;
+  all_read = 1'b0;
+  while (!all_read && waited < 40 * latency_max) begin
+    @(posedge clk);
+    waited++;
+    all_read = 1'b1;
+    for (int k = 0; k < Pages; k++) begin
+      if (!reads_of_addr.exists(leaf_addr(1, burst_page(k), 1))) all_read = 1'b0;
+    end
+  end
+  wait_cycles(latency_max + 100);
+  for (int k = 0; k < Pages; k++) begin
+    bit [63:0] leaf;
+    leaf = leaf_addr(1, burst_page(k), 1);
+    expect_true(reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1,
+                $sformatf("prefetch %0d of the burst walked once", k));
+  end
+  reads_start = reads_of_func[1];
+  for (int k = 0; k < Pages; k++) begin
+    lookup(0, 1, burst_page(k) + 64'h80, 1'b1, item);
+    expect_true(item.rsp.status == XL_OK, $sformatf("pinned lookup %0d of the burst", k));
+  end
+  expect_true(reads_of_func[1] == reads_start, "pinned lookups after the burst hit");
+
+  // Pins right behind the burst join the queued or running prefetch walks
+  issue_prefetches(Pages, Pages);
+  for (int k = Pages; k < 2 * Pages; k++) begin
+    item = make(k % 2, 1, burst_page(k) + 64'hC0, 1'b1, 1'b1);
+    issue(item);
+    pinned.push_back(item);
+  end
+  foreach (pinned[n]) begin
+    wait_done(pinned[n]);
+    expect_true(pinned[n].rsp.status == XL_OK, $sformatf("pinned lookup %0d behind the burst", n));
+  end
+  for (int k = Pages; k < 2 * Pages; k++) begin
+    bit [63:0] leaf;
+    leaf = leaf_addr(1, burst_page(k), 1);
+    expect_true(reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1,
+                $sformatf("page %0d behind the burst walked once", k));
+  end
+endtask
+
 task automatic test_inval_pin();
   lookup_item        item;
   lookup_item        again;
@@ -586,6 +656,7 @@ task automatic run_test(string name);
     "parallel":   test_parallel();
     "poison":     test_poison();
     "prefetch":   test_prefetch();
+    "prefetch_burst": test_prefetch_burst();
     "inval_pin":  test_inval_pin();
     "dr05":       test_dr05();
     "dr10":       test_dr10();
