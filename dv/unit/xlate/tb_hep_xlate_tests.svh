@@ -289,7 +289,7 @@ task automatic issue_prefetches(int first, int count);
 endtask
 
 task automatic test_prefetch_burst();
-  localparam int Pages = XL_WALKERS + hep_xlate_pkg::XL_PREFETCH_QUEUE;
+  localparam int Pages = 2 * XL_WALKERS;
   lookup_item item;
   lookup_item pinned[$];
   int         reads_start;
