@@ -36,10 +36,11 @@
     // Shared steps
     // =========================================================================
 
-    // A missed target is printed with the measurement and never fails the test
+    // A missed target fails the test
     function void measure(string name, real value, string unit, real target, bit met);
       $display("measure: %s %0.1f %s target %0.1f", name, value, unit, target);
-      if (!met) $display("target missed: %s %0.1f %s against %0.1f", name, value, unit, target);
+      void'(hep_check::ok(met, $sformatf("target missed: %s %0.1f %s against %0.1f", name, value,
+                                         unit, target)));
     endfunction
 
     function bit [63:0] phys_of(int f, bit [63:0] iova);
