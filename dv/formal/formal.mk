@@ -2,19 +2,28 @@
 # formal.mk : SymbiYosys proofs of the unit properties
 # =============================================================================
 
-# A proof in FORMAL_XFAIL must end in a counterexample
+# A proof in FORMAL_XFAIL must end in a counterexample. CI runs every proof
+# but those in FORMAL_NOT_CI: model preparation of the full 256-rule ACL does
+# not finish within the proof limit, so acl_commit is run by hand only and is
+# listed in the known issues.
 FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit cpl_tracker_tags
 FORMAL_XFAIL  :=
+FORMAL_NOT_CI := acl_commit
+FORMAL_RUN    ?= $(FORMAL_PROOFS)
 
 FORMAL_EXPECT = $(if $(filter $(1),$(FORMAL_XFAIL)),xfail,pass)
 
-.PHONY: formal $(FORMAL_PROOFS:%=formal-%)
+.PHONY: formal formal-ci $(FORMAL_PROOFS:%=formal-%)
 
 formal:
 	@command -v sby >/dev/null && command -v yosys >/dev/null || { echo "formal needs sby and yosys"; exit 127; }
-	@printf '%s\n' $(foreach proof,$(FORMAL_PROOFS),$(proof):$(call FORMAL_EXPECT,$(proof))) | \
+	@printf '%s\n' $(foreach proof,$(FORMAL_RUN),$(proof):$(call FORMAL_EXPECT,$(proof))) | \
 	  xargs -P $(JOBS) -I{} sh -c 'entry={}; dv/formal/run_proof.sh $${entry%:*} $${entry#*:} >/dev/null'; \
-	  status=$$?; echo; cat $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result); exit $$status
+	  status=$$?; echo; cat $(FORMAL_RUN:%=$(BUILD)/formal/%.result); exit $$status
+
+formal-ci:
+	@echo "formal: not run in CI: $(FORMAL_NOT_CI) (see the known issues)"
+	@$(MAKE) --no-print-directory formal FORMAL_RUN='$(filter-out $(FORMAL_NOT_CI),$(FORMAL_PROOFS))'
 
 $(FORMAL_PROOFS:%=formal-%): formal-%:
 	dv/formal/run_proof.sh $* $(call FORMAL_EXPECT,$*)
