@@ -32,13 +32,13 @@ The first table holds the findings of the first review.
    * - DR-02
      - One ring at 45.3 Mpps needs a descriptor every 9.9 cycles, and one batch per 1 µs round trip gives about 7 Mpps.
      - high
-     - Shared descriptor pool, up to 64 descriptors per ring and up to 8 reads in flight per ring.
-     - ``dv/top`` rx_one_ring_rate and rx_one_vf
+     - Shared descriptor pool, up to 256 descriptors per ring from the read until the writeback is sent, and up to 16 reads of 8 in flight per ring.
+     - ``dv/top`` rx_one_ring_sustained, rx_one_ring_rate and rx_one_vf, ``dv/unit/queue_mgr`` qm_one_ring_rate
    * - DR-03
      - Three 9 KB TX frames each hold part of the 24 KB TX share. None can complete and TX stops for every function.
      - high
-     - A TX frame is admitted in ring order only when all its lines can be reserved, and pages are pinned only after admission.
-     - ``dv/top`` tx_jumbo_rings, ``dv/unit/dma_tx`` dma_tx_jumbo
+     - A TX frame is admitted only when all its lines and the tags of all its reads can be reserved, in ring order within its ring, and its pages are pinned only after admission.
+     - ``dv/top`` tx_jumbo_rings and tx_ring_mix, ``dv/unit/dma_tx`` dma_tx_jumbo and dma_tx_ring_mix
    * - DR-04
      - A VF's flow insert waits in the command FIFO across the VF's FLR and lands in the new tenant's table.
      - medium
@@ -57,7 +57,7 @@ The first table holds the findings of the first review.
    * - DR-07
      - A 9 KB frame with three cold pages waits for three serial walks, longer than the packet buffer covers.
      - high
-     - Buffer translations are prefetched when descriptors arrive, and every page of a frame is looked up at hand-off. Pins are still taken one page at a time.
+     - The translations of every page of a posted buffer are prefetched when its descriptor arrives, and every page of a frame is looked up at hand-off. Pins are still taken one page at a time.
      - ``dv/top`` rx_jumbo_cold, which still sees RX overflow drops (see the known issues)
    * - DR-08
      - 0.661 counter updates per cycle, each a read and a write, overload a single-port RAM.
@@ -91,11 +91,11 @@ architecture and the specification were changed for each.
      - A TX read's pin was released when egress accepted the request, about 1 µs before its data returned. An invalidation could complete in between, the host could remap the page, and the read would carry another VF's data.
      - high
      - A read transfer uses its translation until the last completion of its last read under the page has arrived or timed out, and releases its pin only then.
-     - Translation protocol model (``make model``), ``dv/unit/dma_tx`` dma_tx_mixed (pin held until the last done event). Not yet: top-level test with a held read completion.
+     - Translation protocol model (``make model``), ``dv/unit/dma_tx`` dma_tx_mixed (pin held until the last done event), ``dv/top`` tx_read_remap (a read completion held past the invalidation of its page)
    * - DR-12
      - Idle rings prefetch up to 64 descriptors each and take the whole 2,048-slot pool. A ring with traffic then cannot fetch, its frames hold every RX context, and delivery stops for every VF.
      - high
-     - The pool has 4,096 slots in chunks of 8. Every ring may always hold one chunk, and borrows up to 7 more from 256 shared chunks. A ring idle for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks.
+     - The pool has 4,096 slots in chunks of 8. Every ring may always hold one chunk, and borrows more from 256 shared chunks up to its limit. A ring idle for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks.
      - ``dv/unit/queue_mgr`` qm_idle_return
    * - DR-13
      - The MSI-X table shared the VF's doorbell page. A guest could program any host address and data into it and write host memory without translation.
