@@ -56,12 +56,15 @@ Each row names the make target that measured the figure.
    * - Host TX at 12.5 GB/s for 256-byte frames
      - 2.75 GB/s at the top level (``dv/top`` tx_line_rate_256, xfail) and 3.66 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
      - The 16 TX contexts hold at most 4 KB of reads. About 56 contexts would cover 1 µs of latency at this frame size.
+   * - TX admission per port at the top level
+     - 0.40 GB/s on port 1 while port 0's MAC is held off, against 6.14 GB/s before (``make test``, ``dv/top`` tx_port_holdoff, xfail). TX DMA alone keeps the rate (``dv/unit/dma_tx`` dma_tx_holdoff).
+     - TX DMA raises a hold for functions whose port queue is full, but the queue manager does not take it, so it keeps handing out descriptors of the held port. A version that passed over the held functions' TX rings met the target (7.70 GB/s) but made ``rand_s2`` see an idle cycle inside a host frame on MAC TX, with a cause not found, so it was not kept.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
    * - Formal proof of the ACL commit in CI
      - Not decided (``make formal``, acl_commit)
-     - Model preparation of the full 256-rule ACL ran past the 600 s proof limit even on an idle machine, and the ACL has no rule-count parameter to prove it smaller. The proof is left out of ``make formal-ci``, and its properties run in simulation (``dv/formal/sim/acl``).
+     - Model preparation of the full 256-rule ACL ran past the 600 s proof limit on a lightly loaded machine, and the ACL has no rule-count parameter to prove it smaller. The proof is left out of ``make formal-ci``, and its properties run in simulation (``dv/formal/sim/acl``).
    * - Coverage of 90 % of lines and branches
      - 94.4 % of lines and 94.8 % of branches over the 115 tests that passed in Verilator, from a run that did not finish (``make coverage``), and 23 of 227 plan bins hit
      - ``make coverage`` is not in CI. It ran past 40 minutes on a loaded machine. 29 tests stop on the completion tracker's checker, whose ``|=>`` inside a generate loop Verilator 5.052 evaluates with the first iteration's values, and ``rand_s1``, ``rand_s2`` and ``rand_s7`` stop on a page-size ``dist`` constraint that Verilator's ``randomize()`` does not solve.
@@ -80,6 +83,8 @@ not fail CI.
      - Reason
    * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256
      - Host TX rate, see the missed targets above.
+   * - ``dv/top`` tx_port_holdoff
+     - TX admission per port, see the missed targets above.
    * - ``dv/unit/dma_tx`` dma_tx_rate_256
      - TX context count, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
@@ -129,6 +134,8 @@ test in the suite.
      - Reason
    * - RX data with slow translations
      - When the translation unit held prefetches and pushed back on the queue manager's translation port (a variant, not committed), ``rx_line_rate_mix`` and ``mac_tx_no_gap`` saw RX descriptors carrying bytes that matched no frame, and ``vf_flr_load`` left 30 RX frames outstanding. The same tests pass on the committed design. The cause is not found, and it may be a data fault in the queue manager or RX DMA that the committed translation timing does not reach.
+   * - Idle cycle inside a host frame
+     - With the queue manager passing over held TX rings, ``rand_s2`` saw TX DMA drop ``valid`` inside a 90-byte host frame on port 1 (its checker's ``a_port1_no_gap``). The committed design does not reach it in any test, but the fault behind it may lie in TX DMA's stream and only wait for other timing.
    * - Prefetch order
      - The queue manager issues the prefetches of frames 8 to 15 of a read before those of frames 0 to 7, so with every walker busy the first frame's pin waits longest.
    * - Completion after the quarantine

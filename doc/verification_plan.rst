@@ -265,7 +265,7 @@ counts as met only when the test that measures it passes.
    * - RX delivery into one ring
      - Delivered rate of ``rx_one_ring_rate`` at 1 µs reads and one miss in twenty
      - 45.3 Mpps for 256-byte frames
-     - Met, 45.3 Mpps with no frame lost (``make test TESTS=top/rx_one_ring_rate``)
+     - Met, 45.3 Mpps with no frame lost over 400 frames (``make test TESTS=top/rx_one_ring_rate``). The sustained figure is given by ``rx_one_ring_sustained``.
    * - Classification with ACL drops
      - Offered rate of ``classify_rate_acl_drop`` with every frame counted as an ACL drop
      - 297.6 Mpps with one flow command every 256 cycles
@@ -433,7 +433,7 @@ only when its test passes.
      - Met. 100.00 Gb/s offered, 2.61 Mpps and 99.5 Gb/s of frame data delivered with no frame lost, page layout 94.5% warm, hit ratio seen 94.1%.
    * - RX line rate into one ring (DR-02)
      - ``rx_one_ring_sustained``
-     - Not met. 1,727 of 4,000 frames dropped under RX overflow, 25.7 Mpps delivered. The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test cannot show the shortfall.
+     - Met. 45.29 Mpps over 4,000 frames with none lost, with 256 descriptors per ring. With 64 per ring, 1,727 frames were dropped (25.7 Mpps). The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test alone cannot show such a shortfall.
    * - FLR quiesce under full load
      - ``vf_flr_load``
      - Met. Reset over 311 cycles after the last timeout.
