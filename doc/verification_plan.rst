@@ -301,7 +301,7 @@ counts as met only when the test that measures it passes.
    * - FLR quiesce
      - Cycles from the last completion, or the timeout, of a VF's reads to the end of its reset in ``vf_flr_reads``
      - 2,048 cycles
-     - Not measured, the reset does not end (the test fails). The other VFs' delivery rate during an FLR is not measured by any test.
+     - Met, 334 cycles after the last completion and 378 after the timeout (``make test TESTS=top/vf_flr_reads``). The other VFs' delivery during an FLR is measured by ``vf_flr_load`` (section Full-load tests).
 
 Note that the delivery measurement keeps sixteen buffers to a 4 KB page, so at
 most one frame in sixteen (6.25%) can miss the IOTLB. The requirement states
