@@ -116,7 +116,7 @@ The items below are built but not fully checked.
    * - Random regression reach
      - The random test holds frames back to keep the packet buffer under half full, so it never reaches RX overflow. It draws no descriptor read failure and no VF FLR with that VF's own reads in flight. No seed got a table-full flow result at 81 % load, so the model's check of a refusal is not exercised.
    * - CI run time
-     - A fresh clone ran ``.ci/run`` in 9.5 minutes on eight cores. It was not measured on two cores, where the proofs and simulations take about three to four times as long.
+     - A fresh clone ran ``.ci/run`` in 9.5 minutes on eight cores. It was not measured on two cores.
    * - Configuration-space checker
      - ``a_quiesce_ack_hold`` fired once during a PF FLR with one VF's walk and descriptor reads held, and could not be reproduced.
 
