@@ -471,14 +471,14 @@ module hep_queue_mgr_data
   // Ask for a writeback check when the head's group is done to its end, or
   // when the ring's timer has expired.
   always_comb begin
-    logic [           5:0] head;
-    logic [DESC_BATCH-1:0] bits;
-    logic [DESC_BATCH-1:0] below_head;
-    head = ring_head[set_q.ring][5:0];
+    logic [RING_INDEX_W-1:0] head;
+    logic [  DESC_BATCH-1:0] bits;
+    logic [  DESC_BATCH-1:0] below_head;
+    head = ring_head[set_q.ring];
     bits = done_q[map_a_data] | (DESC_BATCH'(1) << set_q.index[2:0]);
     below_head = DESC_BATCH'((9'd1 << head[2:0]) - 9'd1);
     done_check_valid = set_valid_q
-                    && ((set_q.index[5:3] == head[5:3] && (bits | below_head) == '1)
+                    && ((wslot(set_q.index) == wslot(head) && (bits | below_head) == '1)
                         || ring_expired[set_q.ring]);
   end
 
