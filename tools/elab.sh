@@ -50,13 +50,9 @@ args+=(-f "$filelist")
 
 status=0
 gatesyn "${args[@]}" >"$log" 2>&1 || status=$?
-if grep -q '^ERROR' "$log"; then
-  [ "$status" -ne 0 ] || status=1
-fi
-
 # An array read that can pass its end gives X in simulation and any value in
-# a netlist, so that warning fails the check as well
-if grep -q '^Warning: \[SV-276\]' "$log"; then
+# a netlist, so that warning fails the check like an error
+if grep -qE '^(ERROR|Warning: \[SV-276\])' "$log"; then
   [ "$status" -ne 0 ] || status=1
 fi
 
