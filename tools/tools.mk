@@ -49,6 +49,17 @@ synth-%: check-filelist
 	@grep -E '^Note: \[FLOW-04[0-2]\]' $(BUILD)/synth/$*/synth.log || true
 	$(SYNTH_PATHS) $(BUILD)/synth/$*
 
+# One unit of the default build alone (make synth-unit-xlate for hep_xlate).
+# Its ports take the SDC's input and output delays, so paths that cross the
+# unit's boundary look later than they are inside the whole design.
+synth-unit-%: check-filelist
+	@command -v $(SYNTH) >/dev/null || { echo "$(SYNTH) not found"; exit 127; }
+	@mkdir -p $(BUILD)/synth/unit_$*
+	$(SYNTH) $(SYNTH_SCRIPT) $(call synth_args,hep_$*,$(FILELIST),$(BUILD)/synth/unit_$*,) \
+	  > $(BUILD)/synth/unit_$*/synth.log 2>&1 || { tail -n 20 $(BUILD)/synth/unit_$*/synth.log; exit 1; }
+	@grep -E '^Note: \[FLOW-04[0-2]\]' $(BUILD)/synth/unit_$*/synth.log || true
+	$(SYNTH_PATHS) $(BUILD)/synth/unit_$*
+
 # -----------------------------------------------------------------------------
 # Versions
 # -----------------------------------------------------------------------------
