@@ -76,17 +76,28 @@ module hep_cpl_tracker_checker
   ));
 
   for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
-    // A packed copy, because sampled functions of an element of an unpacked
-    // struct array are not supported by every simulator
+    // The waiting request is held in flops and compared with |-> instead of
+    // |=> and $stable, because Verilator 5.052 samples a variable declared in
+    // a generate loop from the first iteration only.
     tag_alloc_req_t client_request;
+    logic           waiting_q;
+    tag_alloc_req_t waiting_request_q;
 
     assign client_request = alloc[c];
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q         <= 1'b0;
+        waiting_request_q <= '0;
+      end else begin
+        waiting_q         <= alloc_valid[c] && !alloc_ready[c];
+        waiting_request_q <= client_request;
+      end
+    end
+
     assert_alloc_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-        alloc_valid[c] && !alloc_ready[c] |=> alloc_valid[c] && $stable(
-      client_request
-    ));
+        waiting_q |-> alloc_valid[c] && client_request == waiting_request_q);
 
     assert_alloc_lines :
     assert property (@(posedge clk) disable iff (!rst_n)
