@@ -135,7 +135,9 @@ module hep_stats_formal
       if (!started_q) begin
         assume (!dut.clearing_q && !dut.pf_reset_q && !dut.snap_pending_q && !dut.snap_done_q);
         assume (!dut.slot_s1.valid && !dut.slot_s2.valid && !dut.slot_s3.valid
-                && !dut.slot_s4.valid && !dut.written_s5);
+                && !dut.slot_s4.valid);
+        assume (!dut.forward_s3_s2 && !dut.forward_s4_s2 && !dut.forward_s5_s2
+                && !dut.forward_s4_s3);
         assume (u_props.model_count_q == watched_row[watch_counter] && !u_props.pf_reset_q);
         assume (!u_props.slot_q[0].valid && !u_props.slot_q[1].valid
                 && !u_props.slot_q[2].valid && !u_props.slot_q[3].valid);

@@ -134,22 +134,24 @@ module hep_stats
   // s1 RAM read, s2 forward and low half add, s3 high half add,
   // s4 RAM write, s5 row just written (read-during-write returns old data).
 
-  slot_t              slot_s1;
-  slot_t              slot_s2;
-  slot_t              slot_s3;
+  slot_t slot_s1;
+  slot_t slot_s2;
+  slot_t slot_s3;
   // The counter index is not used once the row is final
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t              slot_s4;
+  slot_t slot_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_t              slot_next;
-  logic               written_s5;
-  logic  [FUNC_W-1:0] written_func_s5;
+  slot_t slot_next;
+  logic  forward_s3_s2;
+  logic  forward_s4_s2;
+  logic  forward_s5_s2;
+  logic  forward_s4_s3;
 
-  row_t               ram_read_row;
-  row_t               row_s3;
-  row_t               row_s4;
-  row_t               row_s5;
-  logic               carry_s3;
+  row_t  ram_read_row;
+  row_t  row_s3;
+  row_t  row_s4;
+  row_t  row_s5;
+  logic  carry_s3;
 
   always_comb begin
     slot_next = '0;
@@ -172,19 +174,33 @@ module hep_stats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_s1         <= '0;
-      slot_s2         <= '0;
-      slot_s3         <= '0;
-      slot_s4         <= '0;
-      written_s5      <= 1'b0;
-      written_func_s5 <= '0;
+      slot_s1 <= '0;
+      slot_s2 <= '0;
+      slot_s3 <= '0;
+      slot_s4 <= '0;
     end else begin
-      slot_s1         <= slot_next;
-      slot_s2         <= slot_s1;
-      slot_s3         <= slot_s2;
-      slot_s4         <= slot_s3;
-      written_s5      <= slot_s4.valid && !slot_s4.snapshot;
-      written_func_s5 <= slot_s4.func;
+      slot_s1 <= slot_next;
+      slot_s2 <= slot_s1;
+      slot_s3 <= slot_s2;
+      slot_s4 <= slot_s3;
+    end
+  end
+
+  // Forwarding selects
+  // Each row compare is made one stage ahead, on the slots that will meet in
+  // the next cycle, so that it stays off the adders' path. The pipeline never
+  // stalls, so the pairs always advance together.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_s3_s2 <= 1'b0;
+      forward_s4_s2 <= 1'b0;
+      forward_s5_s2 <= 1'b0;
+      forward_s4_s3 <= 1'b0;
+    end else begin
+      forward_s3_s2 <= slot_s2.valid && !slot_s2.snapshot && slot_s2.func == slot_s1.func;
+      forward_s4_s2 <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s1.func;
+      forward_s5_s2 <= slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s1.func;
+      forward_s4_s3 <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s2.func;
     end
   end
 
@@ -209,13 +225,13 @@ module hep_stats
 
   always_comb begin
     row_low_src_s2 = ram_read_row;
-    if (written_s5 && written_func_s5 == slot_s2.func) begin
+    if (forward_s5_s2) begin
       row_low_src_s2 = row_s5;
     end
-    if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s2.func) begin
+    if (forward_s4_s2) begin
       row_low_src_s2 = row_s4;
     end
-    if (slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s2.func) begin
+    if (forward_s3_s2) begin
       row_low_src_s2 = row_s3;
     end
 
@@ -242,7 +258,7 @@ module hep_stats
 
   always_comb begin
     row_s3_next = row_s3;
-    if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s3.func) begin
+    if (forward_s4_s3) begin
       for (int c = 0; c < NUM_COUNTERS; c++) begin
         row_s3_next[c][COUNT_W-1:HALF_W] = row_s4[c][COUNT_W-1:HALF_W];
       end
