@@ -96,3 +96,17 @@ pnr-%:
 	  SYNTH_NETLIST_FILES=$(call PNR_NETLIST,$*) \
 	  > $(call PNR_WORK,$*)/flow.log 2>&1 || { tail -n 30 $(call PNR_WORK,$*)/flow.log; exit 1; }
 	$(PNR_REPORT) $(call PNR_WORK,$*)
+
+# -----------------------------------------------------------------------------
+# Equivalence of a laid-out unit with its RTL
+# -----------------------------------------------------------------------------
+
+# make equiv-parser proves the final netlist of make pnr-parser against the
+# RTL of the present tree. Only exit 0 of eqcheck passes.
+EQUIV        := tools/equiv.sh
+EQUIV_WORK    = $(abspath $(BUILD))/equiv/$(1)
+EQUIV_BUDGET ?= 3600
+
+equiv-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
+	$(EQUIV) $* $(call PNR_WORK,$*) $(call EQUIV_WORK,$*) $(JOBS) $(EQUIV_BUDGET)
