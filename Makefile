@@ -28,7 +28,7 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab synth pnr model random clean check-filelist tool-versions
+.PHONY: all lint test elab synth pnr equiv model random clean check-filelist tool-versions
 
 all: lint test elab
 
@@ -67,6 +67,9 @@ synth: $(BUILDS:%=synth-%)
 
 # Layout of each unit, outside CI
 pnr: $(PNR_UNITS:%=pnr-%)
+
+# Equivalence of each laid-out unit with its RTL, outside CI
+equiv: $(PNR_UNITS:%=equiv-%)
 
 model:
 	@test -d dv/murphi || { echo "dv/murphi missing"; exit 1; }
