@@ -914,7 +914,22 @@ The queue manager hands out the TX descriptors of a port's rings in round
 robin. TX DMA raises ``dmatx_qmgr_func_hold`` for every function whose port
 queue holds 3 or more descriptors, and the queue manager hands out no TX
 descriptor of a held function, so the descriptor stream that both ports share
-never waits on a held-off port.
+never waits on a held-off port. A held ring keeps its place in the round robin
+and is served again, from the descriptor it would have handed out, once the
+hold drops. At most 5 descriptors of a function reach TX DMA after its hold is
+raised (4 that the queue manager can have on the way and 1 chosen before the
+hold is seen), so a port queue never overflows from its own functions.
+
+Every TX ring of a function sends on the function's ``TX_PORT``, so a
+function's hold is that of the port its ``TX_PORT`` names and follows a change
+of the register at once. The hold drops once fewer than 3 descriptors remain in
+that port's queue, which depends only on the port's own frames, so a held-off
+port never holds a function of the other port. Descriptors handed out before a
+``TX_PORT`` change are sent on the new port. Up to 5 of them can then reach the
+new port's queue after it is held, and if that queue is full the descriptor
+stream of both ports waits until the new port has admitted frames. To avoid
+this, software should change ``TX_PORT`` only while the function has no TX
+descriptor outstanding.
 
 Frames of one ring leave their port in ring order. Frames of different rings
 may leave in any order. A descriptor whose function is disabled, in reset or

@@ -137,6 +137,7 @@ module hep_top
   logic qmgr_dmatx_desc_valid;
   tx_desc_t qmgr_dmatx_desc;
   logic dmatx_qmgr_desc_ready;
+  logic [NUM_FUNC-1:0] dmatx_qmgr_func_hold;
   logic dmatx_qmgr_done_valid;
   desc_done_t dmatx_qmgr_done;
   logic qmgr_dmatx_done_ready;
@@ -444,6 +445,7 @@ module hep_top
       .qmgr_dmatx_desc_valid(qmgr_dmatx_desc_valid),
       .qmgr_dmatx_desc(qmgr_dmatx_desc),
       .dmatx_qmgr_desc_ready(dmatx_qmgr_desc_ready),
+      .dmatx_qmgr_func_hold(dmatx_qmgr_func_hold),
       .dmatx_qmgr_done_valid(dmatx_qmgr_done_valid),
       .dmatx_qmgr_done(dmatx_qmgr_done),
       .qmgr_dmatx_done_ready(qmgr_dmatx_done_ready),
@@ -562,7 +564,7 @@ module hep_top
       .qmgr_dmatx_desc_valid(qmgr_dmatx_desc_valid),
       .qmgr_dmatx_desc(qmgr_dmatx_desc),
       .dmatx_qmgr_desc_ready(dmatx_qmgr_desc_ready),
-      .dmatx_qmgr_func_hold(),
+      .dmatx_qmgr_func_hold(dmatx_qmgr_func_hold),
       .dmatx_qmgr_done_valid(dmatx_qmgr_done_valid),
       .dmatx_qmgr_done(dmatx_qmgr_done),
       .qmgr_dmatx_done_ready(qmgr_dmatx_done_ready),

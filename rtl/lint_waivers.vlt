@@ -65,10 +65,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_stream.sv" -match "*'queue_push_
 // Page size is not needed because bytes_to_end already bounds the page
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"
 
-// The queue manager does not yet take the per-function hold of TX DMA, so the
-// hold output is left open at the top (a known issue)
-lint_off -rule PINCONNECTEMPTY -file "*/hep_top.sv" -match "*'dmatx_qmgr_func_hold'*"
-
 // TX FIFO space is tracked by credits in the ring stage, so its count is not read
 lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr.sv" -match "*'count_o'*"
 

@@ -14,6 +14,7 @@ module hep_queue_mgr_ring
   input  logic [NUM_FUNC-1:0] quiesce_req,
   input  logic [NUM_FUNC-1:0] reset_req,
   output logic [NUM_FUNC-1:0] reset_ack,
+  input  logic [NUM_FUNC-1:0] tx_func_hold,
 
   // Register operations and settings
   input  logic                       reg_op_valid,
@@ -144,12 +145,26 @@ module hep_queue_mgr_ring
   // Owner and service of each ring. Function vectors are padded to the
   // range of a function index.
   logic [NUM_RINGS-1:0] blocked;
+  logic [NUM_RINGS-1:0] tx_held;
   logic [   FUNC_W-1:0] owner          [NUM_RINGS];
   logic [2**FUNC_W-1:0] quiesce_padded;
   logic [2**FUNC_W-1:0] reset_padded;
+  logic [2**FUNC_W-1:0] hold_padded;
+  logic [ NUM_FUNC-1:0] tx_func_hold_q;
+
+  // TX hold, registered at the block boundary for timing. TX DMA raises it at
+  // 3 of 8 queued descriptors, which leaves room for the extra cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_func_hold_q <= '0;
+    end else begin
+      tx_func_hold_q <= tx_func_hold;
+    end
+  end
 
   assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
   assign reset_padded   = (2 ** FUNC_W)'(reset_req);
+  assign hold_padded    = (2 ** FUNC_W)'(tx_func_hold_q);
 
   always_comb begin
     for (int n = 0; n < NUM_RINGS; n++) begin
@@ -157,6 +172,7 @@ module hep_queue_mgr_ring
       blocked[n] = !qmap[n[QUEUE_W-1:0]].valid
                 || quiesce_padded[qmap[n[QUEUE_W-1:0]].func]
                 || reset_padded[qmap[n[QUEUE_W-1:0]].func];
+      tx_held[n] = (n >= NUM_QUEUE_PAIRS) && hold_padded[qmap[n[QUEUE_W-1:0]].func];
     end
   end
 
@@ -181,7 +197,8 @@ module hep_queue_mgr_ring
                                     !idle_hold_q[n] && borrowed_q < CHUNK_W'(SHARED_CHUNKS)));
       fetch_ready[n]   = ring_serving && tail_q[n] != fetch_q[n]
                       && read_count_q[n] < COUNT_W'(READS_PER_RING) && chunk_ok;
-      push_ready[n] = (n >= NUM_QUEUE_PAIRS) && ring_serving && handout_q[n] != ready_q[n];
+      push_ready[n] = (n >= NUM_QUEUE_PAIRS) && ring_serving && !tx_held[n]
+                   && handout_q[n] != ready_q[n];
       handout_ready[n] = !ring_serving || handout_q[n] == tail_q[n] || handout_q[n] != ready_q[n];
       wb_ready[n] = wb_check_q[n] && !wb_busy_q[n] && !blocked[n];
       ring_head[n] = head_q[n];

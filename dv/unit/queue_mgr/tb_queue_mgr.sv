@@ -155,6 +155,7 @@ module tb_queue_mgr;
   logic                          tx_desc_valid;
   tx_desc_t                      tx_desc;
   logic                          tx_desc_ready;
+  logic           [NUM_FUNC-1:0] tx_hold;
   logic                          tx_done_valid;
   desc_done_t                    tx_done;
   logic                          tx_done_ready;
@@ -210,6 +211,7 @@ module tb_queue_mgr;
     .qmgr_dmatx_desc_valid    (tx_desc_valid),
     .qmgr_dmatx_desc          (tx_desc),
     .dmatx_qmgr_desc_ready    (tx_desc_ready),
+    .dmatx_qmgr_func_hold     (tx_hold),
     .dmatx_qmgr_done_valid    (tx_done_valid),
     .dmatx_qmgr_done          (tx_done),
     .qmgr_dmatx_done_ready    (tx_done_ready),
@@ -240,6 +242,8 @@ module tb_queue_mgr;
   int         fault_ring;
   bit         rx_run;
   bit         tx_run;
+  int         tx_func_pushes   [ NUM_FUNC];
+  int         tx_held_pushes   [ NUM_FUNC];
   bit         func_stopped     [ NUM_FUNC];
   int         mrd_count        [NUM_RINGS];
   int         reread_count     [NUM_RINGS];
@@ -895,6 +899,8 @@ module tb_queue_mgr;
           $sformatf("TX ring %0d index %0d descriptor contents", tx_desc.ring, tx_desc.index));
         m.handout = m.mask(int'(tx_desc.index) + 1);
         m.handed_total++;
+        tx_func_pushes[tx_desc.func]++;
+        if (tx_hold[tx_desc.func]) tx_held_pushes[tx_desc.func]++;
         report_done(tx_desc.ring, tx_desc.index, 1);
       end
       if (tx_done_valid && tx_done_ready) begin
@@ -1401,6 +1407,86 @@ module tb_queue_mgr;
     check_ring_registers(0);
   endtask
 
+  // TX rings of a held function are passed over while other functions' rings
+  // are served, and are served again when the hold drops. Functions 1 and 2
+  // own two TX rings each.
+  task automatic tx_hold_post(int count);
+    foreach (tx_rings[k]) post(tx_rings[k], count);
+  endtask
+
+  function automatic bit tx_func_drained(int func);
+    foreach (tx_rings[k]) begin
+      int r;
+      r = tx_rings[k];
+      if (rings[r].func == func && rings[r].handout != rings[r].tail) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic scenario_tx_hold();
+    localparam int POSTS = 40;
+    longint stop_at;
+    int     held_before;
+    int     served_before;
+    int     late;
+
+    setup_pairs(4, 2, 1, 7, 1);
+    tx_run = 1;
+
+    // Function 1 held from the start
+    @(posedge clk);
+    tx_hold[1] <= 1'b1;
+    wait_cycles(4);
+    tx_hold_post(POSTS);
+    stop_at = cycle + 20000;
+    while (!tx_func_drained(2) && cycle < stop_at) @(posedge clk);
+    check(tx_func_drained(2), "TX rings of function 2 not served while function 1 is held");
+    wait_cycles(2000);
+    check(tx_func_pushes[1] == 0, $sformatf(
+          "%0d TX descriptors of held function 1 handed out", tx_func_pushes[1]));
+    check(tx_func_pushes[2] == 2 * POSTS, $sformatf(
+          "function 2 handed out %0d TX descriptors, expected %0d", tx_func_pushes[2], 2 * POSTS));
+
+    // Hold dropped
+    @(posedge clk);
+    tx_hold[1] <= 1'b0;
+    stop_at = cycle + 20000;
+    while (!tx_func_drained(1) && cycle < stop_at) @(posedge clk);
+    check(tx_func_drained(1), "TX rings of function 1 not served after its hold dropped");
+    check(tx_func_pushes[1] == 2 * POSTS, $sformatf(
+          "function 1 handed out %0d TX descriptors, expected %0d", tx_func_pushes[1], 2 * POSTS));
+
+    // Hold raised on function 2 while both functions are busy. The hold
+    // reaches the ring pick two cycles late, so up to five descriptors still
+    // go out.
+    tx_hold_post(POSTS);
+    stop_at = cycle + 20000;
+    while (tx_func_pushes[2] < 2 * POSTS + 8 && cycle < stop_at) @(posedge clk);
+    tx_hold[2] <= 1'b1;
+    held_before   = tx_func_pushes[2];
+    served_before = tx_func_pushes[1];
+    stop_at       = cycle + 20000;
+    while (!tx_func_drained(1) && cycle < stop_at) @(posedge clk);
+    check(tx_func_drained(1), "TX rings of function 1 not served while function 2 is held");
+    check(tx_func_pushes[1] > served_before, "function 1 handed out nothing while 2 was held");
+    wait_cycles(2000);
+    late = tx_held_pushes[2];
+    check(late <= 5, $sformatf("%0d TX descriptors of function 2 after its hold rose", late));
+    check(!tx_func_drained(2), "function 2 drained although held");
+    $display("tx_hold: function 2 handed out %0d TX descriptors before its hold rose and %0d after",
+             held_before - 2 * POSTS, late);
+
+    @(posedge clk);
+    tx_hold[2] <= 1'b0;
+    stop_at = cycle + 20000;
+    while (!tx_func_drained(2) && cycle < stop_at) @(posedge clk);
+    check(tx_func_drained(2), "TX rings of function 2 not served after its hold dropped");
+    check(tx_func_pushes[2] == 4 * POSTS, $sformatf(
+          "function 2 handed out %0d TX descriptors, expected %0d", tx_func_pushes[2], 4 * POSTS));
+    drain(100000);
+    foreach (tx_rings[k]) check_ring_registers(tx_rings[k]);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1426,6 +1512,7 @@ module tb_queue_mgr;
     reg_req_valid            = 1'b0;
     reg_req                  = '0;
     desc_req_valid           = 1'b0;
+    tx_hold                  = '0;
     rst_n                    = 1'b0;
     wait_cycles(5);
     rst_n = 1'b1;
@@ -1440,6 +1527,7 @@ module tb_queue_mgr;
       "reset":     scenario_reset();
       "pf_flr":    scenario_pf_flr();
       "rate":      scenario_rate();
+      "tx_hold":   scenario_tx_hold();
       default:     fail({"unknown scenario ", scenario});
     endcase
 
