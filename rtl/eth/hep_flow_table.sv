@@ -36,6 +36,7 @@ module hep_flow_table
   logic                                                  engine_store_req;
   logic                                                  engine_store_write;
   logic             [            1:0][FLOW_BUCKET_W-1:0] engine_store_bucket;
+  logic             [            1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket;
   logic             [            7:0]                    engine_store_way_mask;
   flow_entry_t                                           engine_store_entry;
   flow_key_t                                             engine_store_key;
@@ -47,6 +48,7 @@ module hep_flow_table
   logic             [            7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5;
   flow_entry_t                                           store_engine_entry_s5;
   logic                                                  engine_store_clear;
+  logic                                                  engine_store_query;
   logic             [            7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket;
   logic             [            7:0][    FLOW_WAYS-1:0] store_engine_query_occupied;
 
@@ -103,6 +105,7 @@ module hep_flow_table
     .engine_store_req           (engine_store_req),
     .engine_store_write         (engine_store_write),
     .engine_store_bucket        (engine_store_bucket),
+    .engine_store_read_bucket   (engine_store_read_bucket),
     .engine_store_way_mask      (engine_store_way_mask),
     .engine_store_entry         (engine_store_entry),
     .engine_store_key           (engine_store_key),
@@ -114,6 +117,7 @@ module hep_flow_table
     .store_engine_alt_s5        (store_engine_alt_s5),
     .store_engine_entry_s5      (store_engine_entry_s5),
     .engine_store_clear         (engine_store_clear),
+    .engine_store_query         (engine_store_query),
     .engine_store_query_bucket  (engine_store_query_bucket),
     .store_engine_query_occupied(store_engine_query_occupied)
   );
@@ -131,6 +135,7 @@ module hep_flow_table
     .engine_store_req           (engine_store_req),
     .engine_store_write         (engine_store_write),
     .engine_store_bucket        (engine_store_bucket),
+    .engine_store_read_bucket   (engine_store_read_bucket),
     .engine_store_way_mask      (engine_store_way_mask),
     .engine_store_entry         (engine_store_entry),
     .engine_store_key           (engine_store_key),
@@ -142,6 +147,7 @@ module hep_flow_table
     .store_engine_alt_s5        (store_engine_alt_s5),
     .store_engine_entry_s5      (store_engine_entry_s5),
     .engine_store_clear         (engine_store_clear),
+    .engine_store_query         (engine_store_query),
     .engine_store_query_bucket  (engine_store_query_bucket),
     .store_engine_query_occupied(store_engine_query_occupied)
   );

@@ -35,7 +35,9 @@ module hep_flow_table_checker
   input logic                                           sweep_active,
   input logic       [FLOW_BUCKET_W-1:0]                 sweep_bucket,
   input logic       [     NUM_FUNC-1:0]                 reset_done,
-  input logic       [     NUM_FUNC-1:0]                 raise_allowed
+  input logic       [     NUM_FUNC-1:0]                 raise_allowed,
+  input logic                                           engine_query,
+  input logic                                           update_pending
 );
 
   // Engine phase encoding, as in hep_flow_table_engine
@@ -93,6 +95,10 @@ module hep_flow_table_checker
 
   a_grant_asked :
   assert property (@(posedge clk) disable iff (!rst_n) store_engine_grant |-> engine_store_req);
+
+  // The engine's occupancy query meets no update still on its way to the flops
+  a_query_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_query |-> !update_pending);
 
   // Every register read answered once, two cycles later
   a_read_answered :
@@ -206,7 +212,9 @@ bind hep_flow_table hep_flow_table_checker u_checker (
   .sweep_active         (u_engine.sweep_active_q),
   .sweep_bucket         (u_engine.sweep_bucket_q),
   .reset_done           (u_engine.u_gen.reset_done_q),
-  .raise_allowed        (u_engine.u_gen.raise_allowed)
+  .raise_allowed        (u_engine.u_gen.raise_allowed),
+  .engine_query         (u_engine.engine_store_query),
+  .update_pending       (u_store.update_write_q || u_store.update_clear_q)
 );
 
 `endif

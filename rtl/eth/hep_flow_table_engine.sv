@@ -22,6 +22,7 @@ module hep_flow_table_engine
   output logic engine_store_req,
   output logic engine_store_write,
   output logic [1:0][FLOW_BUCKET_W-1:0] engine_store_bucket,
+  output logic [1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket,
   output logic [7:0] engine_store_way_mask,
   output flow_entry_t engine_store_entry,
   output flow_key_t engine_store_key,
@@ -33,6 +34,7 @@ module hep_flow_table_engine
   input logic [7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5,
   input flow_entry_t store_engine_entry_s5,
   output logic engine_store_clear,
+  output logic engine_store_query,
   output logic [7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket,
   input logic [7:0][FLOW_WAYS-1:0] store_engine_query_occupied
 );
@@ -58,7 +60,8 @@ module hep_flow_table_engine
     ENG_EVAL,
     ENG_WRITE,
     ENG_RESULT,
-    ENG_FLUSH
+    ENG_FLUSH,
+    ENG_QUERY
   } engine_state_e;
 
   // What the current read or write belongs to
@@ -352,7 +355,10 @@ module hep_flow_table_engine
           end
         end
 
-        ENG_READ_WAIT: state_q <= ENG_EVAL;
+        // A sweep read needs no free-way query
+        ENG_READ_WAIT: state_q <= (phase_q == PHASE_SWEEP) ? ENG_EVAL : ENG_QUERY;
+
+        ENG_QUERY: state_q <= ENG_EVAL;
 
         ENG_EVAL: begin
           case (phase_q)
@@ -608,11 +614,13 @@ module hep_flow_table_engine
   assign engine_store_req          = (state_q == ENG_READ) || (state_q == ENG_WRITE);
   assign engine_store_write        = (state_q == ENG_WRITE);
   assign engine_store_bucket       = (state_q == ENG_WRITE) ? write_bucket_q : read_bucket_q;
+  assign engine_store_read_bucket  = read_bucket_q;
   assign engine_store_way_mask     = write_mask_q;
   assign engine_store_entry        = write_entry_q;
   assign engine_store_key          = cmd_q.key;
   assign engine_store_capture_way  = capture_way_q;
   assign engine_store_clear        = (state_q == ENG_FLUSH);
+  assign engine_store_query        = (state_q == ENG_QUERY);
 
   // ===========================================================================
   // Results

@@ -75,6 +75,16 @@ module hep_flow_table_regs
     return flag;
   endfunction
 
+  function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
+                                                   logic [FUNC_W-1:0] func);
+    logic [FLOW_GEN_W-1:0] gen;
+    gen = '0;
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      if (func == FUNC_W'(f)) gen = gens[f];
+    end
+    return gen;
+  endfunction
+
   // ===========================================================================
   // Decode, stage 0
   // ===========================================================================
@@ -222,6 +232,22 @@ module hep_flow_table_regs
   assign go = valid_r1 && write_r1 && in_window_r1 && (reg_index_r1 == REG_GO) &&
               (go_op <= 2'(FLOW_OP_DELETE)) && !cfg_func_ctrl.reset_req[PF_FUNC];
 
+  // The generation is looked up for each source of the key row at once, so
+  // that the row select does not stand in front of the 65-way select
+  logic [FLOW_GEN_W-1:0] go_stamp;
+
+  always_comb begin
+    if (func_r1 != FUNC_W'(PF_FUNC)) begin
+      go_stamp = gen_of(func_gen, func_r1);
+    end else if (forward_valid_q && (forward_func_q == func_r1)) begin
+      go_stamp = gen_of(func_gen, forward_row_q[REG_KEY][6:0]);
+    end else if (func_staged(staging_valid_q, func_r1)) begin
+      go_stamp = gen_of(func_gen, ram_row_r1[REG_KEY][6:0]);
+    end else begin
+      go_stamp = gen_of(func_gen, '0);
+    end
+  end
+
   always_comb begin
     go_cmd.op           = flow_op_e'(go_op);
     go_cmd.issuer       = func_r1;
@@ -235,12 +261,7 @@ module hep_flow_table_regs
     go_cmd.action.kind  = action_kind_e'(row_r1[REG_ACTION][1:0]);
     go_cmd.action.queue = row_r1[REG_ACTION][10:8];
     go_cmd.cookie       = go_cookie;
-    go_cmd.stamp        = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (go_cmd.key.func == FUNC_W'(f)) begin
-        go_cmd.stamp = func_gen[f];
-      end
-    end
+    go_cmd.stamp        = go_stamp;
   end
 
   hep_fifo #(

@@ -17,6 +17,7 @@ module hep_flow_table_store
   input  logic                                          engine_store_req,
   input  logic                                          engine_store_write,
   input  logic        [         1:0][FLOW_BUCKET_W-1:0] engine_store_bucket,
+  input  logic        [         1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket,
   input  logic        [         7:0]                    engine_store_way_mask,
   input  flow_entry_t                                   engine_store_entry,
   input  flow_key_t                                     engine_store_key,
@@ -28,6 +29,7 @@ module hep_flow_table_store
   output logic        [         7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5,
   output flow_entry_t                                   store_engine_entry_s5,
   input  logic                                          engine_store_clear,
+  input  logic                                          engine_store_query,
   input  logic        [         7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket,
   output logic        [         7:0][    FLOW_WAYS-1:0] store_engine_query_occupied
 );
@@ -121,7 +123,6 @@ module hep_flow_table_store
   logic        [WAYS_TOTAL-1:0]                    ram_req;
   logic                                            ram_write;
   flow_entry_t [WAYS_TOTAL-1:0]                    ram_read_data;
-  logic        [WAYS_TOTAL-1:0]                    occupied_s3;
   logic        [FLOW_GEN_W-1:0]                    gen_ref_s3;
   logic                                            read_s3;
 
@@ -156,6 +157,32 @@ module hep_flow_table_store
   // Occupancy flops
   // ===========================================================================
 
+  // The flops take a write or a clear one cycle after the RAMs do, so that
+  // the engine's state decode does not reach all 16,384 enables in one cycle
+  logic                                     update_write_q;
+  logic                                     update_clear_q;
+  logic [     SIDES-1:0][FLOW_BUCKET_W-1:0] update_bucket_q;
+  logic [WAYS_TOTAL-1:0]                    update_mask_q;
+  logic                                     update_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_write_q <= 1'b0;
+      update_clear_q <= 1'b0;
+    end else begin
+      update_write_q <= ram_write;
+      update_clear_q <= engine_store_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      update_bucket_q <= engine_store_bucket;
+      update_mask_q   <= engine_store_way_mask;
+      update_valid_q  <= engine_store_entry.valid;
+    end
+  end
+
   logic [FLOW_WAYS-1:0] occupied_q[SIDES][FLOW_BUCKETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,29 +192,20 @@ module hep_flow_table_store
           occupied_q[s][b] <= '0;
         end
       end
-    end else if (engine_store_clear) begin
+    end else if (update_clear_q) begin
       for (int s = 0; s < SIDES; s++) begin
         for (int b = 0; b < FLOW_BUCKETS; b++) begin
           occupied_q[s][b] <= '0;
         end
       end
-    end else if (ram_write) begin
+    end else if (update_write_q) begin
       for (int s = 0; s < SIDES; s++) begin
         for (int w = 0; w < FLOW_WAYS; w++) begin
-          if (engine_store_way_mask[s*FLOW_WAYS+w]) begin
-            occupied_q[s][ram_addr[s]][w] <= engine_store_entry.valid;
+          if (update_mask_q[s*FLOW_WAYS+w]) begin
+            occupied_q[s][update_bucket_q[s]][w] <= update_valid_q;
           end
         end
       end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SIDES; s++) begin
-      occupied_s3[s*FLOW_WAYS+:FLOW_WAYS] = occupied_q[s][ram_addr[s]];
-    end
-    for (int p = 0; p < WAYS_TOTAL; p++) begin
-      store_engine_query_occupied[p] = occupied_q[p/FLOW_WAYS][engine_store_query_bucket[p]];
     end
   end
 
@@ -195,14 +213,19 @@ module hep_flow_table_store
   // Compare, stage 4
   // ===========================================================================
 
-  logic                       read_s4;
-  logic                       lookup_s4;
-  flow_key_t                  key_s4;
-  logic      [FLOW_GEN_W-1:0] gen_ref_s4;
-  logic      [WAYS_TOTAL-1:0] occupied_s4;
-  logic      [           2:0] capture_way_s4;
-  logic      [WAYS_TOTAL-1:0] match_s4;
-  logic      [WAYS_TOTAL-1:0] stale_s4;
+  // The occupancy flops are read in stage 4 from a registered bucket. Because
+  // the update also lands a cycle late, the read sees exactly the writes made
+  // before the RAM access of stage 3, with no bypass. The bucket is taken from
+  // its sources rather than from the loaded RAM address net.
+  logic                                          read_s4;
+  logic                                          lookup_s4;
+  flow_key_t                                     key_s4;
+  logic      [FLOW_GEN_W-1:0]                    gen_ref_s4;
+  logic      [     SIDES-1:0][FLOW_BUCKET_W-1:0] bucket_s4;
+  logic      [WAYS_TOTAL-1:0]                    occupied_s4;
+  logic      [           2:0]                    capture_way_s4;
+  logic      [WAYS_TOTAL-1:0]                    key_match_s4;
+  logic      [WAYS_TOTAL-1:0]                    old_gen_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,18 +241,24 @@ module hep_flow_table_store
     if (read_s3) begin
       key_s4         <= lookup_s3 ? key_s3 : engine_store_key;
       gen_ref_s4     <= gen_ref_s3;
-      occupied_s4    <= occupied_s3;
+      bucket_s4      <= lookup_s3 ? {bucket1_s3, bucket0_s3} : engine_store_read_bucket;
       capture_way_s4 <= engine_store_capture_way;
     end
   end
 
   always_comb begin
+    for (int s = 0; s < SIDES; s++) begin
+      occupied_s4[s*FLOW_WAYS+:FLOW_WAYS] = occupied_q[s][bucket_s4[s]];
+    end
+  end
+
+  // Occupancy is applied in stage 5, away from the occupancy read
+  always_comb begin
     for (int i = 0; i < WAYS_TOTAL; i++) begin
-      match_s4[i] = occupied_s4[i] && ram_read_data[i].valid &&
-                    (ram_read_data[i].gen == gen_ref_s4) && (ram_read_data[i].key == key_s4);
-      stale_s4[i] = occupied_s4[i] &&
-        (!ram_read_data[i].valid ||
-         (ram_read_data[i].gen != gen_of(func_gen, ram_read_data[i].key.func)));
+      key_match_s4[i] = ram_read_data[i].valid && (ram_read_data[i].gen == gen_ref_s4) &&
+                        (ram_read_data[i].key == key_s4);
+      old_gen_s4[i] = !ram_read_data[i].valid ||
+        (ram_read_data[i].gen != gen_of(func_gen, ram_read_data[i].key.func));
     end
   end
 
@@ -238,8 +267,12 @@ module hep_flow_table_store
   // ===========================================================================
 
   logic                     lookup_s5;
+  logic    [WAYS_TOTAL-1:0] key_match_s5;
+  logic    [WAYS_TOTAL-1:0] occupied_s5;
   logic    [WAYS_TOTAL-1:0] match_s5;
   action_t [WAYS_TOTAL-1:0] action_s5;
+  logic    [WAYS_TOTAL-1:0] engine_key_match_s5;
+  logic    [WAYS_TOTAL-1:0] engine_old_gen_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,20 +282,42 @@ module hep_flow_table_store
     end
   end
 
+  // The engine's copy is loaded by engine reads only, so that it holds
+  // through the engine's query and evaluation while lookups go on
   always_ff @(posedge clk) begin
     if (read_s4) begin
-      match_s5 <= match_s4;
+      key_match_s5 <= key_match_s4;
+      occupied_s5  <= occupied_s4;
       for (int i = 0; i < WAYS_TOTAL; i++) begin
         action_s5[i] <= ram_read_data[i].action;
       end
     end
     if (read_s4 && !lookup_s4) begin
-      store_engine_match_s5    <= match_s4;
-      store_engine_stale_s5    <= stale_s4;
+      engine_key_match_s5      <= key_match_s4;
+      engine_old_gen_s5        <= old_gen_s4;
       store_engine_occupied_s5 <= occupied_s4;
       store_engine_entry_s5    <= ram_read_data[capture_way_s4];
       for (int i = 0; i < WAYS_TOTAL; i++) begin
         store_engine_alt_s5[i] <= ram_read_data[i].alt_bucket;
+      end
+    end
+  end
+
+  assign match_s5              = key_match_s5 & occupied_s5;
+  assign store_engine_match_s5 = engine_key_match_s5 & store_engine_occupied_s5;
+  assign store_engine_stale_s5 = engine_old_gen_s5 & store_engine_occupied_s5;
+
+  // ===========================================================================
+  // Engine query
+  // ===========================================================================
+
+  // The engine tests eight buckets for a free way in its query cycle and
+  // reads the answer in the next. No write is pending then, because the
+  // engine writes nothing between its read and its evaluation.
+  always_ff @(posedge clk) begin
+    if (engine_store_query) begin
+      for (int p = 0; p < WAYS_TOTAL; p++) begin
+        store_engine_query_occupied[p] <= occupied_q[p/FLOW_WAYS][engine_store_query_bucket[p]];
       end
     end
   end
