@@ -27,6 +27,8 @@ endif
 # name and value as VERILOG_TOP_PARAMS takes them. HEP_UNIT_PARAMS on the
 # command line replaces the row. The units of PNR_UNITS need none and are laid
 # out at full size.
+unit_params_acl = NUM_RULES 16
+
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 
 # -----------------------------------------------------------------------------
