@@ -1,9 +1,9 @@
 # =============================================================================
-# coverage.mk : line and branch coverage in Verilator
+# coverage.mk : line, branch and plan coverage in Verilator
 # =============================================================================
 
 COVERAGE_DIRS    = $(sort $(dir $(wildcard dv/unit/*/tests.txt))) dv/top/
-COVERAGE_TIMEOUT ?= 900
+COVERAGE_TIMEOUT ?= 600
 
 .PHONY: coverage
 
