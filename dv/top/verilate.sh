@@ -21,9 +21,9 @@ out=build/top/verilator
 mkdir -p "$out"
 
 verilator --binary --timing --assert --coverage-line --coverage-user \
-  -Wno-fatal -Wno-lint -Wno-style -Wno-MULTIDRIVEN -Wno-IGNOREDRETURN \
-  --top-module tb_hep -f dv/top/sim.f \
-  --Mdir "$out" -j "$(nproc)" -CFLAGS -O1 >"$out/build.log" 2>&1 ||
+  -Wno-fatal -Wno-lint -Wno-style dv/coverage/coverage.vlt \
+  --top-module tb_hep -f dv/top/sim.f --Mdir "$out" --build-jobs "$(nproc)" \
+  -MAKEFLAGS "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1" >"$out/build.log" 2>&1 ||
   { tail -n 30 "$out/build.log"; exit 1; }
 
 run=$out/$test
