@@ -23,13 +23,20 @@ class hep_rand_config;
   rand int  host_latency;
   rand int  host_jitter;
   rand int  split_percent;
-  rand int  pcie_ready_percent;
-  rand int  mac_ready_percent[NUM_PORTS];
-  rand int  gap_cycles[NUM_PORTS];
   rand bit  finite_completion_credits;
   rand int  completion_timeout;
   rand int  acl_rules;
   rand int  preload_epoch;
+
+  rand draw_t pcie_ready_draw;
+  rand draw_t mac_ready_draw_0;
+  rand draw_t mac_ready_draw_1;
+  rand draw_t gap_draw_0;
+  rand draw_t gap_draw_1;
+
+  int       pcie_ready_percent;
+  int       mac_ready_percent[NUM_PORTS];
+  int       gap_cycles[NUM_PORTS];
 
   constraint sizes_c {
     num_vfs inside {[4:16]};
@@ -48,11 +55,18 @@ class hep_rand_config;
     completion_timeout inside {[3000:6000]};
   }
 
-  constraint link_c {
-    pcie_ready_percent dist {100 := 2, [60:99] :/ 3};
-    foreach (mac_ready_percent[p]) mac_ready_percent[p] dist {100 := 1, [40:99] :/ 3};
-    foreach (gap_cycles[p]) gap_cycles[p] inside {[2:40]};
-  }
+  // Ready 100% of cycles or a random share, with weights 2:3 (PCIe) and 1:3 (MAC)
+  function void post_randomize();
+    draw_t mac_draws[NUM_PORTS] = '{mac_ready_draw_0, mac_ready_draw_1};
+    draw_t gap_draws[NUM_PORTS] = '{gap_draw_0, gap_draw_1};
+    pcie_ready_percent = hep_rand_pick::chance(pcie_ready_draw, 2, 3) ?
+                         hep_rand_pick::uniform(pcie_ready_draw, 60, 99) : 100;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mac_ready_percent[p] = hep_rand_pick::chance(mac_draws[p], 1, 3) ?
+                             hep_rand_pick::uniform(mac_draws[p], 40, 99) : 100;
+      gap_cycles[p] = hep_rand_pick::uniform(gap_draws[p], 2, 40);
+    end
+  endfunction
 
   function string describe();
     return $sformatf({"%0d VFs (%0d set up), %0d epochs of %0d frames, host %0d+%0d cycles, ",
@@ -73,41 +87,45 @@ endclass
 class hep_rand_vf;
 
   int                  func;
-  rand int             levels;
   rand int             port;
   rand int             tx_port;
   rand int             vlans;
   rand int             rx_rings;
   rand int             rx_size_log;
   rand int             tx_size_log;
-  rand int             buffer_bytes;
-  rand bit             irq_enable;
-  rand action_kind_e   default_kind;
   rand int             default_queue;
   rand int             keys;
 
+  rand draw_t          levels_draw;
+  rand draw_t          buffer_draw;
+  rand draw_t          irq_draw;
+  rand draw_t          default_draw;
+
+  int                  levels;
+  int                  buffer_bytes;
+  bit                  irq_enable;
+  action_kind_e        default_kind;
+
   constraint shape_c {
-    levels dist {1 := 1, 2 := 2, 3 := 4};
     port inside {[0:1]};
     tx_port inside {[0:1]};
     vlans inside {[1:3]};
     rx_rings inside {[1:2]};
     rx_size_log inside {[3:5]};
     tx_size_log inside {[3:4]};
-    buffer_bytes dist {2048 := 1, 4096 := 1, 9216 := 3};
-    irq_enable dist {1 := 3, 0 := 1};
-    default_kind dist {ACT_DELIVER := 5, ACT_FORWARD := 2, ACT_DROP := 1};
     default_queue inside {[0:2]};
     keys inside {[8:24]};
   }
 
   // A one-level table covers 2 MB, which holds the small rings and buffers only
-  constraint small_space_c {
-    if (levels == 1) {
-      buffer_bytes <= 4096;
-      rx_size_log <= 5;
-    }
-  }
+  function void post_randomize();
+    int sizes[3] = '{2048, 4096, 9216};
+    action_kind_e kinds[3] = '{ACT_DELIVER, ACT_FORWARD, ACT_DROP};
+    levels = 1 + hep_rand_pick::weighted(levels_draw, '{1, 2, 4});
+    buffer_bytes = sizes[hep_rand_pick::weighted(buffer_draw, '{1, 1, 3}, (levels == 1) ? 32'b011 : '1)];
+    irq_enable = !hep_rand_pick::chance(irq_draw, 3, 1);
+    default_kind = kinds[hep_rand_pick::weighted(default_draw, '{5, 2, 1})];
+  endfunction
 
   function string describe();
     return $sformatf("VF %0d: %0d levels, port %0d, TX port %0d, %0d VLANs, %0d RX rings of %0d, TX ring of %0d, buffers %0d, irq %0d, default %s queue %0d, %0d keys",
@@ -129,30 +147,29 @@ class hep_rand_buffer;
   bit                rx;
   bit                odd_offsets = 1;
 
-  rand buffer_kind_e kind;
-  rand page_size_e   page_size;
   rand int           offset;
-  rand bit           byte_aligned;
+  rand draw_t        kind_draw;
+  rand draw_t        page_draw;
+  rand draw_t        aligned_draw;
 
-  constraint kind_c {
-    kind dist {BUFFER_MAPPED := 85, BUFFER_HOLE := 4, BUFFER_NO_PERMISSION := 4,
-               BUFFER_OUT_OF_RANGE := 3, BUFFER_WALK_ERROR := 4};
-    if (levels == 1) kind != BUFFER_WALK_ERROR;
-  }
-
-  constraint page_c {
-    page_size dist {PAGE_4K := 6, PAGE_2M := 3, PAGE_1G := 1};
-    if (levels < 2) page_size == PAGE_4K;
-    if (levels < 3 || !page_1g) page_size != PAGE_1G;
-    if (kind == BUFFER_OUT_OF_RANGE) page_size == PAGE_4K;
-  }
+  buffer_kind_e      kind;
+  page_size_e        page_size;
+  bit                byte_aligned;
 
   constraint offset_c {
     offset inside {[0:4095]};
-    byte_aligned dist {0 := 4, 1 := 1};
   }
 
+  // Kind first, then a page size that the table depth and the kind allow
   function void post_randomize();
+    bit [31:0] allowed = '1;
+    if (levels == 1) allowed[BUFFER_WALK_ERROR] = 0;
+    kind = buffer_kind_e'(hep_rand_pick::weighted(kind_draw, '{85, 4, 4, 3, 4}, allowed));
+    allowed = '1;
+    if (levels < 3 || !page_1g) allowed[PAGE_1G] = 0;
+    if (levels < 2 || kind == BUFFER_OUT_OF_RANGE) allowed = 1 << PAGE_4K;
+    page_size = page_size_e'(hep_rand_pick::weighted(page_draw, '{6, 3, 1}, allowed));
+    byte_aligned = hep_rand_pick::chance(aligned_draw, 4, 1);
     if (!byte_aligned || !odd_offsets) offset = offset & ~63;
   endfunction
 
@@ -164,17 +181,27 @@ endclass
 
 class hep_rand_tx;
 
-  rand int  length;
-  rand bit  bad_length;
-  rand bit  read_error;
-  rand inject_kind_e error_kind;
+  rand draw_t length_band_draw;
+  rand draw_t length_draw;
+  rand draw_t bad_length_draw;
+  rand draw_t read_error_draw;
+  rand draw_t error_kind_draw;
 
-  constraint length_c {
-    length dist {[60:127] :/ 3, [128:1518] :/ 4, [1519:9216] :/ 3};
-    bad_length dist {0 := 30, 1 := 1};
-    read_error dist {0 := 15, 1 := 1};
-    error_kind dist {INJECT_POISON := 2, INJECT_UR := 2, INJECT_CA := 2, INJECT_NO_COMPLETION := 1};
-  }
+  int         length;
+  bit         bad_length;
+  bit         read_error;
+  inject_kind_e error_kind;
+
+  function void post_randomize();
+    case (hep_rand_pick::weighted(length_band_draw, '{3, 4, 3}))
+      0:       length = hep_rand_pick::uniform(length_draw, 60, 127);
+      1:       length = hep_rand_pick::uniform(length_draw, 128, 1518);
+      default: length = hep_rand_pick::uniform(length_draw, 1519, 9216);
+    endcase
+    bad_length = hep_rand_pick::chance(bad_length_draw, 30, 1);
+    read_error = hep_rand_pick::chance(read_error_draw, 15, 1);
+    error_kind = inject_kind_e'(hep_rand_pick::weighted(error_kind_draw, '{2, 2, 2, 1}));
+  endfunction
 
 endclass
 

@@ -30,19 +30,25 @@ typedef enum int {
 
 class hep_rand_event;
 
-  rand event_kind_e    kind;
-  rand traffic_state_e traffic;
-  rand int             target;
   rand int             hold_cycles;
+  rand draw_t          kind_draw;
+  rand draw_t          traffic_draw;
+  rand draw_t          target_draw;
   int                  active_vfs = 1;
 
+  event_kind_e         kind;
+  traffic_state_e      traffic;
+  int                  target;
+
   constraint kind_c {
-    kind dist {EVENT_NONE := 6, EVENT_VF_FLR := 3, EVENT_PF_FLR := 1, EVENT_HOT_RESET := 1,
-               EVENT_RST_N := 1, EVENT_VF_ENABLE_CYCLE := 1, EVENT_NUMVFS_WRITE := 1};
-    traffic dist {TRAFFIC_IDLE := 1, TRAFFIC_BUSY := 1};
-    target inside {[0:active_vfs - 1]};
     hold_cycles inside {[4:40]};
   }
+
+  function void post_randomize();
+    kind = event_kind_e'(hep_rand_pick::weighted(kind_draw, '{6, 3, 1, 1, 1, 1, 1}));
+    traffic = traffic_state_e'(hep_rand_pick::chance(traffic_draw, 1, 1));
+    target = hep_rand_pick::uniform(target_draw, 0, active_vfs - 1);
+  endfunction
 
   function string describe();
     return $sformatf("%s, traffic %s, VF slot %0d", kind.name(), traffic.name(), target);
@@ -56,20 +62,28 @@ endclass
 
 class hep_rand_flow;
 
-  rand flow_op_e      op;
-  rand bit            vf_window;
-  rand action_kind_e  kind;
   rand int            local_queue;
-  rand bit            absent_function;
+  rand draw_t         op_draw;
+  rand draw_t         window_draw;
+  rand draw_t         kind_draw;
+  rand draw_t         absent_draw;
+
+  flow_op_e           op;
+  bit                 vf_window;
+  action_kind_e       kind;
+  bit                 absent_function;
 
   constraint op_c {
-    op dist {FLOW_OP_INSERT := 3, FLOW_OP_DELETE := 1};
-    vf_window dist {0 := 2, 1 := 1};
-    kind dist {ACT_DELIVER := 3, ACT_FORWARD := 2, ACT_DROP := 2};
     local_queue inside {[0:2]};
-    absent_function dist {0 := 30, 1 := 1};
-    if (vf_window) !absent_function;
   }
+
+  // A VF window names its own function, which always exists
+  function void post_randomize();
+    op = flow_op_e'(hep_rand_pick::chance(op_draw, 3, 1));
+    vf_window = hep_rand_pick::chance(window_draw, 2, 1);
+    kind = action_kind_e'(hep_rand_pick::weighted(kind_draw, '{3, 2, 2}));
+    absent_function = !vf_window && hep_rand_pick::chance(absent_draw, 30, 1);
+  endfunction
 
 endclass
 
@@ -79,26 +93,40 @@ endclass
 
 class hep_rand_acl;
 
-  rand bit            match_function;
-  rand bit            match_protocol;
-  rand bit            match_port;
-  rand bit [7:0]      protocol;
   rand bit [15:0]     port;
-  rand action_kind_e  kind;
   rand int            local_queue;
-  rand bit            valid;
+  rand draw_t         match_draw;
+  rand draw_t         protocol_draw;
+  rand draw_t         kind_draw;
+  rand draw_t         valid_draw;
+
+  bit                 match_function;
+  bit                 match_protocol;
+  bit                 match_port;
+  bit [7:0]           protocol;
+  action_kind_e       kind;
+  bit                 valid;
 
   constraint rule_c {
-    match_function dist {1 := 4, 0 := 1};
-    match_protocol dist {1 := 3, 0 := 1};
-    match_port dist {1 := 2, 0 := 1};
-    protocol inside {8'd1, 8'd6, 8'd17, 8'd58};
     port inside {[0:15]};
-    kind dist {ACT_DELIVER := 2, ACT_FORWARD := 2, ACT_DROP := 3};
     local_queue inside {[0:2]};
-    valid dist {1 := 9, 0 := 1};
-    match_function || match_protocol || match_port;
   }
+
+  // The three match fields together, weighted 4:1, 3:1 and 2:1 for a match,
+  // and never all three clear
+  function void post_randomize();
+    int weights[$];
+    int match;
+    bit [7:0] protocols[4] = '{8'd1, 8'd6, 8'd17, 8'd58};
+    for (int i = 0; i < 8; i++) weights.push_back((i[0] ? 4 : 1) * (i[1] ? 3 : 1) * (i[2] ? 2 : 1));
+    match = hep_rand_pick::weighted(match_draw, weights, 32'hFE);
+    match_function = match[0];
+    match_protocol = match[1];
+    match_port = match[2];
+    protocol = protocols[hep_rand_pick::uniform(protocol_draw, 0, 3)];
+    kind = action_kind_e'(hep_rand_pick::weighted(kind_draw, '{2, 2, 3}));
+    valid = !hep_rand_pick::chance(valid_draw, 9, 1);
+  endfunction
 
 endclass
 
@@ -108,26 +136,35 @@ endclass
 
 class hep_rand_inval;
 
-  rand inval_scope_e scope;
-  rand bit           pinned;
-  rand bit           remap;
+  // Set before randomize(). A remap needs a scope that holds the function.
+  bit                pinned;
+  bit                remap;
 
-  constraint scope_c {
-    scope dist {INVAL_PAGE := 4, INVAL_RANGE := 3, INVAL_FUNCTION := 2, INVAL_NO_FUNCTION := 1};
-    pinned dist {0 := 1, 1 := 1};
-    if (pinned || scope == INVAL_NO_FUNCTION) !remap;
-  }
+  rand draw_t        scope_draw;
+  inval_scope_e      scope;
+
+  function void post_randomize();
+    scope = inval_scope_e'(hep_rand_pick::weighted(scope_draw, '{4, 3, 2, 1},
+                                                    remap ? 32'b0111 : '1));
+  endfunction
 
 endclass
 
 class hep_rand_message;
 
   rand bit        from_vf;
-  rand bit [63:0] words[4];
-  rand bit        clear_after;
+  rand bit [63:0] word_0;
+  rand bit [63:0] word_1;
+  rand bit [63:0] word_2;
+  rand bit [63:0] word_3;
+  rand draw_t     clear_draw;
 
-  constraint message_c {
-    clear_after dist {1 := 3, 0 := 1};
-  }
+  bit [63:0]      words[4];
+  bit             clear_after;
+
+  function void post_randomize();
+    words = '{word_0, word_1, word_2, word_3};
+    clear_after = !hep_rand_pick::chance(clear_draw, 3, 1);
+  endfunction
 
 endclass

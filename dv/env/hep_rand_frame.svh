@@ -2,6 +2,44 @@
 // hep_rand_frame.svh : constrained-random received frames
 // =============================================================================
 
+// =============================================================================
+// Weighted draws
+// =============================================================================
+
+// The rand classes randomize plain 30-bit draws only and map them to weighted
+// choices in post_randomize(). Verilator's randomize() refuses some dist
+// constraints and is slow on the rest, so no class uses dist.
+typedef bit [29:0] draw_t;
+
+class hep_rand_pick;
+
+  // Index of the entry that draw picks by weight among the allowed entries,
+  // or -1 when none is allowed
+  static function int weighted(draw_t draw, int weights[$], bit [31:0] allowed = '1);
+    longint unsigned total = 0;
+    longint unsigned point;
+    foreach (weights[i]) if (allowed[i]) total += longint'(weights[i]);
+    point = (longint'(draw) * total) >> 30;
+    foreach (weights[i]) begin
+      if (!allowed[i]) continue;
+      if (point < longint'(weights[i])) return i;
+      point -= longint'(weights[i]);
+    end
+    return -1;
+  endfunction
+
+  // Value in [low, high], uniform
+  static function int uniform(draw_t draw, int low, int high);
+    return low + int'(longint'(draw) % longint'(high - low + 1));
+  endfunction
+
+  // One of two values, with weights
+  static function bit chance(draw_t draw, int weight_0, int weight_1);
+    return weighted(draw, '{weight_0, weight_1}) == 1;
+  endfunction
+
+endclass
+
 typedef enum int {
   SHAPE_L3_IPV4,
   SHAPE_L3_IPV6,
@@ -31,79 +69,105 @@ typedef enum int {
 
 class hep_rand_frame;
 
-  // Set by the generator before randomize()
+  // Set by the generator before randomize(). A fixed length above 0 gives a
+  // frame of that length, and sound_only a well-formed one, as TX data.
   bit [11:0]         vlan;
   bit                keyed;
   flow_key_t         key;
+  int                fixed_length;
+  bit                sound_only;
 
-  rand int           length;
-  rand int           tags;
   rand bit           outer_ad;
   rand bit [11:0]    inner_vlan;
-  rand shape_l3_e    l3;
-  rand shape_l4_e    l4;
-  rand int           option_words;
-  rand int           extensions;
-  rand bit           fragment;
   rand bit           fragment_first;
-  rand shape_fault_e fault;
-  rand shape_end_e   ending;
   rand bit [31:0]    source4;
   rand bit [31:0]    destination4;
   rand bit [63:0]    source6_high;
   rand bit [63:0]    destination6_low;
   rand bit [15:0]    source_port;
-  rand bit [15:0]    destination_port;
   rand int           extension_words;
+
+  rand draw_t        length_band_draw;
+  rand draw_t        length_draw;
+  rand draw_t        tags_draw;
+  rand draw_t        l3_draw;
+  rand draw_t        l4_draw;
+  rand draw_t        options_draw;
+  rand draw_t        extensions_draw;
+  rand draw_t        fragment_draw;
+  rand draw_t        port_band_draw;
+  rand draw_t        port_draw;
+  rand draw_t        fault_draw;
+  rand draw_t        ending_draw;
+
+  int                length;
+  int                tags;
+  shape_l3_e         l3;
+  shape_l4_e         l4;
+  int                option_words;
+  int                extensions;
+  bit                fragment;
+  shape_fault_e      fault;
+  shape_end_e        ending;
+  bit [15:0]         destination_port;
 
   hep_frame          frame;
 
-  constraint length_c {
-    length dist {[60:127] :/ 35, [128:1518] :/ 40, [1519:9216] :/ 25};
-  }
-
-  constraint tags_c {
-    if (vlan == 0) tags == 0;
-    else tags inside {[1:2]};
-    tags dist {0 := 1, 1 := 4, 2 := 2};
-  }
-
-  constraint l3_c {
-    l3 dist {SHAPE_L3_IPV4 := 6, SHAPE_L3_IPV6 := 4, SHAPE_L3_OTHER := 1};
-    l4 dist {SHAPE_L4_TCP := 4, SHAPE_L4_UDP := 4, SHAPE_L4_ICMP := 2, SHAPE_L4_OTHER := 1};
-    option_words inside {[0:10]};
-    option_words dist {0 := 3, [1:10] :/ 2};
-    extensions inside {[0:3]};
-    extensions dist {0 := 4, 1 := 2, 2 := 2, 3 := 1};
+  constraint words_c {
     extension_words inside {[0:2]};
-    fragment dist {0 := 9, 1 := 1};
-    destination_port dist {[0:15] :/ 1, [16:65535] :/ 1};
-    fault dist {SHAPE_SOUND := 40, SHAPE_BAD_VERSION := 1, SHAPE_BAD_IHL := 1,
-                SHAPE_LENGTH_BEYOND := 1, SHAPE_CUT_TRANSPORT := 2};
-    ending dist {SHAPE_END_OK := 60, SHAPE_END_ERROR := 2, SHAPE_END_OVERSIZE := 1};
   }
 
-  // Malformed shapes need the frame to end inside the parse window
-  constraint fault_c {
-    if (fault != SHAPE_SOUND) length <= 192;
-    if (fault inside {SHAPE_BAD_VERSION, SHAPE_BAD_IHL}) l3 == SHAPE_L3_IPV4;
-    if (fault != SHAPE_SOUND) l3 != SHAPE_L3_OTHER;
-    if (fault == SHAPE_CUT_TRANSPORT) l4 != SHAPE_L4_OTHER && !fragment;
-    if (ending != SHAPE_END_OK) fault == SHAPE_SOUND;
-  }
+  // Weights of the shapes, and the rules that tie them together. Malformed
+  // shapes need the frame to end inside the parse window, and a keyed frame
+  // carries the flow key of the generator.
+  function void draw_shape();
+    bit [31:0] allowed;
 
-  // A keyed frame carries the flow key of the generator
-  constraint keyed_c {
-    if (keyed) {
-      fault == SHAPE_SOUND;
-      ending == SHAPE_END_OK;
-      !fragment;
-      extensions <= 2;
-      l3 == (key.ip_v6 ? SHAPE_L3_IPV6 : SHAPE_L3_IPV4);
-      l4 == ((key.protocol == 8'd6) ? SHAPE_L4_TCP :
-             (key.protocol == 8'd17) ? SHAPE_L4_UDP : SHAPE_L4_ICMP);
-    }
-  }
+    if (keyed || sound_only) ending = SHAPE_END_OK;
+    else ending = shape_end_e'(hep_rand_pick::weighted(ending_draw, '{60, 2, 1}));
+
+    if (keyed || sound_only || ending != SHAPE_END_OK || fixed_length > 192) fault = SHAPE_SOUND;
+    else fault = shape_fault_e'(hep_rand_pick::weighted(fault_draw, '{40, 1, 1, 1, 2}));
+
+    if (keyed) begin
+      l3 = key.ip_v6 ? SHAPE_L3_IPV6 : SHAPE_L3_IPV4;
+      l4 = (key.protocol == 8'd6)  ? SHAPE_L4_TCP :
+           (key.protocol == 8'd17) ? SHAPE_L4_UDP : SHAPE_L4_ICMP;
+    end else begin
+      allowed = '1;
+      if (fault != SHAPE_SOUND) allowed[SHAPE_L3_OTHER] = 0;
+      if (fault inside {SHAPE_BAD_VERSION, SHAPE_BAD_IHL}) allowed = 1 << SHAPE_L3_IPV4;
+      l3 = shape_l3_e'(hep_rand_pick::weighted(l3_draw, '{6, 4, 1}, allowed));
+      allowed = '1;
+      if (fault == SHAPE_CUT_TRANSPORT) allowed[SHAPE_L4_OTHER] = 0;
+      l4 = shape_l4_e'(hep_rand_pick::weighted(l4_draw, '{4, 4, 2, 1}, allowed));
+    end
+
+    fragment = !keyed && fault != SHAPE_CUT_TRANSPORT && hep_rand_pick::chance(fragment_draw, 9, 1);
+    extensions = hep_rand_pick::weighted(extensions_draw, '{4, 2, 2, 1}, keyed ? 32'b0111 : '1);
+    option_words = hep_rand_pick::chance(options_draw, 3, 2) ?
+                   hep_rand_pick::uniform(options_draw, 1, 10) : 0;
+    tags = (vlan == 0) ? 0 : hep_rand_pick::weighted(tags_draw, '{1, 4, 2}, 32'b110);
+    destination_port = hep_rand_pick::chance(port_band_draw, 1, 1) ?
+                       16'(hep_rand_pick::uniform(port_draw, 16, 65535)) :
+                       16'(hep_rand_pick::uniform(port_draw, 0, 15));
+
+    // Bands of 68, 1,391 and 7,698 lengths at 35, 40 and 25, each length of a
+    // band equally likely. A malformed shape keeps only lengths up to 192.
+    if (fixed_length > 0) begin
+      length = fixed_length;
+    end else if (fault != SHAPE_SOUND) begin
+      length = (hep_rand_pick::weighted(length_band_draw, '{35 * 1391, 40 * 65}) == 0) ?
+               hep_rand_pick::uniform(length_draw, 60, 127) :
+               hep_rand_pick::uniform(length_draw, 128, 192);
+    end else begin
+      case (hep_rand_pick::weighted(length_band_draw, '{35, 40, 25}))
+        0:       length = hep_rand_pick::uniform(length_draw, 60, 127);
+        1:       length = hep_rand_pick::uniform(length_draw, 128, 1518);
+        default: length = hep_rand_pick::uniform(length_draw, 1519, 9216);
+      endcase
+    end
+  endfunction
 
   function void post_randomize();
     int l3_start = -1;
@@ -111,6 +175,7 @@ class hep_rand_frame;
     bit [7:0] next_header;
     int l4_start;
 
+    draw_shape();
     frame = new();
     frame.ethernet();
     if (tags >= 1) frame.vlan_tag(vlan, outer_ad ? 16'h88A8 : 16'h8100);

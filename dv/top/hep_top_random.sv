@@ -354,8 +354,9 @@
         hep_fault fault;
         content.vlan = 12'($urandom_range(4095, 1));
         content.keyed = 0;
-        void'(content.randomize() with { length == local::length; ending == SHAPE_END_OK;
-                                          fault == SHAPE_SOUND; });
+        content.fixed_length = length;
+        content.sound_only = 1;
+        void'(content.randomize());
         fault = env.model.translate_range(f, buffer, length, ACCESS_READ, phys);
         if (fault == null) begin
           for (int i = 0; i < length; i++) begin
@@ -792,7 +793,8 @@
       int index;
       if (slot == avoid || slot.excluded) return;
       if (!random_mapped_buffer(slot, ring, index)) return;
-      void'(draw.randomize() with { pinned == 1; });
+      draw.pinned = 1;
+      void'(draw.randomize());
       random_invalidation(slot.func, draw.scope, slot.rx_buffer[ring][index],
                           slot.rx_length[ring], 1);
     endtask
@@ -811,7 +813,8 @@
       walk_result_t walk;
       if (!random_mapped_buffer(slot, ring, index)) return;
       if (slot.rx_page[ring][index] != PAGE_4K) return;
-      void'(draw.randomize() with { pinned == 0; remap == 1; });
+      draw.remap = 1;
+      void'(draw.randomize());
       buffer = slot.rx_buffer[ring][index];
       page = buffer & ~64'hFFF;
       walk = hep_page_table::walk(env.host, env.tables[slot.func].root, env.tables[slot.func].levels,
@@ -1144,9 +1147,11 @@
                         "no completion of the first request after the hot reset"))
         hep_check::equal({completion.data[3], completion.data[2], completion.data[1],
                           completion.data[0]}, 32'h0100_ABCD, "PF IDs after the hot reset");
+      // The bus number is cleared with the configuration space, after the
+      // PF FLR part of the hot reset, so reads may carry the old one until then
       env.model.reset_all();
-      env.monitor.bus = 0;
       random_config_cleared("hot reset");
+      env.monitor.bus = 0;
       env.enumerate(rand_config.num_vfs);
       env.enable_function(0);
     endtask
