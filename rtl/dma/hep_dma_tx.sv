@@ -102,13 +102,25 @@ module hep_dma_tx
   logic [FUNC_SPAN-1:0] func_open;
   logic [FUNC_SPAN-1:0] func_quiesce;
   logic [FUNC_SPAN-1:0] port_view;
+  logic [ NUM_FUNC-1:0] func_open_q;
+  logic [ NUM_FUNC-1:0] func_quiesce_q;
 
-  assign func_open = {
-    {(FUNC_SPAN - NUM_FUNC) {1'b0}},
-    cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req
-  };
-  assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req};
-  assign port_view = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, tx_port_q};
+  // Registered at the unit's boundary for timing. A descriptor admitted in
+  // the cycle a quiesce rises was already waiting, which holds off the
+  // acknowledge until its context ends.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_open_q    <= '0;
+      func_quiesce_q <= '0;
+    end else begin
+      func_open_q <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req;
+      func_quiesce_q <= cfg_func_ctrl.quiesce_req;
+    end
+  end
+
+  assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};
+  assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_quiesce_q};
+  assign port_view    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, tx_port_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,11 +248,25 @@ module hep_dma_tx
   logic       [  PIN_SLOT_W-1:0] done_slot;
   logic                          done_error;
   logic       [    TX_PORTS-1:0] stream_take;
-  logic       [       CTX_W-1:0] stream_ctx      [TX_PORTS];
+  logic       [       CTX_W-1:0] stream_ctx         [TX_PORTS];
 
+  logic                          xlate_rsp_in_valid;
   xlate_rsp_t                    xlate_rsp;
 
-  assign xlate_rsp = xlate_dmatx_rsp;
+  // Translation answers are registered at the unit's boundary for timing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xlate_rsp_in_valid <= 1'b0;
+    end else begin
+      xlate_rsp_in_valid <= xlate_dmatx_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlate_dmatx_rsp_valid) begin
+      xlate_rsp <= xlate_dmatx_rsp;
+    end
+  end
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     logic alloc_here;
@@ -380,7 +406,7 @@ module hep_dma_tx
     .xlate_req_valid    (dmatx_xlate_req_valid),
     .xlate_req          (dmatx_xlate_req),
     .xlate_req_ready    (xlate_dmatx_req_ready),
-    .xlate_rsp_in_valid (xlate_dmatx_rsp_valid),
+    .xlate_rsp_in_valid (xlate_rsp_in_valid),
     .xlate_rsp_in_ctx   (xlate_rsp.ctx),
     .xlate_release_valid(dmatx_xlate_release_valid),
     .xlate_release      (dmatx_xlate_release),

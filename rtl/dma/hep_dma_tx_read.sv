@@ -237,13 +237,12 @@ module hep_dma_tx_read
     .grant_index(sched_grant_ctx)
   );
 
-  // Reads end at the next naturally aligned MRRS boundary, and so inside 4 KB
-  assign offset_s1    = progress_q[sched_ctx_s1].offset;
-  assign read_left_s1 = progress_q[sched_ctx_s1].read_left;
-  assign mrrs_s1      = desc_q[sched_ctx_s1].mrrs;
-  assign chunk_s1     = mrrs_s1 - (10'(offset_s1) & (mrrs_s1 - 10'd1));
-  assign length_s1    = (FRAME_LEN_W'(chunk_s1) < read_left_s1) ? chunk_s1 : 10'(read_left_s1);
-  assign lines_s1     = READ_LINES_W'((10'(offset_s1[5:0]) + length_s1 + 10'd63) >> 6);
+  // Reads end at the next naturally aligned MRRS boundary, and so inside 4 KB.
+  // The picked context's offset and bytes left are taken at the pick, since
+  // they only change when its read is loaded.
+  assign chunk_s1  = mrrs_s1 - (10'(offset_s1) & (mrrs_s1 - 10'd1));
+  assign length_s1 = (FRAME_LEN_W'(chunk_s1) < read_left_s1) ? chunk_s1 : 10'(read_left_s1);
+  assign lines_s1  = READ_LINES_W'((10'(offset_s1[5:0]) + length_s1 + 10'd63) >> 6);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -266,6 +265,9 @@ module hep_dma_tx_read
   always_ff @(posedge clk) begin
     if (sched_pick) begin
       sched_ctx_s1 <= sched_grant_ctx;
+      offset_s1    <= progress_q[sched_grant_ctx].offset;
+      read_left_s1 <= progress_q[sched_grant_ctx].read_left;
+      mrrs_s1      <= desc_q[sched_grant_ctx].mrrs;
     end
     if (alloc_load) begin
       alloc_ctx_q    <= sched_ctx_s1;
