@@ -168,9 +168,12 @@ module tb_dma_tx;
     end
   endfunction
 
-  // Host memory holds a fixed pattern of its physical address
+  // Host memory holds a fixed pattern of its physical address. The upper bits
+  // are folded in so that buffers 2 MB apart differ, because the port sinks
+  // match a frame against every ring's head by its bytes.
   function automatic logic [7:0] host_byte(longint unsigned phys);
-    return 8'((phys * 64'd2654435761) >> 13) ^ 8'(phys >> 5);
+    return 8'((phys * 64'd2654435761) >> 13) ^ 8'(phys >> 5) ^ 8'(phys >> 21) ^ 8'(phys >> 29) ^
+           8'(phys >> 37);
   endfunction
 
   function automatic longint unsigned translate(int unsigned func, longint unsigned iova);
