@@ -119,26 +119,43 @@ module hep_port
   // One write per cycle for MAC RX. Forwarding has the one read per cycle
   // whenever it asks, so a forwarded frame that has started on the peer's MAC
   // TX always gets its next beat. RX DMA reads wait on port_dmarx_rd_ready.
+  // The read is arbitrated a cycle before the RAM sees it, and its address is
+  // registered, because RX DMA's address arrives late in the cycle and fans
+  // out to every macro of the buffer.
   logic                        forward_read;
   logic [BUFFER_ADDRESS_W-1:0] forward_read_address;
   logic                        dmarx_read;
-  logic                        ram_read;
-  logic [BUFFER_ADDRESS_W-1:0] ram_read_address;
+  logic                        dmarx_read_s1;
+  logic [     PKT_BLOCK_W-1:0] dmarx_block_s1;
+  logic                        ram_read_q;
+  logic [BUFFER_ADDRESS_W-1:0] ram_read_address_q;
   logic [          DATA_W-1:0] ram_read_data;
 
   assign port_dmarx_rd_ready = !forward_read;
-  assign dmarx_read = dmarx_port_rd_valid && port_dmarx_rd_ready;
-  assign ram_read = dmarx_read || forward_read;
-  assign ram_read_address    = forward_read ? forward_read_address :
-      {dmarx_port_rd_addr.block, dmarx_port_rd_addr.beat};
+  assign dmarx_read          = dmarx_port_rd_valid && port_dmarx_rd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_read_q <= 1'b0;
+    end else begin
+      ram_read_q <= dmarx_read || forward_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dmarx_read || forward_read) begin
+      ram_read_address_q <= forward_read ? forward_read_address :
+          {dmarx_port_rd_addr.block, dmarx_port_rd_addr.beat};
+    end
+  end
 
   hep_ram_1r1w #(
     .DEPTH(BUFFER_BEATS),
     .WIDTH(DATA_W)
   ) u_buffer (
     .clk         (clk),
-    .read_i      (ram_read),
-    .read_addr_i (ram_read_address),
+    .read_i      (ram_read_q),
+    .read_addr_i (ram_read_address_q),
     .read_data_o (ram_read_data),
     .write_i     (rx_ram_write),
     .write_addr_i(rx_ram_address),
@@ -182,7 +199,7 @@ module hep_port
     .forward_release_ready(forward_release_ready),
     .uncharge_valid       (uncharge_valid),
     .uncharge_first_block (uncharge_first_block),
-    .dmarx_lookup_block   (dmarx_port_rd_addr.block),
+    .dmarx_lookup_block   (dmarx_block_s1),
     .dmarx_lookup_next    (dmarx_lookup_next),
     .forward_lookup_block (forward_lookup_block),
     .forward_lookup_next  (forward_lookup_next),
@@ -193,9 +210,7 @@ module hep_port
   // RX DMA reads, two cycles
   // ===========================================================================
 
-  logic                   dmarx_read_s1;
-  logic [PKT_BLOCK_W-1:0] dmarx_next_s1;
-
+  // s1 RAM read and link lookup, s2 data straight from the RAM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dmarx_read_s1            <= 1'b0;
@@ -208,16 +223,14 @@ module hep_port
 
   always_ff @(posedge clk) begin
     if (dmarx_read) begin
-      dmarx_next_s1 <= dmarx_lookup_next;
+      dmarx_block_s1 <= dmarx_port_rd_addr.block;
+    end
+    if (dmarx_read_s1) begin
+      port_dmarx_rd_next_block <= dmarx_lookup_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (dmarx_read_s1) begin
-      port_dmarx_rd_data       <= ram_read_data;
-      port_dmarx_rd_next_block <= dmarx_next_s1;
-    end
-  end
+  assign port_dmarx_rd_data = ram_read_data;
 
   // ===========================================================================
   // Dispatch

@@ -138,12 +138,25 @@ module hep_port_deliver
   // stops taking its function, so a function at its context cap never holds
   // up the others.
 
+  // The pick takes RX DMA's view a cycle later still, because the view
+  // arrives late and the pick drives the entry RAM's address. An offer that
+  // this makes stale is withdrawn on the current view.
+  logic [NUM_FUNC-1:0] func_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_ready_q <= '0;
+    end else begin
+      func_ready_q <= dmarx_port_func_ready;
+    end
+  end
+
   hep_rr_arbiter #(
     .COUNT(NUM_FUNC)
   ) u_pick (
     .clk        (clk),
     .rst_n      (rst_n),
-    .request    (pending_q & dmarx_port_func_ready),
+    .request    (pending_q & func_ready_q),
     .advance    (select),
     .grant_valid(select_valid),
     .grant_index(select_func)

@@ -137,20 +137,15 @@ module hep_port_dispatch
   // Views padded to the whole function index range
   localparam int FUNC_SPAN = 1 << FUNC_W;
 
-  logic [PB_COUNT_W-1:0] held_view[FUNC_SPAN];
-  logic [PB_COUNT_W-1:0] cap_view [FUNC_SPAN];
+  // Each function's share test is kept in a flop beside its count, so that
+  // only a one-bit select by the head's function stands in front of the
+  // outcome
+  logic [ NUM_FUNC-1:0] over_q;
+  logic [FUNC_SPAN-1:0] over_view;
 
-  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
-    if (f < NUM_FUNC) begin : g_real
-      assign held_view[f] = held_q[f];
-      assign cap_view[f]  = pb_cap[f];
-    end else begin : g_pad
-      assign held_view[f] = '0;
-      assign cap_view[f]  = '0;
-    end
-  end
+  assign over_view  = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, over_q};
 
-  assign over_share = (held_view[head_func] > cap_view[head_func]);
+  assign over_share = over_view[head_func];
   assign has_blocks = (head_record_q.blocks != '0);
 
   // End-of-frame errors first, then buffer overflow, then the verdict
@@ -204,13 +199,17 @@ module hep_port_dispatch
     end
   end
 
-  logic [NUM_FUNC-1:0] charge_hit;
-  logic [NUM_FUNC-1:0] uncharge_hit;
+  logic [  NUM_FUNC-1:0] charge_hit;
+  logic [  NUM_FUNC-1:0] uncharge_hit;
+  logic [PB_COUNT_W-1:0] held_charged [NUM_FUNC];
 
+  // The sums and their share tests are formed ahead of the charge decision,
+  // which selects them. A new PB_CAP value takes effect a cycle after its write.
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      charge_hit[f]   = charge && (head_func == FUNC_W'(f));
+      charge_hit[f] = charge && (head_func == FUNC_W'(f));
       uncharge_hit[f] = uncharge_valid && (uncharge_func == FUNC_W'(f));
+      held_charged[f] = held_q[f] + PB_COUNT_W'(head_record_q.blocks) - PB_COUNT_W'(uncharge_hit[f]);
     end
   end
 
@@ -219,11 +218,17 @@ module hep_port_dispatch
       for (int f = 0; f < NUM_FUNC; f++) begin
         held_q[f] <= '0;
       end
+      over_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        if (charge_hit[f] || uncharge_hit[f]) begin
-          held_q[f] <= held_q[f] + (charge_hit[f] ? PB_COUNT_W'(head_record_q.blocks) : '0) -
-              PB_COUNT_W'(uncharge_hit[f]);
+        if (charge_hit[f]) begin
+          held_q[f] <= held_charged[f];
+          over_q[f] <= (held_charged[f] > pb_cap[f]);
+        end else if (uncharge_hit[f]) begin
+          held_q[f] <= held_q[f] - 1'b1;
+          over_q[f] <= (held_q[f] - 1'b1 > pb_cap[f]);
+        end else begin
+          over_q[f] <= (held_q[f] > pb_cap[f]);
         end
       end
     end

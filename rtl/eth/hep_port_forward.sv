@@ -39,14 +39,17 @@ module hep_port_forward
   logic                    release_pending_q;
   logic [ PKT_BLOCK_W-1:0] release_block_q;
   logic [ OUT_COUNT_W-1:0] out_count;
-  logic                    in_flight_q;
+  logic                    in_flight_s1;
+  logic                    in_flight_s2;
   logic                    issue;
   logic                    last_beat;
   logic [BEAT_COUNT_W-1:0] job_beats;
 
-  // One read in flight at most plus the queued beats must fit the output queue
-  assign forward_read = active_q &&
-      ({1'b0, out_count} + OUT_COUNT_W'(in_flight_q) < (OUT_COUNT_W + 1)'(OUT_DEPTH));
+  // The reads in flight, at most two, plus the queued beats must fit the
+  // output queue
+  assign forward_read = active_q && ({1'b0, out_count} + (OUT_COUNT_W + 1)'(in_flight_s1) +
+                                     (OUT_COUNT_W + 1)'(in_flight_s2) <
+                                     (OUT_COUNT_W + 1)'(OUT_DEPTH));
   assign issue = forward_read;
   assign forward_read_address = {block_q, beat_q};
   assign last_beat = (beats_left_q == BEAT_COUNT_W'(1));
@@ -100,29 +103,38 @@ module hep_port_forward
   // Read data to the output queue
   // ===========================================================================
 
-  logic                        last_q;
-  logic       [BEAT_BYTES-1:0] keep_q;
+  // s1 RAM read, s2 data from the RAM into the queue
+  logic                        last_s1;
+  logic                        last_s2;
+  logic       [BEAT_BYTES-1:0] keep_s1;
+  logic       [BEAT_BYTES-1:0] keep_s2;
   axis_beat_t                  out_beat;
   logic                        out_push_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_flight_q <= 1'b0;
+      in_flight_s1 <= 1'b0;
+      in_flight_s2 <= 1'b0;
     end else begin
-      in_flight_q <= issue;
+      in_flight_s1 <= issue;
+      in_flight_s2 <= in_flight_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      last_q <= last_beat;
-      keep_q <= (last_beat && (tail_q != '0)) ? BEAT_BYTES'((65'(1) << tail_q) - 65'(1)) : '1;
+      last_s1 <= last_beat;
+      keep_s1 <= (last_beat && (tail_q != '0)) ? BEAT_BYTES'((65'(1) << tail_q) - 65'(1)) : '1;
+    end
+    if (in_flight_s1) begin
+      last_s2 <= last_s1;
+      keep_s2 <= keep_s1;
     end
   end
 
   assign out_beat.data = ram_read_data;
-  assign out_beat.keep = keep_q;
-  assign out_beat.last = last_q;
+  assign out_beat.keep = keep_s2;
+  assign out_beat.last = last_s2;
   assign out_beat.user = 1'b0;
 
   hep_fifo #(
@@ -132,7 +144,7 @@ module hep_port_forward
   ) u_out_queue (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(in_flight_q),
+    .push_valid_i(in_flight_s2),
     .push_ready_o(out_push_ready),
     .push_data_i (out_beat),
     .pop_valid_o (port_peer_fwd_valid),
