@@ -97,13 +97,15 @@ wall-clock times on eight cores shared with other jobs, at a load average near
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
-     - not decided
-     - over 600 s
-     - All 256 rules, any key, any register traffic, PF reset at any cycle
+     - no failure
+     - 68 s
+     - ``NUM_RULES`` 16 (two groups of 8), any key, any register traffic, PF
+       reset at any cycle
 
-``acl_commit`` passed at depth 9 in 178 s in an earlier run. In the last two
-runs of ``make formal`` the job got about a tenth of a core, its model
-preparation in Yosys had not ended at the 600 s limit, and it counts as failed.
+At the full 256 rules the model preparation of ``acl_commit`` in Yosys ran
+past the 600 s limit, so the proof runs at 16 rules. Below 32 rules the ACL
+splits its rules into two groups, so both encode stages and the action
+history are in the proof, with groups of 8 rules instead of 16.
 
 Properties
 ==========
@@ -338,8 +340,9 @@ in ``hep_stats``, and no proof is marked as a known failure.
 Limits
 ======
 
-1. ``acl_commit`` uses the package sizes. ``hep_fifo``, ``hep_stats`` and
-   ``hep_cpl_tracker`` are reduced through their parameters.
+1. ``hep_fifo``, ``hep_stats``, ``hep_acl`` and ``hep_cpl_tracker`` are
+   reduced through their parameters. ``acl_commit`` covers 16 of the 256 rules
+   in two groups of 8, and the full size runs in simulation only.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
 3. The queue manager's descriptor pool has no proof. That nothing in it is
@@ -351,11 +354,12 @@ Limits
    as data of a newer read by design, and the proof does not exclude it.
    That a quarantine or a timeout ends at all is not proved, because the
    sweep can be held off by finishing reads.
-5. ``acl_commit`` was first run as a k-induction of depth 8. The base case
-   passed, and the induction step had not ended after 600 s. A bounded check
-   of depth 12 had not finished cycle 9 after 600 s either. At depth 9 the
-   lookups of cycles 1 and 2 are answered in cycles 7 and 8, and every commit
-   of cycles 1 to 7 overlaps one of them.
+5. ``acl_commit`` was first run at 256 rules as a k-induction of depth 8. The
+   base case passed, and the induction step had not ended after 600 s. A
+   bounded check of depth 12 had not finished cycle 9 after 600 s either, and
+   at 32 rules the same check was still in cycle 10 at the 600 s limit. At
+   depth 9 the lookups of cycles 1 and 2 are answered in cycles 7 and 8, and
+   every commit of cycles 1 to 7 overlaps one of them.
 6. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.

@@ -1,5 +1,5 @@
 # =============================================================================
-# acl_commit.sby : hep_acl lookups against commits, all 256 rules
+# acl_commit.sby : hep_acl lookups against commits, 16 rules
 # =============================================================================
 
 [options]
@@ -10,7 +10,7 @@ depth 9
 smtbmc yices
 
 [script]
-read_slang hep_pkg.sv hep_acl.sv hep_acl_props.sv hep_acl_formal.sv --top hep_acl_formal
+read_slang hep_pkg.sv hep_acl.sv hep_acl_props.sv hep_acl_formal.sv --top hep_acl_formal -G NUM_RULES=16
 prep -top hep_acl_formal
 
 [files]

@@ -3,12 +3,10 @@
 # =============================================================================
 
 # A proof in FORMAL_XFAIL must end in a counterexample. CI runs every proof
-# but those in FORMAL_NOT_CI: model preparation of the full 256-rule ACL does
-# not finish within the proof limit, so acl_commit is run by hand only and is
-# listed in the known issues.
+# but those in FORMAL_NOT_CI.
 FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit cpl_tracker_tags
 FORMAL_XFAIL  :=
-FORMAL_NOT_CI := acl_commit
+FORMAL_NOT_CI :=
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
 
 FORMAL_EXPECT = $(if $(filter $(1),$(FORMAL_XFAIL)),xfail,pass)
@@ -22,7 +20,7 @@ formal:
 	  status=$$?; echo; cat $(FORMAL_RUN:%=$(BUILD)/formal/%.result); exit $$status
 
 formal-ci:
-	@echo "formal: not run in CI: $(FORMAL_NOT_CI) (see the known issues)"
+	$(if $(FORMAL_NOT_CI),@echo "formal: not run in CI: $(FORMAL_NOT_CI) (see the known issues)")
 	@$(MAKE) --no-print-directory formal FORMAL_RUN='$(filter-out $(FORMAL_NOT_CI),$(FORMAL_PROOFS))'
 
 $(FORMAL_PROOFS:%=formal-%): formal-%:

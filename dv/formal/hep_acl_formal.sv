@@ -4,7 +4,9 @@
 
 module hep_acl_formal
   import hep_pkg::*;
-(
+#(
+  parameter int NUM_RULES = ACL_RULES
+) (
   input logic      clk,
   input logic      pf_reset,
   input logic      lookup_valid,
@@ -20,8 +22,10 @@ module hep_acl_formal
 
   assign rst_n = started_q;
 
+  localparam int RULE_W = $clog2(NUM_RULES);
+
   // Uninitialized and never written, so it holds one arbitrary rule index
-  logic [ACL_RULE_W-1:0] watch_rule;
+  logic [RULE_W-1:0] watch_rule;
 
   always_ff @(posedge clk) watch_rule <= watch_rule;
 
@@ -36,7 +40,9 @@ module hep_acl_formal
     func_ctrl.reset_req[PF_FUNC] = pf_reset;
   end
 
-  hep_acl dut (
+  hep_acl #(
+    .NUM_RULES(NUM_RULES)
+  ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_func_ctrl       (func_ctrl),
@@ -61,7 +67,7 @@ module hep_acl_formal
     .watch_value         (dut.rule_value_q[watch_rule]),
     .watch_mask          (dut.rule_mask_q[watch_rule]),
     .watch_action        (dut.rule_action_q[watch_rule]),
-    .watch_rule_i        (watch_rule)
+    .watch_rule_i        (ACL_RULE_W'(watch_rule))
   );
 
 endmodule

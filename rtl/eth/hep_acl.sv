@@ -4,7 +4,10 @@
 
 module hep_acl
   import hep_pkg::*;
-(
+#(
+  // A power of two from 4 up. Smaller sizes are for proofs and layout trials.
+  parameter int NUM_RULES = ACL_RULES
+) (
   input  logic       clk,
   input  logic       rst_n,
   input  func_ctrl_t cfg_func_ctrl,
@@ -26,9 +29,12 @@ module hep_acl
   localparam int CHUNKS = 8;
   localparam int CHUNK_W = (FLOW_KEY_W + CHUNKS - 1) / CHUNKS;
   localparam int KEY_PAD_W = CHUNK_W * CHUNKS;
-  localparam int GROUP_SIZE = 16;
-  localparam int GROUPS = ACL_RULES / GROUP_SIZE;
-  localparam int GROUP_W = 4;
+  localparam int RULE_W = $clog2(NUM_RULES);
+  // Below 32 rules there are still two groups, so that a small proof covers
+  // both encode stages
+  localparam int GROUP_SIZE = (NUM_RULES >= 32) ? 16 : NUM_RULES / 2;
+  localparam int GROUPS = NUM_RULES / GROUP_SIZE;
+  localparam int GROUP_W = $clog2(GROUP_SIZE);
 
   localparam logic [7:0] REG_VALUE0 = 8'h00;
   localparam logic [7:0] REG_MASK0 = 8'h28;
@@ -37,6 +43,10 @@ module hep_acl
   localparam int COMMIT_VALID_BIT = 16;
 
   typedef logic [KEY_QWORDS-1:0][63:0] key_qwords_t;
+
+  if (NUM_RULES < 4 || NUM_RULES > ACL_RULES || (NUM_RULES & (NUM_RULES - 1)) != 0) begin : g_size
+    $error("hep_acl: NUM_RULES must be a power of two from 4 to ACL_RULES");
+  end
 
   // ===========================================================================
   // Key layout helpers
@@ -71,26 +81,31 @@ module hep_acl
   key_qwords_t                  stage_mask_q;
   logic        [          63:0] stage_action_q;
 
-  logic        [ ACL_RULES-1:0] rule_valid_q;
+  logic        [ NUM_RULES-1:0] rule_valid_q;
   // Packed, because every rule is compared in every lookup: these are
   // registers, not a memory
-  flow_key_t [ACL_RULES-1:0]    rule_value_q;
-  flow_key_t [ACL_RULES-1:0]    rule_mask_q;
-  action_t   [ACL_RULES-1:0]    rule_action_q;
+  flow_key_t   [ NUM_RULES-1:0] rule_value_q;
+  flow_key_t   [ NUM_RULES-1:0] rule_mask_q;
+  action_t     [ NUM_RULES-1:0] rule_action_q;
 
   logic                         reg_write;
   logic                         reg_read;
   logic        [           7:0] reg_offset;
   logic                         commit;
-  logic        [ACL_RULE_W-1:0] commit_rule;
+  logic        [ACL_RULE_W-1:0] commit_index;
+  logic        [    RULE_W-1:0] commit_rule;
   logic                         pf_reset;
 
-  assign reg_write   = mmio_reg_req_valid && mmio_reg_req.write && !mmio_reg_req.vf_bar;
-  assign reg_read    = mmio_reg_req_valid && !mmio_reg_req.write;
-  assign reg_offset  = mmio_reg_req.offset[7:0];
-  assign commit      = reg_write && (reg_offset == REG_COMMIT) && mmio_reg_req.byte_enable[0];
-  assign commit_rule = mmio_reg_req.wdata[ACL_RULE_W-1:0];
-  assign pf_reset    = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write && !mmio_reg_req.vf_bar;
+  assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
+  assign reg_offset = mmio_reg_req.offset[7:0];
+  assign pf_reset = cfg_func_ctrl.reset_req[PF_FUNC];
+
+  // A commit to a rule past NUM_RULES is ignored
+  assign commit_index = mmio_reg_req.wdata[ACL_RULE_W-1:0];
+  assign commit_rule = commit_index[RULE_W-1:0];
+  assign commit = reg_write && (reg_offset == REG_COMMIT) && mmio_reg_req.byte_enable[0] &&
+                  (int'(commit_index) < NUM_RULES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,18 +190,18 @@ module hep_acl
   // s1 key registered, s2 chunk compares, s3 rule match, s4 group encode,
   // s5 final encode, s6 action select.
 
-  logic                                    valid_s1;
-  flow_key_t                               key_s1;
-  logic      [ ACL_RULES-1:0][ CHUNKS-1:0] chunk_match_s2;
-  logic                                    valid_s2;
-  logic      [ ACL_RULES-1:0]              rule_match_s3;
-  logic                                    valid_s3;
-  logic      [    GROUPS-1:0]              group_hit_s4;
-  logic      [    GROUPS-1:0][GROUP_W-1:0] group_index_s4;
-  logic                                    valid_s4;
-  logic                                    hit_s5;
-  logic      [ACL_RULE_W-1:0]              rule_s5;
-  logic                                    valid_s5;
+  logic                                   valid_s1;
+  flow_key_t                              key_s1;
+  logic      [NUM_RULES-1:0][ CHUNKS-1:0] chunk_match_s2;
+  logic                                   valid_s2;
+  logic      [NUM_RULES-1:0]              rule_match_s3;
+  logic                                   valid_s3;
+  logic      [   GROUPS-1:0]              group_hit_s4;
+  logic      [   GROUPS-1:0][GROUP_W-1:0] group_index_s4;
+  logic                                   valid_s4;
+  logic                                   hit_s5;
+  logic      [   RULE_W-1:0]              rule_s5;
+  logic                                   valid_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +230,7 @@ module hep_acl
   // Chunk compares
   always_ff @(posedge clk) begin
     if (valid_s1) begin
-      for (int r = 0; r < ACL_RULES; r++) begin
+      for (int r = 0; r < NUM_RULES; r++) begin
         logic [KEY_PAD_W-1:0] difference;
         difference = KEY_PAD_W'((key_s1 ^ rule_value_q[r]) & rule_mask_q[r]);
         for (int c = 0; c < CHUNKS; c++) begin
@@ -227,7 +242,7 @@ module hep_acl
 
   // Rule match. A commit between s1 and s3 is seen whole or not at all,
   // because the valid bit is sampled here with the compares of s2.
-  logic [ACL_RULES-1:0] rule_valid_s2;
+  logic [NUM_RULES-1:0] rule_valid_s2;
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
@@ -237,7 +252,7 @@ module hep_acl
 
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      for (int r = 0; r < ACL_RULES; r++) begin
+      for (int r = 0; r < NUM_RULES; r++) begin
         rule_match_s3[r] <= rule_valid_s2[r] && (&chunk_match_s2[r]);
       end
     end
@@ -265,7 +280,7 @@ module hep_acl
       rule_s5 <= '0;
       for (int g = GROUPS - 1; g >= 0; g--) begin
         if (group_hit_s4[g]) begin
-          rule_s5 <= {GROUP_W'(g), group_index_s4[g]};
+          rule_s5 <= RULE_W'(g * GROUP_SIZE) | RULE_W'(group_index_s4[g]);
         end
       end
     end
@@ -280,10 +295,10 @@ module hep_acl
 
   localparam int HISTORY = 4;
 
-  logic    [HISTORY-1:0]                 history_valid_q;
-  logic    [HISTORY-1:0][ACL_RULE_W-1:0] history_rule_q;
-  action_t [HISTORY-1:0]                 history_action_q;
-  action_t                               action_s5;
+  logic    [HISTORY-1:0]             history_valid_q;
+  logic    [HISTORY-1:0][RULE_W-1:0] history_rule_q;
+  action_t [HISTORY-1:0]             history_action_q;
+  action_t                           action_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,7 +325,7 @@ module hep_acl
   always_ff @(posedge clk) begin
     if (valid_s5) begin
       acl_cls_rsp.hit    <= hit_s5;
-      acl_cls_rsp.rule   <= rule_s5;
+      acl_cls_rsp.rule   <= ACL_RULE_W'(rule_s5);
       acl_cls_rsp.action <= action_s5;
     end
   end

@@ -2,8 +2,11 @@
 // tb_hep_acl.sv : ACL lookups against a rule model
 // =============================================================================
 
-module tb_hep_acl;
+module tb_hep_acl
   import hep_pkg::*;
+#(
+  parameter int NUM_RULES = ACL_RULES
+);
 
   // ===========================================================================
   // Clock, reset, design
@@ -30,7 +33,9 @@ module tb_hep_acl;
   // so that within a cycle the model sees a commit before a lookup, as the
   // design does: a lookup presented in the cycle of a commit sees the new rule.
 
-  hep_acl dut (
+  hep_acl #(
+    .NUM_RULES(NUM_RULES)
+  ) dut (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_func_ctrl       (cfg_func_ctrl),
@@ -57,7 +62,7 @@ module tb_hep_acl;
     function acl_rsp_t lookup(flow_key_t key);
       acl_rsp_t result;
       result = '0;
-      for (int r = 0; r < ACL_RULES; r++) begin
+      for (int r = 0; r < NUM_RULES; r++) begin
         if (valid[r] && ((key ^ value[r]) & mask[r]) == '0) begin
           result.hit    = 1'b1;
           result.rule   = ACL_RULE_W'(r);
@@ -77,6 +82,7 @@ module tb_hep_acl;
   int       rules_used;
   int       lookups;
   int       commit_every;
+  action_t  staged_action;
 
   // Keys are drawn from a small set of values per field so that rules hit
   function automatic flow_key_t random_key();
@@ -161,7 +167,8 @@ module tb_hep_acl;
     data = reg_rsp.rdata;
   endtask
 
-  // Commit one rule through the staging registers, in halves to test byte enables
+  // Commit one rule through the staging registers, in halves to test byte
+  // enables. The design ignores a commit past NUM_RULES.
   task automatic commit_rule(int index, bit valid, flow_key_t value, flow_key_t mask,
                              action_t action);
     logic [4:0][63:0] value_words;
@@ -174,15 +181,18 @@ module tb_hep_acl;
       reg_write(20'(8'h28 + w * 8), mask_words[w]);
     end
     reg_write(20'h50, {53'b0, action.queue, 6'b0, action.kind});
+    staged_action = action;
     fork
       reg_write(20'h58, {47'b0, valid, 8'b0, 8'(index)});
       begin
         @(posedge clk);
         #1;
-        model.valid[index]  = valid;
-        model.value[index]  = value & mask;
-        model.mask[index]   = mask;
-        model.action[index] = action;
+        if (index < NUM_RULES) begin
+          model.valid[index]  = valid;
+          model.value[index]  = value & mask;
+          model.mask[index]   = mask;
+          model.action[index] = action;
+        end
       end
     join
   endtask
@@ -251,7 +261,7 @@ module tb_hep_acl;
       commit_rule(r, $urandom_range(0, 9) != 0, random_key() & mask, mask, action);
     end
     reg_read(20'h50, data);
-    if (data[1:0] !== model.action[rules_used-1].kind) begin
+    if (data[1:0] !== staged_action.kind) begin
       $error("ACL_ACTION readback %0h", data);
       errors++;
     end
@@ -299,7 +309,7 @@ module tb_hep_acl;
       $error("%0d lookups without a response", expected_queue.size());
       errors++;
     end
-    $display("acl: %0d checks, %0d hits, %0d errors", checks, hits, errors);
+    $display("acl: %0d rules, %0d checks, %0d hits, %0d errors", NUM_RULES, checks, hits, errors);
     if (errors == 0 && checks > lookups && hits > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
