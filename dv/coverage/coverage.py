@@ -17,12 +17,12 @@ from pathlib import Path
 
 TARGET = 90.0
 PLAN = "dv/env/hep_coverage.svh"
-FLAGS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
          "-Wno-fatal", "-Wno-lint", "-Wno-style", "dv/coverage/coverage.vlt"]
 
 # The coverage set-up function holds one call per point and compiles slowly,
 # so code that runs once is built without optimisation.
-MAKE_OPTIONS = "OPT_SLOW=-O0 OPT_FAST=-O1 OPT_GLOBAL=-O1"
+MAKE_OPTIONS = ["OPT_SLOW=-O0", "OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 
 # yices answers randomize() faster than z3 but rejects some queries, and a run
 # that it rejects is repeated with z3
@@ -77,20 +77,34 @@ def read_tests(folders, out):
     return tests
 
 
-def build(test, jobs):
+def build(test, jobs, runtime):
     model = test["model"]
     model.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with open(model / "build.log", "w") as log:
         status = subprocess.run(["verilator", *FLAGS, "--top-module", test["top"],
                                  "-f", str(test["folder"] / "sim.f"), *test["params"],
-                                 "--Mdir", str(model), "--build-jobs", str(jobs),
-                                 "-MAKEFLAGS", MAKE_OPTIONS],
+                                 "--Mdir", str(model)],
                                 stdout=log, stderr=subprocess.STDOUT).returncode
+
+        # The runtime library objects are the same for every model. Each
+        # build takes those of an earlier one, copied after Verilator has
+        # written the make file, because they are rebuilt when older than it.
+        for library in runtime.glob("verilated*.o"):
+            shutil.copy(library, model)
+        status = status or subprocess.run(["make", "-C", str(model), "-f", f"V{test['top']}.mk",
+                                           "-j", str(jobs), *MAKE_OPTIONS],
+                                          stdout=log, stderr=subprocess.STDOUT).returncode
     executable = model / f"V{test['top']}"
     if status or not executable.is_file():
         errors.append(f"build of {model} failed, see its build.log")
         return None
+    runtime.mkdir(exist_ok=True)
+    for library in model.glob("verilated*.o"):
+        if not (runtime / library.name).exists():
+            part = runtime / f"{library.name}.{threading.get_ident()}"
+            shutil.copy(library, part)
+            os.replace(part, runtime / library.name)
     say(f"built {model} in {time.time() - start:.0f} s")
     return executable.resolve()
 
@@ -214,6 +228,7 @@ def main():
     parser.add_argument("folders", nargs="+", type=Path)
     arguments = parser.parse_args()
     start = time.time()
+    shutil.rmtree(arguments.out / "runtime", ignore_errors=True)
 
     # The top-level model builds first, and its runs go ahead of the other
     # builds, because the longest tasks decide the end of the run
@@ -227,7 +242,7 @@ def main():
     datas = []
 
     def build_and_queue(group):
-        executable = build(group[0], arguments.jobs if group is order[0] else 1)
+        executable = build(group[0], arguments.jobs if group is order[0] else 1, arguments.out / "runtime")
         for test in group if executable else []:
             tasks.put((1, next(numbers), lambda test=test: run_and_keep(test, executable)))
 
