@@ -36,10 +36,13 @@ rm -rf "$work"
 mkdir -p "$work/in/stages"
 work=$(cd "$work" && pwd -P)
 
-{
-  echo "$unit: sources of commit $(git -C "$root" rev-parse --short HEAD)"
-  git -C "$root" status --short -- rtl syn | sed 's/^/  not committed: /'
-} | tee "$work/commit.txt"
+# Lines worth keeping go to result.txt as well
+note() {
+  echo "$*" | tee -a "$work/result.txt"
+}
+
+note "$unit: sources of commit $(git -C "$root" rev-parse --short HEAD)"
+git -C "$root" status --short -- rtl syn | sed 's/^/  not committed: /' | tee -a "$work/result.txt"
 
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
       HEP_UNIT="$unit" WORK_HOME="$work/flow" NUM_CORES="$jobs" PNR_TOOL=laypnr)
@@ -62,9 +65,9 @@ fi
 # unit's RTL or settings changed after the layout. The proof still runs
 # against the present RTL, and the stages then guide it less.
 if cmp -s "$work/in/synth.v" "$pnr_dir/netlist/$top.v"; then
-  echo "$unit: layout netlist matches a synthesis of the present sources"
+  note "$unit: layout netlist matches a synthesis of the present sources"
 else
-  echo "$unit: NOTE layout netlist differs from a synthesis of the present sources"
+  note "$unit: NOTE layout netlist differs from a synthesis of the present sources"
 fi
 
 if ! "${synth[@]}" RUN_YOSYS_ARGS="--orfs -ref $work/in/ref.v" >"$work/ref.log" 2>&1 \
@@ -84,10 +87,10 @@ if grep -Eq '^(stop|z|latch) ' "$found"; then
   exit 1
 fi
 if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$found"; then
-  grep -E '^(x|undriven|full_case|parallel_case) ' "$found"
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$found" | sort | uniq -c | tee -a "$work/result.txt"
   golden_x=dont_care
 fi
-grep -Ev '^(wire|memory|module|file|box) |^/\*' "$found" || true
+grep -Ev '^(wire|memory|module|file|box|x|undriven|full_case|parallel_case) |^\/\*' "$found" || true
 
 # -----------------------------------------------------------------------------
 # Job
@@ -123,13 +126,12 @@ EOF
 
 status=0
 (cd "$work" && eqcheck --config job.yaml) >"$work/eqcheck.out" 2>&1 || status=$?
-grep -E 'Verdict' "$work/eqcheck.out" || tail -n 10 "$work/eqcheck.out"
+grep -E 'Verdict' "$work/eqcheck.out" | tee -a "$work/result.txt" || tail -n 10 "$work/eqcheck.out"
 
 # Exit 0 alone is a proof; 2 (no answer) can hide a real difference
 if [ "$status" -eq 0 ]; then
-  echo "equiv.sh: $unit PASSED (routed netlist equal to RTL, golden_x $golden_x)"
+  note "equiv.sh: $unit PASSED (routed netlist equal to RTL, golden_x $golden_x)"
 else
-  echo "equiv.sh: $unit FAILED (eqcheck exit $status)" >&2
+  note "equiv.sh: $unit FAILED (eqcheck exit $status)" >&2
 fi
-echo "exit $status" >>"$work/commit.txt"
 exit "$status"

@@ -110,3 +110,35 @@ EQUIV_BUDGET ?= 3600
 equiv-%:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME not set"; exit 1; }
 	$(EQUIV) $* $(call PNR_WORK,$*) $(call EQUIV_WORK,$*) $(JOBS) $(EQUIV_BUDGET)
+
+# -----------------------------------------------------------------------------
+# Gate-level simulation of the synthesized top
+# -----------------------------------------------------------------------------
+
+# The netlist of GATE_BUILD runs from x with the cell models of the kit and
+# the project's macro models. It is synthesized again when an RTL file is newer.
+GATE_SIM     := tools/gate.sh
+GATE_BUILD   ?= default
+GATE_NETLIST  = $(BUILD)/synth/$(GATE_BUILD)/hep_top.v
+GATE_TEST    ?= enum_basic
+GATE_OPTIONS  = $(addprefix -G,$(PARAMS_$(GATE_BUILD))) \
+                $(addprefix +define+HEP_NETLIST_,$(PARAMS_$(GATE_BUILD)))
+GATE_RESET_CYCLES ?= 16
+GATE_CHECK_CYCLES ?= 256
+
+$(BUILD)/synth/%/hep_top.v: $(shell find rtl -type f)
+	$(MAKE) --no-print-directory synth-$* BUILD=$(BUILD)
+
+# One test of dv/top, with the seed and options of its line in tests.txt
+gate-test: $(GATE_NETLIST)
+	@set -- $$(awk '$$1 == "$(GATE_TEST)"' dv/top/tests.txt); \
+	  test $$# -ge 3 || { echo "$(GATE_TEST) not in dv/top/tests.txt"; exit 1; }; \
+	  test "$$4" != xfail || { echo "$(GATE_TEST) is a known failure"; exit 1; }; \
+	  name=$$1 top=$$2 seed=$$3; shift 3; \
+	  echo "$(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate/$$name $$top $$seed $$* $(GATE_OPTIONS)"; \
+	  $(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate/$$name $$top $$seed $$* $(GATE_OPTIONS)
+
+# Control outputs of hep_top after a reset from x
+gate-reset: $(GATE_NETLIST)
+	$(GATE_SIM) $(GATE_NETLIST) $(BUILD)/gate/reset tb_gate_reset 1 \
+	  +RESET_CYCLES=$(GATE_RESET_CYCLES) +CHECK_CYCLES=$(GATE_CHECK_CYCLES) $(GATE_OPTIONS)
