@@ -28,7 +28,8 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-.PHONY: all lint test elab synth pnr equiv model random clean check-filelist tool-versions
+.PHONY: all lint test elab synth pnr equiv gate gate-test gate-reset model random clean \
+        check-filelist tool-versions
 
 all: lint test elab
 
@@ -70,6 +71,9 @@ pnr: $(PNR_UNITS:%=pnr-%)
 
 # Equivalence of each laid-out unit with its RTL, outside CI
 equiv: $(PNR_UNITS:%=equiv-%)
+
+# One top-level test and the reset check on the default netlist, outside CI
+gate: gate-test gate-reset
 
 model:
 	@test -d dv/murphi || { echo "dv/murphi missing"; exit 1; }
