@@ -41,8 +41,12 @@ note() {
   echo "$*" | tee -a "$work/result.txt"
 }
 
-note "$unit: sources of commit $(git -C "$root" rev-parse --short HEAD)"
-git -C "$root" status --short -- rtl syn | sed 's/^/  not committed: /' | tee -a "$work/result.txt"
+if [ "$(git -C "$root" rev-parse --show-toplevel 2>/dev/null)" = "$root" ]; then
+  note "$unit: sources of commit $(git -C "$root" rev-parse --short HEAD)"
+  git -C "$root" status --short -- rtl syn | sed 's/^/  not committed: /' | tee -a "$work/result.txt"
+else
+  note "$unit: sources outside a git work tree"
+fi
 
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
       HEP_UNIT="$unit" WORK_HOME="$work/flow" NUM_CORES="$jobs" PNR_TOOL=laypnr)
