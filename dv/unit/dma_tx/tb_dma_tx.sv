@@ -305,20 +305,27 @@ module tb_dma_tx;
       2:       f.buffer += 64'(4096 * $urandom_range(3));
       default: f.buffer += 64'($urandom_range(20000));
     endcase
-    // Odd-offset run: every byte offset of a line in turn, half of the buffers
-    // ending their first page within a few lines, so that they cross into the
-    // next page, and lengths from one byte to the largest frame
+    // Odd-offset run: every byte offset of a line in turn, and each offset in
+    // turn ending its first page within a few lines, so that the frame crosses
+    // into the next page, or held inside one page. Lengths run from one byte
+    // to the largest frame. The turns are fixed, so every offset is sent both
+    // ways whatever the seed.
     if (odd_test) begin
       automatic int unsigned lead = descs_made % 64;
+      automatic bit          two_pages = ((descs_made / 64) % 2 == 0);
       automatic int unsigned span = $urandom_range(99);
       if (span < 25) f.length = $urandom_range(64, 1);
       else if (span < 60) f.length = $urandom_range(700, 65);
       else f.length = $urandom_range(MAX_FRAME_BYTES, 701);
       f.buffer = (buffer_window - 1) << 16 | (64'($urandom_range(1)) << 34);
-      if ($urandom_range(1) == 0) begin
-        f.buffer += 64'(4096 * $urandom_range(3) + 4096 - 64 * $urandom_range(12, 1) + lead);
+      if (two_pages) begin
+        automatic int unsigned to_end = 64 * $urandom_range(12, 1) - lead;
+        f.buffer += 64'(4096 * $urandom_range(3) + 4096 - to_end);
+        if (f.length <= to_end) f.length = to_end + 1 + $urandom_range(63);
       end else begin
-        f.buffer += 64'(4096 * $urandom_range(3) + 64 * $urandom_range(63) + lead);
+        automatic int unsigned start = 64 * $urandom_range(63) + lead;
+        f.buffer += 64'(4096 * $urandom_range(3) + start);
+        if (f.length > 4096 - start) f.length = 4096 - start;
       end
     end
     if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 4) begin
