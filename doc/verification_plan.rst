@@ -479,6 +479,12 @@ expected effect is seen, checks everything against the model, and then draws
 an event. The state of the run is printed on lines that start with
 ``random:``, which give the stimulus of a failing seed up to its failure.
 
+The ``hep_rand_`` classes use no ``dist`` constraint, because Verilator's
+``randomize()`` refuses some of them. Each weighted choice is a 30-bit draw
+with no constraint, which ``post_randomize()`` maps to a value by the weights
+of the values that the other choices still allow, and a range weighted as a
+whole is then filled evenly. The weights are those listed below.
+
 What is drawn is listed below.
 
 .. list-table::
@@ -502,27 +508,57 @@ What is drawn is listed below.
    * - TX descriptor
      - 3 to 8 a VF an epoch, 60 to 9,216 bytes, bad lengths of 0 and above 9,728, and a data read that is poisoned, UR, CA or never completed
    * - Flow command
-     - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and commands for a function that does not exist
+     - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and commands for a function that does not exist. In one epoch of three, and after the last preload step, 12 inserts of keys that share both buckets
    * - Side request
-     - Invalidation of every scope under traffic, a page moved and invalidated at a quiet point, mailbox messages both ways, counter snapshots, and one credit type starved for 200 to 800 cycles, types in turn
+     - Invalidation of every scope under traffic, a page moved and invalidated at a quiet point, an invalidation of any scope at a quiet point in one epoch of three, mailbox messages both ways, counter snapshots, and one credit type starved for 200 to 800 cycles, types in turn
+   * - Descriptor read
+     - In one epoch of four, the read of the first descriptor posted to a TX ring, or to an RX ring with no descriptor left, answered with UR or CA
+   * - RX overflow
+     - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks and posted credits starved
    * - Event
-     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy
+     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy. A VF FLR with traffic busy has the VF's own reads in flight in half of the draws
 
-After a few epochs the flow table is loaded through the PF window to more
-than 80% of its 16,384 entries, in groups of eight inserts whose results are
-read before the next group, and later epochs run at that load. A run that has
+After a few epochs the flow table is loaded through the PF window to 30%, after
+the next epoch to 60% and after the one after that to more than 80% of its
+16,384 entries, in groups of eight inserts whose results are read before the
+next group, so that epochs run at each load. A run that has
 crossed no reset of the whole block by its third epoch from the end takes
 ``rst_n`` there.
 
 A VF FLR with traffic busy stops that VF's frames, waits until every effect
 of them is seen and compared, and then resets the VF while the other VFs carry
-traffic. A reset of the whole block with traffic busy happens with DMA and
-forwarding in flight and the MAC receivers idle, and only the frames that
-left before it are compared. Each reset is followed by an access in the first
-cycle the specification allows (``rst_n`` and hot reset) or by polling (PF
-and VF FLR). Because the specification gives no time at which a PF FLR or hot
-reset is over, the test polls until the PF's BAR reads 0 and then waits a
-read timeout and 2,048 cycles before enumeration.
+traffic. In half of the draws the host then holds every read of the VF, TX
+descriptors are posted, and the FLR is issued once a read of the VF is
+outstanding. The holds end 200 to 1,000 cycles later, well within a read
+timeout. No TLP of the VF may leave later than 1,000 cycles after the FLR
+write, a read of its BAR during the reset must get UR, its TX descriptors are
+withdrawn from the model, and the count of unexpected completions in
+``CPL_STATUS`` must not change. Frames sent to a VF between its FLR and its
+restart must be dropped under VF disabled. A reset of the whole block with
+traffic busy happens with DMA and forwarding in flight and the MAC receivers
+idle, and only the frames that left before it are compared. Each reset is
+followed by an access in the first cycle the specification allows (``rst_n``
+and hot reset) or by polling (PF and VF FLR). Because the specification gives
+no time at which a PF FLR or hot reset is over, the test polls until the PF's
+BAR reads 0 and then waits a read timeout and 2,048 cycles before
+enumeration. A hot reset clears the bus number only after its PF FLR, so the
+monitor expects bus 0 in requester IDs only once the BAR reads 0.
+
+A failed descriptor read must set the ring's error bit, and the ring's vector
+must fire when its interrupt is enabled. The model then hands out no
+descriptor of the ring, so frames for it are dropped under no descriptor and
+no TX frame of it is sent. After the next check the ring is disabled, enabled
+again once busy clears, and its error bit and ``HEAD`` must read 0.
+
+The model cannot know which frames of an overflow burst find no space. A
+forwarded frame that does not leave the other port, and a frame into a ring
+whose next descriptor is not written back as the model gives for that frame,
+are taken as RX overflow on the VF's row. The ring's deliveries are then done
+again in arrival order. A frame that leaves no trace (a flow or ACL drop, or
+no descriptor) is settled by the VF's counters, each of which must lie
+between the model's count less those frames and the model's count. A MAC
+error keeps its reason, and a written-back descriptor that no frame of the
+burst explains fails the test.
 
 At each check the scoreboard compares the items of the table of section 2
 (MAC frames, writebacks, RX data, the order of data, writeback and message,
@@ -531,10 +567,11 @@ MSI-X messages, fault records and counters) and also reads ``RX_HEAD``,
 of a window and compared in order. A table-full result is taken only for an
 insert of a new key whose two buckets each hold four keys in the model,
 counting keys of reset functions that the sweep may not yet have cleared, and
-the key then leaves the model. Invalidation records must arrive with the
-cookie, and after a page is moved the next frame into it must land in the new
-page. A snapshot under traffic must lie between the counts of the last check
-and the model's counts.
+the key then leaves the model. Of 12 keys that share both buckets no more
+than 8 may be inserted, and every other one must be table full. Invalidation
+records must arrive with the cookie, and after a page is moved the next frame
+into it must land in the new page. A snapshot under traffic must lie between
+the counts of the last check and the model's counts.
 
 The seeds of ``make test`` are ``rand_s1`` to ``rand_s8`` in
 ``dv/top/tests.txt``, the last on the lite build, and ``rand_tx_odd``, which

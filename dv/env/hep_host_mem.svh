@@ -107,6 +107,12 @@ class hep_host_mem;
     rules.delete();
   endfunction
 
+  // Removes the rules that start at start, used up or not
+  function void withdraw(bit [63:0] start);
+    for (int i = rules.size() - 1; i >= 0; i--)
+      if (rules[i].start == start) rules.delete(i);
+  endfunction
+
   // Finds a rule overlapping [start, start + bytes) and uses it up when consume is set
   function bit injected(bit [63:0] start, longint unsigned bytes, output inject_kind_e kind,
                         input bit consume = 1);

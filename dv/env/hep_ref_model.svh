@@ -37,6 +37,7 @@ class hep_outcome;
   parse_result_t parse;
   int            pair = -1;
   int            index = -1;
+  int            target_pair = -1;
   bit [63:0]     buffer;
   bit [63:0]     phys[$];
   int            wb_length;
@@ -59,6 +60,7 @@ class hep_ring_model;
   bit           irq_enable;
   int           tail;
   int           next;
+  bit           stopped;
   posted_desc_t posted[int];
   hep_outcome   used[int];
   longint unsigned used_count;
@@ -70,6 +72,7 @@ class hep_ring_model;
   function void clear();
     tail = 0;
     next = 0;
+    stopped = 0;
     posted.delete();
   endfunction
 endclass
@@ -256,6 +259,25 @@ class hep_ref_model;
     end
     ring.used_count -= ring.used.size();
     ring.used.delete();
+  endfunction
+
+  // A failed descriptor read stops the ring: nothing more is fetched or handed
+  // out until enable is set again
+  function void stop_ring(hep_ring_model ring);
+    ring.stopped = 1;
+  endfunction
+
+  // A frame that found no packet buffer space, counted on the row of its
+  // verdict in place of that verdict
+  function void overflow(hep_outcome outcome);
+    if (counters[outcome.func][outcome.counter] > 0) counters[outcome.func][outcome.counter]--;
+    outcome.kind = OUT_DROP;
+    outcome.counter = CNT_DROP_OVERFLOW;
+    outcome.pair = -1;
+    outcome.index = -1;
+    outcome.writeback = 0;
+    outcome.fault = null;
+    count(outcome.func, CNT_DROP_OVERFLOW);
   endfunction
 
   function void clear_counters();
@@ -572,7 +594,7 @@ class hep_ref_model;
         desc.valid = 0;
       end
       ring.posted[ring.tail] = desc;
-      if (tx) transmit(q, ring, ring.tail, desc);
+      if (tx && !ring.stopped) transmit(q, ring, ring.tail, desc);
       ring.tail = (ring.tail + 1) % ring.size();
     end
   endfunction
@@ -726,6 +748,16 @@ class hep_ref_model;
     return null;
   endfunction
 
+  // Takes back a fault record that a transfer no longer makes
+  function void withdraw_fault(hep_fault fault);
+    int size = 1 << fq_size_log;
+    foreach (faults[i]) if (faults[i] == fault) begin
+      faults.delete(i);
+      fq_tail = (fq_tail + size - 1) % size;
+      return;
+    end
+  endfunction
+
   function void record_fault(hep_fault fault);
     int size = 1 << fq_size_log;
     if (!fq_enable || (fq_tail + 1) % size == fq_head) begin
@@ -825,9 +857,10 @@ class hep_ref_model;
     hep_ring_model ring;
     posted_desc_t desc;
     outcome.counter = CNT_DROP_NO_DESC;
+    outcome.target_pair = q;
     if (q < 0) return;
     ring = rx_ring[q];
-    if (!ring.enable || ring.next == ring.tail) return;
+    if (!ring.enable || ring.stopped || ring.next == ring.tail) return;
 
     desc = ring.posted[ring.next];
     outcome.pair = q;

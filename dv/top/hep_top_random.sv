@@ -3,6 +3,7 @@
 // =============================================================================
 
     // Test bounds, not design limits
+    localparam int RANDOM_HELD_BOUND    = 5000;
     localparam int RANDOM_QUIET_BOUND   = 100000;
     localparam int RANDOM_RECORD_BOUND  = 60000;
     localparam int RANDOM_READY_BOUND   = 60000;
@@ -57,7 +58,10 @@
           draw.kind = EVENT_RST_N;
         random_note({"event ", draw.describe()});
         random_epoch(draw);
-        if (rand_epoch == rand_config.preload_epoch) random_preload();
+        if (rand_epoch == rand_config.preload_epoch) random_preload(30);
+        if (rand_epoch == rand_config.preload_epoch + 1) random_preload(60);
+        if (rand_epoch == rand_config.preload_epoch + 2) random_preload(81);
+        if (rand_epoch == rand_config.preload_epoch + 2 || $urandom_range(2) == 0) random_flow_full();
         if (hep_check::errors > 0) break;
       end
 
@@ -106,6 +110,7 @@
       foreach (rand_vlan_used[p, v]) rand_vlan_used[p][v] = 0;
 
       rand_slots.delete();
+      rand_failed_slot = null;
       begin
         int functions[$];
         for (int f = 1; f <= rand_config.num_vfs; f++) functions.push_back(f);
@@ -406,24 +411,30 @@
 
     task random_epoch(hep_rand_event draw);
       hep_rand_slot flr_slot = null;
+      bit flr_reads = $urandom_range(1);
       bit busy_global = draw.traffic == TRAFFIC_BUSY &&
                         draw.kind inside {EVENT_PF_FLR, EVENT_HOT_RESET, EVENT_RST_N};
 
+      if (draw.kind == EVENT_VF_FLR && draw.traffic == TRAFFIC_BUSY) flr_slot = rand_slots[draw.target];
+      if ($urandom_range(3) == 0) random_arm_descriptor_failure(flr_slot);
       foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(8, 3));
       foreach (rand_slots[s]) begin
         rand_slots[s].busy_key.delete();
         for (int k = 0; k < 3; k++)
           rand_slots[s].busy_key[$urandom_range(rand_slots[s].keys.size() - 1)] = 1;
       end
-      if (draw.kind == EVENT_VF_FLR && draw.traffic == TRAFFIC_BUSY) flr_slot = rand_slots[draw.target];
       if ($urandom_range(2) == 0) random_remap();
       env.flush_writes();
+      random_expect_ring_stop();
 
       fork
         random_traffic();
         random_commands(flr_slot);
         random_side(flr_slot);
-        if (flr_slot != null) random_vf_flr_busy(flr_slot);
+        if (flr_slot != null) begin
+          if (flr_reads) random_vf_flr_reads(flr_slot);
+          else random_vf_flr_busy(flr_slot);
+        end
         if (draw.kind == EVENT_NUMVFS_WRITE && draw.traffic == TRAFFIC_BUSY)
           random_numvfs_write(TRAFFIC_BUSY);
       join
@@ -432,7 +443,10 @@
         random_global_reset(draw.kind, 1);
         return;
       end
+      if ($urandom_range(2) == 0) random_overflow_burst();
       random_checkpoint();
+      random_restart_failed_ring();
+      if ($urandom_range(2) == 0) random_quiet_invalidation();
       case (draw.kind)
         EVENT_VF_FLR: if (flr_slot == null) begin
           coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_IDLE);
@@ -626,9 +640,9 @@
     endtask
 
     // Inserts through the PF window in groups of eight until the table holds
-    // more than 80% of its entries
-    task random_preload();
-      int target = FLOW_ENTRIES * 81 / 100;
+    // percent of its entries, in three steps so that epochs run at each load
+    task random_preload(int percent);
+      int target = FLOW_ENTRIES * percent / 100;
       int issued = 0;
       longint unsigned start = env.vif.cycle;
       random_note($sformatf("preload from %0d entries", env.model.flow_action.size()));
@@ -799,6 +813,18 @@
                           slot.rx_length[ring], 1);
     endtask
 
+    // At a quiet point, with no page moved, in any scope
+    task random_quiet_invalidation();
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      hep_rand_inval draw = new();
+      int ring;
+      int index;
+      if (slot.excluded || !slot.up) return;
+      if (!random_mapped_buffer(slot, ring, index)) return;
+      void'(draw.randomize());
+      random_invalidation(slot.func, draw.scope, slot.rx_buffer[ring][index], slot.rx_length[ring], 0);
+    endtask
+
     // At a quiet point: a 4 KB page of a buffer moved to a new physical page,
     // then invalidated, so that the next frame into it must land in the new page
     task random_remap();
@@ -956,22 +982,55 @@
     // =========================================================================
 
     task random_vf_flr(hep_rand_slot slot);
+      random_note($sformatf("FLR of VF %0d", slot.func));
+      env.vf_flr(slot.func);
+      random_vf_flr_finish(slot);
+    endtask
+
+    task random_vf_flr_finish(hep_rand_slot slot);
       longint unsigned ready_cycle;
       bit ready;
       int f = slot.func;
-      random_note($sformatf("FLR of VF %0d", f));
-      env.vf_flr(f);
+      random_send_during_reset(slot);
       env.wait_vf_ready(f, RANDOM_READY_BOUND, ready_cycle, ready);
       hep_check::ok(ready, $sformatf("VF %0d does not answer after its FLR", f));
+      env.monitor.silent_from.delete(f);
       foreach (slot.rx_pairs[r]) expect_ring_reset(slot.rx_pairs[r], 0, $sformatf("VF %0d after FLR", f));
       expect_ring_reset(slot.tx_pair, 1, $sformatf("VF %0d after FLR", f));
       rand_resets++;
       random_slot_restart(slot);
     endtask
 
+    // Frames for the VF between its FLR and the restart, which sets Bus Master
+    // Enable again, are dropped under VF disabled. The restart waits until
+    // each has been classified.
+    task random_send_during_reset(hep_rand_slot slot);
+      hep_frame sent[$];
+      int count = $urandom_range(3, 1);
+      for (int i = 0; i < count; i++) begin
+        hep_rand_frame draw = new();
+        draw.vlan = slot.vlan_ids[$urandom_range(slot.vlan_ids.size() - 1)];
+        draw.keyed = 0;
+        draw.sound_only = 1;
+        void'(draw.randomize());
+        coverage.sample_shape(draw);
+        void'(env.send_frame(slot.setup.port, draw.frame));
+        sent.push_back(draw.frame);
+      end
+      foreach (sent[i]) while (sent[i].sof_cycle == 0) env.wait_cycles(8);
+      env.wait_cycles(sent[$].length() / 16 + RANDOM_VERDICT_CYCLES);
+    endtask
+
     // FLR of one VF while the others carry traffic. The VF's own traffic is
     // stopped and finished first, so that every outcome stays decided.
     task random_vf_flr_busy(hep_rand_slot slot);
+      random_vf_flr_settle(slot);
+      coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_BUSY);
+      random_vf_flr(slot);
+      slot.excluded = 0;
+    endtask
+
+    task random_vf_flr_settle(hep_rand_slot slot);
       int f = slot.func;
       env.wait_cycles($urandom_range(3000, 500));
       slot.excluded = 1;
@@ -990,9 +1049,6 @@
       end
       env.board.check_ring(slot.tx_pair, 1);
       env.model.tx_ring[slot.tx_pair].used.delete();
-      coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_BUSY);
-      random_vf_flr(slot);
-      slot.excluded = 0;
     endtask
 
     // Every ring of the slot written back and every frame of it sent
@@ -1189,4 +1245,456 @@
       env.enumerate(rand_config.num_vfs);
       env.enable_function(0);
       expect_register(0, 20'h00000, 64'h4845_5001, 64'hFFFF_FFFF, "HEP_ID after PF FLR");
+    endtask
+
+    // =========================================================================
+    // Descriptor read failure
+    // =========================================================================
+
+    hep_rand_slot  rand_failed_slot;
+    int            rand_failed_pair;
+    bit            rand_failed_tx;
+    bit [63:0]     rand_failed_phys;
+    int            rand_failed_writes;
+
+    // The read of the first descriptor that random_post writes is answered with
+    // UR or CA. Only a TX ring or an empty RX ring is chosen, because either
+    // reads that descriptor at once, so the ring stops before a frame can use it.
+    function void random_arm_descriptor_failure(hep_rand_slot avoid);
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      int r = $urandom_range(slot.rx_pairs.size());
+      inject_kind_e kind = $urandom_range(1) ? INJECT_UR : INJECT_CA;
+      hep_ring_model ring;
+      bit [63:0] phys;
+      rand_failed_slot = null;
+      if (slot == avoid || slot.excluded || !slot.up) return;
+
+      rand_failed_tx = (r == slot.rx_pairs.size()) ||
+                       env.model.rx_ring[slot.rx_pairs[r]].next != env.model.rx_ring[slot.rx_pairs[r]].tail;
+      rand_failed_pair = rand_failed_tx ? slot.tx_pair : slot.rx_pairs[r];
+      ring = rand_failed_tx ? env.model.tx_ring[rand_failed_pair] : env.model.rx_ring[rand_failed_pair];
+      phys = env.board.ring_slot_phys(slot.func, ring, ring.tail);
+      if (phys == 0) return;
+
+      env.host.inject(phys, 16, kind, 1);
+      env.model.stop_ring(ring);
+      rand_failed_slot = slot;
+      rand_failed_phys = phys;
+      rand_failed_writes = env.host.writes.size();
+      random_note($sformatf("%s read of %s pair %0d descriptor %0d of VF %0d", kind.name(),
+                            rand_failed_tx ? "TX" : "RX", rand_failed_pair, ring.tail, slot.func));
+    endfunction
+
+    // The error bit sets and the ring's vector fires when its interrupt is enabled
+    task random_expect_ring_stop();
+      hep_rand_slot slot = rand_failed_slot;
+      int q = rand_failed_pair;
+      hep_ring_model ring;
+      bit [19:0] control;
+      bit [63:0] value = 0;
+      longint unsigned start = env.vif.cycle;
+      int f;
+      if (slot == null) return;
+      f = slot.func;
+      ring = rand_failed_tx ? env.model.tx_ring[q] : env.model.rx_ring[q];
+      control = 20'h20000 + 20'(64 * q) + (rand_failed_tx ? 20'h28 : 20'h08);
+
+      while (!value[31] && env.vif.cycle < start + RANDOM_READY_BOUND) begin
+        env.wait_cycles(64);
+        env.mmio_read(0, control, value);
+      end
+      hep_check::ok(value[31], $sformatf("%s pair %0d: error bit not set after a failed descriptor read",
+                                         rand_failed_tx ? "TX" : "RX", q));
+      random_note($sformatf("pair %0d stopped after %0d cycles", q, env.vif.cycle - start));
+
+      if (ring.irq_enable && env.model.msix_enable[f] && !env.model.msix_function_mask[f] &&
+          !env.model.msix_masked[f][ring.vector]) begin
+        bit seen = 0;
+        start = env.vif.cycle;
+        while (!seen && env.vif.cycle < start + RANDOM_MESSAGE_BOUND) begin
+          for (int i = rand_failed_writes; i < env.host.writes.size(); i++)
+            if (env.host.writes[i].address == env.model.msix_address[f][ring.vector]) seen = 1;
+          if (!seen) env.wait_cycles(16);
+        end
+        hep_check::ok(seen, $sformatf("no MSI-X message of VF %0d vector %0d after pair %0d stopped",
+                                      f, ring.vector, q));
+      end
+    endtask
+
+    // At a quiet point the stopped ring is disabled, and enabled again once busy clears
+    task random_restart_failed_ring();
+      hep_rand_slot slot = rand_failed_slot;
+      int q = rand_failed_pair;
+      bit tx = rand_failed_tx;
+      bit [19:0] block = 20'h20000 + 20'(64 * q) + (tx ? 20'h20 : 20'h0);
+      hep_ring_model ring;
+      bit [63:0] value = '1;
+      longint unsigned start = env.vif.cycle;
+      int size_log;
+      bit irq;
+      if (slot == null) return;
+      rand_failed_slot = null;
+      env.host.withdraw(rand_failed_phys);
+      ring = tx ? env.model.tx_ring[q] : env.model.rx_ring[q];
+      if (!ring.stopped) return;
+      size_log = tx ? slot.setup.tx_size_log : slot.setup.rx_size_log;
+      irq = slot.setup.irq_enable;
+
+      env.mmio_write(0, block + 8, (irq << 24) | (1 << 16) | size_log);
+      while (value[30] && env.vif.cycle < start + RANDOM_READY_BOUND) env.mmio_read(0, block + 8, value);
+      hep_check::ok(!value[30], $sformatf("pair %0d busy after its enable is cleared", q));
+      env.ring_setup(q, tx, ring.base, size_log, 1, irq);
+      expect_register(0, block + 8, 0, 64'h8000_0000,
+                      $sformatf("error bit of pair %0d after enable is set again", q));
+      expect_register(0, block + 20'h10, 0, 64'hFFF,
+                      $sformatf("HEAD of pair %0d after enable is set again", q));
+    endtask
+
+    // =========================================================================
+    // RX overflow: a burst into one VF with posted writes held back
+    // =========================================================================
+
+    // With posted credits starved no delivered frame can leave the packet
+    // buffer, and frames of at least two blocks are sent to one VF until they
+    // would fill it twice over. The VF's frames wait behind the first ones in
+    // arrival order, whatever their descriptors, and a small PB_CAP makes the
+    // VF's share run out before its ring does. Which frames found no space is then read from
+    // what left the block.
+    localparam int RANDOM_BURST_BLOCKS   = 512;
+    localparam int RANDOM_SETTLE_CYCLES  = 8000;
+    localparam int RANDOM_MESSAGE_BOUND  = 4000;
+
+    task random_overflow_burst();
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      int port = slot.setup.port;
+      int first[int];
+      hep_outcome group[$];
+      int blocks = 0;
+      int overflowed;
+      int share = $urandom_range(64, 8);
+      int longest = (slot.setup.buffer_bytes < MAX_FRAME_BYTES) ? slot.setup.buffer_bytes : MAX_FRAME_BYTES;
+      bit [19:0] cap = (port == 0) ? 20'hA0000 : 20'hA8000;
+      if (slot.excluded || !slot.up || slot == rand_failed_slot) return;
+
+      // Checked and retired first, because random_post writes over the
+      // descriptors that the epoch has used. Frames without a flow entry or
+      // ACL rule go to the first ring.
+      random_checkpoint();
+      random_post(slot, 0);
+      env.default_action(slot.func, ACT_DELIVER, 0);
+      env.mmio_write(0, cap + 20'(8 * slot.func), share);
+      env.flush_writes();
+      foreach (slot.rx_pairs[r]) first[slot.rx_pairs[r]] = env.model.rx_ring[slot.rx_pairs[r]].next;
+      random_note($sformatf("burst of %0d blocks into VF %0d on port %0d, PB_CAP %0d, posted credits starved",
+                            RANDOM_BURST_BLOCKS, slot.func, port, share));
+
+      env.credits.starve(CREDIT_PH, 1);
+      env.credits.starve(CREDIT_PH + 1, 1);
+      while (blocks < RANDOM_BURST_BLOCKS) begin
+        hep_rand_frame draw = new();
+        draw.vlan = slot.vlan_ids[$urandom_range(slot.vlan_ids.size() - 1)];
+        draw.keyed = 0;
+        draw.fixed_length = $urandom_range(longest, 257);
+        if (!draw.randomize()) begin
+          hep_check::fail("frame does not randomize");
+          break;
+        end
+        coverage.sample_shape(draw);
+        while (env.mac_rx[port].queue.size() >= 2) env.wait_cycles(1);
+        group.push_back(env.send_frame(port, draw.frame));
+        blocks += (draw.frame.length() + 255) / 256;
+      end
+      env.wait_mac_idle(200);
+      env.credits.starve(CREDIT_PH, 0);
+      env.credits.starve(CREDIT_PH + 1, 0);
+
+      begin
+        int reasons[int];
+        foreach (group[g]) reasons[int'(group[g].counter)]++;
+        random_note($sformatf("burst sent, model outcomes by counter %p", reasons));
+      end
+      random_settle_writes();
+      random_settle_overflow(slot, port, first, group, overflowed);
+      env.default_action(slot.func, slot.setup.default_kind, slot.setup.default_queue);
+      env.mmio_write(0, cap + 20'(8 * slot.func), 256);
+      random_note($sformatf("burst: %0d of %0d frames found no space", overflowed, group.size()));
+    endtask
+
+    // Until no host write and no MAC frame has appeared for longer than a
+    // three-level walk of host reads takes
+    task random_settle_writes();
+      longint unsigned start = env.vif.cycle;
+      longint unsigned last_change = env.vif.cycle;
+      int seen = -1;
+      while (env.vif.cycle < last_change + RANDOM_SETTLE_CYCLES &&
+             env.vif.cycle < start + RANDOM_QUIET_BOUND) begin
+        int now = env.host.writes.size() + env.mac_tx[0].received.size() + env.mac_tx[1].received.size();
+        if (now != seen) begin
+          seen = now;
+          last_change = env.vif.cycle;
+        end
+        env.wait_cycles(16);
+      end
+    endtask
+
+    // Each frame of the burst has the model's outcome or is dropped under RX
+    // overflow on its VF's row, and a MAC error keeps its reason. A frame into
+    // a ring takes the next descriptor only if it is not dropped, so the ring's
+    // deliveries are done again in arrival order against the writebacks. A
+    // frame whose drop leaves no trace is settled by the VF's counters, which
+    // may fall short of the model's by at most the frames that could have
+    // found no space.
+    task random_settle_overflow(hep_rand_slot slot, int port, int first[int], hep_outcome group[$],
+                                output int overflowed);
+      int f = slot.func;
+      bit sent[int];
+      hep_outcome unsure[$];
+      overflowed = 0;
+
+      // Forwarded frames
+      foreach (group[g]) begin
+        bit found = 0;
+        if (group[g].kind != OUT_FORWARD) continue;
+        foreach (env.mac_tx[1 - port].received[r])
+          if (!sent.exists(r) && group[g].frame.same_bytes(env.mac_tx[1 - port].received[r].bytes)) begin
+            sent[r] = 1;
+            found = 1;
+            break;
+          end
+        if (!found) begin
+          env.model.overflow(group[g]);
+          overflowed++;
+        end
+      end
+
+      // Frames into each ring
+      foreach (slot.rx_pairs[r]) begin
+        int q = slot.rx_pairs[r];
+        hep_ring_model ring = env.model.rx_ring[q];
+        hep_outcome candidates[$];
+        foreach (group[g])
+          if (group[g].target_pair == q && group[g].counter != CNT_DROP_MAC_ERROR)
+            candidates.push_back(group[g]);
+        foreach (candidates[c]) begin
+          hep_outcome outcome = candidates[c];
+          if (env.model.counters[f][outcome.counter] > 0) env.model.counters[f][outcome.counter]--;
+          if (outcome.fault != null) env.model.withdraw_fault(outcome.fault);
+          if (outcome.index >= 0 && ring.used.exists(outcome.index) && ring.used[outcome.index] == outcome) begin
+            ring.used.delete(outcome.index);
+            ring.used_count--;
+          end
+          outcome.kind = OUT_DROP;
+          outcome.pair = -1;
+          outcome.index = -1;
+          outcome.writeback = 0;
+          outcome.fault = null;
+          outcome.phys.delete();
+        end
+        ring.next = first[q];
+
+        foreach (candidates[c]) begin
+          hep_outcome outcome = candidates[c];
+          if (ring.next == ring.tail) begin
+            outcome.counter = CNT_DROP_NO_DESC;
+            unsure.push_back(outcome);
+          end else if (random_took_descriptor(f, ring, outcome)) begin
+            env.model.deliver(outcome, f, env.model.qmap_local[q]);
+          end else begin
+            outcome.counter = CNT_DROP_OVERFLOW;
+            overflowed++;
+          end
+          env.model.count(f, outcome.counter);
+        end
+        if (ring.next != ring.tail)
+          hep_check::ok(!env.board.written_back(f, ring, ring.next),
+                        $sformatf("RX pair %0d descriptor %0d written back for no frame of the burst",
+                                  q, ring.next));
+      end
+
+      // Drops without a trace
+      foreach (group[g])
+        if (group[g].kind == OUT_DROP && group[g].target_pair < 0 &&
+            !(group[g].counter inside {CNT_DROP_MAC_ERROR, CNT_DROP_OVERFLOW}))
+          unsure.push_back(group[g]);
+      if (unsure.size() > 0) begin
+        longint unsigned values[NUM_COUNTERS];
+        bit done;
+        env.snapshot(f, values, done);
+        if (!done) return;
+        for (int c = 0; c < NUM_COUNTERS; c++) begin
+          longint unsigned model_count = env.model.counters[f][c];
+          int doubtful = 0;
+          longint unsigned missing;
+          foreach (unsure[u]) if (unsure[u].counter == c) doubtful++;
+          if (doubtful == 0) continue;
+          if (!hep_check::ok(values[c] <= model_count && values[c] + doubtful >= model_count,
+                             $sformatf("counter %0d %s of row %0d reads %0d after a burst, model %0d with %0d frames that may have found no space",
+                                       c, counter_e'(c), f, values[c], model_count, doubtful)))
+            continue;
+          missing = model_count - values[c];
+          foreach (unsure[u])
+            if (missing > 0 && unsure[u].counter == c) begin
+              env.model.overflow(unsure[u]);
+              overflowed++;
+              missing--;
+            end
+        end
+      end
+    endtask
+
+    // The writeback of the ring's next descriptor is the one the model gives
+    // for this frame
+    function bit random_took_descriptor(int f, hep_ring_model ring, hep_outcome outcome);
+      bit [63:0] slot = env.board.ring_slot_phys(f, ring, ring.next);
+      posted_desc_t desc = ring.posted[ring.next];
+      bit [63:0] phys[$];
+      hep_fault fault;
+      byte unsigned bytes[$];
+      int length = outcome.frame.length();
+      if (slot == 0 || !env.host.read8(slot + 11)[0]) return 0;
+      if (desc.length < length) return env.host.read8(slot + 10) == DESC_ST_TOO_SMALL;
+      fault = env.model.translate_range(f, desc.buffer, length, ACCESS_WRITE, phys);
+      if (fault != null) return env.host.read8(slot + 10) == DESC_ST_XLATE;
+      if (env.host.read8(slot + 10) != DESC_ST_OK) return 0;
+      for (int i = 0; i < length; i++) begin
+        int page = int'(((desc.buffer & 64'hFFF) + i) >> 12);
+        bytes.push_back(env.host.read8((phys[page] & ~64'hFFF) | ((desc.buffer + i) & 64'hFFF)));
+      end
+      return outcome.frame.same_bytes(bytes);
+    endfunction
+
+    // =========================================================================
+    // VF FLR with the VF's own reads in flight
+    // =========================================================================
+
+    // The VF's frames are finished first, then its reads are held by the host,
+    // TX descriptors are posted and the FLR is issued while the reads are
+    // outstanding. The holds end long before a read could time out, so every
+    // completion comes while the reset waits for it and none is unexpected.
+    task random_vf_flr_reads(hep_rand_slot slot);
+      int f = slot.func;
+      longint unsigned start;
+      bit [63:0] status_before;
+      bit [63:0] status_after;
+      bit [63:0] value;
+      bit [2:0] status;
+      random_vf_flr_settle(slot);
+
+      env.mmio_read(0, 20'h90008, status_before);
+      env.responder.hold_function[f] = 1;
+      random_post(slot, $urandom_range(8, 3));
+      start = env.vif.cycle;
+      while (env.responder.pending_for(f) == 0 && env.vif.cycle < start + RANDOM_HELD_BOUND)
+        env.wait_cycles(4);
+      hep_check::ok(env.responder.pending_for(f) > 0,
+                    $sformatf("no read of VF %0d outstanding before its FLR", f));
+      env.wait_cycles($urandom_range(100));
+      random_note($sformatf("FLR of VF %0d with %0d of its reads held", f, env.responder.pending_for(f)));
+
+      env.vf_flr(f);
+      env.monitor.silent_from[f] = env.vif.cycle + QUIESCE_BOUND;
+      foreach (slot.rx_pairs[r]) env.model.abort_used(env.model.rx_ring[slot.rx_pairs[r]], f);
+      env.model.abort_used(env.model.tx_ring[slot.tx_pair], f);
+      env.mmio_read_raw(env.bar_address(f, 20'h0), 8, value, status);
+      hep_check::equal(status, 3'b001, $sformatf("VF %0d BAR read while its reads are outstanding", f));
+      env.wait_cycles($urandom_range(1000, 200));
+      env.responder.hold_function.delete(f);
+
+      coverage.sample_reset(EVENT_VF_FLR, TRAFFIC_BUSY);
+      random_vf_flr_finish(slot);
+      env.mmio_read(0, 20'h90008, status_after);
+      hep_check::equal(status_after[47:32], status_before[47:32],
+                       $sformatf("unexpected completions across the FLR of VF %0d", f));
+      slot.excluded = 0;
+    endtask
+
+    // =========================================================================
+    // Table-full flow insert
+    // =========================================================================
+
+    // Keys whose two buckets are the same pair. The CRC is affine in the key,
+    // so key bits whose bucket changes cancel out give keys with equal buckets.
+    // The bits changed are the destination address bits 31:0 and both ports.
+    function void random_colliding_keys(flow_key_t base, int count, ref flow_key_t keys[$]);
+      bit [FLOW_KEY_W-1:0] vector = base;
+      bit [21:0] reference = random_bucket_pair(base);
+      bit [21:0] pivot[22];
+      bit [63:0] pivot_mask[22];
+      bit        pivot_valid[22];
+      keys.delete();
+      keys.push_back(base);
+      foreach (pivot_valid[b]) pivot_valid[b] = 0;
+      for (int j = 0; j < 64 && keys.size() < count; j++) begin
+        bit [FLOW_KEY_W-1:0] flipped = vector;
+        bit [21:0] column;
+        bit [63:0] mask = 64'b1 << j;
+        flipped[random_free_bit(j)] ^= 1'b1;
+        column = random_bucket_pair(flow_key_t'(flipped)) ^ reference;
+        for (int b = 21; b >= 0 && column != 0; b--) begin
+          if (!column[b]) continue;
+          if (pivot_valid[b]) begin
+            column ^= pivot[b];
+            mask ^= pivot_mask[b];
+          end else begin
+            pivot[b] = column;
+            pivot_mask[b] = mask;
+            pivot_valid[b] = 1;
+            column = 0;
+            mask = 0;
+          end
+        end
+        if (mask != 0) begin
+          bit [FLOW_KEY_W-1:0] key = vector;
+          for (int i = 0; i < 64; i++) if (mask[i]) key[random_free_bit(i)] ^= 1'b1;
+          keys.push_back(flow_key_t'(key));
+        end
+      end
+    endfunction
+
+    function int random_free_bit(int j);
+      return (j < 32) ? j : 256 + (j - 32);
+    endfunction
+
+    function bit [21:0] random_bucket_pair(flow_key_t key);
+      int bucket[2];
+      hep_ref_model::flow_buckets(key, bucket);
+      return {11'(bucket[1]), 11'(bucket[0])};
+    endfunction
+
+    // Twelve inserts of keys that share both buckets: no more than the eight
+    // ways of the two buckets can hold them, so at least four are table full
+    task random_flow_full();
+      hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
+      flow_key_t base = random_key(slot.func);
+      flow_key_t keys[$];
+      int full_before = rand_full_results;
+      int accepted = 0;
+      if (slot.excluded || !slot.up) return;
+      base.ip_v6 = 1;
+      base.protocol = 8'd17;
+      base.src_addr = {$urandom, $urandom, $urandom, $urandom};
+      base.dst_addr = {64'h2001_0DB8_0000_0000, $urandom, $urandom};
+      random_colliding_keys(base, 12, keys);
+      if (!hep_check::equal(keys.size(), 12, "keys found with one bucket pair")) return;
+      foreach (keys[k])
+        hep_check::equal(random_bucket_pair(keys[k]), random_bucket_pair(base),
+                         $sformatf("bucket pair of colliding key %0d", k));
+
+      for (int group_start = 0; group_start < keys.size(); group_start += FLOW_RESULT_DEPTH) begin
+        int issued = 0;
+        for (int k = group_start; k < keys.size() && k < group_start + FLOW_RESULT_DEPTH; k++) begin
+          random_flow_command(0, keys[k], ACT_DROP, 0, FLOW_OP_INSERT, $sformatf("%h", keys[k]));
+          issued++;
+        end
+        env.wait_cycles(64);
+        random_flow_results(0, issued);
+      end
+
+      foreach (keys[k]) if (env.model.flow_action.exists($sformatf("%h", keys[k]))) accepted++;
+      random_note($sformatf("%0d keys of one bucket pair of VF %0d: %0d inserted, %0d table full",
+                            keys.size(), slot.func, accepted, rand_full_results - full_before));
+      hep_check::ok(accepted <= 2 * FLOW_WAYS,
+                    $sformatf("%0d keys of one bucket pair in the flow table", accepted));
+      hep_check::equal(rand_full_results - full_before, keys.size() - accepted,
+                       "table-full results of keys of one bucket pair");
     endtask
