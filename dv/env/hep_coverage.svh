@@ -316,6 +316,34 @@ class hep_coverage;
     flow_cg.sample();
   endfunction
 
+  // Bins hit and bins in all, crosses included, of each covergroup
+  function void report_bins();
+    int covered;
+    int total;
+    string line = "coverage bins:";
+    void'(outcome_cg.get_coverage(covered, total));
+    line = {line, $sformatf(" outcome_cg %0d/%0d", covered, total)};
+    void'(page_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", page_cg %0d/%0d", covered, total)};
+    void'(completion_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", completion_cg %0d/%0d", covered, total)};
+    void'(credit_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", credit_cg %0d/%0d", covered, total)};
+    void'(outcome_port_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", outcome_port_cg %0d/%0d", covered, total)};
+    void'(frame_shape_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", frame_shape_cg %0d/%0d", covered, total)};
+    void'(page_fault_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", page_fault_cg %0d/%0d", covered, total)};
+    void'(invalidation_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", invalidation_cg %0d/%0d", covered, total)};
+    void'(reset_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", reset_cg %0d/%0d", covered, total)};
+    void'(flow_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", flow_cg %0d/%0d", covered, total)};
+    $display("%s", line);
+  endfunction
+
   function void report();
     $display("coverage: outcomes %0.1f%%, pages %0.1f%%, completion splits %0.1f%%, credit stalls %0.1f%%",
              outcome_cg.get_coverage(), page_cg.get_coverage(), completion_cg.get_coverage(),
@@ -324,6 +352,7 @@ class hep_coverage;
              outcome_port_cg.get_coverage(), frame_shape_cg.get_coverage(),
              page_fault_cg.get_coverage(), invalidation_cg.get_coverage(),
              reset_cg.get_coverage(), flow_cg.get_coverage());
+    report_bins();
   endfunction
 
 endclass
