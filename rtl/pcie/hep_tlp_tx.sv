@@ -34,6 +34,9 @@ module hep_tlp_tx
   localparam int HELD_W = 4;
   localparam int LINK_SETTLE = 2;
 
+  // Data credits of the largest write or completion at the worst byte offset
+  localparam logic [DATA_CREDIT_W-1:0] DATA_NEED_MAX = DATA_CREDIT_W'((MPS_BYTES_MAX + 3 + 15) / 16);
+
   typedef enum logic [1:0] {
     CLASS_POSTED     = 2'd0,
     CLASS_NON_POSTED = 2'd1,
@@ -46,6 +49,7 @@ module hep_tlp_tx
 
   logic [LINK_SETTLE-1:0] link_up_history_q;
   logic                   link_ready;
+  logic                   link_ready_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +61,8 @@ module hep_tlp_tx
 
   // Limits are taken two cycles after link up, once the registered copies hold
   // values sampled while the link was up.
-  assign link_ready = &link_up_history_q;
+  assign link_ready      = &link_up_history_q;
+  assign link_ready_next = &{link_up_history_q[LINK_SETTLE-2:0], pcie_link_up};
 
   logic [ HDR_CREDIT_W-1:0] hdr_limit_q      [NUM_CLASS];
   logic [ HDR_CREDIT_W-1:0] hdr_limit_prev_q [NUM_CLASS];
@@ -100,20 +105,6 @@ module hep_tlp_tx
     end
   end
 
-  // ===========================================================================
-  // Available credits per class
-  // ===========================================================================
-
-  // avail holds (limit_prev - consumed) modulo the field size. The next value
-  // adds the limit's growth, so no subtract follows the arbiter.
-  logic [ HDR_CREDIT_W-1:0] hdr_avail_q [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_avail_q[NUM_CLASS];
-  logic [ HDR_CREDIT_W-1:0] hdr_delta   [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_delta  [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_grown  [NUM_CLASS];
-  logic [ HDR_CREDIT_W-1:0] hdr_after   [NUM_CLASS];
-  logic [    NUM_CLASS-1:0] hdr_ok;
-
   function automatic logic hdr_fits(logic [HDR_CREDIT_W-1:0] margin);
     return !margin[HDR_CREDIT_W-1] || (margin == HDR_CREDIT_W'(1 << (HDR_CREDIT_W - 1)));
   endfunction
@@ -122,31 +113,16 @@ module hep_tlp_tx
     return !margin[DATA_CREDIT_W-1] || (margin == DATA_CREDIT_W'(1 << (DATA_CREDIT_W - 1)));
   endfunction
 
-  always_comb begin
-    for (int c = 0; c < NUM_CLASS; c++) begin
-      hdr_delta[c]  = hdr_limit_q[c] - hdr_limit_prev_q[c];
-      data_delta[c] = data_limit_q[c] - data_limit_prev_q[c];
-      data_grown[c] = data_avail_q[c] + data_delta[c];
-      hdr_after[c]  = hdr_avail_q[c] - HDR_CREDIT_W'(1);
-      hdr_ok[c]     = hdr_infinite_q[c] || hdr_fits(hdr_after[c]);
-    end
-  end
-
   // ===========================================================================
   // Source decode
   // ===========================================================================
 
-  tlp_class_e                      src_class     [NUM_EGRESS_SRC];
-  logic       [ DATA_CREDIT_W-1:0] src_data_need [NUM_EGRESS_SRC];
-  logic       [ DATA_CREDIT_W-1:0] src_data_after[NUM_EGRESS_SRC];
-  logic       [ DATA_CREDIT_W-1:0] src_data_next [NUM_EGRESS_SRC];
-  logic       [NUM_EGRESS_SRC-1:0] src_eligible;
-  logic       [        SLOT_W-1:0] slot_count_q;
+  tlp_class_e                     src_class    [NUM_EGRESS_SRC];
+  logic       [DATA_CREDIT_W-1:0] src_data_need[NUM_EGRESS_SRC];
 
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       logic [1:0] offset;
-      logic       data_ok;
 
       case (src_tlptx_req[s].kind)
         EG_MEM_RD:        src_class[s] = CLASS_NON_POSTED;
@@ -163,65 +139,59 @@ module hep_tlp_tx
       end else begin
         src_data_need[s] = '0;
       end
-
-      // The credit return is added before the class is known, so the next
-      // value is one subtract after the need, as the fit check is
-      src_data_after[s] = data_avail_q[src_class[s]] - src_data_need[s];
-      src_data_next[s] = data_grown[src_class[s]] - src_data_need[s];
-      data_ok = (src_data_need[s] == '0) || data_infinite_q[src_class[s]] ||
-        data_fits(src_data_after[s]);
-
-      src_eligible[s] = src_tlptx_req_valid[s] && hdr_ok[src_class[s]] && data_ok &&
-                        link_ready && (slot_count_q != '0);
     end
   end
 
   // ===========================================================================
-  // Round-robin arbiter
+  // Acceptance
   // ===========================================================================
 
-  logic [SRC_W-1:0] arb_last_q;
-  logic             arb_found;
-  logic [SRC_W-1:0] arb_index;
-  logic             arb_accept;
-
-  always_comb begin
-    arb_found = 1'b0;
-    arb_index = '0;
-    for (int k = 1; k <= NUM_EGRESS_SRC; k++) begin
-      logic [SRC_W-1:0] candidate;
-      candidate = arb_last_q + SRC_W'(k);
-      if (!arb_found && src_eligible[candidate]) begin
-        arb_found = 1'b1;
-        arb_index = candidate;
-      end
-    end
-  end
+  // The grant of each cycle is chosen in the cycle before, from the requests
+  // then presented, so tlptx_src_req_ready is a register gated by the link
+  // alone. This relies on every source holding its request until it is taken.
+  logic [NUM_EGRESS_SRC-1:0] grant_q;
+  logic [         SRC_W-1:0] grant_index_q;
+  logic                      grant_valid_q;
+  logic                      grant_blind_q;
+  logic [ DATA_CREDIT_W-1:0] grant_need;
+  logic                      arb_accept;
+  logic [         SRC_W-1:0] arb_index;
+  tlp_class_e                arb_class;
+  logic [ DATA_CREDIT_W-1:0] arb_need;
+  logic [        SLOT_W-1:0] slot_count_q;
+  logic                      framer_arb_slot_free;
 
   // The raw link state gates the grant, so nothing issues in the cycle it falls
-  assign arb_accept = arb_found && pcie_link_up;
-
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      tlptx_src_req_ready[s] = arb_accept && (arb_index == SRC_W'(s));
+      tlptx_src_req_ready[s] = grant_q[s] && pcie_link_up;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_last_q <= SRC_W'(NUM_EGRESS_SRC - 1);
-    end else if (arb_accept) begin
-      arb_last_q <= arb_index;
+  assign arb_index  = grant_index_q;
+  assign arb_accept = grant_valid_q && pcie_link_up && src_tlptx_req_valid[arb_index];
+  assign arb_class  = src_class[arb_index];
+  assign arb_need   = src_data_need[arb_index];
+
+  // ===========================================================================
+  // Available credits per class
+  // ===========================================================================
+
+  // avail holds (limit_prev - consumed) modulo the field size, and each cycle
+  // adds the limit's growth.
+  logic [ HDR_CREDIT_W-1:0] hdr_avail_q [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_avail_q[NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_grown   [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_grown  [NUM_CLASS];
+  logic [    NUM_CLASS-1:0] class_taken;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      hdr_grown[c]   = hdr_avail_q[c] + (hdr_limit_q[c] - hdr_limit_prev_q[c]);
+      data_grown[c]  = data_avail_q[c] + (data_limit_q[c] - data_limit_prev_q[c]);
+      class_taken[c] = arb_accept && (arb_class == tlp_class_e'(c));
     end
   end
-
-  // ===========================================================================
-  // Credit consumption
-  // ===========================================================================
-
-  tlp_class_e arb_class;
-
-  assign arb_class = src_class[arb_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -234,16 +204,181 @@ module hep_tlp_tx
         if (!link_ready) begin
           hdr_avail_q[c]  <= hdr_limit_q[c];
           data_avail_q[c] <= data_limit_q[c];
-        end else if (arb_accept && (arb_class == tlp_class_e'(c))) begin
-          hdr_avail_q[c]  <= hdr_after[c] + hdr_delta[c];
-          data_avail_q[c] <= src_data_next[arb_index];
+        end else if (class_taken[c]) begin
+          hdr_avail_q[c]  <= hdr_grown[c] - HDR_CREDIT_W'(1);
+          data_avail_q[c] <= data_grown[c] - arb_need;
         end else begin
-          hdr_avail_q[c]  <= hdr_avail_q[c] + hdr_delta[c];
+          hdr_avail_q[c]  <= hdr_grown[c];
           data_avail_q[c] <= data_grown[c];
         end
       end
     end
   end
+
+  // ===========================================================================
+  // Credits of the next cycle
+  // ===========================================================================
+
+  // Next cycle's grant is checked against next cycle's credits. Each class
+  // has two cases, with and without an acceptance of its own in this cycle,
+  // and the acceptance picks one only after the compares. The data of that
+  // acceptance is taken at its registered bound, which keeps the request
+  // decode off this path.
+  logic [DATA_CREDIT_W-1:0] room_next     [NUM_CLASS][2];
+  logic [DATA_CREDIT_W-1:0] room_less     [NUM_CLASS][2][3];
+  logic                     room_valid    [NUM_CLASS][2][3];
+  logic [    NUM_CLASS-1:0] hdr_next_ok;
+  logic [    NUM_CLASS-1:0] room_any_ok;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      logic [HDR_CREDIT_W-1:0] hdr_room[2];
+      logic [             1:0] any_fits;
+
+      if (!link_ready) begin
+        hdr_room[0]     = hdr_limit_q[c];
+        hdr_room[1]     = hdr_limit_q[c];
+        room_next[c][0] = data_limit_q[c];
+        room_next[c][1] = data_limit_q[c];
+      end else begin
+        hdr_room[0]     = hdr_grown[c];
+        hdr_room[1]     = hdr_grown[c] - HDR_CREDIT_W'(1);
+        room_next[c][0] = data_grown[c];
+        room_next[c][1] = data_grown[c] - grant_need;
+      end
+
+      hdr_next_ok[c] = hdr_infinite_q[c] ||
+                       hdr_fits(hdr_room[class_taken[c]] - HDR_CREDIT_W'(1));
+
+      // Room for any request of the class, for a grant made before its
+      // request is seen
+      for (int t = 0; t < 2; t++) begin
+        any_fits[t] = data_fits(room_next[c][t] - DATA_NEED_MAX);
+      end
+
+      // Room less each carry of the need, and whether it is still a count
+      for (int t = 0; t < 2; t++) begin
+        for (int k = 0; k < 3; k++) begin
+          room_less[c][t][k]  = room_next[c][t] - DATA_CREDIT_W'(k);
+          room_valid[c][t][k] = data_fits(room_less[c][t][k]);
+        end
+      end
+      room_any_ok[c] = hdr_next_ok[c] && ((c == int'(CLASS_NON_POSTED)) || data_infinite_q[c] ||
+                       any_fits[class_taken[c]]);
+    end
+  end
+
+  // ===========================================================================
+  // Next grant
+  // ===========================================================================
+
+  // A source just taken has no request in view, so it is granted blind when
+  // nothing else waits and every class has room for the largest request. A
+  // single source then keeps one acceptance per cycle.
+  logic [        SLOT_W-1:0] slot_next;
+  logic                      open_next;
+  logic [NUM_EGRESS_SRC-1:0] src_eligible;
+  logic [         SRC_W-1:0] arb_last_q;
+  logic [         SRC_W-1:0] arb_pointer;
+  logic                      arb_found;
+  logic [         SRC_W-1:0] arb_next_index;
+  logic                      blind_ok;
+
+  assign slot_next = slot_count_q - SLOT_W'(arb_accept) + SLOT_W'(framer_arb_slot_free);
+  assign open_next = link_ready_next && (slot_next != '0);
+
+  // The need is split into its upper bits and a carry of 0 to 2 from the low
+  // bits and the offset. The carry picks a room with that much taken off, and
+  // the upper bits are compared with it, so no subtract follows the request.
+  always_comb begin
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      logic                     waiting;
+      logic                     has_data;
+      logic [              1:0] offset;
+      logic [              4:0] low;
+      logic [              1:0] carry;
+      logic [DATA_CREDIT_W-1:0] upper;
+      logic [  NUM_CLASS*2-1:0] fits;
+      logic                     data_ok;
+      logic [DATA_CREDIT_W-1:0] room;
+
+      waiting  = src_tlptx_req_valid[s] && !(arb_accept && (arb_index == SRC_W'(s)));
+      has_data = (src_tlptx_req[s].kind == EG_MEM_WR) || (src_tlptx_req[s].kind == EG_CPL_D);
+      offset   = (src_tlptx_req[s].kind == EG_CPL_D) ? src_tlptx_req[s].cpl_lower_addr[1:0] :
+                                                       src_tlptx_req[s].addr[1:0];
+      low      = 5'(src_tlptx_req[s].byte_count[3:0]) + 5'(offset);
+      carry    = (low == '0) ? 2'd0 : (low > 5'd16) ? 2'd2 : 2'd1;
+      upper    = DATA_CREDIT_W'(src_tlptx_req[s].byte_count[BYTE_COUNT_W-1:4]);
+
+      // Non-posted requests carry no data
+      fits = '1;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (c != int'(CLASS_NON_POSTED)) begin
+          for (int t = 0; t < 2; t++) begin
+            room        = room_less[c][t][carry];
+            fits[c*2+t] = room_valid[c][t][carry] && (room >= upper);
+          end
+        end
+      end
+
+      data_ok = !has_data || data_infinite_q[src_class[s]] ||
+                fits[src_class[s]*2+class_taken[src_class[s]]];
+      src_eligible[s] = waiting && hdr_next_ok[src_class[s]] && data_ok && open_next;
+    end
+  end
+
+  assign arb_pointer = arb_accept ? arb_index : arb_last_q;
+
+  always_comb begin
+    arb_found      = 1'b0;
+    arb_next_index = '0;
+    for (int k = 1; k <= NUM_EGRESS_SRC; k++) begin
+      logic [SRC_W-1:0] candidate;
+      candidate = arb_pointer + SRC_W'(k);
+      if (!arb_found && src_eligible[candidate]) begin
+        arb_found      = 1'b1;
+        arb_next_index = candidate;
+      end
+    end
+  end
+
+  assign blind_ok = arb_accept && open_next && (&room_any_ok);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q       <= '0;
+      grant_index_q <= '0;
+      grant_valid_q <= 1'b0;
+      grant_blind_q <= 1'b0;
+      arb_last_q    <= SRC_W'(NUM_EGRESS_SRC - 1);
+    end else begin
+      grant_valid_q <= arb_found || blind_ok;
+      grant_blind_q <= !arb_found && blind_ok;
+      if (arb_found) begin
+        grant_q       <= NUM_EGRESS_SRC'(1) << arb_next_index;
+        grant_index_q <= arb_next_index;
+      end else if (blind_ok) begin
+        grant_q <= NUM_EGRESS_SRC'(1) << arb_index;
+      end else begin
+        grant_q <= '0;
+      end
+      if (arb_accept) begin
+        arb_last_q <= arb_index;
+      end
+    end
+  end
+
+  // The registered need is exact for a request seen at the grant, because the
+  // source holds it
+  logic [DATA_CREDIT_W-1:0] src_data_need_q[NUM_EGRESS_SRC];
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      src_data_need_q[s] <= src_data_need[s];
+    end
+  end
+
+  assign grant_need = grant_blind_q ? DATA_NEED_MAX : src_data_need_q[grant_index_q];
 
   // ===========================================================================
   // Accepted request
@@ -252,7 +387,6 @@ module hep_tlp_tx
   logic                    arb_framer_valid_s1;
   egress_req_t             arb_framer_req_s1;
   logic        [SRC_W-1:0] arb_framer_src_s1;
-  logic                    framer_arb_slot_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,8 +407,8 @@ module hep_tlp_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_count_q <= SLOT_W'(JOB_DEPTH);
-    end else if (arb_accept != framer_arb_slot_free) begin
-      slot_count_q <= arb_accept ? slot_count_q - 1'b1 : slot_count_q + 1'b1;
+    end else begin
+      slot_count_q <= slot_next;
     end
   end
 

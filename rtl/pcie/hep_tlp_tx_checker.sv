@@ -67,6 +67,18 @@ module hep_tlp_tx_checker
   a_accept_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(accept));
 
+  // Grants are chosen a cycle ahead, from the request each source presents
+  for (genvar s = 0; s < NUM_EGRESS_SRC; s++) begin : g_hold
+    egress_req_t held_req;
+
+    assign held_req = src_tlptx_req[s];
+
+    a_req_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      src_tlptx_req_valid[s] && !tlptx_src_req_ready[s] |=>
+      src_tlptx_req_valid[s] && $stable(held_req));
+  end
+
   // No request or message of a function leaves after its quiesce point
   a_quiesced_silent :
   assert property (@(posedge clk) disable iff (!rst_n)
