@@ -97,39 +97,40 @@ A unit passes when every net is routed, the router reports no DRC violation,
 and setup and hold slack are not negative at either corner.
 ``syn/pnr_report.py`` prints these figures and fails on a missing report.
 
-The table below gives each unit that was laid out (``make pnr``), all at
-full size. Cells are counted after synthesis and after layout, hold buffers
-included. Slacks are the worst of each kind in picoseconds at the end of the
-flow.
+The RAM macros have their signal pins on one edge, on M4, 24 nm deep, and
+their own M4 supply straps end 24 nm behind the pins. Where an M5 track
+crosses a pin, the router lands its via on the pin, and the M4 enclosure of
+that via reaches the end-of-line and corner spacing of the straps. Neither
+shape can move, so the router cannot clear these faults. Without the step
+below, ``make pnr-stats`` ended with 2,209 violations, most of them of this
+kind, and ``hep_mmio``, which holds the same macro, with 345. After macro
+placement, ``syn/macro_align.tcl`` therefore moves each macro by less than
+half a track, so that its pins lie on M4 tracks and midway between M5 tracks,
+and the router enters them from outside the macro.
 
-=============  =========  =======  =============  ===  ========  =======  ========  =======  ======
-Unit           Synthesis  Layout   Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  =========  =======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     13,615     17,642   18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     30,628     43,060   48,739/48,739  0    -234.9    58.9     110.6     27.0     fail
-hep_stats      12,569     stopped  stopped        926  n/a       n/a      n/a       n/a      fail
-hep_mmio       21,279     n/a      n/a            345  n/a       n/a      n/a       n/a      fail
-=============  =========  =======  =============  ===  ========  =======  ========  =======  ======
+``hep_tlp_tx`` chooses each egress grant one cycle ahead, from the requests
+then presented, so ``tlptx_src_req_ready`` is a register gated only by
+``pcie_link_up``. A source that has just been served is granted again without
+its next request in view when no other source waits and every class has
+credits for the largest request, so one source still gets one acceptance per
+cycle.
 
-The setup total of ``hep_tlp_tx`` at WC is -1,854.0 ps over the eight
-``tlptx_src_req_ready`` outputs. Each is reached from ``src_tlptx_req`` through
-the egress arbiter within the same cycle, and the SDC leaves such a path 20% of
-the period between the input and output delays.
+The table below gives each unit that was laid out. Each row was measured by
+``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
+size given by its row in ``syn/config.mk``. Cells are counted after synthesis
+and after layout, hold buffers included. Slacks are the worst of each kind in
+picoseconds at the end of the flow.
 
-The router did not converge on ``hep_stats``. After 20 iterations it still
-reported 926 violations. Of these, 853 are Fixed Spacing on M4, every one
-within 0.5 um of the left or right edge of a ``fakeregfile_128x64`` macro of
-the counter memory, where the macro pins are. The run was
-stopped after 26 minutes. Its timing was not measured. This run was made
-before unit pins were placed on every track.
-
-The router also left 345 violations on ``hep_mmio``, 340 of them on M4
-(Metal Spacing, end-of-line and corner spacing), and the extraction of the
-final report then stopped on two nets that touch, so no cell count
-or timing was reported. This unit also holds ``fakeregfile_128x64`` macros
-(the mailbox memory).
+=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
+Unit           Size       Synthesis  Layout   Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
+=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
+hep_parser     full       13,615     17,642   18,293/18,293  0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space  full       12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx     full       23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx     full       30,953     41,321   46,912/46,912  0    92.2      21.9     273.0     10.8     pass
+hep_stats      full       12,495     15,274   16,116/16,116  0    154.8     66.6     301.4     7.9      pass
+hep_mmio       full       21,068     25,984   27,288/27,288  0    457.3     58.6     990.7     18.6     pass
+=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
 
 The remaining units were not laid out. ``hep_acl`` has no parameter for its
 rule count, so it cannot be reduced below its full size, which is far past
