@@ -5,7 +5,9 @@
 module hep_xlate_inval
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter int PIN_SLOTS = XL_PIN_SLOTS
+) (
   input  logic                            clk,
   input  logic                            rst_n,
   input  func_ctrl_t                      cfg_func_ctrl,
@@ -18,8 +20,8 @@ module hep_xlate_inval
   input  logic                            pipe_inval_ready,
   input  logic                            pipe_inval_done_s2,
   input  logic         [    XL_CMD_W-1:0] pipe_inval_cmd_s2,
-  input  logic         [XL_PIN_SLOTS-1:0] pipe_inval_snapshot_s2,
-  input  logic         [XL_PIN_SLOTS-1:0] pipe_inval_released,
+  input  logic         [   PIN_SLOTS-1:0] pipe_inval_snapshot_s2,
+  input  logic         [   PIN_SLOTS-1:0] pipe_inval_released,
   output logic                            inval_record_valid,
   output egress_req_t                     inval_record,
   input  logic                            inval_record_ready,
@@ -40,7 +42,7 @@ module hep_xlate_inval
 
   cmd_state_e                    state_q  [XL_CMDS];
   inv_cmd_t                      cmd_q    [XL_CMDS];
-  logic       [XL_PIN_SLOTS-1:0] snap_q   [XL_CMDS];
+  logic       [   PIN_SLOTS-1:0] snap_q   [XL_CMDS];
   logic                          pf_reset;
 
   assign pf_reset = cfg_func_ctrl.reset_req[PF_FUNC];
