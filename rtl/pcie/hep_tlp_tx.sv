@@ -149,17 +149,17 @@ module hep_tlp_tx
   // The grant of each cycle is chosen in the cycle before, from the requests
   // then presented, so tlptx_src_req_ready is a register gated by the link
   // alone. This relies on every source holding its request until it is taken.
-  logic [NUM_EGRESS_SRC-1:0] grant_q;
-  logic [         SRC_W-1:0] grant_index_q;
-  logic                      grant_valid_q;
-  logic                      grant_blind_q;
-  logic [ DATA_CREDIT_W-1:0] grant_need;
-  logic                      arb_accept;
-  logic [         SRC_W-1:0] arb_index;
-  tlp_class_e                arb_class;
-  logic [ DATA_CREDIT_W-1:0] arb_need;
-  logic [        SLOT_W-1:0] slot_count_q;
-  logic                      framer_arb_slot_free;
+  logic       [NUM_EGRESS_SRC-1:0] grant_q;
+  logic       [         SRC_W-1:0] grant_index_q;
+  logic                            grant_valid_q;
+  logic                            grant_blind_q;
+  logic       [ DATA_CREDIT_W-1:0] grant_need;
+  logic                            arb_accept;
+  logic       [         SRC_W-1:0] arb_index;
+  tlp_class_e                      arb_class;
+  logic       [ DATA_CREDIT_W-1:0] arb_need;
+  logic       [        SLOT_W-1:0] slot_count_q;
+  logic                            framer_arb_slot_free;
 
   // The raw link state gates the grant, so nothing issues in the cycle it falls
   always_comb begin
@@ -224,15 +224,15 @@ module hep_tlp_tx
   // and the acceptance picks one only after the compares. The data of that
   // acceptance is taken at its registered bound, which keeps the request
   // decode off this path.
-  logic [DATA_CREDIT_W-1:0] room_next     [NUM_CLASS][2];
-  logic [DATA_CREDIT_W-1:0] room_less     [NUM_CLASS][2][3];
-  logic                     room_valid    [NUM_CLASS][2][3];
+  logic [DATA_CREDIT_W-1:0] room_next   [NUM_CLASS][2];
+  logic [DATA_CREDIT_W-1:0] room_less   [NUM_CLASS][2] [3];
+  logic                     room_valid  [NUM_CLASS][2] [3];
   logic [    NUM_CLASS-1:0] hdr_next_ok;
   logic [    NUM_CLASS-1:0] room_any_ok;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      logic [HDR_CREDIT_W-1:0] hdr_room[2];
+      logic [HDR_CREDIT_W-1:0] hdr_room [2];
       logic [             1:0] any_fits;
 
       if (!link_ready) begin
@@ -247,8 +247,7 @@ module hep_tlp_tx
         room_next[c][1] = data_grown[c] - grant_need;
       end
 
-      hdr_next_ok[c] = hdr_infinite_q[c] ||
-                       hdr_fits(hdr_room[class_taken[c]] - HDR_CREDIT_W'(1));
+      hdr_next_ok[c] = hdr_infinite_q[c] || hdr_fits(hdr_room[class_taken[c]] - HDR_CREDIT_W'(1));
 
       // Room for any request of the class, for a grant made before its
       // request is seen
@@ -302,13 +301,13 @@ module hep_tlp_tx
       logic                     data_ok;
       logic [DATA_CREDIT_W-1:0] room;
 
-      waiting  = src_tlptx_req_valid[s] && !(arb_accept && (arb_index == SRC_W'(s)));
+      waiting = src_tlptx_req_valid[s] && !(arb_accept && (arb_index == SRC_W'(s)));
       has_data = (src_tlptx_req[s].kind == EG_MEM_WR) || (src_tlptx_req[s].kind == EG_CPL_D);
       offset   = (src_tlptx_req[s].kind == EG_CPL_D) ? src_tlptx_req[s].cpl_lower_addr[1:0] :
                                                        src_tlptx_req[s].addr[1:0];
-      low      = 5'(src_tlptx_req[s].byte_count[3:0]) + 5'(offset);
-      carry    = (low == '0) ? 2'd0 : (low > 5'd16) ? 2'd2 : 2'd1;
-      upper    = DATA_CREDIT_W'(src_tlptx_req[s].byte_count[BYTE_COUNT_W-1:4]);
+      low = 5'(src_tlptx_req[s].byte_count[3:0]) + 5'(offset);
+      carry = (low == '0) ? 2'd0 : (low > 5'd16) ? 2'd2 : 2'd1;
+      upper = DATA_CREDIT_W'(src_tlptx_req[s].byte_count[BYTE_COUNT_W-1:4]);
 
       // Non-posted requests carry no data
       fits = '1;

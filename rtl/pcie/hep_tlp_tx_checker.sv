@@ -76,7 +76,9 @@ module hep_tlp_tx_checker
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
       src_tlptx_req_valid[s] && !tlptx_src_req_ready[s] |=>
-      src_tlptx_req_valid[s] && $stable(held_req));
+      src_tlptx_req_valid[s] && $stable(
+      held_req
+    ));
   end
 
   // No request or message of a function leaves after its quiesce point
