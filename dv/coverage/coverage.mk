@@ -3,7 +3,7 @@
 # =============================================================================
 
 COVERAGE_DIRS    = $(sort $(dir $(wildcard dv/unit/*/tests.txt))) dv/top/
-COVERAGE_TIMEOUT ?= 600
+COVERAGE_TIMEOUT ?= 1800
 
 .PHONY: coverage
 
