@@ -152,8 +152,9 @@ class hep_rand_frame;
                        16'(hep_rand_pick::uniform(port_draw, 16, 65535)) :
                        16'(hep_rand_pick::uniform(port_draw, 0, 15));
 
-    // Bands of 68, 1,391 and 7,698 lengths at 35, 40 and 25, each length of a
-    // band equally likely. A malformed shape keeps only lengths up to 192.
+    // Bands of 68, 1,391 and 7,697 lengths at 35, 40 and 24, each length of a
+    // band equally likely, and the largest frame at 1. A malformed shape keeps
+    // only lengths up to 192.
     if (fixed_length > 0) begin
       length = fixed_length;
     end else if (fault != SHAPE_SOUND) begin
@@ -161,10 +162,11 @@ class hep_rand_frame;
                hep_rand_pick::uniform(length_draw, 60, 127) :
                hep_rand_pick::uniform(length_draw, 128, 192);
     end else begin
-      case (hep_rand_pick::weighted(length_band_draw, '{35, 40, 25}))
+      case (hep_rand_pick::weighted(length_band_draw, '{35, 40, 24, 1}))
         0:       length = hep_rand_pick::uniform(length_draw, 60, 127);
         1:       length = hep_rand_pick::uniform(length_draw, 128, 1518);
-        default: length = hep_rand_pick::uniform(length_draw, 1519, 9216);
+        2:       length = hep_rand_pick::uniform(length_draw, 1519, 9215);
+        default: length = 9216;
       endcase
     end
   endfunction

@@ -290,14 +290,15 @@
                             align_up(slot.next_iova, 4096) : align_up(slot.next_iova, span);
           iova = base + draw.offset;
           if (draw.page_size == PAGE_4K) begin
-            if (draw.kind == BUFFER_NO_PERMISSION) void'(env.tables[f].map_buffer(iova, bytes, !rx, rx));
+            // An RX buffer loses write permission and a TX buffer read permission
+            if (draw.kind == BUFFER_NO_PERMISSION) void'(env.tables[f].map_buffer(iova, bytes, rx, !rx));
             else if (draw.kind == BUFFER_WALK_ERROR) void'(env.tables[f].map_buffer(iova, bytes));
             slot.next_iova = (draw.kind == BUFFER_WALK_ERROR) ? base + span : align_up(iova + bytes, 4096);
           end else begin
             if (draw.kind != BUFFER_HOLE)
               env.tables[f].map(base, env.host.alloc(span, span), draw.page_size,
-                                draw.kind != BUFFER_NO_PERMISSION || !rx,
-                                draw.kind != BUFFER_NO_PERMISSION || rx);
+                                draw.kind != BUFFER_NO_PERMISSION || rx,
+                                draw.kind != BUFFER_NO_PERMISSION || !rx);
             slot.next_iova = base + span;
           end
           if (draw.kind == BUFFER_WALK_ERROR)
@@ -1591,8 +1592,12 @@
       env.wait_cycles($urandom_range(100));
       random_note($sformatf("FLR of VF %0d with %0d of its reads held", f, env.responder.pending_for(f)));
 
+      // No descriptor of the VF was read, so none of them makes a fault record
       env.vf_flr(f);
       env.monitor.silent_from[f] = env.vif.cycle + QUIESCE_BOUND;
+      foreach (env.model.tx_ring[slot.tx_pair].used[index])
+        if (env.model.tx_ring[slot.tx_pair].used[index].fault != null)
+          env.model.withdraw_fault(env.model.tx_ring[slot.tx_pair].used[index].fault);
       foreach (slot.rx_pairs[r]) env.model.abort_used(env.model.rx_ring[slot.rx_pairs[r]], f);
       env.model.abort_used(env.model.tx_ring[slot.tx_pair], f);
       env.mmio_read_raw(env.bar_address(f, 20'h0), 8, value, status);
