@@ -204,6 +204,10 @@ def report(datas, out):
         counts[key] = counts.get(key, 0) + count
     for row in exclusions.keys() - used:
         errors.append(f"{exclusions[row]}: the exclusion matches no point")
+    reached = {re.search("\x01f\x02([^\x01]*)", key).group(1) for key in counts}
+    for file in sorted(design - reached):
+        if re.search(r"^\s*always", Path(file).read_text(), re.M):
+            say(f"no point in {file}")
 
     counted = out / "design.dat"
     counted.write_text("# SystemC::Coverage-3\n" + "".join(f"C '{key}' {count}\n"
@@ -229,6 +233,7 @@ def main():
     arguments = parser.parse_args()
     start = time.time()
     shutil.rmtree(arguments.out / "runtime", ignore_errors=True)
+    arguments.out.mkdir(parents=True, exist_ok=True)
 
     # The top-level model builds first, and its runs go ahead of the other
     # builds, because the longest tasks decide the end of the run
