@@ -886,8 +886,8 @@ reach its full rate.
      - Half
      - Total
    * - Frame contexts
-     - 8
-     - 16
+     - 32
+     - 64
    * - Completion-buffer lines (64 bytes)
      - 192
      - 384
@@ -1086,9 +1086,12 @@ It may therefore hold the pins of every page its buffer spans at once, which is
 at most four because a buffer of up to 9,728 bytes spans at most four 4 KB
 pages. The reads of one page issue while those of the page before are still in
 flight. When a VF frame is admitted it also looks up each later page of its
-buffer without a pin, so that a walk for it starts early. Each pin a frame holds has its own pin slot in the translation unit
-(slot 4c + k of the TX client for page k of context c), and every held pin
-takes part in invalidation snapshots.
+buffer without a pin, so that a walk for it starts early. The TX client has 64
+pin slots in the translation unit, fewer than its contexts can hold, so a slot
+is lent to a frame for each pinning lookup and returned when the lookup fails
+or the pin is released. A frame whose next page finds every slot lent waits,
+while the reads under its earlier pins go on. Every held pin takes part in
+invalidation snapshots.
 
 An invalidation command completes when every transfer that was using a
 translation in the command's range when the command took effect has finished

@@ -509,7 +509,7 @@ package hep_pkg;
   localparam int DESC_BATCH    = 8;
   localparam int DESC_RING_CAP = 256;
   localparam int DMA_RX_CTX    = 32;
-  localparam int DMA_TX_CTX    = 16;
+  localparam int DMA_TX_CTX    = 64;
 
   typedef enum logic [7:0] {
     DESC_ST_OK         = 8'h00,

@@ -148,6 +148,7 @@ module hep_dma_tx
   logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
   logic          [      PIN_SLOTS-1:0] want_release       [CONTEXTS];
   pin_handle_t                         slot_handle_q      [CONTEXTS] [PIN_SLOTS];
+  logic          [       XL_CTX_W-1:0] slot_pin_q         [CONTEXTS] [PIN_SLOTS];
   logic          [       CONTEXTS-1:0] older_q            [CONTEXTS];
   logic          [       CONTEXTS-1:0] ctx_active;
   logic          [       CONTEXTS-1:0] want_stream;
@@ -326,6 +327,7 @@ module hep_dma_tx
       .xlate_phys_page   (xlate_rsp.phys_addr[ADDR_W-1:PAGE_SHIFT]),
       .xlate_bytes_to_end(xlate_rsp.bytes_to_end),
       .xlate_handle      (xlate_rsp.handle),
+      .xlate_pin         (xlate_rsp.ctx),
       .release_here      (release_valid && (release_ctx == CTX_W'(c))),
       .release_slot      (release_slot),
       .sched_pick_here   (sched_pick && (sched_grant_ctx == CTX_W'(c))),
@@ -345,7 +347,8 @@ module hep_dma_tx
       .prefetch_iova     (prefetch_iova[c]),
       .phys_page_q       (phys_page_q[c]),
       .want_release      (want_release[c]),
-      .slot_handle_q     (slot_handle_q[c])
+      .slot_handle_q     (slot_handle_q[c]),
+      .slot_pin_q        (slot_pin_q[c])
     );
   end
 
@@ -375,6 +378,7 @@ module hep_dma_tx
     .phys_page_q        (phys_page_q),
     .want_release       (want_release),
     .slot_handle_q      (slot_handle_q),
+    .slot_pin_q         (slot_pin_q),
     .pin_load           (pin_load),
     .pin_grant_ctx      (pin_grant_ctx),
     .prefetch_load      (prefetch_load),
@@ -408,6 +412,7 @@ module hep_dma_tx
     .xlate_req_ready    (xlate_dmatx_req_ready),
     .xlate_rsp_in_valid (xlate_rsp_in_valid),
     .xlate_rsp_in_ctx   (xlate_rsp.ctx),
+    .xlate_rsp_in_ok    (xlate_rsp.status == XL_OK),
     .xlate_release_valid(dmatx_xlate_release_valid),
     .xlate_release      (dmatx_xlate_release),
     .cpl_alloc_valid    (dmatx_cpl_alloc_valid),

@@ -27,6 +27,11 @@ module hep_dma_tx_checker
   input logic                          dmatx_xlate_req_valid,
   input xlate_req_t                    dmatx_xlate_req,
   input logic                          xlate_dmatx_req_ready,
+  input logic                          xlate_dmatx_rsp_valid,
+  input logic           [XL_CTX_W-1:0] xlate_dmatx_rsp_pin,
+  input logic                          xlate_dmatx_rsp_ok,
+  input logic                          dmatx_xlate_release_valid,
+  input logic           [XL_CTX_W-1:0] dmatx_xlate_release_pin,
   input logic                          dmatx_qmgr_done_valid,
   input desc_done_t                    dmatx_qmgr_done,
   input logic                          qmgr_dmatx_done_ready,
@@ -177,14 +182,35 @@ module hep_dma_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     32'(port0_tags_used) + 32'(port1_tags_used) <= CPL_TX_TAGS);
 
-  // The pin slots of every context fit in the TX client's slots
-  a_pin_slots_fit :
-  assert property (@(posedge clk) DMA_TX_CTX * PIN_SLOTS <= (1 << XL_CTX_W));
+  // Pin numbers in use, from the pinning lookup until it fails or its pin is
+  // released
+  logic [(1 << XL_CTX_W)-1:0] pin_used_q;
 
-  // Every pin slot named to the translation unit belongs to a context
-  a_pin_slot :
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_used_q <= '0;
+    end else begin
+      if (xlate_dmatx_rsp_valid && !xlate_dmatx_rsp_ok) begin
+        pin_used_q[xlate_dmatx_rsp_pin] <= 1'b0;
+      end
+      if (dmatx_xlate_release_valid) begin
+        pin_used_q[dmatx_xlate_release_pin] <= 1'b0;
+      end
+      if (dmatx_xlate_req_valid && xlate_dmatx_req_ready && dmatx_xlate_req.pin) begin
+        pin_used_q[dmatx_xlate_req.ctx] <= 1'b1;
+      end
+    end
+  end
+
+  // A pinning lookup takes a free number, and a release names one in use
+  a_pin_number_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dmatx_xlate_req_valid |-> 32'(dmatx_xlate_req.ctx) < DMA_TX_CTX * PIN_SLOTS);
+    dmatx_xlate_req_valid && xlate_dmatx_req_ready && dmatx_xlate_req.pin |->
+      !pin_used_q[dmatx_xlate_req.ctx]);
+
+  a_release_number_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmatx_xlate_release_valid |-> pin_used_q[dmatx_xlate_release_pin]);
 
   // One read response for each register read, within the bound
   a_reg_response :
@@ -199,48 +225,53 @@ module hep_dma_tx_checker
 endmodule
 
 bind hep_dma_tx hep_dma_tx_checker u_checker (
-  .clk                    (clk),
-  .rst_n                  (rst_n),
-  .cfg_func_ctrl          (cfg_func_ctrl),
-  .dmatx_cfg_quiesce_ack  (dmatx_cfg_quiesce_ack),
-  .dmatx_tlptx_req_valid  (dmatx_tlptx_req_valid),
-  .dmatx_tlptx_req        (dmatx_tlptx_req),
-  .tlptx_dmatx_req_ready  (tlptx_dmatx_req_ready),
-  .dmatx_tlptx_data_valid (dmatx_tlptx_data_valid),
-  .dmatx_cpl_alloc_valid  (dmatx_cpl_alloc_valid),
-  .dmatx_cpl_alloc        (dmatx_cpl_alloc),
-  .cpl_dmatx_alloc_ready  (cpl_dmatx_alloc_ready),
-  .dmatx_cpl_reserve_valid(dmatx_cpl_reserve_valid),
-  .dmatx_cpl_reserve_lines(dmatx_cpl_reserve_lines),
-  .cpl_dmatx_reserve_ready(cpl_dmatx_reserve_ready),
-  .dmatx_cpl_rd_valid     (dmatx_cpl_rd_valid),
-  .cpl_dmatx_rd_data_valid(cpl_dmatx_rd_data_valid),
-  .dmatx_xlate_req_valid  (dmatx_xlate_req_valid),
-  .dmatx_xlate_req        (dmatx_xlate_req),
-  .xlate_dmatx_req_ready  (xlate_dmatx_req_ready),
-  .dmatx_qmgr_done_valid  (dmatx_qmgr_done_valid),
-  .dmatx_qmgr_done        (dmatx_qmgr_done),
-  .qmgr_dmatx_done_ready  (qmgr_dmatx_done_ready),
-  .dmatx_port0_valid      (dmatx_port0_valid),
-  .dmatx_port0_beat       (dmatx_port0_beat),
-  .port0_dmatx_ready      (port0_dmatx_ready),
-  .dmatx_port1_valid      (dmatx_port1_valid),
-  .dmatx_port1_beat       (dmatx_port1_beat),
-  .port1_dmatx_ready      (port1_dmatx_ready),
-  .dmatx_stats_count_valid(dmatx_stats_count_valid),
-  .dmatx_stats_count      (dmatx_stats_count),
-  .stats_dmatx_count_ready(stats_dmatx_count_ready),
-  .mmio_reg_req_valid     (mmio_reg_req_valid),
-  .mmio_reg_req           (mmio_reg_req),
-  .reg_mmio_rsp_valid     (reg_mmio_rsp_valid),
-  .alloc_grant            (alloc_grant),
-  .issue_push_ready       (issue_push_ready),
-  .finish_push            (finish_push),
-  .finish_push_ready      (finish_push_ready),
-  .port0_lines_used       (u_admit.lines_used_q[0]),
-  .port1_lines_used       (u_admit.lines_used_q[1]),
-  .port0_tags_used        (u_admit.tags_used_q[0]),
-  .port1_tags_used        (u_admit.tags_used_q[1])
+  .clk                      (clk),
+  .rst_n                    (rst_n),
+  .cfg_func_ctrl            (cfg_func_ctrl),
+  .dmatx_cfg_quiesce_ack    (dmatx_cfg_quiesce_ack),
+  .dmatx_tlptx_req_valid    (dmatx_tlptx_req_valid),
+  .dmatx_tlptx_req          (dmatx_tlptx_req),
+  .tlptx_dmatx_req_ready    (tlptx_dmatx_req_ready),
+  .dmatx_tlptx_data_valid   (dmatx_tlptx_data_valid),
+  .dmatx_cpl_alloc_valid    (dmatx_cpl_alloc_valid),
+  .dmatx_cpl_alloc          (dmatx_cpl_alloc),
+  .cpl_dmatx_alloc_ready    (cpl_dmatx_alloc_ready),
+  .dmatx_cpl_reserve_valid  (dmatx_cpl_reserve_valid),
+  .dmatx_cpl_reserve_lines  (dmatx_cpl_reserve_lines),
+  .cpl_dmatx_reserve_ready  (cpl_dmatx_reserve_ready),
+  .dmatx_cpl_rd_valid       (dmatx_cpl_rd_valid),
+  .cpl_dmatx_rd_data_valid  (cpl_dmatx_rd_data_valid),
+  .dmatx_xlate_req_valid    (dmatx_xlate_req_valid),
+  .dmatx_xlate_req          (dmatx_xlate_req),
+  .xlate_dmatx_req_ready    (xlate_dmatx_req_ready),
+  .xlate_dmatx_rsp_valid    (xlate_dmatx_rsp_valid),
+  .xlate_dmatx_rsp_pin      (xlate_dmatx_rsp.ctx),
+  .xlate_dmatx_rsp_ok       (xlate_dmatx_rsp.status == XL_OK),
+  .dmatx_xlate_release_valid(dmatx_xlate_release_valid),
+  .dmatx_xlate_release_pin  (dmatx_xlate_release.ctx),
+  .dmatx_qmgr_done_valid    (dmatx_qmgr_done_valid),
+  .dmatx_qmgr_done          (dmatx_qmgr_done),
+  .qmgr_dmatx_done_ready    (qmgr_dmatx_done_ready),
+  .dmatx_port0_valid        (dmatx_port0_valid),
+  .dmatx_port0_beat         (dmatx_port0_beat),
+  .port0_dmatx_ready        (port0_dmatx_ready),
+  .dmatx_port1_valid        (dmatx_port1_valid),
+  .dmatx_port1_beat         (dmatx_port1_beat),
+  .port1_dmatx_ready        (port1_dmatx_ready),
+  .dmatx_stats_count_valid  (dmatx_stats_count_valid),
+  .dmatx_stats_count        (dmatx_stats_count),
+  .stats_dmatx_count_ready  (stats_dmatx_count_ready),
+  .mmio_reg_req_valid       (mmio_reg_req_valid),
+  .mmio_reg_req             (mmio_reg_req),
+  .reg_mmio_rsp_valid       (reg_mmio_rsp_valid),
+  .alloc_grant              (alloc_grant),
+  .issue_push_ready         (issue_push_ready),
+  .finish_push              (finish_push),
+  .finish_push_ready        (finish_push_ready),
+  .port0_lines_used         (u_admit.lines_used_q[0]),
+  .port1_lines_used         (u_admit.lines_used_q[1]),
+  .port0_tags_used          (u_admit.tags_used_q[0]),
+  .port1_tags_used          (u_admit.tags_used_q[1])
 );
 
 `endif

@@ -21,6 +21,7 @@ module hep_dma_tx_ctx
   input  logic          [ADDR_W-1:PAGE_SHIFT] xlate_phys_page,
   input  logic          [               30:0] xlate_bytes_to_end,
   input  pin_handle_t                         xlate_handle,
+  input  logic          [       XL_CTX_W-1:0] xlate_pin,
   input  logic                                release_here,
   input  logic          [     PIN_SLOT_W-1:0] release_slot,
   input  logic                                sched_pick_here,
@@ -40,7 +41,8 @@ module hep_dma_tx_ctx
   output logic          [         ADDR_W-1:0] prefetch_iova,
   output logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q,
   output logic          [      PIN_SLOTS-1:0] want_release,
-  output pin_handle_t                         slot_handle_q     [PIN_SLOTS]
+  output pin_handle_t                         slot_handle_q     [PIN_SLOTS],
+  output logic          [       XL_CTX_W-1:0] slot_pin_q        [PIN_SLOTS]
 );
 
   localparam int unsigned PAGE_HI_W = ADDR_W - PAGE_SHIFT;
@@ -279,6 +281,7 @@ module hep_dma_tx_ctx
         slot_phys_q[k]   <= xlate_phys_page;
         slot_length_q[k] <= covered;
         slot_handle_q[k] <= xlate_handle;
+        slot_pin_q[k]    <= xlate_pin;
       end
     end
   end

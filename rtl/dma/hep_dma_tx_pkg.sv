@@ -10,7 +10,8 @@ package hep_dma_tx_pkg;
   // ===========================================================================
 
   // A buffer of MAX_FRAME_BYTES spans at most four 4 KB pages, so a frame
-  // needs at most four pins. Each context owns four translation slots.
+  // needs at most four pins. Each context has four pin slots, and each slot
+  // borrows a pin number of the translation unit while it is in use.
   localparam int PIN_SLOTS = 4;
   localparam int PIN_SLOT_W = 2;
   localparam int SLOT_COUNT_W = 3;

@@ -22,6 +22,7 @@ module hep_dma_tx_read
   input logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q  [CONTEXTS],
   input logic          [      PIN_SLOTS-1:0] want_release [CONTEXTS],
   input pin_handle_t                         slot_handle_q[CONTEXTS][PIN_SLOTS],
+  input logic          [       XL_CTX_W-1:0] slot_pin_q   [CONTEXTS][PIN_SLOTS],
 
   // Context events
   output logic                    pin_load,
@@ -61,6 +62,7 @@ module hep_dma_tx_read
   input  logic                        xlate_req_ready,
   input  logic                        xlate_rsp_in_valid,
   input  logic         [XL_CTX_W-1:0] xlate_rsp_in_ctx,
+  input  logic                        xlate_rsp_in_ok,
   output logic                        xlate_release_valid,
   output pin_release_t                xlate_release,
 
@@ -79,7 +81,7 @@ module hep_dma_tx_read
 );
 
   localparam int unsigned ISSUE_W = $clog2(ISSUE_DEPTH + 1);
-  localparam int unsigned SLOT_REQ = CONTEXTS * PIN_SLOTS;
+  localparam int unsigned PIN_IDS = 1 << XL_CTX_W;
 
   // ===========================================================================
   // Requests of the contexts
@@ -87,7 +89,7 @@ module hep_dma_tx_read
 
   logic [CONTEXTS-1:0] want_pin;
   logic [CONTEXTS-1:0] want_sched;
-  logic [SLOT_REQ-1:0] want_slot_release;
+  logic [CONTEXTS-1:0] want_ctx_release;
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_want
     logic active;
@@ -97,17 +99,60 @@ module hep_dma_tx_read
     assign want_pin[c] = active && !progress_q[c].look_busy && (progress_q[c].look_left != '0);
     assign want_sched[c] = active && progress_q[c].armed && !progress_q[c].sched_busy &&
                            (progress_q[c].read_left != '0);
-    assign want_slot_release[c*PIN_SLOTS+:PIN_SLOTS] = want_release[c];
+    assign want_ctx_release[c] = (want_release[c] != '0);
   end
 
   // ===========================================================================
   // Lookups and releases
   // ===========================================================================
 
-  // A pin slot of the translation unit is named by context and slot
-  logic pin_grant_valid;
+  // Pin numbers of the translation unit are lent to contexts one lookup at a
+  // time. A number returns when its lookup fails or its pin is released.
+  logic [ PIN_IDS-1:0] pin_busy_q;
+  logic [   CTX_W-1:0] pin_ctx_q           [PIN_IDS];
+  logic                pin_free_any;
+  logic [XL_CTX_W-1:0] pin_free_id;
+  logic                pin_grant_valid;
+  logic                release_grant_valid;
+  logic [XL_CTX_W-1:0] release_id;
 
-  assign pin_load = pin_grant_valid && (!xlate_req_valid || xlate_req_ready);
+  always_comb begin
+    pin_free_any = 1'b0;
+    pin_free_id  = '0;
+    for (int i = PIN_IDS - 1; i >= 0; i--) begin
+      if (!pin_busy_q[i]) begin
+        pin_free_any = 1'b1;
+        pin_free_id  = XL_CTX_W'(i);
+      end
+    end
+  end
+
+  logic pin_failed;
+
+  assign pin_failed = xlate_rsp_in_valid && !xlate_rsp_in_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_busy_q <= '0;
+    end else begin
+      for (int i = 0; i < PIN_IDS; i++) begin
+        if (pin_load && pin_free_id == XL_CTX_W'(i)) begin
+          pin_busy_q[i] <= 1'b1;
+        end else if ((pin_failed && xlate_rsp_in_ctx == XL_CTX_W'(i)) ||
+                     (release_grant_valid && release_id == XL_CTX_W'(i))) begin
+          pin_busy_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pin_load) begin
+      pin_ctx_q[pin_free_id] <= pin_grant_ctx;
+    end
+  end
+
+  assign pin_load = pin_grant_valid && pin_free_any && (!xlate_req_valid || xlate_req_ready);
 
   hep_rr_arbiter #(
     .COUNT(CONTEXTS)
@@ -123,7 +168,7 @@ module hep_dma_tx_read
   // Warming lookups take the request register when no pin is asked for
   logic prefetch_grant_valid;
 
-  assign prefetch_load = prefetch_grant_valid && !pin_grant_valid &&
+  assign prefetch_load = prefetch_grant_valid && !(pin_grant_valid && pin_free_any) &&
                          (!xlate_req_valid || xlate_req_ready);
 
   hep_rr_arbiter #(
@@ -144,7 +189,7 @@ module hep_dma_tx_read
     end else if (pin_load) begin
       xlate_req_valid <= 1'b1;
       xlate_req <= '{
-        ctx: XL_CTX_W'({pin_grant_ctx, progress_q[pin_grant_ctx].look_slot[PIN_SLOT_W-1:0]}),
+        ctx: pin_free_id,
         func: desc_q[pin_grant_ctx].func,
         iova: look_iova[pin_grant_ctx],
         access : ACCESS_READ,
@@ -153,7 +198,7 @@ module hep_dma_tx_read
     end else if (prefetch_load) begin
       xlate_req_valid <= 1'b1;
       xlate_req <= '{
-        ctx: XL_CTX_W'({prefetch_grant_ctx, PIN_SLOT_W'(0)}),
+        ctx: '0,
         func: desc_q[prefetch_grant_ctx].func,
         iova: prefetch_iova[prefetch_grant_ctx],
         access : ACCESS_READ,
@@ -164,28 +209,32 @@ module hep_dma_tx_read
     end
   end
 
-  assign xlate_rsp_ctx = CTX_W'(xlate_rsp_in_ctx >> PIN_SLOT_W);
+  assign xlate_rsp_ctx = pin_ctx_q[xlate_rsp_in_ctx];
   assign xlate_rsp_valid = xlate_rsp_in_valid &&
                            progress_q[xlate_rsp_ctx].look_busy &&
                            (progress_q[xlate_rsp_ctx].state == CTX_ACTIVE);
 
-  logic                        release_grant_valid;
-  logic [CTX_W+PIN_SLOT_W-1:0] release_grant;
-
+  // Contexts take turns, and a context's lowest slot goes first
   hep_rr_arbiter #(
-    .COUNT(SLOT_REQ)
+    .COUNT(CONTEXTS)
   ) u_release_arb (
     .clk        (clk),
     .rst_n      (rst_n),
-    .request    (want_slot_release),
+    .request    (want_ctx_release),
     .advance    (1'b1),
     .grant_valid(release_grant_valid),
-    .grant_index(release_grant)
+    .grant_index(release_ctx)
   );
 
+  always_comb begin
+    release_slot = '0;
+    for (int k = PIN_SLOTS - 1; k >= 0; k--) begin
+      if (want_release[release_ctx][k]) release_slot = PIN_SLOT_W'(k);
+    end
+  end
+
   assign release_valid = release_grant_valid;
-  assign release_ctx   = release_grant[CTX_W+PIN_SLOT_W-1:PIN_SLOT_W];
-  assign release_slot  = release_grant[PIN_SLOT_W-1:0];
+  assign release_id    = slot_pin_q[release_ctx][release_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,10 +243,7 @@ module hep_dma_tx_read
     end else begin
       xlate_release_valid <= release_grant_valid;
       if (release_grant_valid) begin
-        xlate_release <= '{
-          ctx: XL_CTX_W'(release_grant),
-          handle: slot_handle_q[release_ctx][release_slot]
-        };
+        xlate_release <= '{ctx: release_id, handle: slot_handle_q[release_ctx][release_slot]};
       end
     end
   end
