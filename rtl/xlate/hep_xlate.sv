@@ -49,6 +49,27 @@ module hep_xlate
   import hep_xlate_pkg::*;
 
   // ===========================================================================
+  // Function control
+  // ===========================================================================
+
+  // Function control is taken one cycle late to keep it off the lookup and
+  // walker paths. Every step of a function reset waits for this unit's
+  // acknowledge, so the extra cycle only delays the acknowledge.
+  func_ctrl_t                cfg_func_ctrl_q;
+  logic       [NUM_FUNC-1:0] cfg_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_func_ctrl_q <= '0;
+      cfg_open_q      <= '0;
+    end else begin
+      cfg_func_ctrl_q <= cfg_func_ctrl;
+      cfg_open_q      <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master &
+          ~cfg_func_ctrl.quiesce_req & ~cfg_func_ctrl.reset_req;
+    end
+  end
+
+  // ===========================================================================
   // Settings and invalidation registers
   // ===========================================================================
 
@@ -63,7 +84,7 @@ module hep_xlate
   hep_xlate_regs u_regs (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .cfg_func_ctrl       (cfg_func_ctrl),
+    .cfg_func_ctrl       (cfg_func_ctrl_q),
     .mmio_reg_req        (mmio_reg_req),
     .mmio_reg_req_valid  (mmio_reg_req_valid),
     .reg_mmio_rsp_valid  (reg_mmio_rsp_valid),
@@ -96,7 +117,7 @@ module hep_xlate
   hep_xlate_inval u_inval (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .cfg_func_ctrl         (cfg_func_ctrl),
+    .cfg_func_ctrl         (cfg_func_ctrl_q),
     .regs_inval_cmd_valid  (regs_inval_cmd_valid),
     .regs_inval_cmd        (regs_inval_cmd),
     .inval_regs_discard    (inval_regs_discard),
@@ -142,7 +163,8 @@ module hep_xlate
   hep_xlate_pipe u_pipe (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .cfg_func_ctrl             (cfg_func_ctrl),
+    .cfg_func_ctrl             (cfg_func_ctrl_q),
+    .cfg_pipe_open             (cfg_open_q),
     .regs_pipe_enable          (regs_enable),
     .regs_pipe_levels          (regs_levels),
     .client_xlate_req_valid    (client_xlate_req_valid),
@@ -195,7 +217,7 @@ module hep_xlate
   ) u_walk (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .cfg_func_ctrl           (cfg_func_ctrl),
+    .cfg_func_ctrl           (cfg_func_ctrl_q),
     .regs_walk_enable        (regs_enable),
     .regs_walk_levels        (regs_levels),
     .regs_walk_root          (regs_root),
@@ -289,13 +311,13 @@ module hep_xlate
       xlate_cfg_quiesce_ack <= '0;
       xlate_cfg_reset_ack   <= '0;
     end else begin
-      quiesce_seen_q <= {quiesce_seen_q[QUIESCE_DELAY-2:0], cfg_func_ctrl.quiesce_req};
+      quiesce_seen_q <= {quiesce_seen_q[QUIESCE_DELAY-2:0], cfg_func_ctrl_q.quiesce_req};
       idle_prev_q <= idle;
       // The ack holds once given. A lookup of the function after it returns
       // VF disabled and starts no walk, so a busy pulse then is harmless.
-      xlate_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req & (xlate_cfg_quiesce_ack |
+      xlate_cfg_quiesce_ack <= cfg_func_ctrl_q.quiesce_req & (xlate_cfg_quiesce_ack |
           (quiesce_seen_q[QUIESCE_DELAY-1] & idle & idle_prev_q));
-      xlate_cfg_reset_ack <= cfg_func_ctrl.reset_req & pipe_raised;
+      xlate_cfg_reset_ack <= cfg_func_ctrl_q.reset_req & pipe_raised;
     end
   end
 

@@ -11,6 +11,7 @@ module hep_xlate_checker
   input logic                              clk,
   input logic                              rst_n,
   input func_ctrl_t                        cfg_func_ctrl,
+  input logic           [    NUM_FUNC-1:0] reset_req_q,
   input logic           [    NUM_FUNC-1:0] xlate_cfg_quiesce_ack,
   input logic           [    NUM_FUNC-1:0] xlate_cfg_reset_ack,
   input logic                              xlate_tlptx_req_valid,
@@ -265,12 +266,12 @@ module hep_xlate_checker
 
   a_quiesce_ack_level :
   assert property (@(posedge clk) disable iff (!rst_n) (xlate_cfg_quiesce_ack & ~$past(
-    cfg_func_ctrl.quiesce_req
+    cfg_func_ctrl.quiesce_req, 2
   )) == '0);
 
   a_reset_ack_level :
   assert property (@(posedge clk) disable iff (!rst_n) (xlate_cfg_reset_ack & ~$past(
-    cfg_func_ctrl.reset_req
+    cfg_func_ctrl.reset_req, 2
   )) == '0);
 
   // ===========================================================================
@@ -309,8 +310,7 @@ module hep_xlate_checker
 
   // A function reset never waits for the scrub
   a_raise_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (cfg_func_ctrl.reset_req & ~raised & ~raise_ok) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (reset_req_q & ~raised & ~raise_ok) == '0);
 
   // Longest scrub pass, from the specification, section Pinning and
   // invalidation
@@ -335,11 +335,11 @@ module hep_xlate_checker
 
   a_read_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mmio_reg_req_valid && !mmio_reg_req.write |=> reg_mmio_rsp_valid);
+    mmio_reg_req_valid && !mmio_reg_req.write |-> ##2 reg_mmio_rsp_valid);
 
   a_no_spurious_read :
   assert property (@(posedge clk) disable iff (!rst_n) reg_mmio_rsp_valid |-> $past(
-    mmio_reg_req_valid && !mmio_reg_req.write
+    mmio_reg_req_valid && !mmio_reg_req.write, 2
   ));
 
 endmodule
@@ -348,6 +348,7 @@ bind hep_xlate hep_xlate_checker u_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),
   .cfg_func_ctrl             (cfg_func_ctrl),
+  .reset_req_q               (cfg_func_ctrl_q.reset_req),
   .xlate_cfg_quiesce_ack     (xlate_cfg_quiesce_ack),
   .xlate_cfg_reset_ack       (xlate_cfg_reset_ack),
   .xlate_tlptx_req_valid     (xlate_tlptx_req_valid),

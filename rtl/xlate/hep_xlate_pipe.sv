@@ -9,6 +9,7 @@ module hep_xlate_pipe
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
+  input logic [NUM_FUNC-1:0] cfg_pipe_open,
   input logic [NUM_FUNC-1:0] regs_pipe_enable,
   input logic [NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_pipe_levels,
   input logic client_xlate_req_valid[NUM_XL_CLIENTS],
@@ -89,6 +90,7 @@ module hep_xlate_pipe
   logic       [    XL_WAYS-1:0] s2_pinned_q;
   logic                         s2_disabled_q;
   logic                         s2_range_q;
+  logic                         s2_quiesce_q;
 
   // ===========================================================================
   // Way RAMs
@@ -171,6 +173,27 @@ module hep_xlate_pipe
     .pipe_pins_limit_s1        (s1_q.limit),
     .pins_inval_snapshot_s2    (pipe_inval_snapshot_s2),
     .pins_inval_released       (pipe_inval_released)
+  );
+
+  // ===========================================================================
+  // Client request buffers
+  // ===========================================================================
+
+  logic                      held_valid[NUM_XL_CLIENTS];
+  xlate_req_t                held_req  [NUM_XL_CLIENTS];
+  logic                      held_take [NUM_XL_CLIENTS];
+  logic       [NUM_FUNC-1:0] held_busy;
+
+  hep_xlate_intake u_intake (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .client_xlate_req_valid(client_xlate_req_valid),
+    .client_xlate_req      (client_xlate_req),
+    .xlate_client_req_ready(xlate_client_req_ready),
+    .intake_pipe_valid     (held_valid),
+    .intake_pipe_req       (held_req),
+    .pipe_intake_take      (held_take),
+    .intake_pipe_busy      (held_busy)
   );
 
   // ===========================================================================
@@ -258,7 +281,7 @@ module hep_xlate_pipe
         c = c - (XL_CLIENT_W + 1)'(NUM_XL_CLIENTS);
       end
       for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
-        if ((32'(c) == i) && client_xlate_req_valid[i]) begin
+        if ((32'(c) == i) && held_valid[i]) begin
           client_any  = 1'b1;
           client_pick = XL_CLIENT_W'(i);
         end
@@ -295,7 +318,7 @@ module hep_xlate_pipe
 
   always_comb begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      xlate_client_req_ready[c] = take_client && (32'(client_pick) == c);
+      held_take[c] = take_client && (32'(client_pick) == c);
     end
   end
 
@@ -304,6 +327,39 @@ module hep_xlate_pipe
       client_rr_q <= '0;
     end else if (take_client) begin
       client_rr_q <= (client_pick == XL_CLIENT_W'(NUM_XL_CLIENTS - 1)) ? '0 : client_pick + 1'b1;
+    end
+  end
+
+  // Each source hashes its own set, so only the select lies between the
+  // arbitration and the RAM address
+  logic [XL_SET_W-1:0] client_set[NUM_XL_CLIENTS];
+  logic [XL_SET_W-1:0] s0_set;
+
+  always_comb begin
+    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
+      client_set[c] = set_hash(held_req[c].func, held_req[c].iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
+    end
+  end
+
+  always_comb begin
+    s0_set = '0;
+    if (take_scrub) begin
+      s0_set = scrub_set_q;
+    end else if (take_fill) begin
+      s0_set = set_hash(walk_pipe_fill.func, XL_VPN_W'(walk_pipe_fill.vpn));
+    end else if (take_raise) begin
+      s0_set = set_hash(raise_pick, '0);
+    end else if (take_inval) begin
+      s0_set = set_hash(inval_pipe_cmd.func, inval_pipe_cmd.page[XL_IOVA_TOP-1:PAGE_SHIFT]);
+    end else if (take_replay) begin
+      s0_set =
+        set_hash(walk_pipe_replay.req.func, walk_pipe_replay.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
+    end else if (take_client) begin
+      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
+        if (32'(client_pick) == i) begin
+          s0_set = client_set[i];
+        end
+      end
     end
   end
 
@@ -344,12 +400,11 @@ module hep_xlate_pipe
       s0_op.client = client_pick;
       for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
         if (32'(client_pick) == i) begin
-          s0_op.req = client_xlate_req[i];
+          s0_op.req = held_req[i];
         end
       end
     end
-    s0_op.set = take_scrub ? scrub_set_q :
-      set_hash(s0_op.req.func, s0_op.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
+    s0_op.set = s0_set;
   end
 
   assign s0_read = s0_issue && ((s0_op.kind == OP_LOOKUP) || (s0_op.kind == OP_FILL) ||
@@ -382,13 +437,7 @@ module hep_xlate_pipe
   end
 
   assign s1_disabled = (s1_q.req.func == '0) || (s1_q.req.func > FUNC_W'(NUM_VF)) || !flag_of(
-    cfg_func_ctrl.enable, s1_q.req.func
-  ) || !flag_of(
-    cfg_func_ctrl.bus_master, s1_q.req.func
-  ) || flag_of(
-    cfg_func_ctrl.quiesce_req, s1_q.req.func
-  ) || flag_of(
-    cfg_func_ctrl.reset_req, s1_q.req.func
+    cfg_pipe_open, s1_q.req.func
   ) || !flag_of(
     regs_pipe_enable, s1_q.req.func
   ) || (s1_levels == '0);
@@ -409,6 +458,7 @@ module hep_xlate_pipe
       s2_pinned_q   <= s1_pinned;
       s2_disabled_q <= s1_disabled;
       s2_range_q    <= s1_range;
+      s2_quiesce_q  <= flag_of(cfg_func_ctrl.quiesce_req, s1_q.req.func);
     end
   end
 
@@ -617,17 +667,16 @@ module hep_xlate_pipe
       s3_fault_q    <= 1'b0;
       s3_miss_q     <= 1'b0;
     end else begin
-      s1_valid_q <= s0_issue;
-      s2_valid_q <= s1_valid_q;
-      s3_valid_q <= s2_valid_q;
+      s1_valid_q    <= s0_issue;
+      s2_valid_q    <= s1_valid_q;
+      s3_valid_q    <= s2_valid_q;
       s3_took_pin_q <= take_pin_s2;
-      s3_answer_q <= s2_answer;
+      s3_answer_q   <= s2_answer;
       // A function in reset gets its lookups refused without fault records,
-      // because they only report the reset itself
-      s3_fault_q <= s2_answer && (s2_status != XL_OK) && !flag_of(
-        cfg_func_ctrl.quiesce_req, s2_q.req.func
-      );
-      s3_miss_q <= s2_lookup && s2_miss;
+      // because they only report the reset itself. Its quiesce flag is taken
+      // in S1 with the other function checks.
+      s3_fault_q    <= s2_answer && (s2_status != XL_OK) && !s2_quiesce_q;
+      s3_miss_q     <= s2_lookup && s2_miss;
     end
   end
 
@@ -706,7 +755,8 @@ module hep_xlate_pipe
       pipe_busy <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        pipe_busy[f] <= (s1_valid_q && answers(s1_q.kind) && (32'(s1_q.req.func) == f)) ||
+        pipe_busy[f] <= held_busy[f] ||
+          (s1_valid_q && answers(s1_q.kind) && (32'(s1_q.req.func) == f)) ||
           (s2_valid_q && answers(s2_q.kind) && (32'(s2_q.req.func) == f)) ||
           (s3_valid_q && answers(s3_kind_q) && (32'(s3_req_q.func) == f)) ||
           (s4_valid_q && (32'(s4_func_q) == f));

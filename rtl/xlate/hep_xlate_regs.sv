@@ -23,6 +23,34 @@ module hep_xlate_regs
 );
 
   // ===========================================================================
+  // Request stage
+  // ===========================================================================
+
+  // Requests are held in a register before decode, because the write decode
+  // fans out to every function's settings. The register bus allows a read
+  // several cycles and keeps the order of requests to one target.
+  logic     reg_req_valid_q;
+
+  // The function field of the request is not decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_req_t reg_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_req_valid_q <= 1'b0;
+    end else begin
+      reg_req_valid_q <= mmio_reg_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mmio_reg_req_valid) begin
+      reg_req_q <= mmio_reg_req;
+    end
+  end
+
+  // ===========================================================================
   // Register map
   // ===========================================================================
 
@@ -52,18 +80,18 @@ module hep_xlate_regs
 
   always_comb begin
     for (int b = 0; b < 8; b++) begin
-      write_mask[b*8+:8] = {8{mmio_reg_req.byte_enable[b]}};
+      write_mask[b*8+:8] = {8{reg_req_q.byte_enable[b]}};
     end
   end
 
-  assign in_region = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[19:16] == XLATE_REGION);
-  assign xl_func_raw = mmio_reg_req.offset[14:4];
+  assign in_region = !reg_req_q.vf_bar && (reg_req_q.offset[19:16] == XLATE_REGION);
+  assign xl_func_raw = reg_req_q.offset[14:4];
   assign xl_func = FUNC_W'(xl_func_raw);
-  assign xl_ctrl_sel = mmio_reg_req.offset[3];
-  assign xl_hit      = in_region && !mmio_reg_req.offset[15] && (xl_func_raw != '0) &&
+  assign xl_ctrl_sel = reg_req_q.offset[3];
+  assign xl_hit      = in_region && !reg_req_q.offset[15] && (xl_func_raw != '0) &&
       (xl_func_raw <= 11'(NUM_VF));
-  assign inv_hit = in_region && (mmio_reg_req.offset[15:6] == INVAL_BLOCK);
-  assign inv_sel = mmio_reg_req.offset[5:3];
+  assign inv_hit = in_region && (reg_req_q.offset[15:6] == INVAL_BLOCK);
+  assign inv_sel = reg_req_q.offset[5:3];
 
   function automatic logic [63:0] merge(logic [63:0] old, logic [63:0] data, logic [63:0] mask);
     return (old & ~mask) | (data & mask);
@@ -98,14 +126,11 @@ module hep_xlate_regs
     end
   end
 
-  // Fields outside the register layout are dropped on the write
-  logic [        63:0] ctrl_next;
-  logic [XL_PPN_W-1:0] root_next;
+  // Each function merges the write into its own fields, so no selected word
+  // lies on the write path. Fields outside the register layout are dropped.
+  logic [XL_PPN_W-1:0] root_mask;
 
-  assign ctrl_next = merge(ctrl_selected, mmio_reg_req.wdata, write_mask);
-  assign root_next = (root_selected[PHYS_ADDR_W-1:PAGE_SHIFT] &
-      ~write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]) |
-      (mmio_reg_req.wdata[PHYS_ADDR_W-1:PAGE_SHIFT] & write_mask[PHYS_ADDR_W-1:PAGE_SHIFT]);
+  assign root_mask = write_mask[PHYS_ADDR_W-1:PAGE_SHIFT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,12 +141,21 @@ module hep_xlate_regs
       regs_root   <= '0;
       regs_levels <= '0;
       regs_enable <= '0;
-    end else if (mmio_reg_req_valid && mmio_reg_req.write && xl_hit) begin
-      if (xl_ctrl_sel) begin
-        regs_levels[xl_func] <= ctrl_next[XL_LEVEL_W-1:0];
-        regs_enable[xl_func] <= ctrl_next[CTRL_ENABLE];
-      end else begin
-        regs_root[xl_func] <= root_next;
+    end else if (reg_req_valid_q && reg_req_q.write && xl_hit) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        if (xl_func == FUNC_W'(f)) begin
+          if (!xl_ctrl_sel) begin
+            regs_root[f] <= (regs_root[f] & ~root_mask) |
+                (reg_req_q.wdata[PHYS_ADDR_W-1:PAGE_SHIFT] & root_mask);
+          end else begin
+            if (reg_req_q.byte_enable[0]) begin
+              regs_levels[f] <= reg_req_q.wdata[XL_LEVEL_W-1:0];
+            end
+            if (reg_req_q.byte_enable[CTRL_ENABLE/8]) begin
+              regs_enable[f] <= reg_req_q.wdata[CTRL_ENABLE];
+            end
+          end
+        end
       end
     end
   end
@@ -142,9 +176,8 @@ module hep_xlate_regs
 
   assign inv_cmd_word = inv_cmd_q & {32'hFFFF_FFFF, 22'd0, 2'b11, 1'b0, 7'h7F};
   assign inv_status_word = {16'd0, discarded_q, 28'd0, inval_regs_free};
-  assign record_next = merge(inv_record_q, mmio_reg_req.wdata, write_mask);
-  assign queue_write     = mmio_reg_req_valid && mmio_reg_req.write && inv_hit &&
-      (inv_sel == REG_INV_RECORD);
+  assign record_next = merge(inv_record_q, reg_req_q.wdata, write_mask);
+  assign queue_write = reg_req_valid_q && reg_req_q.write && inv_hit && (inv_sel == REG_INV_RECORD);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,11 +190,11 @@ module hep_xlate_regs
       inv_addr_q   <= '0;
       inv_len_q    <= '0;
       inv_record_q <= '0;
-    end else if (mmio_reg_req_valid && mmio_reg_req.write && inv_hit) begin
+    end else if (reg_req_valid_q && reg_req_q.write && inv_hit) begin
       case (inv_sel)
-        REG_INV_CMD:    inv_cmd_q <= merge(inv_cmd_q, mmio_reg_req.wdata, write_mask);
-        REG_INV_ADDR:   inv_addr_q <= merge(inv_addr_q, mmio_reg_req.wdata, write_mask);
-        REG_INV_LEN:    inv_len_q <= merge(inv_len_q, mmio_reg_req.wdata, write_mask);
+        REG_INV_CMD:    inv_cmd_q <= merge(inv_cmd_q, reg_req_q.wdata, write_mask);
+        REG_INV_ADDR:   inv_addr_q <= merge(inv_addr_q, reg_req_q.wdata, write_mask);
+        REG_INV_LEN:    inv_len_q <= merge(inv_len_q, reg_req_q.wdata, write_mask);
         REG_INV_RECORD: inv_record_q <= record_next;
         default:        ;
       endcase
@@ -262,8 +295,8 @@ module hep_xlate_regs
       reg_mmio_rsp_valid <= 1'b0;
       reg_mmio_rsp       <= '0;
     end else begin
-      reg_mmio_rsp_valid <= mmio_reg_req_valid && !mmio_reg_req.write;
-      if (mmio_reg_req_valid && !mmio_reg_req.write) begin
+      reg_mmio_rsp_valid <= reg_req_valid_q && !reg_req_q.write;
+      if (reg_req_valid_q && !reg_req_q.write) begin
         reg_mmio_rsp.rdata <= read_data;
       end
     end

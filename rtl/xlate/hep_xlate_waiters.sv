@@ -95,6 +95,20 @@ module hep_xlate_waiters
     end
   end
 
+  // A new waiter's request is fixed until stage B moves it on, so stage A
+  // reads it ahead and stage B compares flops with the walkers.
+  logic                attach_b_pin_q;
+  logic [  FUNC_W-1:0] attach_b_func_q;
+  logic [XL_VPN_W-1:0] attach_b_vpn_q;
+
+  always_ff @(posedge clk) begin
+    if (attach_a_valid) begin
+      attach_b_pin_q  <= waiter_q[attach_a_id].req.pin;
+      attach_b_func_q <= waiter_q[attach_a_id].req.func;
+      attach_b_vpn_q  <= waiter_q[attach_a_id].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
+    end
+  end
+
   logic                            attach_pin;
   logic          [     FUNC_W-1:0] attach_func;
   logic          [   XL_VPN_W-1:0] attach_vpn;
@@ -107,9 +121,9 @@ module hep_xlate_waiters
   waiter_state_e                   attach_next;
   xlate_status_e                   attach_status;
 
-  assign attach_pin = waiter_q[attach_b_id_q].req.pin;
-  assign attach_func = waiter_q[attach_b_id_q].req.func;
-  assign attach_vpn = waiter_q[attach_b_id_q].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
+  assign attach_pin = attach_b_pin_q;
+  assign attach_func = attach_b_func_q;
+  assign attach_vpn = attach_b_vpn_q;
   assign attach_blocked = flag_of(
     cfg_func_ctrl.quiesce_req, attach_func
   ) || flag_of(
@@ -143,12 +157,9 @@ module hep_xlate_waiters
       attach_next   = attach_pin ? WT_READY : WT_FREE;
       attach_status = XL_VF_DISABLED;
     end else if (attach_merge) begin
-      if (walk_waiters_deliver[attach_merge_id]) begin
-        attach_next   = attach_pin ? WT_READY : WT_FREE;
-        attach_status = walk_waiters_status[attach_merge_id];
-      end else begin
-        attach_next = attach_pin ? WT_WAIT : WT_FREE;
-      end
+      // A walk's result reaches its waiters one cycle after it is given, so
+      // a waiter that merges in that cycle still sees it
+      attach_next = attach_pin ? WT_WAIT : WT_FREE;
     end else if (attach_idle) begin
       attach_start = 1'b1;
       attach_next  = attach_pin ? WT_WAIT : WT_FREE;

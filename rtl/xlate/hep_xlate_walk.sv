@@ -94,6 +94,36 @@ module hep_xlate_walk
   assign walk_pipe_stale = stale_q;
 
   // ===========================================================================
+  // Quiesce and reset of each walker's function
+  // ===========================================================================
+
+  // The flag of each walker's function is registered, so walkers see a
+  // quiesce or reset one cycle after the rest of the unit. A walk starts only
+  // for a function whose flag is clear, so a started walker takes a clear
+  // flag in the same edge.
+  logic [   NUM_FUNC-1:0] func_blocked;
+  logic [ XL_WALKERS-1:0] walker_blocked_q;
+  logic                   attach_start;
+  logic [XL_WALKER_W-1:0] attach_idle_id;
+  logic [     FUNC_W-1:0] attach_func;
+
+  assign func_blocked = cfg_func_ctrl.quiesce_req | cfg_func_ctrl.reset_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_blocked_q <= '0;
+    end else begin
+      for (int w = 0; w < XL_WALKERS; w++) begin
+        if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+          walker_blocked_q[w] <= 1'b0;
+        end else begin
+          walker_blocked_q[w] <= flag_of(func_blocked, walker_q[w].func);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Invalidation effects on walkers
   // ===========================================================================
 
@@ -104,14 +134,12 @@ module hep_xlate_walk
       logic [XL_BOUND_W-1:0] page;
       logic                  active;
       logic                  covered;
-      page = {1'b0, walker_q[w].vpn};
-      active = (walk_state_q[w] != W_IDLE) && (walker_q[w].func == pipe_walk_kill_s2.func);
-      covered = (page >= pipe_walk_kill_s2.first) && (page < pipe_walk_kill_s2.limit);
+      page            = {1'b0, walker_q[w].vpn};
+      active          = (walk_state_q[w] != W_IDLE) && (walker_q[w].func == pipe_walk_kill_s2.func);
+      covered         = (page >= pipe_walk_kill_s2.first) && (page < pipe_walk_kill_s2.limit);
       kill_restart[w] = pipe_walk_kill_valid_s2 && active && covered;
-      kill_stale[w] = pipe_walk_kill_valid_s2 && active && !covered;
-      abort_now[w] = (walk_state_q[w] != W_IDLE) && !abort_q[w] &&
-        (flag_of(cfg_func_ctrl.quiesce_req, walker_q[w].func) ||
-         flag_of(cfg_func_ctrl.reset_req, walker_q[w].func));
+      kill_stale[w]   = pipe_walk_kill_valid_s2 && active && !covered;
+      abort_now[w]    = (walk_state_q[w] != W_IDLE) && !abort_q[w] && walker_blocked_q[w];
     end
   end
 
@@ -119,15 +147,32 @@ module hep_xlate_walk
   // Waiters
   // ===========================================================================
 
-  logic                                 attach_start;
-  logic [XL_WALKER_W-1:0]               attach_idle_id;
-  logic [     FUNC_W-1:0]               attach_func;
-  logic [   XL_VPN_W-1:0]               attach_vpn;
-  logic [   NUM_FUNC-1:0]               waiters_busy;
-  logic [ XL_WALKERS-1:0]               walker_merge_ok;
-  logic [ XL_WALKERS-1:0]               walker_idle;
-  logic [ XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
-  logic [ XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
+  // Walk results reach the waiters through a register
+  logic          [XL_WALKERS-1:0] deliver_q;
+  xlate_status_e                  deliver_status_q[XL_WALKERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deliver_q <= '0;
+    end else begin
+      deliver_q <= deliver;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      if (deliver[w]) begin
+        deliver_status_q[w] <= deliver_status[w];
+      end
+    end
+  end
+
+  logic [  XL_VPN_W-1:0]               attach_vpn;
+  logic [  NUM_FUNC-1:0]               waiters_busy;
+  logic [XL_WALKERS-1:0]               walker_merge_ok;
+  logic [XL_WALKERS-1:0]               walker_idle;
+  logic [XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
+  logic [XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
 
   always_comb begin
     for (int w = 0; w < XL_WALKERS; w++) begin
@@ -152,8 +197,8 @@ module hep_xlate_walk
     .walk_waiters_idle      (walker_idle),
     .walk_waiters_func      (walker_func),
     .walk_waiters_vpn       (walker_vpn),
-    .walk_waiters_deliver   (deliver),
-    .walk_waiters_status    (deliver_status),
+    .walk_waiters_deliver   (deliver_q),
+    .walk_waiters_status    (deliver_status_q),
     .waiters_walk_start     (attach_start),
     .waiters_walk_start_id  (attach_idle_id),
     .waiters_walk_func      (attach_func),
@@ -636,13 +681,17 @@ module hep_xlate_walk
     end
   end
 
-  // Walker datapath
+  // Walker datapath. A walker is started only from W_IDLE, so the page of a
+  // new walk and the table fields below are never written in one edge.
   always_ff @(posedge clk) begin
     for (int w = 0; w < XL_WALKERS; w++) begin
       if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
         walker_q[w].func <= attach_func;
         walker_q[w].vpn  <= attach_vpn;
-      end else if (start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w))) begin
+      end
+
+      if (start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w)) &&
+          (walk_state_q[w] == W_START)) begin
         if (start_use2 || start_use3) begin
           walker_q[w].level     <= start_use2 ? 2'd1 : 2'd2;
           walker_q[w].table_ppn <= start_ppn;
