@@ -321,6 +321,22 @@ module hep_tlp_rx
   logic    [VF_BAR0_SIZE_LOG+6:0] req_vf_low_s3;
   logic    [                31:0] req_vf_high_s3;
 
+  // The BAR bases are registered before the compares. A BAR changes only by
+  // a configuration write, and its completion leaves the block several
+  // cycles after these registers hold the new base.
+  logic    [ADDR_W-1:PF_BAR0_SIZE_LOG] pf_bar0_q;
+  logic    [ADDR_W-1:VF_BAR0_SIZE_LOG] vf_bar0_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_bar0_q <= '0;
+      vf_bar0_q <= '0;
+    end else begin
+      pf_bar0_q <= cfg_tlprx_bar_map.pf_bar0;
+      vf_bar0_q <= cfg_tlprx_bar_map.vf_bar0;
+    end
+  end
+
   // The VF aperture offset is a 51-bit subtract. Both halves are taken in
   // s3, the borrow of the low half in the top bit of req_vf_low_s3, and s4
   // folds the borrow into a compare of the high half, so no stage carries
@@ -339,10 +355,10 @@ module hep_tlp_rx
       req_malformed_s3 <= (dec_hdr_s2.req.kind == RX_RESERVED) || dec_hdr_s2.oversize ||
                           (dec_index_s2 != dec_hdr_s2.last_index) ||
                           (dec_beat_s2.eop_dw != dec_hdr_s2.last_dw);
-      req_pf_hit_s3    <= (dec_hdr_s2.req.addr[ADDR_W-1:PF_BAR0_SIZE_LOG] == cfg_tlprx_bar_map.pf_bar0);
+      req_pf_hit_s3    <= (dec_hdr_s2.req.addr[ADDR_W-1:PF_BAR0_SIZE_LOG] == pf_bar0_q);
       req_vf_low_s3    <= {1'b0, dec_hdr_s2.req.addr[31:VF_BAR0_SIZE_LOG]} -
-                          {1'b0, cfg_tlprx_bar_map.vf_bar0[31:VF_BAR0_SIZE_LOG]};
-      req_vf_high_s3   <= dec_hdr_s2.req.addr[63:32] - cfg_tlprx_bar_map.vf_bar0[63:32];
+                          {1'b0, vf_bar0_q[31:VF_BAR0_SIZE_LOG]};
+      req_vf_high_s3   <= dec_hdr_s2.req.addr[63:32] - vf_bar0_q[63:32];
     end
   end
 
