@@ -135,3 +135,45 @@ hep_mmio       full       21,068     25,984   27,288/27,288  0    457.3     58.6
 The remaining units were not laid out. ``hep_acl`` has no parameter for its
 rule count, so it cannot be reduced below its full size, which is far past
 the limit of one layout.
+
+Equivalence
+===========
+
+``make equiv-UNIT`` proves the final netlist of a unit's layout equal to the
+unit's RTL. That netlist is taken after placement, clock tree synthesis,
+repair and routing, with the physical-only cells left out. Synthesis of the
+unit is repeated with the layout's settings to keep its inner stages, which
+guide the proof, and the reference is written from the same sources and
+settings. Registers of the netlist need not pair one to one with those of the
+RTL, and every power-up state of the netlist must act as some power-up state
+of the RTL. Where the RTL gives an unknown value (x), the netlist may take
+any value. Only a completed proof passes. A proof that ends without an answer
+within its budget of 3,600 s fails, as does a unit without a layout.
+``make equiv`` runs every unit of ``PNR_UNITS``.
+
+The table below gives the units that were proved. Each was laid out with
+``make pnr-UNIT`` and proved with ``make equiv-UNIT`` from the sources of
+commit e9d794d. The wall time is that of ``make equiv-UNIT`` on a loaded
+machine, synthesis runs included.
+
+=============  ===============  ===================================  =============  ======
+Unit           Routed cells     Unknowns in the RTL                  Wall time (s)  Result
+=============  ===============  ===================================  =============  ======
+hep_parser     17,642           none                                 58             pass
+hep_cfg_space  17,513           one x constant, one index past the   46             pass
+                                end of an array
+hep_tlp_rx     29,117           read data of two FIFOs               78             pass
+                                (``pop_data_o``)
+=============  ===============  ===================================  =============  ======
+
+The layouts above met every figure that ``syn/pnr_report.py`` checks. In each,
+the netlist of the layout was the same, byte for byte, as a synthesis of the
+sources that were proved.
+
+The proof was shown to find a planted fault. In a copy of the routed
+``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
+same job ended with a difference at ``parser_cls_key[317]``. This was run by
+hand on the copy, outside ``make equiv``.
+
+``hep_mmio``, ``hep_stats`` and ``hep_tlp_tx`` are in ``PNR_UNITS`` but were
+not proved, so ``make equiv`` fails until they are.
