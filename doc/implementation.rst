@@ -121,20 +121,24 @@ size given by its row in ``syn/config.mk``. Cells are counted after synthesis
 and after layout, hold buffers included. Slacks are the worst of each kind in
 picoseconds at the end of the flow.
 
-=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
-Unit           Size       Synthesis  Layout   Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full       13,615     17,642   18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full       12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full       23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full       30,953     41,321   46,912/46,912  0    92.2      21.9     273.0     10.8     pass
-hep_stats      full       12,495     15,274   16,116/16,116  0    154.8     66.6     301.4     7.9      pass
-hep_mmio       full       21,068     25,984   27,288/27,288  0    457.3     58.6     990.7     18.6     pass
-=============  =========  =========  =======  =============  ===  ========  =======  ========  =======  ======
+=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
+=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx     full        30,953     41,321  46,912/46,912  0    92.2      21.9     273.0     10.8     pass
+hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     7.9      pass
+hep_mmio       full        21,068     25,984  27,288/27,288  0    457.3     58.6     990.7     18.6     pass
+hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
+=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 The remaining units were not laid out. ``hep_acl`` has no parameter for its
 rule count, so it cannot be reduced below its full size, which is far past
 the limit of one layout.
+
+``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
+parameter that sets its size, so it is not laid out either.
 
 Equivalence
 ===========

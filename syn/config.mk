@@ -25,9 +25,10 @@ endif
 
 # A unit too large for one layout gets a row here, with pairs of parameter
 # name and value as VERILOG_TOP_PARAMS takes them. HEP_UNIT_PARAMS on the
-# command line replaces the row. The units of PNR_UNITS need none and are laid
-# out at full size.
-unit_params_acl = NUM_RULES 16
+# command line replaces the row. Units without a row are laid out at full
+# size.
+unit_params_acl    = NUM_RULES 16
+unit_params_dma_rx = CONTEXTS 8
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 
