@@ -1,0 +1,141 @@
+// =============================================================================
+// hep_xlate_inval_formal.sv : formal harness of hep_xlate_inval
+// =============================================================================
+
+module hep_xlate_inval_formal
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+#(
+  parameter int BOUND       = 64,
+  parameter bit CHECK_BOUND = 1'b1,
+  parameter int PINS        = 2,
+  parameter int CMD_GAP     = 1,
+  parameter int EGRESS_WAIT = 2
+) (
+  input logic                    clk,
+  input logic                    pf_reset,
+  input logic                    pf_quiesce,
+  input logic                    cmd_valid,
+  input inv_cmd_t                cmd,
+  input logic                    pipe_ready,
+  input logic                    pipe_done_s2,
+  input logic     [XL_CMD_W-1:0] pipe_cmd_s2,
+  input logic     [    PINS-1:0] pipe_snapshot_s2,
+  input logic     [    PINS-1:0] pipe_released,
+  input logic                    record_ready,
+  input logic                    data_ready
+);
+
+  localparam logic [1:0] SLOT_PIPE = 2'd2;
+  localparam int GAP_W  = $clog2(CMD_GAP + 1);
+  localparam int WAIT_W = $clog2(EGRESS_WAIT + 1);
+
+  // ===========================================================================
+  // Reset and free constants
+  // ===========================================================================
+
+  logic started_q = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge clk) started_q <= 1'b1;
+
+  assign rst_n = started_q;
+
+  // Uninitialized and never written, so it holds one arbitrary slot
+  logic [XL_CMD_W-1:0] watch_slot;
+
+  always_ff @(posedge clk) watch_slot <= watch_slot;
+
+  // ===========================================================================
+  // Unit under test
+  // ===========================================================================
+
+  func_ctrl_t func_ctrl;
+  logic       record_valid;
+  logic       data_valid;
+  logic       busy;
+
+  always_comb begin
+    func_ctrl                      = '0;
+    func_ctrl.reset_req[PF_FUNC]   = pf_reset;
+    func_ctrl.quiesce_req[PF_FUNC] = pf_quiesce;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  hep_xlate_inval #(
+    .PIN_SLOTS(PINS)
+  ) dut (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_func_ctrl         (func_ctrl),
+    .regs_inval_cmd_valid  (cmd_valid),
+    .regs_inval_cmd        (cmd),
+    .inval_regs_discard    (),
+    .inval_regs_free       (),
+    .inval_pipe_valid      (),
+    .inval_pipe_cmd        (),
+    .pipe_inval_ready      (pipe_ready),
+    .pipe_inval_done_s2    (pipe_done_s2),
+    .pipe_inval_cmd_s2     (pipe_cmd_s2),
+    .pipe_inval_snapshot_s2(pipe_snapshot_s2),
+    .pipe_inval_released   (pipe_released),
+    .inval_record_valid    (record_valid),
+    .inval_record          (),
+    .inval_record_ready    (record_ready),
+    .inval_data_valid      (data_valid),
+    .inval_data            (),
+    .inval_data_ready      (data_ready),
+    .inval_busy            (busy)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  hep_xlate_inval_props #(
+    .BOUND      (BOUND),
+    .PIN_SLOTS  (PINS),
+    .WATCH_ALL  (1'b0),
+    .CHECK_BOUND(CHECK_BOUND)
+  ) u_props (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pf_reset    (pf_reset),
+    .pf_quiesce  (pf_quiesce),
+    .slot_state  ({<<2{dut.state_q}}),
+    .slot_snap   ({<<PINS{dut.snap_q}}),
+    .record_busy (busy),
+    .record_id   (dut.record_id_q),
+    .watch_slot_i(watch_slot)
+  );
+
+  // ===========================================================================
+  // Environment
+  // ===========================================================================
+  // The pipeline reports each issued command once. Egress takes a record or
+  // data beat within EGRESS_WAIT cycles. Commands come at most one in CMD_GAP
+  // cycles. A PF reset follows the quiesce handshake, so no record is in
+  // flight.
+
+  logic [ GAP_W-1:0] gap_q;
+  logic [WAIT_W-1:0] record_wait_q;
+  logic [WAIT_W-1:0] data_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q         <= '0;
+      record_wait_q <= '0;
+      data_wait_q   <= '0;
+    end else begin
+      gap_q         <= cmd_valid ? GAP_W'(CMD_GAP - 1) : (gap_q != '0 ? gap_q - 1'b1 : '0);
+      record_wait_q <= (record_valid && !record_ready) ? record_wait_q + 1'b1 : '0;
+      data_wait_q   <= (data_valid && !data_ready) ? data_wait_q + 1'b1 : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    assume (!pipe_done_s2 || dut.state_q[pipe_cmd_s2] == SLOT_PIPE);
+    assume (!pf_reset || !busy);
+    assume (!cmd_valid || gap_q == '0);
+    assume (!record_valid || record_ready || record_wait_q < WAIT_W'(EGRESS_WAIT));
+    assume (!data_valid || data_ready || data_wait_q < WAIT_W'(EGRESS_WAIT));
+  end
+
+endmodule

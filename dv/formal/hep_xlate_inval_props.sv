@@ -1,0 +1,92 @@
+// =============================================================================
+// hep_xlate_inval_props.sv : invalidation completion record bound
+// =============================================================================
+
+module hep_xlate_inval_props
+  import hep_pkg::*;
+  import hep_xlate_pkg::*;
+#(
+  parameter int BOUND       = 511,
+  parameter int PIN_SLOTS   = XL_PIN_SLOTS,
+  parameter bit WATCH_ALL   = 1'b1,
+  parameter bit CHECK_BOUND = 1'b1
+) (
+  input logic                         clk,
+  input logic                         rst_n,
+  input logic                         pf_reset,
+  input logic                         pf_quiesce,
+  input logic [        2*XL_CMDS-1:0] slot_state,
+  input logic [PIN_SLOTS*XL_CMDS-1:0] slot_snap,
+  input logic                         record_busy,
+  input logic [         XL_CMD_W-1:0] record_id,
+  input logic [         XL_CMD_W-1:0] watch_slot_i
+);
+
+  localparam logic [1:0] SLOT_WAIT = 2'd3;
+  localparam int AGE_W = $clog2(BOUND + 2);
+
+  // ===========================================================================
+  // Slots whose pins are all released
+  // ===========================================================================
+  // A slot waits for its record from the first cycle in which it is in the
+  // wait state with an empty snapshot, which is the cycle after the last
+  // release of a pin in its snapshot. A PF quiesce holds records back by
+  // design, so it restarts the count.
+
+  logic [XL_CMDS-1:0] released;
+  logic [XL_CMDS-1:0] ready;
+
+  always_comb begin
+    for (int k = 0; k < XL_CMDS; k++) begin
+      released[k] = slot_state[2*k+:2] == SLOT_WAIT && slot_snap[PIN_SLOTS*k+:PIN_SLOTS] == '0;
+      ready[k]    = released[k] && !pf_quiesce && !pf_reset;
+    end
+  end
+
+  if (WATCH_ALL) begin : g_all
+    logic [AGE_W-1:0] age_q[XL_CMDS];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int k = 0; k < XL_CMDS; k++) age_q[k] <= '0;
+      end else begin
+        for (int k = 0; k < XL_CMDS; k++) begin
+          if (!ready[k]) age_q[k] <= '0;
+          else if (age_q[k] != '1) age_q[k] <= age_q[k] + 1'b1;
+        end
+      end
+    end
+
+    for (genvar k = 0; k < XL_CMDS; k++) begin : g_slot
+      if (CHECK_BOUND) begin : g_bound
+        p_record_bound :
+        assert property (@(posedge clk) !rst_n || !ready[k] || age_q[k] < AGE_W'(BOUND));
+      end
+
+      p_record_after_release :
+      assert property (@(posedge clk) !rst_n || !record_busy || record_id != XL_CMD_W'(k)
+        || released[k]);
+    end
+  end else begin : g_watch
+    logic             watch_ready;
+    logic [AGE_W-1:0] age_q;
+
+    assign watch_ready = ready[watch_slot_i];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) age_q <= '0;
+      else if (!watch_ready) age_q <= '0;
+      else if (age_q != '1) age_q <= age_q + 1'b1;
+    end
+
+    if (CHECK_BOUND) begin : g_bound
+      p_record_bound :
+      assert property (@(posedge clk) !rst_n || !watch_ready || age_q < AGE_W'(BOUND));
+    end
+
+    p_record_after_release :
+    assert property (@(posedge clk) !rst_n || !record_busy || record_id != watch_slot_i
+      || released[watch_slot_i]);
+  end
+
+endmodule
