@@ -573,6 +573,65 @@ records must arrive with the cookie, and after a page is moved the next frame
 into it must land in the new page. A snapshot under traffic must lie between
 the counts of the last check and the model's counts.
 
+Each test prints the bins it hit in each covergroup of the Coverage section,
+as the simulator's ``get_coverage()`` counts them. The table below gives the
+fewest and the most bins hit by one seed in ``make test TESTS=dv/top/rand_``
+on the design as committed, over the nine seeds, which hit 177 to 199 of the
+227 bins each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14
+
+   * - Covergroup
+     - Bins
+     - Fewest
+     - Most
+   * - ``outcome_cg``
+     - 19
+     - 16
+     - 19
+   * - ``page_cg``
+     - 3
+     - 2
+     - 3
+   * - ``completion_cg``
+     - 3
+     - 2
+     - 2
+   * - ``credit_cg``
+     - 3
+     - 3
+     - 3
+   * - ``outcome_port_cg``
+     - 44
+     - 30
+     - 42
+   * - ``frame_shape_cg``
+     - 54
+     - 53
+     - 54
+   * - ``page_fault_cg``
+     - 23
+     - 18
+     - 21
+   * - ``invalidation_cg``
+     - 14
+     - 8
+     - 14
+   * - ``reset_cg``
+     - 20
+     - 6
+     - 12
+   * - ``flow_cg``
+     - 44
+     - 30
+     - 38
+
+Four bins cannot be hit as the regression is drawn. Besides the two bins of
+out-of-range buffers with large pages, VF Enable is cleared and set only with
+traffic idle, and the split cover point is sampled as whole or split only.
+
 The seeds of ``make test`` are ``rand_s1`` to ``rand_s8`` in
 ``dv/top/tests.txt``, the last on the lite build, and ``rand_tx_odd``, which
 also places TX buffers on any byte. More seeds run with
