@@ -74,7 +74,16 @@ def read_tests(folders, out):
                           "plusargs": [word for word in options if word.startswith("+")]})
     for name in skipped:
         errors.append(f"dv/coverage/skipped.txt: no test {name}")
-    return tests
+
+    # One model for each testbench, with no override where a test has none,
+    # otherwise with the overrides of its first test
+    chosen = {}
+    for test in sorted(tests, key=lambda test: bool(test["params"])):
+        chosen.setdefault((test["folder"], test["top"]), test["model"])
+    for test in tests:
+        if test["model"] != chosen[test["folder"], test["top"]]:
+            say(f"left out {test['name']}, another parameter set of {test['top']}")
+    return [test for test in tests if test["model"] == chosen[test["folder"], test["top"]]]
 
 
 def build(test, jobs, runtime):
