@@ -164,8 +164,8 @@ machine, synthesis runs included.
 Unit           Routed cells     Unknowns in the RTL                  Wall time (s)  Result
 =============  ===============  ===================================  =============  ======
 hep_parser     17,642           none                                 58             pass
-hep_cfg_space  17,513           one x constant, one index past the   46             pass
-                                end of an array
+hep_cfg_space  17,513           an x constant and an x of an array   46             pass
+                                index
 hep_tlp_rx     29,117           read data of two FIFOs               78             pass
                                 (``pop_data_o``)
 =============  ===============  ===================================  =============  ======
@@ -181,3 +181,59 @@ hand on the copy, outside ``make equiv``.
 
 ``hep_mmio``, ``hep_stats`` and ``hep_tlp_tx`` are in ``PNR_UNITS`` but were
 not proved, so ``make equiv`` fails until they are.
+
+Gate level
+==========
+
+``make gate`` simulates the synthesized netlist of the default build
+(``build/synth/default/hep_top.v``) with the ASAP7 cell models and the
+project's RAM macro models. The netlist is placed under a shell with the
+ports and parameters of ``hep_top``, so the top-level testbench runs
+unchanged. Every flop starts at x, and delays and timing checks are off.
+
+The table below gives the two runs of ``make gate`` from the sources of
+commit e9d794d. The netlist has 2,055,293 cells (445,930 registers), and the
+whole target took 46 minutes, most of it synthesis. Wall times include
+compilation.
+
+===================  ===========================================  ======  =============  ======
+Target               Run                                          Cycles  Wall time (s)  Result
+===================  ===========================================  ======  =============  ======
+``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,585   158            pass
+                     201, 1,048 checks
+``make gate-reset``  reset held 16 cycles, outputs read in the    274     57             pass
+                     256 cycles after its release
+===================  ===========================================  ======  =============  ======
+
+``make gate-reset`` drives every input to an idle value and raises
+``pcie_link_up`` when reset ends. The reset synchronizer holds the design for
+two more edges, and the outputs are read at each falling edge from then on.
+The run fails if a control output is x or z in any of these cycles, and it
+lists each such output.
+
+The table below gives the outputs that were read and their state in that
+run.
+
+===============================================================  ========  ==============
+Output                                                           Class     Unknown cycles
+===============================================================  ========  ==============
+``pcie_rx_ready``, ``pcie_np_credit_return``, ``pcie_tx_valid``  control   0
+``mac0_tx_tvalid``, ``mac1_tx_tvalid``                           control   0
+``mac0_tx_tuser``, ``mac1_tx_tuser``                             framing   0
+``pcie_tx_sop``, ``pcie_tx_eop``, ``pcie_tx_eop_dw``             framing   256 of 256
+``pcie_tx_data``                                                 framing   256 of 256
+``mac0_tx_tkeep``, ``mac0_tx_tlast``, ``mac0_tx_tdata``          framing   256 of 256
+``mac1_tx_tkeep``, ``mac1_tx_tlast``, ``mac1_tx_tdata``          framing   256 of 256
+===============================================================  ========  ==============
+
+Framing outputs are read only while their valid is high, so they are listed
+and do not fail the run. ``hep_top`` has no interrupt output, because MSI-X
+messages leave as memory writes on ``pcie_tx_data``.
+
+The check was shown to find a planted fault. In a copy of the netlist, the
+flop behind ``mac0_tx_tvalid`` lost its reset and was made to hold its own
+value, and ``tb_gate_reset`` then failed with that output unknown in all 256
+cycles. This was run by hand on the copy.
+
+Neither run times the netlist, and only ``enum_basic`` of the top-level tests
+was run. The routed unit netlists were not simulated.
