@@ -298,6 +298,7 @@ module hep_tlp_tx
       logic [              1:0] carry;
       logic [DATA_CREDIT_W-1:0] upper;
       logic [  NUM_CLASS*2-1:0] fits;
+      logic                     hdr_ok;
       logic                     data_ok;
       logic [DATA_CREDIT_W-1:0] room;
 
@@ -320,9 +321,17 @@ module hep_tlp_tx
         end
       end
 
-      data_ok = !has_data || data_infinite_q[src_class[s]] ||
-                fits[src_class[s]*2+class_taken[src_class[s]]];
-      src_eligible[s] = waiting && hdr_next_ok[src_class[s]] && data_ok && open_next;
+      // The class is matched rather than used as an index, because its type
+      // has a fourth code
+      hdr_ok  = 1'b0;
+      data_ok = 1'b0;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        if (src_class[s] == tlp_class_e'(c)) begin
+          hdr_ok  = hdr_next_ok[c];
+          data_ok = !has_data || data_infinite_q[c] || fits[c*2+int'(class_taken[c])];
+        end
+      end
+      src_eligible[s] = waiting && hdr_ok && data_ok && open_next;
     end
   end
 
