@@ -116,9 +116,11 @@ module hep_cpl_tracker
   logic                    retire_tx;
   logic [     INDEX_W-1:0] retire_tag;
   logic                    pair_release_idle;
-  logic [       TAG_W-1:0] lookup_tag        [              3];
-  logic [  CPL_SLOT_W-1:0] lookup_slot       [              3];
-  logic [   TX_PAIR_W-1:0] lookup_pair       [              3];
+  logic [       TAG_W-1:0] lookup_tag        [              2];
+  logic [  CPL_SLOT_W-1:0] lookup_slot       [              2];
+  logic [   TX_PAIR_W-1:0] lookup_pair       [              2];
+  logic [       TAG_W-1:0] read_tag;
+  logic [   TX_PAIR_W-1:0] read_pairs        [ CPL_PAIR_SLOTS];
   logic [  CPL_LINE_W+1:0] tx_committed;
 
   hep_cpl_tracker_alloc #(
@@ -149,6 +151,8 @@ module hep_cpl_tracker
     .lookup_tag_i        (lookup_tag),
     .lookup_slot_i       (lookup_slot),
     .lookup_pair_o       (lookup_pair),
+    .read_tag_i          (read_tag),
+    .read_pairs_o        (read_pairs),
     .reserve_valid_i     (dmatx_cpl_reserve_valid),
     .reserve_lines_i     (dmatx_cpl_reserve_lines),
     .reserve_ready_o     (cpl_dmatx_reserve_ready),
@@ -251,6 +255,8 @@ module hep_cpl_tracker
     .lookup_tag_o            (lookup_tag),
     .lookup_slot_o           (lookup_slot),
     .lookup_pair_i           (lookup_pair),
+    .read_tag_o              (read_tag),
+    .read_pairs_i            (read_pairs),
     .client_cpl_rd_valid     (client_cpl_rd_valid),
     .client_cpl_rd           (client_cpl_rd),
     .cpl_client_rd_data_valid(cpl_client_rd_data_valid),
@@ -262,7 +268,9 @@ module hep_cpl_tracker
   // ===========================================================================
   // Timeout and quarantine sweep
   // ===========================================================================
-  // One tag is looked at every other cycle. A read still expecting data times
+  // One tag is looked at every other cycle. Its stamp is read in the cycle
+  // before it is sampled, and a stamp written in that cycle is taken as now.
+  // A read still expecting data times
   // out once its age reaches CPL_TIMEOUT. A timed-out tag is stamped again
   // and stays out of the pool until one more CPL_TIMEOUT has passed, so a
   // late completion finds it not expecting and is dropped as unexpected.
@@ -271,7 +279,10 @@ module hep_cpl_tracker
   // A PF reset drops a check in flight, because its age predates the reset.
 
   logic [INDEX_W-1:0] sweep_q;
+  logic               sweep_sample_q;
   logic [INDEX_W-1:0] sweep_tag_q;
+  logic [TIMER_W-1:0] sweep_stamp_q;
+  logic               sweep_restamp;
   logic [TIMER_W-1:0] sweep_age_q;
   logic               sweep_check_q;
   logic               sweep_aged;
@@ -281,13 +292,16 @@ module hep_cpl_tracker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q       <= '0;
-      sweep_check_q <= 1'b0;
+      sweep_q        <= '0;
+      sweep_sample_q <= 1'b0;
+      sweep_check_q  <= 1'b0;
     end else if (pf_reset) begin
-      sweep_check_q <= 1'b0;
+      sweep_sample_q <= 1'b0;
+      sweep_check_q  <= 1'b0;
     end else begin
-      sweep_check_q <= 1'b0;
-      if (!sweep_check_q) begin
+      sweep_sample_q <= !sweep_sample_q;
+      sweep_check_q  <= 1'b0;
+      if (sweep_sample_q) begin
         sweep_q <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
         sweep_check_q <= (tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
                        || quarantine_q[sweep_q];
@@ -295,9 +309,20 @@ module hep_cpl_tracker
     end
   end
 
+  always_comb begin
+    sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting) ||
+                    (sweep_take && !pf_reset && (sweep_tag_q == sweep_q));
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      if (alloc_grant[c] && !pf_reset && (tag_index(cpl_client_alloc_tag[c]) == sweep_q)) begin
+        sweep_restamp = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    sweep_tag_q <= sweep_q;
-    sweep_age_q <= now_q - tag_stamp_q[sweep_q];
+    sweep_tag_q   <= sweep_q;
+    sweep_stamp_q <= sweep_restamp ? now_q : tag_stamp_q[sweep_q];
+    sweep_age_q   <= now_q - sweep_stamp_q;
   end
 
   // The tag may have finished since it was sampled, so it is checked again
@@ -596,6 +621,26 @@ module hep_cpl_tracker
   assign finish_func = tag_q[finish_index].func;
   assign sweep_func  = tag_q[sweep_tag_q].func;
 
+  // A finish leaves the count one cycle after its done event, which keeps
+  // the tag table lookup of its function off the counters. The read then
+  // counts one cycle longer, never shorter.
+  logic              finish_count_q;
+  logic [FUNC_W-1:0] finish_count_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_count_q <= 1'b0;
+    end else begin
+      finish_count_q <= finish_now && !pf_reset;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (finish_now) begin
+      finish_count_func_q <= finish_func;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FUNCS; f++) begin
@@ -612,7 +657,7 @@ module hep_cpl_tracker
         for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
           if (alloc_grant[c] && client_cpl_alloc[c].func == FUNC_W'(f)) next = next + 1'b1;
         end
-        if (finish_now && finish_func == FUNC_W'(f)) next = next - 1'b1;
+        if (finish_count_q && finish_count_func_q == FUNC_W'(f)) next = next - 1'b1;
         outstanding_q[f] <= next;
       end
     end

@@ -20,6 +20,8 @@ module hep_cpl_tracker_align
   input  logic [LINE_INDEX_W-1:0] tlp_line_base_i,
   input  logic [  LINE_INDEX_W:0] tlp_lines_i,
   // Up to two consecutive lines a cycle, the older one in slot 0
+  output logic [       TAG_W-1:0] next_tag_o,
+  output logic [LINE_INDEX_W-1:0] next_index_o   [2],
   output logic [             1:0] line_valid_o,
   output logic [       TAG_W-1:0] line_tag_o,
   output logic [LINE_INDEX_W-1:0] line_index_o   [2],
@@ -186,6 +188,13 @@ module hep_cpl_tracker_align
     end
   end
 
+  // Tag and lines of the next output, for the pair lookup ahead of the write
+  assign next_tag_o = tag;
+
+  for (genvar s = 0; s < 2; s++) begin : g_next
+    assign next_index_o[s] = line_base + LINE_INDEX_W'(relative[s]);
+  end
+
   // Registered output. A flush and a live beat never meet, because the beat
   // after an eop is a sop, which writes nothing.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -199,9 +208,9 @@ module hep_cpl_tracker_align
   end
 
   always_ff @(posedge clk) begin
-    line_tag_o <= tag;
+    line_tag_o <= next_tag_o;
     for (int s = 0; s < 2; s++) begin
-      line_index_o[s] <= line_base + LINE_INDEX_W'(relative[s]);
+      line_index_o[s] <= next_index_o[s];
       line_data_o[s]  <= funnel(high[s], low[s], shift);
     end
   end

@@ -35,9 +35,12 @@ module hep_cpl_tracker_alloc
   input  logic                              retire_committed_i,
   output logic                              pair_release_idle_o,
   // Pair of a TX line, for the write and read paths
-  input  logic           [       TAG_W-1:0] lookup_tag_i        [              3],
-  input  logic           [  CPL_SLOT_W-1:0] lookup_slot_i       [              3],
-  output logic           [   TX_PAIR_W-1:0] lookup_pair_o       [              3],
+  input  logic           [       TAG_W-1:0] lookup_tag_i        [              2],
+  input  logic           [  CPL_SLOT_W-1:0] lookup_slot_i       [              2],
+  output logic           [   TX_PAIR_W-1:0] lookup_pair_o       [              2],
+  // Every pair of a TX tag, for a client read
+  input  logic           [       TAG_W-1:0] read_tag_i,
+  output logic           [   TX_PAIR_W-1:0] read_pairs_o        [ CPL_PAIR_SLOTS],
   // TX reservation
   input  logic                              reserve_valid_i,
   input  logic           [    CPL_LINE_W:0] reserve_lines_i,
@@ -211,8 +214,14 @@ module hep_cpl_tracker_alloc
   end
 
   always_comb begin
-    for (int l = 0; l < 3; l++) begin
+    for (int l = 0; l < 2; l++) begin
       lookup_pair_o[l] = tx_pair_map_q[tx_index(lookup_tag_i[l])][lookup_slot_i[l]];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < CPL_PAIR_SLOTS; slot++) begin
+      read_pairs_o[slot] = tx_pair_map_q[tx_index(read_tag_i)][slot];
     end
   end
 
@@ -282,25 +291,41 @@ module hep_cpl_tracker_alloc
   // TX reservation
   // ===========================================================================
 
-  logic [RESERVE_W:0] tx_committed_q;
+  // The free count is kept instead of the committed count. The request is
+  // compared by halves in parallel, because its ready goes straight back to
+  // the client. A PF reset selects last.
+  localparam int SPLIT = RESERVE_W / 2;
+
+  logic [RESERVE_W:0] tx_free_q;
+  logic [RESERVE_W:0] tx_free_next;
   logic [RESERVE_W:0] tx_release_lines;
+  logic [RESERVE_W:0] tx_returned;
+  logic [RESERVE_W:0] tx_request;
+  logic               tx_high_less;
+  logic               tx_high_equal;
+  logic               tx_low_fits;
+  logic               tx_reserve_fits;
+  logic               tx_reserve_take;
 
   assign tx_release_lines = (retire_tx_i && retire_committed_i) ? (RESERVE_W + 1)'(retire_lines_i)
                                                                 : '0;
-  assign reserve_ready_o  = reserve_valid_i && !pf_reset
-      && (tx_committed_q + (RESERVE_W + 1)'(reserve_lines_i)) <= (RESERVE_W + 1)'(TX_LINES);
-  assign tx_committed_o = tx_committed_q;
+  assign tx_returned = tx_release_lines
+      + (unreserve_valid_i ? (RESERVE_W + 1)'(unreserve_lines_i) : '0);
+  assign tx_request = (RESERVE_W + 1)'(reserve_lines_i);
+  assign tx_high_less = tx_request[RESERVE_W:SPLIT] < tx_free_q[RESERVE_W:SPLIT];
+  assign tx_high_equal = tx_request[RESERVE_W:SPLIT] == tx_free_q[RESERVE_W:SPLIT];
+  assign tx_low_fits = tx_request[SPLIT-1:0] <= tx_free_q[SPLIT-1:0];
+  assign tx_reserve_fits = tx_high_less || (tx_high_equal && tx_low_fits);
+  assign tx_reserve_take = reserve_valid_i && tx_reserve_fits;
+  assign reserve_ready_o = tx_reserve_take && !pf_reset;
+  assign tx_committed_o = (RESERVE_W + 1)'(TX_LINES) - tx_free_q;
+  assign tx_free_next = (tx_reserve_take ? tx_free_q - tx_request : tx_free_q) + tx_returned;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_committed_q <= '0;
-    end else if (pf_reset) begin
-      tx_committed_q <= '0;
+      tx_free_q <= (RESERVE_W + 1)'(TX_LINES);
     end else begin
-      tx_committed_q <= tx_committed_q
-          + (reserve_ready_o ? (RESERVE_W + 1)'(reserve_lines_i) : '0)
-          - (unreserve_valid_i ? (RESERVE_W + 1)'(unreserve_lines_i) : '0)
-          - tx_release_lines;
+      tx_free_q <= pf_reset ? (RESERVE_W + 1)'(TX_LINES) : tx_free_next;
     end
   end
 

@@ -24,10 +24,12 @@ module hep_cpl_tracker_buffer
   input  logic        [     TAG_W-1:0] tag_i,
   input  logic        [           9:0] dw_addr_i,
   input  logic        [           3:0] lines_i,
-  // Pair of a TX line
-  output logic        [     TAG_W-1:0] lookup_tag_o            [              3],
-  output logic        [CPL_SLOT_W-1:0] lookup_slot_o           [              3],
-  input  logic        [ TX_PAIR_W-1:0] lookup_pair_i           [              3],
+  // Pair of a TX line, and every pair of the tag a client reads
+  output logic        [     TAG_W-1:0] lookup_tag_o            [              2],
+  output logic        [CPL_SLOT_W-1:0] lookup_slot_o           [              2],
+  input  logic        [ TX_PAIR_W-1:0] lookup_pair_i           [              2],
+  output logic        [     TAG_W-1:0] read_tag_o,
+  input  logic        [ TX_PAIR_W-1:0] read_pairs_i            [ CPL_PAIR_SLOTS],
   // Client line reads
   input  logic                         client_cpl_rd_valid     [NUM_CPL_CLIENTS],
   input  cpl_rd_req_t                  client_cpl_rd           [NUM_CPL_CLIENTS],
@@ -56,6 +58,8 @@ module hep_cpl_tracker_buffer
   // Alignment to lines
   // ===========================================================================
 
+  logic [       TAG_W-1:0] next_tag;
+  logic [LINE_INDEX_W-1:0] next_index [2];
   logic [             1:0] line_valid;
   logic [       TAG_W-1:0] line_tag;
   logic [LINE_INDEX_W-1:0] line_index [2];
@@ -75,6 +79,8 @@ module hep_cpl_tracker_buffer
     .tlp_offset_i   (dw_addr_i[5:0]),
     .tlp_line_base_i(LINE_INDEX_W'(dw_addr_i[9:6])),
     .tlp_lines_i    (lines_i),
+    .next_tag_o     (next_tag),
+    .next_index_o   (next_index),
     .line_valid_o   (line_valid),
     .line_tag_o     (line_tag),
     .line_index_o   (line_index),
@@ -106,15 +112,28 @@ module hep_cpl_tracker_buffer
   logic [            1:0] desc_write;
   logic [DESC_PAIR_W-1:0] desc_write_pair;
   logic [     DATA_W-1:0] desc_write_data [2];
-  logic                   line_tag_tx;
-  logic                   line_tag_desc;
 
-  assign line_tag_tx   = line_tag < TAG_W'(DESC_TAG_BASE);
-  assign line_tag_desc = line_tag >= TAG_W'(DESC_TAG_BASE) && line_tag < TAG_W'(WALK_TAG_BASE);
+  // The region and the pair of each line are found in the cycle before the
+  // line leaves the aligner, so the RAM write enable and address come from
+  // registers
+  logic                   line_tx_q;
+  logic                   line_desc_q;
+  logic [  TX_PAIR_W-1:0] line_pair_q     [2];
+
+  always_ff @(posedge clk) begin
+    line_tx_q   <= next_tag < TAG_W'(DESC_TAG_BASE);
+    line_desc_q <= next_tag >= TAG_W'(DESC_TAG_BASE) && next_tag < TAG_W'(WALK_TAG_BASE);
+  end
 
   for (genvar s = 0; s < 2; s++) begin : g_lookup
-    assign lookup_tag_o[s]  = line_tag;
-    assign lookup_slot_o[s] = line_index[s][2:1];
+    assign lookup_tag_o[s]  = next_tag;
+    assign lookup_slot_o[s] = next_index[s][2:1];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      line_pair_q[s] <= lookup_pair_i[s];
+    end
   end
 
   always_comb begin
@@ -130,12 +149,12 @@ module hep_cpl_tracker_buffer
     for (int s = 0; s < 2; s++) begin
       logic bank;
       bank = line_index[s][0];
-      if (line_valid[s] && line_tag_tx) begin
+      if (line_valid[s] && line_tx_q) begin
         tx_write[bank]      = 1'b1;
-        tx_write_pair[bank] = lookup_pair_i[s];
+        tx_write_pair[bank] = line_pair_q[s];
         tx_write_data[bank] = line_data[s];
       end
-      if (line_valid[s] && line_tag_desc && line_index[s][2:1] == '0) begin
+      if (line_valid[s] && line_desc_q && line_index[s][2:1] == '0) begin
         desc_write[bank]      = 1'b1;
         desc_write_data[bank] = line_data[s];
       end
@@ -145,23 +164,55 @@ module hep_cpl_tracker_buffer
   // ===========================================================================
   // Client reads
   // ===========================================================================
-  // Two cycles from request to data
 
-  logic                   tx_read_q;
-  logic                   tx_read_bank_q;
-  logic                   desc_read_q;
-  logic                   desc_read_bank_q;
-  logic [     DATA_W-1:0] tx_read_data     [2];
-  logic [     DATA_W-1:0] desc_read_data   [2];
-  logic [DESC_PAIR_W-1:0] desc_read_pair;
-  logic                   tx_read_bank;
-  logic                   desc_read_bank;
+  // Two cycles from request to data. The request and every pair of its tag
+  // are registered before the RAM address, and the RAM output reaches the
+  // client through the bank mux without a further register.
+  logic                           tx_request_q;
+  logic        [READ_LINES_W-2:0] tx_request_line_q;
+  logic        [   TX_PAIR_W-1:0] tx_request_pairs_q  [CPL_PAIR_SLOTS];
+  logic                           desc_request_q;
+  cpl_rd_req_t                    desc_request_data_q;
+  logic                           tx_read_bank_q;
+  logic                           desc_read_bank_q;
+  logic        [      DATA_W-1:0] tx_read_data        [             2];
+  logic        [      DATA_W-1:0] desc_read_data      [             2];
+  logic        [ DESC_PAIR_W-1:0] desc_read_pair;
 
-  assign lookup_tag_o[2] = client_cpl_rd[CPL_CLIENT_DMA_TX].tag;
-  assign lookup_slot_o[2] = client_cpl_rd[CPL_CLIENT_DMA_TX].line[2:1];
-  assign tx_read_bank = client_cpl_rd[CPL_CLIENT_DMA_TX].line[0];
-  assign desc_read_bank = client_cpl_rd[CPL_CLIENT_QMGR].line[0];
-  assign desc_read_pair = DESC_PAIR_W'(client_cpl_rd[CPL_CLIENT_QMGR].tag - TAG_W'(DESC_TAG_BASE));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_request_q   <= 1'b0;
+      desc_request_q <= 1'b0;
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        cpl_client_rd_data_valid[c] <= 1'b0;
+      end
+    end else begin
+      tx_request_q                                <= client_cpl_rd_valid[CPL_CLIENT_DMA_TX];
+      desc_request_q                              <= client_cpl_rd_valid[CPL_CLIENT_QMGR];
+      cpl_client_rd_data_valid[CPL_CLIENT_DMA_TX] <= tx_request_q;
+      cpl_client_rd_data_valid[CPL_CLIENT_QMGR]   <= desc_request_q;
+      cpl_client_rd_data_valid[CPL_CLIENT_XLATE]  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (client_cpl_rd_valid[CPL_CLIENT_DMA_TX]) begin
+      tx_request_line_q  <= client_cpl_rd[CPL_CLIENT_DMA_TX].line;
+      tx_request_pairs_q <= read_pairs_i;
+    end
+    if (client_cpl_rd_valid[CPL_CLIENT_QMGR]) begin
+      desc_request_data_q <= client_cpl_rd[CPL_CLIENT_QMGR];
+    end
+    if (tx_request_q) begin
+      tx_read_bank_q <= tx_request_line_q[0];
+    end
+    if (desc_request_q) begin
+      desc_read_bank_q <= desc_request_data_q.line[0];
+    end
+  end
+
+  assign read_tag_o     = client_cpl_rd[CPL_CLIENT_DMA_TX].tag;
+  assign desc_read_pair = DESC_PAIR_W'(desc_request_data_q.tag - TAG_W'(DESC_TAG_BASE));
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     hep_ram_1r1w #(
@@ -169,8 +220,8 @@ module hep_cpl_tracker_buffer
       .WIDTH(DATA_W)
     ) u_tx_ram (
       .clk         (clk),
-      .read_i      (client_cpl_rd_valid[CPL_CLIENT_DMA_TX] && tx_read_bank == 1'(b)),
-      .read_addr_i (lookup_pair_i[2]),
+      .read_i      (tx_request_q && (tx_request_line_q[0] == 1'(b))),
+      .read_addr_i (tx_request_pairs_q[tx_request_line_q[2:1]]),
       .read_data_o (tx_read_data[b]),
       .write_i     (tx_write[b]),
       .write_addr_i(tx_write_pair[b]),
@@ -182,7 +233,7 @@ module hep_cpl_tracker_buffer
       .WIDTH(DATA_W)
     ) u_desc_ram (
       .clk         (clk),
-      .read_i      (client_cpl_rd_valid[CPL_CLIENT_QMGR] && desc_read_bank == 1'(b)),
+      .read_i      (desc_request_q && (desc_request_data_q.line[0] == 1'(b))),
       .read_addr_i (desc_read_pair),
       .read_data_o (desc_read_data[b]),
       .write_i     (desc_write[b]),
@@ -191,32 +242,9 @@ module hep_cpl_tracker_buffer
     );
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_read_q   <= 1'b0;
-      desc_read_q <= 1'b0;
-      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        cpl_client_rd_data_valid[c] <= 1'b0;
-      end
-    end else begin
-      tx_read_q                                   <= client_cpl_rd_valid[CPL_CLIENT_DMA_TX];
-      desc_read_q                                 <= client_cpl_rd_valid[CPL_CLIENT_QMGR];
-      cpl_client_rd_data_valid[CPL_CLIENT_DMA_TX] <= tx_read_q;
-      cpl_client_rd_data_valid[CPL_CLIENT_QMGR]   <= desc_read_q;
-      cpl_client_rd_data_valid[CPL_CLIENT_XLATE]  <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tx_read_bank_q   <= tx_read_bank;
-    desc_read_bank_q <= desc_read_bank;
-    if (tx_read_q) begin
-      cpl_client_rd_data[CPL_CLIENT_DMA_TX] <= tx_read_data[tx_read_bank_q];
-    end
-    if (desc_read_q) begin
-      cpl_client_rd_data[CPL_CLIENT_QMGR] <= desc_read_data[desc_read_bank_q];
-    end
-    cpl_client_rd_data[CPL_CLIENT_XLATE] <= '0;
-  end
+  // Data is defined only in the cycle that its valid is high
+  assign cpl_client_rd_data[CPL_CLIENT_DMA_TX] = tx_read_data[tx_read_bank_q];
+  assign cpl_client_rd_data[CPL_CLIENT_QMGR]   = desc_read_data[desc_read_bank_q];
+  assign cpl_client_rd_data[CPL_CLIENT_XLATE]  = '0;
 
 endmodule

@@ -88,6 +88,7 @@ module hep_cpl_tracker_intake
   logic [         12:0] payload_bytes;
   logic [CPL_BYTES_W:0] remaining;
   logic [         12:0] valid_bytes;
+  logic [         13:0] received_sum;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [          9:0] rel_addr;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -109,12 +110,13 @@ module hep_cpl_tracker_intake
     rel_addr       = 10'(start_low_o[5:0]) + 10'(hdr_state_i.received);
     dw_addr_o      = {rel_addr[9:2], 2'b00};
     valid_bytes    = payload_bytes - 13'(in_hdr_q.lower_addr[1:0]);
-    if (valid_bytes > 13'(remaining)) begin
-      valid_bytes = 13'(remaining);
-    end
+
+    // The count saturates at the total. It is added before the compare, so
+    // no subtraction lies ahead of the sum on the tag state path.
+    received_sum    = 14'(hdr_state_i.received) + 14'(valid_bytes);
     line_end        = 13'(dw_addr_o[5:0]) + payload_bytes;
-    finishes_o      = valid_bytes == 13'(remaining);
-    received_next_o = hdr_state_i.received + CPL_BYTES_W'(valid_bytes);
+    finishes_o      = received_sum >= 14'(total_o);
+    received_next_o = finishes_o ? total_o : CPL_BYTES_W'(received_sum);
     lines_o         = 4'(((line_end - 13'd1) >> 6) + 13'd1);
 
     malformed_o     = 1'b0;
