@@ -336,21 +336,33 @@ module hep_classify
   // Verdict
   // ===========================================================================
 
-  logic     function_live;
-  action_t  chosen;
-  counter_e chosen_drop;
-  verdict_t verdict;
-  action_t  fallback;
-  logic     can_match;
+  logic                    function_live;
+  action_t                 chosen;
+  counter_e                chosen_drop;
+  verdict_t                verdict;
+  action_t                 fallback;
+  logic                    can_match;
+
+  // Function state is registered, so the verdict selects one flag. The
+  // acknowledges below are delayed to match.
+  logic     [NUM_FUNC-1:0] func_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_live_q <= '0;
+    end else begin
+      func_live_q <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master &
+          ~cfg_func_ctrl.quiesce_req & ~cfg_func_ctrl.reset_req;
+    end
+  end
 
   always_comb begin
     function_live = 1'b0;
     fallback      = '0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       if (context_head.func == FUNC_W'(f)) begin
-        function_live = cfg_func_ctrl.enable[f] && cfg_func_ctrl.bus_master[f] &&
-                        !cfg_func_ctrl.quiesce_req[f] && !cfg_func_ctrl.reset_req[f];
-        fallback = default_action[f];
+        function_live = func_live_q[f];
+        fallback      = default_action[f];
       end
     end
   end
@@ -421,14 +433,23 @@ module hep_classify
   // Quiesce and reset
   // ===========================================================================
 
-  // Frames of a function in reset still get a verdict, so nothing waits on it
+  // Frames of a function in reset still get a verdict, so nothing waits on
+  // it. The requests pass the same register as the function state.
+  logic [NUM_FUNC-1:0] quiesce_req_q;
+  logic [NUM_FUNC-1:0] reset_req_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      quiesce_req_q       <= '0;
+      reset_req_q         <= '0;
       cls_cfg_quiesce_ack <= '0;
       cls_cfg_reset_ack   <= '0;
     end else begin
-      cls_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req;
-      cls_cfg_reset_ack   <= cfg_func_ctrl.reset_req & {{(NUM_FUNC - 1) {1'b1}}, map_pf_reset_done};
+      quiesce_req_q <= cfg_func_ctrl.quiesce_req;
+      reset_req_q <= cfg_func_ctrl.reset_req;
+      cls_cfg_quiesce_ack <= quiesce_req_q & cfg_func_ctrl.quiesce_req;
+      cls_cfg_reset_ack   <= reset_req_q & cfg_func_ctrl.reset_req &
+          {{(NUM_FUNC - 1) {1'b1}}, map_pf_reset_done};
     end
   end
 

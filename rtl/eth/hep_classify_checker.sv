@@ -102,13 +102,13 @@ module hep_classify_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !(cls_port0_verdict_valid && cls_port1_verdict_valid));
 
-  // Every register read answered once, two cycles later
+  // Every register read answered once, three cycles later
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) register_read |-> ##2 reg_mmio_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) register_read |-> ##3 reg_mmio_rsp_valid);
 
   a_response_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ##2 reg_mmio_rsp_valid |-> $past(
-    register_read, 2
+  assert property (@(posedge clk) disable iff (!rst_n) ##3 reg_mmio_rsp_valid |-> $past(
+    register_read, 3
   ));
 
   // Acknowledges only while or just after their request

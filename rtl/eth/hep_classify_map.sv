@@ -23,6 +23,33 @@ module hep_classify_map
 );
 
   // ===========================================================================
+  // Request stage
+  // ===========================================================================
+
+  // Requests are held in a register before decode, because the read index
+  // selects among every written flag.
+  logic     reg_req_valid_q;
+
+  // The function and BAR fields of the request are not decoded here
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg_req_t reg_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_req_valid_q <= 1'b0;
+    end else begin
+      reg_req_valid_q <= mmio_reg_req_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mmio_reg_req_valid) begin
+      reg_req_q <= mmio_reg_req;
+    end
+  end
+
+  // ===========================================================================
   // Register decode
   // ===========================================================================
 
@@ -38,14 +65,14 @@ module hep_classify_map
   logic               map_reg_write;
   logic               default_write;
 
-  assign map_region = (mmio_reg_req.offset[19:16] == 4'h5);
-  assign default_region = (mmio_reg_req.offset[19:16] == 4'h6);
-  assign reg_index = mmio_reg_req.offset[15:3];
-  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write;
-  assign reg_read = mmio_reg_req_valid && !mmio_reg_req.write;
+  assign map_region = (reg_req_q.offset[19:16] == 4'h5);
+  assign default_region = (reg_req_q.offset[19:16] == 4'h6);
+  assign reg_index = reg_req_q.offset[15:3];
+  assign reg_write = reg_req_valid_q && reg_req_q.write;
+  assign reg_read = reg_req_valid_q && !reg_req_q.write;
   assign map_reg_read = reg_read && map_region;
   assign map_reg_write  = reg_write && map_region &&
-                          (mmio_reg_req.byte_enable[0] || mmio_reg_req.byte_enable[1]);
+                          (reg_req_q.byte_enable[0] || reg_req_q.byte_enable[1]);
   assign default_write = reg_write && default_region && (int'(reg_index) < NUM_FUNC);
 
   // ===========================================================================
@@ -76,7 +103,7 @@ module hep_classify_map
     .read_data_o (func_read_s1),
     .write_i     (func_write),
     .write_addr_i(reg_index),
-    .write_data_i(mmio_reg_req.wdata[6:0])
+    .write_data_i(reg_req_q.wdata[6:0])
   );
 
   hep_ram_1r1w #(
@@ -89,7 +116,7 @@ module hep_classify_map
     .read_data_o (valid_read_s1),
     .write_i     (valid_write),
     .write_addr_i(reg_index),
-    .write_data_i(mmio_reg_req.wdata[8] && mmio_reg_req.byte_enable[1])
+    .write_data_i(reg_req_q.wdata[8] && reg_req_q.byte_enable[1])
   );
 
   // ===========================================================================
@@ -106,8 +133,8 @@ module hep_classify_map
 
   assign pf_reset    = cfg_func_ctrl.reset_req[PF_FUNC];
   assign first_write = map_reg_write && !written_q[reg_index];
-  assign func_write  = map_reg_write && (mmio_reg_req.byte_enable[0] || first_write);
-  assign valid_write = map_reg_write && (mmio_reg_req.byte_enable[1] || first_write);
+  assign func_write  = map_reg_write && (reg_req_q.byte_enable[0] || first_write);
+  assign valid_write = map_reg_write && (reg_req_q.byte_enable[1] || first_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,11 +181,11 @@ module hep_classify_map
     end else if (default_write) begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         if (reg_index == INDEX_W'(f)) begin
-          if (mmio_reg_req.byte_enable[0]) begin
-            map_default_action[f].kind <= action_kind_e'(mmio_reg_req.wdata[1:0]);
+          if (reg_req_q.byte_enable[0]) begin
+            map_default_action[f].kind <= action_kind_e'(reg_req_q.wdata[1:0]);
           end
-          if (mmio_reg_req.byte_enable[1]) begin
-            map_default_action[f].queue <= mmio_reg_req.wdata[10:8];
+          if (reg_req_q.byte_enable[1]) begin
+            map_default_action[f].queue <= reg_req_q.wdata[10:8];
           end
         end
       end
