@@ -297,8 +297,11 @@ module hep_mmio_regs
   logic       [ NUM_FUNC-1:0] event_set;
   logic       [ NUM_FUNC-1:0] event_take;
   logic       [ NUM_FUNC-1:0] event_clear;
-  logic       [ NUM_FUNC-1:0] above_last;
-  logic       [   FUNC_W-1:0] last_func_q;
+  logic       [ NUM_FUNC-1:0] above_last_q;
+  logic       [ NUM_FUNC-1:0] pending_above;
+  logic       [ NUM_FUNC-1:0] above_onehot;
+  logic       [ NUM_FUNC-1:0] lowest_onehot;
+  logic       [ NUM_FUNC-1:0] pick_onehot;
   logic       [   FUNC_W-1:0] pick;
   logic                       pick_valid;
   logic                       event_valid_q;
@@ -323,28 +326,30 @@ module hep_mmio_regs
     end
   end
 
-  always_comb begin
-    for (int func = 0; func < NUM_FUNC; func++) begin
-      above_last[func] = (FUNC_W'(func) > last_func_q);
+  // Bit i is set when any bit below i is set, by a prefix OR of log depth
+  function automatic logic [NUM_FUNC-1:0] any_below(logic [NUM_FUNC-1:0] bits);
+    logic [NUM_FUNC-1:0] prefix;
+    prefix = bits << 1;
+    for (int span = 1; span < NUM_FUNC; span = span * 2) begin
+      prefix = prefix | (prefix << span);
     end
-  end
+    return prefix;
+  endfunction
 
   // Round robin: the lowest pending function above the last one served, else
-  // the lowest pending function
+  // the lowest pending function. The functions above the last one are kept
+  // as a mask, and both candidates are found in parallel.
+  assign pending_above = event_pending_q & above_last_q;
+  assign above_onehot  = pending_above & ~any_below(pending_above);
+  assign lowest_onehot = event_pending_q & ~any_below(event_pending_q);
+  assign pick_onehot   = (pending_above != '0) ? above_onehot : lowest_onehot;
+  assign pick_valid    = event_pending_q != '0;
+
   always_comb begin
-    logic found_above;
-    found_above = 1'b0;
-    pick        = '0;
-    pick_valid  = 1'b0;
-    for (int func = NUM_FUNC - 1; func >= 0; func--) begin
-      if (event_pending_q[func]) begin
-        pick_valid = 1'b1;
-        if (above_last[func]) begin
-          pick        = FUNC_W'(func);
-          found_above = 1'b1;
-        end else if (!found_above) begin
-          pick = FUNC_W'(func);
-        end
+    pick = '0;
+    for (int func = 0; func < NUM_FUNC; func++) begin
+      if (pick_onehot[func]) begin
+        pick = pick | FUNC_W'(func);
       end
     end
   end
@@ -352,10 +357,7 @@ module hep_mmio_regs
   assign event_load = pick_valid && (!event_valid_q || irq_mmio_event_ready);
 
   always_comb begin
-    event_take = '0;
-    if (event_load) begin
-      event_take[pick] = 1'b1;
-    end
+    event_take  = event_load ? pick_onehot : '0;
     event_clear = event_take;
     if (cfg_regs_reset_req[PF_FUNC]) begin
       event_clear = '1;
@@ -375,10 +377,10 @@ module hep_mmio_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_valid_q <= 1'b0;
-      last_func_q   <= '0;
+      above_last_q  <= {{(NUM_FUNC - 1) {1'b1}}, 1'b0};
     end else if (event_load) begin
       event_valid_q <= 1'b1;
-      last_func_q   <= pick;
+      above_last_q  <= any_below(pick_onehot);
     end else if (event_valid_q && irq_mmio_event_ready) begin
       event_valid_q <= 1'b0;
     end
