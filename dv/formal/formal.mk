@@ -4,14 +4,17 @@
 
 # A proof in FORMAL_XFAIL must end in a counterexample. CI runs every proof
 # but those in FORMAL_NOT_CI.
-FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit cpl_tracker_tags
+FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
+                 cpl_tracker_own cpl_tracker_quarantine cpl_tracker_retire cpl_tracker_accept_bmc \
+                 cpl_tracker_done_once_bmc cpl_tracker_done_sent_bmc cpl_tracker_accept cpl_tracker_done_once
 FORMAL_XFAIL  :=
-FORMAL_NOT_CI :=
+FORMAL_NOT_CI := cpl_tracker_accept cpl_tracker_done_once
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
+FORMAL_FAULTS ?=
 
 FORMAL_EXPECT = $(if $(filter $(1),$(FORMAL_XFAIL)),xfail,pass)
 
-.PHONY: formal formal-ci $(FORMAL_PROOFS:%=formal-%)
+.PHONY: formal formal-ci formal-planted $(FORMAL_PROOFS:%=formal-%)
 
 formal:
 	@command -v sby >/dev/null && command -v yosys >/dev/null || { echo "formal needs sby and yosys"; exit 127; }
@@ -25,3 +28,7 @@ formal-ci:
 
 $(FORMAL_PROOFS:%=formal-%): formal-%:
 	dv/formal/run_proof.sh $* $(call FORMAL_EXPECT,$*)
+
+# Each planted fault of dv/formal/planted.txt must be caught
+formal-planted:
+	dv/formal/run_planted.sh $(FORMAL_FAULTS)

@@ -5,13 +5,16 @@
 module hep_cpl_tracker_formal
   import hep_pkg::*;
 #(
-  parameter int TX_TAGS   = 2,
-  parameter int DESC_TAGS = 2,
-  parameter int WALK_TAGS = 2,
-  parameter int TX_LINES  = 4,
-  parameter int TX_PAIRS  = 2,
-  parameter int FUNCS     = 2,
-  parameter int TIMER_W   = 2
+  parameter int       TX_TAGS   = 2,
+  parameter int       DESC_TAGS = 2,
+  parameter int       WALK_TAGS = 2,
+  parameter int       TX_LINES  = 4,
+  parameter int       TX_PAIRS  = 2,
+  parameter int       FUNCS     = 2,
+  parameter int       TIMER_W   = 2,
+  parameter int       MAX_LINES = READ_LINES_MAX,
+  parameter bit [5:0] CHECK     = 6'b111111,
+  parameter bit [5:0] ASSUME    = 6'b000000
 ) (
   input logic                       clk,
   input logic                       alloc_valid  [NUM_CPL_CLIENTS],
@@ -121,7 +124,9 @@ module hep_cpl_tracker_formal
 
   hep_cpl_tracker_props #(
     .TAGS   (TAGS),
-    .TIMER_W(TIMER_W)
+    .TIMER_W(TIMER_W),
+    .CHECK  (CHECK),
+    .ASSUME (ASSUME)
   ) u_props (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -186,8 +191,9 @@ module hep_cpl_tracker_formal
     end
     assume (!alloc_valid[CPL_CLIENT_XLATE] || alloc_req[CPL_CLIENT_XLATE].lines == READ_LINES_W'(1));
     assume (!alloc_valid[CPL_CLIENT_QMGR] || alloc_req[CPL_CLIENT_QMGR].lines <= READ_LINES_W'(2));
+    assume (!alloc_valid[CPL_CLIENT_QMGR] || alloc_req[CPL_CLIENT_QMGR].lines <= READ_LINES_W'(MAX_LINES));
     assume (!alloc_valid[CPL_CLIENT_DMA_TX]
-            || alloc_req[CPL_CLIENT_DMA_TX].lines <= READ_LINES_W'(READ_LINES_MAX));
+            || alloc_req[CPL_CLIENT_DMA_TX].lines <= READ_LINES_W'(MAX_LINES));
   end
 
 endmodule

@@ -5,8 +5,10 @@
 module hep_cpl_tracker_props
   import hep_pkg::*;
 #(
-  parameter int TAGS    = NUM_TAGS,
-  parameter int TIMER_W = 32
+  parameter int       TAGS    = NUM_TAGS,
+  parameter int       TIMER_W = 32,
+  parameter bit [5:0] CHECK   = 6'b111111,
+  parameter bit [5:0] ASSUME  = 6'b000000
 ) (
   input logic                       clk,
   input logic                       rst_n,
@@ -127,46 +129,129 @@ module hep_cpl_tracker_props
   // Properties
   // ===========================================================================
 
-  // Exclusive ownership
-  p_grant_free :
-  assert property (@(posedge clk) !rst_n || grant == '0 || !held_q);
+  // Each group is asserted when its CHECK bit is set, otherwise assumed when
+  // its ASSUME bit is set. The proofs take the groups in the order below and
+  // assume only groups proved before, so that no reasoning is circular.
+  localparam int OWN        = 0;
+  localparam int QUARANTINE = 1;
+  localparam int ACCEPT     = 2;
+  localparam int RETIRE     = 3;
+  localparam int DONE_ONCE  = 4;
+  localparam int DONE_SENT  = 5;
 
-  p_grant_single :
-  assert property (@(posedge clk) !rst_n || (grant & (grant - 1'b1)) == '0);
+  logic ok_grant_free;
+  logic ok_grant_pool;
+  logic ok_claim_pool;
+  logic ok_grant_single;
+  logic ok_pool_exact;
+  logic ok_quarantine_after_timeout;
+  logic ok_reuse_after_quarantine;
+  logic ok_accept_owner;
+  logic ok_stray_unexpected;
+  logic ok_retire_after_end;
+  logic ok_done_once;
+  logic ok_done_reported;
+
+  // Exclusive ownership
+  assign ok_grant_free   = !rst_n || grant == '0 || !held_q;
+  assign ok_grant_pool   = !rst_n || pf_reset || grant == '0 || watch_free || claimed_q;
+  assign ok_claim_pool   = !rst_n || pf_reset || !claim || watch_free;
+  assign ok_grant_single = !rst_n || (grant & (grant - 1'b1)) == '0;
 
   // The pool holds the tag exactly when no read, claim or quarantine has it
-  p_pool_exact :
-  assert property (@(posedge clk) !rst_n || pf_reset
-    || watch_free == !(held_q || claimed_q || watch_quarantine));
+  assign ok_pool_exact = !rst_n || pf_reset
+    || watch_free == !(held_q || claimed_q || watch_quarantine);
 
   // No reuse before one CPL_TIMEOUT after a timeout
-  p_quarantine_after_timeout :
-  assert property (@(posedge clk) !rst_n || !watch_quarantine || timed_out_q);
-
-  p_reuse_after_quarantine :
-  assert property (@(posedge clk) !rst_n || grant == '0 || !timed_out_q
-    || quarantine_age_q >= AGE_W'(least_timeout_q));
+  assign ok_quarantine_after_timeout = !rst_n || !watch_quarantine || timed_out_q;
+  assign ok_reuse_after_quarantine   = !rst_n || grant == '0 || !timed_out_q
+    || quarantine_age_q >= AGE_W'(least_timeout_q);
 
   // Data is taken only by the read that holds the tag, before it finishes,
   // and any other completion for the tag is logged as unexpected
-  p_accept_owner :
-  assert property (@(posedge clk) !rst_n || !(cpl_accept && cpl_tag == watch_tag_i)
-    || (held_q && !finished_q));
-
-  p_stray_unexpected :
-  assert property (@(posedge clk) !rst_n || !(cpl_sop && cpl_tag == watch_tag_i)
-    || (held_q && !finished_q) || cpl_unexpected);
-
-  // One done event per allocation, to its owner, unless orphaned
-  p_done_once :
-  assert property (@(posedge clk) !rst_n || done_event == '0
-    || (held_q && !done_q && done_event == owner_q));
-
-  p_done_reported :
-  assert property (@(posedge clk) !rst_n || pf_reset || !report_q || done_event == owner_q);
+  assign ok_accept_owner = !rst_n || !(cpl_accept && cpl_tag == watch_tag_i)
+    || (held_q && !finished_q);
+  assign ok_stray_unexpected = !rst_n || !(cpl_sop && cpl_tag == watch_tag_i)
+    || (held_q && !finished_q) || cpl_unexpected;
 
   // Retirement after the last completion or the timeout
-  p_retire_after_end :
-  assert property (@(posedge clk) !rst_n || !retire || (held_q && finished_q));
+  assign ok_retire_after_end = !rst_n || !retire || (held_q && finished_q);
+
+  // One done event per allocation, to its owner, unless orphaned
+  assign ok_done_once = !rst_n || done_event == '0
+    || (held_q && !done_q && done_event == owner_q);
+  assign ok_done_reported = !rst_n || pf_reset || !report_q || done_event == owner_q;
+
+  if (CHECK[OWN]) begin : g_own
+    p_grant_free :
+    assert property (@(posedge clk) ok_grant_free);
+    p_grant_pool :
+    assert property (@(posedge clk) ok_grant_pool);
+    p_claim_pool :
+    assert property (@(posedge clk) ok_claim_pool);
+    p_grant_single :
+    assert property (@(posedge clk) ok_grant_single);
+    p_pool_exact :
+    assert property (@(posedge clk) ok_pool_exact);
+  end else if (ASSUME[OWN]) begin : g_own
+    m_grant_free :
+    assume property (@(posedge clk) ok_grant_free);
+    m_grant_pool :
+    assume property (@(posedge clk) ok_grant_pool);
+    m_claim_pool :
+    assume property (@(posedge clk) ok_claim_pool);
+    m_grant_single :
+    assume property (@(posedge clk) ok_grant_single);
+    m_pool_exact :
+    assume property (@(posedge clk) ok_pool_exact);
+  end
+
+  if (CHECK[QUARANTINE]) begin : g_quarantine
+    p_quarantine_after_timeout :
+    assert property (@(posedge clk) ok_quarantine_after_timeout);
+    p_reuse_after_quarantine :
+    assert property (@(posedge clk) ok_reuse_after_quarantine);
+  end else if (ASSUME[QUARANTINE]) begin : g_quarantine
+    m_quarantine_after_timeout :
+    assume property (@(posedge clk) ok_quarantine_after_timeout);
+    m_reuse_after_quarantine :
+    assume property (@(posedge clk) ok_reuse_after_quarantine);
+  end
+
+  if (CHECK[ACCEPT]) begin : g_accept
+    p_accept_owner :
+    assert property (@(posedge clk) ok_accept_owner);
+    p_stray_unexpected :
+    assert property (@(posedge clk) ok_stray_unexpected);
+  end else if (ASSUME[ACCEPT]) begin : g_accept
+    m_accept_owner :
+    assume property (@(posedge clk) ok_accept_owner);
+    m_stray_unexpected :
+    assume property (@(posedge clk) ok_stray_unexpected);
+  end
+
+  if (CHECK[RETIRE]) begin : g_retire
+    p_retire_after_end :
+    assert property (@(posedge clk) ok_retire_after_end);
+  end else if (ASSUME[RETIRE]) begin : g_retire
+    m_retire_after_end :
+    assume property (@(posedge clk) ok_retire_after_end);
+  end
+
+  if (CHECK[DONE_ONCE]) begin : g_done_once
+    p_done_once :
+    assert property (@(posedge clk) ok_done_once);
+  end else if (ASSUME[DONE_ONCE]) begin : g_done_once
+    m_done_once :
+    assume property (@(posedge clk) ok_done_once);
+  end
+
+  if (CHECK[DONE_SENT]) begin : g_done_sent
+    p_done_reported :
+    assert property (@(posedge clk) ok_done_reported);
+  end else if (ASSUME[DONE_SENT]) begin : g_done_sent
+    m_done_reported :
+    assume property (@(posedge clk) ok_done_reported);
+  end
 
 endmodule

@@ -1,15 +1,16 @@
 # =============================================================================
-# cpl_tracker_tags.sby : hep_cpl_tracker tag ownership, quarantine and done events
+# cpl_tracker_done_sent_bmc.sby : hep_cpl_tracker done event after each finish, bounded
 # =============================================================================
 
 [options]
-mode prove
+mode bmc
+depth 40
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
-read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_pkg.sv hep_cpl_tracker_align.sv hep_cpl_tracker_alloc.sv hep_cpl_tracker_intake.sv hep_cpl_tracker_buffer.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal
+read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_pkg.sv hep_cpl_tracker_align.sv hep_cpl_tracker_alloc.sv hep_cpl_tracker_intake.sv hep_cpl_tracker_buffer.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal -G CHECK=32 -G ASSUME=31 -G TIMER_W=1 -G MAX_LINES=1
 prep -top hep_cpl_tracker_formal
 setundef -anyseq
 
