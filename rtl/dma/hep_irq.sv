@@ -95,11 +95,6 @@ module hep_irq
     end
   end
 
-  // Entry vectors padded to the range of an entry index, for reads
-  logic [2**INDEX_W-1:0] entry_in_reset_padded;
-
-  assign entry_in_reset_padded = (2 ** INDEX_W)'(entry_in_reset);
-
   // ===========================================================================
   // Register decode
   // ===========================================================================
@@ -188,6 +183,23 @@ module hep_irq
   assign table_write = reg_write && table_hit;
   assign table_read  = reg_read && table_hit;
 
+  // Entry of a table access, decoded from the function and offset as
+  // entry_index numbers them, so the flag writes need no add or index mux
+  logic [ENTRIES-1:0] table_entry;
+
+  always_comb begin
+    for (int e = 0; e < PF_VECTORS; e++) begin
+      table_entry[e] = mmio_reg_req.vf_bar ?
+                       (mmio_reg_req.func == '0) && (32'(mmio_reg_req.offset[6:4]) == e) :
+                       (32'(mmio_reg_req.offset[8:4]) == e);
+    end
+    for (int e = PF_VECTORS; e < ENTRIES; e++) begin
+      table_entry[e] = mmio_reg_req.vf_bar
+                    && (32'(mmio_reg_req.func) == (e - PF_VECTORS) / VF_VECTORS + 1)
+                    && (32'(mmio_reg_req.offset[6:4]) == (e - PF_VECTORS) % VF_VECTORS);
+    end
+  end
+
   always_comb begin
     ram_request    = '0;
     ram_write      = '0;
@@ -241,16 +253,15 @@ module hep_irq
             written_q[d][e] <= 1'b0;
           end
           mask_q[e] <= 1'b1;
-        end
-      end
-      if (table_write && !entry_in_reset_padded[table_index]) begin
-        for (int d = 0; d < TABLE_DWORDS; d++) begin
-          if (ram_write[d]) begin
-            written_q[d][table_index] <= 1'b1;
+        end else if (table_write && table_entry[e]) begin
+          for (int d = 0; d < TABLE_DWORDS; d++) begin
+            if (ram_write[d]) begin
+              written_q[d][e] <= 1'b1;
+            end
           end
-        end
-        if (table_qword && mmio_reg_req.byte_enable[4]) begin
-          mask_q[table_index] <= mmio_reg_req.wdata[32];
+          if (table_qword && mmio_reg_req.byte_enable[4]) begin
+            mask_q[e] <= mmio_reg_req.wdata[32];
+          end
         end
       end
     end

@@ -164,7 +164,6 @@ module hep_irq_moderation
 
   // Event stage: the setting arrives from the RAM, the window is updated
   logic                               event_valid_q;
-  logic         [        INDEX_W-1:0] event_index_q;
   logic         [   IRQ_FRAMES_W-1:0] event_frames_q;
   logic                               event_armed;
   logic         [MOD_THRESHOLD_W-1:0] event_count;
@@ -186,25 +185,26 @@ module hep_irq_moderation
     end
   end
 
+  // The vector is kept decoded, so the lookups below are AND-OR trees
+  // and the per-vector updates need no compare of the index
+  logic [ENTRIES-1:0] event_select_q;
+
   always_ff @(posedge clk) begin
     if (event_valid && event_ready) begin
-      event_index_q  <= event_index;
       event_frames_q <= event_frames;
+      for (int e = 0; e < ENTRIES; e++) begin
+        event_select_q[e] <= (event_index == INDEX_W'(e));
+      end
     end
   end
 
   always_comb begin
-    event_armed    = 1'b0;
+    event_armed    = |(armed_q & event_select_q);
+    event_in_reset = |(entry_in_reset & event_select_q);
+    event_masked   = |(entry_masked & event_select_q);
     event_count    = '0;
-    event_in_reset = 1'b0;
-    event_masked   = 1'b0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (event_index_q == INDEX_W'(e)) begin
-        event_armed    = armed_q[e];
-        event_count    = count_q[e];
-        event_in_reset = entry_in_reset[e];
-        event_masked   = entry_masked[e];
-      end
+      event_count = event_count | (count_q[e] & {MOD_THRESHOLD_W{event_select_q[e]}});
     end
   end
 
@@ -223,8 +223,7 @@ module hep_irq_moderation
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      window_close[e] = !entry_in_reset[e]
-                     && (expired[e] || (event_close && event_index_q == INDEX_W'(e)));
+      window_close[e] = !entry_in_reset[e] && (expired[e] || (event_close && event_select_q[e]));
     end
   end
 
@@ -235,7 +234,7 @@ module hep_irq_moderation
       for (int e = 0; e < ENTRIES; e++) begin
         if (entry_in_reset[e] || window_close[e]) begin
           armed_q[e] <= 1'b0;
-        end else if (event_hold && event_index_q == INDEX_W'(e)) begin
+        end else if (event_hold && event_select_q[e]) begin
           armed_q[e] <= 1'b1;
         end
       end
@@ -245,10 +244,10 @@ module hep_irq_moderation
   // Count and deadline are read only while the vector is armed
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      if (event_hold && event_index_q == INDEX_W'(e)) begin
+      if (event_hold && event_select_q[e]) begin
         count_q[e] <= event_total;
       end
-      if (event_open && event_index_q == INDEX_W'(e)) begin
+      if (event_open && event_select_q[e]) begin
         deadline_q[e] <= event_deadline;
       end
     end
