@@ -67,18 +67,30 @@ module hep_tlp_tx_checker
   a_accept_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(accept));
 
-  // Grants are chosen a cycle ahead, from the request each source presents
+  // Grants are chosen a cycle ahead, from the request each source presents.
+  // The waiting request is held in flops and compared with |-> instead of
+  // |=> and $stable, because Verilator 5.052 samples a variable declared in
+  // a generate loop from the first iteration only.
   for (genvar s = 0; s < NUM_EGRESS_SRC; s++) begin : g_hold
     egress_req_t held_req;
+    logic        waiting_q;
+    egress_req_t waiting_req_q;
 
     assign held_req = src_tlptx_req[s];
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        waiting_q     <= 1'b0;
+        waiting_req_q <= '0;
+      end else begin
+        waiting_q     <= src_tlptx_req_valid[s] && !tlptx_src_req_ready[s];
+        waiting_req_q <= held_req;
+      end
+    end
+
     a_req_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-      src_tlptx_req_valid[s] && !tlptx_src_req_ready[s] |=>
-      src_tlptx_req_valid[s] && $stable(
-      held_req
-    ));
+      waiting_q |-> src_tlptx_req_valid[s] && held_req == waiting_req_q);
   end
 
   // No request or message of a function leaves after its quiesce point
