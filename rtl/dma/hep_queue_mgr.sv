@@ -68,9 +68,24 @@ module hep_queue_mgr
   // Function resets
   // ===========================================================================
 
+  // Quiesce and reset requests reach the units a cycle late. The quiesce
+  // acknowledge delay starts from the same register.
+  logic [NUM_FUNC-1:0] quiesce_q;
+  logic [NUM_FUNC-1:0] reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_q <= '0;
+      reset_q   <= '0;
+    end else begin
+      quiesce_q <= cfg_func_ctrl.quiesce_req;
+      reset_q   <= cfg_func_ctrl.reset_req;
+    end
+  end
+
   // The PF reset holds every table in its cleared state
   logic clear_all;
-  assign clear_all = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign clear_all = reset_q[PF_FUNC];
 
   // ===========================================================================
   // Registers
@@ -193,8 +208,8 @@ module hep_queue_mgr
     .clk                   (clk),
     .rst_n                 (rst_n),
     .clear_all             (clear_all),
-    .quiesce_req           (cfg_func_ctrl.quiesce_req),
-    .reset_req             (cfg_func_ctrl.reset_req),
+    .quiesce_req           (quiesce_q),
+    .reset_req             (reset_q),
     .reset_ack             (reset_ack),
     .tx_func_hold          (dmatx_qmgr_func_hold),
     .reg_op_valid          (reg_op_valid),
@@ -279,7 +294,7 @@ module hep_queue_mgr
   // ===========================================================================
 
   logic                                     fill_valid;
-  logic       [                CHUNK_W-1:0] fill_chunk;
+  logic       [                CHUNK_W-1:0] fill_chunk           [DESC_BATCH];
   logic       [             DESC_BATCH-1:0] fill_lanes;
   logic       [           DESC_ENTRY_W-1:0] fill_entry           [DESC_BATCH];
   logic                                     wake_valid;
@@ -428,7 +443,7 @@ module hep_queue_mgr
     .clk              (clk),
     .rst_n            (rst_n),
     .clear_all        (clear_all),
-    .quiesce_req      (cfg_func_ctrl.quiesce_req),
+    .quiesce_req      (quiesce_q),
     .slot_avail       (slot_avail),
     .slot_id          (slot_id),
     .slot_take        (slot_take),
@@ -502,7 +517,7 @@ module hep_queue_mgr
     .clk              (clk),
     .rst_n            (rst_n),
     .clear_all        (clear_all),
-    .quiesce_req      (cfg_func_ctrl.quiesce_req),
+    .quiesce_req      (quiesce_q),
     .record_avail     (record_avail),
     .record_id        (record_id),
     .record_take      (record_take),
@@ -562,38 +577,57 @@ module hep_queue_mgr
   // ===========================================================================
   // Translation requests and pin releases
   // ===========================================================================
-  // The output register holds a request until the translation unit takes it.
+  // A request waits in the output register, and one more in a skid register,
+  // so that the sources see a ready that does not depend on the translation
+  // unit's ready in the same cycle.
 
   logic       xlate_out_valid_q;
   xlate_req_t xlate_out_q;
+  logic       xlate_skid_valid_q;
+  xlate_req_t xlate_skid_q;
   logic       xlate_load;
+  logic       xlate_push;
+  logic       xlate_pop;
+  xlate_req_t xlate_push_req;
 
-  assign xlate_load        = !xlate_out_valid_q || xlate_qmgr_req_ready;
+  assign xlate_load        = !xlate_skid_valid_q;
   assign wb_xlate_ready    = xlate_load && wb_xlate_valid;
   assign fetch_xlate_ready = xlate_load && fetch_xlate_valid && !wb_xlate_valid;
   assign prefetch_take     = xlate_load && prefetch_valid && !wb_xlate_valid && !fetch_xlate_valid;
+  assign xlate_push        = xlate_load && (wb_xlate_valid || fetch_xlate_valid || prefetch_valid);
+  assign xlate_pop         = xlate_out_valid_q && xlate_qmgr_req_ready;
+
+  always_comb begin
+    if (wb_xlate_valid) begin
+      xlate_push_req = wb_xlate;
+    end else if (fetch_xlate_valid) begin
+      xlate_push_req = fetch_xlate;
+    end else begin
+      xlate_push_req        = '0;
+      xlate_push_req.func   = prefetch.func;
+      xlate_push_req.iova   = prefetch.iova;
+      xlate_push_req.access = ACCESS_WRITE;
+      xlate_push_req.pin    = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xlate_out_valid_q <= 1'b0;
-    end else if (xlate_load) begin
-      xlate_out_valid_q <= wb_xlate_valid || fetch_xlate_valid || prefetch_valid;
+      xlate_out_valid_q  <= 1'b0;
+      xlate_skid_valid_q <= 1'b0;
+    end else if (!xlate_out_valid_q || xlate_pop) begin
+      xlate_out_valid_q  <= xlate_skid_valid_q || xlate_push;
+      xlate_skid_valid_q <= 1'b0;
+    end else if (xlate_push) begin
+      xlate_skid_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (xlate_load) begin
-      if (wb_xlate_valid) begin
-        xlate_out_q <= wb_xlate;
-      end else if (fetch_xlate_valid) begin
-        xlate_out_q <= fetch_xlate;
-      end else begin
-        xlate_out_q        <= '0;
-        xlate_out_q.func   <= prefetch.func;
-        xlate_out_q.iova   <= prefetch.iova;
-        xlate_out_q.access <= ACCESS_WRITE;
-        xlate_out_q.pin    <= 1'b0;
-      end
+    if (!xlate_out_valid_q || xlate_pop) begin
+      xlate_out_q <= xlate_skid_valid_q ? xlate_skid_q : xlate_push_req;
+    end else if (xlate_push) begin
+      xlate_skid_q <= xlate_push_req;
     end
   end
 
@@ -628,8 +662,8 @@ module hep_queue_mgr
     .count_o     (irq_count)
   );
 
-  // Room for the events of the two operations that may already be past select
-  assign irq_room = 32'(irq_count) + 2 < IRQ_FIFO_DEPTH;
+  // Room for the events of the three operations that may already be past select
+  assign irq_room = 32'(irq_count) + 3 < IRQ_FIFO_DEPTH;
 
   hep_fifo #(
     .WIDTH($bits(tx_desc_t)),
@@ -661,6 +695,7 @@ module hep_queue_mgr
     activity = handout_func_busy | fetch_func_busy | wb_func_busy | pipe_func_busy
              | stage_func_busy;
     if (xlate_out_valid_q) activity[xlate_out_q.func] = 1'b1;
+    if (xlate_skid_valid_q) activity[xlate_skid_q.func] = 1'b1;
     if (retire_valid || !commit_empty) activity = '1;
   end
 
@@ -670,7 +705,7 @@ module hep_queue_mgr
       quiesce_ack_q <= '0;
       reset_ack_q   <= '0;
     end else begin
-      quiesce_delay_q[0] <= cfg_func_ctrl.quiesce_req;
+      quiesce_delay_q[0] <= quiesce_q & cfg_func_ctrl.quiesce_req;
       for (int d = 1; d < ACK_DELAY; d++) begin
         quiesce_delay_q[d] <= quiesce_delay_q[d-1] & cfg_func_ctrl.quiesce_req;
       end

@@ -31,7 +31,7 @@ module hep_queue_mgr_data
 
   // Descriptor fill
   input logic                    fill_valid,
-  input logic [     CHUNK_W-1:0] fill_chunk,
+  input logic [     CHUNK_W-1:0] fill_chunk[DESC_BATCH],
   input logic [  DESC_BATCH-1:0] fill_lanes,
   input logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
 
@@ -102,14 +102,15 @@ module hep_queue_mgr_data
     end else if (clear_all) begin
       for (int c = 0; c < CHUNKS; c++) done_q[c] <= '0;
     end else begin
-      if (done_clear_valid) done_q[done_clear_chunk] <= done_q[done_clear_chunk] & ~done_clear_mask;
-      if (done_set_valid) begin
-        if (done_clear_valid && done_clear_chunk == done_set_chunk) begin
-          done_q[done_set_chunk] <= (done_q[done_set_chunk] & ~done_clear_mask)
-                                  | (DESC_BATCH'(1) << done_set_slot);
-        end else begin
-          done_q[done_set_chunk][done_set_slot] <= 1'b1;
+      // Each chunk updates from its own flags, with no read through the array
+      for (int c = 0; c < CHUNKS; c++) begin
+        logic [DESC_BATCH-1:0] flags;
+        flags = done_q[c];
+        if (done_clear_valid && done_clear_chunk == CHUNK_W'(c)) flags = flags & ~done_clear_mask;
+        if (done_set_valid && done_set_chunk == CHUNK_W'(c)) begin
+          flags = flags | (DESC_BATCH'(1) << done_set_slot);
         end
+        done_q[c] <= flags;
       end
     end
   end
@@ -136,7 +137,7 @@ module hep_queue_mgr_data
   logic                      done_ram_read;
   logic [  DONE_ENTRY_W-1:0] done_ram_data   [DESC_BATCH];
   logic                      done_ram_write;
-  logic [       CHUNK_W-1:0] done_ram_chunk;
+  logic [       CHUNK_W-1:0] done_ram_chunk  [DESC_BATCH];
   logic [        SLOT_W-1:0] done_ram_slot;
   logic [  DONE_ENTRY_W-1:0] done_ram_entry;
 
@@ -202,7 +203,7 @@ module hep_queue_mgr_data
       .read_addr_i (desc_read_chunk),
       .read_data_o (desc_data[lane]),
       .write_i     (fill_valid && fill_lanes[lane]),
-      .write_addr_i(fill_chunk),
+      .write_addr_i(fill_chunk[lane]),
       .write_data_i(fill_entry[lane])
     );
 
@@ -215,7 +216,7 @@ module hep_queue_mgr_data
       .read_addr_i (desc_read_chunk),
       .read_data_o (done_ram_data[lane]),
       .write_i     (done_ram_write && done_ram_slot == SLOT_W'(lane)),
-      .write_addr_i(done_ram_chunk),
+      .write_addr_i(done_ram_chunk[lane]),
       .write_data_i(done_ram_entry)
     );
   end
@@ -281,10 +282,27 @@ module hep_queue_mgr_data
   assign chunk_free_valid = valid3_q && stage3_q.free_chunk;
   assign chunk_free_id = chunk3;
 
+  // Lanes of the writeback group from head, and whether they reach its end
+  logic [DESC_BATCH-1:0] span3;
+  logic [DESC_BATCH-1:0] below3;
+  logic                  reach_end3;
+
+  always_comb begin
+    logic [3:0] lanes;
+    lanes      = (4'(stage3_q.count) > 4'(DESC_BATCH) - 4'(stage3_q.index[2:0]))
+               ? 4'(DESC_BATCH) - 4'(stage3_q.index[2:0]) : stage3_q.count;
+    span3 = DESC_BATCH'(((9'd1 << lanes) - 9'd1) << stage3_q.index[2:0]);
+    below3 = DESC_BATCH'((9'd1 << stage3_q.index[2:0]) - 9'd1);
+    reach_end3 = 4'(stage3_q.index[2:0]) + stage3_q.count >= 4'(DESC_BATCH);
+  end
+
   logic [   CHUNK_W-1:0] chunk4_q;
   logic [    ADDR_W-1:0] addr4_q;
   logic [    ADDR_W-1:0] base4_q;
   logic [DESC_BATCH-1:0] done_bits4_q;
+  logic [DESC_BATCH-1:0] span4_q;
+  logic [DESC_BATCH-1:0] below4_q;
+  logic                  reach_end4_q;
 
   always_ff @(posedge clk) begin
     stage4_q     <= stage3_q;
@@ -292,6 +310,9 @@ module hep_queue_mgr_data
     addr4_q      <= addr3;
     base4_q      <= base3;
     done_bits4_q <= done_bits3;
+    span4_q      <= span3;
+    below4_q     <= below3;
+    reach_end4_q <= reach_end3;
   end
 
   // ===========================================================================
@@ -309,19 +330,19 @@ module hep_queue_mgr_data
 
   // Done run from head within its group
   always_comb begin
-    logic stop;
-    run  = '0;
-    stop = 1'b0;
+    logic [DESC_BATCH-1:0] usable;
+    logic [DESC_BATCH-1:0] from_head;
+    logic                  stop;
+    usable    = done_bits4_q & span4_q;
+    from_head = usable >> slot4;
+    run       = '0;
+    stop      = 1'b0;
     for (int j = 0; j < DESC_BATCH; j++) begin
-      if (!stop && 4'(j) < stage4_q.count && 4'(slot4) + 4'(j) < 4'(DESC_BATCH)
-          && done_bits4_q[3'(slot4+3'(j))]) begin
-        run = run + 1'b1;
-      end else begin
-        stop = 1'b1;
-      end
+      if (!stop && from_head[j]) run = 4'(j + 1);
+      else stop = 1'b1;
     end
-    run_full = 4'(slot4) + run == 4'(DESC_BATCH);
-    wb_go    = run != '0 && (run_full || stage4_q.expired);
+    run_full = reach_end4_q && (done_bits4_q | below4_q) == '1;
+    wb_go    = usable[slot4] && (run_full || stage4_q.expired);
   end
 
   always_comb begin
@@ -459,32 +480,80 @@ module hep_queue_mgr_data
     if (map_a_read) set_q <= intake_q;
   end
 
-  assign done_ram_write = set_valid_q;
-  assign done_ram_chunk = map_a_data;
-  assign done_ram_slot  = set_q.index[2:0];
-  assign done_ram_entry = {set_q.length, set_q.status};
+  // The chunk from the map is registered before it addresses the done flags
+  logic                     mark_valid_q;
+  desc_done_t               mark_q;
+  logic       [CHUNK_W-1:0] mark_chunk_q;
 
-  assign done_set_valid = set_valid_q;
-  assign done_set_chunk = map_a_data;
-  assign done_set_slot  = set_q.index[2:0];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else begin
+      mark_valid_q <= set_valid_q && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (set_valid_q) begin
+      mark_q       <= set_q;
+      mark_chunk_q <= map_a_data;
+    end
+  end
+
+  // Each lane of the completion RAM keeps its own write address, loaded only
+  // for a completion of its lane, so that no register drives every macro.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      if (set_valid_q && set_q.index[2:0] == SLOT_W'(lane)) done_ram_chunk[lane] <= map_a_data;
+    end
+  end
+
+  assign done_ram_write = mark_valid_q;
+  assign done_ram_slot  = mark_q.index[2:0];
+  assign done_ram_entry = {mark_q.length, mark_q.status};
+
+  assign done_set_valid = mark_valid_q;
+  assign done_set_chunk = mark_chunk_q;
+  assign done_set_slot  = mark_q.index[2:0];
+
+  // The group's flags with this completion are checked a cycle later. A later
+  // completion of the same group reads the flags after this one is set.
+  logic                    check_valid_q;
+  logic [      RING_W-1:0] check_ring_q;
+  logic [RING_INDEX_W-1:0] check_index_q;
+  logic [  DESC_BATCH-1:0] check_bits_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= mark_valid_q && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_valid_q) begin
+      check_ring_q  <= mark_q.ring;
+      check_index_q <= mark_q.index;
+      check_bits_q  <= done_q[mark_chunk_q] | (DESC_BATCH'(1) << mark_q.index[2:0]);
+    end
+  end
 
   // Ask for a writeback check when the head's group is done to its end, or
   // when the ring's timer has expired.
   always_comb begin
     logic [RING_INDEX_W-1:0] head;
-    logic [  DESC_BATCH-1:0] bits;
     logic [  DESC_BATCH-1:0] below_head;
-    head = ring_head[set_q.ring];
-    bits = done_q[map_a_data] | (DESC_BATCH'(1) << set_q.index[2:0]);
+    head = ring_head[check_ring_q];
     below_head = DESC_BATCH'((9'd1 << head[2:0]) - 9'd1);
-    done_check_valid = set_valid_q
-                    && ((wslot(set_q.index) == wslot(head) && (bits | below_head) == '1)
-                        || ring_expired[set_q.ring]);
+    done_check_valid = check_valid_q &&
+      ((wslot(check_index_q) == wslot(head) && (check_bits_q | below_head) == '1) ||
+       ring_expired[check_ring_q]);
   end
 
-  assign done_check_ring = set_q.ring;
-  assign done_arm_valid  = set_valid_q;
-  assign done_arm_ring   = set_q.ring;
+  assign done_check_ring = check_ring_q;
+  assign done_arm_valid  = check_valid_q;
+  assign done_arm_ring   = check_ring_q;
 
   // ===========================================================================
   // Activity for the quiesce acknowledge

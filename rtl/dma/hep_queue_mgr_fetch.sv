@@ -68,7 +68,7 @@ module hep_queue_mgr_fetch
 
   // Descriptor store
   output logic                    fill_valid,
-  output logic [     CHUNK_W-1:0] fill_chunk,
+  output logic [     CHUNK_W-1:0] fill_chunk[DESC_BATCH],
   output logic [  DESC_BATCH-1:0] fill_lanes,
   output logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
 
@@ -140,6 +140,27 @@ module hep_queue_mgr_fetch
     .pick_index(slot_id)
   );
 
+  // A slot is reserved a cycle after its take. The pick holds a taken slot
+  // back long enough.
+  logic                   take_valid_q;
+  logic [READ_SLOT_W-1:0] take_slot_q;
+  logic [     RING_W-1:0] take_ring_q;
+  logic [     FUNC_W-1:0] take_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+      take_slot_q  <= '0;
+      take_ring_q  <= '0;
+      take_func_q  <= '0;
+    end else begin
+      take_valid_q <= slot_take && slot_avail && !clear_all;
+      take_slot_q  <= slot_id;
+      take_ring_q  <= slot_take_ring;
+      take_func_q  <= slot_take_func;
+    end
+  end
+
   // ===========================================================================
   // Translation requests
   // ===========================================================================
@@ -188,11 +209,30 @@ module hep_queue_mgr_fetch
     end
   end
 
-  logic                   xrsp_mine;
-  logic [READ_SLOT_W-1:0] xrsp_slot;
+  // Responses are registered before they reach the slots
+  logic                            xrsp_mine;
+  logic          [READ_SLOT_W-1:0] xrsp_slot;
+  xlate_status_e                   xrsp_status_q;
+  logic          [     ADDR_W-1:0] xrsp_addr_q;
+  pin_handle_t                     xrsp_handle_q;
 
-  assign xrsp_mine = xlate_rsp_valid && xlate_rsp.ctx < XL_CTX_W'(READ_SLOTS);
-  assign xrsp_slot = READ_SLOT_W'(xlate_rsp.ctx);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xrsp_mine <= 1'b0;
+    end else begin
+      xrsp_mine <= xlate_rsp_valid && xlate_rsp.ctx < XL_CTX_W'(READ_SLOTS) && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (xlate_rsp_valid) begin
+      xrsp_slot     <= READ_SLOT_W'(xlate_rsp.ctx);
+      xrsp_status_q <= xlate_rsp.status;
+      xrsp_addr_q   <= xlate_rsp.phys_addr;
+      xrsp_handle_q <= xlate_rsp.handle;
+    end
+  end
+
 
   // ===========================================================================
   // Tag allocation and read request
@@ -257,15 +297,33 @@ module hep_queue_mgr_fetch
 
   assign mrd_valid = mrd_valid_q;
 
-  // Done events find their slot by tag
-  logic                   done_hit;
-  logic [READ_SLOT_W-1:0] done_slot;
+  // Done events are registered, then find their slot by tag
+  logic                           done_event_valid_q;
+  logic         [      TAG_W-1:0] done_event_tag_q;
+  read_status_e                   done_event_status_q;
+  logic                           done_hit;
+  logic         [READ_SLOT_W-1:0] done_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_event_valid_q <= 1'b0;
+    end else begin
+      done_event_valid_q <= done_valid && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      done_event_tag_q    <= done.tag;
+      done_event_status_q <= done.status;
+    end
+  end
 
   always_comb begin
     done_hit  = 1'b0;
     done_slot = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if ((state_q[s] == S_ISSUED || state_q[s] == S_ALLOC) && tag_q[s] == done.tag) begin
+      if ((state_q[s] == S_ISSUED || state_q[s] == S_ALLOC) && tag_q[s] == done_event_tag_q) begin
         done_hit  = 1'b1;
         done_slot = READ_SLOT_W'(s);
       end
@@ -306,7 +364,45 @@ module hep_queue_mgr_fetch
     end
   end
 
-  assign done_push  = done_valid && done_hit;
+  // Reads of one ring are filled in fetch order, so that their buffers are
+  // prefetched in ring order. Each slot records the earlier reads of its ring
+  // when its read is set up, and waits until those have left the states
+  // before their fill, or were dropped.
+  logic [READ_SLOTS-1:0] earlier_q    [READ_SLOTS];
+  logic [READ_SLOTS-1:0] before_fill;
+  logic [READ_SLOTS-1:0] fill_allowed;
+
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      before_fill[s] = (state_q[s] == S_XREQ || state_q[s] == S_XWAIT || state_q[s] == S_ISSUE
+                        || state_q[s] == S_ALLOC || state_q[s] == S_ISSUED
+                        || state_q[s] == S_FAULT || state_q[s] == S_FILL)
+                    && !stale_q[s] && !quiesce_padded[func_q[s]];
+    end
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      fill_allowed[s] = (earlier_q[s] & before_fill) == '0 || stale_q[s];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < READ_SLOTS; s++) earlier_q[s] <= '0;
+    end else if (clear_all) begin
+      for (int s = 0; s < READ_SLOTS; s++) earlier_q[s] <= '0;
+    end else if (fetch_rec_valid) begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (READ_SLOT_W'(s) == fetch_rec.slot) begin
+          for (int t = 0; t < READ_SLOTS; t++) begin
+            earlier_q[s][t] <= t != s && before_fill[t] && ring_q[t] == fetch_rec.ring;
+          end
+        end else begin
+          earlier_q[s][fetch_rec.slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign done_push  = done_event_valid_q && done_hit;
   assign fault_push = fault_found && !done_push;
   assign fill_push  = done_push || fault_push;
 
@@ -318,6 +414,7 @@ module hep_queue_mgr_fetch
     .quiesce_padded   (quiesce_padded),
     .fill_push        (fill_push),
     .fill_push_slot   (done_push ? done_slot : fault_pick),
+    .fill_allowed     (fill_allowed),
     .slot_start       (start_q),
     .slot_count       (count_q),
     .slot_tag         (tag_q),
@@ -346,7 +443,7 @@ module hep_queue_mgr_fetch
     .fill_busy        (fill_busy)
   );
 
-  // Prefetch of RX buffer pages
+  // Prefetch of buffer pages of VF rings
   // ===========================================================================
 
   logic fill_prefetch;
@@ -376,19 +473,53 @@ module hep_queue_mgr_fetch
   // Retire queue
   // ===========================================================================
 
-  retire_t                   retire_fifo_q  [RETIRE_DEPTH];
-  logic    [READ_SLOT_W-1:0] retire_head_q;
-  logic    [READ_SLOT_W-1:0] retire_tail_q;
-  logic    [  READ_SLOT_W:0] retire_count_q;
-  retire_t                   retire_new;
+  retire_t                    retire_fifo_q  [RETIRE_DEPTH];
+  logic    [ READ_SLOT_W-1:0] retire_head_q;
+  logic    [ READ_SLOT_W-1:0] retire_tail_q;
+  logic    [   READ_SLOT_W:0] retire_count_q;
+  retire_t                    retire_new;
 
-  // A parked slot waits for the retire of the read before it
+  // A parked slot waits for the retire of the read before it. The retire is
+  // registered before the slots compare it.
+  logic                       wake_valid_q;
+  logic    [      RING_W-1:0] wake_ring_q;
+  logic    [RING_INDEX_W-1:0] wake_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_valid_q <= 1'b0;
+    end else begin
+      wake_valid_q <= wake_valid && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wake_valid) begin
+      wake_ring_q  <= wake_ring;
+      wake_start_q <= wake_start;
+    end
+  end
+
+  // The slot that matches is registered in turn, and is woken only if it is
+  // still parked then.
+  logic [READ_SLOTS-1:0] wake_match_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_match_q <= '0;
+    end else begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        wake_match_q[s] <= wake_valid_q && state_q[s] == S_PARKED && ring_q[s] == wake_ring_q
+                        && start_q[s] == wake_start_q && !clear_all;
+      end
+    end
+  end
+
   always_comb begin
     wake_push = 1'b0;
     wake_slot = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (wake_valid && state_q[s] == S_PARKED && ring_q[s] == wake_ring
-          && start_q[s] == wake_start) begin
+      if (wake_match_q[s] && state_q[s] == S_PARKED) begin
         wake_push = 1'b1;
         wake_slot = READ_SLOT_W'(s);
       end
@@ -514,9 +645,9 @@ module hep_queue_mgr_fetch
           end
           S_XWAIT: begin
             if (xrsp_mine && xrsp_slot == READ_SLOT_W'(s)) begin
-              if (xlate_rsp.status == XL_OK) begin
-                addr_q[s]   <= xlate_rsp.phys_addr;
-                handle_q[s] <= xlate_rsp.handle;
+              if (xrsp_status_q == XL_OK) begin
+                addr_q[s]   <= xrsp_addr_q;
+                handle_q[s] <= xrsp_handle_q;
                 pinned_q[s] <= 1'b1;
                 if (stop) begin
                   unpin_q[s]  <= 1'b1;
@@ -549,7 +680,7 @@ module hep_queue_mgr_fetch
           end
           S_ALLOC: begin
             if (done_push && done_slot == READ_SLOT_W'(s)) begin
-              failed_q[s] <= done.status != RD_OK;
+              failed_q[s] <= done_event_status_q != RD_OK;
               state_q[s]  <= S_FILL;
             end else if (mrd_valid_q && mrd_ready && mrd_slot_q == READ_SLOT_W'(s)) begin
               state_q[s] <= S_ISSUED;
@@ -559,7 +690,7 @@ module hep_queue_mgr_fetch
             // The tracker sends no done event once the function is in
             // quiesce, and frees the tag itself.
             if (done_push && done_slot == READ_SLOT_W'(s)) begin
-              failed_q[s] <= done.status != RD_OK;
+              failed_q[s] <= done_event_status_q != RD_OK;
               state_q[s]  <= S_FILL;
             end else if (quiesce_padded[func_q[s]]) begin
               unpin_q[s]  <= pinned_q[s];
@@ -583,10 +714,10 @@ module hep_queue_mgr_fetch
             if (wake_push && wake_slot == READ_SLOT_W'(s)) state_q[s] <= S_RETIRE;
           end
           default: begin
-            if (slot_take && slot_id == READ_SLOT_W'(s)) begin
+            if (take_valid_q && take_slot_q == READ_SLOT_W'(s)) begin
               state_q[s]  <= S_RESERVED;
-              ring_q[s]   <= slot_take_ring;
-              func_q[s]   <= slot_take_func;
+              ring_q[s]   <= take_ring_q;
+              func_q[s]   <= take_func_q;
               stale_q[s]  <= 1'b0;
               tagged_q[s] <= 1'b0;
               failed_q[s] <= 1'b0;

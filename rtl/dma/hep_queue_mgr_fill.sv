@@ -14,6 +14,7 @@ module hep_queue_mgr_fill
   // Slots whose read is done, and the slot table
   input logic                    fill_push,
   input logic [ READ_SLOT_W-1:0] fill_push_slot,
+  input logic [  READ_SLOTS-1:0] fill_allowed,
   input logic [RING_INDEX_W-1:0] slot_start    [READ_SLOTS],
   input logic [             3:0] slot_count    [READ_SLOTS],
   input logic [       TAG_W-1:0] slot_tag      [READ_SLOTS],
@@ -37,7 +38,7 @@ module hep_queue_mgr_fill
 
   // Descriptor store and slot closing
   output logic                    fill_valid,
-  output logic [     CHUNK_W-1:0] fill_chunk,
+  output logic [     CHUNK_W-1:0] fill_chunk  [DESC_BATCH],
   output logic [  DESC_BATCH-1:0] fill_lanes,
   output logic [DESC_ENTRY_W-1:0] fill_entry  [DESC_BATCH],
   output logic [ READ_SLOT_W-1:0] fill_slot_q,
@@ -46,15 +47,26 @@ module hep_queue_mgr_fill
   output logic                    fill_busy
 );
 
-  // Slots whose read is done queue here. Each is read one line a cycle, its
+  // Slots whose read is done wait here. Each is read one line a cycle, its
   // descriptors written as the lines return, then its tag is released and it
-  // goes to the retire queue.
+  // goes to the retire queue. A slot is taken only when the fetch order of
+  // its ring allows it.
 
-  logic [READ_SLOT_W-1:0] fill_fifo_q  [READ_SLOTS];
-  logic [READ_SLOT_W-1:0] fill_head_q;
-  logic [READ_SLOT_W-1:0] fill_tail_q;
-  logic [  READ_SLOT_W:0] fill_count_q;
+  logic [ READ_SLOTS-1:0] fill_wait_q;
   logic                   fill_pop;
+  logic [READ_SLOT_W-1:0] fill_pick;
+  logic                   fill_found;
+
+  always_comb begin
+    fill_found = 1'b0;
+    fill_pick  = '0;
+    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
+      if (fill_wait_q[s] && fill_allowed[s]) begin
+        fill_found = 1'b1;
+        fill_pick  = READ_SLOT_W'(s);
+      end
+    end
+  end
 
   typedef enum logic [1:0] {
     F_IDLE  = 2'd0,
@@ -63,44 +75,40 @@ module hep_queue_mgr_fill
     F_CLOSE = 2'd3
   } fill_state_e;
 
-  fill_state_e       fill_state_q;
-  logic        [1:0] fill_line_q;
-  logic        [1:0] fill_lines_q;
-  logic        [1:0] fill_back_q;
-  logic              line_index_q1;
-  logic              line_index_q2;
+  fill_state_e               fill_state_q;
+  logic        [CHUNK_W-1:0] fill_chunk_q  [DESC_BATCH];
+  logic        [        2:0] fill_first_q;
+  logic        [        3:0] fill_end_q;
+  logic        [        1:0] fill_line_q;
+  logic        [        1:0] fill_lines_q;
+  logic        [        1:0] fill_back_q;
+  logic                      line_index_q1;
+  logic                      line_index_q2;
 
-  assign fill_pop = fill_state_q == F_IDLE && fill_count_q != '0;
+  assign fill_pop = fill_state_q == F_IDLE && fill_found;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_head_q  <= '0;
-      fill_tail_q  <= '0;
-      fill_count_q <= '0;
+      fill_wait_q <= '0;
     end else if (clear_all) begin
-      fill_head_q  <= '0;
-      fill_tail_q  <= '0;
-      fill_count_q <= '0;
+      fill_wait_q <= '0;
     end else begin
-      if (fill_push) fill_tail_q <= fill_tail_q + 1'b1;
-      if (fill_pop) fill_head_q <= fill_head_q + 1'b1;
-      fill_count_q <= fill_count_q + (READ_SLOT_W + 1)'(fill_push) - (READ_SLOT_W + 1)'(fill_pop);
+      if (fill_pop) fill_wait_q[fill_pick] <= 1'b0;
+      if (fill_push) fill_wait_q[fill_push_slot] <= 1'b1;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_push) fill_fifo_q[fill_tail_q] <= fill_push_slot;
   end
 
   // A slot is filled only when its read succeeded and its ring still wants it
   logic fill_use;
-  assign fill_use = !slot_failed[fill_fifo_q[fill_head_q]] && !slot_stale[fill_fifo_q[fill_head_q]]
-                 && !quiesce_padded[slot_func[fill_fifo_q[fill_head_q]]];
+  assign fill_use = !slot_failed[fill_pick] && !slot_stale[fill_pick]
+                 && !quiesce_padded[slot_func[fill_pick]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_state_q <= F_IDLE;
       fill_slot_q  <= '0;
+      fill_first_q <= '0;
+      fill_end_q   <= '0;
       fill_line_q  <= '0;
       fill_lines_q <= '0;
       fill_back_q  <= '0;
@@ -113,12 +121,12 @@ module hep_queue_mgr_fill
       case (fill_state_q)
         F_IDLE: begin
           if (fill_pop) begin
-            fill_slot_q <= fill_fifo_q[fill_head_q];
-            fill_line_q <= '0;
-            fill_back_q <= '0;
-            fill_lines_q <= 2'(lines_of(
-              slot_start[fill_fifo_q[fill_head_q]][SLOT_W-1:0], slot_count[fill_fifo_q[fill_head_q]]
-            ));
+            fill_slot_q  <= fill_pick;
+            fill_first_q <= slot_start[fill_pick][2:0];
+            fill_end_q   <= 4'(slot_start[fill_pick][2:0]) + slot_count[fill_pick];
+            fill_line_q  <= '0;
+            fill_back_q  <= '0;
+            fill_lines_q <= 2'(lines_of(slot_start[fill_pick][SLOT_W-1:0], slot_count[fill_pick]));
             fill_state_q <= fill_use ? F_READ : F_CLOSE;
           end
         end
@@ -137,6 +145,23 @@ module hep_queue_mgr_fill
       endcase
     end
   end
+
+  // Each lane of the descriptor store keeps its own write address, loaded
+  // only when the read writes that lane, so that no register drives every
+  // macro.
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      logic [2:0] first;
+      logic [3:0] finish;
+      first  = slot_start[fill_pick][2:0];
+      finish = 4'(first) + slot_count[fill_pick];
+      if (fill_pop && 4'(lane) >= 4'(first) && 4'(lane) < finish) begin
+        fill_chunk_q[lane] <= slot_chunk[fill_pick];
+      end
+    end
+  end
+
+  assign fill_chunk    = fill_chunk_q;
 
   assign line_rd_valid = fill_state_q == F_READ && prefetch_room;
   assign line_rd.tag   = slot_tag[fill_slot_q];
@@ -158,16 +183,11 @@ module hep_queue_mgr_fill
 
   // Descriptors of the returning line
   logic [2:0] line_first_slot;
-  logic [2:0] read_first_slot;
-  logic [3:0] read_end_slot;
 
-  assign read_first_slot = slot_start[fill_slot_q][2:0];
-  assign read_end_slot   = 4'(read_first_slot) + slot_count[fill_slot_q];
-  assign line_first_slot = {read_first_slot[2] | line_index_q2, 2'b00};
+  assign line_first_slot = {fill_first_q[2] | line_index_q2, 2'b00};
 
   always_comb begin
     fill_valid = line_rd_q2 && line_data_valid;
-    fill_chunk = slot_chunk[fill_slot_q];
     fill_lanes = '0;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
       fill_entry[lane] = '0;
@@ -175,7 +195,7 @@ module hep_queue_mgr_fill
     for (int j = 0; j < 4; j++) begin
       logic [2:0] lane;
       lane = line_first_slot + 3'(j);
-      if (4'(lane) >= 4'(read_first_slot) && 4'(lane) < read_end_slot) begin
+      if (4'(lane) >= 4'(fill_first_q) && 4'(lane) < fill_end_q) begin
         fill_lanes[lane] = 1'b1;
       end
       fill_entry[lane] = {line_data[j*128+:64], line_data[j*128+64+:16]};

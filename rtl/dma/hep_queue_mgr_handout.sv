@@ -35,22 +35,37 @@ module hep_queue_mgr_handout
   // Intake
   // ===========================================================================
 
-  logic                    intake_valid_q;
-  desc_req_t               intake_q;
-  logic      [COUNT_W-1:0] count_q;
+  // The queue lookup of a request is registered before it enters the table
+  logic                     intake_valid_q;
+  desc_req_t                intake_q;
+  logic                     lookup_valid_q;
+  logic      [XL_CTX_W-1:0] lookup_ctx_q;
+  logic      [  FUNC_W-1:0] lookup_func_q;
+  logic                     lookup_hit_q;
+  logic      [ QUEUE_W-1:0] lookup_pair_q;
+  logic      [ COUNT_W-1:0] count_q;
 
-  assign desc_req_ready = rst_n && (32'(count_q) + 32'(intake_valid_q) < WAIT_ENTRIES);
+  assign desc_req_ready = rst_n
+                       && (32'(count_q) + 32'(intake_valid_q) + 32'(lookup_valid_q) < WAIT_ENTRIES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_valid_q <= 1'b0;
+      lookup_valid_q <= 1'b0;
     end else begin
       intake_valid_q <= desc_req_valid && desc_req_ready && !clear_all;
+      lookup_valid_q <= intake_valid_q && !clear_all;
     end
   end
 
   always_ff @(posedge clk) begin
     if (desc_req_valid && desc_req_ready) intake_q <= desc_req;
+    if (intake_valid_q) begin
+      lookup_ctx_q  <= intake_q.ctx;
+      lookup_func_q <= intake_q.func;
+      lookup_hit_q  <= lookup_hit;
+      lookup_pair_q <= lookup_pair;
+    end
   end
 
   assign lookup_func  = intake_q.func;
@@ -68,7 +83,6 @@ module hep_queue_mgr_handout
   logic [      FUNC_W-1:0] func_q          [WAIT_ENTRIES];
   logic [WAIT_ENTRIES-1:0] older_q         [WAIT_ENTRIES];
   logic [   NUM_RINGS-1:0] ring_inflight_q;
-  logic [   NUM_RINGS-1:0] ready_q;
 
   // Free entry for the intake
   logic                    free_found;
@@ -90,10 +104,20 @@ module hep_queue_mgr_handout
   logic [WAIT_ENTRIES-1:0] eligible;
   logic [WAIT_ENTRIES-1:0] oldest;
 
+  // A ring's in-flight flag is set a cycle after its take, so no entry of a
+  // ring is handed out in the cycle after a take.
+  logic                    taken_valid_q;
+  logic [      RING_W-1:0] taken_ring_q;
+
+  // Each entry keeps its ring's ready and in-flight flags in registers of its
+  // own, so that the pick reads no ring table.
+  logic [WAIT_ENTRIES-1:0] entry_ready_q;
+  logic [WAIT_ENTRIES-1:0] entry_busy_q;
+
   always_comb begin
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       eligible[i] = valid_q[i] && !inflight_q[i]
-                 && (refuse_q[i] || (ready_q[ring_q[i]] && !ring_inflight_q[ring_q[i]]));
+                 && (refuse_q[i] || (entry_ready_q[i] && !entry_busy_q[i] && !taken_valid_q));
     end
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       oldest[i] = eligible[i] && ((eligible & older_q[i]) == '0);
@@ -115,11 +139,35 @@ module hep_queue_mgr_handout
   assign handout_ctx    = ctx_q[handout_entry];
   assign handout_refuse = refuse_q[handout_entry];
 
-  logic insert;
-  logic remove;
+  logic                 insert;
+  logic                 remove;
 
-  assign insert = intake_valid_q && free_found;
+  logic [NUM_RINGS-1:0] ring_inflight_next;
+  logic [   RING_W-1:0] ring_next          [WAIT_ENTRIES];
+
+  assign insert = lookup_valid_q && free_found;
   assign remove = result_valid && !result_retry;
+
+  always_comb begin
+    ring_inflight_next = ring_inflight_q;
+    if (taken_valid_q) ring_inflight_next[taken_ring_q] = 1'b1;
+    if (result_valid) ring_inflight_next[ring_q[result_entry]] = 1'b0;
+    for (int i = 0; i < WAIT_ENTRIES; i++) begin
+      ring_next[i] = (insert && free_entry == WAIT_W'(i)) ? {1'b0, lookup_pair_q} : ring_q[i];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_ready_q <= '0;
+      entry_busy_q  <= '0;
+    end else begin
+      for (int i = 0; i < WAIT_ENTRIES; i++) begin
+        entry_ready_q[i] <= handout_ready[ring_next[i]];
+        entry_busy_q[i]  <= !clear_all && ring_inflight_next[ring_next[i]];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,8 +175,9 @@ module hep_queue_mgr_handout
       inflight_q      <= '0;
       refuse_q        <= '0;
       ring_inflight_q <= '0;
-      ready_q         <= '0;
       count_q         <= '0;
+      taken_valid_q   <= 1'b0;
+      taken_ring_q    <= '0;
       for (int i = 0; i < WAIT_ENTRIES; i++) begin
         ring_q[i]  <= '0;
         ctx_q[i]   <= '0;
@@ -140,27 +189,27 @@ module hep_queue_mgr_handout
       inflight_q      <= '0;
       ring_inflight_q <= '0;
       count_q         <= '0;
+      taken_valid_q   <= 1'b0;
     end else begin
-      ready_q <= handout_ready;
-      count_q <= count_q + COUNT_W'(insert) - COUNT_W'(remove);
+      taken_valid_q   <= handout_take && handout_valid;
+      count_q         <= count_q + COUNT_W'(insert) - COUNT_W'(remove);
+      ring_inflight_q <= ring_inflight_next;
 
-      if (handout_take && handout_valid) begin
-        inflight_q[handout_entry]              <= 1'b1;
-        ring_inflight_q[ring_q[handout_entry]] <= 1'b1;
-      end
+      if (handout_take && handout_valid) inflight_q[handout_entry] <= 1'b1;
 
       if (result_valid) begin
-        inflight_q[result_entry]              <= 1'b0;
-        ring_inflight_q[ring_q[result_entry]] <= 1'b0;
+        inflight_q[result_entry] <= 1'b0;
         if (!result_retry) valid_q[result_entry] <= 1'b0;
       end
 
+      if (handout_take && handout_valid) taken_ring_q <= handout_ring;
+
       if (insert) begin
         valid_q[free_entry]  <= 1'b1;
-        refuse_q[free_entry] <= !lookup_hit;
-        ring_q[free_entry]   <= {1'b0, lookup_pair};
-        ctx_q[free_entry]    <= intake_q.ctx;
-        func_q[free_entry]   <= intake_q.func;
+        refuse_q[free_entry] <= !lookup_hit_q;
+        ring_q[free_entry]   <= {1'b0, lookup_pair_q};
+        ctx_q[free_entry]    <= lookup_ctx_q;
+        func_q[free_entry]   <= lookup_func_q;
         older_q[free_entry]  <= valid_q & ~(remove ? (WAIT_ENTRIES'(1) << result_entry) : '0);
         for (int i = 0; i < WAIT_ENTRIES; i++) begin
           if (WAIT_W'(i) != free_entry) older_q[i][free_entry] <= 1'b0;
@@ -174,6 +223,7 @@ module hep_queue_mgr_handout
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       if (valid_q[i]) func_busy[func_q[i]] = 1'b1;
     end
+    if (lookup_valid_q) func_busy[lookup_func_q] = 1'b1;
   end
 
 endmodule

@@ -6,6 +6,7 @@ module hep_queue_mgr_pick #(
   parameter  int unsigned WIDTH   = 256,
   parameter  int unsigned GROUP   = 16,
   parameter  bit          ROTATE  = 1'b1,
+  parameter  int unsigned HOLD    = 2,
   localparam int unsigned INDEX_W = $clog2(WIDTH)
 ) (
   input  logic               clk,
@@ -89,32 +90,35 @@ module hep_queue_mgr_pick #(
   end
 
   // The two stages see the request and pointer of earlier cycles, so an index
-  // taken in either of the last two cycles is held back.
-  logic               taken1_valid_q;
-  logic               taken2_valid_q;
-  logic [INDEX_W-1:0] taken1_index_q;
-  logic [INDEX_W-1:0] taken2_index_q;
+  // taken in any of the last HOLD cycles is held back. A requester whose
+  // request follows a take later than that sets a larger HOLD.
+  logic [   HOLD-1:0] taken_valid_q;
+  logic [INDEX_W-1:0] taken_index_q [HOLD];
+  logic               held;
 
-  assign pick_valid = found
-                    && !(taken1_valid_q && taken1_index_q == found_index)
-                    && !(taken2_valid_q && taken2_index_q == found_index);
+  always_comb begin
+    held = 1'b0;
+    for (int h = 0; h < HOLD; h++) begin
+      if (taken_valid_q[h] && taken_index_q[h] == found_index) held = 1'b1;
+    end
+  end
+
+  assign pick_valid = found && !held;
   assign pick_index = found_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pointer_q      <= '0;
-      taken1_valid_q <= 1'b0;
-      taken2_valid_q <= 1'b0;
-      taken1_index_q <= '0;
-      taken2_index_q <= '0;
+      pointer_q     <= '0;
+      taken_valid_q <= '0;
+      for (int h = 0; h < HOLD; h++) taken_index_q[h] <= '0;
     end else begin
-      taken1_valid_q <= take && pick_valid;
-      taken2_valid_q <= taken1_valid_q;
-      taken2_index_q <= taken1_index_q;
-      if (take && pick_valid) begin
-        taken1_index_q <= pick_index;
-        pointer_q      <= pick_index + 1'b1;
+      taken_valid_q[0] <= take && pick_valid;
+      taken_index_q[0] <= pick_index;
+      for (int h = 1; h < HOLD; h++) begin
+        taken_valid_q[h] <= taken_valid_q[h-1];
+        taken_index_q[h] <= taken_index_q[h-1];
       end
+      if (taken_valid_q[0]) pointer_q <= taken_index_q[0] + 1'b1;
     end
   end
 

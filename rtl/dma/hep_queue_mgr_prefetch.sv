@@ -1,5 +1,5 @@
 // =============================================================================
-// hep_queue_mgr_prefetch.sv : translation prefetch of RX buffer pages
+// hep_queue_mgr_prefetch.sv : translation prefetch of buffer pages
 // =============================================================================
 
 module hep_queue_mgr_prefetch
@@ -41,22 +41,25 @@ module hep_queue_mgr_prefetch
   // ===========================================================================
   // Buffers of the returning line
   // ===========================================================================
-  // One entry per RX descriptor of a VF ring. A line is read only when the
+  // One entry per descriptor of a VF ring. A line is read only when the
   // queue has room for its four descriptors and those of the lines in flight.
 
-  buffer_t                  queue_q        [     DEPTH];
+  buffer_t                  queue_q          [     DEPTH];
   logic    [   DEPTH_W-1:0] head_q;
   logic    [   DEPTH_W-1:0] tail_q;
   logic    [     DEPTH_W:0] count_q;
   logic    [     DEPTH_W:0] pushes;
   logic    [     DEPTH_W:0] inflight;
-  buffer_t                  incoming       [DESC_BATCH];
+  buffer_t                  incoming         [DESC_BATCH];
   logic    [DESC_BATCH-1:0] incoming_valid;
+  buffer_t                  incoming_q       [DESC_BATCH];
+  logic    [DESC_BATCH-1:0] incoming_valid_q;
   logic                     pop;
   logic                     drop;
 
   assign inflight = (DEPTH_W + 1)'(line_rd_q1 ? LINE_DESCS : 0)
-                  + (DEPTH_W + 1)'(line_rd_q2 ? LINE_DESCS : 0);
+                  + (DEPTH_W + 1)'(line_rd_q2 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 1)'(incoming_valid_q != '0 ? LINE_DESCS : 0);
   assign prefetch_room = !fill_prefetch || count_q + inflight <= (DEPTH_W + 1)'(DEPTH - LINE_DESCS);
 
   // The page count needs only the low page bits because a span covers at
@@ -78,10 +81,27 @@ module hep_queue_mgr_prefetch
     end
   end
 
+  // Buffers of a line are queued the cycle after it returns
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      incoming_valid_q <= '0;
+    end else if (clear_all) begin
+      incoming_valid_q <= '0;
+    end else begin
+      incoming_valid_q <= incoming_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      if (incoming_valid[lane]) incoming_q[lane] <= incoming[lane];
+    end
+  end
+
   always_comb begin
     pushes = '0;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      pushes = pushes + (DEPTH_W + 1)'(incoming_valid[lane]);
+      pushes = pushes + (DEPTH_W + 1)'(incoming_valid_q[lane]);
     end
   end
 
@@ -105,8 +125,8 @@ module hep_queue_mgr_prefetch
     logic [DEPTH_W-1:0] position;
     position = tail_q;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      if (incoming_valid[lane]) begin
-        queue_q[position] <= incoming[lane];
+      if (incoming_valid_q[lane]) begin
+        queue_q[position] <= incoming_q[lane];
         position = position + 1'b1;
       end
     end

@@ -166,12 +166,27 @@ module hep_queue_mgr_ring
   assign reset_padded   = (2 ** FUNC_W)'(reset_req);
   assign hold_padded    = (2 ** FUNC_W)'(tx_func_hold_q);
 
+  // A ring's service state is registered, a cycle behind its pair mapping and
+  // its function's requests.
+  logic [NUM_RINGS-1:0] blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= '1;
+    end else begin
+      for (int n = 0; n < NUM_RINGS; n++) begin
+        blocked_q[n] <= !qmap[n[QUEUE_W-1:0]].valid
+                     || quiesce_padded[qmap[n[QUEUE_W-1:0]].func]
+                     || reset_padded[qmap[n[QUEUE_W-1:0]].func];
+      end
+    end
+  end
+
+  assign blocked = blocked_q;
+
   always_comb begin
     for (int n = 0; n < NUM_RINGS; n++) begin
-      owner[n] = qmap[n[QUEUE_W-1:0]].func;
-      blocked[n] = !qmap[n[QUEUE_W-1:0]].valid
-                || quiesce_padded[qmap[n[QUEUE_W-1:0]].func]
-                || reset_padded[qmap[n[QUEUE_W-1:0]].func];
+      owner[n]   = qmap[n[QUEUE_W-1:0]].func;
       tx_held[n] = (n >= NUM_QUEUE_PAIRS) && hold_padded[qmap[n[QUEUE_W-1:0]].func];
     end
   end
@@ -219,14 +234,40 @@ module hep_queue_mgr_ring
   localparam int SCAN_STEPS = NUM_RINGS / SCAN_RINGS;
 
   logic [$clog2(SCAN_STEPS)-1:0] scan_q;
+  logic [                  19:0] scan_now_q;
   logic [         NUM_RINGS-1:0] scan_idle;
   logic [         NUM_RINGS-1:0] scan_expire;
 
+  // The scan compares against the time of the previous cycle, which has its
+  // own register because the current time fans out to every ring's stamps.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_q <= '0;
+      scan_q     <= '0;
+      scan_now_q <= '0;
     end else begin
-      scan_q <= scan_q + 1'b1;
+      scan_q     <= scan_q + 1'b1;
+      scan_now_q <= now_q;
+    end
+  end
+
+  // The stamps of the scanned rings are registered and compared a cycle
+  // later. A ring stamped in the cycle of the read is passed over, because
+  // its registered stamp is old.
+  logic [$clog2(SCAN_STEPS)-1:0] scan_group_q;
+  logic [           STAMP_W-1:0] scan_idle_stamp_q     [SCAN_RINGS];
+  logic [           STAMP_W-1:0] scan_wb_stamp_q       [SCAN_RINGS];
+  logic                          idle_stamped_q;
+  logic [            RING_W-1:0] idle_stamped_ring_q;
+  logic                          arm_stamped_q;
+  logic [            RING_W-1:0] arm_stamped_ring_q;
+  logic                          commit_stamped_q;
+  logic [            RING_W-1:0] commit_stamped_ring_q;
+
+  always_ff @(posedge clk) begin
+    scan_group_q <= scan_q;
+    for (int i = 0; i < SCAN_RINGS; i++) begin
+      scan_idle_stamp_q[i] <= idle_stamp_q[{scan_q, 3'(i)}];
+      scan_wb_stamp_q[i]   <= wb_stamp_q[{scan_q, 3'(i)}];
     end
   end
 
@@ -235,12 +276,18 @@ module hep_queue_mgr_ring
     scan_expire = '0;
     for (int i = 0; i < SCAN_RINGS; i++) begin
       logic [RING_W-1:0] n;
-      n = {scan_q, 3'(i)};
-      scan_idle[n]   = (STAMP_W'(now_q[19:4] - idle_stamp_q[n]) >= STAMP_W'(idle_timer[19:4]))
-                    && chunk_count_q[n] >= COUNT_W'(2) && read_count_q[n] == '0
-                    && !drain_q[n] && !blocked[n];
-      scan_expire[n] = wb_armed_q[n]
-                    && (STAMP_W'(now_q[15:0] - wb_stamp_q[n]) >= STAMP_W'(wb_timer));
+      logic              fresh_idle;
+      logic              fresh_wb;
+      n = {scan_group_q, 3'(i)};
+      fresh_idle = idle_stamped_q && idle_stamped_ring_q == n;
+      fresh_wb = (arm_stamped_q && arm_stamped_ring_q == n)
+              || (commit_stamped_q && commit_stamped_ring_q == n);
+      scan_idle[n] = (STAMP_W'(scan_now_q[19:4] - scan_idle_stamp_q[i])
+                      >= STAMP_W'(idle_timer[19:4]))
+                  && chunk_count_q[n] >= COUNT_W'(2) && read_count_q[n] == '0
+                  && !drain_q[n] && !blocked[n] && !fresh_idle;
+      scan_expire[n] = wb_armed_q[n] && !fresh_wb
+                    && (STAMP_W'(scan_now_q[15:0] - scan_wb_stamp_q[i]) >= STAMP_W'(wb_timer));
     end
   end
 
@@ -250,8 +297,7 @@ module hep_queue_mgr_ring
 
   op_t               op_q;
   logic              op_valid_q;
-  logic [RING_W-1:0] op_next_ring;
-  logic              op_next_valid;
+  logic [RING_W-1:0] fetch_ring;
   logic              wb_take;
   logic [RING_W-1:0] wb_pick;
   logic              idle_take;
@@ -309,9 +355,58 @@ module hep_queue_mgr_ring
     .idle_pick       (idle_pick),
     .op_valid_q      (op_valid_q),
     .op_q            (op_q),
-    .op_next_valid   (op_next_valid),
-    .op_next_ring    (op_next_ring)
+    .fetch_ring      (fetch_ring)
   );
+
+  // ===========================================================================
+  // Ring read
+  // ===========================================================================
+  // The selected ring's state is read a cycle ahead of the ring stage. When
+  // the stage updates the same ring in that cycle, its new state is taken
+  // instead. Flags that change outside the stage are read in the stage.
+
+  logic       [RING_W-1:0] rd;
+  ring_view_t              view_read;
+  ring_view_t              view_q;
+  ring_view_t              view_next;
+  logic                    op2_valid_q;
+  op_t                     op2_q;
+
+  assign rd = op_q.ring;
+
+  always_comb begin
+    view_read               = '0;
+    view_read.enable        = enable_q[rd];
+    view_read.error         = error_q[rd];
+    view_read.irq_enable    = irq_enable_q[rd];
+    view_read.drain         = drain_q[rd];
+    view_read.base_low_set  = base_low_set_q[rd];
+    view_read.base_high_set = base_high_set_q[rd];
+    view_read.idle_hold     = idle_hold_q[rd];
+    view_read.vector        = vector_q[rd];
+    view_read.size_log      = size_log_q[rd];
+    view_read.tail          = tail_q[rd];
+    view_read.fetch         = fetch_q[rd];
+    view_read.ready         = ready_q[rd];
+    view_read.handout       = handout_q[rd];
+    view_read.head          = head_q[rd];
+    view_read.chunk_valid   = chunk_valid_q[rd];
+    view_read.chunk_count   = chunk_count_q[rd];
+    view_read.read_count    = read_count_q[rd];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op2_valid_q <= 1'b0;
+    end else begin
+      op2_valid_q <= op_valid_q && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op2_q  <= op_q;
+    view_q <= (op2_valid_q && op2_q.ring == rd) ? view_next : view_read;
+  end
 
   // ===========================================================================
   // Ring stage
@@ -343,40 +438,23 @@ module hep_queue_mgr_ring
   logic                          chunk_dec;
   logic       [     WSLOT_W-1:0] chunk_dec_wslot;
 
-  assign r         = op_q.ring;
-  assign pair_idle = !enable_q[{1'b0, op_q.reg_op.pair}] && !enable_q[{1'b1, op_q.reg_op.pair}];
+  assign r         = op2_q.ring;
+  assign pair_idle = !enable_q[{1'b0, op2_q.reg_op.pair}] && !enable_q[{1'b1, op2_q.reg_op.pair}];
 
   always_comb begin
-    view               = '0;
-    view.enable        = enable_q[r];
-    view.error         = error_q[r];
-    view.irq_enable    = irq_enable_q[r];
-    view.drain         = drain_q[r];
-    view.blocked       = blocked[r];
-    view.base_low_set  = base_low_set_q[r];
-    view.base_high_set = base_high_set_q[r];
-    view.wb_busy       = wb_busy_q[r];
-    view.wb_expired    = wb_expired_q[r];
-    view.idle_hold     = idle_hold_q[r];
-    view.owner         = owner[r];
-    view.vector        = vector_q[r];
-    view.size_log      = size_log_q[r];
-    view.tail          = tail_q[r];
-    view.fetch         = fetch_q[r];
-    view.ready         = ready_q[r];
-    view.handout       = handout_q[r];
-    view.head          = head_q[r];
-    view.chunk_valid   = chunk_valid_q[r];
-    view.chunk_count   = chunk_count_q[r];
-    view.read_count    = read_count_q[r];
+    view            = view_q;
+    view.blocked    = blocked[r];
+    view.wb_busy    = wb_busy_q[r];
+    view.wb_expired = wb_expired_q[r];
+    view.owner      = owner[r];
   end
 
   hep_queue_mgr_stage u_stage (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .clear_all             (clear_all),
-    .op_valid_q            (op_valid_q),
-    .op_q                  (op_q),
+    .op_valid_q            (op2_valid_q),
+    .op_q                  (op2_q),
     .view                  (view),
     .pair_idle             (pair_idle),
     .qmap                  (qmap),
@@ -445,6 +523,13 @@ module hep_queue_mgr_ring
   );
 
   assign borrowed = borrowed_q;
+
+  // Both neighbours of the shared count are formed ahead of the decision
+  logic [CHUNK_W-1:0] borrowed_up;
+  logic [CHUNK_W-1:0] borrowed_down;
+
+  assign borrowed_up   = borrowed_q + 1'b1;
+  assign borrowed_down = borrowed_q - 1'b1;
 
   // ===========================================================================
   // State update
@@ -524,96 +609,53 @@ module hep_queue_mgr_ring
       end
       if (wb_idle_valid) wb_busy_q[wb_idle_ring] <= 1'b0;
 
-      // Chunk accounting
-      if (chunk_inc) begin
-        chunk_valid_q[r][fetch_wslot] <= 1'b1;
-        chunk_count_q[r]              <= chunk_count_q[r] + 1'b1;
-        if (chunk_count_q[r] != '0) borrowed_q <= borrowed_q + 1'b1;
-      end
-      if (chunk_dec) begin
-        chunk_valid_q[r][chunk_dec_wslot] <= 1'b0;
-        chunk_count_q[r]                  <= chunk_count_q[r] - 1'b1;
-        if (chunk_count_q[r] >= COUNT_W'(2)) borrowed_q <= borrowed_q - 1'b1;
+      // Stage writes of the ring's own state
+      if (op2_valid_q) begin
+        enable_q[r]        <= view_next.enable;
+        error_q[r]         <= view_next.error;
+        irq_enable_q[r]    <= view_next.irq_enable;
+        drain_q[r]         <= view_next.drain;
+        base_low_set_q[r]  <= view_next.base_low_set;
+        base_high_set_q[r] <= view_next.base_high_set;
+        idle_hold_q[r]     <= view_next.idle_hold;
+        vector_q[r]        <= view_next.vector;
+        size_log_q[r]      <= view_next.size_log;
+        tail_q[r]          <= view_next.tail;
+        fetch_q[r]         <= view_next.fetch;
+        ready_q[r]         <= view_next.ready;
+        handout_q[r]       <= view_next.handout;
+        head_q[r]          <= view_next.head;
+        chunk_valid_q[r]   <= view_next.chunk_valid;
+        chunk_count_q[r]   <= view_next.chunk_count;
+        read_count_q[r]    <= view_next.read_count;
       end
 
-      // Register writes
-      if (do_reg_ring && op_q.reg_op.write) begin
-        case (op_q.reg_op.field[1:0])
-          2'd0: begin
-            if (!enable_q[r]) begin
-              if (op_q.reg_op.dw_enable[0]) base_low_set_q[r] <= 1'b1;
-              if (op_q.reg_op.dw_enable[1]) base_high_set_q[r] <= 1'b1;
-            end
-          end
-          2'd1: begin
-            if (op_q.reg_op.dw_enable[0]) begin
-              vector_q[r]     <= op_q.reg_op.wdata[CTRL_VECTOR_LSB+:VECTOR_W];
-              irq_enable_q[r] <= op_q.reg_op.wdata[CTRL_IRQ_ENABLE];
-              if (!enable_q[r]) size_log_q[r] <= size_written;
-            end
-          end
-          2'd3: begin
-            if (enable_q[r] && op_q.reg_op.dw_enable[0]) begin
-              tail_q[r] <= op_q.reg_op.wdata[RING_INDEX_W-1:0] & mask;
-            end
-          end
-          default: ;
-        endcase
-      end
-      if (do_disable) enable_q[r] <= 1'b0;
+      if (chunk_inc && view.chunk_count != '0) borrowed_q <= borrowed_up;
+      if (chunk_dec && view.chunk_count >= COUNT_W'(2)) borrowed_q <= borrowed_down;
 
-      // Enable and reset clear the ring's progress
+      // Enable and reset clear the ring's writeback state
       if (do_enable || do_reset) begin
-        enable_q[r]     <= do_enable;
-        error_q[r]      <= 1'b0;
-        tail_q[r]       <= '0;
-        fetch_q[r]      <= '0;
-        ready_q[r]      <= '0;
-        handout_q[r]    <= '0;
-        head_q[r]       <= '0;
-        read_count_q[r] <= '0;
-        drain_q[r]      <= chunk_count_q[r] != '0;
         wb_busy_q[r]    <= 1'b0;
         wb_check_q[r]   <= 1'b0;
         wb_expired_q[r] <= 1'b0;
         wb_armed_q[r]   <= 1'b0;
         done_count_q[r] <= '0;
         idle_stamp_q[r] <= now_q[19:4];
-        idle_hold_q[r]  <= 1'b0;
       end
 
-      if (do_handout || do_push) begin
-        handout_q[r]    <= (handout_q[r] + 1'b1) & mask;
-        idle_stamp_q[r] <= now_q[19:4];
-        idle_hold_q[r]  <= 1'b0;
-      end
-
-      if (do_fetch) begin
-        fetch_q[r]      <= fetch_next;
-        read_count_q[r] <= read_count_q[r] + 1'b1;
-      end
-
-      if (do_retire) begin
-        ready_q[r]      <= op_q.finish;
-        read_count_q[r] <= read_count_q[r] - 1'b1;
-        if (op_q.error) error_q[r] <= 1'b1;
-      end
+      if (do_handout || do_push) idle_stamp_q[r] <= now_q[19:4];
 
       if (do_wbcheck) wb_busy_q[r] <= 1'b1;
 
-      if (op_valid_q && op_q.kind == OP_WBCOMMIT && op_q.error) begin
-        error_q[r]   <= 1'b1;
-        wb_busy_q[r] <= 1'b0;
-      end
+      if (op2_valid_q && op2_q.kind == OP_WBCOMMIT && op2_q.error) wb_busy_q[r] <= 1'b0;
 
       if (do_commit) begin
-        head_q[r] <= head_next;
         wb_busy_q[r] <= 1'b0;
         wb_expired_q[r] <= 1'b0;
         // Completions left over restart the timer now, which is never early
-        done_count_q[r] <= done_count_q[r] - DONE_COUNT_W'(op_q.count)
+        done_count_q[r] <= done_count_q[r] - DONE_COUNT_W'(op2_q.count)
                          + DONE_COUNT_W'(done_arm_valid && done_arm_ring == r);
-        if (done_count_q[r] != DONE_COUNT_W'(op_q.count) || (done_arm_valid && done_arm_ring == r)) begin
+        if (done_count_q[r] != DONE_COUNT_W'(op2_q.count) || (done_arm_valid && done_arm_ring == r)) begin
           wb_check_q[r] <= 1'b1;
           wb_armed_q[r] <= 1'b1;
           wb_stamp_q[r] <= now_q[15:0];
@@ -621,15 +663,109 @@ module hep_queue_mgr_ring
           wb_armed_q[r] <= 1'b0;
         end
       end
+    end
+  end
 
-      if (do_free && !free_found) drain_q[r] <= 1'b0;
+  // Next state of the stage's ring
+  always_comb begin
+    view_next = view;
 
-      // A ring that gave chunks back borrows again only after a hand-out
-      if (do_idle) begin
-        fetch_q[r]     <= idle_rewind;
-        ready_q[r]     <= idle_rewind;
-        idle_hold_q[r] <= 1'b1;
-      end
+    // Chunk accounting
+    if (chunk_inc) begin
+      view_next.chunk_valid[fetch_wslot] = 1'b1;
+      view_next.chunk_count              = view.chunk_count + 1'b1;
+    end
+    if (chunk_dec) begin
+      view_next.chunk_valid[chunk_dec_wslot] = 1'b0;
+      view_next.chunk_count                  = view.chunk_count - 1'b1;
+    end
+
+    // Register writes
+    if (do_reg_ring && op2_q.reg_op.write) begin
+      case (op2_q.reg_op.field[1:0])
+        2'd0: begin
+          if (!view.enable) begin
+            if (op2_q.reg_op.dw_enable[0]) view_next.base_low_set = 1'b1;
+            if (op2_q.reg_op.dw_enable[1]) view_next.base_high_set = 1'b1;
+          end
+        end
+        2'd1: begin
+          if (op2_q.reg_op.dw_enable[0]) begin
+            view_next.vector     = op2_q.reg_op.wdata[CTRL_VECTOR_LSB+:VECTOR_W];
+            view_next.irq_enable = op2_q.reg_op.wdata[CTRL_IRQ_ENABLE];
+            if (!view.enable) view_next.size_log = size_written;
+          end
+        end
+        2'd3: begin
+          if (view.enable && op2_q.reg_op.dw_enable[0]) begin
+            view_next.tail = op2_q.reg_op.wdata[RING_INDEX_W-1:0] & mask;
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (do_disable) view_next.enable = 1'b0;
+
+    // Enable and reset clear the ring's progress
+    if (do_enable || do_reset) begin
+      view_next.enable     = do_enable;
+      view_next.error      = 1'b0;
+      view_next.tail       = '0;
+      view_next.fetch      = '0;
+      view_next.ready      = '0;
+      view_next.handout    = '0;
+      view_next.head       = '0;
+      view_next.read_count = '0;
+      view_next.drain      = view.chunk_count != '0;
+      view_next.idle_hold  = 1'b0;
+    end
+
+    if (do_handout || do_push) begin
+      view_next.handout   = (view.handout + 1'b1) & mask;
+      view_next.idle_hold = 1'b0;
+    end
+
+    if (do_fetch) begin
+      view_next.fetch      = fetch_next;
+      view_next.read_count = view.read_count + 1'b1;
+    end
+
+    if (do_retire) begin
+      view_next.ready      = op2_q.finish;
+      view_next.read_count = view.read_count - 1'b1;
+      if (op2_q.error) view_next.error = 1'b1;
+    end
+
+    if (op2_valid_q && op2_q.kind == OP_WBCOMMIT && op2_q.error) view_next.error = 1'b1;
+
+    if (do_commit) view_next.head = head_next;
+
+    if (do_free && !free_found) view_next.drain = 1'b0;
+
+    // A ring that gave chunks back borrows again only after a hand-out
+    if (do_idle) begin
+      view_next.fetch     = idle_rewind;
+      view_next.ready     = idle_rewind;
+      view_next.idle_hold = 1'b1;
+    end
+  end
+
+  // Stamps written this cycle, for the timer scan
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_stamped_q        <= 1'b0;
+      idle_stamped_ring_q   <= '0;
+      arm_stamped_q         <= 1'b0;
+      arm_stamped_ring_q    <= '0;
+      commit_stamped_q      <= 1'b0;
+      commit_stamped_ring_q <= '0;
+    end else begin
+      idle_stamped_q        <= do_enable || do_reset || do_handout || do_push;
+      idle_stamped_ring_q   <= r;
+      arm_stamped_q         <= done_arm_valid;
+      arm_stamped_ring_q    <= done_arm_ring;
+      commit_stamped_q      <= do_commit;
+      commit_stamped_ring_q <= r;
     end
   end
 
@@ -637,15 +773,18 @@ module hep_queue_mgr_ring
   // Activity for the quiesce acknowledge
   // ===========================================================================
 
+  // An operation still in select is covered by the acknowledge delay, because
+  // rings of a quiescing function are no longer picked by then.
   always_comb begin
     pipe_func_busy = '0;
-    if (op_valid_q) pipe_func_busy[owner[r]] = 1'b1;
-    if (op_next_valid) pipe_func_busy[owner[op_next_ring]] = 1'b1;
+    if (op_valid_q) pipe_func_busy[owner[rd]] = 1'b1;
+    if (op2_valid_q) pipe_func_busy[owner[r]] = 1'b1;
   end
 
-  assign slot_take_ring  = op_next_ring;
-  assign slot_take_func  = owner[op_next_ring];
+  assign slot_take_ring = fetch_ring;
+  assign slot_take_func = owner[fetch_ring];
 
-  assign pipe_reset_busy = op_valid_q && (op_q.kind == OP_RESET || op_q.kind == OP_FREE);
+  assign pipe_reset_busy = (op_valid_q && (op_q.kind == OP_RESET || op_q.kind == OP_FREE))
+                        || (op2_valid_q && (op2_q.kind == OP_RESET || op2_q.kind == OP_FREE));
 
 endmodule

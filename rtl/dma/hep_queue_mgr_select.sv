@@ -62,13 +62,13 @@ module hep_queue_mgr_select
   output logic [RING_W-1:0] idle_pick,
   output logic              op_valid_q,
   output op_t               op_q,
-  output logic              op_next_valid,
-  output logic [RING_W-1:0] op_next_ring
+  output logic [RING_W-1:0] fetch_ring
 );
 
   localparam int TX_CREDIT_W = $clog2(TX_FIFO_DEPTH + 1);
 
   op_t               op_next;
+  logic              op_next_valid;
 
   // ===========================================================================
   // Pickers
@@ -87,7 +87,8 @@ module hep_queue_mgr_select
   logic              drain_take;
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS)
+    .WIDTH(NUM_RINGS),
+    .HOLD (3)
   ) u_fetch_pick (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -98,7 +99,8 @@ module hep_queue_mgr_select
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS)
+    .WIDTH(NUM_RINGS),
+    .HOLD (3)
   ) u_push_pick (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -109,7 +111,8 @@ module hep_queue_mgr_select
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS)
+    .WIDTH(NUM_RINGS),
+    .HOLD (3)
   ) u_wb_pick (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -120,7 +123,8 @@ module hep_queue_mgr_select
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS)
+    .WIDTH(NUM_RINGS),
+    .HOLD (3)
   ) u_idle_pick (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -131,7 +135,8 @@ module hep_queue_mgr_select
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS)
+    .WIDTH(NUM_RINGS),
+    .HOLD (3)
   ) u_drain_pick (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -366,7 +371,7 @@ module hep_queue_mgr_select
     op_q <= op_next;
   end
 
-  assign op_next_ring = op_next.ring;
+  assign fetch_ring = fetch_pick;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -82,6 +82,55 @@ module hep_queue_mgr_wb
 
   assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
 
+  // A record is reserved a cycle after its take. The pick holds a taken
+  // record back long enough.
+  logic                   take_valid_q;
+  logic [WB_RECORD_W-1:0] take_record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q  <= 1'b0;
+      take_record_q <= '0;
+    end else begin
+      take_valid_q  <= record_take && record_avail && !clear_all;
+      take_record_q <= record_id;
+    end
+  end
+
+  // A record is loaded a cycle after its payload is written, from registers
+  logic    load_valid_q;
+  wb_rec_t load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_valid_q <= 1'b0;
+    end else begin
+      load_valid_q <= wb_rec_valid && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_rec_valid) load_q <= wb_rec;
+  end
+
+  // Each record keeps its function's quiesce request in a register of its
+  // own, taken from the function it is loaded with.
+  logic [WB_RECORDS-1:0] stop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q <= '0;
+    end else begin
+      for (int k = 0; k < WB_RECORDS; k++) begin
+        if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
+          stop_q[k] <= quiesce_padded[load_q.func];
+        end else begin
+          stop_q[k] <= quiesce_padded[func_q[k]];
+        end
+      end
+    end
+  end
+
   logic [WB_RECORDS-1:0] free_map;
 
   always_comb begin
@@ -133,7 +182,7 @@ module hep_queue_mgr_wb
     xreq_found = 1'b0;
     xreq_pick  = '0;
     for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_XREQ && !quiesce_padded[func_q[k]]) begin
+      if (state_q[k] == W_XREQ && !stop_q[k]) begin
         xreq_found = 1'b1;
         xreq_pick  = WB_RECORD_W'(k);
       end
@@ -196,7 +245,7 @@ module hep_queue_mgr_wb
     send_found = 1'b0;
     send_pick  = '0;
     for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_READY && !quiesce_padded[func_q[k]]) begin
+      if (state_q[k] == W_READY && !stop_q[k]) begin
         send_found = 1'b1;
         send_pick  = WB_RECORD_W'(k);
       end
@@ -370,10 +419,10 @@ module hep_queue_mgr_wb
 
       for (int k = 0; k < WB_RECORDS; k++) begin
         logic stop;
-        stop = quiesce_padded[func_q[k]];
+        stop = stop_q[k];
         case (state_q[k])
           W_FREE: begin
-            if (record_take && record_avail && record_id == WB_RECORD_W'(k)) begin
+            if (take_valid_q && take_record_q == WB_RECORD_W'(k)) begin
               state_q[k]  <= W_RESERVED;
               pinned_q[k] <= 1'b0;
               fault_q[k]  <= 1'b0;
@@ -383,8 +432,8 @@ module hep_queue_mgr_wb
             if ((record_release && record_release_id == WB_RECORD_W'(k))
                 || (wb_drop_valid && wb_drop_record == WB_RECORD_W'(k))) begin
               state_q[k] <= W_FREE;
-            end else if (wb_rec_valid && wb_rec.record == WB_RECORD_W'(k)) begin
-              state_q[k] <= (wb_rec.func != FUNC_W'(PF_FUNC)) ? W_XREQ : W_READY;
+            end else if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
+              state_q[k] <= (load_q.func != FUNC_W'(PF_FUNC)) ? W_XREQ : W_READY;
             end
           end
           W_XREQ: begin
@@ -440,12 +489,12 @@ module hep_queue_mgr_wb
           end
         endcase
 
-        if (wb_rec_valid && wb_rec.record == WB_RECORD_W'(k)) begin
-          ring_q[k]  <= wb_rec.ring;
-          func_q[k]  <= wb_rec.func;
-          count_q[k] <= wb_rec.count;
-          chunk_q[k] <= wb_rec.chunk;
-          addr_q[k]  <= wb_rec.addr;
+        if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
+          ring_q[k]  <= load_q.ring;
+          func_q[k]  <= load_q.func;
+          count_q[k] <= load_q.count;
+          chunk_q[k] <= load_q.chunk;
+          addr_q[k]  <= load_q.addr;
         end
       end
     end
