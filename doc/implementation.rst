@@ -127,7 +127,7 @@ Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC h
 hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
 hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
 hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,953     41,321  46,912/46,912  0    92.2      21.9     273.0     10.8     pass
+hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
 hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     7.9      pass
 hep_mmio       full        21,068     25,984  27,288/27,288  0    457.3     58.6     990.7     18.6     pass
 hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
