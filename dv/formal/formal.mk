@@ -5,10 +5,13 @@
 # A proof in FORMAL_XFAIL must end in a counterexample. CI runs every proof
 # but those in FORMAL_NOT_CI.
 FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
-                 cpl_tracker_own cpl_tracker_quarantine cpl_tracker_retire cpl_tracker_accept_bmc \
-                 cpl_tracker_done_once_bmc cpl_tracker_done_sent_bmc cpl_tracker_accept cpl_tracker_done_once
+                 cpl_tracker_own_bmc cpl_tracker_quarantine_bmc cpl_tracker_accept_bmc \
+                 cpl_tracker_retire_bmc cpl_tracker_done_once_bmc cpl_tracker_done_sent_bmc \
+                 cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
+                 cpl_tracker_done_once
 FORMAL_XFAIL  :=
-FORMAL_NOT_CI := cpl_tracker_accept cpl_tracker_done_once
+FORMAL_NOT_CI := cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
+                 cpl_tracker_done_once
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
 FORMAL_FAULTS ?=
 
