@@ -39,15 +39,21 @@ line. It fails when a proof fails, errors, ends undecided or passes the time
 limit of 600 s (``HEP_FORMAL_TIMEOUT``). A proof listed in ``FORMAL_XFAIL`` is
 a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
-today. ``make formal-NAME`` runs one proof. The targets are defined in
-``dv/formal/formal.mk``, and ``make formal`` is one of the CI checks.
+today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
+proof but those listed in ``FORMAL_NOT_CI`` and is one of the CI checks. The
+targets are defined in ``dv/formal/formal.mk``.
 
 Results
 =======
 
 The table gives each proof as last run by ``make formal``. The run times are
-wall-clock times on eight cores shared with other jobs, at a load average near
-100, and are several times those of an idle machine.
+wall-clock times on eight cores shared with other jobs, two proofs at a time.
+Those of the FIFO, counter and ACL proofs were taken at a load average near
+100 and are several times those of an idle machine. The ``cpl_tracker`` rows
+also give the processor time in parentheses, which is the nearest measure at
+hand of the time on an idle machine. Their bounded checks were timed by
+``make formal-ci`` at a load average of 25 to 31, and their full proofs by
+``make formal-ci`` and ``make formal`` at 30 to 60.
 
 .. list-table::
    :header-rows: 1
@@ -86,14 +92,74 @@ wall-clock times on eight cores shared with other jobs, at a load average near
      - 64 s
      - Idle start with any values in two rows of eight-bit counters, events
        as ``stats_reset``
-   * - ``cpl_tracker_tags``
+   * - ``cpl_tracker_own_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 19 s (11 s)
+     - Two tags per client, two TX line pairs, two functions, 1-bit timer,
+       one-line reads, one-beat completions with any header, quiesce of
+       functions 0 and 1, no PF reset
+   * - ``cpl_tracker_quarantine_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 25 s (11 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_accept_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 30 s (14 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_retire_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 23 s (11 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_done_once_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 37 s (16 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_done_sent_bmc``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 27 s (11 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_own``
      - ``abc pdr``
      - full
-     - proved once, 3 of 4 runs time-out
-     - 134 s
-     - Two tags per client, two TX line pairs, two functions, 2-bit timer,
-       one-beat completions with any header, quiesce of functions 0 and 1,
-       no PF reset
+     - proved
+     - 256 s (62 s)
+     - As ``cpl_tracker_own_bmc``, not in CI
+   * - ``cpl_tracker_quarantine``
+     - ``abc pdr``
+     - full
+     - proved
+     - 502 s (169 s)
+     - As ``cpl_tracker_own_bmc``, not in CI
+   * - ``cpl_tracker_accept``
+     - ``abc pdr``
+     - full
+     - proved
+     - 495 s (124 s)
+     - As ``cpl_tracker_own_bmc``, not in CI
+   * - ``cpl_tracker_retire``
+     - ``abc pdr``
+     - full
+     - proved
+     - 466 s (247 s)
+     - As ``cpl_tracker_own_bmc``, not in CI
+   * - ``cpl_tracker_done_once``
+     - ``abc pdr``
+     - full
+     - proved
+     - 519 s (129 s)
+     - As ``cpl_tracker_own_bmc``, not in CI
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -211,16 +277,20 @@ Completion tags
 
 The harness of ``hep_cpl_tracker`` reduces the unit by its parameters: two
 tags for each of the three clients, a TX share of four lines in two pairs,
-two functions and a 2-bit timer. One tag per client is not possible, because
+two functions and a 1-bit timer. One tag per client is not possible, because
 the tag index of a client then has no bits. The pair free list fills in two
-cycles, so grants start at once. Each client holds a request until it is
-granted, asks for a line count it may use (one for walks, up to two for
-descriptors, up to eight for TX), and releases a tag once, after its done
-event. A TX request of more than four lines never gets its pairs at these
-sizes and holds the TX client from then on. Completions have one beat, with every header field free, so unexpected, error, malformed,
-poisoned and late completions all occur. The completion timeout register can
-be written with any value at any cycle, and the timer wraps, so timeouts and
-quarantines of every length are covered. The watched tag is a free constant.
+cycles, so grants start at once. Each client holds a request for one line
+until it is granted, and releases a tag once, after its done event.
+Completions have one beat, with every header field free, so unexpected,
+error, malformed, poisoned and late completions all occur. The completion
+timeout register can be written with any value at any cycle, and the timer
+wraps. The watched tag is a free constant.
+
+The properties fall into six groups, and each group is one proof, named in
+the table below. The proofs take the groups in the order of the table. Each
+proof asserts its own group and assumes the groups before it, which are
+proved without it, so no proof rests on a property that it proves itself.
+The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
 
 .. list-table::
    :header-rows: 1
@@ -230,65 +300,128 @@ quarantines of every length are covered. The watched tag is a free constant.
      - Statement
      - Checker assertion
    * - ``p_grant_free``
-     - The watched tag is never granted between its grant and its retirement.
+     - Ownership (``cpl_tracker_own``). The watched tag is never granted
+       between its grant and its retirement.
      - new, ``hep_cpl_tracker_props`` (``assert_walk_tag_free`` and
        ``assert_desc_tag_free`` check the free bitmap only)
+   * - ``p_grant_pool``
+     - Ownership. The watched tag is granted only from the pool or after a TX
+       allocation claimed it.
+     - new, ``hep_cpl_tracker_props``
+   * - ``p_claim_pool``
+     - Ownership. A TX allocation claims the watched tag only from the pool.
+     - new, ``hep_cpl_tracker_props``
    * - ``p_grant_single``
-     - No two clients are granted the watched tag in one cycle.
+     - Ownership. No two clients are granted the watched tag in one cycle.
      - new, ``hep_cpl_tracker_props``
    * - ``p_pool_exact``
-     - The watched tag is in the pool exactly when no read holds it, no TX
-       allocation has claimed it and it is not in quarantine, so no tag is
-       lost or granted twice.
+     - Ownership. The watched tag is in the pool exactly when no read holds it,
+       no TX allocation has claimed it and it is not in quarantine, so no tag
+       is lost or granted twice.
      - new, ``hep_cpl_tracker_props``
    * - ``p_quarantine_after_timeout``
-     - The watched tag is in quarantine only after a timeout of its read.
+     - Quarantine (``cpl_tracker_quarantine``). The watched tag is in
+       quarantine only after a timeout of its read.
      - new, ``hep_cpl_tracker_props``
    * - ``p_reuse_after_quarantine``
-     - After a timeout, the watched tag is granted again only when at least
-       the least ``CPL_TIMEOUT`` value held since the timeout has passed.
+     - Quarantine. After a timeout, the watched tag is granted again only when
+       at least the least ``CPL_TIMEOUT`` value held since the timeout has
+       passed.
      - new, ``hep_cpl_tracker_props``
    * - ``p_accept_owner``
-     - Completion data for the watched tag is taken only while a read holds
-       it and has not finished.
+     - Completion (``cpl_tracker_accept``). Completion data for the watched tag
+       is taken only while a read holds it and has not finished.
      - new, ``hep_cpl_tracker_props``
    * - ``p_stray_unexpected``
-     - Any other completion for the watched tag, in quarantine or free, is
-       reported as unexpected.
+     - Completion (``cpl_tracker_accept``). Any other completion for the
+       watched tag, in quarantine or free, is reported as unexpected.
      - new, ``hep_cpl_tracker_props``
+   * - ``p_retire_after_end``
+     - Retirement (``cpl_tracker_retire``). The watched tag retires only while
+       allocated and after its last completion or timeout has been reported.
+     - new, ``hep_cpl_tracker_props`` (``assert_retire_after_last`` checks
+       the ``expecting`` flag)
    * - ``p_done_once``
-     - The watched tag has at most one done event per allocation, sent to the
-       client it was granted to.
+     - Done (``cpl_tracker_done_once``). The watched tag has at most one done
+       event per allocation, sent to the client it was granted to.
      - new, ``hep_cpl_tracker_props`` (``assert_done_once`` checks the
        ``done_sent`` flag)
    * - ``p_done_reported``
-     - Every finish of the watched tag that is not orphaned by a quiesce is
-       reported to its owner in the next cycle.
+     - Done (``cpl_tracker_done_sent``). Every finish of the watched tag that
+       is not orphaned by a quiesce is reported to its owner in the next cycle.
      - new, ``hep_cpl_tracker_props``
-   * - ``p_retire_after_end``
-     - The watched tag retires only while allocated and after its last
-       completion or timeout has been reported.
-     - new, ``hep_cpl_tracker_props`` (``assert_retire_after_last`` checks
-       the ``expecting`` flag)
 
 In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
 
-Every property is proved in full. The sizes were cut from four TX line pairs
-and a 3-bit timer, at which the proof took 391 s to 649 s when run alone and
-reached the 600 s limit under load. The proof runs on one
-core. At the sizes above, ``make formal-cpl_tracker_tags`` passed in 134 s
-of wall-clock time and 89 s of processor time, on eight cores shared with
-other jobs at a load average of 40 to 55. No idle machine was at hand, so
-the time on one is not measured. Three later runs at a load average of 40
-to 97, where the proof got a tenth to a third of a core, did not end in
-time. One was stopped after 7 minutes with 103 s of processor time used, and
-two reached the 600 s limit, one of them after more than 110 s of processor
-time and one with TX requests limited to four lines after about 90 s. The processor time the proof needs therefore varies from run to run,
-and ``make formal`` can still fail on this proof on a loaded machine.
+Each group has a bounded check of 40 cycles (``cpl_tracker_<group>_bmc``),
+which CI runs, and five of the six have a full proof, which ``make formal``
+runs and CI does not. The full proof of ``p_done_reported`` had not ended
+after 600 s, with 130 s of processor time used at a load average near 85, so
+that group is checked to 40 cycles only. The full proofs passed at the sizes
+above in 62 s to 247 s of processor time on the RTL of the latest tracker
+changes, against 25 s to 109 s on the RTL before them, so they can run past the
+600 s limit of ``make formal`` on a loaded machine. A bounded check assumes
+the earlier groups only within its own 40 cycles, where the earlier bounded
+checks hold, so the CI checks do not rest on the full proofs.
+
+At a 1-bit timer ``CPL_TIMEOUT`` is 0 or 1, and a tag cannot be granted again
+in the cycle after its timeout, so ``p_reuse_after_quarantine`` cannot fail at
+these sizes. The end of a quarantine is checked by ``p_pool_exact``,
+``p_grant_pool`` and ``p_claim_pool`` together, which keep a tag in
+quarantine out of the pool and out of every grant.
+
+The earlier single proof of all groups, at a 2-bit timer and with TX reads of
+up to eight lines, passed once in 134 s of wall-clock time and 89 s of
+processor time and reached the 600 s limit in later runs at load averages of
+40 to 97. Split into four groups at those sizes, the ownership proof
+passed in 30 s of processor time, and the other three reached the 600 s limit
+at a load average near 85, with and without the ownership group assumed. The
+timer and the read length were then cut to the sizes above.
 
 The harness drives no PF reset, so the flush of finishes in flight at a PF
 reset is checked only by the unit test ``cpl_pf_reset_race``.
+
+Invalidation records
+--------------------
+
+An invalidation command holds a slot of ``hep_xlate_inval`` from its
+acceptance to its record. After its pass through the lookup pipeline the slot
+waits for the release of every pin in its snapshot, and a record engine then
+writes the record of the lowest waiting slot whose snapshot is empty. The
+properties below are held for every slot in simulation. Their bound
+``BOUND`` is 511 there, counted from the first cycle in which the snapshot is
+empty, so the record data is accepted by egress within 512 cycles of the last
+release. A quiesce or reset of the PF holds records back by design and
+restarts the count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_record_after_release``
+     - A record is in flight for a slot only while the slot waits with an
+       empty snapshot.
+     - new, ``hep_xlate_inval_props``
+   * - ``p_record_bound``
+     - A slot that waits with an empty snapshot has its record accepted by
+       egress within ``BOUND`` cycles.
+     - new, ``hep_xlate_inval_props``
+
+The tests in ``dv/formal/sim/xlate`` rerun five unit tests of the translation
+unit (``inval_pin``, ``queue_full``, ``random``, ``pf_flr`` and
+``gen_wrap``) with the bind. Both properties hold in them.
+
+The harness ``hep_xlate_inval_formal`` runs the unit with two pin slots
+(parameter ``PIN_SLOTS``) and its eight command slots. The pipeline is free
+but reports each issued command once, egress takes each record and data beat
+within ``EGRESS_WAIT`` cycles, commands come at most one in ``CMD_GAP``
+cycles, and a PF reset comes only while no record is in flight. No proof of
+the unit has finished, so none is run by ``make formal``. The attempts are
+listed under Limits.
 
 ACL commit
 ----------
@@ -337,20 +470,77 @@ in ``hep_stats``, and no proof is marked as a known failure.
    capture again captured a stale slot, as described under Counters. The tag
    is now three bits wide.
 
+Planted faults
+==============
+
+A planted fault is a one-line change of the RTL, placed in a copy, that a
+proof or a simulation test of the properties must catch. The faults are
+listed in ``dv/formal/planted.txt`` and run by ``make formal-planted``
+(``FORMAL_FAULTS`` picks some by name). A proof must end in a
+counterexample. A simulation test must fail in an assertion of the bound
+checker, which is instance ``u_props``, and a failure of the testbench alone
+is not taken as a catch. The table below gives the result of the last run,
+in which every fault was caught.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 22 16
+
+   * - Fault
+     - Change
+     - Caught by
+     - Result
+   * - ``cpl_retire_free``
+     - A tag that retires in quarantine goes back to the pool.
+     - ``cpl_tracker_own_bmc``
+     - counterexample
+   * - ``cpl_retire_expecting``
+     - A tag retires while its read still expects data.
+     - ``cpl_tracker_retire_bmc``
+     - counterexample
+   * - ``cpl_done_client``
+     - Every done event goes to the descriptor client.
+     - ``cpl_tracker_done_once_bmc``
+     - counterexample
+   * - ``inval_record_early_sim``
+     - A record starts before the pins of its snapshot are released.
+     - ``props_xlate_inval_pin``
+     - caught by ``p_record_after_release``
+   * - ``inval_record_late_sim``
+     - A record starts only in a cycle with a new command.
+     - ``props_xlate_inval_pin``
+     - caught by ``p_record_bound``
+
+The bounded checks found each tracker fault within 12 cycles. On the RTL
+before the latest tracker changes the full proofs ``cpl_tracker_own``,
+``cpl_tracker_retire`` and ``cpl_tracker_done_once`` caught the same three
+faults.
+
+When a proof of ``hep_cpl_tracker`` finds its counterexample, the witness
+reader of SymbiYosys stops with an internal assertion before it writes the
+trace, and the run ends in ERROR. The script therefore also takes the
+engine's own FAIL verdict in the log as a counterexample. A proof of the
+tracker marked in ``FORMAL_XFAIL`` would for the same reason be reported as
+FAIL.
+
 Limits
 ======
 
-1. ``hep_fifo``, ``hep_stats``, ``hep_acl`` and ``hep_cpl_tracker`` are
-   reduced through their parameters. ``acl_commit`` covers 16 of the 256 rules
+1. ``hep_fifo``, ``hep_stats``, ``hep_acl``, ``hep_cpl_tracker`` and
+   ``hep_xlate_inval`` are reduced through their parameters. ``acl_commit`` covers 16 of the 256 rules
    in two groups of 8, and the full size runs in simulation only.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
 3. The queue manager's descriptor pool has no proof. That nothing in it is
-   lost or handed out twice rests on simulation only.
-4. ``hep_cpl_tracker`` is run with one-beat completions and without a PF
-   reset, TX reservation or line reads, so multi-beat reassembly, the TX
-   budget and the quarantine kept across a PF reset are not covered by the
-   proof. A completion that arrives after the quarantine of its tag is taken
+   lost or handed out twice rests on simulation only. The pool of 512 chunks
+   in ``hep_queue_mgr_select``, the chunk maps in ``hep_queue_mgr_data`` and
+   the ring state in ``hep_queue_mgr_ring`` are sized by package constants,
+   not parameters, and no harness of them was written.
+4. ``hep_cpl_tracker`` is run with one-beat completions, reads of one line
+   and without a PF reset, TX reservation or line reads, so multi-beat
+   reassembly, reads of several lines or pairs, the TX budget and the
+   quarantine kept across a PF reset are not covered by the proofs. At its
+   1-bit timer ``p_reuse_after_quarantine`` cannot fail. A completion that arrives after the quarantine of its tag is taken
    as data of a newer read by design, and the proof does not exclude it.
    That a quarantine or a timeout ends at all is not proved, because the
    sweep can be held off by finishing reads.
@@ -360,6 +550,26 @@ Limits
    at 32 rules the same check was still in cycle 10 at the 600 s limit. At
    depth 9 the lookups of cycles 1 and 2 are answered in cycles 7 and 8, and
    every commit of cycles 1 to 7 overlaps one of them.
-6. Yosys reports a missing asynchronous load value for two block-local
+6. The order of an RX frame's data writes, its writeback and its MSI-X
+   message has no proof. The queue manager holds it, between the completion
+   events of ``hep_dma_rx`` and the events it passes to ``hep_irq``, and it
+   rests on the scoreboard of the top-level tests.
+7. No proof of ``hep_xlate_inval`` has finished. With commands in every
+   cycle and egress within one wait cycle, ``p_record_after_release`` alone
+   had not ended after 600 s at a load average near 85. It needs the fact
+   that the issue queue holds exactly the queued slots, which the engine has
+   to find. ``p_record_bound`` with a bound of 40 cycles, a command at most
+   every 8 cycles and egress within one wait cycle had not ended after 600 s
+   either, nor had bounded searches for a trace past bounds of 12, 24 and 40
+   without a command gap.
+8. The record engine takes the lowest slot whose snapshot is empty. Read from
+   the RTL, a slot can therefore be passed over without a bound. With egress
+   always ready a record takes three cycles. The slot of a written record can
+   take a new command and be picked again six cycles after its last pick,
+   plus the pipeline's latency beyond one cycle. Enough lower slots, fed one
+   command every three cycles, can keep the engine busy, so the 512-cycle
+   bound holds only while commands come more slowly. No trace of this was
+   produced by a proof or a test.
+9. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
