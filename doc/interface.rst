@@ -827,6 +827,20 @@ to 16 more, so a limit of 128 is short and the limit is the next power of two.
 With 16 reads of 8 in flight a ring is supplied 128 descriptors per 1.3 µs
 round trip, against the 59 that line rate uses.
 
+The buffers of VF rings are looked up in the translation unit without a pin,
+so that a walk that misses starts before the buffer is used. An RX buffer is
+looked up when its descriptor arrives in the store, and a TX buffer when its
+descriptor is handed to TX DMA. Every page that the buffer spans is looked up
+in page order, the buffer counting from its address over its length (buffer
+length for RX, frame length for TX) up to 9,728 bytes, which is at most four
+pages. The reads of one ring enter the store in the order they were issued,
+and buffers are looked up in ring order. Lookups wait in a queue of 16
+buffers and use the translation port when no pinned lookup of the queue
+manager is waiting. A line of RX descriptors is moved into the store only
+when the queue has room for its buffers, and a TX descriptor that finds the
+queue full is handed out without a lookup. PF rings hold physical addresses
+and are not looked up.
+
 Descriptors
 -----------
 

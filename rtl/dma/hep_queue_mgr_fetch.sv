@@ -35,17 +35,21 @@ module hep_queue_mgr_fetch
   input  logic                          retire_take,
 
   // Translation
-  output logic            xlate_req_valid,
-  output xlate_req_t      xlate_req,
-  input  logic            xlate_req_ready,
-  input  logic            xlate_rsp_valid,
-  input  xlate_rsp_t      xlate_rsp,
-  output logic            unpin_valid,
-  output pin_release_t    unpin,
-  input  logic            unpin_take,
-  output logic            prefetch_valid,
-  output xlate_prefetch_t prefetch,
-  input  logic            prefetch_take,
+  output logic                         xlate_req_valid,
+  output xlate_req_t                   xlate_req,
+  input  logic                         xlate_req_ready,
+  input  logic                         xlate_rsp_valid,
+  input  xlate_rsp_t                   xlate_rsp,
+  output logic                         unpin_valid,
+  output pin_release_t                 unpin,
+  input  logic                         unpin_take,
+  output logic                         prefetch_valid,
+  output xlate_prefetch_t              prefetch,
+  input  logic                         prefetch_take,
+  input  logic                         tx_prefetch_valid,
+  input  logic            [FUNC_W-1:0] tx_prefetch_func,
+  input  logic            [IOVA_W-1:0] tx_prefetch_buffer,
+  input  logic            [      15:0] tx_prefetch_length,
 
   // Completion tracker
   output logic                        alloc_valid,
@@ -443,7 +447,7 @@ module hep_queue_mgr_fetch
     .fill_busy        (fill_busy)
   );
 
-  // Prefetch of buffer pages of VF rings
+  // Prefetch of buffer pages
   // ===========================================================================
 
   logic fill_prefetch;
@@ -456,6 +460,10 @@ module hep_queue_mgr_fetch
     .rst_n         (rst_n),
     .clear_all     (clear_all),
     .quiesce_req   (quiesce_req),
+    .tx_valid      (tx_prefetch_valid),
+    .tx_func       (tx_prefetch_func),
+    .tx_buffer     (tx_prefetch_buffer),
+    .tx_length     (tx_prefetch_length),
     .fill_valid    (fill_valid),
     .fill_prefetch (fill_prefetch),
     .fill_func     (func_q[fill_slot_q]),

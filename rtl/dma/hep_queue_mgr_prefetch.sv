@@ -10,6 +10,10 @@ module hep_queue_mgr_prefetch
   input  logic                               rst_n,
   input  logic                               clear_all,
   input  logic            [    NUM_FUNC-1:0] quiesce_req,
+  input  logic                               tx_valid,
+  input  logic            [      FUNC_W-1:0] tx_func,
+  input  logic            [      IOVA_W-1:0] tx_buffer,
+  input  logic            [            15:0] tx_length,
   input  logic                               fill_valid,
   input  logic                               fill_prefetch,
   input  logic            [      FUNC_W-1:0] fill_func,
@@ -26,6 +30,8 @@ module hep_queue_mgr_prefetch
   localparam int DEPTH = 16;
   localparam int DEPTH_W = $clog2(DEPTH);
   localparam int LINE_DESCS = 4;
+  localparam int LANES = DESC_BATCH + 1;
+  localparam int TX_LANE = DESC_BATCH;
   localparam int PAGE_W = IOVA_W - PAGE_SHIFT;
 
   // A buffer is prefetched up to the longest frame, which spans at most
@@ -39,46 +45,59 @@ module hep_queue_mgr_prefetch
   } buffer_t;
 
   // ===========================================================================
-  // Buffers of the returning line
+  // Buffers of the returning line and of TX hand-outs
   // ===========================================================================
-  // One entry per descriptor of a VF ring. A line is read only when the
-  // queue has room for its four descriptors and those of the lines in flight.
+  // One entry per descriptor of an RX ring of a VF as its line returns, and
+  // one per TX descriptor of a VF as it is handed to TX DMA. A line is read
+  // only when the queue has room for its four descriptors, those in flight
+  // and one TX descriptor, so a TX descriptor finds room unless earlier TX
+  // descriptors took it. One that finds no room is not prefetched.
 
-  buffer_t                  queue_q          [     DEPTH];
-  logic    [   DEPTH_W-1:0] head_q;
-  logic    [   DEPTH_W-1:0] tail_q;
-  logic    [     DEPTH_W:0] count_q;
-  logic    [     DEPTH_W:0] pushes;
-  logic    [     DEPTH_W:0] inflight;
-  buffer_t                  incoming         [DESC_BATCH];
-  logic    [DESC_BATCH-1:0] incoming_valid;
-  buffer_t                  incoming_q       [DESC_BATCH];
-  logic    [DESC_BATCH-1:0] incoming_valid_q;
-  logic                     pop;
-  logic                     drop;
+  buffer_t               queue_q          [DEPTH];
+  logic    [DEPTH_W-1:0] head_q;
+  logic    [DEPTH_W-1:0] tail_q;
+  logic    [  DEPTH_W:0] count_q;
+  logic    [  DEPTH_W:0] pushes;
+  logic    [  DEPTH_W:0] inflight;
+  logic                  room;
+  logic                  tx_room;
+  buffer_t               incoming         [LANES];
+  logic    [  LANES-1:0] incoming_valid;
+  buffer_t               incoming_q       [LANES];
+  logic    [  LANES-1:0] incoming_valid_q;
+  logic                  pop;
+  logic                  drop;
 
   assign inflight = (DEPTH_W + 1)'(line_rd_q1 ? LINE_DESCS : 0)
                   + (DEPTH_W + 1)'(line_rd_q2 ? LINE_DESCS : 0)
-                  + (DEPTH_W + 1)'(incoming_valid_q != '0 ? LINE_DESCS : 0);
-  assign prefetch_room = !fill_prefetch || count_q + inflight <= (DEPTH_W + 1)'(DEPTH - LINE_DESCS);
+                  + (DEPTH_W + 1)'(incoming_valid_q[DESC_BATCH-1:0] != '0 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 1)'(incoming_valid_q[TX_LANE]);
+  assign room = count_q + inflight <= (DEPTH_W + 1)'(DEPTH - LINE_DESCS - 1);
+  assign tx_room = count_q + inflight <= (DEPTH_W + 1)'(DEPTH - 1);
+  assign prefetch_room = !fill_prefetch || room;
 
   // The page count needs only the low page bits because a span covers at
   // most four pages
+  function automatic buffer_t buffer_of(logic [FUNC_W-1:0] func, logic [IOVA_W-1:0] first,
+                                        logic [15:0] length);
+    logic [15:0] span;
+    logic [ 1:0] last_page_low;
+    span = length > SPAN_MAX ? SPAN_MAX : length;
+    last_page_low = 2'((first[PAGE_SHIFT+1:0] + (PAGE_SHIFT + 2)'(span)
+                        - (PAGE_SHIFT + 2)'(span != '0)) >> PAGE_SHIFT);
+    buffer_of.func = func;
+    buffer_of.iova = first;
+    buffer_of.last_page = last_page_low - first[PAGE_SHIFT+:2];
+  endfunction
+
   always_comb begin
-    incoming_valid = '0;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      logic [IOVA_W-1:0] first;
-      logic [      15:0] span;
-      logic [       1:0] last_page_low;
-      first = fill_entry[lane][DESC_ENTRY_W-1:16];
-      span = fill_entry[lane][15:0] > SPAN_MAX ? SPAN_MAX : fill_entry[lane][15:0];
-      last_page_low = 2'((first[PAGE_SHIFT+1:0] + (PAGE_SHIFT + 2)'(span)
-                          - (PAGE_SHIFT + 2)'(span != '0)) >> PAGE_SHIFT);
-      incoming[lane].func = fill_func;
-      incoming[lane].iova = first;
-      incoming[lane].last_page = last_page_low - first[PAGE_SHIFT+:2];
+      incoming[lane] =
+        buffer_of(fill_func, fill_entry[lane][DESC_ENTRY_W-1:16], fill_entry[lane][15:0]);
       incoming_valid[lane] = fill_valid && fill_lanes[lane] && fill_prefetch;
     end
+    incoming[TX_LANE]       = buffer_of(tx_func, tx_buffer, tx_length);
+    incoming_valid[TX_LANE] = tx_valid && tx_func != FUNC_W'(PF_FUNC) && tx_room;
   end
 
   // Buffers of a line are queued the cycle after it returns
@@ -93,14 +112,14 @@ module hep_queue_mgr_prefetch
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (incoming_valid[lane]) incoming_q[lane] <= incoming[lane];
     end
   end
 
   always_comb begin
     pushes = '0;
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       pushes = pushes + (DEPTH_W + 1)'(incoming_valid_q[lane]);
     end
   end
@@ -124,7 +143,7 @@ module hep_queue_mgr_prefetch
   always_ff @(posedge clk) begin
     logic [DEPTH_W-1:0] position;
     position = tail_q;
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       if (incoming_valid_q[lane]) begin
         queue_q[position] <= incoming_q[lane];
         position = position + 1'b1;

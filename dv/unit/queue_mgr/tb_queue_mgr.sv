@@ -254,6 +254,7 @@ module tb_queue_mgr;
   int         prefetch_count;
   bit         prefetched       [longint];
   longint     pages_needed     [        $];
+  longint     tx_pages_needed  [        $];
   int         wb_timer;
   int         fetched_index    [NUM_RINGS] [int];
 
@@ -897,6 +898,15 @@ module tb_queue_mgr;
         check(
           tx_desc.buffer == m.buffer[tx_desc.index] && tx_desc.length == m.length[tx_desc.index],
           $sformatf("TX ring %0d index %0d descriptor contents", tx_desc.ring, tx_desc.index));
+        // TX buffer pages of a VF are prefetched at hand-out when the
+        // prefetch queue has room
+        if (m.func != 0) begin
+          longint span;
+          span = tx_desc.length > MAX_FRAME_BYTES ? MAX_FRAME_BYTES : tx_desc.length;
+          for (longint a = tx_desc.buffer >> 12; a <= (tx_desc.buffer + span - 1) >> 12; a++) begin
+            tx_pages_needed.push_back(page_key(m.func, a << 12));
+          end
+        end
         m.handout = m.mask(int'(tx_desc.index) + 1);
         m.handed_total++;
         tx_func_pushes[tx_desc.func]++;
@@ -1541,6 +1551,18 @@ module tb_queue_mgr;
             "%0d of %0d buffer pages handed out were never prefetched", missing, pages_needed.size()
             ));
       $display("buffer pages handed out %0d, all prefetched", pages_needed.size());
+      // A TX prefetch that finds the queue full is dropped, which a slow
+      // translation port makes common, so the bound holds at full ready only
+      missing = 0;
+      foreach (tx_pages_needed[i]) if (!prefetched.exists(tx_pages_needed[i])) missing++;
+      if (ready_pct == 100)
+        check(missing * 10 <= tx_pages_needed.size(), $sformatf(
+              "%0d of %0d TX buffer pages handed out were never prefetched",
+              missing,
+              tx_pages_needed.size()
+              ));
+      $display("TX buffer pages handed out %0d, %0d not prefetched", tx_pages_needed.size(),
+               missing);
     end
     for (int p = 0; p < 64; p++)
     check(!pin_held[p], $sformatf("pin of context %0d not released", p));
