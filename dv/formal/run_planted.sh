@@ -5,16 +5,11 @@
 #
 # dv/formal/run_planted.sh [ID ...]
 #
-# Each row of dv/formal/planted.txt names a fault by ID, the proof or the
-# simulation test that must catch it, the RTL file, and the text of one line
-# before and after the fault. Fields are split at " | ", so a line that holds
-# "|" cannot be listed. The file is copied to BUILD/formal/planted/ID,
-# where BUILD is $HEP_BUILD (default build), and the fault is placed in the
-# copy only. A proof row runs the proof's .sby with the copy in place of the
-# file and must end in a counterexample. A simulation row runs the test with
-# the copy in place of the file and must fail in an assertion of the bound
-# checker (instance u_props), not only in the testbench. A fault whose text is not
-# found exactly once, a build error or a time-out is no catch.
+# The fault of each row of dv/formal/planted.txt is placed in a copy of its
+# file under BUILD/formal/planted/ID. It is caught when its proof ends in a
+# counterexample, or when its simulation test fails in an assertion of the
+# bound checker (instance u_props) and not only in the testbench. A faulty
+# line found other than once, a build error or a time-out is no catch.
 
 set -uo pipefail
 
@@ -103,15 +98,22 @@ run_fault() {
 # Table
 # -----------------------------------------------------------------------------
 
-while IFS='|' read -r id kind target file old new; do
-  id=$(echo "$id" | xargs)
-  [ -z "$id" ] || [[ $id == \#* ]] && continue
+trim() {
+  local text=$1
+  text=${text#"${text%%[![:space:]]*}"}
+  echo "${text%"${text##*[![:space:]]}"}"
+}
+
+while IFS= read -r row || [ -n "$row" ]; do
+  [[ $row =~ ^[[:space:]]*(#|$) ]] && continue
+  IFS='|' read -r id kind target file old new <<<"$row"
+  id=$(trim "$id")
   if [ $# -gt 0 ] && [[ " $* " != *" $id "* ]]; then
     continue
   fi
-  kind=$(echo "$kind" | xargs)
-  target=$(echo "$target" | xargs)
-  file=$(echo "$file" | xargs)
+  kind=$(trim "$kind")
+  target=$(trim "$target")
+  file=$(trim "$file")
   old=${old# }
   old=${old% }
   new=${new# }
