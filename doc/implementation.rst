@@ -158,29 +158,37 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 The table below gives the units that were proved. Each was laid out with
 ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` from the sources of
 commit e9d794d. The wall time is that of ``make equiv-UNIT`` on a loaded
-machine, synthesis runs included.
+machine, synthesis runs included. Macros are compared at their pins.
 
-=============  ===============  ===================================  =============  ======
-Unit           Routed cells     Unknowns in the RTL                  Wall time (s)  Result
-=============  ===============  ===================================  =============  ======
-hep_parser     17,642           none                                 58             pass
-hep_cfg_space  17,513           an x constant and an x of an array   46             pass
-                                index
-hep_tlp_rx     29,117           read data of two FIFOs               78             pass
-                                (``pop_data_o``)
-=============  ===============  ===================================  =============  ======
+=============  ============  ===================================  ==========  =============  ======
+Unit           Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
+=============  ============  ===================================  ==========  =============  ======
+hep_parser     17,642        none                                 pass        58             pass
+hep_cfg_space  17,513        an x constant and an x of an array   pass        46             pass
+                             index
+hep_tlp_rx     29,117        read data of two FIFOs               pass        78             pass
+                             (``pop_data_o``)
+hep_tlp_tx     43,060        an x of an array index               fail (WC    92             pass
+                                                                  setup)
+hep_mmio       25,721        an x constant                        fail (one   33             pass
+               (4 macros)                                         DRC)
+hep_stats      15,274        none                                 pass        15             pass
+               (12 macros)
+=============  ============  ===================================  ==========  =============  ======
 
-The layouts above met every figure that ``syn/pnr_report.py`` checks. In each,
-the netlist of the layout was the same, byte for byte, as a synthesis of the
-sources that were proved.
+The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
+this commit ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
+one violation on ``hep_mmio``, but both layouts reached a routed netlist, and
+that netlist was proved. In every unit the netlist of the layout was the same,
+byte for byte, as a synthesis of the sources that were proved.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
 same job ended with a difference at ``parser_cls_key[317]``. This was run by
 hand on the copy, outside ``make equiv``.
 
-``hep_mmio``, ``hep_stats`` and ``hep_tlp_tx`` are in ``PNR_UNITS`` but were
-not proved, so ``make equiv`` fails until they are.
+``hep_dma_rx`` joined ``PNR_UNITS`` after this commit and is not in the
+table.
 
 Gate level
 ==========
@@ -192,9 +200,10 @@ ports and parameters of ``hep_top``, so the top-level testbench runs
 unchanged. Every flop starts at x, and delays and timing checks are off.
 
 The table below gives the two runs of ``make gate`` from the sources of
-commit e9d794d. The netlist has 2,055,293 cells (445,930 registers), and the
-whole target took 46 minutes, most of it synthesis. Wall times include
-compilation.
+commit e9d794d, and one further test, which took the same netlist as it
+stood (make's ``-o``). The netlist has 2,055,293 cells (445,930 registers),
+and ``make gate`` took 46 minutes, most of it synthesis. Wall times include
+compilation. The longer test ran at about 54 cycles a second.
 
 ===================  ===========================================  ======  =============  ======
 Target               Run                                          Cycles  Wall time (s)  Result
@@ -203,6 +212,8 @@ Target               Run                                          Cycles  Wall t
                      201, 1,048 checks
 ``make gate-reset``  reset held 16 cycles, outputs read in the    274     57             pass
                      256 cycles after its release
+``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     32,648  605            pass
+                     seed 202, 8,794 checks
 ===================  ===========================================  ======  =============  ======
 
 ``make gate-reset`` drives every input to an idle value and raises
@@ -235,5 +246,6 @@ flop behind ``mac0_tx_tvalid`` lost its reset and was made to hold its own
 value, and ``tb_gate_reset`` then failed with that output unknown in all 256
 cycles. This was run by hand on the copy.
 
-Neither run times the netlist, and only ``enum_basic`` of the top-level tests
-was run. The routed unit netlists were not simulated.
+None of these runs times the netlist, and only ``enum_basic`` and
+``rx_one_vf`` of the top-level tests were run. The routed unit netlists were
+not simulated.
