@@ -26,7 +26,9 @@ module hep_xlate_inval_formal
   input logic                    data_ready
 );
 
-  localparam logic [1:0] SLOT_PIPE = 2'd2;
+  localparam logic [1:0] SLOT_QUEUED = 2'd1;
+  localparam logic [1:0] SLOT_PIPE   = 2'd2;
+  localparam logic [1:0] SLOT_WAIT   = 2'd3;
   localparam int GAP_W  = $clog2(CMD_GAP + 1);
   localparam int WAIT_W = $clog2(EGRESS_WAIT + 1);
 
@@ -136,6 +138,41 @@ module hep_xlate_inval_formal
     assume (!cmd_valid || gap_q == '0);
     assume (!record_valid || record_ready || record_wait_q < WAIT_W'(EGRESS_WAIT));
     assume (!data_valid || data_ready || data_wait_q < WAIT_W'(EGRESS_WAIT));
+  end
+
+  // ===========================================================================
+  // Issue queue facts
+  // ===========================================================================
+  // The queue between head and tail holds each queued slot exactly once, and
+  // a record in flight belongs to a waiting slot with no pins left. These
+  // facts are proved with the properties and make them inductive.
+
+  logic [XL_CMD_CNT_W-1:0] queued_count;
+
+  always_comb begin
+    queued_count = '0;
+    for (int k = 0; k < XL_CMDS; k++) begin
+      queued_count = queued_count + XL_CMD_CNT_W'(dut.state_q[k] == SLOT_QUEUED);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (dut.queued_q == queued_count);
+      assert (dut.tail_q == dut.head_q + XL_CMD_W'(dut.queued_q));
+      assert (!(dut.record_busy_q && dut.data_busy_q));
+      assert (!busy || (dut.state_q[dut.record_id_q] == SLOT_WAIT && dut.snap_q[dut.record_id_q] == '0));
+      for (int i = 0; i < XL_CMDS; i++) begin
+        if (XL_CMD_CNT_W'(i) < dut.queued_q) begin
+          assert (dut.state_q[dut.order_q[dut.head_q+XL_CMD_W'(i)]] == SLOT_QUEUED);
+          for (int j = i + 1; j < XL_CMDS; j++) begin
+            if (XL_CMD_CNT_W'(j) < dut.queued_q) begin
+              assert (dut.order_q[dut.head_q+XL_CMD_W'(i)] != dut.order_q[dut.head_q+XL_CMD_W'(j)]);
+            end
+          end
+        end
+      end
+    end
   end
 
 endmodule
