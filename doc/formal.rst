@@ -49,11 +49,13 @@ Results
 The table gives each proof as last run by ``make formal``. The run times are
 wall-clock times on eight cores shared with other jobs, two proofs at a time.
 Those of the FIFO, counter and ACL proofs were taken at a load average near
-100 and are several times those of an idle machine. The ``cpl_tracker`` rows
-also give the processor time in parentheses, which is the nearest measure at
-hand of the time on an idle machine. Their bounded checks were timed by
-``make formal-ci`` at a load average of 25 to 31, and their full proofs by
-``make formal-ci`` and ``make formal`` at 30 to 60.
+100 and are several times those of an idle machine. The ``cpl_tracker`` and
+``inval_record_release`` rows also give the processor time in parentheses,
+which is the nearest measure at hand of the time on an idle machine. The
+bounded tracker checks were timed by ``make formal-ci`` at a load average of
+25 to 31, the full tracker proofs by ``make formal-ci`` and ``make formal`` at
+30 to 60, and ``inval_record_release`` by ``make formal-inval_record_release``
+at 39.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +162,13 @@ hand of the time on an idle machine. Their bounded checks were timed by
      - proved
      - 519 s (129 s)
      - As ``cpl_tracker_own_bmc``, not in CI
+   * - ``inval_record_release``
+     - ``smtbmc`` yices
+     - full (k-induction, 4)
+     - proved
+     - 9 s (5 s)
+     - Eight command slots, two pin slots, commands in any cycle, egress
+       waits of up to 15 cycles, PF reset with no record in flight
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -419,9 +428,16 @@ The harness ``hep_xlate_inval_formal`` runs the unit with two pin slots
 (parameter ``PIN_SLOTS``) and its eight command slots. The pipeline is free
 but reports each issued command once, egress takes each record and data beat
 within ``EGRESS_WAIT`` cycles, commands come at most one in ``CMD_GAP``
-cycles, and a PF reset comes only while no record is in flight. No proof of
-the unit has finished, so none is run by ``make formal``. The attempts are
-listed under Limits.
+cycles, and a PF reset comes only while no record is in flight. The harness
+also asserts facts of the unit that make the properties inductive: the issue
+queue between head and tail holds each queued slot exactly once, its count
+matches the queued slots, and a record in flight belongs to a waiting slot
+whose snapshot is empty.
+
+``inval_record_release`` proves ``p_record_after_release`` and these facts in
+full, by k-induction of depth 4, with commands in any cycle and egress
+waits of up to 15 cycles. No proof of ``p_record_bound`` has finished, and
+the attempts are listed under Limits.
 
 ACL commit
 ----------
@@ -502,6 +518,10 @@ in which every fault was caught.
      - Every done event goes to the descriptor client.
      - ``cpl_tracker_done_once_bmc``
      - counterexample
+   * - ``inval_record_early``
+     - A record starts before the pins of its snapshot are released.
+     - ``inval_record_release``
+     - counterexample, on the fact for the record in flight
    * - ``inval_record_early_sim``
      - A record starts before the pins of its snapshot are released.
      - ``props_xlate_inval_pin``
@@ -554,14 +574,12 @@ Limits
    message has no proof. The queue manager holds it, between the completion
    events of ``hep_dma_rx`` and the events it passes to ``hep_irq``, and it
    rests on the scoreboard of the top-level tests.
-7. No proof of ``hep_xlate_inval`` has finished. With commands in every
-   cycle and egress within one wait cycle, ``p_record_after_release`` alone
-   had not ended after 600 s at a load average near 85. It needs the fact
-   that the issue queue holds exactly the queued slots, which the engine has
-   to find. ``p_record_bound`` with a bound of 40 cycles, a command at most
-   every 8 cycles and egress within one wait cycle had not ended after 600 s
-   either, nor had bounded searches for a trace past bounds of 12, 24 and 40
-   without a command gap.
+7. ``p_record_bound`` has no proof. With a bound of 40 cycles, a command at
+   most every 8 cycles and egress within one wait cycle, ``abc pdr`` had not
+   ended after 600 s at a load average near 85, nor had bounded searches for
+   a trace past bounds of 12, 24 and 40 without a command gap. Before the
+   issue queue facts were added, ``abc pdr`` had not proved
+   ``p_record_after_release`` in 600 s either.
 8. The record engine takes the lowest slot whose snapshot is empty. Read from
    the RTL, a slot can therefore be passed over without a bound. With egress
    always ready a record takes three cycles. The slot of a written record can
