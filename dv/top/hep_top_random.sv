@@ -1150,11 +1150,16 @@
       env.responder.on_reset();
       env.model.reset_all();
       env.monitor.bus = 0;
+      // The request is queued only from the third cycle of the reset. Queued at
+      // the falling edge that lowers rst_n, the driver could see the ready of
+      // the cycle before and take the beat as accepted, depending on the order
+      // in which the simulator runs the two at that edge.
+      env.wait_cycles(3);
       tag = env.rc.allocate_tag();
       request = hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h000, 0, 4'hF,
                                         env.rc.requester_id, 8'(tag));
       env.rc.send(request);
-      env.wait_cycles($urandom_range(40, 4));
+      env.wait_cycles($urandom_range(37, 1));
       env.vif.rst_n = 1;
       env.vif.pcie_link_up = 1;
       release_cycle = env.vif.cycle;
