@@ -576,10 +576,11 @@ Limits
    rests on the scoreboard of the top-level tests.
 7. ``p_record_bound`` has no proof. With a bound of 40 cycles, a command at
    most every 8 cycles and egress within one wait cycle, ``abc pdr`` had not
-   ended after 600 s at a load average near 85, nor had bounded searches for
-   a trace past bounds of 12, 24 and 40 without a command gap. Before the
-   issue queue facts were added, ``abc pdr`` had not proved
-   ``p_record_after_release`` in 600 s either.
+   ended after 600 s at a load average near 85. Searches for a trace past
+   bounds of 12, 24 and 40 without a command gap, by bounded checks and by
+   ``abc pdr``, were stopped after two to ten minutes, the bounded ones
+   between steps 12 and 16. Before the issue queue facts were added,
+   ``abc pdr`` had not proved ``p_record_after_release`` in 600 s either.
 8. The record engine takes the lowest slot whose snapshot is empty. Read from
    the RTL, a slot can therefore be passed over without a bound. With egress
    always ready a record takes three cycles. The slot of a written record can
