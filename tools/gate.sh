@@ -34,17 +34,13 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 # -----------------------------------------------------------------------------
 
 # The shell dv/gate/hep_top_gates.sv takes the name hep_top, so the netlist's
-# own module is renamed. A run that would reuse an older copy of another
-# netlist redoes it.
+# own module is renamed in a copy
 renamed=$logdir/hep_top_netlist.v
-if [ ! -s "$renamed" ] || [ "$netlist" -nt "$renamed" ]; then
-  sed 's/^module hep_top(/module hep_top_netlist(/' "$netlist" >"$renamed.tmp"
-  count=$(grep -c '^module hep_top_netlist(' "$renamed.tmp" || true)
-  if [ "$count" -ne 1 ]; then
-    echo "gate.sh: FAILED, module hep_top found $count times in $netlist" >&2
-    exit 1
-  fi
-  mv "$renamed.tmp" "$renamed"
+sed 's/^module hep_top(/module hep_top_netlist(/' "$netlist" >"$renamed"
+count=$(grep -c '^module hep_top_netlist(' "$renamed" || true)
+if [ "$count" -ne 1 ]; then
+  echo "gate.sh: FAILED, module hep_top found $count times in $netlist" >&2
+  exit 1
 fi
 
 # Cell models of the RVT libraries, without the flow's simplified flops
@@ -59,6 +55,7 @@ fi
 # -----------------------------------------------------------------------------
 
 # Four-state start (every flop x), paths and timing checks off
+rm -f "$logdir/status.txt"
 start=$(date +%s)
 status=0
 HEP_RANDOM_START=0 HEP_SIM_TIMEOUT=${HEP_GATE_TIMEOUT:-3600} \
