@@ -397,7 +397,7 @@ Invalidation records
 An invalidation command holds a slot of ``hep_xlate_inval`` from its
 acceptance to its record. After its pass through the lookup pipeline the slot
 waits for the release of every pin in its snapshot, and a record engine then
-writes the record of the lowest waiting slot whose snapshot is empty. The
+writes the records of waiting slots whose snapshot is empty, in round robin. The
 properties below are held for every slot in simulation. Their bound
 ``BOUND`` is 511 there, counted from the first cycle in which the snapshot is
 empty, so the record data is accepted by egress within 512 cycles of the last

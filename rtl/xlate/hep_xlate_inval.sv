@@ -121,20 +121,33 @@ module hep_xlate_inval
   logic                record_busy_q;
   logic                data_busy_q;
   logic [XL_CMD_W-1:0] record_id_q;
+  logic [ XL_CMDS-1:0] record_ready;
+  logic                record_start;
   logic                record_pick;
   logic [XL_CMD_W-1:0] record_pick_id;
   logic                record_done;
 
   always_comb begin
-    record_pick    = 1'b0;
-    record_pick_id = '0;
-    for (int k = XL_CMDS - 1; k >= 0; k--) begin
-      if ((state_q[k] == C_WAIT) && (snap_q[k] == '0)) begin
-        record_pick    = 1'b1;
-        record_pick_id = XL_CMD_W'(k);
-      end
+    for (int k = 0; k < XL_CMDS; k++) begin
+      record_ready[k] = (state_q[k] == C_WAIT) && (snap_q[k] == '0);
     end
   end
+
+  // Round robin over the ready slots, so a stream of new commands cannot hold
+  // back the record of a higher slot past the record bound
+  hep_rr_arbiter #(
+    .COUNT(XL_CMDS)
+  ) u_record_arbiter (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (record_ready),
+    .advance    (record_start),
+    .grant_valid(record_pick),
+    .grant_index(record_pick_id)
+  );
+
+  assign record_start = !record_busy_q && !data_busy_q && record_pick &&
+                        !cfg_func_ctrl.quiesce_req[PF_FUNC] && !pf_reset;
 
   // No record starts once the PF quiesces, because it carries the PF's ID
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,7 +157,7 @@ module hep_xlate_inval
       record_id_q   <= '0;
     end else begin
       if (!record_busy_q && !data_busy_q) begin
-        record_busy_q <= record_pick && !cfg_func_ctrl.quiesce_req[PF_FUNC] && !pf_reset;
+        record_busy_q <= record_start;
         record_id_q   <= record_pick_id;
       end else if (record_busy_q && inval_record_ready) begin
         record_busy_q <= 1'b0;
