@@ -164,8 +164,10 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 
 The table below gives the units that were proved. Each was laid out with
 ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` from the sources of
-commit e9d794d. The wall time is that of ``make equiv-UNIT`` on a loaded
-machine, synthesis runs included. Macros are compared at their pins.
+commit e9d794d, but for ``hep_dma_rx``, which joined ``PNR_UNITS`` later and
+was run from those of commit e2ce191 at its reduced size (``CONTEXTS`` 8).
+The wall time is that of ``make equiv-UNIT`` on a loaded machine, synthesis
+runs included. Macros are compared at their pins.
 
 =============  ============  ===================================  ==========  =============  ======
 Unit           Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
@@ -181,10 +183,12 @@ hep_mmio       25,721        an x constant                        fail (one   33
                (4 macros)                                         DRC)
 hep_stats      15,274        none                                 pass        15             pass
                (12 macros)
+hep_dma_rx     52,862        an x constant                        pass        64             pass
+               (12 macros)
 =============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
-this commit ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
+commit e9d794d ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
 one violation on ``hep_mmio``, but both layouts reached a routed netlist, and
 that netlist was proved. In every unit the netlist of the layout was the same,
 byte for byte, as a synthesis of the sources that were proved.
@@ -193,9 +197,6 @@ The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
 same job ended with a difference at ``parser_cls_key[317]``. This was run by
 hand on the copy, outside ``make equiv``.
-
-``hep_dma_rx`` joined ``PNR_UNITS`` after this commit and is not in the
-table.
 
 Gate level
 ==========
