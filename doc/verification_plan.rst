@@ -514,7 +514,7 @@ What is drawn is listed below.
    * - Descriptor read
      - In one epoch of four, the read of the first descriptor posted to a TX ring, or to an RX ring with no descriptor left, answered with UR or CA
    * - RX overflow
-     - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks and posted credits starved
+     - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks in two bursts of three and 256 in the third, and posted credits starved
    * - Event
      - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy. A VF FLR with traffic busy has the VF's own reads in flight in half of the draws
 
@@ -576,7 +576,7 @@ the counts of the last check and the model's counts.
 Each test prints the bins it hit in each covergroup of the Coverage section,
 as the simulator's ``get_coverage()`` counts them. The table below gives the
 fewest and the most bins hit by one seed in ``make test TESTS=dv/top/rand_``
-on the design as committed, over the nine seeds, which hit 177 to 199 of the
+on the design as committed, over the nine seeds, which hit 180 to 201 of the
 227 bins each.
 
 .. list-table::
@@ -605,28 +605,28 @@ on the design as committed, over the nine seeds, which hit 177 to 199 of the
      - 3
    * - ``outcome_port_cg``
      - 44
-     - 30
+     - 32
      - 42
    * - ``frame_shape_cg``
      - 54
-     - 53
+     - 54
      - 54
    * - ``page_fault_cg``
      - 23
-     - 18
+     - 14
      - 21
    * - ``invalidation_cg``
      - 14
-     - 8
-     - 14
+     - 6
+     - 13
    * - ``reset_cg``
      - 20
-     - 6
-     - 12
+     - 7
+     - 13
    * - ``flow_cg``
      - 44
-     - 30
-     - 38
+     - 29
+     - 41
 
 Four bins cannot be hit as the regression is drawn. Besides the two bins of
 out-of-range buffers with large pages, VF Enable is cleared and set only with

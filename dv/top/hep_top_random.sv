@@ -1363,8 +1363,9 @@
     // With posted credits starved no delivered frame can leave the packet
     // buffer, and frames of at least two blocks are sent to one VF until they
     // would fill it twice over. The VF's frames wait behind the first ones in
-    // arrival order, whatever their descriptors, and a small PB_CAP makes the
-    // VF's share run out before its ring does. Which frames found no space is then read from
+    // arrival order, whatever their descriptors. In two bursts of three a
+    // small PB_CAP makes the VF's share run out before its ring does, and in
+    // the third the port's own blocks have to run out. Which frames found no space is then read from
     // what left the block.
     localparam int RANDOM_BURST_BLOCKS   = 512;
     localparam int RANDOM_SETTLE_CYCLES  = 8000;
@@ -1377,7 +1378,7 @@
       hep_outcome group[$];
       int blocks = 0;
       int overflowed;
-      int share = $urandom_range(64, 8);
+      int share = ($urandom_range(2) == 0) ? 256 : $urandom_range(64, 8);
       int longest = (slot.setup.buffer_bytes < MAX_FRAME_BYTES) ? slot.setup.buffer_bytes : MAX_FRAME_BYTES;
       bit [19:0] cap = (port == 0) ? 20'hA0000 : 20'hA8000;
       if (slot.excluded || !slot.up || slot == rand_failed_slot) return;
