@@ -442,18 +442,19 @@ module hep_queue_mgr_data
   assign rx_done_ready = take_rx;
   assign tx_done_ready = take_tx;
 
+  // The report is reset because it addresses the chunk map in every cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       intake_valid_q    <= 1'b0;
       intake_tx_first_q <= 1'b0;
+      intake_q          <= '0;
     end else begin
       intake_valid_q <= (take_rx || take_tx) && !clear_all;
-      if (take_rx || take_tx) intake_tx_first_q <= take_rx;
+      if (take_rx || take_tx) begin
+        intake_tx_first_q <= take_rx;
+        intake_q          <= take_tx ? tx_done : rx_done;
+      end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_rx || take_tx) intake_q <= take_tx ? tx_done : rx_done;
   end
 
   always_comb begin
@@ -465,19 +466,21 @@ module hep_queue_mgr_data
                     < ((ring_handout[intake_q.ring] - head) & mask);
   end
 
-  assign map_a_read = intake_valid_q && intake_in_range;
+  // The chunk map is read in every cycle, so that its read enable, which
+  // reaches every macro, has no logic in front of it
+  assign map_a_read = 1'b1;
   assign map_a_addr = {intake_q.ring, wslot(intake_q.index)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_valid_q <= 1'b0;
     end else begin
-      set_valid_q <= map_a_read && !clear_all;
+      set_valid_q <= intake_valid_q && intake_in_range && !clear_all;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (map_a_read) set_q <= intake_q;
+    if (intake_valid_q) set_q <= intake_q;
   end
 
   // The chunk from the map is registered before it addresses the done flags

@@ -371,20 +371,29 @@ module hep_queue_mgr_fetch
   // Reads of one ring are filled in fetch order, so that their buffers are
   // prefetched in ring order. Each slot records the earlier reads of its ring
   // when its read is set up, and waits until those have left the states
-  // before their fill, or were dropped.
-  logic [READ_SLOTS-1:0] earlier_q    [READ_SLOTS];
+  // before their fill, or were dropped. A quiescing read is dropped once it
+  // is marked stale.
+  logic [READ_SLOTS-1:0] earlier_q      [READ_SLOTS];
   logic [READ_SLOTS-1:0] before_fill;
-  logic [READ_SLOTS-1:0] fill_allowed;
+  logic [READ_SLOTS-1:0] fill_allowed_q;
 
   always_comb begin
     for (int s = 0; s < READ_SLOTS; s++) begin
       before_fill[s] = (state_q[s] == S_XREQ || state_q[s] == S_XWAIT || state_q[s] == S_ISSUE
                         || state_q[s] == S_ALLOC || state_q[s] == S_ISSUED
                         || state_q[s] == S_FAULT || state_q[s] == S_FILL)
-                    && !stale_q[s] && !quiesce_padded[func_q[s]];
+                    && !stale_q[s];
     end
-    for (int s = 0; s < READ_SLOTS; s++) begin
-      fill_allowed[s] = (earlier_q[s] & before_fill) == '0 || stale_q[s];
+  end
+
+  // The permission is registered, a cycle behind the slot states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_allowed_q <= '0;
+    end else begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        fill_allowed_q[s] <= (earlier_q[s] & before_fill) == '0 || stale_q[s];
+      end
     end
   end
 
@@ -418,7 +427,7 @@ module hep_queue_mgr_fetch
     .quiesce_padded   (quiesce_padded),
     .fill_push        (fill_push),
     .fill_push_slot   (done_push ? done_slot : fault_pick),
-    .fill_allowed     (fill_allowed),
+    .fill_allowed     (fill_allowed_q),
     .slot_start       (start_q),
     .slot_count       (count_q),
     .slot_tag         (tag_q),

@@ -98,10 +98,10 @@ module hep_queue_mgr_fill
     end
   end
 
-  // A slot is filled only when its read succeeded and its ring still wants it
+  // A slot is filled only when its read succeeded and its ring still wants it.
+  // A quiescing slot is marked stale a cycle later, and its fill is not kept.
   logic fill_use;
-  assign fill_use = !slot_failed[fill_pick] && !slot_stale[fill_pick]
-                 && !quiesce_padded[slot_func[fill_pick]];
+  assign fill_use = !slot_failed[fill_pick] && !slot_stale[fill_pick];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -365,12 +365,19 @@ module hep_queue_mgr_ring
   // the stage updates the same ring in that cycle, its new state is taken
   // instead. Flags that change outside the stage are read in the stage.
 
-  logic       [RING_W-1:0] rd;
-  ring_view_t              view_read;
-  ring_view_t              view_q;
-  ring_view_t              view_next;
-  logic                    op2_valid_q;
-  op_t                     op2_q;
+  // A ring's chunk flags are written a cycle after its stage, and a read in
+  // that cycle takes the pending write.
+  logic                     chunk_write_valid_q;
+  logic       [ RING_W-1:0] chunk_write_ring_q;
+  logic       [WSLOT_W-1:0] chunk_write_wslot_q;
+  logic                     chunk_write_set_q;
+
+  logic       [ RING_W-1:0] rd;
+  ring_view_t               view_read;
+  ring_view_t               view_q;
+  ring_view_t               view_next;
+  logic                     op2_valid_q;
+  op_t                      op2_q;
 
   assign rd = op_q.ring;
 
@@ -391,8 +398,11 @@ module hep_queue_mgr_ring
     view_read.handout       = handout_q[rd];
     view_read.head          = head_q[rd];
     view_read.chunk_valid   = chunk_valid_q[rd];
-    view_read.chunk_count   = chunk_count_q[rd];
-    view_read.read_count    = read_count_q[rd];
+    if (chunk_write_valid_q && chunk_write_ring_q == rd) begin
+      view_read.chunk_valid[chunk_write_wslot_q] = chunk_write_set_q;
+    end
+    view_read.chunk_count = chunk_count_q[rd];
+    view_read.read_count  = read_count_q[rd];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -609,6 +619,10 @@ module hep_queue_mgr_ring
       end
       if (wb_idle_valid) wb_busy_q[wb_idle_ring] <= 1'b0;
 
+      if (chunk_write_valid_q) begin
+        chunk_valid_q[chunk_write_ring_q][chunk_write_wslot_q] <= chunk_write_set_q;
+      end
+
       // Stage writes of the ring's own state
       if (op2_valid_q) begin
         enable_q[r]        <= view_next.enable;
@@ -625,7 +639,6 @@ module hep_queue_mgr_ring
         ready_q[r]         <= view_next.ready;
         handout_q[r]       <= view_next.handout;
         head_q[r]          <= view_next.head;
-        chunk_valid_q[r]   <= view_next.chunk_valid;
         chunk_count_q[r]   <= view_next.chunk_count;
         read_count_q[r]    <= view_next.read_count;
       end
@@ -663,6 +676,20 @@ module hep_queue_mgr_ring
           wb_armed_q[r] <= 1'b0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_write_valid_q <= 1'b0;
+      chunk_write_ring_q  <= '0;
+      chunk_write_wslot_q <= '0;
+      chunk_write_set_q   <= 1'b0;
+    end else begin
+      chunk_write_valid_q <= (chunk_inc || chunk_dec) && !clear_all;
+      chunk_write_ring_q  <= r;
+      chunk_write_wslot_q <= chunk_dec ? chunk_dec_wslot : fetch_wslot;
+      chunk_write_set_q   <= !chunk_dec;
     end
   end
 
