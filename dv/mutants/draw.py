@@ -27,6 +27,7 @@ TOTAL = 30
 RANDOM_SOURCE = Path("dv/mutants/random_source.bin")
 TABLE = Path("dv/mutants/table.csv")
 TABLE_NOTE = "# Deliberate test bugs, each applied to a copy of the tree only and never to the design\n"
+RETIRED_NOTE = "# Retired ids, rows whose line is gone: "
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "waiver"]
 
 # Test of each unit that a mutant runs against
@@ -337,9 +338,13 @@ def main():
     arguments = parser.parse_args()
 
     rows = []
+    retired = []
     if TABLE.is_file():
         with TABLE.open(newline="") as handle:
-            rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+            lines = handle.readlines()
+        rows = list(csv.DictReader(line for line in lines if not line.startswith("#")))
+        retired = [word for line in lines if line.startswith(RETIRED_NOTE)
+                   for word in line[len(RETIRED_NOTE):].split()]
     held = {(row["file"], row["old"]) for row in rows}
 
     pool = {unit: [line for path in paths for line in candidates(path)] for unit, paths in unit_files().items()}
@@ -365,7 +370,8 @@ def main():
                           "old": line["old"], "new": new, "waiver": ""})
             need[kind] -= 1
 
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Retired ids are never drawn again, so each id names one fault for good
+    next_id = max((int(name[1:]) for name in [row["id"] for row in rows] + retired), default=0) + 1
     added.sort(key=lambda row: (row["unit"], row["file"], row["line"]))
     for number, row in enumerate(added):
         row["id"] = f"M{next_id + number:02d}"
@@ -379,6 +385,8 @@ def main():
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=COLUMNS, lineterminator="\n")
         handle.write(TABLE_NOTE)
+        if retired:
+            handle.write(RETIRED_NOTE + " ".join(retired) + "\n")
         writer.writeheader()
         writer.writerows(rows + added)
 
