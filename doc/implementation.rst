@@ -138,14 +138,14 @@ hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5
 hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     7.9      pass
 hep_mmio       full        21,305     26,058  27,362/27,362  3    579.0     43.3     981.6     14.6     fail
 hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
+hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
 =============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
-The remaining units were not laid out. ``hep_acl`` has no parameter for its
-rule count, so it cannot be reduced below its full size, which is far past
-the limit of one layout.
+``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
+39,680 cells, just under the limit of one layout.
 
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
-parameter that sets its size, so it is not laid out either.
+parameter that sets its size, so it is not laid out.
 
 Equivalence
 ===========
