@@ -23,7 +23,9 @@ gives the unit, the file and line, the class of the line, the operator, the old
 and new text of the line and the test that is expected to catch it. The lines
 are drawn once by ``dv/mutants/draw.py``. The table is committed before it is
 run, and later draws only add rows. A row leaves the table only when its
-mutant does not build or its line is gone from the RTL.
+mutant does not build or its line is gone from the RTL. The ids of such rows
+are listed in a comment line of the table, and a later draw never gives them
+out again.
 
 Candidate lines
 ===============
@@ -203,13 +205,13 @@ tree only.
      - Result
    * - M01
      - acl
-     - ``hep_acl.sv:267``
+     - ``hep_acl.sv:282``
      - control
      - index
      - ``if (group_hit_s4[g]) begin``
      - ``if (group_hit_s4[g + 1]) begin``
      - acl_random
-     - not run
+     - killed
    * - M02
      - cfg_space
      - ``hep_cfg_space.sv:306``
@@ -218,7 +220,7 @@ tree only.
      - ``cmd_serr_q       <= 1'b0;``
      - ``cmd_serr_q       <= 1'b1;``
      - cfg_space_flr
-     - not run
+     - killed
    * - M03
      - cfg_space
      - ``hep_cfg_space_aer.sv:196``
@@ -227,34 +229,34 @@ tree only.
      - ``if (!cor_mask_q[COR_ADVISORY] && cfg_aer_report_enable[STA_CORRECTABLE]) begin``
      - ``if (!cor_mask_q[COR_ADVISORY + 1] && cfg_aer_report_enable[STA_CORRECTABLE]) begin``
      - cfg_space_aer
-     - not run
+     - killed
    * - M05
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:478``
+     - ``hep_cpl_tracker.sv:503``
      - data
      - index
      - ``tag_q[t].func      <= client_cpl_alloc[c].func;``
      - ``tag_q[t].func      <= client_cpl_alloc[c + 1].func;``
      - cpl_basic
-     - not run
+     - killed
    * - M06
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:556``
+     - ``hep_cpl_tracker.sv:581``
      - control
      - index
      - ``if (release_event[c]) begin``
      - ``if (release_event[c + 1]) begin``
      - cpl_basic
-     - not run
+     - killed
    * - M07
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:721``
+     - ``hep_cpl_tracker.sv:766``
      - data
      - const
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};``
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b1, unexpected_count_q, 24'b0, tags_in_use};``
      - cpl_basic
-     - not run
+     - killed
    * - M08
      - dma_rx
      - ``hep_dma_rx_intake.sv:146``
@@ -263,7 +265,7 @@ tree only.
      - ``assign dmarx_port1_frame_ready = intake_take && intake_pick;``
      - ``assign dmarx_port1_frame_ready = intake_take || intake_pick;``
      - dma_rx_mixed
-     - not run
+     - killed
    * - M09
      - dma_rx
      - ``hep_dma_rx_read.sv:177``
@@ -272,10 +274,10 @@ tree only.
      - ``engine_end_boundary_q <= 1'b0;``
      - ``engine_end_boundary_q <= 1'b1;``
      - dma_rx_mixed
-     - not run
+     - waived
    * - M11
      - dma_tx
-     - ``hep_dma_tx_stream.sv:267``
+     - ``hep_dma_tx_stream.sv:294``
      - control
      - bit
      - ``push_last = 1'b1;``
@@ -284,13 +286,13 @@ tree only.
      - killed
    * - M12
      - flow_table
-     - ``hep_flow_table_engine.sv:146``
+     - ``hep_flow_table_engine.sv:149``
      - control
      - eq
      - ``.key_valid_s0   (state_q == ENG_CHECK),``
      - ``.key_valid_s0   (state_q != ENG_CHECK),``
      - flow_random
-     - not run
+     - killed
    * - M13
      - flow_table
      - ``hep_flow_table_regs.sv:56``
@@ -299,16 +301,16 @@ tree only.
      - ``mask[b*8+:8] = {8{byte_enable[b]}};``
      - ``mask[b*8+:8] = {8{byte_enable[b + 1]}};``
      - flow_results
-     - not run
+     - killed
    * - M14
      - irq
-     - ``hep_irq.sv:559``
+     - ``hep_irq.sv:570``
      - data
      - eq
      - ``assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``
      - ``assign message_sent = owner_q != OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``
      - irq_messages
-     - not run
+     - killed
    * - M15
      - mmio
      - ``hep_mmio.sv:426``
@@ -317,16 +319,16 @@ tree only.
      - ``end else if (rsp_hit || rsp_timeout) begin``
      - ``end else if (rsp_hit && rsp_timeout) begin``
      - mmio_random
-     - not run
+     - killed
    * - M16
      - mmio
-     - ``hep_mmio_regs.sv:318``
+     - ``hep_mmio_regs.sv:321``
      - data
      - bit
      - ``event_set[mbx_number] = 1'b1;``
      - ``event_set[mbx_number] = 1'b0;``
      - mmio_random
-     - not run
+     - killed
    * - M17
      - parser
      - ``hep_parser.sv:461``
@@ -335,43 +337,43 @@ tree only.
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd0;``
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd1;``
      - parser_frames_p0
-     - not run
+     - killed
    * - M18
      - port
-     - ``hep_port_dispatch.sv:184``
+     - ``hep_port_dispatch.sv:179``
      - control
      - logic
      - ``(!release_needed || drop_release_ready) && ((outcome != OUT_FORWARD) || forward_ready);``
      - ``(!release_needed || drop_release_ready) && ((outcome != OUT_FORWARD) && forward_ready);``
      - port_random_p0
-     - not run
+     - killed
    * - M19
      - queue_mgr
-     - ``hep_queue_mgr_pick.sv:79``
+     - ``hep_queue_mgr_pick.sv:80``
      - control
      - index
      - ``if (group_any_q[g]) begin``
      - ``if (group_any_q[g + 1]) begin``
      - qm_traffic_vf
-     - not run
+     - killed
    * - M20
      - queue_mgr
-     - ``hep_queue_mgr_select.sv:282``
+     - ``hep_queue_mgr_select.sv:287``
      - control
      - bit
      - ``op_next_valid = 1'b0;``
      - ``op_next_valid = 1'b1;``
      - qm_pf_flr
-     - not run
+     - waived
    * - M21
      - queue_mgr
-     - ``hep_queue_mgr_ring.sv:531``
+     - ``hep_queue_mgr_ring.sv:719``
      - data
      - const
      - ``2'd1: begin``
      - ``2'd2: begin``
      - qm_traffic_vf
-     - not run
+     - killed
    * - M22
      - queue_mgr
      - ``hep_queue_mgr_stage.sv:383``
@@ -380,61 +382,43 @@ tree only.
      - ``OP_HANDOUT: stage_next.act = 1'b1;``
      - ``OP_HANDOUT: stage_next.act = 1'b0;``
      - qm_traffic_vf
-     - not run
-   * - M23
-     - stats
-     - ``hep_stats.sv:215``
-     - control
-     - eq
-     - ``if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s2.func) begin``
-     - ``if (slot_s4.valid && !slot_s4.snapshot && slot_s4.func != slot_s2.func) begin``
-     - stats_random
-     - not run
-   * - M24
-     - tlp_rx
-     - ``hep_tlp_rx.sv:342``
-     - data
-     - eq
-     - ``req_pf_hit_s3    <= (dec_hdr_s2.req.addr[ADDR_W-1:PF_BAR0_SIZE_LOG] == cfg_tlprx_bar_map.pf_bar0);``
-     - ``req_pf_hit_s3    <= (dec_hdr_s2.req.addr[ADDR_W-1:PF_BAR0_SIZE_LOG] != cfg_tlprx_bar_map.pf_bar0);``
-     - tlp_rx_random
-     - not run
+     - killed
    * - M25
      - tlp_tx
-     - ``hep_tlp_tx.sv:161``
+     - ``hep_tlp_tx.sv:137``
      - data
      - arith
      - ``src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count + BYTE_COUNT_W'(offset) +``
      - ``src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count - BYTE_COUNT_W'(offset) +``
-     - tlp_tx_random
-     - not run
+     - tlp_tx_tight_credits
+     - killed
    * - M26
      - xlate
-     - ``hep_xlate_inval.sv:149``
+     - ``hep_xlate_inval.sv:164``
      - control
      - bit
      - ``data_busy_q   <= 1'b1;``
      - ``data_busy_q   <= 1'b0;``
      - xlate_random
-     - not run
+     - killed
    * - M27
      - xlate
-     - ``hep_xlate_pipe.sv:482``
+     - ``hep_xlate_pipe.sv:532``
      - data
      - eq
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind == OP_LOOKUP);``
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind != OP_LOOKUP);``
      - xlate_random
-     - not run
+     - killed
    * - M28
      - xlate
-     - ``hep_xlate_pipe.sv:559``
+     - ``hep_xlate_pipe.sv:609``
      - control
      - lt
      - ``for (int w = 0; w < XL_WAYS; w++) begin``
      - ``for (int w = 0; w <= XL_WAYS; w++) begin``
      - xlate_random
-     - not run
+     - equivalent
    * - M29
      - xlate
      - ``hep_xlate_waiters.sv:72``
@@ -443,16 +427,7 @@ tree only.
      - ``attach_a_valid = 1'b0;``
      - ``attach_a_valid = 1'b1;``
      - xlate_random
-     - not run
-   * - M30
-     - xlate
-     - ``hep_xlate_waiters.sv:110``
-     - data
-     - index
-     - ``assign attach_pin = waiter_q[attach_b_id_q].req.pin;``
-     - ``assign attach_pin = waiter_q[attach_b_id_q + 1].req.pin;``
-     - xlate_random
-     - not run
+     - killed
    * - M31
      - classify
      - ``hep_classify.sv:92``
@@ -461,23 +436,53 @@ tree only.
      - ``port: 1'b1,``
      - ``port: 1'b0,``
      - classify_random
-     - not run
-   * - M33
+     - killed
+   * - M34
      - dma_tx
-     - ``hep_dma_tx_read.sv:126``
+     - ``hep_dma_tx_ctx.sv:182``
      - data
-     - logic
-     - ``assign prefetch_load = prefetch_grant_valid && !pin_grant_valid &&``
-     - ``assign prefetch_load = prefetch_grant_valid || !pin_grant_valid &&``
+     - arith
+     - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
+     - ``p_next.remaining  = p.remaining + FRAME_LEN_W'(read_length);``
      - dma_tx_mixed
      - killed
+   * - M35
+     - dma_tx
+     - ``hep_dma_tx_stream.sv:379``
+     - data
+     - bit
+     - ``whole_in_q <= 1'b0;``
+     - ``whole_in_q <= 1'b1;``
+     - dma_tx_mixed
+     - killed
+   * - M36
+     - irq
+     - ``hep_irq.sv:258``
+     - control
+     - index
+     - ``if (ram_write[d]) begin``
+     - ``if (ram_write[d + 1]) begin``
+     - irq_messages
+     - killed
+   * - M37
+     - queue_mgr
+     - ``hep_queue_mgr_wb.sv:348``
+     - data
+     - index
+     - ``commit_new.chunk  = chunk_q[k];``
+     - ``commit_new.chunk  = chunk_q[k + 1];``
+     - qm_traffic_vf
+     - killed
 
-The run gave 25 rows killed, M28 equivalent, M09 and M20 waived, and no result
-for M11 and M33, because slang refused the TX DMA testbench (``ring_sent``
-used before its declaration), which the simulator takes. It took 19 minutes on
-three jobs of an eight-core machine at a load average near 100. The build check
-now allows a use before declaration, and a rerun of M11 and M33 killed both, so
-every row passes: 27 killed, one equivalent and two waived.
+The run gave 27 rows killed, M09 and M20 waived, and M28 not proved, because
+its equivalence job did not read the translation pipeline's new intake
+submodule. With that submodule read as a black box, eqy proved M28 equivalent
+in 131 s, so every row passes: 27 killed, one equivalent and two waived. Rows
+M23, M24, M30 and M33 left the table before this run because their lines were
+gone after the timing changes, and M34 to M37 were drawn in their place. M25
+now runs against ``tlp_tx_tight_credits``, because the registered egress grant
+left ``tlp_tx_random`` unable to catch it. The run took under 8 minutes on
+four jobs of an eight-core machine at a load average near 20.
 
 Survivors
 =========
