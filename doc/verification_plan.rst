@@ -645,7 +645,7 @@ Coverage
 Class ``hep_coverage`` holds the cover points below. They are sampled from the
 model's outcomes, the host responder and the credit model at the end of each
 test, and printed by each test. In Verilator they are written to the coverage
-data file (``dv/top/verilate.sh``).
+data file, which ``make coverage`` reads.
 
 .. list-table::
    :header-rows: 1
@@ -697,6 +697,10 @@ The split cover point records only whether split and whole reads occurred,
 not the number of parts. The pinned bin of ``inval_pinned_cp`` records an
 invalidation issued while frames of the function were being sent, which makes
 a pinned entry likely but does not observe the pin.
+
+``make coverage`` reads the bins of all its Verilator runs together. In its
+last run, which had not finished, the 150 runs done by then hit 215 of the
+227 bins (see the Hobart-EP Code Coverage document).
 
 Design-review cases
 ===================
