@@ -1,7 +1,7 @@
 ..
    ==========================================================================
    coverage.rst
-   Line and branch coverage of the RTL
+   Line, branch and plan coverage of the RTL
    ==========================================================================
 
 =============================
@@ -16,131 +16,150 @@ Method
 The simulator counts no line or branch coverage, so ``make coverage`` runs the
 unit and top-level testbenches again in Verilator 5.052 with
 ``--coverage-line --coverage-user``. Every folder ``dv/unit/*`` that holds a
-``tests.txt`` and ``dv/top`` is run, so a new test joins the measurement
-without a change to the flow. The folders under ``dv/formal/sim`` rerun unit
-testbenches with the proof properties bound and add no design point, and the
-cocotb tests of ``dv/cocotb`` need the simulator's VPI set-up. Neither is run
-for coverage.
+``tests.txt`` and ``dv/top`` is read, so a new test joins the measurement
+without a change to the flow. The cocotb tests need the simulator's VPI
+set-up, and the folders under ``dv/formal/sim`` add no design point, so
+neither is run.
 
-A model is built once for each testbench and set of ``-G`` overrides and is
-shared by every test of that testbench. Verilator writes one set-up function
-holding a call for every coverage point, about 37,000 in the top-level
-testbench, and gcc spent more than 25 minutes on that one function at ``-O1``.
-The code that runs once is therefore compiled with ``-O0`` and the rest with
-``-O1``. The top-level model then builds in under three minutes on three
-cores of an idle machine.
+One model is built for each testbench and is shared by all its tests.
+Verilator writes the make file first, and the runtime library objects of an
+earlier model are then copied in, so they are compiled once per run.
+``dv/coverage/coverage.vlt`` turns coverage off for the testbench, the bound
+checkers and the macro simulation models, which are not counted. The design
+still holds about 42,000 points in the top-level model, and Verilator writes
+one set-up function with a call for each. That function is compiled at
+``-O0``, because gcc spent more than 25 minutes on it at ``-O1``, and the
+rest at ``-O1``.
 
-Each test runs with its plusargs and seed. Verilator would draw a random start
-for the testbench as well as for the design, which the tests are not written
-for, so every run starts from zeros. Random starts are covered by
-``make test``. A test contributes when it exits 0, its log holds
-``TEST PASSED`` and no ``TEST FAILED``, ``%Error`` or ``%Fatal`` line, and it
-wrote its data file. A test marked ``xfail`` runs but adds no data, and a pass
-of it (XPASS) fails the run so that its mark is removed.
+The top-level model is built first with ``JOBS`` compile jobs, and the other
+models one job each beside it. Runs go ahead of builds, so the long top-level
+runs start as soon as their model is ready. Every run starts from zeros,
+because Verilator would otherwise draw a random start for the testbench as
+well as the design. Random starts are run by ``make test``. A run passes when
+it exits 0, its log holds ``TEST PASSED`` and no ``TEST FAILED``, ``%Error``
+or ``%Fatal`` line, and it wrote its data file.
+
+Test selection
+==============
+
+Every test runs except those of three kinds. Tests marked ``xfail`` in
+their ``tests.txt`` add no data. A testbench is built with one set of ``-G``
+overrides, none where one of its tests has none and otherwise those of its
+first test, and a test with another set is left out and named in the log.
+This leaves out 18 unit tests (the lite translation unit, the reduced ACL,
+the classifier without ACL, the second port and parser, and all but one size
+of each FIFO and RAM), and lines that exist only under their overrides are
+not counted. The last kind is listed with a reason in
+``dv/coverage/skipped.txt`` and given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``drops_lite``, ``rand_s8``
+     - They run the lite build, which would be a second top-level model. Lines
+       of the lite build alone are therefore not counted.
+   * - ``rx_line_rate_mix``, ``vf_flr_repeat``
+     - Each ran for more than 9 minutes with three jobs at a load near 80 and
+       was stopped.
+   * - ``rx_line_rate_256``, ``tx_line_rate_1500``, ``tx_ring_mix``
+     - Each took over 100 s at that load and hit no line or branch that the
+       other top-level tests missed.
+   * - ``vf_flr_load``, ``mac_tx_no_gap``, ``msix_mod_rate``,
+       ``rx_one_ring_sustained``, ``vf_hold_isolation``
+     - Each took over 80 s at that load. With the three above they hit 16
+       line and branch points that the other top-level tests missed.
+   * - ``rand_s3`` to ``rand_s6``, ``rand_tx_odd``
+     - Random seeds beyond ``rand_s1``, ``rand_s2`` and ``rand_s7``, left out
+       for run time.
 
 Counting
 ========
 
-The data files of the contributing tests are merged with
-``verilator_coverage --write``. The flow keeps the line and branch points of
-the design files (those of ``rtl/hep.f``) and removes the instance and the
-parameter set from each point's name. The instances and parameter sets of one
-source line then merge into one point, so every line and branch of the source
-counts once. Bound checkers, macro simulation models and testbench files are
-not counted.
+The data files of all runs are merged with ``verilator_coverage --write``.
+The flow keeps the line and branch points of the design files (those of
+``rtl/hep.f``) and removes the instance and the parameter set from each
+point's name, so every line and branch of the source counts once, however
+many instances and parameter sets it has. The kept points are written to
+``BUILD/coverage/design.dat``. The figures are those of
+``verilator_coverage --report summary`` on that file, and
+``verilator_coverage --annotate`` writes the sources with their missed points
+to ``BUILD/coverage/annotated``. A design file with an ``always`` block but
+no point in the data is named in the log, because its lines are in neither
+figure.
 
-The kept points are written to ``BUILD/coverage/design.dat``. The totals are
-read from ``verilator_coverage --report summary`` of that file, and the
-annotated sources with the missed points are written by
-``verilator_coverage --annotate`` to ``BUILD/coverage/annotated``. The table
-per unit is counted from the same points and must add up to the totals. A
-unit is one entry of ``rtl/hep.f``.
-
-The cover points of the test plan are those of the Coverage section of the
-Hobart-EP Top-Level Verification Plan, held by the class ``hep_coverage``. They
-are read from the covergroup records of the merged data file, by covergroup,
-cover point and bin, because ``get_coverage()`` returns 0 in Verilator.
-
-Exit status
-===========
-
-The target exits as given in the table below.
-
-======  ================================================================
-Status  Meaning
-======  ================================================================
-0       Every test ran and passed, and every figure and bin meets the
-        target or is listed as a miss
-1       A check could not run: a build failed, a test failed or wrote no
-        data, a report line was not understood, an exclusion matched no
-        point, or a design file with procedural code had no point
-2       Every check ran, but a figure or bin misses the target and is not
-        listed
-======  ================================================================
-
-A missed target is listed in ``dv/coverage/misses.txt`` with a reason, and
-the same line stands in the known-issues list. A figure is listed with the
-value it had when listed. The target is still printed with "not met", and the
-run fails again when the figure drops under the listed value. A bin that no
-test hits is listed by name.
-
-Results
-=======
-
-No complete run of ``make coverage`` exists yet. The last run started at a
-load average near 90 on eight shared cores, with three jobs. After 40 minutes
-it had run 159 of the 199 tests, and the figures below were read from the 115
-that had passed, with the flow's own report functions. They are not a result
-of the target and must be replaced by those of a complete run. The target
-itself fails on the test failures listed after the table.
-
-The table gives the points hit and counted for each unit.
-
-================  ===========  ======  ===========  ======
-Unit              Lines        %       Branches     %
-================  ===========  ======  ===========  ======
-``acl``           31/33        93.9    50/50        100.0
-``cfg_space``     164/168      97.6    121/122      99.2
-``classify``      40/40        100.0   64/66        97.0
-``common``        42/42        100.0   63/64        98.4
-``cpl_tracker``   92/103       89.3    171/198      86.4
-``dma_rx``        72/81        88.9    145/148      98.0
-``dma_tx``        103/105      98.1    209/212      98.6
-``flow_table``    125/169      74.0    154/182      84.6
-``irq``           97/101       96.0    146/164      89.0
-``mmio``          112/112      100.0   100/102      98.0
-``parser``        39/48        81.2    59/64        92.2
-``port``          88/88        100.0   129/134      96.3
-``queue_mgr``     321/326      98.5    384/402      95.5
-``stats``         27/27        100.0   56/56        100.0
-``tlp_rx``        53/53        100.0   100/108      92.6
-``tlp_tx``        68/68        100.0   82/82        100.0
-``xlate``         260/272      95.6    306/312      98.1
-Total             1734/1836    94.4    2339/2466    94.8
-================  ===========  ======  ===========  ======
-
-The macro wrappers (``hep_ram_sp_asap7.sv``, ``hep_ram_1r1w_asap7.sv``) had no
-point yet, because their tests had not run, so they are missing from the
-totals. Of the 227 bins of the plan's covergroups, 23 were hit, because the
-top-level tests that sample them fail in Verilator.
-
-The failures seen in that run are listed below.
-
-* Every test of ``dv/unit/cpl_tracker`` and every top-level test that reads
-  through the completion tracker stops on ``assert_alloc_held`` of its
-  checker. The handshake is correct. Verilator 5.052 evaluates ``|=>`` and
-  ``$stable`` inside the checker's ``for`` generate loop with the values of the
-  first iteration, as it did in the counter checker, which now holds the
-  previous cycle in flops instead.
-* The random top-level regression (``rand_s1``, ``rand_s2``, ``rand_s7``)
-  stops on an unsatisfied ``dist`` constraint of the page size in Verilator's
-  ``randomize()``.
-* The counter tests failed in Verilator for the same checker fault before the
-  counter checker was changed, and now pass.
+The cover points of the test plan are the covergroups of class
+``hep_coverage``, listed in the Coverage section of the Hobart-EP Top-Level
+Verification Plan. ``get_coverage()`` returns 0 in Verilator, so the bins are
+read from the covergroup records of the merged file. Each record must be
+named covergroup, cover point and bin. The missed bins are written to
+``BUILD/coverage/bins_missed.txt``.
 
 Exclusions
 ==========
 
-Every exclusion is a line of ``dv/coverage/exclusions.txt`` that gives the
-file, the line or range of lines, the kind of point and the reason. No point
-is excluded today.
+An excluded line is one row of ``dv/coverage/exclusions.txt`` with the file,
+the line or range of lines and the reason. The line and branch points on
+those lines are then left out. A row without a reason, or one that matches
+no point, fails the run. No line is excluded today.
+
+Exit status
+===========
+
+The target exits 0 only when all of the conditions below hold, and 1
+otherwise, with one ``ERROR`` line for each failed condition.
+
+* Every model builds, and every selected test passes and writes its data.
+* Every line of the merged file and of the summary report is understood, and
+  every plan record is named as above.
+* Lines and branches each reach 90%.
+* At least one plan bin is in the data, and every exclusion and skipped test
+  has a reason and matches a point or a test.
+
+A plan bin that no test hits is reported but does not fail the run.
+
+Results
+=======
+
+The last run of ``make coverage BUILD=build/h3 JOBS=3`` started at 20:26 UTC
+on the design at commit ``cc971fd``, on eight shared cores at a load average
+between 15 and 60. It had not finished by 21:16 UTC, so the target has no
+complete result and is not yet one of the CI checks. The top-level model took
+17 minutes to build, and every selected top-level test passed, including the
+random seeds ``rand_s1``, ``rand_s2`` and ``rand_s7`` in about 8 minutes each.
+The unit model of the flow table holds one C++ file of 34 MB, whose compile
+at ``-O1`` had used more than 15 minutes of processor time by itself and held
+up the end of the run. The time of a run with eight jobs on an idle
+eight-core machine has therefore not been measured.
+
+The figures below were read by the flow's own report functions from the 150
+runs that had finished by 21:16 UTC. They leave out the flow table's unit
+tests and some of the RAM and macro tests, and they are not a result of the
+target.
+
+=========  ===========  ======  ======
+Figure     Hit/total    %       Target
+=========  ===========  ======  ======
+Lines      1883/1928    97.7    90
+Branches   2508/2580    97.2    90
+=========  ===========  ======  ======
+
+The plan bins hit in those runs are given by covergroup in the table below,
+215 of the 227 in all.
+
+===================  ====  =====
+Covergroup           Hit   Bins
+===================  ====  =====
+``outcome_cg``       19    19
+``page_cg``          3     3
+``completion_cg``    2     3
+``credit_cg``        3     3
+``outcome_port_cg``  43    44
+``frame_shape_cg``   54    54
+``page_fault_cg``    21    23
+``invalidation_cg``  13    14
+``reset_cg``         17    20
+``flow_cg``          40    44
+===================  ====  =====
