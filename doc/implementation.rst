@@ -108,12 +108,14 @@ placement, ``syn/macro_align.tcl`` therefore moves each macro by less than
 half a track, so that its pins lie on M4 tracks and midway between M5 tracks,
 and the router enters them from outside the macro.
 
-With this step ``make pnr-mmio`` passed once with 0 violations, but at the
-present ``hep_mmio`` RTL it ends with 3 violations at one pin of a mailbox
-macro. There the router put the via on the M5 track just behind the pin,
-inside the macro edge, where its enclosure again meets a strap. A run that put
-the outer M5 track 3 nm outside the pins instead left 238 violations on
-``hep_stats``, so that variant was not kept.
+The move alone left ``make pnr-mmio`` with 3 violations at one pin of a
+mailbox macro. There the router put the via on the M5 track just behind the
+pin, inside the macro edge, where its enclosure again meets a strap. The same
+script therefore places a V4 blockage along each pin row, from 34 nm to 72 nm
+inside the macro edge. It covers that track and keeps one cut spacing (34 nm)
+from the via on the track outside the edge. With the blockage
+``make pnr-mmio``, ``make pnr-stats`` and ``make pnr-dma_rx`` end with 0
+violations.
 
 ``hep_tlp_tx`` chooses each egress grant one cycle ahead, from the requests
 then presented, so ``tlptx_src_req_ready`` is a register gated only by
@@ -135,8 +137,8 @@ hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5
 hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
 hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
 hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     7.9      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  3    579.0     43.3     981.6     14.6     fail
+hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
+hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
 hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
 hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
 =============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======

@@ -76,8 +76,9 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(HEP_MACROS),$(PLATFORM_DIR)/lib/NLDM
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Each placed macro is moved by less than half a track so that the router
-# reaches its pins from outside (see the script)
+# Each placed macro is moved by less than half a track, and V4 is blocked
+# just inside its pin row, so that the router reaches its pins from outside
+# (see the script)
 export POST_MACRO_PLACE_TCL = $(HEP_ROOT)/syn/macro_align.tcl
 
 # -----------------------------------------------------------------------------

@@ -118,3 +118,46 @@ foreach inst [$block getInsts] {
   $inst setPlacementStatus $status
   puts "macro_align: [$inst getName] moved by $dx $dy"
 }
+
+# -----------------------------------------------------------------------------
+# Via keep-out behind the pins
+# -----------------------------------------------------------------------------
+
+# The router can still drop a via onto the M5 track just inside the pin row,
+# where its M4 enclosure meets a supply strap. A V4 blockage from 34 nm to
+# 72 nm inside the macro edge covers that track. It starts one cut spacing
+# (34 nm) inside the edge, so the via on the track outside stays legal.
+set units [$block getDbUnitsPerMicron]
+set keepout_near [expr {round(0.034 * $units)}]
+set keepout_far  [expr {round(0.072 * $units)}]
+set via_layer    [[$block getTech] findLayer V4]
+
+foreach inst [$block getInsts] {
+  if {![[$inst getMaster] isBlock]} { continue }
+  set box [$inst getBBox]
+  set left {}
+  set right {}
+  foreach iterm [$inst getITerms] {
+    if {[[$iterm getMTerm] getSigType] ni {SIGNAL CLOCK}} { continue }
+    set pin [$iterm getBBox]
+    if {[$pin xMin] == [$box xMin]} {
+      lappend left [$pin yMin] [$pin yMax]
+    } elseif {[$pin xMax] == [$box xMax]} {
+      lappend right [$pin yMin] [$pin yMax]
+    }
+  }
+  if {[llength $left] > 0} {
+    set edge [$box xMin]
+    odb::dbObstruction_create $block $via_layer \
+      [expr {$edge + $keepout_near}] [tcl::mathfunc::min {*}$left] \
+      [expr {$edge + $keepout_far}] [tcl::mathfunc::max {*}$left]
+    puts "macro_align: V4 keep-out inside the left edge of [$inst getName]"
+  }
+  if {[llength $right] > 0} {
+    set edge [$box xMax]
+    odb::dbObstruction_create $block $via_layer \
+      [expr {$edge - $keepout_far}] [tcl::mathfunc::min {*}$right] \
+      [expr {$edge - $keepout_near}] [tcl::mathfunc::max {*}$right]
+    puts "macro_align: V4 keep-out inside the right edge of [$inst getName]"
+  }
+}
