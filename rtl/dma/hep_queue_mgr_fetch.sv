@@ -93,8 +93,6 @@ module hep_queue_mgr_fetch
     S_FAULT    = 4'd10
   } slot_state_e;
 
-  localparam int RETIRE_DEPTH = READ_SLOTS;
-
   // ===========================================================================
   // Slot table
   // ===========================================================================
@@ -343,7 +341,6 @@ module hep_queue_mgr_fetch
   logic                   fill_closing;
   logic                   fill_keep;
   logic                   fill_busy;
-  logic                   retire_push;
   logic                   wake_push;
   logic [READ_SLOT_W-1:0] wake_slot;
   logic                   line_rd_q1;
@@ -368,12 +365,7 @@ module hep_queue_mgr_fetch
     end
   end
 
-  // Reads of one ring are filled in fetch order, so that their buffers are
-  // prefetched in ring order. Each slot records the earlier reads of its ring
-  // when its read is set up, and waits until those have left the states
-  // before their fill, or were dropped. A quiescing read is dropped once it
-  // is marked stale.
-  logic [READ_SLOTS-1:0] earlier_q      [READ_SLOTS];
+  // Reads of one ring are filled in fetch order
   logic [READ_SLOTS-1:0] before_fill;
   logic [READ_SLOTS-1:0] fill_allowed_q;
 
@@ -386,34 +378,18 @@ module hep_queue_mgr_fetch
     end
   end
 
-  // The permission is registered, a cycle behind the slot states
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_allowed_q <= '0;
-    end else begin
-      for (int s = 0; s < READ_SLOTS; s++) begin
-        fill_allowed_q[s] <= (earlier_q[s] & before_fill) == '0 || stale_q[s];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < READ_SLOTS; s++) earlier_q[s] <= '0;
-    end else if (clear_all) begin
-      for (int s = 0; s < READ_SLOTS; s++) earlier_q[s] <= '0;
-    end else if (fetch_rec_valid) begin
-      for (int s = 0; s < READ_SLOTS; s++) begin
-        if (READ_SLOT_W'(s) == fetch_rec.slot) begin
-          for (int t = 0; t < READ_SLOTS; t++) begin
-            earlier_q[s][t] <= t != s && before_fill[t] && ring_q[t] == fetch_rec.ring;
-          end
-        end else begin
-          earlier_q[s][fetch_rec.slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  hep_queue_mgr_fill_order u_fill_order (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear_all      (clear_all),
+    .before_fill    (before_fill),
+    .ring_q         (ring_q),
+    .stale_q        (stale_q),
+    .fetch_rec_valid(fetch_rec_valid),
+    .fetch_rec_slot (fetch_rec.slot),
+    .fetch_rec_ring (fetch_rec.ring),
+    .fill_allowed_q (fill_allowed_q)
+  );
 
   assign done_push  = done_event_valid_q && done_hit;
   assign fault_push = fault_found && !done_push;
@@ -490,94 +466,33 @@ module hep_queue_mgr_fetch
   // Retire queue
   // ===========================================================================
 
-  retire_t                    retire_fifo_q  [RETIRE_DEPTH];
-  logic    [ READ_SLOT_W-1:0] retire_head_q;
-  logic    [ READ_SLOT_W-1:0] retire_tail_q;
-  logic    [   READ_SLOT_W:0] retire_count_q;
-  retire_t                    retire_new;
-
-  // A parked slot waits for the retire of the read before it. The retire is
-  // registered before the slots compare it.
-  logic                       wake_valid_q;
-  logic    [      RING_W-1:0] wake_ring_q;
-  logic    [RING_INDEX_W-1:0] wake_start_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_valid_q <= 1'b0;
-    end else begin
-      wake_valid_q <= wake_valid && !clear_all;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wake_valid) begin
-      wake_ring_q  <= wake_ring;
-      wake_start_q <= wake_start;
-    end
-  end
-
-  // The slot that matches is registered in turn, and is woken only if it is
-  // still parked then.
-  logic [READ_SLOTS-1:0] wake_match_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wake_match_q <= '0;
-    end else begin
-      for (int s = 0; s < READ_SLOTS; s++) begin
-        wake_match_q[s] <= wake_valid_q && state_q[s] == S_PARKED && ring_q[s] == wake_ring_q
-                        && start_q[s] == wake_start_q && !clear_all;
-      end
-    end
-  end
+  logic [READ_SLOTS-1:0] slot_parked;
 
   always_comb begin
-    wake_push = 1'b0;
-    wake_slot = '0;
-    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (wake_match_q[s] && state_q[s] == S_PARKED) begin
-        wake_push = 1'b1;
-        wake_slot = READ_SLOT_W'(s);
-      end
-    end
+    for (int s = 0; s < READ_SLOTS; s++) slot_parked[s] = state_q[s] == S_PARKED;
   end
 
-  assign retire_push = wake_push || (fill_closing && fill_keep);
-
-  always_comb begin
-    logic [READ_SLOT_W-1:0] s;
-    s                 = wake_push ? wake_slot : fill_slot_q;
-    retire_new.slot   = s;
-    retire_new.ring   = ring_q[s];
-    retire_new.start  = start_q[s];
-    retire_new.finish = finish_q[s];
-    retire_new.error  = failed_q[s];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_head_q  <= '0;
-      retire_tail_q  <= '0;
-      retire_count_q <= '0;
-    end else if (clear_all) begin
-      retire_head_q  <= '0;
-      retire_tail_q  <= '0;
-      retire_count_q <= '0;
-    end else begin
-      if (retire_push) retire_tail_q <= retire_tail_q + 1'b1;
-      if (retire_valid && retire_take) retire_head_q <= retire_head_q + 1'b1;
-      retire_count_q <= retire_count_q + (READ_SLOT_W + 1)'(retire_push)
-                      - (READ_SLOT_W + 1)'(retire_valid && retire_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_push) retire_fifo_q[retire_tail_q] <= retire_new;
-  end
-
-  assign retire_valid = retire_count_q != '0;
-  assign retire       = retire_fifo_q[retire_head_q];
+  hep_queue_mgr_retire u_retire (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_all   (clear_all),
+    .slot_parked (slot_parked),
+    .ring_q      (ring_q),
+    .start_q     (start_q),
+    .finish_q    (finish_q),
+    .failed_q    (failed_q),
+    .fill_slot_q (fill_slot_q),
+    .fill_closing(fill_closing),
+    .fill_keep   (fill_keep),
+    .wake_valid  (wake_valid),
+    .wake_ring   (wake_ring),
+    .wake_start  (wake_start),
+    .wake_push   (wake_push),
+    .wake_slot   (wake_slot),
+    .retire_valid(retire_valid),
+    .retire      (retire),
+    .retire_take (retire_take)
+  );
 
   // ===========================================================================
   // Pin releases

@@ -200,6 +200,8 @@ module hep_queue_mgr_ring
   logic [NUM_RINGS-1:0] wb_ready;
   logic                 pool_avail;
   logic [  CHUNK_W-1:0] pool_id;
+  logic [NUM_RINGS-1:0] scan_idle;
+  logic [NUM_RINGS-1:0] scan_expire;
 
   always_comb begin
     for (int n = 0; n < NUM_RINGS; n++) begin
@@ -223,73 +225,6 @@ module hep_queue_mgr_ring
   end
 
   assign ring_expired = wb_expired_q;
-
-  // ===========================================================================
-  // Timer scan
-  // ===========================================================================
-  // Eight rings are checked a cycle, so a timer is seen at most 32 cycles
-  // after it expires.
-
-  localparam int SCAN_RINGS = 8;
-  localparam int SCAN_STEPS = NUM_RINGS / SCAN_RINGS;
-
-  logic [$clog2(SCAN_STEPS)-1:0] scan_q;
-  logic [                  19:0] scan_now_q;
-  logic [         NUM_RINGS-1:0] scan_idle;
-  logic [         NUM_RINGS-1:0] scan_expire;
-
-  // The scan compares against the time of the previous cycle, which has its
-  // own register because the current time fans out to every ring's stamps.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_q     <= '0;
-      scan_now_q <= '0;
-    end else begin
-      scan_q     <= scan_q + 1'b1;
-      scan_now_q <= now_q;
-    end
-  end
-
-  // The stamps of the scanned rings are registered and compared a cycle
-  // later. A ring stamped in the cycle of the read is passed over, because
-  // its registered stamp is old.
-  logic [$clog2(SCAN_STEPS)-1:0] scan_group_q;
-  logic [           STAMP_W-1:0] scan_idle_stamp_q     [SCAN_RINGS];
-  logic [           STAMP_W-1:0] scan_wb_stamp_q       [SCAN_RINGS];
-  logic                          idle_stamped_q;
-  logic [            RING_W-1:0] idle_stamped_ring_q;
-  logic                          arm_stamped_q;
-  logic [            RING_W-1:0] arm_stamped_ring_q;
-  logic                          commit_stamped_q;
-  logic [            RING_W-1:0] commit_stamped_ring_q;
-
-  always_ff @(posedge clk) begin
-    scan_group_q <= scan_q;
-    for (int i = 0; i < SCAN_RINGS; i++) begin
-      scan_idle_stamp_q[i] <= idle_stamp_q[{scan_q, 3'(i)}];
-      scan_wb_stamp_q[i]   <= wb_stamp_q[{scan_q, 3'(i)}];
-    end
-  end
-
-  always_comb begin
-    scan_idle   = '0;
-    scan_expire = '0;
-    for (int i = 0; i < SCAN_RINGS; i++) begin
-      logic [RING_W-1:0] n;
-      logic              fresh_idle;
-      logic              fresh_wb;
-      n = {scan_group_q, 3'(i)};
-      fresh_idle = idle_stamped_q && idle_stamped_ring_q == n;
-      fresh_wb = (arm_stamped_q && arm_stamped_ring_q == n)
-              || (commit_stamped_q && commit_stamped_ring_q == n);
-      scan_idle[n] = (STAMP_W'(scan_now_q[19:4] - scan_idle_stamp_q[i])
-                      >= STAMP_W'(idle_timer[19:4]))
-                  && chunk_count_q[n] >= COUNT_W'(2) && read_count_q[n] == '0
-                  && !drain_q[n] && !blocked[n] && !fresh_idle;
-      scan_expire[n] = wb_armed_q[n] && !fresh_wb
-                    && (STAMP_W'(scan_now_q[15:0] - scan_wb_stamp_q[i]) >= STAMP_W'(wb_timer));
-    end
-  end
 
   // ===========================================================================
   // Operation select
@@ -372,51 +307,44 @@ module hep_queue_mgr_ring
   logic       [WSLOT_W-1:0] chunk_write_wslot_q;
   logic                     chunk_write_set_q;
 
-  logic       [ RING_W-1:0] rd;
-  ring_view_t               view_read;
   ring_view_t               view_q;
   ring_view_t               view_next;
   logic                     op2_valid_q;
   op_t                      op2_q;
 
-  assign rd = op_q.ring;
+  hep_queue_mgr_ring_read u_read (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .clear_all          (clear_all),
+    .op_valid_q         (op_valid_q),
+    .op_q               (op_q),
+    .view_next          (view_next),
+    .enable_q           (enable_q),
+    .error_q            (error_q),
+    .irq_enable_q       (irq_enable_q),
+    .drain_q            (drain_q),
+    .base_low_set_q     (base_low_set_q),
+    .base_high_set_q    (base_high_set_q),
+    .idle_hold_q        (idle_hold_q),
+    .vector_q           (vector_q),
+    .size_log_q         (size_log_q),
+    .tail_q             (tail_q),
+    .fetch_q            (fetch_q),
+    .ready_q            (ready_q),
+    .handout_q          (handout_q),
+    .head_q             (head_q),
+    .chunk_valid_q      (chunk_valid_q),
+    .chunk_count_q      (chunk_count_q),
+    .read_count_q       (read_count_q),
+    .chunk_write_valid_q(chunk_write_valid_q),
+    .chunk_write_ring_q (chunk_write_ring_q),
+    .chunk_write_wslot_q(chunk_write_wslot_q),
+    .chunk_write_set_q  (chunk_write_set_q),
+    .op2_valid_q        (op2_valid_q),
+    .op2_q              (op2_q),
+    .view_q             (view_q)
+  );
 
-  always_comb begin
-    view_read               = '0;
-    view_read.enable        = enable_q[rd];
-    view_read.error         = error_q[rd];
-    view_read.irq_enable    = irq_enable_q[rd];
-    view_read.drain         = drain_q[rd];
-    view_read.base_low_set  = base_low_set_q[rd];
-    view_read.base_high_set = base_high_set_q[rd];
-    view_read.idle_hold     = idle_hold_q[rd];
-    view_read.vector        = vector_q[rd];
-    view_read.size_log      = size_log_q[rd];
-    view_read.tail          = tail_q[rd];
-    view_read.fetch         = fetch_q[rd];
-    view_read.ready         = ready_q[rd];
-    view_read.handout       = handout_q[rd];
-    view_read.head          = head_q[rd];
-    view_read.chunk_valid   = chunk_valid_q[rd];
-    if (chunk_write_valid_q && chunk_write_ring_q == rd) begin
-      view_read.chunk_valid[chunk_write_wslot_q] = chunk_write_set_q;
-    end
-    view_read.chunk_count = chunk_count_q[rd];
-    view_read.read_count  = read_count_q[rd];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op2_valid_q <= 1'b0;
-    end else begin
-      op2_valid_q <= op_valid_q && !clear_all;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    op2_q  <= op_q;
-    view_q <= (op2_valid_q && op2_q.ring == rd) ? view_next : view_read;
-  end
 
   // ===========================================================================
   // Ring stage
@@ -694,107 +622,65 @@ module hep_queue_mgr_ring
   end
 
   // Next state of the stage's ring
-  always_comb begin
-    view_next = view;
+  hep_queue_mgr_ring_next u_next (
+    .op2_valid_q    (op2_valid_q),
+    .op2_q          (op2_q),
+    .view           (view),
+    .do_reg_ring    (do_reg_ring),
+    .do_enable      (do_enable),
+    .do_disable     (do_disable),
+    .do_reset       (do_reset),
+    .do_handout     (do_handout),
+    .do_push        (do_push),
+    .do_fetch       (do_fetch),
+    .do_retire      (do_retire),
+    .do_commit      (do_commit),
+    .do_free        (do_free),
+    .do_idle        (do_idle),
+    .free_found     (free_found),
+    .mask           (mask),
+    .fetch_next     (fetch_next),
+    .fetch_wslot    (fetch_wslot),
+    .head_next      (head_next),
+    .idle_rewind    (idle_rewind),
+    .size_written   (size_written),
+    .chunk_inc      (chunk_inc),
+    .chunk_dec      (chunk_dec),
+    .chunk_dec_wslot(chunk_dec_wslot),
+    .view_next      (view_next)
+  );
 
-    // Chunk accounting
-    if (chunk_inc) begin
-      view_next.chunk_valid[fetch_wslot] = 1'b1;
-      view_next.chunk_count              = view.chunk_count + 1'b1;
-    end
-    if (chunk_dec) begin
-      view_next.chunk_valid[chunk_dec_wslot] = 1'b0;
-      view_next.chunk_count                  = view.chunk_count - 1'b1;
-    end
+  // ===========================================================================
+  // Timer scan
+  // ===========================================================================
+  // Eight rings are checked a cycle, so a timer is seen at most 32 cycles
+  // after it expires.
 
-    // Register writes
-    if (do_reg_ring && op2_q.reg_op.write) begin
-      case (op2_q.reg_op.field[1:0])
-        2'd0: begin
-          if (!view.enable) begin
-            if (op2_q.reg_op.dw_enable[0]) view_next.base_low_set = 1'b1;
-            if (op2_q.reg_op.dw_enable[1]) view_next.base_high_set = 1'b1;
-          end
-        end
-        2'd1: begin
-          if (op2_q.reg_op.dw_enable[0]) begin
-            view_next.vector     = op2_q.reg_op.wdata[CTRL_VECTOR_LSB+:VECTOR_W];
-            view_next.irq_enable = op2_q.reg_op.wdata[CTRL_IRQ_ENABLE];
-            if (!view.enable) view_next.size_log = size_written;
-          end
-        end
-        2'd3: begin
-          if (view.enable && op2_q.reg_op.dw_enable[0]) begin
-            view_next.tail = op2_q.reg_op.wdata[RING_INDEX_W-1:0] & mask;
-          end
-        end
-        default: ;
-      endcase
-    end
-    if (do_disable) view_next.enable = 1'b0;
+  logic idle_stamp_write;
 
-    // Enable and reset clear the ring's progress
-    if (do_enable || do_reset) begin
-      view_next.enable     = do_enable;
-      view_next.error      = 1'b0;
-      view_next.tail       = '0;
-      view_next.fetch      = '0;
-      view_next.ready      = '0;
-      view_next.handout    = '0;
-      view_next.head       = '0;
-      view_next.read_count = '0;
-      view_next.drain      = view.chunk_count != '0;
-      view_next.idle_hold  = 1'b0;
-    end
+  assign idle_stamp_write = do_enable || do_reset || do_handout || do_push;
 
-    if (do_handout || do_push) begin
-      view_next.handout   = (view.handout + 1'b1) & mask;
-      view_next.idle_hold = 1'b0;
-    end
-
-    if (do_fetch) begin
-      view_next.fetch      = fetch_next;
-      view_next.read_count = view.read_count + 1'b1;
-    end
-
-    if (do_retire) begin
-      view_next.ready      = op2_q.finish;
-      view_next.read_count = view.read_count - 1'b1;
-      if (op2_q.error) view_next.error = 1'b1;
-    end
-
-    if (op2_valid_q && op2_q.kind == OP_WBCOMMIT && op2_q.error) view_next.error = 1'b1;
-
-    if (do_commit) view_next.head = head_next;
-
-    if (do_free && !free_found) view_next.drain = 1'b0;
-
-    // A ring that gave chunks back borrows again only after a hand-out
-    if (do_idle) begin
-      view_next.fetch     = idle_rewind;
-      view_next.ready     = idle_rewind;
-      view_next.idle_hold = 1'b1;
-    end
-  end
-
-  // Stamps written this cycle, for the timer scan
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idle_stamped_q        <= 1'b0;
-      idle_stamped_ring_q   <= '0;
-      arm_stamped_q         <= 1'b0;
-      arm_stamped_ring_q    <= '0;
-      commit_stamped_q      <= 1'b0;
-      commit_stamped_ring_q <= '0;
-    end else begin
-      idle_stamped_q        <= do_enable || do_reset || do_handout || do_push;
-      idle_stamped_ring_q   <= r;
-      arm_stamped_q         <= done_arm_valid;
-      arm_stamped_ring_q    <= done_arm_ring;
-      commit_stamped_q      <= do_commit;
-      commit_stamped_ring_q <= r;
-    end
-  end
+  hep_queue_mgr_ring_scan u_scan (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .now_q             (now_q),
+    .wb_timer          (wb_timer),
+    .idle_period       (idle_timer[19:4]),
+    .blocked           (blocked),
+    .drain_q           (drain_q),
+    .wb_armed_q        (wb_armed_q),
+    .wb_stamp_q        (wb_stamp_q),
+    .idle_stamp_q      (idle_stamp_q),
+    .chunk_count_q     (chunk_count_q),
+    .read_count_q      (read_count_q),
+    .idle_stamp_write  (idle_stamp_write),
+    .commit_stamp_write(do_commit),
+    .stage_ring        (r),
+    .done_arm_valid    (done_arm_valid),
+    .done_arm_ring     (done_arm_ring),
+    .scan_idle         (scan_idle),
+    .scan_expire       (scan_expire)
+  );
 
   // ===========================================================================
   // Activity for the quiesce acknowledge
@@ -804,7 +690,7 @@ module hep_queue_mgr_ring
   // rings of a quiescing function are no longer picked by then.
   always_comb begin
     pipe_func_busy = '0;
-    if (op_valid_q) pipe_func_busy[owner[rd]] = 1'b1;
+    if (op_valid_q) pipe_func_busy[owner[op_q.ring]] = 1'b1;
     if (op2_valid_q) pipe_func_busy[owner[r]] = 1'b1;
   end
 
