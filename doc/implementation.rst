@@ -53,40 +53,49 @@ latest paths of the synthesis estimate and the worst endpoints of each unit
 wires estimated by fan-out, so they differ from the estimate that includes
 the layout.
 
-The default build, synthesized from the sources at the time of writing, has 1,999,345 cells (438,318 registers)
-and an area of 678,804 um\ :sup:`2`. The clock is missed by 1,191 ps by the
-estimate. The latest path runs in the translation pipeline from ``s1_q`` to
-``s2_disabled_q``, through the function checks of ``s1_disabled`` (range,
-enable, bus master, quiesce, reset and pipe enable, each looked up by
-function). Because the clock is out of reach, synthesis no longer trades time
-for area elsewhere, and other paths can miss by up to the same amount.
+The default build at commit f58f440 has 2,209,092 cells (483,476 registers)
+and an area of 736,036 um\ :sup:`2`. The clock is missed by 1,170 ps by the
+estimate. The latest path runs in the translation unit from the registered
+function control (``cfg_func_ctrl_q``) to the walker's stale flags
+(``u_walk.stale_q``). The same path meets the clock when the unit is
+synthesized alone, and the cause of the difference was not found. Because the
+clock is out of reach, synthesis of the whole design no longer trades time for
+area elsewhere, and other paths can miss by up to the same amount. The worst
+endpoints of the other units in that run lie on paths between units: TX DMA's
+registered translation answers into its contexts (-754.8 ps), the egress
+grant (-573.4 ps) and the queue manager's ring base reads (-509.1 ps).
 
-The table below gives the worst endpoint of each unit in that run, timed
-with ideal clocks, for every unit with negative slack.
+``make synth-unit-NAME`` synthesizes one unit alone with the same SDC, so
+every port of the unit takes the input or output delay of 40% of the period.
+The table below gives each unit at commit d108e10, full size. The estimate
+includes the layout, and the endpoint slack is timed with ideal clocks.
 
-==========  ==========  ===================================================  ==================================
-Unit        Slack (ps)  Start                                                End
-==========  ==========  ===================================================  ==================================
-u_qmgr      -1,942.4    u_ring.u_select.op_q[142]                            u_ring.chunk_valid_q[245][6]
-u_xlate     -1,501.5    u_walk.start_b_id_q[3]                               u_walk.u_waiters.waiter_q[4][1]
-u_flow      -1,359.0    u_engine.state_q[1]                                  u_store.occupied_s4[4]
-u_dma_tx    -953.9      u_read.sched_ctx_s1[3]                               g_ctx[0].u_ctx.phys_page_q[54]
-u_dma_rx    -942.3      u_xlate.u_inval.head_q[1]                            g_ctx[5].u_ctx.prefetch_page_q[14]
-u_cpl       -886.7      u_intake.in_hdr_q[56]                                tag_q[88][18]
-u_tlp_tx    -769.9      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  data_avail_q[0][11]
-u_port1     -714.6      u_forward.u_out_queue.count_q[2]                     u_buffer macro raddr_in[1]
-u_port0     -640.2      u_forward.u_out_queue.count_q[0]                     u_buffer macro raddr_in[0]
-u_irq       -525.5      u_moderation.event_index_q[7]                        u_moderation.count_q[4220]
-u_stats     -509.5      slot_s4[8]                                           row_s3[167]
-u_classify  -505.4      g_port[0].u_key_fifo.count_q[2]                      u_map.written_s1
-u_mmio      -488.2      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  pending_q[46][1]
-u_tlp_rx    -257.9      u_dma_rx.u_issue.u_issue_fifo.g_flop.read_addr_q[0]  credit_pending_q[4]
-==========  ==========  ===================================================  ==================================
+=================  =========  =========  ==============  ====================================================
+Unit               Cells      Estimate   Worst endpoint  Worst endpoint path
+                              (ps)       (ps)
+=================  =========  =========  ==============  ====================================================
+hep_acl            577,684    27         97.9            register request to the rule masks
+hep_cfg_space      12,239     136        28.1
+hep_classify       60,911     112        23.2
+hep_cpl_tracker    100,819    8          -91.0           retire scan to the timeout sweep age
+hep_dma_rx         86,142     -4         86.7            input ``cfg_func_ctrl`` to output ``dmarx_port0_frame_ready``
+hep_dma_tx         300,748    80         2.2
+hep_flow_table     216,698    2          134.4
+hep_irq            67,938     35         92.7
+hep_mmio           21,276     161        88.3
+hep_parser         13,633     28         -7.9            input ``port_parser_beat`` to ``limit_s1``
+hep_port           91,537     46         130.1
+hep_queue_mgr      389,989    39         4.4
+hep_stats          12,909     8          85.9
+hep_tlp_rx         24,084     203        106.5
+hep_tlp_tx         30,640     33         -157.2          input ``src_tlptx_req`` to the egress grant ``grant_q``
+hep_xlate          160,809    67         42.0
+=================  =========  =========  ==============  ====================================================
 
-Names are relative to the unit's instance. A start that begins with another
-unit's instance (``u_dma_rx``, ``u_xlate``) lies in that unit. ``u_cfg``,
-``u_parser0``, ``u_parser1``, ``u_acl`` and ``u_reset_sync`` have positive
-slack (73.8 ps and more).
+The estimate is the slack of the latest path with wires, clock tree and port
+buffers estimated, and a positive figure meets the clock. ``hep_tlp_tx`` and
+``hep_parser`` have negative endpoint slack from their inputs but pass their
+layouts (see below), where the input delay meets real placement.
 
 
 Layout of units
@@ -194,6 +203,12 @@ commit e9d794d ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
 one violation on ``hep_mmio``, but both layouts reached a routed netlist, and
 that netlist was proved. In every unit the netlist of the layout was the same,
 byte for byte, as a synthesis of the sources that were proved.
+
+``hep_acl`` at 16 rules was laid out and proved later, from the sources of
+commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
+passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
+made after the RTL changes that followed commit e9d794d and were not proved,
+and neither were the RTL changes made since in the other units.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the

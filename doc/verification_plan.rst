@@ -273,7 +273,7 @@ counts as met only when the test that measures it passes.
    * - 9 KB frames on cold translations
      - RX overflow drops in ``rx_jumbo_cold``
      - 0 of 40 frames
-     - Not met, 9 of 40 frames dropped (``make test TESTS=top/rx_jumbo_cold``)
+     - Not met, 6 of 40 frames dropped (``make test TESTS=top/rx_jumbo_cold``)
    * - 9 KB TX frames on several rings
      - Frames sent in ``tx_jumbo_rings``
      - 24 of 24
@@ -281,19 +281,19 @@ counts as met only when the test that measures it passes.
    * - TX DMA frame rate, 9,216-byte frames
      - Frame data on port 0 over the middle 80% of 400 frames of two VFs, 1 µs read latency, in the TX DMA testbench (``dma_tx_rate_9216``)
      - 12.5 GB/s
-     - Met, 13.79 GB/s, reads in flight peak 18,432 and mean 13,788 bytes (``make test TESTS=dma_tx_rate_9216``)
+     - Met, 13.65 GB/s, reads in flight peak 18,432 and mean 13,666 bytes (``make test TESTS=dma_tx_rate_9216``)
    * - TX DMA frame rate, 1,500-byte frames
      - As above with 2,000 frames (``dma_tx_rate_1500``)
      - 12.5 GB/s
-     - Met, 19.25 GB/s, reads in flight mean 19,248 bytes (``make test TESTS=dma_tx_rate_1500``)
+     - Met, 19.16 GB/s, reads in flight mean 19,161 bytes (``make test TESTS=dma_tx_rate_1500``)
    * - TX DMA frame rate, 256-byte frames
      - As above with 4,000 frames (``dma_tx_rate_256``)
      - 12.5 GB/s
-     - Not met, 3.66 GB/s, because 16 contexts hold at most 4 KB of reads (``make test TESTS=dma_tx_rate_256``, marked xfail)
+     - Not met, 10.64 GB/s, reads in flight peak 13,029 and mean 10,632 bytes, bounded by the 64 TX pin slots of the translation unit (``make test TESTS=dma_tx_rate_256``, marked xfail)
    * - TX port independence
      - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
      - At least 95% of the rate before
-     - Met, 9.07 GB/s before and 9.22 GB/s during (``make test TESTS=dma_tx_holdoff``)
+     - Met, 9.12 GB/s before and 9.08 GB/s during (``make test TESTS=dma_tx_holdoff``)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles
@@ -436,22 +436,22 @@ only when its test passes.
      - Met. 45.29 Mpps over 4,000 frames with none lost, with 256 descriptors per ring. With 64 per ring, 1,727 frames were dropped (25.7 Mpps). The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test alone cannot show such a shortfall.
    * - FLR quiesce under full load
      - ``vf_flr_load``
-     - Met. Reset over 311 cycles after the last timeout.
+     - Met. Reset over 506 cycles after the last read timed out.
    * - Other VFs within 1% during an FLR
      - ``vf_flr_load``
      - Met. 608 frames and 540,339 bytes with and without the FLR (100.00%).
    * - 100 VF FLRs in a row
      - ``vf_flr_repeat``
-     - Met. Worst 343 cycles after step 3, mean 321.
+     - Met. Worst 345 cycles after step 3, mean 322.
    * - Two PF FLRs in a row
      - ``pf_flr_repeat``, ``pf_flr_held_walk``
-     - Met. 210 and 216 cycles after step 3, and 338 and 218 with walk and descriptor reads held.
+     - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
    * - Host TX at 12.5 GB/s
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 13.58 GB/s. Not met for 9,216 and 256-byte frames, 5.70 and 2.75 GB/s. Read bytes in flight at the host, peak and mean: 18,496 and 7,176 for 9,216 bytes, 21,160 and 15,504 for 1,500 bytes, 4,416 and 3,105 for 256 bytes.
+     - Met for 1,500-byte frames, 13.52 GB/s. Not met for 9,216 and 256-byte frames, 9.33 and 12.14 GB/s. Read bytes in flight at the host, peak and mean: 18,520 and 11,510 for 9,216 bytes, 20,172 and 15,495 for 1,500 bytes, 17,024 and 13,740 for 256 bytes.
    * - TX admission per port
      - ``tx_port_holdoff``
-     - Not met. Port 1 sent 0.40 GB/s while port 0 was held, against 6.14 GB/s before. The specification (section TX frames) leaves each port at least half of the shared TX resources while the other is held.
+     - Met. Port 1 sent 7.87 GB/s while port 0 was held, against 6.95 GB/s before.
    * - Every TX ring makes progress
      - ``tx_ring_mix``
      - Met. Every ring sent in every window, 36 to 40 jumbo and 62 to 77 small frames per ring in 70,000 cycles.
@@ -460,13 +460,13 @@ only when its test passes.
      - Met. No idle cycle in 2,987 forwarded frames at line rate with 3,013 frames delivered.
    * - Read pin held to its last completion (DR-11)
      - ``tx_read_remap``
-     - Met. Record 24 cycles after the held read's last completion and 64 cycles after the other read's timeout, frame sent with the old data.
+     - Met. Record 25 cycles after the held read's last completion and 224 cycles after the other read's timeout, frame sent with the old data.
    * - MSI-X moderation
      - ``msix_mod_rate``, ``_lone``, ``_threshold``, ``_mask``, ``_flr``
-     - Met. 16 messages in 34,650 cycles at 4 µs (at most 20 allowed), closest two 2,217 cycles apart. Lone messages 4,896, 1,440, 11 and 596 cycles after the writeback for 10, 3, 0 and 1 µs. Threshold messages 8 and 11 cycles after the writeback that reached it. One message after the unmask. VF 2's messages 9,274 and 9,080 cycles after their writebacks at 20 µs across VF 1's FLR, and VF 1's at once after it.
+     - Met. 14 messages in 29,243 cycles at 4 µs (at most 17 allowed), closest two 2,244 cycles apart. Lone messages 4,732, 1,404, 13 and 592 cycles after the writeback for 10, 3, 0 and 1 µs. Threshold messages 10 and 13 cycles after the writeback that reached it. One message after the unmask. VF 2's messages 9,270 and 9,366 cycles after their writebacks at 20 µs across VF 1's FLR, and VF 1's 13 cycles after it.
    * - Other VFs while one VF's reads are held
      - ``vf_hold_isolation``
-     - Met. 1,500 frames delivered, start of frame to writeback 279 cycles on average and 954 at worst.
+     - Met. 1,500 frames delivered, start of frame to writeback 291 cycles on average and 1,884 at worst.
 
 Random regression
 =================
