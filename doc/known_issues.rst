@@ -112,6 +112,8 @@ The items below are built but not fully checked.
      - Waived. It advances the arbitration pointer and marks ring 0's function busy during a PF clear, which changes timing only. No equivalence proof was run.
    * - Random regression reach
      - The random test now draws RX overflow bursts, failed descriptor reads, VF FLRs with the VF's reads in flight and table-full inserts. Most of its overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts. A descriptor read failure is drawn on RX rings only while the ring is empty. Four plan bins cannot be hit as the test draws: out of range on 2 MB and 1 GB pages (out-of-range buffers use 4 KB pages), VF Enable cycled under traffic, and completions split in several parts (the split is sampled only as whole or split).
+   * - CI run time
+     - A fresh clone ran ``.ci/run`` in 9.5 minutes on eight cores at commit 26890ba (lint 58 s, test 353 s, elab 14 s, formal-ci 17 s, mutants 114 s). It was not measured on two cores.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - New queue-manager paths
