@@ -414,6 +414,7 @@ module hep_cpl_tracker
 
   logic [INDEX_W-1:0] retire_scan_q;
   logic               retire_quarantined;
+  logic [   TAGS-1:0] report_held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -426,7 +427,7 @@ module hep_cpl_tracker
   assign retire_tag = retire_scan_q;
   assign retire_any = !pf_reset && tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
                     && (tag_q[retire_tag].released || tag_q[retire_tag].orphan)
-                    && !tag_q[retire_tag].finishing
+                    && !tag_q[retire_tag].finishing && !report_held_q[retire_tag]
                     && !(tag_q[retire_tag].client == CPL_CLIENT_DMA_TX && !pair_release_idle);
   assign retire_tx = retire_any && tag_q[retire_tag].client == CPL_CLIENT_DMA_TX;
   assign retire_quarantined = quarantine_q[retire_tag]
@@ -684,13 +685,39 @@ module hep_cpl_tracker
   // ===========================================================================
   // Errors to AER
   // ===========================================================================
+  // The error output takes one event a cycle: a completion error first, then
+  // a timeout, then a held timeout. A timeout that finds the output taken is
+  // held on its tag and sent when the retire scan next reaches the tag in a
+  // free cycle. Its tag does not retire before that, so the function it is
+  // reported under stays in the tag state.
+
+  logic              cpl_error;
+  logic              held_report;
+  logic [FUNC_W-1:0] held_func;
+
+  assign cpl_error   = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
+  assign held_report = report_held_q[retire_tag] && !cpl_error && !sweep_take;
+  assign held_func   = tag_q[retire_tag].func;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_held_q <= '0;
+    end else begin
+      if (sweep_take && cpl_error) begin
+        report_held_q[sweep_tag_q] <= 1'b1;
+      end
+      if (held_report) begin
+        report_held_q[retire_tag] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cpl_cfg_err_valid  <= 1'b0;
       unexpected_count_q <= '0;
     end else begin
-      cpl_cfg_err_valid <= cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed) || sweep_take;
+      cpl_cfg_err_valid <= cpl_error || sweep_take || held_report;
       if (cpl_unexpected) begin
         unexpected_count_q <= unexpected_count_q + 1'b1;
       end
@@ -707,7 +734,7 @@ module hep_cpl_tracker
       cpl_cfg_err.func <= hdr_state.func;
     end else begin
       cpl_cfg_err.kind   <= ERR_CPL_TIMEOUT;
-      cpl_cfg_err.func   <= sweep_func;
+      cpl_cfg_err.func   <= sweep_take ? sweep_func : held_func;
       cpl_cfg_err.header <= '0;
     end
   end

@@ -25,8 +25,12 @@ module hep_cpl_tracker_checker
   input logic                            finish_done_sent,
   input logic                            finish_expecting,
   input logic                            sweep_take,
+  input logic                            cpl_error,
+  input logic                            err_valid,
+  input logic           [      TAGS-1:0] report_held,
   input logic                            retire_any,
   input logic                            retire_expecting,
+  input logic                            retire_held,
   input logic           [CPL_LINE_W+1:0] tx_committed,
   input logic                            reserve_valid,
   input logic           [  CPL_LINE_W:0] reserve_lines,
@@ -53,6 +57,31 @@ module hep_cpl_tracker_checker
   assert_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish_now && !sweep_take |-> !finish_expecting);
+
+  // Error events to AER, none dropped. Every completion error and timeout
+  // raised is either sent a cycle later or held on its tag until sent.
+  logic [31:0] errors_raised_q;
+  logic [31:0] errors_sent_q;
+  logic [31:0] errors_held;
+
+  assign errors_held = 32'($countones(report_held));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errors_raised_q <= '0;
+      errors_sent_q   <= '0;
+    end else begin
+      errors_raised_q <= errors_raised_q + 32'(cpl_error) + 32'(sweep_take);
+      errors_sent_q   <= errors_sent_q + 32'(err_valid);
+    end
+  end
+
+  assert_error_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      errors_raised_q == errors_sent_q + 32'(err_valid) + errors_held);
+
+  assert_held_report_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_any |-> !retire_held);
 
   // Outstanding reads of a function never wrap, so a function reset that
   // waits for none cannot hang
@@ -141,8 +170,12 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .finish_done_sent(tag_q[finish_index].done_sent),
   .finish_expecting(tag_q[finish_index].expecting),
   .sweep_take      (sweep_take),
+  .cpl_error       (cpl_error),
+  .err_valid       (cpl_cfg_err_valid),
+  .report_held     (report_held_q),
   .retire_any      (retire_any),
   .retire_expecting(tag_q[retire_tag].expecting),
+  .retire_held     (report_held_q[retire_tag]),
   .tx_committed    (tx_committed),
   .reserve_valid   (dmatx_cpl_reserve_valid),
   .reserve_lines   (dmatx_cpl_reserve_lines),

@@ -14,6 +14,8 @@ module tb_hep_cpl_tracker_race;
   localparam int STEP3_BOUND = 16;
   localparam int RACE_OFFSETS = 8;
   localparam int VF_FUNC = 1;
+  localparam int MEET_READS = 8;
+  localparam int STRAY_TAG = 200;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -114,7 +116,8 @@ module tb_hep_cpl_tracker_race;
   // Completions: one beat each, queued by tag, one sent a cycle
   // ===========================================================================
 
-  int cpl_queue[$];
+  int           cpl_queue    [$];
+  logic [127:0] stray_headers[$];
 
   function automatic cpl_hdr_t read_header(int tag);
     cpl_hdr_t h;
@@ -145,6 +148,7 @@ module tb_hep_cpl_tracker_race;
         cpl_beat.eop_dw     = 4'd4;
         cpl_beat.data[95:0] = {$urandom(), $urandom(), $urandom()};
         cpl_hdr             = read_header(tag);
+        if (tag >= NUM_TAGS) stray_headers.push_back(cpl_beat.data[127:0]);
       end
     end
   end
@@ -414,6 +418,107 @@ module tb_hep_cpl_tracker_race;
   endtask
 
   // ===========================================================================
+  // Timeouts meeting unexpected completions
+  // ===========================================================================
+  // Descriptor reads of several VFs get no completion, and completions for a
+  // tag that was never granted arrive in about three cycles of four around
+  // their timeouts, with runs of every cycle. Each timeout and each
+  // unexpected completion must reach AER once, with its own function and
+  // header, whatever else took the error output in its cycle.
+
+  int           meet_cycles;
+  int           timeout_reports[NUM_FUNC];
+  logic [127:0] stray_reported [       $];
+  int           other_reports;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.sweep_take && dut.cpl_unexpected) meet_cycles++;
+      if (err_valid) begin
+        case (err.kind)
+          ERR_CPL_TIMEOUT: begin
+            timeout_reports[err.func]++;
+            if (err.header != '0) begin
+              $error("timeout report of function %0d carries a header", err.func);
+              errors++;
+            end
+          end
+          ERR_UNEXPECTED_CPL: stray_reported.push_back(err.header);
+          default:            other_reports++;
+        endcase
+      end
+    end
+  end
+
+  task automatic error_meet();
+    longint expire;
+    int     tag;
+    int     sent;
+    write_timeout(timeout_cycles);
+    for (int r = 0; r < MEET_READS; r++) begin
+      grant(CPL_CLIENT_QMGR, VF_FUNC + r, 1, tag);
+      silent[tag] = 1'b1;
+    end
+    expire = cycle + timeout_cycles;
+
+    // Stray completions from well before the first timeout to well after
+    // the last, with the sweep taking one at most every 2 * NUM_TAGS cycles
+    while (cycle < expire - NUM_TAGS) @(posedge clk);
+    sent = 0;
+    while (cycle < expire + 3 * NUM_TAGS) begin
+      @(posedge clk);
+      if (cycle % 64 < 24 || $urandom_range(3) != 0) begin
+        cpl_queue.push_back(STRAY_TAG);
+        sent++;
+      end
+    end
+    while (cpl_queue.size() != 0) @(posedge clk);
+    repeat (4 * NUM_TAGS) @(posedge clk);
+
+    $display("error_meet: %0d stray completions, %0d cycles where a timeout met one", sent,
+             meet_cycles);
+    checks++;
+    if (meet_cycles == 0) begin
+      $error("no timeout met an unexpected completion in its cycle");
+      errors++;
+    end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      int expected;
+      expected = (f >= VF_FUNC && f < VF_FUNC + MEET_READS) ? 1 : 0;
+      checks++;
+      if (timeout_reports[f] != expected) begin
+        $error("function %0d: %0d timeout reports, expected %0d", f, timeout_reports[f], expected);
+        errors++;
+      end
+    end
+    checks++;
+    if (stray_reported.size() != sent || stray_headers.size() != sent) begin
+      $error("%0d unexpected completions sent, %0d reported", sent, stray_reported.size());
+      errors++;
+    end else begin
+      foreach (stray_headers[i]) begin
+        if (stray_reported[i] != stray_headers[i]) begin
+          $error("unexpected completion %0d reported with another header", i);
+          errors++;
+          break;
+        end
+      end
+    end
+    checks++;
+    if (other_reports != 0) begin
+      $error("%0d reports of another kind", other_reports);
+      errors++;
+    end
+    foreach (silent[t]) begin
+      checks++;
+      if (silent[t]) begin
+        $error("tag %0d: no done event for its timeout", t);
+        errors++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -428,6 +533,9 @@ module tb_hep_cpl_tracker_race;
     stream_reads       = 0;
     stream_done        = 0;
     stream_done_cycles = 0;
+    meet_cycles        = 0;
+    timeout_reports    = '{default: 0};
+    other_reports      = 0;
     timeout_cycles     = 400;
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     foreach (held[t]) begin
@@ -456,6 +564,7 @@ module tb_hep_cpl_tracker_race;
 
     if ($test$plusargs("PF_RESET_RACE")) pf_reset_race();
     if ($test$plusargs("SWEEP_STARVE")) sweep_starve();
+    if ($test$plusargs("ERROR_MEET")) error_meet();
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
