@@ -66,18 +66,21 @@ module hep_fifo_props #(
     end
   end
 
-  // Output hold and wait for the output buffer
+  // Output hold, pop with entries behind, and wait for the output buffer
   logic             held_q;
+  logic             popped_more_q;
   logic [WIDTH-1:0] held_data_q;
   logic [      1:0] wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= 1'b0;
-      wait_q <= '0;
+      held_q        <= 1'b0;
+      popped_more_q <= 1'b0;
+      wait_q        <= '0;
     end else begin
-      held_q <= pop_valid_o && !pop_ready_i;
-      wait_q <= (count_o != '0 && !pop_valid_o && wait_q != 2'd3) ? wait_q + 2'd1 : 2'd0;
+      held_q        <= pop_valid_o && !pop_ready_i;
+      popped_more_q <= pop && (count_o > COUNT_WIDTH'(1));
+      wait_q        <= (count_o != '0 && !pop_valid_o && wait_q != 2'd3) ? wait_q + 2'd1 : 2'd0;
     end
   end
 
@@ -111,6 +114,9 @@ module hep_fifo_props #(
 
   p_pop_hold :
   assert property (@(posedge clk) !rst_n || !held_q || (pop_valid_o && pop_data_o == held_data_q));
+
+  p_no_bubble :
+  assert property (@(posedge clk) !rst_n || !popped_more_q || pop_valid_o);
 
   p_pop_follows :
   assert property (@(posedge clk) !rst_n || count_o == '0 || pop_valid_o || wait_q < 2'd2);

@@ -116,25 +116,33 @@ module hep_fifo #(
     logic                   ram_write;
     logic                   ram_read;
     logic                   bypass;
+    logic                   out_room;
     logic [      WIDTH-1:0] ram_read_data;
 
     logic [      WIDTH-1:0] out_data_q     [OUT_DEPTH];
     logic [            1:0] out_head_q;
     logic [            1:0] out_tail_q;
     logic [            1:0] out_count_q;
-    logic                   out_push;
-    logic [      WIDTH-1:0] out_push_data;
+    logic [            1:0] out_count_next;
+    logic [            1:0] out_tail_next;
+    logic [            1:0] bypass_slot;
 
     function automatic logic [1:0] next_slot(logic [1:0] slot);
       return (slot == 2'(OUT_DEPTH - 1)) ? 2'd0 : slot + 2'd1;
     endfunction
 
-    // Push straight into the output buffer when nothing older is in the RAM
-    assign bypass    = push && (ram_count_q == '0) && !read_pending_q &&
-                       (out_count_q != 2'(OUT_DEPTH));
+    // A slot is free for a read or a bypass when neither the buffer nor a read
+    // in flight fills it. A pop in the same cycle is not counted, to keep
+    // pop_ready_i away from the RAM read.
+    assign out_room  = ({1'b0, out_count_q} + {2'b00, read_pending_q}) < 3'(OUT_DEPTH);
+
+    // A push goes straight into the output buffer when nothing older is in the
+    // RAM, even beside the last RAM read landing in the same cycle. Through the
+    // RAM it would leave the buffer one entry short and drop pop_valid_o for a
+    // cycle in the middle of a stream.
+    assign bypass    = push && (ram_count_q == '0) && out_room;
     assign ram_write = push && !bypass;
-    assign ram_read  = (ram_count_q != '0) &&
-                       ({1'b0, out_count_q} + {2'b00, read_pending_q} < 3'(OUT_DEPTH));
+    assign ram_read  = (ram_count_q != '0) && out_room;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -181,15 +189,30 @@ module hep_fifo #(
       .write_data_i(push_data_i)
     );
 
+    // -------------------------------------------------------------------------
     // Output buffer
-    assign out_push      = read_pending_q || bypass;
-    assign out_push_data = read_pending_q ? ram_read_data : push_data_i;
+    // -------------------------------------------------------------------------
+
+    // RAM data lands at the tail, and a bypass behind it
+    assign bypass_slot = read_pending_q ? next_slot(out_tail_q) : out_tail_q;
+
+    always_comb begin
+      out_tail_next = out_tail_q;
+      if (read_pending_q) begin
+        out_tail_next = next_slot(out_tail_next);
+      end
+      if (bypass) begin
+        out_tail_next = next_slot(out_tail_next);
+      end
+    end
+
+    assign out_count_next = out_count_q + 2'(read_pending_q) + 2'(bypass) - 2'(pop);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_tail_q <= '0;
-      end else if (out_push) begin
-        out_tail_q <= next_slot(out_tail_q);
+      end else if (read_pending_q || bypass) begin
+        out_tail_q <= out_tail_next;
       end
     end
 
@@ -204,14 +227,18 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_count_q <= '0;
-      end else if (out_push != pop) begin
-        out_count_q <= out_push ? out_count_q + 2'd1 : out_count_q - 2'd1;
+      end else if (read_pending_q || bypass || pop) begin
+        out_count_q <= out_count_next;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (out_push) begin
-        out_data_q[out_tail_q] <= out_push_data;
+      for (int slot = 0; slot < OUT_DEPTH; slot++) begin
+        if (read_pending_q && (out_tail_q == 2'(slot))) begin
+          out_data_q[slot] <= ram_read_data;
+        end else if (bypass && (bypass_slot == 2'(slot))) begin
+          out_data_q[slot] <= push_data_i;
+        end
       end
     end
 

@@ -75,6 +75,11 @@ module hep_fifo_checker #(
     pop_data_o
   ));
 
+  // No bubble behind a pop while entries remain
+  a_no_bubble :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pop && (count_o > COUNT_WIDTH'(1)) |=> pop_valid_o);
+
   // Liveness at the bound of the output buffer
   a_pop_follows :
   assert property (@(posedge clk) disable iff (!rst_n) count_o != '0 |-> ##[0:2] pop_valid_o);

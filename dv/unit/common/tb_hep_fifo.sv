@@ -105,10 +105,8 @@ module tb_hep_fifo #(
           "count %0d, expected %0d", count, expected.size()));
     check(push_ready == (expected.size() < DEPTH), $sformatf(
           "push_ready %b with %0d entries", push_ready, expected.size()));
-    if (!USE_RAM) begin
-      check(pop_valid == (expected.size() != 0), $sformatf(
-            "pop_valid %b with %0d entries", pop_valid, expected.size()));
-    end
+    check(pop_valid == (expected.size() != 0), $sformatf(
+          "pop_valid %b with %0d entries", pop_valid, expected.size()));
     if (pop_valid && pop_ready) begin
       front = expected.pop_front();
       check(pop_data === front, $sformatf("pop data %h, expected %h", pop_data, front));
