@@ -15,45 +15,32 @@ module tb_hep_ram_1r1w #(
   // Stimulus
   // ---------------------------------------------------------------------------
 
+  // Drawn with $urandom rather than randomize(), because Verilator sends each
+  // randomize() call to an SMT solver and the loop then ran for minutes.
   class ram_cycle;
-    rand bit                      read;
-    rand bit                      write;
-    rand bit                      same;
-    rand bit                      recent;
-    rand int unsigned             slot;
-    rand int unsigned             read_addr;
-    rand int unsigned             write_addr;
-    rand logic        [WIDTH-1:0] data;
+    bit                      read;
+    bit                      write;
+    bit                      same;
+    bit                      recent;
+    int unsigned             slot;
+    int unsigned             read_addr;
+    int unsigned             write_addr;
+    logic        [WIDTH-1:0] data;
 
-    constraint c_read {
-      read dist {
-        1'b1 := 3,
-        1'b0 := 1
-      };
-    }
-    constraint c_write {
-      write dist {
-        1'b1 := 3,
-        1'b0 := 1
-      };
-    }
-    constraint c_same {
-      same dist {
-        1'b1 := 1,
-        1'b0 := 3
-      };
-    }
-    constraint c_recent {
-      recent dist {
-        1'b1 := 1,
-        1'b0 := 1
-      };
-    }
-    constraint c_slot {slot < RECENT;}
-    constraint c_addr {
-      read_addr < DEPTH;
-      write_addr < DEPTH;
-    }
+    // Read and write 3 in 4, same address 1 in 4, recent address 1 in 2
+    function void draw();
+      read       = ($urandom_range(3) != 0);
+      write      = ($urandom_range(3) != 0);
+      same       = ($urandom_range(3) == 0);
+      recent     = 1'($urandom_range(1));
+      slot       = $urandom_range(RECENT - 1);
+      read_addr  = $urandom_range(DEPTH - 1);
+      write_addr = $urandom_range(DEPTH - 1);
+      data       = '0;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        data = (data << 32) | WIDTH'($urandom());
+      end
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -124,10 +111,7 @@ module tb_hep_ram_1r1w #(
         end
       end
 
-      if (!stimulus.randomize()) begin
-        errors++;
-        $error("randomize failed");
-      end
+      stimulus.draw();
       read_target  = stimulus.recent ? recent_addr[stimulus.slot] : stimulus.read_addr;
       write_target = stimulus.same ? read_target : stimulus.write_addr;
       read         = stimulus.read;

@@ -21,28 +21,28 @@ module tb_hep_ram_sp #(
     OP_WRITE
   } op_e;
 
+  // Drawn with $urandom rather than randomize(), because Verilator sends each
+  // randomize() call to an SMT solver and the loop then ran for minutes.
   class ram_cycle;
-    rand op_e                     op;
-    rand bit                      recent;
-    rand int unsigned             slot;
-    rand int unsigned             addr;
-    rand logic        [WIDTH-1:0] data;
+    op_e                     op;
+    bit                      recent;
+    int unsigned             slot;
+    int unsigned             addr;
+    logic        [WIDTH-1:0] data;
 
-    constraint c_op {
-      op dist {
-        OP_IDLE  := 1,
-        OP_READ  := 4,
-        OP_WRITE := 3
-      };
-    }
-    constraint c_recent {
-      recent dist {
-        1'b1 := 1,
-        1'b0 := 1
-      };
-    }
-    constraint c_slot {slot < RECENT;}
-    constraint c_addr {addr < DEPTH;}
+    // Weights IDLE 1, READ 4, WRITE 3
+    function void draw();
+      int unsigned weight;
+      weight = $urandom_range(7);
+      op     = (weight == 0) ? OP_IDLE : (weight < 5) ? OP_READ : OP_WRITE;
+      recent = 1'($urandom_range(1));
+      slot   = $urandom_range(RECENT - 1);
+      addr   = $urandom_range(DEPTH - 1);
+      data   = '0;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        data = (data << 32) | WIDTH'($urandom());
+      end
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -107,10 +107,7 @@ module tb_hep_ram_sp #(
         end
       end
 
-      if (!stimulus.randomize()) begin
-        errors++;
-        $error("randomize failed");
-      end
+      stimulus.draw();
       target      = stimulus.recent ? recent_addr[stimulus.slot] : stimulus.addr;
       req         = (stimulus.op != OP_IDLE);
       write       = (stimulus.op == OP_WRITE);
