@@ -257,6 +257,14 @@ module tb_queue_mgr;
   longint     tx_pages_needed  [        $];
   int         wb_timer;
   int         fetched_index    [NUM_RINGS] [int];
+  bit         done_hold;
+  bit         done_newest;
+  bit         empty_expected;
+  longint     read_order;
+  longint     done_order_max;
+  int         done_reversals;
+  int         page_post        [longint];
+  int         prefetch_posts   [        $];
 
   function automatic longint page_key(int func, logic [63:0] iova);
     return (longint'(func) << 52) | longint'(iova >> 12);
@@ -423,6 +431,9 @@ module tb_queue_mgr;
           prefetch_count++;
           check(xl_req.func != 0, "prefetch for a PF buffer");
           prefetched[page_key(xl_req.func, xl_req.iova)] = 1;
+          if (page_post.exists(page_key(xl_req.func, xl_req.iova))) begin
+            prefetch_posts.push_back(page_post[page_key(xl_req.func, xl_req.iova)]);
+          end
         end else begin
           xlate_pending_t entry;
           int             ring;
@@ -479,6 +490,7 @@ module tb_queue_mgr;
     int          bytes;
     longint      due;
     bit          fail_read;
+    longint      order;
   } tag_t;
 
   tag_t tags         [TAGS];
@@ -514,20 +526,30 @@ module tb_queue_mgr;
       alloc_ready <= (t >= 0) && ($urandom_range(0, 99) < ready_pct);
       alloc_tag   <= TAG_W'(FIRST_TAG + ((t >= 0) ? t : 0));
 
-      // Done events, none for a function in quiesce
+      // Done events, none for a function in quiesce. They can be held, or
+      // given newest read first whatever their latency.
       done_valid  <= 1'b0;
-      for (int k = 0; k < TAGS; k++) begin
-        if (tags[k].issued && !tags[k].done_sent && tags[k].due <= cycle) begin
-          tags[k].done_sent = 1;
-          if (cfg_func_ctrl.quiesce_req[tags[k].func]) begin
-            tags[k].allocated = 0;
+      if (!done_hold) begin
+        int pick;
+        pick = -1;
+        for (int k = 0; k < TAGS; k++) begin
+          if (tags[k].issued && !tags[k].done_sent && (done_newest || tags[k].due <= cycle)) begin
+            if (pick < 0 || (done_newest && tags[k].order > tags[pick].order)) pick = k;
+            if (!done_newest) break;
+          end
+        end
+        if (pick >= 0) begin
+          tags[pick].done_sent = 1;
+          if (tags[pick].order < done_order_max) done_reversals++;
+          else done_order_max = tags[pick].order;
+          if (cfg_func_ctrl.quiesce_req[tags[pick].func]) begin
+            tags[pick].allocated = 0;
           end else begin
             done_valid       <= 1'b1;
-            done.tag         <= TAG_W'(FIRST_TAG + k);
-            done.status      <= tags[k].fail_read ? RD_UR : RD_OK;
+            done.tag         <= TAG_W'(FIRST_TAG + pick);
+            done.status      <= tags[pick].fail_read ? RD_UR : RD_OK;
             done.first_qword <= '0;
           end
-          break;
         end
       end
 
@@ -634,6 +656,7 @@ module tb_queue_mgr;
           tags[t].bytes     = eg_req.byte_count;
           tags[t].due       = cycle + $urandom_range(latency_min, latency_max);
           tags[t].fail_read = (ring == read_error_ring) && ($urandom_range(0, 3) == 0);
+          tags[t].order     = read_order++;
           if (ring >= 0) begin
             int first;
             mrd_count[ring]++;
@@ -846,7 +869,7 @@ module tb_queue_mgr;
           end
           DQ_EMPTY: begin
             empty_count++;
-            check(m.pending_handout() == 0 || cycle < m.tail_time + 20, $sformatf(
+            check(m.pending_handout() == 0 || cycle < m.tail_time + 20 || empty_expected, $sformatf(
                   "ring %0d empty with %0d posted", desc_rsp.ring, m.pending_handout()));
           end
           default: begin
@@ -1497,6 +1520,92 @@ module tb_queue_mgr;
     foreach (tx_rings[k]) check_ring_registers(tx_rings[k]);
   endtask
 
+  // Reads of one VF ring are answered newest first. The descriptors must
+  // still be handed out in ring order, and their buffer pages prefetched in
+  // ring order, which the fill order alone gives.
+  function automatic int reads_waiting();
+    int count;
+    count = 0;
+    foreach (tags[t]) if (tags[t].issued && !tags[t].done_sent) count++;
+    return count;
+  endfunction
+
+  task automatic scenario_fill_order();
+    localparam int POSTS = 400;
+    longint stop_at;
+    int     posted;
+    int     batches;
+    int     last_post;
+    int     out_of_order;
+
+    setup_pairs(1, 1, 1, 7, 0);
+    empty_expected = 1;
+    done_hold      = 1;
+    rx_run         = 1;
+    posted         = 0;
+    batches        = 0;
+    stop_at        = cycle + 400000;
+    while (rings[0].handed_total < POSTS && cycle < stop_at) begin
+      int waiting;
+
+      // Post, and note the posting number of every page a buffer reaches
+      if (posted < POSTS && rings[0].free_slots() >= 16) begin
+        int first;
+        int count;
+        first = rings[0].tail;
+        count = rings[0].free_slots();
+        if (count > POSTS - posted) count = POSTS - posted;
+        post(0, count);
+        for (int k = 0; k < count; k++) begin
+          int            index;
+          logic   [63:0] buffer;
+          longint        span;
+          index = rings[0].mask(first + k);
+          buffer = rings[0].buffer[index];
+          span   = rings[0].length[index] > MAX_FRAME_BYTES
+                 ? MAX_FRAME_BYTES : rings[0].length[index];
+          for (longint a = buffer >> 12; a <= (buffer + span - 1) >> 12; a++) begin
+            page_post[page_key(rings[0].func, a<<12)] = posted + k;
+          end
+        end
+        posted += count;
+      end
+
+      // Let the reads build up, then answer them newest first
+      waiting = reads_waiting();
+      wait_cycles(60);
+      if (waiting > 0 && reads_waiting() == waiting) begin
+        batches++;
+        done_newest = 1;
+        done_hold   = 0;
+        while (reads_waiting() > 0) @(posedge clk);
+        done_hold   = 1;
+        done_newest = 0;
+      end
+    end
+    done_hold = 0;
+
+    check(rings[0].handed_total == POSTS, $sformatf(
+          "%0d of %0d descriptors handed out", rings[0].handed_total, POSTS));
+    check(done_reversals > 0, "no descriptor read finished ahead of an older one");
+
+    // Prefetches of the ring follow its posting order
+    out_of_order = 0;
+    last_post    = -1;
+    foreach (prefetch_posts[i]) begin
+      if (prefetch_posts[i] < last_post) out_of_order++;
+      else last_post = prefetch_posts[i];
+    end
+    check(out_of_order == 0, $sformatf(
+          "%0d of %0d buffer prefetches out of ring order", out_of_order, prefetch_posts.size()));
+    check(prefetch_posts.size() >= POSTS, $sformatf(
+          "%0d buffer prefetches for %0d descriptors", prefetch_posts.size(), POSTS));
+    $display("fill_order: %0d reads answered newest first in %0d batches, %0d prefetches",
+             done_reversals, batches, prefetch_posts.size());
+    drain(100000);
+    check_ring_registers(0);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1523,27 +1632,34 @@ module tb_queue_mgr;
     reg_req                  = '0;
     desc_req_valid           = 1'b0;
     tx_hold                  = '0;
+    done_hold                = 0;
+    done_newest              = 0;
+    empty_expected           = 0;
+    read_order               = 0;
+    done_order_max           = -1;
+    done_reversals           = 0;
     rst_n                    = 1'b0;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(5);
 
     case (scenario)
-      "traffic":   scenario_traffic();
-      "single":    scenario_single();
-      "errors":    scenario_errors();
-      "idle":      scenario_idle();
-      "registers": scenario_registers();
-      "reset":     scenario_reset();
-      "pf_flr":    scenario_pf_flr();
-      "rate":      scenario_rate();
-      "tx_hold":   scenario_tx_hold();
-      default:     fail({"unknown scenario ", scenario});
+      "traffic":    scenario_traffic();
+      "single":     scenario_single();
+      "errors":     scenario_errors();
+      "idle":       scenario_idle();
+      "registers":  scenario_registers();
+      "reset":      scenario_reset();
+      "pf_flr":     scenario_pf_flr();
+      "rate":       scenario_rate();
+      "tx_hold":    scenario_tx_hold();
+      "fill_order": scenario_fill_order();
+      default:      fail({"unknown scenario ", scenario});
     endcase
 
     // Every pin and tag is returned, every interrupt was raised
     wait_cycles(500);
-    if (scenario == "traffic" || scenario == "single") begin
+    if (scenario == "traffic" || scenario == "single" || scenario == "fill_order") begin
       int missing;
       missing = 0;
       foreach (pages_needed[i]) if (!prefetched.exists(pages_needed[i])) missing++;
