@@ -10,7 +10,8 @@ module hep_xlate_inval_formal
   parameter bit CHECK_BOUND = 1'b1,
   parameter int PINS        = 2,
   parameter int CMD_GAP     = 1,
-  parameter int EGRESS_WAIT = 2
+  parameter int EGRESS_WAIT = 2,
+  parameter bit FACTS       = 1'b1
 ) (
   input logic                    clk,
   input logic                    pf_reset,
@@ -27,9 +28,9 @@ module hep_xlate_inval_formal
 );
 
   localparam logic [1:0] SLOT_QUEUED = 2'd1;
-  localparam logic [1:0] SLOT_PIPE   = 2'd2;
-  localparam logic [1:0] SLOT_WAIT   = 2'd3;
-  localparam int GAP_W  = $clog2(CMD_GAP + 1);
+  localparam logic [1:0] SLOT_PIPE = 2'd2;
+  localparam logic [1:0] SLOT_WAIT = 2'd3;
+  localparam int GAP_W = $clog2(CMD_GAP + 1);
   localparam int WAIT_W = $clog2(EGRESS_WAIT + 1);
 
   // ===========================================================================
@@ -171,6 +172,65 @@ module hep_xlate_inval_formal
             end
           end
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Record engine facts
+  // ===========================================================================
+  // While a record is in flight the arbiter points one past its slot. For
+  // the watched slot, the age plus the longest wait still possible at the
+  // longest egress waits stays below BOUND, and the records passed plus the
+  // slots ahead in the round robin stay below XL_CMDS. Each step of the engine
+  // takes at least one from the remaining wait, so these facts make
+  // p_record_bound and p_record_turn inductive.
+
+  localparam int RECORD_CYCLES = 3 + 2 * EGRESS_WAIT;
+  localparam int LEFT_W = 16;
+
+  logic                watch_ready;
+  logic                watch_own;
+  logic                watch_new;
+  logic [XL_CMD_W-1:0] pointer;
+  logic [XL_CMD_W-1:0] distance;
+  logic [  LEFT_W-1:0] ahead;
+  logic [  LEFT_W-1:0] left;
+  logic [  LEFT_W-1:0] spent;
+  logic [  LEFT_W-1:0] turns;
+
+  assign watch_ready = u_props.g_watch.watch_ready;
+  assign watch_own = busy && dut.record_id_q == watch_slot;
+  assign watch_new = u_props.record_new && dut.record_id_q != watch_slot;
+  assign pointer = dut.u_record_arbiter.pointer_q;
+  assign distance = watch_slot - pointer;
+  assign ahead = LEFT_W'(distance) * LEFT_W'(RECORD_CYCLES) + LEFT_W'(RECORD_CYCLES - 1);
+  assign spent = LEFT_W'(u_props.g_watch.age_q);
+  assign turns       = LEFT_W'(u_props.g_watch.passed_q) + LEFT_W'(watch_new)
+                       + (watch_own ? '0 : LEFT_W'(distance));
+
+  always_comb begin
+    if (!busy) begin
+      left = ahead;
+    end else if (watch_own) begin
+      left = record_valid ? LEFT_W'(2 * EGRESS_WAIT + 1) - LEFT_W'(record_wait_q)
+                          : LEFT_W'(EGRESS_WAIT) - LEFT_W'(data_wait_q);
+    end else begin
+      left = ahead + (record_valid ? LEFT_W'(2 * EGRESS_WAIT + 2) - LEFT_W'(record_wait_q)
+                                   : LEFT_W'(EGRESS_WAIT + 1) - LEFT_W'(data_wait_q));
+    end
+  end
+
+  // A bounded check leaves these out, so that a fault is reported against
+  // the property it breaks
+  always @(posedge clk) begin
+    if (rst_n && FACTS) begin
+      assert (record_wait_q <= WAIT_W'(EGRESS_WAIT) && (record_valid || record_wait_q == '0));
+      assert (data_wait_q <= WAIT_W'(EGRESS_WAIT) && (data_valid || data_wait_q == '0));
+      assert (!busy || pointer == dut.record_id_q + 1'b1);
+      assert (!watch_ready || turns < LEFT_W'(XL_CMDS));
+      if (CHECK_BOUND) begin
+        assert (!watch_ready || spent + left < LEFT_W'(BOUND));
       end
     end
   end

@@ -24,6 +24,7 @@ module hep_xlate_inval_props
 
   localparam logic [1:0] SLOT_WAIT = 2'd3;
   localparam int AGE_W = $clog2(BOUND + 2);
+  localparam int TURN_W = XL_CMD_CNT_W;
 
   // ===========================================================================
   // Slots whose pins are all released
@@ -43,16 +44,41 @@ module hep_xlate_inval_props
     end
   end
 
+  // ===========================================================================
+  // Record starts
+  // ===========================================================================
+  // The engine is idle for at least one cycle between two records, so a
+  // record is new in the first cycle of a busy run.
+
+  logic record_busy_q;
+  logic record_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) record_busy_q <= 1'b0;
+    else record_busy_q <= record_busy;
+  end
+
+  assign record_new = record_busy && !record_busy_q;
+
   if (WATCH_ALL) begin : g_all
-    logic [AGE_W-1:0] age_q[XL_CMDS];
+    logic [ AGE_W-1:0] age_q   [XL_CMDS];
+    logic [TURN_W-1:0] passed_q[XL_CMDS];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        for (int k = 0; k < XL_CMDS; k++) age_q[k] <= '0;
+        for (int k = 0; k < XL_CMDS; k++) begin
+          age_q[k]    <= '0;
+          passed_q[k] <= '0;
+        end
       end else begin
         for (int k = 0; k < XL_CMDS; k++) begin
           if (!ready[k]) age_q[k] <= '0;
           else if (age_q[k] != '1) age_q[k] <= age_q[k] + 1'b1;
+
+          if (!ready[k]) passed_q[k] <= '0;
+          else if (record_new && record_id != XL_CMD_W'(k) && passed_q[k] != '1) begin
+            passed_q[k] <= passed_q[k] + 1'b1;
+          end
         end
       end
     end
@@ -63,26 +89,44 @@ module hep_xlate_inval_props
         assert property (@(posedge clk) !rst_n || !ready[k] || age_q[k] < AGE_W'(BOUND));
       end
 
+      p_record_turn :
+      assert property (@(posedge clk) !rst_n || !ready[k] || !record_new
+        || record_id == XL_CMD_W'(k) || passed_q[k] < TURN_W'(XL_CMDS - 1));
+
       p_record_after_release :
       assert property (@(posedge clk) !rst_n || !record_busy || record_id != XL_CMD_W'(k)
         || released[k]);
     end
   end else begin : g_watch
-    logic             watch_ready;
-    logic [AGE_W-1:0] age_q;
+    logic              watch_ready;
+    logic [ AGE_W-1:0] age_q;
+    logic [TURN_W-1:0] passed_q;
 
     assign watch_ready = ready[watch_slot_i];
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) age_q <= '0;
-      else if (!watch_ready) age_q <= '0;
-      else if (age_q != '1) age_q <= age_q + 1'b1;
+      if (!rst_n) begin
+        age_q    <= '0;
+        passed_q <= '0;
+      end else begin
+        if (!watch_ready) age_q <= '0;
+        else if (age_q != '1) age_q <= age_q + 1'b1;
+
+        if (!watch_ready) passed_q <= '0;
+        else if (record_new && record_id != watch_slot_i && passed_q != '1) begin
+          passed_q <= passed_q + 1'b1;
+        end
+      end
     end
 
     if (CHECK_BOUND) begin : g_bound
       p_record_bound :
       assert property (@(posedge clk) !rst_n || !watch_ready || age_q < AGE_W'(BOUND));
     end
+
+    p_record_turn :
+    assert property (@(posedge clk) !rst_n || !watch_ready || !record_new
+      || record_id == watch_slot_i || passed_q < TURN_W'(XL_CMDS - 1));
 
     p_record_after_release :
     assert property (@(posedge clk) !rst_n || !record_busy || record_id != watch_slot_i

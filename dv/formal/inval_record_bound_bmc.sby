@@ -1,0 +1,22 @@
+# =============================================================================
+# inval_record_bound_bmc.sby : hep_xlate_inval record bound, bounded at one wait cycle
+# =============================================================================
+
+[options]
+mode bmc
+depth 56
+
+[engines]
+abc bmc3
+
+[script]
+read_slang hep_pkg.sv hep_xlate_pkg.sv hep_rr_arbiter.sv hep_xlate_inval.sv hep_xlate_inval_props.sv hep_xlate_inval_formal.sv --top hep_xlate_inval_formal -G CHECK_BOUND=1 -G BOUND=40 -G PINS=2 -G CMD_GAP=1 -G EGRESS_WAIT=1 -G FACTS=0
+prep -top hep_xlate_inval_formal
+
+[files]
+rtl/hep_pkg.sv
+rtl/xlate/hep_xlate_pkg.sv
+rtl/common/hep_rr_arbiter.sv
+rtl/xlate/hep_xlate_inval.sv
+dv/formal/hep_xlate_inval_props.sv
+dv/formal/hep_xlate_inval_formal.sv
