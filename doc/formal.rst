@@ -50,12 +50,12 @@ The table gives each proof as last run by ``make formal``. The run times are
 wall-clock times on eight cores shared with other jobs, two proofs at a time.
 Those of the FIFO, counter and ACL proofs were taken at a load average near
 100 and are several times those of an idle machine. The ``cpl_tracker`` and
-``inval_record_release`` rows also give the processor time in parentheses,
+``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
 bounded tracker checks were timed by ``make formal-ci`` at a load average of
 25 to 31, the full tracker proofs by ``make formal-ci`` and ``make formal`` at
-30 to 60, and ``inval_record_release`` by ``make formal-inval_record_release``
-at 39.
+30 to 60, ``inval_record_release`` by ``make formal-inval_record_release``
+at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +169,19 @@ at 39.
      - 9 s (5 s)
      - Eight command slots, two pin slots, commands in any cycle, egress
        waits of up to 15 cycles, PF reset with no record in flight
+   * - ``inval_record_bound``
+     - ``smtbmc`` yices
+     - full (k-induction, 4)
+     - proved
+     - 3 s (2 s)
+     - As ``inval_record_release``, ``BOUND`` 264
+   * - ``inval_record_bound_bmc``
+     - ``abc bmc3``
+     - bounded, 56
+     - no failure
+     - 101 s (39 s)
+     - As ``inval_record_release`` with egress waits of up to one cycle,
+       ``BOUND`` 40
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -404,6 +417,8 @@ empty, so the record data is accepted by egress within 512 cycles of the last
 release. A quiesce or reset of the PF holds records back by design and
 restarts the count.
 
+The properties are listed in the following table.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 46 30
@@ -415,6 +430,10 @@ restarts the count.
      - A record is in flight for a slot only while the slot waits with an
        empty snapshot.
      - new, ``hep_xlate_inval_props``
+   * - ``p_record_turn``
+     - While a slot waits with an empty snapshot, at most seven records of
+       other slots start.
+     - new, ``hep_xlate_inval_props``
    * - ``p_record_bound``
      - A slot that waits with an empty snapshot has its record accepted by
        egress within ``BOUND`` cycles.
@@ -422,7 +441,7 @@ restarts the count.
 
 The tests in ``dv/formal/sim/xlate`` rerun five unit tests of the translation
 unit (``inval_pin``, ``queue_full``, ``random``, ``pf_flr`` and
-``gen_wrap``) with the bind. Both properties hold in them.
+``gen_wrap``) with the bind. All three properties hold in them.
 
 The harness ``hep_xlate_inval_formal`` runs the unit with two pin slots
 (parameter ``PIN_SLOTS``) and its eight command slots. The pipeline is free
@@ -431,13 +450,61 @@ within ``EGRESS_WAIT`` cycles, commands come at most one in ``CMD_GAP``
 cycles, and a PF reset comes only while no record is in flight. The harness
 also asserts facts of the unit that make the properties inductive: the issue
 queue between head and tail holds each queued slot exactly once, its count
-matches the queued slots, and a record in flight belongs to a waiting slot
-whose snapshot is empty.
+matches the queued slots, a record in flight belongs to a waiting slot whose
+snapshot is empty, and the record arbiter points one past the slot of the
+record in flight. Two more facts bound the wait of the watched slot and are
+described below.
 
-``inval_record_release`` proves ``p_record_after_release`` and these facts in
-full, by k-induction of depth 4, with commands in any cycle and egress
-waits of up to 15 cycles. No proof of ``p_record_bound`` has finished, and
-the attempts are listed under Limits.
+``inval_record_release`` proves ``p_record_after_release``,
+``p_record_turn`` and these facts in full, by k-induction of depth 4, with
+commands in any cycle and egress waits of up to 15 cycles.
+``inval_record_bound`` adds ``p_record_bound`` at the bound derived below.
+
+Record bound at reduced size
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine writes one record at a time. With egress waits of at most W
+cycles, a record takes its start cycle, at most W + 1 cycles until egress
+takes the request and at most W + 1 cycles until it takes the data beat. The
+next record can start in the following cycle, so one record holds the engine
+for at most 3 + 2W cycles from start to start. A slot that becomes ready lets
+at most seven other records start first, because each grant to another slot
+moves the round-robin pointer closer to it, and the first of them can start in
+the same cycle. Its own data beat is accepted at most 2 + 2W cycles after its
+own start. The last release comes one cycle before the snapshot is empty, so
+the record is written at most
+
+N = XL_CMDS × (3 + 2W) = 8 × (3 + 2W)
+
+cycles after the last release. The proofs allow W = 15, so N is 264 and
+``inval_record_bound`` proves ``p_record_bound`` with ``BOUND`` 264. The unit
+has the same eight command slots at full size, so the 512 cycles of the
+specification hold as long as egress takes each request and data beat of a
+record within 30 cycles (8 × 63 = 504). That wait is set by the egress
+arbitration and has no proof.
+
+The induction rests on two facts of the harness about the watched slot. The
+first adds to its age the longest wait still possible: the rest of the
+record in flight at W-cycle waits, one whole record for each slot that the
+pointer places ahead of it, and its own record. This sum stays below
+``BOUND`` and falls by at least one in every cycle. The second adds the
+records that have passed the slot to the slots still ahead of the pointer and
+stays below eight. With ``BOUND`` 263 the first fact fails in the induction
+step.
+
+The bound is exact. ``inval_record_bound_bmc`` checks the properties with
+egress waits of at most one cycle, where N is 40, to a depth of 56 cycles.
+This leaves 16 cycles to bring all eight slots to the wait state with a
+common pin, which is the longest setup the worst case needs. The check runs
+without the facts of the harness, so that a planted fault is reported against
+the property it breaks. The same check at ``BOUND`` 39 ended in a
+counterexample of ``p_record_bound`` at step 50.
+
+The stream of commands that could hold back a record under a fixed priority
+is covered by ``p_record_turn``. Commands may come in every cycle and the
+pipeline may finish any issued slot, so the slots around a ready slot are
+refilled as fast as the unit allows, and the ready slot still has its record
+started after at most seven others.
 
 ACL commit
 ----------
@@ -530,6 +597,14 @@ in which every fault was caught.
      - A record starts only in a cycle with a new command.
      - ``props_xlate_inval_pin``
      - caught by ``p_record_bound``
+   * - ``inval_record_fixed``
+     - The record arbiter always grants the lowest ready slot.
+     - ``inval_record_bound_bmc``
+     - counterexample of ``p_record_turn``
+   * - ``inval_record_late``
+     - A record starts only in a cycle with a new command.
+     - ``inval_record_bound_bmc``
+     - counterexample of ``p_record_bound``
 
 The bounded checks found each tracker fault within 12 cycles. On the RTL
 before the latest tracker changes the full proofs ``cpl_tracker_own``,
@@ -574,21 +649,9 @@ Limits
    message has no proof. The queue manager holds it, between the completion
    events of ``hep_dma_rx`` and the events it passes to ``hep_irq``, and it
    rests on the scoreboard of the top-level tests.
-7. ``p_record_bound`` has no proof. With a bound of 40 cycles, a command at
-   most every 8 cycles and egress within one wait cycle, ``abc pdr`` had not
-   ended after 600 s at a load average near 85. Searches for a trace past
-   bounds of 12, 24 and 40 without a command gap, by bounded checks and by
-   ``abc pdr``, were stopped after two to ten minutes, the bounded ones
-   between steps 12 and 16. Before the issue queue facts were added,
-   ``abc pdr`` had not proved ``p_record_after_release`` in 600 s either.
-8. The record engine takes the lowest slot whose snapshot is empty. Read from
-   the RTL, a slot can therefore be passed over without a bound. With egress
-   always ready a record takes three cycles. The slot of a written record can
-   take a new command and be picked again six cycles after its last pick,
-   plus the pipeline's latency beyond one cycle. Enough lower slots, fed one
-   command every three cycles, can keep the engine busy, so the 512-cycle
-   bound holds only while commands come more slowly. No trace of this was
-   produced by a proof or a test.
-9. Yosys reports a missing asynchronous load value for two block-local
+7. ``p_record_bound`` is proved at egress waits of at most 15 cycles with a
+   free pipeline. The 512 cycles at full size need egress to take every beat
+   of a record within 30 cycles, which no proof covers.
+8. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
