@@ -333,11 +333,6 @@ module hep_dma_tx_stream
   // While both ports stream, each gets at least every other line read, so a
   // frame of up to MAX_FRAME_BYTES offered at PREFILL beats cannot run dry
   // even when the port takes a beat every cycle.
-  //
-  // A whole frame is counted two cycles after its last beat is pushed. The
-  // queue's RAM path can hold that beat back for a cycle while the output
-  // buffer drains, and a frame offered at once would then lose valid in its
-  // middle.
   logic             queue_push_ready;
   logic             queue_valid;
   logic             queue_pop;
@@ -345,7 +340,6 @@ module hep_dma_tx_stream
   logic             started_q;
   logic       [7:0] whole_q;
   logic             whole_in;
-  logic             whole_in_q;
   logic             whole_out;
 
   hep_fifo #(
@@ -374,16 +368,14 @@ module hep_dma_tx_stream
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      started_q  <= 1'b0;
-      whole_q    <= '0;
-      whole_in_q <= 1'b0;
+      started_q <= 1'b0;
+      whole_q   <= '0;
     end else begin
       if (queue_pop) begin
         started_q <= !queue_beat.last;
       end
-      whole_in_q <= whole_in;
-      if (whole_in_q != whole_out) begin
-        whole_q <= whole_in_q ? whole_q + 8'd1 : whole_q - 8'd1;
+      if (whole_in != whole_out) begin
+        whole_q <= whole_in ? whole_q + 8'd1 : whole_q - 8'd1;
       end
     end
   end
