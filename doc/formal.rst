@@ -48,9 +48,10 @@ Results
 
 The table gives each proof as last run by ``make formal``. The run times are
 wall-clock times on eight cores shared with other jobs, two proofs at a time.
-Those of the FIFO, counter and ACL proofs were taken at a load average near
-100 and are several times those of an idle machine. The ``cpl_tracker`` and
-``inval_record`` rows also give the processor time in parentheses,
+Those of the counter and ACL proofs were taken at a load average near 100
+and are several times those of an idle machine. The FIFO proofs were timed by
+``make formal-fifo_flop`` and ``make formal-fifo_ram`` at a load average near
+40. The ``cpl_tracker`` and ``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
 bounded tracker checks were timed by ``make formal-ci`` at a load average of
 25 to 31, the full tracker proofs by ``make formal-ci`` and ``make formal`` at
@@ -71,13 +72,13 @@ at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
      - ``abc pdr``
      - full
      - proved
-     - 14 s
+     - 1 s
      - ``WIDTH`` 4, ``DEPTH`` 3, flop storage, reset at any cycle
    * - ``fifo_ram``
      - ``abc pdr``
      - full
      - proved
-     - 115 s
+     - 8 s
      - ``WIDTH`` 4, ``DEPTH`` 5, RAM storage with output buffer, reset at
        any cycle
    * - ``stats_reset``
@@ -235,6 +236,10 @@ head, which rules out loss, duplication and reordering of any entry.
    * - ``p_pop_hold``
      - A refused output stays valid with the same data.
      - ``a_pop_hold``
+   * - ``p_no_bubble``
+     - After a pop that leaves entries in the FIFO, ``pop_valid_o`` is high in
+       the next cycle.
+     - ``a_no_bubble``
    * - ``p_pop_follows``
      - An entry is offered within two cycles of the FIFO holding one.
      - ``a_pop_follows``
@@ -245,6 +250,11 @@ head, which rules out loss, duplication and reordering of any entry.
 ``p_reset_closed`` is asserted in the harness only. In simulation
 ``a_reset_closed`` holds it from the second cycle of reset, because a run that
 starts in reset sees no reset edge.
+
+Before a push could enter the output buffer beside the last RAM read, the RAM
+storage failed ``p_no_bubble`` at cycle 9 of a bounded run outside the make
+targets. The FIFO testbench also checks in both modes that ``pop_valid_o`` is
+high exactly when its reference queue holds an entry.
 
 Counters
 --------
@@ -605,14 +615,27 @@ in which every fault was caught.
      - A record starts only in a cycle with a new command.
      - ``inval_record_bound_bmc``
      - counterexample of ``p_record_bound``
+   * - ``fifo_ram_bubble``
+     - A push that meets the last RAM read in flight is written to the RAM.
+     - ``fifo_ram``
+     - counterexample
+   * - ``fifo_ram_bubble_sim``
+     - A push that meets the last RAM read in flight is written to the RAM.
+     - ``props_fifo_ram_odd``
+     - caught by ``p_no_bubble``
+
+The two FIFO faults were run by ``make formal-planted`` with
+``FORMAL_FAULTS`` naming them. The full proof leaves no trace, and a bounded
+run (``smtbmc``, 12 cycles) of the same faulty copy, outside the make targets,
+fails ``p_no_bubble`` alone, at cycle 9.
 
 The bounded checks found each tracker fault within 12 cycles. On the RTL
 before the latest tracker changes the full proofs ``cpl_tracker_own``,
 ``cpl_tracker_retire`` and ``cpl_tracker_done_once`` caught the same three
 faults.
 
-When a proof of ``hep_cpl_tracker`` finds its counterexample, the witness
-reader of SymbiYosys stops with an internal assertion before it writes the
+When a proof of ``hep_cpl_tracker`` or ``hep_fifo`` finds its counterexample,
+the witness reader of SymbiYosys stops with an internal assertion before it writes the
 trace, and the run ends in ERROR. The script therefore also takes the
 engine's own FAIL verdict in the log as a counterexample. A proof of the
 tracker marked in ``FORMAL_XFAIL`` would for the same reason be reported as
