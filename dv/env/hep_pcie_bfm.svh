@@ -453,6 +453,7 @@ class hep_host_responder;
   hep_host_read      pending[int];
   longint unsigned   split_count = 0;
   longint unsigned   completion_count = 0;
+  longint unsigned   reads_by_parts[int];
   longint unsigned   reorder_count = 0;
   longint unsigned   injected_count[4];
   int                last_tag = -1;
@@ -551,6 +552,7 @@ class hep_host_responder;
       address = stop;
     end
     if (read.parts.size() > 1) split_count++;
+    reads_by_parts[read.parts.size()]++;
   endfunction
 
   task run();

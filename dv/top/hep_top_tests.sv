@@ -52,8 +52,7 @@ package hep_top_tests_pkg;
         if (env.model.outcomes[i].frame != null &&
             env.model.outcomes[i].kind inside {OUT_FORWARD, OUT_DELIVER, OUT_DROP})
           coverage.sample_outcome(env.model.outcomes[i]);
-      if (env.responder.split_count > 0) coverage.sample_split(2);
-      if (env.responder.completion_count > env.responder.split_count) coverage.sample_split(1);
+      foreach (env.responder.reads_by_parts[parts]) coverage.sample_split(parts);
       for (int k = 0; k < 6; k += 2)
         if (env.credits.stall_cycles[k] > 0) coverage.sample_credit_stall(k);
     endfunction
