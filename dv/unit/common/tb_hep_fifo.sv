@@ -16,32 +16,26 @@ module tb_hep_fifo #(
   // Stimulus
   // ---------------------------------------------------------------------------
 
+  // Drawn with $urandom rather than randomize(), because Verilator sends each
+  // randomize() call to an SMT solver and the loop then ran for minutes.
   class fifo_cycle;
     int unsigned             push_percent;
     int unsigned             pop_percent;
-    rand bit                 push;
-    rand bit                 pop;
-    rand bit                 reset;
-    rand logic   [WIDTH-1:0] data;
+    bit                      push;
+    bit                      pop;
+    bit                      reset;
+    logic        [WIDTH-1:0] data;
 
-    constraint c_push {
-      push dist {
-        1'b1 := push_percent,
-        1'b0 := 100 - push_percent
-      };
-    }
-    constraint c_pop {
-      pop dist {
-        1'b1 := pop_percent,
-        1'b0 := 100 - pop_percent
-      };
-    }
-    constraint c_reset {
-      reset dist {
-        1'b1 := 1,
-        1'b0 := 2999
-      };
-    }
+    // Reset 1 in 3000
+    function void draw();
+      push  = ($urandom_range(99) < push_percent);
+      pop   = ($urandom_range(99) < pop_percent);
+      reset = ($urandom_range(2999) == 0);
+      data  = '0;
+      for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
+        data = (data << 32) | WIDTH'($urandom());
+      end
+    endfunction
   endclass
 
   // ---------------------------------------------------------------------------
@@ -168,9 +162,7 @@ module tb_hep_fifo #(
           stimulus.pop_percent  = 90;
         end
       endcase
-      if (!stimulus.randomize()) begin
-        check(1'b0, "randomize failed");
-      end
+      stimulus.draw();
 
       // A held push keeps its data until accepted
       if (!(push_valid && !push_ready)) begin
