@@ -275,7 +275,7 @@ module hep_cpl_tracker
   // and stays out of the pool until one more CPL_TIMEOUT has passed, so a
   // late completion finds it not expecting and is dropped as unexpected.
   // The sweep never waits for the finish slot. A timeout takes it, and a
-  // completion's finish in the same cycle is deferred to the retire scan.
+  // completion's finish in the same cycle is held for the next cycle.
   // A PF reset drops a check in flight, because its age predates the reset.
 
   logic [INDEX_W-1:0] sweep_q;
@@ -340,22 +340,52 @@ module hep_cpl_tracker
   // completion or timeout. TX and walk reads still report, and their clients
   // release them as usual.
 
-  // Finish slot order: timeout, deferred finish, completion. A deferred
-  // finish is sent when the retire scan reaches its tag, with the status kept
-  // in the tag state. It waits one scan, and one more for each timeout that
-  // takes the slot in the cycle the scan reaches it.
+  // Finish slot order: timeout, held finish, deferred finish, completion. A
+  // completion's finish that loses the slot is held and sent in the next
+  // cycle, because a timeout takes the slot at most every other cycle. One
+  // that finds the hold full is deferred, and sent when the retire scan
+  // reaches its tag, with the status kept in the tag state. It waits one
+  // scan, and one more for each timeout or held finish that takes the slot
+  // in the cycle the scan reaches it.
 
   logic                       finish_now;
   read_status_e               finish_status;
   logic         [INDEX_W-1:0] finish_index;
   logic                       finish_orphan;
+  logic                       finish_hold_q;
+  logic         [  TAG_W-1:0] finish_hold_tag_q;
+  read_status_e               finish_hold_status_q;
+  logic                       hold_take;
   logic                       deferred_take;
+  logic                       done_displaced;
+  logic                       done_held;
   logic                       done_deferred;
   logic         [INDEX_W-1:0] done_ready_index;
 
   assign done_ready_index = tag_index(done_ready_tag);
-  assign deferred_take    = tag_q[retire_tag].deferred && !sweep_take;
-  assign done_deferred    = done_ready && (sweep_take || deferred_take);
+  assign hold_take        = finish_hold_q && !sweep_take;
+  assign deferred_take    = tag_q[retire_tag].deferred && !sweep_take && !finish_hold_q;
+  assign done_displaced   = done_ready && (sweep_take || hold_take || deferred_take);
+  assign done_held        = done_displaced && (!finish_hold_q || hold_take);
+  assign done_deferred    = done_displaced && !done_held;
+
+  // A PF reset drops a held finish with the rest in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_hold_q <= 1'b0;
+    end else if (pf_reset) begin
+      finish_hold_q <= 1'b0;
+    end else begin
+      finish_hold_q <= done_held || (finish_hold_q && !hold_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_held) begin
+      finish_hold_tag_q    <= done_ready_tag;
+      finish_hold_status_q <= done_ready_status;
+    end
+  end
 
   always_comb begin
     finish_now    = 1'b0;
@@ -365,6 +395,10 @@ module hep_cpl_tracker
       finish_now    = 1'b1;
       finish_tag    = TAG_W'(sweep_tag_q);
       finish_status = RD_TIMEOUT;
+    end else if (finish_hold_q) begin
+      finish_now    = 1'b1;
+      finish_tag    = finish_hold_tag_q;
+      finish_status = finish_hold_status_q;
     end else if (deferred_take) begin
       finish_now    = 1'b1;
       finish_tag    = TAG_W'(retire_tag);
@@ -553,7 +587,7 @@ module hep_cpl_tracker
         end
       end
 
-      // Finish displaced by a timeout or a deferred finish
+      // Finish displaced while the hold is full
       if (done_deferred) begin
         tag_q[done_ready_index].deferred <= 1'b1;
       end

@@ -16,6 +16,8 @@ module tb_hep_cpl_tracker_race;
   localparam int VF_FUNC = 1;
   localparam int MEET_READS = 8;
   localparam int STRAY_TAG = 200;
+  localparam int FINISH_READS = 24;
+  localparam int FINISH_BOUND = 24;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -106,6 +108,9 @@ module tb_hep_cpl_tracker_race;
   longint granted_at         [NUM_TAGS];
   bit     silent             [NUM_TAGS];
 
+  longint sent_at            [NUM_TAGS];
+  longint finish_latency_max;
+  int     finish_late;
   int     silent_tag;
   longint silent_done_at;
   int     stale_done;
@@ -149,6 +154,7 @@ module tb_hep_cpl_tracker_race;
         cpl_beat.data[95:0] = {$urandom(), $urandom(), $urandom()};
         cpl_hdr             = read_header(tag);
         if (tag >= NUM_TAGS) stray_headers.push_back(cpl_beat.data[127:0]);
+        else sent_at[tag] = cycle;
       end
     end
   end
@@ -219,6 +225,11 @@ module tb_hep_cpl_tracker_race;
               errors++;
             end
             if (stream_on) stream_done_cycles++;
+            if (!silent[tag] && stream_clients) begin
+              if (cycle - sent_at[tag] > finish_latency_max)
+                finish_latency_max = cycle - sent_at[tag];
+              if (cycle - sent_at[tag] > FINISH_BOUND) finish_late++;
+            end
             stream_done++;
             held[tag]        = 1'b0;
             silent[tag]      = 1'b0;
@@ -234,7 +245,8 @@ module tb_hep_cpl_tracker_race;
   // grant, and every read answered at once. TX reads draw on reservations
   // of one line made ahead.
   int tx_credit;
-  int client_reads[NUM_CPL_CLIENTS];
+  int silence_requests;
+  int client_reads     [NUM_CPL_CLIENTS];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -262,9 +274,14 @@ module tb_hep_cpl_tracker_race;
           stale[tag]      = 1'b0;
           granted_at[tag] = cycle;
           if (c == CPL_CLIENT_DMA_TX) tx_credit -= 1;
-          cpl_queue.push_back(tag);
-          stream_reads++;
-          client_reads[c]++;
+          if (c == CPL_CLIENT_QMGR && silence_requests != 0) begin
+            silent[tag] = 1'b1;
+            silence_requests--;
+          end else begin
+            cpl_queue.push_back(tag);
+            stream_reads++;
+            client_reads[c]++;
+          end
         end
         #1;
         alloc_valid[c]    = (alloc_valid[c] && !granted)
@@ -519,6 +536,69 @@ module tb_hep_cpl_tracker_race;
   endtask
 
   // ===========================================================================
+  // Finishes meeting timeouts
+  // ===========================================================================
+  // Descriptor reads granted a few hundred cycles apart get no completion,
+  // while a stream of reads is answered at once. A read whose finish meets
+  // one of the timeouts in the finish slot must still report within
+  // FINISH_BOUND cycles of its completion.
+
+  int finish_meets;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.sweep_take && dut.done_ready) finish_meets++;
+  end
+
+  task automatic finish_meet();
+    longint stop_at;
+    write_timeout(timeout_cycles);
+    stream_clients = 1'b1;
+    stream_on      = 1'b1;
+    for (int r = 0; r < FINISH_READS; r++) begin
+      silence_requests++;
+      repeat (timeout_cycles / 2) @(posedge clk);
+    end
+    stop_at = cycle + timeout_cycles + 4 * NUM_TAGS;
+    while (cycle < stop_at) begin
+      bit any_silent;
+      any_silent = 1'b0;
+      foreach (silent[t]) any_silent |= silent[t];
+      if (!any_silent) break;
+      @(posedge clk);
+    end
+    stream_on = 1'b0;
+    while (cpl_queue.size() != 0) @(posedge clk);
+    repeat (4 * NUM_TAGS) @(posedge clk);
+
+    $display("finish_meet: %0d reads, %0d finishes met a timeout, latency up to %0d cycles",
+             stream_reads, finish_meets, finish_latency_max);
+    checks++;
+    if (finish_meets == 0) begin
+      $error("no finish met a timeout in the finish slot");
+      errors++;
+    end
+    checks++;
+    if (finish_late != 0) begin
+      $error("%0d done events later than %0d cycles after their completion, up to %0d",
+             finish_late, FINISH_BOUND, finish_latency_max);
+      errors++;
+    end
+    foreach (silent[t]) begin
+      checks++;
+      if (silent[t]) begin
+        $error("tag %0d: no done event for its timeout", t);
+        errors++;
+      end
+    end
+    checks++;
+    if (stream_done != stream_reads + FINISH_READS || outstanding != '0) begin
+      $error("%0d of %0d reads reported, outstanding %0h", stream_done,
+             stream_reads + FINISH_READS, outstanding);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -529,11 +609,15 @@ module tb_hep_cpl_tracker_race;
     stream_on          = 1'b0;
     stream_clients     = 1'b0;
     tx_credit          = 0;
+    silence_requests   = 0;
     client_reads       = '{default: 0};
     stream_reads       = 0;
     stream_done        = 0;
     stream_done_cycles = 0;
     meet_cycles        = 0;
+    finish_meets       = 0;
+    finish_latency_max = 0;
+    finish_late        = 0;
     timeout_reports    = '{default: 0};
     other_reports      = 0;
     timeout_cycles     = 400;
@@ -565,6 +649,7 @@ module tb_hep_cpl_tracker_race;
     if ($test$plusargs("PF_RESET_RACE")) pf_reset_race();
     if ($test$plusargs("SWEEP_STARVE")) sweep_starve();
     if ($test$plusargs("ERROR_MEET")) error_meet();
+    if ($test$plusargs("FINISH_MEET")) finish_meet();
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
