@@ -167,7 +167,7 @@ class hep_rand_buffer;
     kind = buffer_kind_e'(hep_rand_pick::weighted(kind_draw, '{85, 4, 4, 3, 4}, allowed));
     allowed = '1;
     if (levels < 3 || !page_1g) allowed[PAGE_1G] = 0;
-    if (levels < 2 || kind == BUFFER_OUT_OF_RANGE) allowed = 1 << PAGE_4K;
+    if (levels < 2) allowed = 1 << PAGE_4K;
     page_size = page_size_e'(hep_rand_pick::weighted(page_draw, '{6, 3, 1}, allowed));
     byte_aligned = hep_rand_pick::chance(aligned_draw, 4, 1);
     if (!byte_aligned || !odd_offsets) offset = offset & ~63;

@@ -82,7 +82,7 @@ class hep_rand_flow;
     op = flow_op_e'(hep_rand_pick::chance(op_draw, 3, 1));
     vf_window = hep_rand_pick::chance(window_draw, 2, 1);
     kind = action_kind_e'(hep_rand_pick::weighted(kind_draw, '{3, 2, 2}));
-    absent_function = !vf_window && hep_rand_pick::chance(absent_draw, 30, 1);
+    absent_function = !vf_window && hep_rand_pick::chance(absent_draw, 8, 1);
   endfunction
 
 endclass

@@ -278,8 +278,11 @@
             end
           endcase
         end
+        // Above the reach of the tables, on a boundary of the drawn page size
         BUFFER_OUT_OF_RANGE: begin
-          iova = (64'h1 << (12 + 9 * levels)) + 64'(pages) * 4096 * $urandom_range(64) + draw.offset;
+          longint unsigned span = (draw.page_size == PAGE_1G) ? 64'h4000_0000 :
+                                  (draw.page_size == PAGE_2M) ? 64'h20_0000 : 64'(pages) * 4096;
+          iova = (64'h1 << (12 + 9 * levels)) + 64'(span) * $urandom_range(64) + draw.offset;
         end
         default: begin
           // A large page gets a region of its own. A 4 KB page with a failing
@@ -456,7 +459,7 @@
         EVENT_PF_FLR,
         EVENT_HOT_RESET,
         EVENT_RST_N:           random_global_reset(draw.kind, 0);
-        EVENT_VF_ENABLE_CYCLE: random_vf_enable_cycle();
+        EVENT_VF_ENABLE_CYCLE: random_vf_enable_cycle(draw.traffic);
         EVENT_NUMVFS_WRITE:    if (draw.traffic == TRAFFIC_IDLE) random_numvfs_write(TRAFFIC_IDLE);
         default: ;
       endcase
@@ -1005,9 +1008,9 @@
     // Frames for the VF between its FLR and the restart, which sets Bus Master
     // Enable again, are dropped under VF disabled. The restart waits until
     // each has been classified.
-    task random_send_during_reset(hep_rand_slot slot);
+    task random_send_during_reset(hep_rand_slot slot, int most = 3);
       hep_frame sent[$];
-      int count = $urandom_range(3, 1);
+      int count = $urandom_range(most, 1);
       for (int i = 0; i < count; i++) begin
         hep_rand_frame draw = new();
         draw.vlan = slot.vlan_ids[$urandom_range(slot.vlan_ids.size() - 1)];
@@ -1082,30 +1085,102 @@
       coverage.sample_reset(EVENT_NUMVFS_WRITE, traffic);
     endtask
 
-    task random_vf_enable_cycle();
+    // With traffic busy, the host holds every read of the VFs, TX descriptors
+    // are posted, and VF Enable is cleared while the reads are outstanding.
+    // The holds end well within a read timeout, so no completion is
+    // unexpected. Frames for the VFs then arrive while VF Enable is clear.
+    task random_vf_enable_cycle(traffic_state_e traffic);
       bit [31:0] data;
       bit [2:0] status;
+      bit [63:0] value;
+      bit [63:0] status_before;
+      bit [63:0] status_after;
       int f = rand_slots[0].func;
-      random_note("VF Enable cleared and set");
+      bit busy = traffic == TRAFFIC_BUSY;
+
+      if (busy) begin
+        longint unsigned start;
+        env.mmio_read(0, 20'h90008, status_before);
+        foreach (rand_slots[s]) env.responder.hold_function[rand_slots[s].func] = 1;
+        foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(8, 3));
+        start = env.vif.cycle;
+        while (random_vf_reads() == 0 && env.vif.cycle < start + RANDOM_HELD_BOUND) env.wait_cycles(4);
+        hep_check::ok(random_vf_reads() > 0, "no read of a VF outstanding before VF Enable is cleared");
+        env.wait_cycles($urandom_range(100));
+        random_note($sformatf("VF Enable cleared with %0d reads of the VFs held", random_vf_reads()));
+      end else begin
+        random_note("VF Enable cleared and set");
+      end
+
       env.cfg_write(0, 12'h158, 32'h0000_0018, 4'b0001);
+      if (busy) begin
+        foreach (rand_slots[s]) begin
+          hep_rand_slot slot = rand_slots[s];
+          env.monitor.silent_from[slot.func] = env.vif.cycle + QUIESCE_BOUND;
+          foreach (env.model.tx_ring[slot.tx_pair].used[index])
+            if (env.model.tx_ring[slot.tx_pair].used[index].fault != null)
+              env.model.withdraw_fault(env.model.tx_ring[slot.tx_pair].used[index].fault);
+          foreach (slot.rx_pairs[r]) env.model.abort_used(env.model.rx_ring[slot.rx_pairs[r]], slot.func);
+          env.model.abort_used(env.model.tx_ring[slot.tx_pair], slot.func);
+        end
+        env.mmio_read_raw(env.bar_address(f, 20'h0), 8, value, status);
+        hep_check::equal(status, 3'b001, $sformatf("VF %0d BAR read with VF Enable clear", f));
+      end
       env.cfg_request(0, f, 12'h000, 0, 4'hF, data, status);
       hep_check::equal(status, 3'b001, $sformatf("configuration read of VF %0d with VF Enable clear", f));
+      if (busy) begin
+        env.wait_cycles($urandom_range(1000, 200));
+        foreach (rand_slots[s]) env.responder.hold_function.delete(rand_slots[s].func);
+        fork
+          begin
+            foreach (rand_slots[s])
+              fork
+                automatic hep_rand_slot slot = rand_slots[s];
+                random_send_during_reset(slot, 1);
+              join_none
+            wait fork;
+          end
+        join
+      end
+
       env.cfg_write(0, 12'h158, 32'h0000_0019, 4'b0001);
       env.cfg_request(0, f, 12'h000, 0, 4'hF, data, status);
       hep_check::equal(status, 3'b000, $sformatf("first configuration read of VF %0d after VF Enable", f));
       hep_check::equal(data, 32'hFFFF_FFFF, $sformatf("VF %0d vendor and device ID", f));
-      coverage.sample_reset(EVENT_VF_ENABLE_CYCLE, TRAFFIC_IDLE);
+      coverage.sample_reset(EVENT_VF_ENABLE_CYCLE, traffic);
       rand_resets++;
       // The reset of every VF may still run after VF Enable is set again
       foreach (rand_slots[s]) begin
+        hep_rand_slot slot = rand_slots[s];
         longint unsigned ready_cycle;
         bit ready;
-        env.wait_vf_ready(rand_slots[s].func, RANDOM_READY_BOUND, ready_cycle, ready);
-        hep_check::ok(ready, $sformatf("VF %0d does not answer after VF Enable is set",
-                                       rand_slots[s].func));
+        env.wait_vf_ready(slot.func, RANDOM_READY_BOUND, ready_cycle, ready);
+        hep_check::ok(ready, $sformatf("VF %0d does not answer after VF Enable is set", slot.func));
+        env.monitor.silent_from.delete(slot.func);
+        begin
+          string what = $sformatf("VF %0d after VF Enable was cleared", slot.func);
+          foreach (slot.rx_pairs[r]) expect_ring_reset(slot.rx_pairs[r], 0, what);
+          expect_ring_reset(slot.tx_pair, 1, what);
+          env.cfg_expect(slot.func, 12'h004, 0, 32'h0000_0006, {what, ": command"});
+          env.cfg_expect(slot.func, 12'h080, 0, 32'hC000_0000, {what, ": MSI-X control"});
+          expect_msix_reset(slot.func, 1, what);
+          expect_register(0, 20'h08040 + 20'(128 * slot.func), 0, 64'h3, {what, ": MBX_CTRL"});
+        end
       end
       foreach (rand_slots[s]) random_slot_restart(rand_slots[s]);
+      if (busy) begin
+        env.mmio_read(0, 20'h90008, status_after);
+        hep_check::equal(status_after[47:32], status_before[47:32],
+                         "unexpected completions across VF Enable cleared and set");
+      end
     endtask
+
+    // Reads of the set-up VFs that the host has not completed
+    function int random_vf_reads();
+      int count = 0;
+      foreach (rand_slots[s]) count += env.responder.pending_for(rand_slots[s].func);
+      return count;
+    endfunction
 
     // rst_n, hot reset or PF FLR. With traffic busy, DMA is in flight and the
     // MAC receivers are idle at the reset, and only what left before it is
