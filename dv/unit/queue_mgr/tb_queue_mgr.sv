@@ -265,6 +265,9 @@ module tb_queue_mgr;
   int         done_reversals;
   int         page_post        [longint];
   int         prefetch_posts   [        $];
+  int         xlate_hold_max;
+  int         xlate_hold_left;
+  int         xlate_holds;
 
   function automatic longint page_key(int func, logic [63:0] iova);
     return (longint'(func) << 52) | longint'(iova >> 12);
@@ -425,10 +428,17 @@ module tb_queue_mgr;
       xl_req_ready <= 1'b0;
       xl_rsp_valid <= 1'b0;
     end else begin
-      xl_req_ready <= ($urandom_range(0, 99) < ready_pct);
+      // Ready stays low for a while after some prefetches, as it would from a
+      // translation unit that holds prefetches until a walker frees
+      if (xlate_hold_left > 0) xlate_hold_left--;
+      xl_req_ready <= xlate_hold_left == 0 && ($urandom_range(0, 99) < ready_pct);
       if (xl_req_valid && xl_req_ready) begin
         if (!xl_req.pin) begin
           prefetch_count++;
+          if (xlate_hold_max > 0 && $urandom_range(0, 7) == 0) begin
+            xlate_hold_left = $urandom_range(1, xlate_hold_max);
+            xlate_holds++;
+          end
           check(xl_req.func != 0, "prefetch for a PF buffer");
           prefetched[page_key(xl_req.func, xl_req.iova)] = 1;
           if (page_post.exists(page_key(xl_req.func, xl_req.iova))) begin
@@ -1619,6 +1629,9 @@ module tb_queue_mgr;
     if (!$value$plusargs("LATENCY_MIN=%d", latency_min)) latency_min = 4;
     if (!$value$plusargs("DONE_LATENCY=%d", done_latency_max)) done_latency_max = latency_max;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
+    if (!$value$plusargs("XLATE_HOLD=%d", xlate_hold_max)) xlate_hold_max = 0;
+    xlate_hold_left = 0;
+    xlate_holds     = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "traffic";
     for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
     read_error_ring          = -1;
@@ -1698,6 +1711,10 @@ module tb_queue_mgr;
     end
     $display("checks %0d, hand-outs %0d, empty %0d, disabled %0d, interrupts %0d, prefetches %0d",
              checks, handout_ok_count, empty_count, disabled_count, irq_seen, prefetch_count);
+    if (xlate_hold_max > 0) begin
+      $display("translation port held %0d times for up to %0d cycles", xlate_holds, xlate_hold_max);
+      check(xlate_holds > 0, "translation port never held");
+    end
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
