@@ -533,7 +533,7 @@ module tb_hep_xlate #(
               pins.push_back(item);
             end else begin
               // A lookup refused by its own function's reset writes no record
-              if (!quiesce_recent[item.func]) begin
+              if (!(rsp[c].status == XL_VF_DISABLED && quiesce_recent[item.func])) begin
                 fault_queue.push_back('{func: FUNC_W'(item.func), reason: rsp[c].status,
                                       iova: item.iova, access : item.access()});
               end
@@ -594,7 +594,8 @@ module tb_hep_xlate #(
       if (fault_valid && fault_ready) begin
         checks++;
         if (fault_queue.size() == 0) begin
-          fail("fault record with no faulting response");
+          fail($sformatf("fault record with no faulting response: func %0d reason %s iova %h",
+                         fault.func, fault.reason.name(), fault.iova));
         end else begin
           fault_rec_t expected;
           expected = fault_queue.pop_front();

@@ -380,3 +380,90 @@ task automatic test_uncovered_fill();
                 "P0 finds its new place after the record");
   end
 endtask
+
+// ===========================================================================
+// Pinning lookup joined to a prefetch's walk that fails
+// ===========================================================================
+
+// A prefetch of function 2 starts the walk of a page whose walk fails, and a
+// pinning lookup of the page follows it by 0 to 470 cycles, so that it joins
+// the walk at each point up to its end or walks again after it. Function 1
+// runs the same pair on its own pages and is reset at a random point of each
+// round. A lookup that the reset refuses answers VF disabled without a
+// record, and every other failed lookup must write its record, which the
+// response checks match in order.
+task automatic test_join_fault();
+  int joined;
+  int walked_again;
+  int refused;
+  latency_min = 200;
+  latency_max = 300;
+  setup_func(1, 1);
+  setup_func(2, 1);
+  joined       = 0;
+  walked_again = 0;
+  refused      = 0;
+  for (int round = 0; round < 48; round++) begin
+    bit         [63:0] page1;
+    bit         [63:0] page2;
+    lookup_item        prefetch1;
+    lookup_item        prefetch2;
+    lookup_item        pinned1;
+    lookup_item        pinned2;
+    int                took;
+    int                reads_before;
+    bit         [63:0] leaf;
+    page1 = 64'h0004_0000 + 64'(round) * SIZE_4K;
+    page2 = 64'h0010_0000 + 64'(round) * SIZE_4K;
+
+    // Not present, table read error or permission on function 2
+    case (round % 3)
+      0: host.unmap(2, page2, 1);
+      1: begin
+        host.map(2, page2, 1, PHYS_BASE + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+        inject[leaf_addr(2, page2, 1)]      = RD_UR;
+        inject_once[leaf_addr(2, page2, 1)] = 1'b0;
+      end
+      default: host.map(2, page2, 1, PHYS_BASE + 64'(round) * SIZE_4K, 1'b1, 1'b0);
+    endcase
+    if (round % 2 == 0) host.map(1, page1, 1, PHYS_BASE + 64'h10_0000, 1'b1, 1'b1);
+    leaf         = leaf_addr(2, page2, 1);
+    reads_before = reads_of_addr.exists(leaf) ? reads_of_addr[leaf] : 0;
+
+    prefetch2 = make(XL_CLIENT_QMGR, 2, page2, 1'b1, 1'b0);
+    prefetch1 = make(XL_CLIENT_QMGR, 1, page1, 1'b1, 1'b0);
+    issue(prefetch2);
+    issue(prefetch1);
+    wait_cycles(10 * round);
+    pinned2 = make(XL_CLIENT_DMA_TX, 2, page2 + 64'h80, 1'b1, 1'b1);
+    pinned1 = make(XL_CLIENT_DMA_RX, 1, page1 + 64'h80, 1'b1, 1'b1);
+    pinned1.check = 1'b0;
+    issue(pinned2);
+    issue(pinned1);
+    fork
+      begin
+        wait_cycles($urandom_range(400));
+        reset_funcs(NUM_FUNC'(1) << 1, took);
+      end
+      wait_done(pinned2);
+    join
+    wait_done(pinned1);
+    expect_true(pinned2.rsp.status != XL_OK, $sformatf(
+                "round %0d: joined lookup of a failing walk answered OK", round));
+    expect_true(pinned1.rsp.status == XL_VF_DISABLED ||
+                pinned1.rsp.status == ((round % 2 == 0) ? XL_OK : XL_NOT_PRESENT), $sformatf(
+                "round %0d: lookup of the function in reset answered %s", round,
+                pinned1.rsp.status.name()));
+    if (pinned1.rsp.status == XL_VF_DISABLED) refused++;
+    // Faults are not cached, so one read of the leaf means the lookup joined
+    if (reads_of_addr[leaf] == reads_before + 1) joined++;
+    else walked_again++;
+    inject.delete(leaf);
+    inject_once.delete(leaf);
+    settle();
+  end
+  $display("join_fault: %0d lookups joined the prefetch's walk, %0d walked again, %0d refused by the reset",
+           joined, walked_again, refused);
+  expect_true(joined > 0 && walked_again > 0, "the join window was not covered from both sides");
+  expect_true(refused > 0 && refused < 48, "the reset was not met from both sides");
+endtask

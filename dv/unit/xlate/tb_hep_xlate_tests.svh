@@ -673,6 +673,7 @@ task automatic run_test(string name);
     "walk_starve": test_walk_starve();
     "timeout_tag": test_timeout_tag();
     "uncovered_fill": test_uncovered_fill();
+    "join_fault": test_join_fault();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
