@@ -6,7 +6,11 @@ module hep_queue_mgr_ring
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
 #(
-  parameter int TX_FIFO_DEPTH = 4
+  parameter  int TX_FIFO_DEPTH = 4,
+  parameter  int PAIRS         = NUM_QUEUE_PAIRS,
+  parameter  int POOL_CHUNKS   = CHUNKS,
+  parameter  int SHARED        = SHARED_CHUNKS,
+  localparam int RINGS         = 2 * PAIRS
 ) (
   input  logic                clk,
   input  logic                rst_n,
@@ -19,7 +23,7 @@ module hep_queue_mgr_ring
   // Register operations and settings
   input  logic                       reg_op_valid,
   input  reg_op_t                    reg_op,
-  input  qmap_t                      qmap                  [NUM_QUEUE_PAIRS],
+  input  qmap_t                      qmap                  [PAIRS],
   input  logic    [  WB_TIMER_W-1:0] wb_timer,
   input  logic    [IDLE_TIMER_W-1:0] idle_timer,
   output logic                       qmap_write_valid,
@@ -37,7 +41,7 @@ module hep_queue_mgr_ring
   input  logic    [     WAIT_W-1:0] handout_entry,
   input  logic                      handout_refuse,
   output logic                      handout_take,
-  output logic    [  NUM_RINGS-1:0] handout_ready,
+  output logic    [      RINGS-1:0] handout_ready,
   input  logic                      retire_valid,
   input  retire_t                   retire,
   output logic                      retire_take,
@@ -72,10 +76,10 @@ module hep_queue_mgr_ring
   input  logic [      RING_W-1:0] done_check_ring,
   input  logic                    wb_idle_valid,
   input  logic [      RING_W-1:0] wb_idle_ring,
-  output logic [RING_INDEX_W-1:0] ring_head       [NUM_RINGS],
-  output logic [RING_INDEX_W-1:0] ring_handout    [NUM_RINGS],
-  output logic [             3:0] ring_size_log   [NUM_RINGS],
-  output logic [   NUM_RINGS-1:0] ring_expired,
+  output logic [RING_INDEX_W-1:0] ring_head       [RINGS],
+  output logic [RING_INDEX_W-1:0] ring_handout    [RINGS],
+  output logic [             3:0] ring_size_log   [RINGS],
+  output logic [       RINGS-1:0] ring_expired,
 
   // Stage outputs
   output logic                            stage2_valid,
@@ -106,31 +110,31 @@ module hep_queue_mgr_ring
   // Ring state
   // ===========================================================================
 
-  logic [      NUM_RINGS-1:0] enable_q;
-  logic [      NUM_RINGS-1:0] error_q;
-  logic [      NUM_RINGS-1:0] irq_enable_q;
-  logic [      NUM_RINGS-1:0] drain_q;
-  logic [      NUM_RINGS-1:0] base_low_set_q;
-  logic [      NUM_RINGS-1:0] base_high_set_q;
-  logic [       VECTOR_W-1:0] vector_q        [NUM_RINGS];
-  logic [                3:0] size_log_q      [NUM_RINGS];
-  logic [   RING_INDEX_W-1:0] tail_q          [NUM_RINGS];
-  logic [   RING_INDEX_W-1:0] fetch_q         [NUM_RINGS];
-  logic [   RING_INDEX_W-1:0] ready_q         [NUM_RINGS];
-  logic [   RING_INDEX_W-1:0] handout_q       [NUM_RINGS];
-  logic [   RING_INDEX_W-1:0] head_q          [NUM_RINGS];
-  logic [CHUNKS_PER_RING-1:0] chunk_valid_q   [NUM_RINGS];
-  logic [        COUNT_W-1:0] chunk_count_q   [NUM_RINGS];
-  logic [        COUNT_W-1:0] read_count_q    [NUM_RINGS];
-  logic [      NUM_RINGS-1:0] wb_busy_q;
-  logic [      NUM_RINGS-1:0] wb_check_q;
-  logic [      NUM_RINGS-1:0] wb_expired_q;
-  logic [      NUM_RINGS-1:0] wb_armed_q;
-  logic [        STAMP_W-1:0] wb_stamp_q      [NUM_RINGS];
-  logic [   DONE_COUNT_W-1:0] done_count_q    [NUM_RINGS];
-  logic [        STAMP_W-1:0] idle_stamp_q    [NUM_RINGS];
-  logic [      NUM_RINGS-1:0] idle_req_q;
-  logic [      NUM_RINGS-1:0] idle_hold_q;
+  logic [          RINGS-1:0] enable_q;
+  logic [          RINGS-1:0] error_q;
+  logic [          RINGS-1:0] irq_enable_q;
+  logic [          RINGS-1:0] drain_q;
+  logic [          RINGS-1:0] base_low_set_q;
+  logic [          RINGS-1:0] base_high_set_q;
+  logic [       VECTOR_W-1:0] vector_q        [RINGS];
+  logic [                3:0] size_log_q      [RINGS];
+  logic [   RING_INDEX_W-1:0] tail_q          [RINGS];
+  logic [   RING_INDEX_W-1:0] fetch_q         [RINGS];
+  logic [   RING_INDEX_W-1:0] ready_q         [RINGS];
+  logic [   RING_INDEX_W-1:0] handout_q       [RINGS];
+  logic [   RING_INDEX_W-1:0] head_q          [RINGS];
+  logic [CHUNKS_PER_RING-1:0] chunk_valid_q   [RINGS];
+  logic [        COUNT_W-1:0] chunk_count_q   [RINGS];
+  logic [        COUNT_W-1:0] read_count_q    [RINGS];
+  logic [          RINGS-1:0] wb_busy_q;
+  logic [          RINGS-1:0] wb_check_q;
+  logic [          RINGS-1:0] wb_expired_q;
+  logic [          RINGS-1:0] wb_armed_q;
+  logic [        STAMP_W-1:0] wb_stamp_q      [RINGS];
+  logic [   DONE_COUNT_W-1:0] done_count_q    [RINGS];
+  logic [        STAMP_W-1:0] idle_stamp_q    [RINGS];
+  logic [          RINGS-1:0] idle_req_q;
+  logic [          RINGS-1:0] idle_hold_q;
   logic [        CHUNK_W-1:0] borrowed_q;
   logic [               19:0] now_q;
 
@@ -144,9 +148,9 @@ module hep_queue_mgr_ring
 
   // Owner and service of each ring. Function vectors are padded to the
   // range of a function index.
-  logic [NUM_RINGS-1:0] blocked;
-  logic [NUM_RINGS-1:0] tx_held;
-  logic [   FUNC_W-1:0] owner          [NUM_RINGS];
+  logic [    RINGS-1:0] blocked;
+  logic [    RINGS-1:0] tx_held;
+  logic [   FUNC_W-1:0] owner          [RINGS];
   logic [2**FUNC_W-1:0] quiesce_padded;
   logic [2**FUNC_W-1:0] reset_padded;
   logic [2**FUNC_W-1:0] hold_padded;
@@ -168,16 +172,16 @@ module hep_queue_mgr_ring
 
   // A ring's service state is registered, a cycle behind its pair mapping and
   // its function's requests.
-  logic [NUM_RINGS-1:0] blocked_q;
+  logic [    RINGS-1:0] blocked_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       blocked_q <= '1;
     end else begin
-      for (int n = 0; n < NUM_RINGS; n++) begin
-        blocked_q[n] <= !qmap[n[QUEUE_W-1:0]].valid
-                     || quiesce_padded[qmap[n[QUEUE_W-1:0]].func]
-                     || reset_padded[qmap[n[QUEUE_W-1:0]].func];
+      for (int n = 0; n < RINGS; n++) begin
+        blocked_q[n] <= !qmap[n % PAIRS].valid
+                     || quiesce_padded[qmap[n % PAIRS].func]
+                     || reset_padded[qmap[n % PAIRS].func];
       end
     end
   end
@@ -185,9 +189,9 @@ module hep_queue_mgr_ring
   assign blocked = blocked_q;
 
   always_comb begin
-    for (int n = 0; n < NUM_RINGS; n++) begin
-      owner[n]   = qmap[n[QUEUE_W-1:0]].func;
-      tx_held[n] = (n >= NUM_QUEUE_PAIRS) && hold_padded[qmap[n[QUEUE_W-1:0]].func];
+    for (int n = 0; n < RINGS; n++) begin
+      owner[n]   = qmap[n % PAIRS].func;
+      tx_held[n] = (n >= PAIRS) && hold_padded[qmap[n % PAIRS].func];
     end
   end
 
@@ -195,26 +199,26 @@ module hep_queue_mgr_ring
   // Ready maps
   // ===========================================================================
 
-  logic [NUM_RINGS-1:0] fetch_ready;
-  logic [NUM_RINGS-1:0] push_ready;
-  logic [NUM_RINGS-1:0] wb_ready;
+  logic [    RINGS-1:0] fetch_ready;
+  logic [    RINGS-1:0] push_ready;
+  logic [    RINGS-1:0] wb_ready;
   logic                 pool_avail;
   logic [  CHUNK_W-1:0] pool_id;
-  logic [NUM_RINGS-1:0] scan_idle;
-  logic [NUM_RINGS-1:0] scan_expire;
+  logic [    RINGS-1:0] scan_idle;
+  logic [    RINGS-1:0] scan_expire;
 
   always_comb begin
-    for (int n = 0; n < NUM_RINGS; n++) begin
+    for (int n = 0; n < RINGS; n++) begin
       logic ring_serving;
       logic chunk_ok;
       ring_serving = enable_q[n] && !error_q[n] && !blocked[n] && !drain_q[n];
       chunk_ok = chunk_valid_q[n][wslot(fetch_q[n])] ?
         (fetch_q[n][2:0] != '0 || size_log_q[n] <= 4'(RING_CAP_LOG)) :
         (chunk_count_q[n] == '0 || (chunk_count_q[n] < COUNT_W'(CHUNKS_PER_RING) &&
-                                    !idle_hold_q[n] && borrowed_q < CHUNK_W'(SHARED_CHUNKS)));
+                                    !idle_hold_q[n] && borrowed_q < CHUNK_W'(SHARED)));
       fetch_ready[n]   = ring_serving && tail_q[n] != fetch_q[n]
                       && read_count_q[n] < COUNT_W'(READS_PER_RING) && chunk_ok;
-      push_ready[n] = (n >= NUM_QUEUE_PAIRS) && ring_serving && !tx_held[n]
+      push_ready[n] = (n >= PAIRS) && ring_serving && !tx_held[n]
                    && handout_q[n] != ready_q[n];
       handout_ready[n] = !ring_serving || handout_q[n] == tail_q[n] || handout_q[n] != ready_q[n];
       wb_ready[n] = wb_check_q[n] && !wb_busy_q[n] && !blocked[n];
@@ -242,7 +246,9 @@ module hep_queue_mgr_ring
   logic              pipe_reset_busy;
 
   hep_queue_mgr_select #(
-    .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
+    .TX_FIFO_DEPTH(TX_FIFO_DEPTH),
+    .PAIRS        (PAIRS),
+    .POOL_CHUNKS  (POOL_CHUNKS)
   ) u_select (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -312,7 +318,9 @@ module hep_queue_mgr_ring
   logic                     op2_valid_q;
   op_t                      op2_q;
 
-  hep_queue_mgr_ring_read u_read (
+  hep_queue_mgr_ring_read #(
+    .RINGS(RINGS)
+  ) u_read (
     .clk                (clk),
     .rst_n              (rst_n),
     .clear_all          (clear_all),
@@ -377,7 +385,8 @@ module hep_queue_mgr_ring
   logic       [     WSLOT_W-1:0] chunk_dec_wslot;
 
   assign r         = op2_q.ring;
-  assign pair_idle = !enable_q[{1'b0, op2_q.reg_op.pair}] && !enable_q[{1'b1, op2_q.reg_op.pair}];
+  assign pair_idle = !enable_q[RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)]
+                  && !enable_q[(RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)) | RING_W'(PAIRS)];
 
   always_comb begin
     view            = view_q;
@@ -387,7 +396,10 @@ module hep_queue_mgr_ring
     view.owner      = owner[r];
   end
 
-  hep_queue_mgr_stage u_stage (
+  hep_queue_mgr_stage #(
+    .PAIRS (PAIRS),
+    .SHARED(SHARED)
+  ) u_stage (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .clear_all             (clear_all),
@@ -488,7 +500,7 @@ module hep_queue_mgr_ring
       idle_req_q      <= '0;
       idle_hold_q     <= '0;
       borrowed_q      <= '0;
-      for (int i = 0; i < NUM_RINGS; i++) begin
+      for (int i = 0; i < RINGS; i++) begin
         vector_q[i]      <= '0;
         size_log_q[i]    <= '0;
         tail_q[i]        <= '0;
@@ -517,7 +529,7 @@ module hep_queue_mgr_ring
       idle_req_q      <= '0;
       idle_hold_q     <= '0;
       borrowed_q      <= '0;
-      for (int i = 0; i < NUM_RINGS; i++) begin
+      for (int i = 0; i < RINGS; i++) begin
         vector_q[i]      <= '0;
         size_log_q[i]    <= '0;
         tail_q[i]        <= '0;
@@ -533,10 +545,10 @@ module hep_queue_mgr_ring
     end else begin
 
       // Side inputs: done intake, writeback idle, timer scan
-      idle_req_q   <= (idle_req_q | scan_idle) & ~(idle_take ? (NUM_RINGS'(1) << idle_pick) : '0);
+      idle_req_q   <= (idle_req_q | scan_idle) & ~(idle_take ? (RINGS'(1) << idle_pick) : '0);
       wb_expired_q <= wb_expired_q | scan_expire;
       wb_armed_q   <= wb_armed_q & ~scan_expire;
-      wb_check_q   <= (wb_check_q | scan_expire) & ~(wb_take ? (NUM_RINGS'(1) << wb_pick) : '0);
+      wb_check_q   <= (wb_check_q | scan_expire) & ~(wb_take ? (RINGS'(1) << wb_pick) : '0);
       if (done_check_valid) wb_check_q[done_check_ring] <= 1'b1;
       if (done_arm_valid && !wb_armed_q[done_arm_ring]) begin
         wb_armed_q[done_arm_ring] <= 1'b1;
@@ -660,7 +672,9 @@ module hep_queue_mgr_ring
 
   assign idle_stamp_write = do_enable || do_reset || do_handout || do_push;
 
-  hep_queue_mgr_ring_scan u_scan (
+  hep_queue_mgr_ring_scan #(
+    .RINGS(RINGS)
+  ) u_scan (
     .clk               (clk),
     .rst_n             (rst_n),
     .now_q             (now_q),

@@ -5,31 +5,34 @@
 module hep_queue_mgr_ring_scan
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int RINGS = NUM_RINGS
+) (
   input  logic                    clk,
   input  logic                    rst_n,
   input  logic [            19:0] now_q,
   input  logic [  WB_TIMER_W-1:0] wb_timer,
   input  logic [     STAMP_W-1:0] idle_period,
-  input  logic [   NUM_RINGS-1:0] blocked,
-  input  logic [   NUM_RINGS-1:0] drain_q,
-  input  logic [   NUM_RINGS-1:0] wb_armed_q,
-  input  logic [     STAMP_W-1:0] wb_stamp_q        [NUM_RINGS],
-  input  logic [     STAMP_W-1:0] idle_stamp_q      [NUM_RINGS],
-  input  logic [RING_COUNT_W-1:0] chunk_count_q     [NUM_RINGS],
-  input  logic [RING_COUNT_W-1:0] read_count_q      [NUM_RINGS],
+  input  logic [       RINGS-1:0] blocked,
+  input  logic [       RINGS-1:0] drain_q,
+  input  logic [       RINGS-1:0] wb_armed_q,
+  input  logic [     STAMP_W-1:0] wb_stamp_q        [RINGS],
+  input  logic [     STAMP_W-1:0] idle_stamp_q      [RINGS],
+  input  logic [RING_COUNT_W-1:0] chunk_count_q     [RINGS],
+  input  logic [RING_COUNT_W-1:0] read_count_q      [RINGS],
   input  logic                    idle_stamp_write,
   input  logic                    commit_stamp_write,
   input  logic [      RING_W-1:0] stage_ring,
   input  logic                    done_arm_valid,
   input  logic [      RING_W-1:0] done_arm_ring,
-  output logic [   NUM_RINGS-1:0] scan_idle,
-  output logic [   NUM_RINGS-1:0] scan_expire
+  output logic [       RINGS-1:0] scan_idle,
+  output logic [       RINGS-1:0] scan_expire
 );
 
   localparam int COUNT_W = RING_COUNT_W;
-  localparam int SCAN_RINGS = 8;
-  localparam int SCAN_STEPS = NUM_RINGS / SCAN_RINGS;
+  localparam int SCAN_RINGS = (RINGS >= 16) ? 8 : RINGS / 2;
+  localparam int SCAN_W = $clog2(SCAN_RINGS);
+  localparam int SCAN_STEPS = RINGS / SCAN_RINGS;
 
   logic [$clog2(SCAN_STEPS)-1:0] scan_q;
   logic [                  19:0] scan_now_q;
@@ -62,8 +65,8 @@ module hep_queue_mgr_ring_scan
   always_ff @(posedge clk) begin
     scan_group_q <= scan_q;
     for (int i = 0; i < SCAN_RINGS; i++) begin
-      scan_idle_stamp_q[i] <= idle_stamp_q[{scan_q, 3'(i)}];
-      scan_wb_stamp_q[i]   <= wb_stamp_q[{scan_q, 3'(i)}];
+      scan_idle_stamp_q[i] <= idle_stamp_q[{scan_q, SCAN_W'(i)}];
+      scan_wb_stamp_q[i]   <= wb_stamp_q[{scan_q, SCAN_W'(i)}];
     end
   end
 
@@ -74,7 +77,7 @@ module hep_queue_mgr_ring_scan
       logic [RING_W-1:0] n;
       logic              fresh_idle;
       logic              fresh_wb;
-      n = {scan_group_q, 3'(i)};
+      n = RING_W'({scan_group_q, SCAN_W'(i)});
       fresh_idle = idle_stamped_q && idle_stamped_ring_q == n;
       fresh_wb = (arm_stamped_q && arm_stamped_ring_q == n)
               || (commit_stamped_q && commit_stamped_ring_q == n);

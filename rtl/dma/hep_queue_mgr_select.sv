@@ -6,21 +6,24 @@ module hep_queue_mgr_select
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
 #(
-  parameter int TX_FIFO_DEPTH = 4
+  parameter  int TX_FIFO_DEPTH = 4,
+  parameter  int PAIRS         = NUM_QUEUE_PAIRS,
+  parameter  int POOL_CHUNKS   = CHUNKS,
+  localparam int RINGS         = 2 * PAIRS
 ) (
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 clear_all,
   input  logic  [NUM_FUNC-1:0] reset_req,
   output logic  [NUM_FUNC-1:0] reset_ack,
-  input  qmap_t                qmap     [NUM_QUEUE_PAIRS],
+  input  qmap_t                qmap     [PAIRS],
 
   // Rings ready for each kind of operation
-  input logic [NUM_RINGS-1:0] fetch_ready,
-  input logic [NUM_RINGS-1:0] push_ready,
-  input logic [NUM_RINGS-1:0] wb_ready,
-  input logic [NUM_RINGS-1:0] idle_request,
-  input logic [NUM_RINGS-1:0] drain,
+  input logic [RINGS-1:0] fetch_ready,
+  input logic [RINGS-1:0] push_ready,
+  input logic [RINGS-1:0] wb_ready,
+  input logic [RINGS-1:0] idle_request,
+  input logic [RINGS-1:0] drain,
 
   // Operation sources
   input  logic                      reg_op_valid,
@@ -66,6 +69,10 @@ module hep_queue_mgr_select
 );
 
   localparam int TX_CREDIT_W = $clog2(TX_FIFO_DEPTH + 1);
+  localparam int RING_GROUP = (RINGS >= 32) ? 16 : RINGS / 2;
+  localparam int POOL_GROUP = (POOL_CHUNKS >= 64) ? 32 : POOL_CHUNKS / 2;
+  localparam int RING_PICK_W = $clog2(RINGS);
+  localparam int POOL_PICK_W = $clog2(POOL_CHUNKS);
 
   op_t               op_next;
   logic              op_next_valid;
@@ -86,8 +93,24 @@ module hep_queue_mgr_select
   logic              push_take;
   logic              drain_take;
 
+  // Pick indices, narrower than a ring or chunk number in small configurations
+  logic [RING_PICK_W-1:0] fetch_index;
+  logic [RING_PICK_W-1:0] push_index;
+  logic [RING_PICK_W-1:0] wb_index;
+  logic [RING_PICK_W-1:0] idle_index;
+  logic [RING_PICK_W-1:0] drain_index;
+  logic [POOL_PICK_W-1:0] pool_index;
+
+  assign fetch_pick = RING_W'(fetch_index);
+  assign push_pick  = RING_W'(push_index);
+  assign wb_pick    = RING_W'(wb_index);
+  assign idle_pick  = RING_W'(idle_index);
+  assign drain_pick = RING_W'(drain_index);
+  assign pool_id    = CHUNK_W'(pool_index);
+
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS),
+    .WIDTH(RINGS),
+    .GROUP(RING_GROUP),
     .HOLD (3)
   ) u_fetch_pick (
     .clk       (clk),
@@ -95,11 +118,12 @@ module hep_queue_mgr_select
     .request   (fetch_ready),
     .take      (fetch_take),
     .pick_valid(fetch_pick_valid),
-    .pick_index(fetch_pick)
+    .pick_index(fetch_index)
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS),
+    .WIDTH(RINGS),
+    .GROUP(RING_GROUP),
     .HOLD (3)
   ) u_push_pick (
     .clk       (clk),
@@ -107,11 +131,12 @@ module hep_queue_mgr_select
     .request   (push_ready),
     .take      (push_take),
     .pick_valid(push_pick_valid),
-    .pick_index(push_pick)
+    .pick_index(push_index)
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS),
+    .WIDTH(RINGS),
+    .GROUP(RING_GROUP),
     .HOLD (3)
   ) u_wb_pick (
     .clk       (clk),
@@ -119,11 +144,12 @@ module hep_queue_mgr_select
     .request   (wb_ready),
     .take      (wb_take),
     .pick_valid(wb_pick_valid),
-    .pick_index(wb_pick)
+    .pick_index(wb_index)
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS),
+    .WIDTH(RINGS),
+    .GROUP(RING_GROUP),
     .HOLD (3)
   ) u_idle_pick (
     .clk       (clk),
@@ -131,11 +157,12 @@ module hep_queue_mgr_select
     .request   (idle_request),
     .take      (idle_take),
     .pick_valid(idle_pick_valid),
-    .pick_index(idle_pick)
+    .pick_index(idle_index)
   );
 
   hep_queue_mgr_pick #(
-    .WIDTH(NUM_RINGS),
+    .WIDTH(RINGS),
+    .GROUP(RING_GROUP),
     .HOLD (3)
   ) u_drain_pick (
     .clk       (clk),
@@ -143,14 +170,14 @@ module hep_queue_mgr_select
     .request   (drain),
     .take      (drain_take),
     .pick_valid(drain_pick_valid),
-    .pick_index(drain_pick)
+    .pick_index(drain_index)
   );
 
   // ===========================================================================
   // Chunk pool
   // ===========================================================================
 
-  logic [CHUNKS-1:0] pool_free_q;
+  logic [POOL_CHUNKS-1:0] pool_free_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,8 +191,8 @@ module hep_queue_mgr_select
   end
 
   hep_queue_mgr_pick #(
-    .WIDTH (CHUNKS),
-    .GROUP (32),
+    .WIDTH (POOL_CHUNKS),
+    .GROUP (POOL_GROUP),
     .ROTATE(1'b0)
   ) u_pool_pick (
     .clk       (clk),
@@ -173,7 +200,7 @@ module hep_queue_mgr_select
     .request   (pool_free_q),
     .take      (pool_take),
     .pick_valid(pool_avail),
-    .pick_index(pool_id)
+    .pick_index(pool_index)
   );
 
   // ===========================================================================
@@ -192,12 +219,14 @@ module hep_queue_mgr_select
   logic                 sweep_hit;
   logic                 reset_take;
   logic [2**FUNC_W-1:0] sweep_mask_padded;
+  logic [  QUEUE_W-1:0] sweep_pair;
 
   assign reset_pending = reset_req & ~reset_ack_q;
   assign sweep_mask_padded = (2 ** FUNC_W)'(sweep_mask_q);
+  assign sweep_pair        = QUEUE_W'(sweep_ring_q) & QUEUE_W'(PAIRS - 1);
   assign sweep_hit         = sweep_active_q && !sweep_wait_q
-                          && qmap[sweep_ring_q[QUEUE_W-1:0]].valid
-                          && sweep_mask_padded[qmap[sweep_ring_q[QUEUE_W-1:0]].func];
+                          && qmap[sweep_pair].valid
+                          && sweep_mask_padded[qmap[sweep_pair].func];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,7 +252,7 @@ module hep_queue_mgr_select
       end else if (!sweep_wait_q) begin
         if (!sweep_hit || reset_take) begin
           sweep_ring_q <= sweep_ring_q + 1'b1;
-          if (sweep_ring_q == RING_W'(NUM_RINGS - 1)) sweep_wait_q <= 1'b1;
+          if (sweep_ring_q == RING_W'(RINGS - 1)) sweep_wait_q <= 1'b1;
         end
       end else if (drain == '0 && !pipe_reset_busy) begin
         sweep_active_q <= 1'b0;
@@ -288,7 +317,8 @@ module hep_queue_mgr_select
     end else if (reg_op_valid) begin
       op_next.kind   = OP_REG;
       op_next.reg_op = reg_op;
-      op_next.ring   = {reg_op.field[2], reg_op.pair};
+      op_next.ring   = (reg_op.field[2] ? RING_W'(PAIRS) : '0)
+                     | (RING_W'(reg_op.pair) & RING_W'(PAIRS - 1));
     end else if (commit_valid && irq_room) begin
       op_next.kind   = OP_WBCOMMIT;
       op_next.ring   = commit.ring;

@@ -5,7 +5,10 @@
 module hep_queue_mgr_stage
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int PAIRS  = NUM_QUEUE_PAIRS,
+  parameter int SHARED = SHARED_CHUNKS
+) (
   input logic clk,
   input logic rst_n,
   input logic clear_all,
@@ -15,7 +18,7 @@ module hep_queue_mgr_stage
   input op_t                           op_q,
   input ring_view_t                    view,
   input logic                          pair_idle,
-  input qmap_t                         qmap      [NUM_QUEUE_PAIRS],
+  input qmap_t                         qmap      [PAIRS],
   input logic       [  WB_TIMER_W-1:0] wb_timer,
   input logic       [IDLE_TIMER_W-1:0] idle_timer,
   input logic       [  READ_SLOTS-1:0] slot_stale,
@@ -130,7 +133,7 @@ module hep_queue_mgr_stage
                            && (view.chunk_count == '0
                                || (view.chunk_count < COUNT_W'(CHUNKS_PER_RING)
                                    && !view.idle_hold
-                                   && borrowed < CHUNK_W'(SHARED_CHUNKS)))));
+                                   && borrowed < CHUNK_W'(SHARED)))));
 
   // Writeback commit: the group's chunk is freed once head leaves it, unless
   // a small ring has already wrapped into the same group.
