@@ -1,0 +1,140 @@
+// =============================================================================
+// hep_queue_mgr_order_props.sv : writeback order and progress
+// =============================================================================
+
+module hep_queue_mgr_order_props
+  import hep_pkg::*;
+  import hep_queue_mgr_pkg::*;
+#(
+  parameter int BOUND         = 4095,
+  parameter bit WATCH_ALL     = 1'b1,
+  parameter bit CHECK_REQUEST = 1'b1,
+  parameter bit CHECK_COMMIT  = 1'b1,
+  parameter bit CHECK_BOUND   = 1'b1
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       clear_all,
+  input logic    [    NUM_FUNC-1:0] quiesce_req,
+  input logic                       record_taken,
+  input logic    [ WB_RECORD_W-1:0] record_id,
+  input logic                       load_valid,
+  input wb_rec_t                    load,
+  input logic                       fault_valid,
+  input logic    [ WB_RECORD_W-1:0] fault_record,
+  input logic                       request_valid,
+  input logic                       request_ready,
+  input logic    [ WB_RECORD_W-1:0] request_record,
+  input logic    [BYTE_COUNT_W-1:0] request_bytes,
+  input logic                       commit_valid,
+  input commit_t                    commit,
+  input logic                       commit_take,
+  input logic    [ WB_RECORD_W-1:0] watch_record_i
+);
+
+  localparam int TRACKED = WATCH_ALL ? WB_RECORDS : 1;
+  localparam int AGE_W = $clog2(BOUND + 2);
+
+  logic [2**FUNC_W-1:0] quiesce_padded;
+
+  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
+
+  // ===========================================================================
+  // Tracked records
+  // ===========================================================================
+  // Each tracked record follows one occupancy from the take by the ring stage
+  // to the take of its commit. A record is live from its load until egress
+  // accepts its write. A quiesce of its function or a failed translation ends
+  // the live time, because the record is then dropped or committed with an
+  // error by design.
+
+  for (genvar t = 0; t < TRACKED; t++) begin : g_track
+    logic [WB_RECORD_W-1:0] id;
+    logic                   take;
+    logic                   fill;
+    logic                   accept;
+    logic                   retire;
+    logic                   loaded_q;
+    logic                   accepted_q;
+    logic                   live_q;
+    logic [     RING_W-1:0] ring_q;
+    logic [     FUNC_W-1:0] func_q;
+    logic [            3:0] count_q;
+    logic [      AGE_W-1:0] age_q;
+
+    assign id     = WATCH_ALL ? WB_RECORD_W'(t) : watch_record_i;
+    assign take   = record_taken && record_id == id;
+    assign fill   = load_valid && load.record == id;
+    assign accept = request_valid && request_ready && request_record == id;
+    assign retire = commit_valid && commit_take && commit.record == id;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_q   <= 1'b0;
+        accepted_q <= 1'b0;
+        live_q     <= 1'b0;
+        ring_q     <= '0;
+        func_q     <= '0;
+        count_q    <= '0;
+        age_q      <= '0;
+      end else if (clear_all) begin
+        loaded_q   <= 1'b0;
+        accepted_q <= 1'b0;
+        live_q     <= 1'b0;
+        age_q      <= '0;
+      end else begin
+        if (take || accept) loaded_q <= 1'b0;
+        else if (fill) loaded_q <= 1'b1;
+
+        if (accept) accepted_q <= 1'b1;
+        else if (retire) accepted_q <= 1'b0;
+
+        if (take || accept || (fault_valid && fault_record == id)) begin
+          live_q <= 1'b0;
+        end else if (fill) begin
+          live_q <= !quiesce_padded[load.func];
+        end else if (quiesce_padded[func_q]) begin
+          live_q <= 1'b0;
+        end
+
+        if (fill) begin
+          ring_q  <= load.ring;
+          func_q  <= load.func;
+          count_q <= load.count;
+        end
+
+        if (!live_q) age_q <= '0;
+        else if (age_q != '1) age_q <= age_q + 1'b1;
+      end
+    end
+
+    // =========================================================================
+    // Properties
+    // =========================================================================
+
+    if (CHECK_REQUEST) begin : g_request
+      p_request_loaded :
+      assert property (@(posedge clk) !rst_n || !request_valid || request_record != id || loaded_q);
+
+      p_request_count :
+      assert property (@(posedge clk) !rst_n || !request_valid || request_record != id
+        || request_bytes == BYTE_COUNT_W'({count_q, 4'd0}));
+    end
+
+    if (CHECK_COMMIT) begin : g_commit
+      p_commit_accepted :
+      assert property (@(posedge clk) !rst_n || !commit_valid || commit.record != id
+        || commit.error || accepted_q);
+
+      p_commit_exact :
+      assert property (@(posedge clk) !rst_n || !commit_valid || commit.record != id
+        || commit.error || (commit.ring == ring_q && commit.count == count_q));
+    end
+
+    if (CHECK_BOUND) begin : g_bound
+      p_writeback_bound :
+      assert property (@(posedge clk) !rst_n || !live_q || age_q < AGE_W'(BOUND));
+    end
+  end
+
+endmodule
