@@ -4,7 +4,6 @@
 # =============================================================================
 
 import argparse
-import itertools
 import os
 import queue
 import re
@@ -20,9 +19,14 @@ PLAN = "dv/env/hep_coverage.svh"
 FLAGS = ["--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
          "-Wno-fatal", "-Wno-lint", "-Wno-style", "dv/coverage/coverage.vlt"]
 
-# The coverage set-up function holds one call per point and compiles slowly,
-# so code that runs once is built without optimisation.
-MAKE_OPTIONS = ["OPT_SLOW=-O0", "OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+# The coverage set-up function holds one call per point, so the code that
+# runs once is built without optimisation
+OPTIMISE = {"OPT_SLOW": "-O0", "OPT_FAST": "-O1", "OPT_GLOBAL": "-O1"}
+
+# A testbench whose tasks are inlined at many calls can leave one coroutine of
+# half a million lines, which gcc does not finish at -O1 in half an hour. Such
+# a file is built at -O0 and without the precompiled header of -O1.
+LARGE_FILE = 8 << 20
 
 # yices answers randomize() faster than z3 but rejects some queries, and a run
 # that it rejects is repeated with z3
@@ -35,6 +39,19 @@ printing = threading.Lock()
 def say(text):
     with printing:
         print(text, flush=True)
+
+
+def execute(command, log, timeout=None, env=None):
+    """Exit status and processor seconds of a command and its children."""
+    stopped = []
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, env=env)
+        timer = threading.Timer(timeout or 1e9, lambda: stopped.append(process.kill()))
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return f"stopped after {timeout} s" if stopped else process.returncode, usage.ru_utime + usage.ru_stime
 
 
 # -----------------------------------------------------------------------------
@@ -86,35 +103,47 @@ def read_tests(folders, out):
     return [test for test in tests if test["model"] == chosen[test["folder"], test["top"]]]
 
 
-def build(test, jobs, runtime):
-    model = test["model"]
-    model.mkdir(parents=True, exist_ok=True)
-    start = time.time()
-    with open(model / "build.log", "w") as log:
-        status = subprocess.run(["verilator", *FLAGS, "--top-module", test["top"],
-                                 "-f", str(test["folder"] / "sim.f"), *test["params"],
-                                 "--Mdir", str(model)],
-                                stdout=log, stderr=subprocess.STDOUT).returncode
+# -----------------------------------------------------------------------------
+# Builds and runs
+# -----------------------------------------------------------------------------
 
-        # The runtime library objects are the same for every model. Each
-        # build takes those of an earlier one, copied after Verilator has
-        # written the make file, because they are rebuilt when older than it.
-        for library in runtime.glob("verilated*.o"):
-            shutil.copy(library, model)
-        status = status or subprocess.run(["make", "-C", str(model), "-f", f"V{test['top']}.mk",
-                                           "-j", str(jobs), *MAKE_OPTIONS],
-                                          stdout=log, stderr=subprocess.STDOUT).returncode
-    executable = model / f"V{test['top']}"
+def build(test, jobs, runtime, ready=None):
+    """Verilate, then compile once READY is set."""
+    model, prefix = test["model"], f"V{test['top']}"
+    shutil.rmtree(model, ignore_errors=True)
+    model.mkdir(parents=True)
+    start = time.time()
+    status, processor = execute(["verilator", *FLAGS, "--top-module", test["top"],
+                                 "-f", str(test["folder"] / "sim.f"), *test["params"],
+                                 "--Mdir", str(model)], model / "verilate.log")
+    large = [path.stem for path in model.glob("*.cpp") if path.stat().st_size > LARGE_FILE]
+    (model / "coverage.mk").write_text(
+        f"include {prefix}.mk\n" + "".join(f"{name} = {value}\n" for name, value in OPTIMISE.items()) +
+        "".join(f"{name}.o: OPT_FAST = -O0\n{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n"
+                for name in large))
+    if ready:
+        ready.wait()
+
+    # The runtime library objects are the same for every model, so each model
+    # takes those built by an earlier one. They are copied after the make file
+    # is written, because make rebuilds those older than it.
+    for library in runtime.glob("verilated*.o"):
+        shutil.copy(library, model)
+    if not status:
+        status, compile = execute(["make", "-C", str(model), "-f", "coverage.mk", "-j", str(jobs)],
+                                  model / "build.log")
+        processor += compile
+    executable = model / prefix
     if status or not executable.is_file():
-        errors.append(f"build of {model} failed, see its build.log")
+        errors.append(f"build of {model} failed, see its verilate.log and build.log")
         return None
-    runtime.mkdir(exist_ok=True)
     for library in model.glob("verilated*.o"):
         if not (runtime / library.name).exists():
             part = runtime / f"{library.name}.{threading.get_ident()}"
             shutil.copy(library, part)
             os.replace(part, runtime / library.name)
-    say(f"built {model} in {time.time() - start:.0f} s")
+    say(f"built {model} in {time.time() - start:.0f} s, {processor:.0f} s of processor time" +
+        "".join(f", {name}.cpp at -O0" for name in large))
     return executable.resolve()
 
 
@@ -130,12 +159,7 @@ def run(test, executable, timeout):
                f"+verilator+coverage+file+{data}", *test["plusargs"]]
     start = time.time()
     for solver in SOLVERS:
-        try:
-            with open(out / "sim.log", "w") as log:
-                status = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, timeout=timeout,
-                                        env=dict(os.environ, VERILATOR_SOLVER=solver)).returncode
-        except subprocess.TimeoutExpired:
-            status = f"stopped after {timeout} s"
+        status, _ = execute(command, out / "sim.log", timeout, dict(os.environ, VERILATOR_SOLVER=solver))
         text = (out / "sim.log").read_text(errors="replace")
         if not re.search(r"Solver (did not answer|died)", text):
             break
@@ -145,6 +169,48 @@ def run(test, executable, timeout):
     if not passed:
         errors.append(f"{test['name']} failed (exit {status}), see {out}/sim.log")
     return data if passed else None
+
+
+def run_all(tests, jobs, timeout, out):
+    """Top-level model first with every job, then its runs ahead of the other builds."""
+    runtime = out / "runtime"
+    shutil.rmtree(runtime, ignore_errors=True)
+    runtime.mkdir(parents=True)
+    models = {}
+    for test in tests:
+        models.setdefault(test["model"], []).append(test)
+    groups = sorted(models.values(), key=len, reverse=True)
+    tasks = queue.PriorityQueue()
+    top_built = threading.Event()
+    datas = []
+
+    def build_and_queue(number, group):
+        executable = build(group[0], 1 if number else jobs, runtime, top_built if number else None)
+        top_built.set()
+
+        # Runs with a higher cycle limit are likely to be longer, so go first
+        for test in group if executable else []:
+            limit = max([int(word.split("=")[1]) for word in test["plusargs"]
+                         if word.startswith("+WATCHDOG=")] or [0])
+            tasks.put((1, -limit, test["name"], lambda test=test: datas.append(run(test, executable, timeout))))
+
+    for number, group in enumerate(groups):
+        tasks.put((0 if number < jobs else 2, number, "", lambda number=number, group=group:
+                   build_and_queue(number, group)))
+
+    def work():
+        while True:
+            try:
+                tasks.get()[3]()
+            except Exception as error:
+                errors.append(f"task stopped: {error!r}")
+                top_built.set()
+            tasks.task_done()
+
+    for _ in range(jobs):
+        threading.Thread(target=work, daemon=True).start()
+    tasks.join()
+    return [data for data in datas if data]
 
 
 # -----------------------------------------------------------------------------
@@ -241,57 +307,20 @@ def main():
     parser.add_argument("folders", nargs="+", type=Path)
     arguments = parser.parse_args()
     start = time.time()
-    shutil.rmtree(arguments.out / "runtime", ignore_errors=True)
     arguments.out.mkdir(parents=True, exist_ok=True)
-
-    # The top-level model builds first, and its runs go ahead of the other
-    # builds, because the longest tasks decide the end of the run
     tests = read_tests(arguments.folders, arguments.out)
-    models = {}
-    for test in tests:
-        models.setdefault(test["model"], []).append(test)
-    order = sorted(models.values(), key=lambda group: -len(group))
-    tasks = queue.PriorityQueue()
-    numbers = itertools.count()
-    datas = []
-
-    def build_and_queue(group):
-        executable = build(group[0], arguments.jobs if group is order[0] else 1, arguments.out / "runtime")
-        for test in group if executable else []:
-            tasks.put((1, next(numbers), lambda test=test: run_and_keep(test, executable)))
-
-    def run_and_keep(test, executable):
-        datas.append(run(test, executable, arguments.timeout))
-
-    for priority, group in enumerate(order):
-        tasks.put((2 * min(priority, 1), next(numbers), lambda group=group: build_and_queue(group)))
-
-    def work():
-        while (task := tasks.get()[2]) is not None:
-            try:
-                task()
-            except Exception as error:
-                errors.append(f"task stopped: {error!r}")
-            tasks.task_done()
-
-    workers = [threading.Thread(target=work) for _ in range(arguments.jobs)]
-    for worker in workers:
-        worker.start()
-    tasks.join()
-    for _ in workers:
-        tasks.put((3, next(numbers), None))
-    for worker in workers:
-        worker.join()
-    datas = [data for data in datas if data]
-
+    datas = run_all(tests, arguments.jobs, arguments.timeout, arguments.out)
     figures, bins = report(datas, arguments.out) if datas else ({}, {})
+
     print()
     for kind in ("line", "branch"):
-        hit, total = figures.get(kind, (0, 0))
-        figure = 100.0 * hit / total if total else 0.0
-        print(f"{kind:<18} {hit:>5}/{total:<5} {figure:5.1f}%, target {TARGET:.0f}%")
-        if figure < TARGET:
-            errors.append(f"{kind} coverage {figure:.1f}% is under {TARGET:.0f}%")
+        if kind not in figures:
+            errors.append(f"no {kind} figure in the summary report")
+            continue
+        hit, total = figures[kind]
+        print(f"{kind:<18} {hit:>5}/{total:<5} {100.0 * hit / total:5.1f}%, target {TARGET:.0f}%")
+        if 100.0 * hit < TARGET * total:
+            errors.append(f"{kind} coverage {100.0 * hit / total:.1f}% is under {TARGET:.0f}%")
     groups = {}
     for name, count in bins.items():
         group = groups.setdefault(name.split(".")[0], [0, 0])
@@ -305,7 +334,10 @@ def main():
         errors.append(f"no cover point of {PLAN} in the data")
     with open(arguments.out / "bins_missed.txt", "w") as missed:
         missed.writelines(f"{name}\n" for name, count in sorted(bins.items()) if not count)
-    print(f"{len(datas)} of {len(tests)} tests counted in {time.time() - start:.0f} s")
+
+    children = os.times()
+    print(f"{len(datas)} of {len(tests)} tests counted in {time.time() - start:.0f} s, "
+          f"{children.children_user + children.children_system:.0f} s of processor time")
     for error in errors:
         print(f"ERROR {error}")
     return 1 if errors else 0
