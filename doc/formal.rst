@@ -57,6 +57,8 @@ bounded tracker checks were timed by ``make formal-ci`` at a load average of
 25 to 31, the full tracker proofs by ``make formal-ci`` and ``make formal`` at
 30 to 60, ``inval_record_release`` by ``make formal-inval_record_release``
 at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
+The two writeback record proofs were timed by ``make formal-NAME`` at a
+load average near 70.
 
 .. list-table::
    :header-rows: 1
@@ -183,6 +185,22 @@ at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
      - 101 s (39 s)
      - As ``inval_record_release`` with egress waits of up to one cycle,
        ``BOUND`` 40
+   * - ``queue_mgr_order``
+     - ``smtbmc`` bitwuzla
+     - full (k-induction, 3)
+     - proved
+     - 40 s (8 s)
+     - ``hep_queue_mgr_wb`` at full size (eight records), ring stage
+       modelled by its latencies, egress, translation, quiesce and PF reset
+       free in every cycle
+   * - ``queue_mgr_order_bound``
+     - ``abc bmc3``
+     - bounded, 40
+     - no failure
+     - 33 s (12 s)
+     - As ``queue_mgr_order`` with egress and translation port waits of up to
+       one cycle, translation answers within two, loads at most one in 8
+       cycles, ``BOUND`` 16
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -516,6 +534,110 @@ pipeline may finish any issued slot, so the slots around a ready slot are
 refilled as fast as the unit allows, and the ready slot still has its record
 started after at most seven others.
 
+Writeback order
+---------------
+
+An RX frame's data writes must precede the descriptor writeback that reports
+it, and the writeback must precede the ring's MSI-X message. All three are
+posted requests and egress keeps one order of acceptance, so the order holds
+on the link when each request is made only after egress has accepted the one
+before it. The order is kept in three steps:
+
+1. RX DMA reports a frame's descriptor to the queue manager
+   (``dmarx_qmgr_done``) only after egress has accepted the frame's data
+   writes. TX DMA reports a descriptor when it has finished its frame.
+2. ``hep_queue_mgr_data`` marks the reported descriptor done, and a
+   writeback check of the ring loads a record of ``hep_queue_mgr_wb`` with
+   the run of done descriptors from head. ``hep_queue_mgr_wb`` requests the
+   write of a record only after its load, and queues the record's commit
+   when egress accepts the write request.
+3. The ring stage advances head and raises the writeback event for
+   ``hep_irq`` only when it takes a commit without error. A commit with
+   error, after a failed translation, raises a ring error instead.
+
+The proofs cover step 2 from the load of a record to its commit, in
+``hep_queue_mgr_wb``, the smallest unit that holds both orders of that step.
+The unit runs at its full size of eight records. Its harness
+``hep_queue_mgr_order_formal`` watches one record, chosen freely, from the
+take by the ring stage to the take of its commit. The ring stage is modelled
+by its latencies, which are assumptions of the proofs: the select takes one
+operation a cycle and a commit ahead of a check, a taken record is released
+two cycles later if its check does not go ahead and is otherwise loaded or
+dropped five cycles after the take, and a committed record is released two
+cycles after the take of its commit. Translation answers a writeback context
+only while its record waits for the answer. Egress, the translation port,
+quiesce requests and the PF reset are free in every cycle.
+
+The properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_request_loaded``
+     - A write request of the watched record is shown only after the record
+       was loaded since its take, and only until egress accepts it once.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_request_count``
+     - The request's byte count is 16 times the descriptor count of the load.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_commit_accepted``
+     - A commit without error of the watched record is at the head of the
+       commit queue only after egress accepted its write request, and once
+       per acceptance.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_commit_exact``
+     - That commit carries the ring and descriptor count of the load, which
+       become the event's ring and frame count.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_writeback_bound``
+     - A loaded record whose function is not quiesced and whose translation
+       has not failed has its write request accepted by egress within
+       ``BOUND`` cycles of the load.
+     - new, ``hep_queue_mgr_order_props``
+
+The harness also asserts facts of the unit that make the first four
+properties inductive. The commit queue holds at most one entry per record,
+and only of committed records, and its count matches head and tail. A record
+in the check pipeline is reserved and appears there once, and the record
+pick offers only free records. The translation request and the write
+request in flight belong to records in the matching state, and the watched
+record's table entry agrees with its load. ``queue_mgr_order`` proves the four
+properties and the facts in full, by k-induction of depth 3.
+
+``queue_mgr_order_bound`` checks ``p_writeback_bound`` to a depth of 40
+cycles, without the facts, with egress and the translation port taking each
+request and data beat within one wait cycle, translation answering within
+two cycles and a record loaded at most once in 8 cycles. One write holds the
+engine for at most 8 cycles at these waits, from its start to the next start,
+so the loads do not outrun the engine.
+
+The least bound follows from the path of a record of a VF function. Loaded in
+cycle t, it asks for translation from t + 2, its request is taken by t + 4
+and answered by t + 7, so it is ready at t + 8. A write that started before
+then has ended by t + 8, because the previous load came at least 8 cycles
+earlier, so the record starts at once and egress takes its request by
+t + 11. That is 10 cycles after the first cycle of its wait, and ``BOUND`` 11
+is the least that holds. The check with ``BOUND`` 10 ended in a
+counterexample at step 19 with this path and no other record, and
+``BOUND`` 11 to 16 passed. CI runs ``BOUND`` 16, which took 12 s of
+processor time, against 41 s at ``BOUND`` 12 and 65 s at ``BOUND`` 11.
+
+The tests in ``dv/formal/sim/queue_mgr_order`` rerun seven scenarios of the
+queue manager testbench (traffic of VF rings with slow translations, egress
+backpressure, errors, function reset, PF FLR, rings of 8 and TX hold) with the
+bind, which watches all eight records with ``BOUND`` 4095. All five
+properties hold in them.
+
+Steps 1 and 3, and the rule that a load covers only done descriptors, have no
+proof, so the order on the link rests on them as assumptions. The queue
+manager testbench checks step 2's load and step 3 in simulation, because its
+scoreboard reports a writeback ahead of a reported completion and an event
+before its writeback as errors. Step 1 is not checked by a property.
+
 ACL commit
 ----------
 
@@ -623,6 +745,27 @@ in which every fault was caught.
      - A push that meets the last RAM read in flight is written to the RAM.
      - ``props_fifo_ram_odd``
      - caught by ``p_no_bubble``
+   * - ``qm_request_early``
+     - A taken writeback record is ready to send before its load.
+     - ``queue_mgr_order``
+     - counterexample, on the fact that a record in the check pipeline is
+       reserved
+   * - ``qm_commit_early``
+     - A write request counts as accepted when it is shown.
+     - ``queue_mgr_order``
+     - counterexample of ``p_commit_accepted``
+   * - ``qm_commit_early_sim``
+     - A write request counts as accepted when it is shown.
+     - ``props_qm_order_backpressure``
+     - caught by ``p_commit_accepted``
+   * - ``qm_send_held``
+     - The write engine starts no write in a cycle with a translation answer.
+     - ``queue_mgr_order_bound``
+     - counterexample of ``p_writeback_bound``
+
+The four writeback record faults were run by ``make formal-planted`` with
+``FORMAL_FAULTS`` naming them. In ``qm_request_early`` the fact fails in the
+cycle after the take, before the early request can be shown.
 
 The two FIFO faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The full proof leaves no trace, and a bounded
@@ -634,7 +777,8 @@ before the latest tracker changes the full proofs ``cpl_tracker_own``,
 ``cpl_tracker_retire`` and ``cpl_tracker_done_once`` caught the same three
 faults.
 
-When a proof of ``hep_cpl_tracker`` or ``hep_fifo`` finds its counterexample,
+When a proof of ``hep_cpl_tracker`` or ``hep_fifo``, or the bounded check of
+``hep_queue_mgr_wb``, finds its counterexample,
 the witness reader of SymbiYosys stops with an internal assertion before it writes the
 trace, and the run ends in ERROR. The script therefore also takes the
 engine's own FAIL verdict in the log as a counterexample. A proof of the
@@ -669,12 +813,27 @@ Limits
    depth 9 the lookups of cycles 1 and 2 are answered in cycles 7 and 8, and
    every commit of cycles 1 to 7 overlaps one of them.
 6. The order of an RX frame's data writes, its writeback and its MSI-X
-   message has no proof. The queue manager holds it, between the completion
-   events of ``hep_dma_rx`` and the events it passes to ``hep_irq``, and it
-   rests on the scoreboard of the top-level tests.
+   message is proved only within ``hep_queue_mgr_wb``, from the load of a
+   record to its commit, and under the ring stage latencies of its harness.
+   The report of RX DMA after its data writes, the load of a record with done
+   descriptors only and the event after a commit rest on the scoreboards of
+   the queue manager and top-level tests, as described under Writeback order.
 7. ``p_record_bound`` is proved at egress waits of at most 15 cycles with a
    free pipeline. The 512 cycles at full size need egress to take every beat
    of a record within 30 cycles, which no proof covers.
 8. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
+9. The write engine of ``hep_queue_mgr_wb`` starts the lowest record that is
+   ready, so a ready record can be passed over without bound while lower
+   records are loaded again. ``p_writeback_bound`` is therefore checked only
+   with loads at most one in 8 cycles. A bounded check of ``BOUND`` 48 to a
+   depth of 75 cycles, with loads in any cycle and otherwise the waits of
+   ``queue_mgr_order_bound``, was run outside the make targets and ended in a
+   counterexample at step 63. In it record 2 is ready from step 21 to step
+   59 and is passed over five times, by records 1 and 0 in turn, each loaded
+   again within 15 cycles of its previous start and ready whenever the engine
+   becomes free. Nothing in the unit ends this pattern. In the block it needs
+   two or more other rings whose writebacks are checked again within about
+   12 cycles of their commit, for example with a small ``QM_WB_TIMER``. No
+   test shows it in simulation.
