@@ -6,7 +6,7 @@
 mode prove
 
 [engines]
-abc dc2; scorr; dc2; pdr
+abc dc2; scorr; dc2; scorr; dc2; pdr
 
 [script]
 read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_pkg.sv hep_cpl_tracker_align.sv hep_cpl_tracker_alloc.sv hep_cpl_tracker_intake.sv hep_cpl_tracker_buffer.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal -G CHECK=16 -G ASSUME=15 -G TIMER_W=1 -G MAX_LINES=1
