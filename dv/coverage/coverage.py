@@ -107,8 +107,7 @@ def read_tests(folders, out):
 # Builds and runs
 # -----------------------------------------------------------------------------
 
-def build(test, jobs, runtime, ready=None):
-    """Verilate, then compile once READY is set."""
+def build(test, jobs, runtime):
     model, prefix = test["model"], f"V{test['top']}"
     shutil.rmtree(model, ignore_errors=True)
     model.mkdir(parents=True)
@@ -121,8 +120,6 @@ def build(test, jobs, runtime, ready=None):
         f"include {prefix}.mk\n" + "".join(f"{name} = {value}\n" for name, value in OPTIMISE.items()) +
         "".join(f"{name}.o: OPT_FAST = -O0\n{name}.o: VK_PCH_I_FAST = -include {prefix}__pch.h\n"
                 for name in large))
-    if ready:
-        ready.wait()
 
     # The runtime library objects are the same for every model, so each model
     # takes those built by an earlier one. They are copied after the make file
@@ -172,20 +169,19 @@ def run(test, executable, timeout):
 
 
 def run_all(tests, jobs, timeout, out):
-    """Top-level model first with every job, then its runs ahead of the other builds."""
+    """Top-level model alone with every job, then its runs ahead of the other builds."""
     runtime = out / "runtime"
     shutil.rmtree(runtime, ignore_errors=True)
     runtime.mkdir(parents=True)
     models = {}
     for test in tests:
         models.setdefault(test["model"], []).append(test)
-    groups = sorted(models.values(), key=len, reverse=True)
     tasks = queue.PriorityQueue()
     top_built = threading.Event()
     datas = []
 
-    def build_and_queue(number, group):
-        executable = build(group[0], 1 if number else jobs, runtime, top_built if number else None)
+    def build_and_queue(group, jobs):
+        executable = build(group[0], jobs, runtime)
         top_built.set()
 
         # Runs with a higher cycle limit are likely to be longer, so go first
@@ -194,11 +190,13 @@ def run_all(tests, jobs, timeout, out):
                          if word.startswith("+WATCHDOG=")] or [0])
             tasks.put((1, -limit, test["name"], lambda test=test: datas.append(run(test, executable, timeout))))
 
-    for number, group in enumerate(groups):
-        tasks.put((0 if number < jobs else 2, number, "", lambda number=number, group=group:
-                   build_and_queue(number, group)))
+    for number, group in enumerate(sorted(models.values(), key=len, reverse=True)):
+        tasks.put((2 if number else 0, number, "", lambda group=group, number=number:
+                   build_and_queue(group, 1 if number else jobs)))
 
-    def work():
+    def work(first):
+        if not first:
+            top_built.wait()
         while True:
             try:
                 tasks.get()[3]()
@@ -207,8 +205,8 @@ def run_all(tests, jobs, timeout, out):
                 top_built.set()
             tasks.task_done()
 
-    for _ in range(jobs):
-        threading.Thread(target=work, daemon=True).start()
+    for number in range(jobs):
+        threading.Thread(target=work, args=(number == 0,), daemon=True).start()
     tasks.join()
     return [data for data in datas if data]
 
