@@ -328,6 +328,7 @@ module hep_queue_mgr_order_formal
         end
       end
       assert (!watch_accepted || (watch_state == REC_COMMIT && !watch_loaded));
+      assert (!watch_accepted || entries[watch_record] == 1);
       assert (!(commit_valid_q[0] && commit_record_q[0] == watch_record) || !watch_accepted);
       assert (!(commit_valid_q[1] && commit_record_q[1] == watch_record) || !watch_accepted);
       for (int k = 0; k < WB_RECORDS; k++) begin
