@@ -189,7 +189,7 @@ load average near 70.
      - ``smtbmc`` bitwuzla
      - full (k-induction, 3)
      - proved
-     - 40 s (8 s)
+     - 25 s (11 s)
      - ``hep_queue_mgr_wb`` at full size (eight records), ring stage
        modelled by its latencies, egress, translation, quiesce and PF reset
        free in every cycle
@@ -605,8 +605,10 @@ and only of committed records, and its count matches head and tail. A record
 in the check pipeline is reserved and appears there once, and the record
 pick offers only free records. The translation request and the write
 request in flight belong to records in the matching state, and the watched
-record's table entry agrees with its load. ``queue_mgr_order`` proves the four
-properties and the facts in full, by k-induction of depth 3.
+record's table entry agrees with its load. An accepted write of the watched
+record keeps exactly one entry in the commit queue until the ring stage takes
+it, so no accepted writeback loses its commit. ``queue_mgr_order`` proves the
+four properties and the facts in full, by k-induction of depth 3.
 
 ``queue_mgr_order_bound`` checks ``p_writeback_bound`` to a depth of 40
 cycles, without the facts, with egress and the translation port taking each
@@ -754,6 +756,11 @@ in which every fault was caught.
      - A write request counts as accepted when it is shown.
      - ``queue_mgr_order``
      - counterexample of ``p_commit_accepted``
+   * - ``qm_commit_lost``
+     - The commit of an accepted write is not written to the commit queue.
+     - ``queue_mgr_order``
+     - counterexample, on the fact that the queue holds only committed
+       records
    * - ``qm_commit_early_sim``
      - A write request counts as accepted when it is shown.
      - ``props_qm_order_backpressure``
@@ -763,7 +770,7 @@ in which every fault was caught.
      - ``queue_mgr_order_bound``
      - counterexample of ``p_writeback_bound``
 
-The four writeback record faults were run by ``make formal-planted`` with
+The five writeback record faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. In ``qm_request_early`` the fact fails in the
 cycle after the take, before the early request can be shown.
 
