@@ -843,4 +843,7 @@ Limits
    becomes free. Nothing in the unit ends this pattern. In the block it needs
    two or more other rings whose writebacks are checked again within about
    12 cycles of their commit, for example with a small ``QM_WB_TIMER``. No
-   test shows it in simulation.
+   test shows it in simulation. Read from the RTL, the translation requests
+   of the records are picked the same way, so a record of a VF function can
+   also wait without bound for its translation request. No check was run of
+   that case.
