@@ -38,20 +38,20 @@ module hep_queue_mgr_pool_props
 
   // Chunk map writes and frees through stages 2 and 3
   input logic                        map_write_valid,
-  input logic [RING_W+WSLOT_W-1:0]   map_write_addr,
-  input logic [       CHUNK_W-1:0]   map_write_chunk,
+  input logic   [RING_W+WSLOT_W-1:0] map_write_addr,
+  input logic   [       CHUNK_W-1:0] map_write_chunk,
   input logic                        stage2_valid,
   input stage_t                      stage2,
   input logic                        chunk_free_valid,
-  input logic [       CHUNK_W-1:0]   chunk_free_id,
+  input logic   [       CHUNK_W-1:0] chunk_free_id,
 
   // Ring stage
-  input logic                          commit_free,
-  input logic                          idle_free,
-  input logic [          RING_W-1:0]   stage_ring,
-  input logic [         WSLOT_W-1:0]   stage_wslot,
-  input logic [         CHUNK_W-1:0]   commit_chunk,
-  input logic [    RING_COUNT_W-1:0]   stage_count
+  input logic                    commit_free,
+  input logic                    idle_free,
+  input logic [      RING_W-1:0] stage_ring,
+  input logic [     WSLOT_W-1:0] stage_wslot,
+  input logic [     CHUNK_W-1:0] commit_chunk,
+  input logic [RING_COUNT_W-1:0] stage_count
 );
 
   // ===========================================================================
@@ -60,8 +60,8 @@ module hep_queue_mgr_pool_props
   // The map mirrors the store's chunk map, one entry per ring and group. The
   // owner of a chunk is the map entry that took it last, kept after its free.
 
-  logic [  CHUNK_W-1:0] map_q   [SLOTS];
-  logic [SLOT_ID_W-1:0] owner_q [POOL_CHUNKS];
+  logic [  CHUNK_W-1:0] map_q      [      SLOTS];
+  logic [SLOT_ID_W-1:0] owner_q    [POOL_CHUNKS];
   logic [SLOT_ID_W-1:0] write_slot;
 
   assign write_slot = SLOT_ID_W'(map_write_addr[RING_W+WSLOT_W-1:WSLOT_W]) * SLOT_ID_W'(MAP_SLOTS)
@@ -73,7 +73,7 @@ module hep_queue_mgr_pool_props
       for (int s = 0; s < SLOTS; s++) map_q[s] <= '0;
       for (int c = 0; c < POOL_CHUNKS; c++) owner_q[c] <= '0;
     end else if (map_write_valid) begin
-      map_q[write_slot] <= map_write_chunk;
+      map_q[write_slot]        <= map_write_chunk;
       owner_q[map_write_chunk] <= write_slot;
     end
   end
@@ -103,10 +103,11 @@ module hep_queue_mgr_pool_props
   logic                 free3_q;
   logic [  CHUNK_W-1:0] free3_id_q;
 
-  assign free2      = stage2_valid && stage2.free_chunk;
-  assign free2_slot = SLOT_ID_W'(stage2.ring) * SLOT_ID_W'(MAP_SLOTS)
-                    + SLOT_ID_W'(wslot(stage2.index));
-  assign free2_id   = stage2.chunk_known ? stage2.chunk : map_q[free2_slot];
+  assign free2 = stage2_valid && stage2.free_chunk;
+  assign free2_slot = SLOT_ID_W'(stage2.ring) * SLOT_ID_W'(MAP_SLOTS) + SLOT_ID_W'(wslot(
+    stage2.index
+  ));
+  assign free2_id = stage2.chunk_known ? stage2.chunk : map_q[free2_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,7 +139,7 @@ module hep_queue_mgr_pool_props
   always_comb begin
     for (int c = 0; c < POOL_CHUNKS; c++) begin
       in_flight[c] = (free2 && free2_id == CHUNK_W'(c)) || (free3_q && free3_id_q == CHUNK_W'(c));
-      at_owner[c]  = held[owner_q[c]] && map_q[owner_q[c]] == CHUNK_W'(c);
+      at_owner[c] = held[owner_q[c]] && map_q[owner_q[c]] == CHUNK_W'(c);
       single[c]    = 3'(pool_free[c]) + 3'(free2 && free2_id == CHUNK_W'(c))
                    + 3'(free3_q && free3_id_q == CHUNK_W'(c)) + 3'(at_owner[c]) == 3'd1;
     end
@@ -162,12 +163,12 @@ module hep_queue_mgr_pool_props
       count = chunk_count[n*RING_COUNT_W+:RING_COUNT_W];
       flags = '0;
       for (int w = 0; w < MAP_SLOTS; w++) flags = flags + RING_COUNT_W'(held[n*MAP_SLOTS+w]);
-      count_exact[n]  = count == flags;
+      count_exact[n] = count == flags;
       slots_in_map[n] = chunk_valid[n*CHUNKS_PER_RING+:CHUNKS_PER_RING] >> MAP_SLOTS == '0
                      && !(chunk_write_valid && chunk_write_set && chunk_write_ring == RING_W'(n)
                           && 32'(chunk_write_wslot) >= MAP_SLOTS);
-      held_total      = held_total + TOTAL_W'(count);
-      empty_rings     = empty_rings + TOTAL_W'(count == '0);
+      held_total = held_total + TOTAL_W'(count);
+      empty_rings = empty_rings + TOTAL_W'(count == '0);
       if (count != '0) borrowed_total = borrowed_total + TOTAL_W'(count - 1'b1);
     end
   end
@@ -176,8 +177,8 @@ module hep_queue_mgr_pool_props
   // Properties
   // ===========================================================================
 
-  logic commit_ok;
-  logic free_path_ok;
+  logic                 commit_ok;
+  logic                 free_path_ok;
   logic [SLOT_ID_W-1:0] stage_slot;
 
   assign stage_slot   = SLOT_ID_W'(stage_ring) * SLOT_ID_W'(MAP_SLOTS) + SLOT_ID_W'(stage_wslot);
@@ -234,8 +235,7 @@ module hep_queue_mgr_pool_props
   assert property (@(posedge clk) !rst_n || borrowed <= CHUNK_W'(SHARED));
 
   p_free_count :
-  assert property (@(posedge clk) !rst_n
-    || free_total + held_total == TOTAL_W'(POOL_CHUNKS));
+  assert property (@(posedge clk) !rst_n || free_total + held_total == TOTAL_W'(POOL_CHUNKS));
 
   p_first_chunk_reserved :
   assert property (@(posedge clk) !rst_n || free_total >= empty_rings);

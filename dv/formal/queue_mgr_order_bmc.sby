@@ -1,0 +1,23 @@
+# =============================================================================
+# queue_mgr_order_bmc.sby : hep_queue_mgr_wb order, bounded, without facts
+# =============================================================================
+
+[options]
+mode bmc
+depth 24
+
+[engines]
+abc bmc3
+
+[script]
+read_slang hep_pkg.sv hep_queue_mgr_pkg.sv hep_ram_1r1w.sv hep_queue_mgr_pick.sv hep_queue_mgr_wb.sv hep_queue_mgr_order_props.sv hep_queue_mgr_order_formal.sv --top hep_queue_mgr_order_formal -G CHECK_BOUND=0 -G CHECK_FACTS=0
+prep -top hep_queue_mgr_order_formal
+
+[files]
+rtl/hep_pkg.sv
+rtl/dma/hep_queue_mgr_pkg.sv
+rtl/common/hep_ram_1r1w.sv
+rtl/dma/hep_queue_mgr_pick.sv
+rtl/dma/hep_queue_mgr_wb.sv
+dv/formal/hep_queue_mgr_order_props.sv
+dv/formal/hep_queue_mgr_order_formal.sv
