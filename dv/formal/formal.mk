@@ -9,7 +9,8 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  cpl_tracker_retire_bmc cpl_tracker_done_once_bmc cpl_tracker_done_sent_bmc \
                  cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
                  cpl_tracker_done_once cpl_tracker_done_sent inval_record_release inval_record_bound \
-                 inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound
+                 inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound \
+                 queue_mgr_pool queue_mgr_pool_bmc
 FORMAL_XFAIL  :=
 FORMAL_NOT_CI := cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
                  cpl_tracker_done_once
