@@ -531,13 +531,16 @@ module hep_xlate_pipe
   // Lookup outcome
   assign s2_lookup = s2_valid_q && (s2_q.kind == OP_LOOKUP);
 
+  // A walk's fault takes the function state of S1 like any lookup, so that one
+  // answered during its function's reset is refused without a record. The
+  // client would otherwise see a fault that has no record.
   always_comb begin
     s2_status = XL_OK;
     s2_miss   = 1'b0;
-    if (s2_q.kind == OP_DELIVER) begin
-      s2_status = s2_q.status;
-    end else if (s2_disabled_q) begin
+    if (s2_disabled_q) begin
       s2_status = XL_VF_DISABLED;
+    end else if (s2_q.kind == OP_DELIVER) begin
+      s2_status = s2_q.status;
     end else if (s2_range_q) begin
       s2_status = XL_OUT_OF_RANGE;
     end else if (!s2_hit) begin
