@@ -193,6 +193,12 @@ load average near 70.
      - ``hep_queue_mgr_wb`` at full size (eight records), ring stage
        modelled by its latencies, egress, translation, quiesce and PF reset
        free in every cycle
+   * - ``queue_mgr_order_bmc``
+     - ``abc bmc3``
+     - bounded, 24
+     - no failure
+     - 9 s (7 s)
+     - As ``queue_mgr_order``, without the facts of the harness
    * - ``queue_mgr_order_bound``
      - ``abc bmc3``
      - bounded, 40
@@ -609,6 +615,9 @@ record's table entry agrees with its load. An accepted write of the watched
 record keeps exactly one entry in the commit queue until the ring stage takes
 it, so no accepted writeback loses its commit. ``queue_mgr_order`` proves the
 four properties and the facts in full, by k-induction of depth 3.
+``queue_mgr_order_bmc`` checks the four properties to a depth of 24 cycles
+without the facts, so that a planted fault is reported against the property
+it breaks.
 
 ``queue_mgr_order_bound`` checks ``p_writeback_bound`` to a depth of 40
 cycles, without the facts, with egress and the translation port taking each
@@ -749,18 +758,16 @@ in which every fault was caught.
      - caught by ``p_no_bubble``
    * - ``qm_request_early``
      - A taken writeback record is ready to send before its load.
-     - ``queue_mgr_order``
-     - counterexample, on the fact that a record in the check pipeline is
-       reserved
+     - ``queue_mgr_order_bmc``
+     - counterexample of ``p_request_loaded`` at step 7
    * - ``qm_commit_early``
      - A write request counts as accepted when it is shown.
-     - ``queue_mgr_order``
-     - counterexample of ``p_commit_accepted``
+     - ``queue_mgr_order_bmc``
+     - counterexample of ``p_commit_accepted`` at step 13
    * - ``qm_commit_lost``
      - The commit of an accepted write is not written to the commit queue.
-     - ``queue_mgr_order``
-     - counterexample, on the fact that the queue holds only committed
-       records
+     - ``queue_mgr_order_bmc``
+     - counterexample of ``p_commit_accepted`` at step 13
    * - ``qm_commit_early_sim``
      - A write request counts as accepted when it is shown.
      - ``props_qm_order_backpressure``
@@ -771,8 +778,14 @@ in which every fault was caught.
      - counterexample of ``p_writeback_bound``
 
 The five writeback record faults were run by ``make formal-planted`` with
-``FORMAL_FAULTS`` naming them. In ``qm_request_early`` the fact fails in the
-cycle after the take, before the early request can be shown.
+``FORMAL_FAULTS`` naming them. The failed properties were read from the
+traces, replayed outside the make targets, because the witness reader stops
+as described below. On the three faults of the bounded check the full proof
+``queue_mgr_order`` ends UNKNOWN, with its base case of 3 cycles passed and
+its induction step failed, which is no catch. The script counted these
+failed steps as catches in an earlier run, because it takes an engine's FAIL
+line in the log as a counterexample, and the faults were moved to the
+bounded check for that reason.
 
 The two FIFO faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The full proof leaves no trace, and a bounded
