@@ -191,8 +191,8 @@ load average near 70.
      - proved
      - 25 s (11 s)
      - ``hep_queue_mgr_wb`` at full size (eight records), ring stage
-       modelled by its latencies, egress, translation, quiesce and PF reset
-       free in every cycle
+       modelled by its latencies, translation answers only for a waiting
+       record, egress, quiesce and PF reset free in every cycle
    * - ``queue_mgr_order_bmc``
      - ``abc bmc3``
      - bounded, 24
