@@ -647,7 +647,10 @@ Steps 1 and 3, and the rule that a load covers only done descriptors, have no
 proof, so the order on the link rests on them as assumptions. The queue
 manager testbench checks step 2's load and step 3 in simulation, because its
 scoreboard reports a writeback ahead of a reported completion and an event
-before its writeback as errors. Step 1 is not checked by a property.
+before its writeback as errors. Step 1 is not checked by a property. The
+scoreboard of the top-level tests checks the whole order on the link, with
+each frame's data writes ahead of its writeback and an MSI-X message after
+it when the vector is enabled and unmasked.
 
 ACL commit
 ----------
