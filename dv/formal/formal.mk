@@ -12,8 +12,7 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound \
                  queue_mgr_pool queue_mgr_pool_bmc
 FORMAL_XFAIL  :=
-FORMAL_NOT_CI := cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
-                 cpl_tracker_done_once
+FORMAL_NOT_CI :=
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
 FORMAL_FAULTS ?=
 
