@@ -9,7 +9,8 @@
 # file under BUILD/formal/planted/ID. It is caught when its proof ends in a
 # counterexample, or when its simulation test fails in an assertion of the
 # bound checker (instance u_props) and not only in the testbench. A faulty
-# line found other than once, a build error or a time-out is no catch.
+# line found other than once, a build error, a time-out or a failed induction
+# step is no catch.
 
 set -uo pipefail
 
@@ -34,6 +35,22 @@ expand_list() {
       *) echo "$line" ;;
     esac
   done <"$list"
+}
+
+# -----------------------------------------------------------------------------
+# Engine counterexample
+# -----------------------------------------------------------------------------
+
+engine_trace() {
+  local dir=$1 log=$2 line engine file
+  while IFS= read -r line; do
+    [[ $line =~ summary:\ engine_([0-9]+)\ \(.*\)\ returned\ FAIL(\ for\ basecase)?$ ]] || continue
+    engine=${BASH_REMATCH[1]}
+    for file in trace.aiw trace.yw trace.vcd; do
+      [ -s "$dir/engine_$engine/$file" ] && return 0
+    done
+  done < <(grep 'summary: engine_[0-9]* (.*) returned FAIL' "$log")
+  return 1
 }
 
 # -----------------------------------------------------------------------------
@@ -63,8 +80,10 @@ run_fault() {
         read -r result _ <"$out/run/status"
       fi
 
-      # The witness reader can stop sby after the engine found its trace
-      if [ "$result" != FAIL ] && grep -q 'summary: engine_[0-9]* (.*) returned FAIL' "$out/run.log"; then
+      # The witness reader can stop sby after the engine wrote its trace, so
+      # an engine's FAIL with the trace on disk is a counterexample too. A
+      # failed induction step is not one.
+      if [ "$result" != FAIL ] && engine_trace "$out/run" "$out/run.log"; then
         result=FAIL
       fi
     else
