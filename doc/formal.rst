@@ -58,7 +58,8 @@ bounded tracker checks were timed by ``make formal-ci`` at a load average of
 30 to 60, ``inval_record_release`` by ``make formal-inval_record_release``
 at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
-load average near 70.
+load average near 70, and the two descriptor pool proofs by
+``make formal-NAME`` at a load average near 28.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +208,20 @@ load average near 70.
      - As ``queue_mgr_order`` with egress and translation port waits of up to
        one cycle, translation answers within two, loads at most one in 8
        cycles, ``BOUND`` 16
+   * - ``queue_mgr_pool``
+     - ``smtbmc`` bitwuzla
+     - full (k-induction, 3)
+     - proved
+     - 9 s (7 s)
+     - ``hep_queue_mgr_ring`` with two pairs (four rings), eight chunks of
+       which four are shared, rings of up to 32 descriptors, ring pickers
+       and timer scan cut, every input and the PF reset free in every cycle
+   * - ``queue_mgr_pool_bmc``
+     - ``smtbmc`` bitwuzla
+     - bounded, 12
+     - no failure
+     - 19 s (17 s)
+     - As ``queue_mgr_pool``
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -652,6 +667,136 @@ scoreboard of the top-level tests checks the whole order on the link, with
 each frame's data writes ahead of its writeback and an MSI-X message after
 it when the vector is enabled and unmasked.
 
+Descriptor pool
+---------------
+
+The descriptor store of ``hep_queue_mgr`` is held in chunks of 8 slots. The
+free set is a bitmap of chunks in ``hep_queue_mgr_select``, and a find-first
+pick offers one free chunk at a time. A ring takes a chunk in the ring stage
+when a read starts a group of 8 descriptors that has none, and the chunk
+number is written to the chunk map entry of that ring and group. The ring
+keeps a flag per group and a count of its chunks, and a shared count holds
+the chunks borrowed by all rings beyond their first. A chunk leaves a ring in
+the ring stage by a writeback commit that moves the head past its group, by
+the drain that follows a reset or an enable, or by the idle return. Its
+number comes with the commit or is read from the map in stage 2, and it
+rejoins the free set from stage 3.
+
+The harness ``hep_queue_mgr_pool_formal`` runs ``hep_queue_mgr_ring``, which
+holds the free set, the ring table and the ring stage, with two queue pairs
+(four rings), eight chunks of which four are shared, and rings of at most 32
+descriptors. The unit takes these sizes as parameters (``PAIRS``,
+``POOL_CHUNKS`` and ``SHARED``). Eight chunks are exactly one per ring and
+the shared four, as 512 are at full size, so the reserve for a ring's first
+chunk has no slack. A ring of 32 descriptors holds up to four chunks, so the
+shared limit is reached. Register writes, hand-outs, retirements, commits,
+completion reports, quiesce and reset requests of every function and the PF
+reset are free in every cycle. Rings are written with any size up to 32
+descriptors.
+
+The outputs of the five ring pickers (fetch, TX push, writeback, idle return
+and drain) and of the timer scan are cut, which makes them free inputs of the
+proof. Operations of every kind can therefore be issued for any ring in any
+cycle, which includes every order that the pickers and timers produce. The
+pick of the free set is not cut. The chunk map and stage 3 of
+``hep_queue_mgr_data`` and the writeback records of ``hep_queue_mgr_wb`` are
+outside the harness. The properties model the map from its writes, and the
+proof assumes the two properties of those paths, ``p_free_path`` and
+``p_commit_chunk``, which are asserted in simulation. The harness also
+asserts facts of the unit that make the properties inductive: the ring stage
+works on the stored state of its ring with the pending flag write, as
+``hep_queue_mgr_ring_checker`` checks in simulation, operations name rings of
+the harness and sizes of at most 32 descriptors, every ring index stays below
+32, and the reset sweep names a ring of the harness while it runs.
+
+The properties are listed in the following table. The owner of a chunk is the
+ring and group whose map entry took it last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_chunk_single``
+     - Every chunk is in exactly one place: the free set, a free in stage 2
+       or 3, or its owner's map entry with the owner's flag set.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_slot_owner``
+     - A group whose flag is set holds a chunk of the pool and is that chunk's
+       owner, so no chunk is held by two groups or two rings.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_take_free``
+     - A chunk is taken only when the pick offers it and it is free.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_count_exact``
+     - A ring's chunk count equals its set flags.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_ring_limit``
+     - A ring holds at most ``CHUNKS_PER_RING`` (32) chunks, its first and
+       31 borrowed.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_borrowed_exact``
+     - The shared count equals the chunks that rings hold beyond their first.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_borrowed_limit``
+     - The shared count never exceeds ``SHARED`` (256).
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_free_count``
+     - The free chunks, those in flight to the free set and the chunks held
+       by rings add up to the pool.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_first_chunk_reserved``
+     - The free set, with the frees in flight, holds at least one chunk for
+       every ring that holds none.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_idle_keeps_first``
+     - An idle return leaves its ring at least one chunk.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_map_range``
+     - A map write names a ring and group within the sizes of the check and
+       a chunk of the pool.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_slots_in_map``
+     - No flag is set, or pending, for a group beyond those sizes.
+     - new, ``hep_queue_mgr_pool_props``
+   * - ``p_free_path``
+     - A chunk named for freeing in stage 2 is freed in the next cycle, with
+       the number of its commit or of its map entry as stage 2 read it.
+     - new, ``hep_queue_mgr_pool_props``, assumed in the proof
+   * - ``p_commit_chunk``
+     - A commit that frees a chunk names the chunk of the map entry of the
+       ring's head group.
+     - new, ``hep_queue_mgr_pool_props``, assumed in the proof
+
+A chunk that a ring drops is in flight for two cycles, so ``p_chunk_single``
+with ``p_free_count`` states that no chunk is lost on its way back, for every
+way of leaving a ring. A function reset drains its rings through the same
+free, and the PF reset returns every chunk at once.
+
+``queue_mgr_pool`` proves all properties but the two assumed ones, and the
+facts, in full, by k-induction of depth 3. Its base case of 3 cycles ends
+before the first take, so a fault of the pool leaves the proof with a failed
+induction step, which is no counterexample. ``queue_mgr_pool_bmc`` checks the
+same to a depth of 12 cycles, which reaches a free and a take in one cycle,
+and the planted fault of the pool runs against it. The same check to 20
+cycles passed in 461 s of processor time, outside the make targets. In a
+cover run of 20 cycles, also outside the make targets, the harness reached a
+free by commit and by drain at step 7, an idle return at step 10, the shared
+count at ``SHARED`` at step 17, and a take of a ring's first chunk with the
+shared set used up at step 18.
+
+With ``abc pdr`` the full proof had not ended when it was stopped after
+350 s. With ``smtbmc`` yices an earlier form of it, without the pending flag
+write in ``p_slots_in_map``, took 82 s of processor time.
+
+The tests in ``dv/formal/sim/queue_mgr_pool`` rerun the fifteen scenarios of
+the queue manager testbench with the bind, which attaches the properties to
+every instance of ``hep_queue_mgr_ring`` at full size. All properties hold
+in them, including ``p_free_path`` on the store and ``p_commit_chunk`` on
+the writeback records.
+
 ACL commit
 ----------
 
@@ -779,6 +924,15 @@ in which every fault was caught.
      - The write engine starts no write in a cycle with a translation answer.
      - ``queue_mgr_order_bound``
      - counterexample of ``p_writeback_bound``
+   * - ``qm_pool_take_free``
+     - A chunk taken in a cycle in which another chunk is freed stays in
+       the free set.
+     - ``queue_mgr_pool_bmc``
+     - counterexample of ``p_chunk_single`` and ``p_free_count`` at step 10
+   * - ``qm_pool_borrow_last_sim``
+     - The shared count also falls when a ring frees its only chunk.
+     - ``pool_qm_idle_return``
+     - caught by ``p_borrowed_exact`` and ``p_borrowed_limit``
 
 The five writeback record faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The failed properties were read from the
@@ -816,11 +970,16 @@ Limits
    in two groups of 8, and the full size runs in simulation only.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
-3. The queue manager's descriptor pool has no proof. That nothing in it is
-   lost or handed out twice rests on simulation only. The pool of 512 chunks
-   in ``hep_queue_mgr_select``, the chunk maps in ``hep_queue_mgr_data`` and
-   the ring state in ``hep_queue_mgr_ring`` are sized by package constants,
-   not parameters, and no harness of them was written.
+3. The descriptor pool is proved at four rings, eight chunks and rings of up
+   to 32 descriptors. A ring then holds at most four chunks, so the limit of
+   32 chunks per ring is not reached in the proof, and ``p_ring_limit`` at
+   full size rests on simulation. The chunk map and stage 3 of
+   ``hep_queue_mgr_data`` and the chunk that a commit of
+   ``hep_queue_mgr_wb`` names are assumed in the proof (``p_free_path`` and
+   ``p_commit_chunk``) and checked in simulation only. The ring pickers and
+   the timer scan are cut, so that a ring with no chunk is served at all, and
+   that a free chunk is offered while the pick holds back recent takes, is
+   not proved.
 4. ``hep_cpl_tracker`` is run with one-beat completions, reads of one line
    and without a PF reset, TX reservation or line reads, so multi-beat
    reassembly, reads of several lines or pairs, the TX budget and the
