@@ -178,16 +178,27 @@ module hep_queue_mgr_wb
   logic [WB_RECORD_W-1:0] xreq_record_q;
   logic                   xreq_sent;
 
+  logic [WB_RECORDS-1:0] xreq_request;
+  logic                  xreq_load;
+
   always_comb begin
-    xreq_found = 1'b0;
-    xreq_pick  = '0;
-    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_XREQ && !stop_q[k]) begin
-        xreq_found = 1'b1;
-        xreq_pick  = WB_RECORD_W'(k);
-      end
-    end
+    for (int k = 0; k < WB_RECORDS; k++) xreq_request[k] = state_q[k] == W_XREQ && !stop_q[k];
   end
+
+  // Round robin, so a record is not passed over while others reload
+  hep_rr_arbiter #(
+    .COUNT(WB_RECORDS)
+  ) u_xreq_pick (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (xreq_request),
+    .advance    (xreq_load),
+    .grant_valid(xreq_found),
+    .grant_index(xreq_pick)
+  );
+
+  assign xreq_load = xreq_found && (!xreq_valid_q || xreq_sent)
+                  && !(xreq_sent && xreq_pick == xreq_record_q) && !clear_all;
 
   assign xreq_sent        = xreq_valid_q && xlate_req_ready;
   assign xlate_req_valid  = xreq_valid_q;
@@ -205,8 +216,7 @@ module hep_queue_mgr_wb
       xreq_valid_q <= 1'b0;
     end else begin
       if (xreq_sent) xreq_valid_q <= 1'b0;
-      if (xreq_found && (!xreq_valid_q || xreq_sent)
-          && !(xreq_sent && xreq_pick == xreq_record_q)) begin
+      if (xreq_load) begin
         xreq_valid_q  <= 1'b1;
         xreq_record_q <= xreq_pick;
       end
@@ -236,21 +246,27 @@ module hep_queue_mgr_wb
   logic          [  PAYLOAD_W-1:0] egress_payload_q;
   logic                            egress_beat_q;
   logic                            egress_two_beats_q;
+  logic          [ WB_RECORDS-1:0] send_request;
   logic                            send_found;
   logic          [WB_RECORD_W-1:0] send_pick;
   logic                            egress_accept;
   logic                            egress_last;
 
   always_comb begin
-    send_found = 1'b0;
-    send_pick  = '0;
-    for (int k = WB_RECORDS - 1; k >= 0; k--) begin
-      if (state_q[k] == W_READY && !stop_q[k]) begin
-        send_found = 1'b1;
-        send_pick  = WB_RECORD_W'(k);
-      end
-    end
+    for (int k = 0; k < WB_RECORDS; k++) send_request[k] = state_q[k] == W_READY && !stop_q[k];
   end
+
+  // Round robin, so a ready record starts after at most seven others
+  hep_rr_arbiter #(
+    .COUNT(WB_RECORDS)
+  ) u_send_pick (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (send_request),
+    .advance    (payload_read),
+    .grant_valid(send_found),
+    .grant_index(send_pick)
+  );
 
   assign payload_read        = egress_state_q == E_IDLE && send_found && !clear_all;
   assign payload_read_record = send_pick;
