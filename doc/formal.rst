@@ -976,7 +976,11 @@ Limits
    full size rests on simulation. The chunk map and stage 3 of
    ``hep_queue_mgr_data`` and the chunk that a commit of
    ``hep_queue_mgr_wb`` names are assumed in the proof (``p_free_path`` and
-   ``p_commit_chunk``) and checked in simulation only. The ring pickers and
+   ``p_commit_chunk``) and checked in simulation only. A commit still in
+   flight when its function is reset would break ``p_commit_chunk``, and the
+   proof rests on the reset steps of the specification to keep it out,
+   because the quiesce of a function is acknowledged only when its
+   writeback records are free. The ring pickers and
    the timer scan are cut, so that a ring with no chunk is served at all, and
    that a free chunk is offered while the pick holds back recent takes, is
    not proved.
