@@ -583,12 +583,34 @@ class hep_coverage;
     tally_cross("flow_cg.result_by_load_cx", "flow_result", flow_result, "load", flow_load);
   endfunction
 
-  // Every bin of the plan that the run left empty, on one line
+  // Every bin of the plan that the run left empty, on one line. A covergroup
+  // with no bin hit is named once, with its number of bins.
   function void report_missed();
     string line = $sformatf("coverage missed %0d of %0d:", bin_names.size() - bin_hits.size(),
                             bin_names.size());
-    foreach (bin_names[i]) if (!bin_hits.exists(bin_names[i])) line = {line, " ", bin_names[i]};
+    int bins_in_group[string];
+    int hits_in_group[string];
+    foreach (bin_names[i]) begin
+      string group = group_of(bin_names[i]);
+      bins_in_group[group]++;
+      if (bin_hits.exists(bin_names[i])) hits_in_group[group]++;
+    end
+    foreach (bin_names[i]) begin
+      string group = group_of(bin_names[i]);
+      if (bin_hits.exists(bin_names[i])) continue;
+      if (hits_in_group.exists(group)) begin
+        line = {line, " ", bin_names[i]};
+      end else if (bins_in_group[group] > 0) begin
+        line = {line, $sformatf(" %s (all %0d)", group, bins_in_group[group])};
+        bins_in_group[group] = 0;
+      end
+    end
     $display("%s", line);
+  endfunction
+
+  static function string group_of(string name);
+    for (int i = 0; i < name.len(); i++) if (name[i] == ".") return name.substr(0, i - 1);
+    return name;
   endfunction
 
   // Bins hit and bins in all, crosses included, of each covergroup

@@ -168,7 +168,9 @@ class hep_rand_buffer;
     allowed = '1;
     if (levels < 3 || !page_1g) allowed[PAGE_1G] = 0;
     if (levels < 2) allowed = 1 << PAGE_4K;
-    page_size = page_size_e'(hep_rand_pick::weighted(page_draw, '{6, 3, 1}, allowed));
+    // A faulting buffer takes large pages more often, so that each fault meets each page size
+    if (kind == BUFFER_MAPPED) page_size = page_size_e'(hep_rand_pick::weighted(page_draw, '{6, 3, 1}, allowed));
+    else page_size = page_size_e'(hep_rand_pick::weighted(page_draw, '{1, 1, 1}, allowed));
     byte_aligned = hep_rand_pick::chance(aligned_draw, 4, 1);
     if (!byte_aligned || !odd_offsets) offset = offset & ~63;
   endfunction

@@ -36,6 +36,10 @@ class hep_rand_event;
   rand draw_t          target_draw;
   int                  active_vfs = 1;
 
+  // Set before randomize() to take a given kind and traffic state, counted
+  // from VF FLR idle, VF FLR busy, PF FLR idle and so on
+  int                  forced_cell = -1;
+
   event_kind_e         kind;
   traffic_state_e      traffic;
   int                  target;
@@ -48,6 +52,10 @@ class hep_rand_event;
     kind = event_kind_e'(hep_rand_pick::weighted(kind_draw, '{6, 3, 1, 1, 1, 1, 1}));
     traffic = traffic_state_e'(hep_rand_pick::chance(traffic_draw, 1, 1));
     target = hep_rand_pick::uniform(target_draw, 0, active_vfs - 1);
+    if (forced_cell >= 0) begin
+      kind = event_kind_e'(EVENT_VF_FLR + (forced_cell / 2) % 6);
+      traffic = traffic_state_e'(forced_cell % 2);
+    end
   endfunction
 
   function string describe();

@@ -41,17 +41,21 @@
     // =========================================================================
 
     task random_test();
+      int event_cell = -1;
       rand_config = new();
       if (!hep_check::ok(rand_config.randomize(), "run settings do not randomize")) return;
       random_note(rand_config.describe());
       env.model.tx_read_faults = 1;
       rand_tx_odd_offsets = $test$plusargs("TX_ODD_OFFSETS");
+      void'($value$plusargs("EVENT_CELL=%d", event_cell));
       random_knobs();
       random_bring_up(1);
 
       for (rand_epoch = 0; rand_epoch < rand_config.epochs; rand_epoch++) begin
         hep_rand_event draw = new();
         draw.active_vfs = rand_slots.size();
+        // The seeds of the suite share out the rare events, two each
+        if (event_cell >= 0 && rand_epoch < 2) draw.forced_cell = event_cell + rand_epoch;
         void'(draw.randomize());
         // Every run crosses a reset of the whole block
         if (rand_epoch == rand_config.epochs - 3 && rand_resets == 0)
@@ -240,6 +244,10 @@
     // Buffers: page size, offset and the fault each should raise
     // =========================================================================
 
+    // Drawn kind and page size of each buffer, by function and IOVA
+    buffer_kind_e     rand_buffer_kind[string];
+    page_size_e       rand_buffer_page[string];
+
     function bit [63:0] random_buffer(hep_rand_slot slot, bit rx, int bytes,
                                       output buffer_kind_e kind, output page_size_e page);
       hep_rand_buffer draw = new();
@@ -309,7 +317,8 @@
                             inject_kind_e'($urandom_range(3)));
         end
       endcase
-      coverage.sample_buffer(draw.page_size, draw.kind);
+      rand_buffer_kind[$sformatf("%0d %h", f, iova)] = draw.kind;
+      rand_buffer_page[$sformatf("%0d %h", f, iova)] = draw.page_size;
       return iova;
     endfunction
 
@@ -645,6 +654,8 @@
 
     // Inserts through the PF window in groups of eight until the table holds
     // percent of its entries, in three steps so that epochs run at each load
+    flow_key_t        rand_preload_keys[$];
+
     task random_preload(int percent);
       int target = FLOW_ENTRIES * percent / 100;
       int issued = 0;
@@ -661,6 +672,31 @@
                             env.vif.cycle - start, rand_full_results));
       hep_check::ok(env.model.flow_action.size() >= target,
                     $sformatf("flow table loaded to %0d entries only", env.model.flow_action.size()));
+      random_preload_probe();
+    endtask
+
+    // After a preload step, a delete of a preloaded key, a delete of a key never
+    // inserted and an insert for a function that does not exist, so that each
+    // load step meets these results
+    task random_preload_probe();
+      flow_key_t present;
+      flow_key_t absent;
+      flow_key_t denied;
+      bit found = 0;
+      foreach (rand_preload_keys[k])
+        if (env.model.flow_action.exists($sformatf("%h", rand_preload_keys[k]))) begin
+          present = rand_preload_keys[k];
+          found = 1;
+        end
+      if (!found) return;
+      absent = random_key(present.func);
+      denied = random_key(present.func);
+      denied.func = 7'(rand_config.num_vfs + 1 + $urandom_range(NUM_VF - rand_config.num_vfs - 1));
+      random_flow_command(0, present, ACT_DROP, 0, FLOW_OP_DELETE, $sformatf("%h", present));
+      random_flow_command(0, absent, ACT_DROP, 0, FLOW_OP_DELETE, $sformatf("%h", absent));
+      random_flow_command(0, denied, ACT_DROP, 0, FLOW_OP_INSERT, $sformatf("%h", denied));
+      env.wait_cycles(64);
+      random_flow_results(0, 3);
     endtask
 
     // Eight inserts through the PF window and eight through a VF's own, which
@@ -685,6 +721,8 @@
           env.mmio_write(windows[w], base + 20'h30, {32'h0, 16'(rand_cookie++), 14'h0, FLOW_OP_INSERT});
           flow_pending_names[windows[w]].push_back($sformatf("%h", key));
           coverage.sample_flow_command(FLOW_OP_INSERT, env.model.flow_action.size() * 100 / FLOW_ENTRIES);
+          rand_preload_keys.push_back(key);
+          if (rand_preload_keys.size() > 2 * FLOW_RESULT_DEPTH) void'(rand_preload_keys.pop_front());
         end
       end
       env.wait_cycles(64);
@@ -952,6 +990,15 @@
     endtask
 
     function void sample_coverage_ports();
+      // A buffer counts once a transfer has translated it
+      foreach (env.model.outcomes[i]) begin
+        hep_outcome outcome = env.model.outcomes[i];
+        string name = $sformatf("%0d %h", outcome.func, outcome.buffer);
+        if (outcome.index < 0 || !rand_buffer_kind.exists(name)) continue;
+        if (outcome.kind == OUT_ABORTED || outcome.counter == CNT_DROP_OVERFLOW) continue;
+        if (outcome.fault == null && outcome.phys.size() == 0) continue;
+        coverage.sample_buffer(rand_buffer_page[name], rand_buffer_kind[name]);
+      end
       foreach (env.model.outcomes[i])
         if (env.model.outcomes[i].frame != null &&
             env.model.outcomes[i].kind inside {OUT_FORWARD, OUT_DELIVER, OUT_DROP}) begin
@@ -1608,7 +1655,9 @@
           int doubtful = 0;
           longint unsigned missing;
           foreach (unsure[u]) if (unsure[u].counter == c) doubtful++;
-          if (doubtful == 0) continue;
+          // Overflow gains the frames settled under the counters after it, so
+          // it is left to the next check, which compares every counter whole
+          if (doubtful == 0 || c == CNT_DROP_OVERFLOW) continue;
           if (!hep_check::ok(values[c] <= model_count && values[c] + doubtful >= model_count,
                              $sformatf("counter %0d %s of row %0d reads %0d after a burst, model %0d with %0d frames that may have found no space",
                                        c, counter_e'(c), f, values[c], model_count, doubtful)))
