@@ -6,9 +6,10 @@
 mode prove
 
 [engines]
-# The flag -l turns off the time-sliced schedule that sby asks pdr for, so
-# that a run repeats the same steps whatever the load
-abc dc2; scorr; dc2; pdr -l
+# Signal correspondence alone leaves the property constant. pdr reports a
+# constant property as undecided unless the time-sliced schedule that sby asks
+# for is on, so -l is not given here
+abc dc2; scorr; dc2; pdr
 
 [script]
 read_slang hep_pkg.sv hep_fifo.sv hep_ram_1r1w.sv hep_cpl_tracker_pkg.sv hep_cpl_tracker_align.sv hep_cpl_tracker_alloc.sv hep_cpl_tracker_intake.sv hep_cpl_tracker_buffer.sv hep_cpl_tracker.sv hep_cpl_tracker_props.sv hep_cpl_tracker_formal.sv --top hep_cpl_tracker_formal -G CHECK=32 -G ASSUME=31 -G TIMER_W=1 -G MAX_LINES=1 
