@@ -433,12 +433,13 @@ class hep_env;
 
   task snapshot(int f, output longint unsigned values[NUM_COUNTERS], output bit done);
     bit [63:0] status;
+    int errors_before = hep_check::errors;
     done = 0;
     mmio_write(0, 20'h80000, f);
     for (int tries = 0; tries < 64 && !done; tries++) begin
       mmio_read(0, 20'h80008, status);
       done = status[0] && status[14:8] == f;
-      if (hep_check::errors > 0) break;
+      if (hep_check::errors > errors_before) break;
     end
     hep_check::ok(done, $sformatf("snapshot of row %0d never done", f));
     for (int c = 0; c < NUM_COUNTERS; c++) begin
