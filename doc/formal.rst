@@ -31,6 +31,18 @@ A proof is either full (``abc pdr``, unbounded) or bounded (``smtbmc`` or
 state. A bounded result says only that no trace of that length breaks a
 property.
 
+Before ``abc pdr`` the full tracker proofs simplify the model in ABC. ``dc2``
+rewrites its logic, and ``scorr`` merges registers and nodes that it proves
+equal by induction, which leaves every property as it was. The quarantine and
+done proofs repeat both steps once. SymbiYosys asks ``pdr`` for a time-sliced
+schedule (``-l``), under which the steps of a run depend on the load of the
+machine. One and the same model of the quarantine proof was proved in 7 s in
+one run and was still open at the 600 s limit in another. The tracker
+proofs give ``-l`` once more, which turns the schedule off, so that every run
+takes the same steps. The proof of ``p_done_reported`` keeps the schedule,
+because ``scorr`` alone leaves its property constant and ``pdr`` reports a
+constant property as undecided without it.
+
 Running
 =======
 
@@ -39,9 +51,10 @@ line. It fails when a proof fails, errors, ends undecided or passes the time
 limit of 600 s (``HEP_FORMAL_TIMEOUT``). A proof listed in ``FORMAL_XFAIL`` is
 a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
-today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
-proof but those listed in ``FORMAL_NOT_CI`` and is one of the CI checks. The
-targets are defined in ``dv/formal/formal.mk``.
+today. ``make formal-NAME`` runs one proof. ``make formal`` is one of the CI
+checks. ``make formal-ci`` runs every proof but those listed in
+``FORMAL_NOT_CI``, and no proof is listed there today. The targets are defined
+in ``dv/formal/formal.mk``.
 
 Results
 =======
@@ -54,9 +67,12 @@ and are several times those of an idle machine. The FIFO proofs were timed by
 40. The ``cpl_tracker`` and ``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
 bounded tracker checks were timed by ``make formal-ci`` at a load average of
-25 to 31, the full tracker proofs by ``make formal-ci`` and ``make formal`` at
-30 to 60, ``inval_record_release`` by ``make formal-inval_record_release``
-at 39, and the two record bound checks by ``make formal-NAME`` at 48 to 61.
+25 to 31, the full tracker proofs by ``make formal`` with ``JOBS`` 3 at 12
+to 35 (``cpl_tracker_done_sent`` by ``make formal-cpl_tracker_done_sent``),
+``inval_record_release`` by ``make formal-inval_record_release`` at 39,
+and the two record bound checks by ``make formal-NAME`` at 48 to 61. The
+whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
+of 12 to 35 and used 6 min 32 s of processor time.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
 load average near 70, and the two descriptor pool proofs by
 ``make formal-NAME`` at a load average near 28.
@@ -137,35 +153,41 @@ load average near 70, and the two descriptor pool proofs by
      - 27 s (11 s)
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_own``
-     - ``abc pdr``
+     - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 256 s (62 s)
-     - As ``cpl_tracker_own_bmc``, not in CI
+     - 27 s (14 s)
+     - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_quarantine``
-     - ``abc pdr``
+     - ``abc pdr`` after ``scorr`` twice
      - full
      - proved
-     - 502 s (169 s)
-     - As ``cpl_tracker_own_bmc``, not in CI
+     - 74 s (48 s)
+     - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_accept``
-     - ``abc pdr``
+     - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 495 s (124 s)
-     - As ``cpl_tracker_own_bmc``, not in CI
+     - 52 s (35 s)
+     - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_retire``
-     - ``abc pdr``
+     - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 466 s (247 s)
-     - As ``cpl_tracker_own_bmc``, not in CI
+     - 45 s (33 s)
+     - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_once``
-     - ``abc pdr``
+     - ``abc pdr`` after ``scorr`` twice
      - full
      - proved
-     - 519 s (129 s)
-     - As ``cpl_tracker_own_bmc``, not in CI
+     - 58 s (48 s)
+     - As ``cpl_tracker_own_bmc``
+   * - ``cpl_tracker_done_sent``
+     - ``abc pdr`` after ``scorr``
+     - full
+     - proved
+     - 13 s (9 s)
+     - As ``cpl_tracker_own_bmc``
    * - ``inval_record_release``
      - ``smtbmc`` yices
      - full (k-induction, 4)
@@ -425,16 +447,14 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
 In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
 
-Each group has a bounded check of 40 cycles (``cpl_tracker_<group>_bmc``),
-which CI runs, and five of the six have a full proof, which ``make formal``
-runs and CI does not. The full proof of ``p_done_reported`` had not ended
-after 600 s, with 130 s of processor time used at a load average near 85, so
-that group is checked to 40 cycles only. The full proofs passed at the sizes
-above in 62 s to 247 s of processor time on the RTL of the latest tracker
-changes, against 25 s to 109 s on the RTL before them, so they can run past the
-600 s limit of ``make formal`` on a loaded machine. A bounded check assumes
-the earlier groups only within its own 40 cycles, where the earlier bounded
-checks hold, so the CI checks do not rest on the full proofs.
+Each group has a bounded check of 40 cycles (``cpl_tracker_<group>_bmc``)
+and a full proof, and CI runs both. A bounded check assumes the earlier groups
+only within its own 40 cycles, where the earlier bounded checks hold, so the
+bounded checks do not rest on the full proofs. The full proofs run at the
+sizes above. With ``abc pdr`` alone they took 62 s to 247 s of processor time
+and the proof of ``p_done_reported`` had not ended after 600 s. After the
+simplification described under Method they take 9 s to 48 s, as given in the
+table of results.
 
 At a 1-bit timer ``CPL_TIMEOUT`` is 0 or 1, and a tag cannot be granted again
 in the cycle after its timeout, so ``p_reuse_after_quarantine`` cannot fail at
@@ -875,6 +895,10 @@ in which every fault was caught.
    * - ``cpl_done_client``
      - Every done event goes to the descriptor client.
      - ``cpl_tracker_done_once_bmc``
+     - counterexample
+   * - ``cpl_done_lost``
+     - No done event is sent for a finish.
+     - ``cpl_tracker_done_sent``
      - counterexample
    * - ``inval_record_early``
      - A record starts before the pins of its snapshot are released.
