@@ -69,8 +69,8 @@ which is the nearest measure at hand of the time on an idle machine. The
 bounded tracker checks were timed by ``make formal-ci`` at a load average of
 25 to 31, the full tracker proofs by ``make formal`` with ``JOBS`` 3 at 12
 to 35 (``cpl_tracker_done_sent`` by ``make formal-cpl_tracker_done_sent``),
-``inval_record_release`` by ``make formal-inval_record_release`` at 39,
-and the two record bound checks by ``make formal-NAME`` at 48 to 61. The
+``inval_record_release`` and ``inval_record_bound`` by ``make formal-NAME``
+at 12, ``inval_record_bound_bmc`` at 48 to 61. The
 whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
 of 12 to 35 and used 6 min 32 s of processor time.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
@@ -190,16 +190,16 @@ load average near 70, and the two descriptor pool proofs by
      - As ``cpl_tracker_own_bmc``
    * - ``inval_record_release``
      - ``smtbmc`` yices
-     - full (k-induction, 4)
+     - full (k-induction, 8)
      - proved
-     - 9 s (5 s)
+     - 4 s (3 s)
      - Eight command slots, two pin slots, commands in any cycle, egress
        waits of up to 15 cycles, PF reset with no record in flight
    * - ``inval_record_bound``
      - ``smtbmc`` yices
-     - full (k-induction, 4)
+     - full (k-induction, 8)
      - proved
-     - 3 s (2 s)
+     - 3 s (3 s)
      - As ``inval_record_release``, ``BOUND`` 264
    * - ``inval_record_bound_bmc``
      - ``abc bmc3``
@@ -525,9 +525,12 @@ record in flight. Two more facts bound the wait of the watched slot and are
 described below.
 
 ``inval_record_release`` proves ``p_record_after_release``,
-``p_record_turn`` and these facts in full, by k-induction of depth 4, with
+``p_record_turn`` and these facts in full, by k-induction of depth 8, with
 commands in any cycle and egress waits of up to 15 cycles.
 ``inval_record_bound`` adds ``p_record_bound`` at the bound derived below.
+The depth of 8 lets the base case reach a record of a slot that was accepted
+after reset, which a depth of 4 does not, so ``inval_record_early`` is caught
+there.
 
 Record bound at reduced size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,7 @@
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices
