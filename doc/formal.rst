@@ -70,7 +70,7 @@ bounded tracker checks were timed by ``make formal-ci`` at a load average of
 25 to 31, the full tracker proofs by ``make formal`` with ``JOBS`` 3 at 12
 to 35 (``cpl_tracker_done_sent`` by ``make formal-cpl_tracker_done_sent``),
 ``inval_record_release`` and ``inval_record_bound`` by ``make formal-NAME``
-at 12, ``inval_record_bound_bmc`` at 48 to 61. The
+at 30 to 40, ``inval_record_bound_bmc`` at 48 to 61. The
 whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
 of 12 to 35 and used 6 min 32 s of processor time.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
