@@ -814,8 +814,8 @@ With ``abc pdr`` the full proof had not ended when it was stopped after
 350 s. With ``smtbmc`` yices an earlier form of it, without the pending flag
 write in ``p_slots_in_map``, took 82 s of processor time.
 
-The tests in ``dv/formal/sim/queue_mgr_pool`` rerun the fifteen scenarios of
-the queue manager testbench with the bind, which attaches the properties to
+The tests in ``dv/formal/sim/queue_mgr_pool`` rerun the seventeen unit tests
+of the queue manager, with their options and new seeds, with the bind, which attaches the properties to
 every instance of ``hep_queue_mgr_ring`` at full size. All properties hold
 in them, including ``p_free_path`` on the store and ``p_commit_chunk`` on
 the writeback records.
