@@ -256,6 +256,9 @@ module tb_queue_mgr;
   longint     pages_needed     [        $];
   longint     tx_pages_needed  [        $];
   int         wb_timer;
+  int         wb_wait_limit;
+  longint     wb_wait_longest;
+  int         wb_wait_ring;
   int         fetched_index    [NUM_RINGS] [int];
   bit         done_hold;
   bit         done_newest;
@@ -719,6 +722,20 @@ module tb_queue_mgr;
               wr.status[j] = m.done_status[m.mask(m.wb_next+j)];
             end
             for (int j = 0; j < count; j++) begin
+              longint waited;
+              if (m.done_time.exists(m.mask(m.wb_next + j))) begin
+                waited = cycle - m.done_time[m.mask(m.wb_next+j)];
+                if (waited > wb_wait_longest) begin
+                  wb_wait_longest = waited;
+                  wb_wait_ring    = wr.ring;
+                end
+                check(wb_wait_limit == 0 || waited <= wb_wait_limit, $sformatf(
+                      "ring %0d index %0d written back %0d cycles after its report",
+                      wr.ring,
+                      m.mask(m.wb_next + j),
+                      waited
+                      ));
+              end
               m.reported.delete(m.mask(m.wb_next + j));
               m.done_time.delete(m.mask(m.wb_next + j));
             end
@@ -1630,6 +1647,7 @@ module tb_queue_mgr;
     if (!$value$plusargs("DONE_LATENCY=%d", done_latency_max)) done_latency_max = latency_max;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
     if (!$value$plusargs("XLATE_HOLD=%d", xlate_hold_max)) xlate_hold_max = 0;
+    if (!$value$plusargs("WB_WAIT_LIMIT=%d", wb_wait_limit)) wb_wait_limit = 0;
     xlate_hold_left = 0;
     xlate_holds     = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "traffic";
@@ -1637,6 +1655,8 @@ module tb_queue_mgr;
     read_error_ring          = -1;
     fault_ring               = -1;
     wb_timer                 = 256;
+    wb_wait_longest          = 0;
+    wb_wait_ring             = -1;
     cycle                    = 0;
     cfg_func_ctrl            = '0;
     cfg_func_ctrl.enable     = '1;
@@ -1655,6 +1675,10 @@ module tb_queue_mgr;
     wait_cycles(5);
     rst_n = 1'b1;
     wait_cycles(5);
+
+    // A short coalescing time brings rings back to the write engine soon
+    // after their commit
+    if ($value$plusargs("WB_TIMER=%d", wb_timer)) reg_write(0, 0, 20'h2_6000, 64'(wb_timer));
 
     case (scenario)
       "traffic":    scenario_traffic();
@@ -1709,6 +1733,8 @@ module tb_queue_mgr;
             ));
       end
     end
+    $display("writeback wait: longest %0d cycles from a report to its writeback, ring %0d",
+             wb_wait_longest, wb_wait_ring);
     $display("checks %0d, hand-outs %0d, empty %0d, disabled %0d, interrupts %0d, prefetches %0d",
              checks, handout_ok_count, empty_count, disabled_count, irq_seen, prefetch_count);
     if (xlate_hold_max > 0) begin
