@@ -976,10 +976,14 @@ The two FIFO faults were run by ``make formal-planted`` with
 run (``smtbmc``, 12 cycles) of the same faulty copy, outside the make targets,
 fails ``p_no_bubble`` alone, at cycle 9.
 
-The bounded checks found each tracker fault within 12 cycles. On the RTL
-before the latest tracker changes the full proofs ``cpl_tracker_own``,
-``cpl_tracker_retire`` and ``cpl_tracker_done_once`` caught the same three
-faults.
+The bounded checks found each tracker fault within 12 cycles. Run with the
+fault in a copy of the present RTL, the full proofs ``cpl_tracker_own``,
+``cpl_tracker_retire`` and ``cpl_tracker_done_once`` also ended in a
+counterexample for ``cpl_retire_free``, ``cpl_retire_expecting`` and
+``cpl_done_client`` in turn. ``cpl_tracker_done_sent`` passes with
+``cpl_done_client`` in place, because it assumes ``p_done_once``, which that
+fault breaks. ``inval_record_fixed`` and ``inval_record_late`` failed
+``p_record_turn`` at step 28 and ``p_record_bound`` at step 45.
 
 When a proof of ``hep_cpl_tracker`` or ``hep_fifo``, or the bounded check of
 ``hep_queue_mgr_wb``, finds its counterexample,
