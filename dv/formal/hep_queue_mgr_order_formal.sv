@@ -302,8 +302,8 @@ module hep_queue_mgr_order_formal
       assert (dut.commit_count_q <= (WB_RECORD_W + 1)'(WB_RECORDS));
       assert (dut.commit_tail_q == dut.commit_head_q + WB_RECORD_W'(dut.commit_count_q));
       assert (!dut.xreq_valid_q || dut.state_q[dut.xreq_record_q] == REC_XREQ);
-      assert (!(dut.egress_state_q == EGRESS_READ || dut.egress_state_q == EGRESS_REQ)
-              || dut.state_q[dut.egress_record_q] == REC_SEND);
+      assert (!(dut.egress_state_q == EGRESS_READ) || dut.state_q[dut.egress_record_q] == REC_READY);
+      assert (!(dut.egress_state_q == EGRESS_REQ) || dut.state_q[dut.egress_record_q] == REC_SEND);
       assert (!watch_busy || (watch_loaded && dut.count_q[watch_record] == watch_count
                               && dut.ring_q[watch_record] == watch_ring));
       assert (watch_state != REC_RESERVED || !watch_loaded

@@ -484,7 +484,10 @@ module hep_queue_mgr_wb
             end
           end
           W_READY: begin
-            if (payload_read && send_pick == WB_RECORD_W'(k)) begin
+            // The record leaves a cycle after its pick, to keep the round
+            // robin pick off the state update path. The engine picks nothing
+            // in that cycle.
+            if (egress_state_q == E_READ && egress_record_q == WB_RECORD_W'(k)) begin
               state_q[k] <= W_SEND;
             end else if (stop) begin
               unpin_q[k]  <= pinned_q[k];
