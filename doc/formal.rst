@@ -566,11 +566,10 @@ step.
 
 The bound is exact. ``inval_record_bound_bmc`` checks the properties with
 egress waits of at most one cycle, where N is 40, to a depth of 56 cycles.
-This leaves 16 cycles to bring all eight slots to the wait state with a
-common pin, which is the longest setup the worst case needs. The check runs
-without the facts of the harness, so that a planted fault is reported against
-the property it breaks. The same check at ``BOUND`` 39 ended in a
-counterexample of ``p_record_bound`` at step 50.
+The check runs without the facts of the harness, so that a planted fault is
+reported against the property it breaks. A run of it at ``BOUND`` 39 ended in
+a counterexample of ``p_record_bound`` at step 50, so the depth of 56 covers
+that trace with six cycles to spare.
 
 The stream of commands that could hold back a record under a fixed priority
 is covered by ``p_record_turn``. Commands may come in every cycle and the
