@@ -10,7 +10,8 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  cpl_tracker_own cpl_tracker_quarantine cpl_tracker_accept cpl_tracker_retire \
                  cpl_tracker_done_once cpl_tracker_done_sent inval_record_release inval_record_bound \
                  inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound \
-                 queue_mgr_pool queue_mgr_pool_bmc
+                 queue_mgr_pool queue_mgr_pool_bmc \
+                 queue_mgr_event queue_mgr_event_bmc
 FORMAL_XFAIL  :=
 FORMAL_NOT_CI :=
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
