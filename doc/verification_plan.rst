@@ -502,13 +502,13 @@ What is drawn is listed below.
    * - VF
      - 1 to 3 table levels, its port and TX port, 1 to 3 VLANs and untagged frames for the first VF of a port, 1 or 2 RX rings of 8 to 32 descriptors, a TX ring of 8 or 16, buffers of 2,048, 4,096 or 9,216 bytes, interrupt enable, default action
    * - Buffer
-     - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present entry, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed. The failing read is that of the leaf entry, at the level of the page size. Out-of-range buffers are drawn with 4 KB pages only, so the two cross bins of out of range with 2 MB and 1 GB stay empty.
+     - 4 KB, 2 MB or 1 GB page, offset in the page on a 64-byte line or on any byte (RX only unless ``+TX_ODD_OFFSETS``), and about 15% of buffers without a present entry, without the permission, out of range or with a walk read that is poisoned, UR, CA or never completed. The failing read is that of the leaf entry, at the level of the page size. A mapped buffer takes 4 KB, 2 MB and 1 GB pages at 6:3:1 and a faulting one at 1:1:1, as the table depth allows. An out-of-range buffer is placed above the reach of the VF's tables, on a boundary of its page size.
    * - Frame
      - 60 to 9,216 bytes, 0 to 2 tags of 8100h or 88A8h, IPv4 with 0 to 10 option words, IPv6 with 0 to 3 extension headers, fragments, TCP, UDP, ICMP and another protocol, EtherType 0806h, bad IPv4 version or IHL, IP length beyond the frame, transport header cut at the minimum length, end-of-frame error and oversize, about half with a flow key of their VF
    * - TX descriptor
      - 3 to 8 a VF an epoch, 60 to 9,216 bytes, bad lengths of 0 and above 9,728, and a data read that is poisoned, UR, CA or never completed
    * - Flow command
-     - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and commands for a function that does not exist. In one epoch of three, and after the last preload step, 12 inserts of keys that share both buckets
+     - 4 to 12 inserts and deletes an epoch through the PF window or the VF's own, at least 256 cycles apart, and in one PF-window command of nine a function that does not exist. In one epoch of three, and after the last preload step, 12 inserts of keys that share both buckets
    * - Side request
      - Invalidation of every scope under traffic, a page moved and invalidated at a quiet point, an invalidation of any scope at a quiet point in one epoch of three, mailbox messages both ways, counter snapshots, and one credit type starved for 200 to 800 cycles, types in turn
    * - Descriptor read
@@ -516,14 +516,15 @@ What is drawn is listed below.
    * - RX overflow
      - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks in two bursts of three and 256 in the third, and posted credits starved
    * - Event
-     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy. A VF FLR with traffic busy has the VF's own reads in flight in half of the draws
+     - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy. A VF FLR with traffic busy has the VF's own reads in flight in half of the draws, and VF Enable cleared with traffic busy has the reads of every VF in flight
 
 After a few epochs the flow table is loaded through the PF window to 30%, after
 the next epoch to 60% and after the one after that to more than 80% of its
 16,384 entries, in groups of eight inserts whose results are read before the
-next group, so that epochs run at each load. A run that has
-crossed no reset of the whole block by its third epoch from the end takes
-``rst_n`` there.
+next group, so that epochs run at each load. Each step ends with a delete of a
+preloaded key, a delete of a key never inserted and an insert for a function
+that does not exist. A run that has crossed no reset of the whole block by its
+third epoch from the end takes ``rst_n`` there.
 
 A VF FLR with traffic busy stops that VF's frames, waits until every effect
 of them is seen and compared, and then resets the VF while the other VFs carry
@@ -543,6 +544,19 @@ no time at which a PF FLR or hot reset is over, the test polls until the PF's
 BAR reads 0 and then waits a read timeout and 2,048 cycles before
 enumeration. A hot reset clears the bus number only after its PF FLR, so the
 monitor expects bus 0 in requester IDs only once the BAR reads 0.
+
+VF Enable is cleared and set at a quiet point. With traffic busy, the host
+first holds every read of the VFs that are set up, TX descriptors are posted
+on each of them, and VF Enable is cleared once a read of a VF is outstanding.
+No TLP of a VF may leave later than 1,000 cycles after the configuration
+write, and a read of a VF's BAR and a configuration read of a VF must get UR.
+The holds end 200 to 1,000 cycles later, and one frame for each VF is then
+sent while VF Enable is still clear, which must be dropped under VF disabled.
+After VF Enable is set again every VF must answer, and its rings, command
+register, MSI-X control, MSI-X entry 1 and ``MBX_CTRL`` must read their reset
+values. The count of unexpected completions in ``CPL_STATUS`` must not change.
+With traffic idle, the holds, the frames, the BAR read and the ``CPL_STATUS``
+check are left out.
 
 A failed descriptor read must set the ring's error bit, and the ring's vector
 must fire when its interrupt is enabled. The model then hands out no
@@ -574,67 +588,78 @@ into it must land in the new page. A snapshot under traffic must lie between
 the counts of the last check and the model's counts.
 
 Each test prints the bins it hit in each covergroup of the Coverage section,
-as the simulator's ``get_coverage()`` counts them. The table below gives the
+as the simulator's ``get_coverage()`` counts them, and names the bins it missed
+on a line that starts with ``coverage missed``. The table below gives the
 fewest and the most bins hit by one seed in ``make test TESTS=dv/top/rand_``
-on the design as committed, over the nine seeds, which hit 180 to 201 of the
-227 bins each.
+on the design as committed, and the bins hit by the nine seeds together. Each
+seed hit 190 to 202 of the 227 bins, and the nine together hit all 227.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14
+   :widths: 30 14 14 14 14
 
    * - Covergroup
      - Bins
      - Fewest
      - Most
+     - Together
    * - ``outcome_cg``
      - 19
      - 16
+     - 18
      - 19
    * - ``page_cg``
      - 3
      - 2
      - 3
+     - 3
    * - ``completion_cg``
      - 3
-     - 2
-     - 2
+     - 3
+     - 3
+     - 3
    * - ``credit_cg``
+     - 3
      - 3
      - 3
      - 3
    * - ``outcome_port_cg``
      - 44
-     - 32
-     - 42
+     - 31
+     - 38
+     - 44
    * - ``frame_shape_cg``
+     - 54
      - 54
      - 54
      - 54
    * - ``page_fault_cg``
      - 23
-     - 14
-     - 21
+     - 17
+     - 23
+     - 23
    * - ``invalidation_cg``
      - 14
-     - 6
+     - 9
      - 13
+     - 14
    * - ``reset_cg``
      - 20
-     - 7
-     - 13
+     - 5
+     - 11
+     - 20
    * - ``flow_cg``
      - 44
-     - 29
-     - 41
-
-Four bins cannot be hit as the regression is drawn. Besides the two bins of
-out-of-range buffers with large pages, VF Enable is cleared and set only with
-traffic idle, and the split cover point is sampled as whole or split only.
+     - 37
+     - 43
+     - 44
 
 The seeds of ``make test`` are ``rand_s1`` to ``rand_s8`` in
 ``dv/top/tests.txt``, the last on the lite build, and ``rand_tx_odd``, which
-also places TX buffers on any byte. More seeds run with
+also places TX buffers on any byte. Seeds ``rand_s1`` to ``rand_s6`` take
+the events of their first two epochs from the twelve pairs of event kind and
+traffic state in turn (``+EVENT_CELL``, VF FLR idle first), so that together
+they cross every pair. More seeds run with
 ``make random SEEDS=N SEED_BASE=S``, which writes their list under the build
 folder and runs them in the same way. A seed that fails stays in the list,
 marked xfail, and is listed in the known issues.
@@ -682,7 +707,7 @@ of their cover points and crosses are those of the coverage data file.
      - 0 to 2 tags, IPv4, IPv6 or other, TCP, UDP, ICMP or other, 0 to 3 extension headers, no, some or all IPv4 options, fragment, the malformed shapes, end-of-frame error and oversize, lengths from 60 to 9,216 bytes and above 9,728
    * - ``page_fault_cg``
      - ``buffer_page_cp``, ``buffer_kind_cp``, ``page_by_kind_cx``
-     - 4 KB, 2 MB and 1 GB pages by mapped, hole, missing permission, out of range and walk read error
+     - 4 KB, 2 MB and 1 GB pages by mapped, hole, missing permission, out of range and walk read error, for buffers that a transfer translated
    * - ``invalidation_cg``
      - ``inval_scope_cp``, ``inval_pinned_cp``, ``scope_by_pinned_cx``
      - Page, range, whole function and no function, issued at a quiet point or under traffic
@@ -693,10 +718,10 @@ of their cover points and crosses are those of the coverage data file.
      - ``flow_op_cp``, ``flow_result_cp``, ``flow_load_cp``, ``op_by_load_cx``, ``result_by_load_cx``
      - Insert and delete, the six results, table load below 25, 50 and 80% and above 80%
 
-The split cover point records only whether split and whole reads occurred,
-not the number of parts. The pinned bin of ``inval_pinned_cp`` records an
-invalidation issued while frames of the function were being sent, which makes
-a pinned entry likely but does not observe the pin.
+The split cover point takes the number of completions of every read that the
+host served. The pinned bin of ``inval_pinned_cp`` records an invalidation
+issued while frames of the function were being sent, which makes a pinned
+entry likely but does not observe the pin.
 
 ``make coverage`` reads the bins of all its Verilator runs together. In its
 last run, which had not finished, the 150 runs done by then hit 215 of the
