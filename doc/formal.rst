@@ -75,7 +75,9 @@ whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
 of 12 to 35 and used 6 min 32 s of processor time.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
 load average near 70, and the two descriptor pool proofs by
-``make formal-NAME`` at a load average near 28.
+``make formal-NAME`` at a load average near 28. The ring stage event proofs
+and the RX DMA order check were timed by ``make formal-NAME`` at a load
+average near 60.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +246,26 @@ load average near 70, and the two descriptor pool proofs by
      - no failure
      - 19 s (17 s)
      - As ``queue_mgr_pool``
+   * - ``queue_mgr_event``
+     - ``smtbmc`` bitwuzla
+     - full (k-induction, 3)
+     - proved
+     - 4 s (3 s)
+     - As ``queue_mgr_pool``, commits and retires free in every cycle
+   * - ``queue_mgr_event_bmc``
+     - ``abc bmc3``
+     - bounded, 12
+     - no failure
+     - 9 s (4 s)
+     - As ``queue_mgr_event``, without the facts of the harness
+   * - ``dma_rx_order_bmc``
+     - ``abc bmc3``
+     - bounded, 22
+     - no failure
+     - 47 s (34 s)
+     - ``hep_dma_rx`` with two contexts, issue and finish queues of two,
+       frames of any length from both ports, every other input free in
+       every cycle, buffer reads answered after two cycles
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -680,14 +702,131 @@ backpressure, errors, function reset, PF FLR, rings of 8 and TX hold) with the
 bind, which watches all eight records with ``BOUND`` 4095. All five
 properties hold in them.
 
-Steps 1 and 3, and the rule that a load covers only done descriptors, have no
-proof, so the order on the link rests on them as assumptions. The queue
-manager testbench checks step 2's load and step 3 in simulation, because its
-scoreboard reports a writeback ahead of a reported completion and an event
-before its writeback as errors. Step 1 is not checked by a property. The
-scoreboard of the top-level tests checks the whole order on the link, with
-each frame's data writes ahead of its writeback and an MSI-X message after
-it when the vector is enabled and unmasked.
+Step 1 is checked in ``hep_dma_rx``, the smallest unit that holds both the
+end of a frame and the frame's writes on the egress port. The unit runs with
+two contexts, an issue queue of two writes and a finish queue of two records.
+Its harness ``hep_dma_rx_order_formal`` watches one context, chosen freely.
+The function controls, frames of any length from both ports, descriptor and
+translation answers, register traffic and the ready signals of egress, the
+queue manager and the statistics unit are free in every cycle. The one
+assumption of a neighbour is that a port answers each packet buffer read two
+cycles after it is issued, as the port's buffer does.
+
+A write of a context is open from its pick by the write scheduler until
+egress takes the last data beat of its TLP. The properties keep the write
+requests that egress has accepted and whose data is not complete, in the
+order of acceptance, because egress takes the data beats of accepted
+requests in that order. A context ends a frame when the finish arbiter
+pushes the frame's record into the finish queue. The report to the queue
+manager (``dmarx_qmgr_done``) leaves that queue in order, and ``hep_fifo``
+is proved to keep its order (``fifo_flop`` and ``fifo_ram``), so the report
+of a frame follows its end. The properties are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_finish_sent``
+     - The watched context ends a frame only when egress has taken the last
+       data beat of every write picked for it.
+     - new, ``hep_dma_rx_order_props``
+   * - ``p_sent_picked``
+     - A write of the watched context completes on egress only after it was
+       picked.
+     - new, ``hep_dma_rx_order_props``
+   * - ``p_data_open``
+     - Egress takes a data beat only while an accepted write request has
+       data left.
+     - new, ``hep_dma_rx_order_props``
+   * - ``p_open_room``
+     - At most four accepted writes per context have data left.
+     - new, ``hep_dma_rx_order_props``
+
+``dma_rx_order_bmc`` checks the four properties to a depth of 22 cycles. The
+shortest trace in which the watched context ends a frame that it has written
+is 17 cycles long, found by the cover statement of the harness in a run in
+cover mode outside the make targets, so the check holds the end of a first
+frame and the writes of a second. The check is bounded because no full proof
+was reached. ``abc pdr`` was stopped after 110 s without a result, at frame
+31, and step 24 of the bounded check alone took 97 s. A full proof needs facts that
+tie the open writes of the properties to the issue queue, the payload
+command queue and the beat queue of ``hep_dma_rx_read``, and these facts
+have not been written.
+
+Step 3 is proved in ``hep_queue_mgr_ring``, which holds the select that takes
+a commit from ``hep_queue_mgr_wb`` and the ring stage that raises the event.
+The harness ``hep_queue_mgr_event_formal`` runs the unit with the sizes, the
+environment and the cut ring pickers of the descriptor pool harness, with
+commits and retires free in every cycle. The properties follow each commit
+and retire that the select takes through the two cycles to the ring stage,
+and a PF reset clears them as it clears the pipeline. An event toward
+``hep_irq`` carries no kind, so it is named by the operation it follows. The
+properties are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_event_taken``
+     - An event is raised only two cycles after the select took a commit or
+       a retire, with no PF reset in between.
+     - new, ``hep_queue_mgr_event_props``
+   * - ``p_event_writeback``
+     - An event that follows a commit without error carries the commit's
+       descriptor count as its frame count. This is the writeback event.
+     - new, ``hep_queue_mgr_event_props``
+   * - ``p_event_error``
+     - An event that follows an operation with error carries a frame count
+       of 1. This is the ring error event.
+     - new, ``hep_queue_mgr_event_props``
+   * - ``p_event_kind``
+     - No event follows a retire without error.
+     - new, ``hep_queue_mgr_event_props``
+
+The harness also asserts that the properties' record of a taken operation
+matches the operation registers of the select and of the ring stage.
+``queue_mgr_event`` proves the properties and this fact in full, by
+k-induction of depth 3, and ``queue_mgr_event_bmc`` checks the properties to
+a depth of 12 cycles without the fact, for the planted faults. The event
+leaves the queue manager through a ``hep_fifo`` in order.
+
+The tests in ``dv/formal/sim/queue_mgr_event`` rerun seven scenarios of the
+queue manager testbench with the bind, and those in
+``dv/formal/sim/dma_rx_order`` rerun six scenarios of the RX DMA testbench
+(mixed frames at both payload sizes, egress backpressure, short frames,
+quiesce and port stalls) with the bind on all 32 contexts. All properties
+hold in them.
+
+The three steps give the order on the link only together with the following
+rules, which no proof covers:
+
+1. A writeback record holds only descriptors that RX DMA or TX DMA has
+   reported done. This rule lies in ``hep_queue_mgr_data`` and the
+   writeback check of the ring stage.
+2. ``hep_irq`` sends a message of a vector only after an event of that
+   vector has been taken since the vector's previous message, so the
+   message that announces a writeback leaves after its event.
+3. Egress takes requests of all sources in one order, puts them on the link
+   in that order, and takes data beats in the order of their requests.
+4. The neighbours behave as the harnesses assume: the ring stage latencies
+   of ``queue_mgr_order``, translation answers only for a waiting record,
+   and packet buffer reads answered after two cycles.
+
+The queue manager testbench checks rule 1 in simulation, because its
+scoreboard reports a writeback ahead of a reported completion as an error.
+A bounded check of rule 2, ``irq_order_bmc``, was tried on ``hep_irq`` at its
+full size of 544 entries outside the make targets. Building the model for
+``abc bmc3`` had not finished after 270 s, because the unit has no size
+parameters. The scoreboard of the top-level tests checks the whole order on
+the link, with each frame's data writes ahead of its writeback and an MSI-X
+message after it when the vector is enabled and unmasked.
 
 Descriptor pool
 ---------------
@@ -959,6 +1098,31 @@ in which every fault was caught.
      - The shared count also falls when a ring frees its only chunk.
      - ``pool_qm_idle_return``
      - caught by ``p_borrowed_exact`` and ``p_borrowed_limit``
+   * - ``qm_event_at_check``
+     - A writeback check that goes ahead also commits and raises the
+       writeback event.
+     - ``queue_mgr_event_bmc``
+     - counterexample of ``p_event_taken`` and ``p_event_kind`` at step 6
+   * - ``qm_event_at_check_sim``
+     - As ``qm_event_at_check``.
+     - ``event_qm_traffic_vf``
+     - caught by ``u_props``
+   * - ``qm_event_error_commit``
+     - A commit with error advances head and raises the writeback event.
+     - ``queue_mgr_event_bmc``
+     - counterexample of ``p_event_error`` at step 5
+   * - ``rx_finish_unsent``
+     - A context ends its frame without waiting for its data beats.
+     - ``dma_rx_order_bmc``
+     - counterexample of ``p_finish_sent`` at step 11
+   * - ``rx_finish_unsent_sim``
+     - As ``rx_finish_unsent``.
+     - ``order_dma_rx_backpressure``
+     - caught by ``u_props``
+   * - ``rx_sent_on_accept``
+     - A write counts as sent when egress accepts its request.
+     - ``dma_rx_order_bmc``
+     - counterexample of ``p_finish_sent`` at step 11
 
 The five writeback record faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The failed properties were read from the
@@ -969,6 +1133,12 @@ its induction step failed, which is no catch. The script counted these
 failed steps as catches in an earlier run, because it takes an engine's FAIL
 line in the log as a counterexample, and the faults were moved to the
 bounded check for that reason.
+
+The ring stage and RX DMA faults were run by ``dv/formal/run_planted.sh``
+with their names, which ``make formal-planted`` calls. The witness reader
+stopped on both RX DMA faults, so the failed property was read from a
+bounded run (``smtbmc``, 14 cycles) of the same faulty copy outside the make
+targets.
 
 The two FIFO faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The full proof leaves no trace, and a bounded
