@@ -1199,11 +1199,13 @@ Limits
    depth 9 the lookups of cycles 1 and 2 are answered in cycles 7 and 8, and
    every commit of cycles 1 to 7 overlaps one of them.
 6. The order of an RX frame's data writes, its writeback and its MSI-X
-   message is proved only within ``hep_queue_mgr_wb``, from the load of a
-   record to its commit, and under the ring stage latencies of its harness.
-   The report of RX DMA after its data writes, the load of a record with done
-   descriptors only and the event after a commit rest on the scoreboards of
-   the queue manager and top-level tests, as described under Writeback order.
+   message is proved in ``hep_queue_mgr_wb`` from the load of a record to its
+   commit, under the ring stage latencies of its harness, and in
+   ``hep_queue_mgr_ring`` from the take of a commit to its event. The report
+   of RX DMA after its data writes is checked to 22 cycles only, at two
+   contexts. The load of a record with done descriptors only and the message
+   of ``hep_irq`` after its event rest on the scoreboards of the queue
+   manager and top-level tests, as described under Writeback order.
 7. ``p_record_bound`` is proved at egress waits of at most 15 cycles with a
    free pipeline. The 512 cycles at full size need egress to take every beat
    of a record within 30 cycles, which no proof covers.
