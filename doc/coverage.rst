@@ -19,25 +19,95 @@ unit and top-level testbenches again in Verilator 5.052 with
 ``tests.txt`` and ``dv/top`` is read, so a new test joins the measurement
 without a change to the flow. The cocotb tests need the simulator's VPI
 set-up, and the folders under ``dv/formal/sim`` add no design point, so
-neither is run.
+neither is run. The target is 90% of the lines and 90% of the branches of the
+design files, those of ``rtl/hep.f``.
 
-One model is built for each testbench and is shared by all its tests.
-Verilator writes the make file first, and the runtime library objects of an
-earlier model are then copied in, so they are compiled once per run.
-``dv/coverage/coverage.vlt`` turns coverage off for the testbench, the bound
-checkers and the macro simulation models, which are not counted. The design
-still holds about 42,000 points in the top-level model, and Verilator writes
-one set-up function with a call for each. That function is compiled at
-``-O0``, because gcc spent more than 25 minutes on it at ``-O1``, and the
-rest at ``-O1``.
+``dv/coverage/coverage.vlt`` turns coverage off for the testbenches, the
+bound checkers and the macro simulation models, which are not counted and
+whose points are not built at all.
 
-The top-level model is built first with ``JOBS`` compile jobs, and the other
-models one job each beside it. Runs go ahead of builds, so the long top-level
-runs start as soon as their model is ready. Every run starts from zeros,
-because Verilator would otherwise draw a random start for the testbench as
-well as the design. Random starts are run by ``make test``. A run passes when
-it exits 0, its log holds ``TEST PASSED`` and no ``TEST FAILED``, ``%Error``
-or ``%Fatal`` line, and it wrote its data file.
+Running
+=======
+
+The flow is started from the top of the repository with the command below.
+``JOBS`` sets both the number of parallel tasks and the compile jobs of the
+top-level model. CI runs it with one job per processor.
+
+.. code-block:: sh
+
+   make coverage BUILD=build JOBS=8
+
+The outputs are written under ``BUILD/coverage`` and are listed in the table
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Content
+   * - ``models/DIR/TOP``
+     - One model per testbench, with ``verilate.log`` and ``build.log``
+   * - ``runs/NAME``
+     - ``sim.log`` and ``coverage.dat`` of each run
+   * - ``merged.dat``
+     - All runs merged by ``verilator_coverage --write``
+   * - ``design.dat``
+     - The counted line and branch points of the design files
+   * - ``annotated``
+     - The design sources with their missed points
+   * - ``bins_missed.txt``
+     - The plan bins that no run hit
+
+Build
+=====
+
+One model is built for each testbench and is shared by all its tests. The
+top-level model has the most tests and is built first, alone, with ``JOBS``
+compile jobs. The other workers wait for it, and then its runs go ahead of
+the unit builds, which use one compile job each. Runs with the higher
+``+WATCHDOG`` limit start first, so that the random seeds do not end the run.
+The runtime library objects of the first model are copied into every later
+model after Verilator has written its make file, so they are compiled once.
+
+Each model is compiled at the optimisation levels in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Code
+     - Level
+     - Reason
+   * - Evaluation (``OPT_FAST``)
+     - ``-O1``
+     - The runs are dominated by it
+   * - Set-up and construction (``OPT_SLOW``)
+     - ``-O0``
+     - The coverage set-up function holds one call per point (about 40,000 in
+       the top-level model), and gcc took more than 25 minutes on it at
+       ``-O1``
+   * - Runtime library (``OPT_GLOBAL``)
+     - ``-O1``
+     - Compiled once per run
+   * - Any generated file over 8 MB
+     - ``-O0``
+     - See below
+
+Verilator inlines each call of a task declared in a module, and it refuses
+the ``no_inline_task`` metacomment on a task that uses the module's signals.
+The flow-table testbench calls its register and check tasks from about 1,500
+places in nested tasks, so its initial process became one coroutine of about
+528,000 lines in a 34 MB file. A coroutine cannot be split by
+``--output-split-cfuncs``, and gcc at ``-O1`` had not finished that file after
+23 minutes of processor time. At ``-O0`` it takes about 2.5 minutes. Such a
+file is compiled at ``-O0`` and without the ``-O1`` precompiled header, and
+the rest of the model keeps the levels above.
+
+The common RAM and FIFO testbenches drew every cycle with a constrained
+``randomize()``, which Verilator hands to an SMT solver, so 20,000 cycles took
+about 525 s. They now draw the same weights and ranges with ``$urandom`` and
+check exactly as before.
 
 Test selection
 ==============
@@ -61,6 +131,10 @@ not counted. The last kind is listed with a reason in
    * - ``drops_lite``, ``rand_s8``
      - They run the lite build, which would be a second top-level model. Lines
        of the lite build alone are therefore not counted.
+   * - ``env_selftest``
+     - The testbench environment is tested without a design instance. Its run
+       hit none of the 3 design points of its model and no plan bin, and the
+       model took 299 s of processor time to build.
    * - ``rx_line_rate_mix``, ``vf_flr_repeat``
      - Each ran for more than 9 minutes with three jobs at a load near 80 and
        was stopped.
@@ -73,37 +147,40 @@ not counted. The last kind is listed with a reason in
        line and branch points that the other top-level tests missed.
    * - ``rand_s3`` to ``rand_s6``, ``rand_tx_odd``
      - Random seeds beyond ``rand_s1``, ``rand_s2`` and ``rand_s7``, left out
-       for run time.
+       for run time. Each of ``rand_s1`` to ``rand_s6`` takes its first events
+       from its own two cells of ``reset_cg.kind_by_traffic_cx``, so the cells
+       of ``rand_s3`` to ``rand_s6`` are hit here only where another test hits
+       them.
+
+The run times and points of the full-load tests and the run times of
+``rand_s3`` to ``rand_s6`` were measured in an earlier partial run on an
+earlier design and have not been measured again. In the complete run below,
+``rand_s1``, ``rand_s2`` and ``rand_s7`` hit no more than 2 line and branch
+points that no other run hit, but 7, 1 and 8 plan bins that no other run
+hit, so they stay in the run.
 
 Counting
 ========
 
 The data files of all runs are merged with ``verilator_coverage --write``.
-The flow keeps the line and branch points of the design files (those of
-``rtl/hep.f``) and removes the instance and the parameter set from each
-point's name, so every line and branch of the source counts once, however
-many instances and parameter sets it has. The kept points are written to
-``BUILD/coverage/design.dat``. The figures are those of
-``verilator_coverage --report summary`` on that file, and
-``verilator_coverage --annotate`` writes the sources with their missed points
-to ``BUILD/coverage/annotated``. A design file with an ``always`` block but
-no point in the data is named in the log, because its lines are in neither
-figure.
+The flow keeps the line and branch points of the design files and removes the
+instance and the parameter set from each point's name, so every line and
+branch of the source counts once, however many instances and parameter sets
+it has. The kept points are written to ``design.dat``. The figures are those
+of ``verilator_coverage --report summary`` on that file, and
+``verilator_coverage --annotate`` writes the sources with their missed points.
+A design file with an ``always`` block but no point in the data is named in
+the log, because its lines are in neither figure.
 
 The cover points of the test plan are the covergroups of class
 ``hep_coverage``, listed in the Coverage section of the Hobart-EP Top-Level
 Verification Plan. ``get_coverage()`` returns 0 in Verilator, so the bins are
 read from the covergroup records of the merged file. Each record must be
-named covergroup, cover point and bin. The missed bins are written to
-``BUILD/coverage/bins_missed.txt``.
-
-Exclusions
-==========
+named covergroup, cover point and bin.
 
 An excluded line is one row of ``dv/coverage/exclusions.txt`` with the file,
 the line or range of lines and the reason. The line and branch points on
-those lines are then left out. A row without a reason, or one that matches
-no point, fails the run. No line is excluded today.
+those lines are then left out. No line is excluded today.
 
 Exit status
 ===========
@@ -111,55 +188,102 @@ Exit status
 The target exits 0 only when all of the conditions below hold, and 1
 otherwise, with one ``ERROR`` line for each failed condition.
 
-* Every model builds, and every selected test passes and writes its data.
-* Every line of the merged file and of the summary report is understood, and
-  every plan record is named as above.
+* Every model builds, and every selected test passes within 30 minutes and
+  writes its data.
+* Every line of the merged file and of the summary report is understood, the
+  summary holds a line and a branch figure, and every plan record is named as
+  above.
 * Lines and branches each reach 90%.
 * At least one plan bin is in the data, and every exclusion and skipped test
   has a reason and matches a point or a test.
 
-A plan bin that no test hits is reported but does not fail the run.
+A plan bin that no test hits is listed but does not fail the run.
 
 Results
 =======
 
-The last run of ``make coverage BUILD=build/h3 JOBS=3`` started at 20:26 UTC
-on the design at commit ``cc971fd``, on eight shared cores at a load average
-between 15 and 60. It had not finished by 21:16 UTC, so the target has no
-complete result and is not yet one of the CI checks. The top-level model took
-17 minutes to build, and every selected top-level test passed, including the
-random seeds ``rand_s1``, ``rand_s2`` and ``rand_s7`` in about 8 minutes each.
-The unit model of the flow table holds one C++ file of 34 MB, whose compile
-at ``-O1`` had used more than 15 minutes of processor time by itself and held
-up the end of the run. The time of a run with eight jobs on an idle
-eight-core machine has therefore not been measured.
-
-The figures below were read by the flow's own report functions from the 150
-runs that had finished by 21:16 UTC. They leave out the flow table's unit
-tests and some of the RAM and macro tests, and they are not a result of the
-target.
+The complete run below is ``make coverage BUILD=../full JOBS=4``, started at
+22:14 UTC on the design at commit ``4501cf2``. The machine's eight cores were
+shared with other work at a load average between 20 and 77 for the whole
+run, so its wall times are several times those of an idle machine. The run
+passed, and its figures are given in the table below.
 
 =========  ===========  ======  ======
 Figure     Hit/total    %       Target
 =========  ===========  ======  ======
-Lines      1883/1928    97.7    90
-Branches   2508/2580    97.2    90
+Lines      1958/2070    94.6    90
+Branches   2608/2688    97.0    90
 =========  ===========  ======  ======
 
-The plan bins hit in those runs are given by covergroup in the table below,
-215 of the 227 in all.
+All 168 selected tests passed. The plan bins hit are given by covergroup in
+the table below, 218 of the 227 in all.
 
 ===================  ====  =====
 Covergroup           Hit   Bins
 ===================  ====  =====
 ``outcome_cg``       19    19
 ``page_cg``          3     3
-``completion_cg``    2     3
+``completion_cg``    3     3
 ``credit_cg``        3     3
 ``outcome_port_cg``  43    44
 ``frame_shape_cg``   54    54
 ``page_fault_cg``    21    23
-``invalidation_cg``  13    14
-``reset_cg``         17    20
-``flow_cg``          40    44
+``invalidation_cg``  14    14
+``reset_cg``         15    20
+``flow_cg``          43    44
 ===================  ====  =====
+
+The nine bins missed were ``flow_cg.result_by_load_cx.deleted_x_below_50``,
+``outcome_port_cg.reason_by_port_cx.not_present_x_port1``, the out-of-range
+buffers on 2 MB and 1 GB pages of ``page_fault_cg.page_by_kind_cx``, the
+crosses ``hot_reset_x_idle``, ``rst_n_x_idle``, ``vf_enable_x_busy`` and
+``vf_enable_x_idle`` of ``reset_cg.kind_by_traffic_cx``, and
+``reset_cg.reset_kind_cp.vf_enable``.
+
+The time of each part of the run is given in the table below. Processor time
+is that of the processes that the flow waits for, so it leaves out the SMT
+solver that a simulation starts for ``randomize()``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Part
+     - Count
+     - Wall (s)
+     - Processor (s)
+   * - Top-level model, verilated and compiled with 4 jobs
+     - 1
+     - 1017
+     - 846
+   * - Environment self-test model (now left out)
+     - 1
+     - 314
+     - 299
+   * - Unit models, one compile job each
+     - 25
+     -
+     - 1159
+   * - Top-level runs, of which ``rand_s1`` is the longest
+     - 35
+     - 1132
+     - 975
+   * - Unit runs
+     - 133
+     -
+     - 566
+   * - Whole run
+     - 168
+     - 3389
+     - 3846
+
+The flow-table model took 254 s of processor time to build. Its runs took
+at most 30 s each, and those of the RAM and FIFO testbenches under 1 s each.
+
+The whole run without the environment model needs about 3,550 s of
+processor time, which is about 7.4 minutes on eight idle cores. Its longest
+chain is the top-level model (about 60 s of verilation and 800 s of compile
+over eight jobs) followed by ``rand_s1`` (263 s of processor time), so a run
+on an idle eight-core machine is expected to take about 10 minutes. This is
+an estimate from the processor times above, because no idle machine was
+available to measure it.
