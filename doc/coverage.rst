@@ -202,8 +202,9 @@ A plan bin that no test hits is listed but does not fail the run.
 Results
 =======
 
-The complete run below is ``make coverage BUILD=../full JOBS=4``, started at
-22:14 UTC on the design at commit ``4501cf2``. The machine's eight cores were
+The complete run below is ``make coverage JOBS=4`` on a clean export of
+commit ``4501cf2``, started at 22:14 UTC with this flow before the unit
+builds were held back behind the top-level model. The machine's eight cores were
 shared with other work at a load average between 20 and 77 for the whole
 run, so its wall times are several times those of an idle machine. The run
 passed, and its figures are given in the table below.
