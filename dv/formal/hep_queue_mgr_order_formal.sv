@@ -11,6 +11,10 @@ module hep_queue_mgr_order_formal
   parameter bit CHECK_COMMIT  = 1'b1,
   parameter bit CHECK_BOUND   = 1'b1,
   parameter bit CHECK_FACTS   = 1'b1,
+  parameter bit CHECK_SEND    = 1'b0,
+  parameter bit CHECK_XREQ    = 1'b0,
+  parameter int SEND_BOUND    = 56,
+  parameter int XREQ_BOUND    = 14,
   parameter int EGRESS_WAIT   = 2,
   parameter int XLATE_WAIT    = 4,
   parameter int LOAD_GAP      = 1
@@ -128,7 +132,11 @@ module hep_queue_mgr_order_formal
     .WATCH_ALL    (1'b0),
     .CHECK_REQUEST(CHECK_REQUEST),
     .CHECK_COMMIT (CHECK_COMMIT),
-    .CHECK_BOUND  (CHECK_BOUND)
+    .CHECK_BOUND  (CHECK_BOUND),
+    .CHECK_SEND   (CHECK_SEND),
+    .CHECK_XREQ   (CHECK_XREQ),
+    .SEND_BOUND   (SEND_BOUND),
+    .XREQ_BOUND   (XREQ_BOUND)
   ) u_props (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -147,6 +155,12 @@ module hep_queue_mgr_order_formal
     .commit_valid  (commit_valid),
     .commit        (commit),
     .commit_take   (commit_op),
+    .xreq_request  (dut.xreq_request),
+    .xreq_start    (dut.xreq_load),
+    .xreq_record   (dut.xreq_pick),
+    .send_request  (dut.send_request),
+    .send_start    (dut.payload_read),
+    .send_record   (dut.send_pick),
     .watch_record_i(watch_record)
   );
 
@@ -248,7 +262,7 @@ module hep_queue_mgr_order_formal
     else gap_q <= wb_rec_valid ? GAP_W'(LOAD_GAP - 1) : (gap_q != '0 ? gap_q - 1'b1 : '0);
   end
 
-  if (CHECK_BOUND) begin : g_waits
+  if (CHECK_BOUND || CHECK_SEND || CHECK_XREQ) begin : g_waits
     always @(posedge clk) begin
       assume (!wb_rec_valid || gap_q == '0);
       assume (!mwr_valid || mwr_ready || request_wait_q < EGRESS_W'(EGRESS_WAIT));

@@ -10,7 +10,11 @@ module hep_queue_mgr_order_props
   parameter bit WATCH_ALL     = 1'b1,
   parameter bit CHECK_REQUEST = 1'b1,
   parameter bit CHECK_COMMIT  = 1'b1,
-  parameter bit CHECK_BOUND   = 1'b1
+  parameter bit CHECK_BOUND   = 1'b1,
+  parameter bit CHECK_SEND    = 1'b1,
+  parameter bit CHECK_XREQ    = 1'b1,
+  parameter int SEND_BOUND    = 4095,
+  parameter int XREQ_BOUND    = 4095
 ) (
   input logic                       clk,
   input logic                       rst_n,
@@ -29,11 +33,20 @@ module hep_queue_mgr_order_props
   input logic                       commit_valid,
   input commit_t                    commit,
   input logic                       commit_take,
+  input logic    [  WB_RECORDS-1:0] xreq_request,
+  input logic                       xreq_start,
+  input logic    [ WB_RECORD_W-1:0] xreq_record,
+  input logic    [  WB_RECORDS-1:0] send_request,
+  input logic                       send_start,
+  input logic    [ WB_RECORD_W-1:0] send_record,
   input logic    [ WB_RECORD_W-1:0] watch_record_i
 );
 
   localparam int TRACKED = WATCH_ALL ? WB_RECORDS : 1;
   localparam int AGE_W = $clog2(BOUND + 2);
+  localparam int SEND_AGE_W = $clog2(SEND_BOUND + 2);
+  localparam int XREQ_AGE_W = $clog2(XREQ_BOUND + 2);
+  localparam int TURN_W = $clog2(WB_RECORDS + 1);
 
   logic [2**FUNC_W-1:0] quiesce_padded;
 
@@ -134,6 +147,91 @@ module hep_queue_mgr_order_props
     if (CHECK_BOUND) begin : g_bound
       p_writeback_bound :
       assert property (@(posedge clk) !rst_n || !live_q || age_q < AGE_W'(BOUND));
+    end
+
+    // =========================================================================
+    // Picks
+    // =========================================================================
+    // A record waits from the first cycle in which it asks for a pick until
+    // it is picked. It keeps asking for one cycle after the write pick and
+    // until its translation request is sent.
+
+    if (CHECK_SEND) begin : g_send
+      logic                  own_start;
+      logic                  other_start;
+      logic                  waiting;
+      logic                  started_q;
+      logic [SEND_AGE_W-1:0] age_q;
+      logic [    TURN_W-1:0] turns_q;
+
+      assign own_start   = send_start && send_record == id;
+      assign other_start = send_start && send_record != id;
+      assign waiting     = send_request[id] && !started_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          started_q <= 1'b0;
+          age_q     <= '0;
+          turns_q   <= '0;
+        end else begin
+          if (clear_all || !send_request[id]) started_q <= 1'b0;
+          else if (own_start) started_q <= 1'b1;
+
+          if (clear_all || !waiting || own_start) begin
+            age_q   <= '0;
+            turns_q <= '0;
+          end else begin
+            if (age_q != '1) age_q <= age_q + 1'b1;
+            if (other_start && turns_q != '1) turns_q <= turns_q + 1'b1;
+          end
+        end
+      end
+
+      p_send_turn :
+      assert property (@(posedge clk) !rst_n || !waiting || !other_start
+        || turns_q < TURN_W'(WB_RECORDS - 1));
+
+      p_send_bound :
+      assert property (@(posedge clk) !rst_n || !waiting || age_q <= SEND_AGE_W'(SEND_BOUND));
+    end
+
+    if (CHECK_XREQ) begin : g_xreq
+      logic                  own_start;
+      logic                  other_start;
+      logic                  waiting;
+      logic                  started_q;
+      logic [XREQ_AGE_W-1:0] age_q;
+      logic [    TURN_W-1:0] turns_q;
+
+      assign own_start   = xreq_start && xreq_record == id;
+      assign other_start = xreq_start && xreq_record != id;
+      assign waiting     = xreq_request[id] && !started_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          started_q <= 1'b0;
+          age_q     <= '0;
+          turns_q   <= '0;
+        end else begin
+          if (clear_all || !xreq_request[id]) started_q <= 1'b0;
+          else if (own_start) started_q <= 1'b1;
+
+          if (clear_all || !waiting || own_start) begin
+            age_q   <= '0;
+            turns_q <= '0;
+          end else begin
+            if (age_q != '1) age_q <= age_q + 1'b1;
+            if (other_start && turns_q != '1) turns_q <= turns_q + 1'b1;
+          end
+        end
+      end
+
+      p_xreq_turn :
+      assert property (@(posedge clk) !rst_n || !waiting || !other_start
+        || turns_q < TURN_W'(WB_RECORDS - 1));
+
+      p_xreq_bound :
+      assert property (@(posedge clk) !rst_n || !waiting || age_q <= XREQ_AGE_W'(XREQ_BOUND));
     end
   end
 

@@ -23,5 +23,11 @@ bind hep_queue_mgr_wb hep_queue_mgr_order_props #(
   .commit_valid  (commit_valid),
   .commit        (commit),
   .commit_take   (commit_take),
+  .xreq_request  (xreq_request),
+  .xreq_start    (xreq_load),
+  .xreq_record   (xreq_pick),
+  .send_request  (send_request),
+  .send_start    (payload_read),
+  .send_record   (send_pick),
   .watch_record_i('0)
 );
