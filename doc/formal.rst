@@ -77,7 +77,7 @@ The two writeback record proofs were timed by ``make formal-NAME`` at a
 load average near 70, and the two descriptor pool proofs by
 ``make formal-NAME`` at a load average near 28. The ring stage event proofs
 and the RX DMA order check were timed by ``make formal-NAME`` at a load
-average near 60.
+average near 60, and the two record pick checks at 41 to 57.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +232,19 @@ average near 60.
      - As ``queue_mgr_order`` with egress and translation port waits of up to
        one cycle, translation answers within two, loads at most one in 8
        cycles, ``BOUND`` 16
+   * - ``queue_mgr_order_send``
+     - ``abc bmc3``
+     - bounded, 72
+     - no failure
+     - 133 s (41 s)
+     - As ``queue_mgr_order_bound`` with loads in any cycle, ``SEND_BOUND``
+       56
+   * - ``queue_mgr_order_xreq``
+     - ``abc bmc3``
+     - bounded, 48
+     - no failure
+     - 35 s (8 s)
+     - As ``queue_mgr_order_send``, ``XREQ_BOUND`` 14
    * - ``queue_mgr_pool``
      - ``smtbmc`` bitwuzla
      - full (k-induction, 3)
@@ -663,6 +676,22 @@ The properties are listed in the following table.
        has not failed has its write request accepted by egress within
        ``BOUND`` cycles of the load.
      - new, ``hep_queue_mgr_order_props``
+   * - ``p_send_turn``
+     - While the watched record is ready to send and its function is not
+       quiesced, at most seven writes of other records start.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_send_bound``
+     - Such a record starts its write within ``SEND_BOUND`` cycles.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_xreq_turn``
+     - While the watched record waits to ask for its translation and its
+       function is not quiesced, at most seven translation requests of other
+       records are picked.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_xreq_bound``
+     - Such a record has its translation request picked within
+       ``XREQ_BOUND`` cycles.
+     - new, ``hep_queue_mgr_order_props``
 
 The harness also asserts facts of the unit that make the first four
 properties inductive. The commit queue holds at most one entry per record,
@@ -696,11 +725,47 @@ counterexample at step 19 with this path and no other record, and
 ``BOUND`` 11 to 16 passed. CI runs ``BOUND`` 16, which took 12 s of
 processor time, against 41 s at ``BOUND`` 12 and 65 s at ``BOUND`` 11.
 
-The tests in ``dv/formal/sim/queue_mgr_order`` rerun seven scenarios of the
+Record picks
+~~~~~~~~~~~~
+
+The write engine and the translation request each pick among the waiting
+records in round robin, starting one past the record picked last. Every pick
+of another record moves the pointer closer to a waiting record, so at most
+seven others are picked ahead of it, as ``p_send_turn`` and ``p_xreq_turn``
+state. A picked record leaves the ready state in the engine's read cycle,
+one cycle after its pick, and that cycle is not counted as a wait.
+
+With egress waits of at most W cycles, one write holds the engine for at
+most 5 + 3W cycles from its start to the next start: the start cycle, the
+payload read, the request and two data beats, each of the last three with up
+to W waits. A record that becomes ready in cycle r either finds the engine
+free, so that at most seven other writes start from cycle r on, or finds a
+write started before r. The pointer has then passed the record in flight,
+and at most six others start after it. The record therefore starts within
+
+SEND_BOUND = 7 × (5 + 3W)
+
+cycles. A translation request is held in one register until the port takes
+it, after at most W wait cycles, and the next pick is loaded in the cycle of
+the take. Picks are then at most W + 1 cycles apart, and
+
+XREQ_BOUND = 7 × (W + 1).
+
+``queue_mgr_order_send`` and ``queue_mgr_order_xreq`` check the two pairs of
+properties with loads in any cycle and the waits of
+``queue_mgr_order_bound``. At W = 1 ``SEND_BOUND`` is 56 and ``XREQ_BOUND``
+is 14. The checks run without the facts of the harness, and whether the
+bounds are the least was not checked. All four properties together passed
+to a depth of 72 cycles in one run of 421 s, which is past the 600 s limit
+at a heavier load, so CI runs them as two checks and the translation pair to
+48 cycles only.
+
+The tests in ``dv/formal/sim/queue_mgr_order`` rerun eight scenarios of the
 queue manager testbench (traffic of VF rings with slow translations, egress
-backpressure, errors, function reset, PF FLR, rings of 8 and TX hold) with the
-bind, which watches all eight records with ``BOUND`` 4095. All five
-properties hold in them.
+backpressure, errors, function reset, PF FLR, rings of 8, TX hold, and eight
+rings written back under slow egress with a ``QM_WB_TIMER`` of 4 cycles) with
+the bind, which watches all eight records with ``BOUND``, ``SEND_BOUND`` and
+``XREQ_BOUND`` of 4095. All nine properties hold in them.
 
 Step 1 is checked in ``hep_dma_rx``, the smallest unit that holds both the
 end of a frame and the frame's writes on the egress port. The unit runs with
@@ -821,11 +886,38 @@ rules, which no proof covers:
 
 The queue manager testbench checks rule 1 in simulation, because its
 scoreboard reports a writeback ahead of a reported completion as an error.
-A bounded check of rule 2, ``irq_order_bmc``, was tried on ``hep_irq`` at its
-full size of 544 entries outside the make targets. Building the model for
-``abc bmc3`` had not finished after 270 s, because the unit has no size
-parameters. The scoreboard of the top-level tests checks the whole order on
-the link, with each frame's data writes ahead of its writeback and an MSI-X
+Rule 2 is stated by the properties below, bound to every entry of
+``hep_irq`` in simulation. An entry owes a message from each event that
+moderation takes for it, from the queue manager, the mailbox or the fault
+queue, until the message engine picks the entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_pick_owed``
+     - The message engine picks an entry only when an event of the entry was
+       taken since its previous pick.
+     - new, ``hep_irq_order_props``
+   * - ``p_message_picked``
+     - Egress accepts a message request of an entry only after a pick of the
+       entry since its previous accepted message.
+     - new, ``hep_irq_order_props``
+
+The tests in ``dv/formal/sim/irq_order`` rerun seven scenarios of the
+interrupt testbench (messages, egress backpressure, the fault queue, and
+moderation by rate, threshold, mask and FLR) with the bind, and both
+properties hold in them. No proof of rule 2 is in the make targets. The
+harness ``hep_irq_order_formal`` (``irq_order_bmc``) runs ``hep_irq`` at its
+full size of 544 entries, because the unit has no size parameters, with the
+table and setting RAMs cut. With ``abc bmc3`` the model had not been built
+after 270 s, and with ``smtbmc`` bitwuzla the check reached step 9 of 12 in
+174 s and was stopped at 240 s, against the 120 s that a check in CI may
+take. The scoreboard of the top-level tests checks the whole order on the
+link, with each frame's data writes ahead of its writeback and an MSI-X
 message after it when the vector is enabled and unmasked.
 
 Descriptor pool
@@ -1123,6 +1215,10 @@ in which every fault was caught.
      - A write counts as sent when egress accepts its request.
      - ``dma_rx_order_bmc``
      - counterexample of ``p_finish_sent`` at step 11
+   * - ``irq_pick_kept_sim``
+     - A pick leaves the entry's pending bit set.
+     - ``order_irq_messages``
+     - caught by ``p_pick_owed``
 
 The five writeback record faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The failed properties were read from the
@@ -1203,9 +1299,10 @@ Limits
    commit, under the ring stage latencies of its harness, and in
    ``hep_queue_mgr_ring`` from the take of a commit to its event. The report
    of RX DMA after its data writes is checked to 22 cycles only, at two
-   contexts. The load of a record with done descriptors only and the message
-   of ``hep_irq`` after its event rest on the scoreboards of the queue
-   manager and top-level tests, as described under Writeback order.
+   contexts. The load of a record with done descriptors only rests on the
+   scoreboards of the queue manager and top-level tests, and the message of
+   ``hep_irq`` after its event on simulation with bound properties, as
+   described under Writeback order.
 7. ``p_record_bound`` is proved at egress waits of at most 15 cycles with a
    free pipeline. The 512 cycles at full size need egress to take every beat
    of a record within 30 cycles, which no proof covers.
