@@ -5,7 +5,9 @@
 module hep_irq
   import hep_pkg::*;
   import hep_irq_pkg::*;
-(
+#(
+  parameter int VFS = NUM_VF
+) (
   input  logic                        clk,
   input  logic                        rst_n,
   input  func_ctrl_t                  cfg_func_ctrl,
@@ -36,8 +38,9 @@ module hep_irq
   // Parameters
   // ===========================================================================
 
+  localparam int ENTRY_COUNT = PF_VECTORS + VFS * VF_VECTORS;
   localparam int GROUP_SIZE = 32;
-  localparam int GROUPS = (ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int GROUPS = (ENTRY_COUNT + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int IN_GROUP_W = $clog2(GROUP_SIZE);
   localparam int ENCODE_STAGES = 2;
@@ -72,13 +75,13 @@ module hep_irq
     if (func == '0) begin
       return 1'b1;
     end
-    return (func <= FUNC_W'(NUM_VF)) && (vector < VECTOR_W'(VF_VECTORS));
+    return (func <= FUNC_W'(VFS)) && (vector < VECTOR_W'(VF_VECTORS));
   endfunction
 
   // Expanded per entry from the per-function controls
-  logic [ENTRIES-1:0] entry_in_reset;
-  logic [ENTRIES-1:0] entry_quiesce;
-  logic [ENTRIES-1:0] entry_function_open;
+  logic [ENTRY_COUNT-1:0] entry_in_reset;
+  logic [ENTRY_COUNT-1:0] entry_quiesce;
+  logic [ENTRY_COUNT-1:0] entry_function_open;
 
   always_comb begin
     for (int e = 0; e < PF_VECTORS; e++) begin
@@ -87,7 +90,7 @@ module hep_irq
       entry_function_open[e] = cfg_func_ctrl.msix_enable[PF_FUNC]
                              && !cfg_func_ctrl.msix_mask[PF_FUNC];
     end
-    for (int e = PF_VECTORS; e < ENTRIES; e++) begin
+    for (int e = PF_VECTORS; e < ENTRY_COUNT; e++) begin
       entry_in_reset[e] = cfg_func_ctrl.reset_req[(e-PF_VECTORS)/VF_VECTORS+1];
       entry_quiesce[e] = cfg_func_ctrl.quiesce_req[(e-PF_VECTORS)/VF_VECTORS+1];
       entry_function_open[e] = cfg_func_ctrl.msix_enable[(e-PF_VECTORS)/VF_VECTORS+1]
@@ -155,23 +158,23 @@ module hep_irq
   localparam int DWORD_DATA = 2;
   localparam int TABLE_DWORDS = 3;
 
-  logic [TABLE_DWORDS-1:0][   ENTRIES-1:0] written_q;
-  logic [     ENTRIES-1:0]                 mask_q;
-  logic [     ENTRIES-1:0]                 pending_q;
+  logic [TABLE_DWORDS-1:0][ENTRY_COUNT-1:0] written_q;
+  logic [ ENTRY_COUNT-1:0]                  mask_q;
+  logic [ ENTRY_COUNT-1:0]                  pending_q;
 
-  logic [TABLE_DWORDS-1:0]                 ram_request;
-  logic [TABLE_DWORDS-1:0]                 ram_write;
-  logic [     INDEX_W-1:0]                 ram_address;
-  logic [TABLE_DWORDS-1:0][          31:0] ram_write_data;
-  logic [TABLE_DWORDS-1:0][          31:0] ram_read_data;
+  logic [TABLE_DWORDS-1:0]                  ram_request;
+  logic [TABLE_DWORDS-1:0]                  ram_write;
+  logic [     INDEX_W-1:0]                  ram_address;
+  logic [TABLE_DWORDS-1:0][           31:0] ram_write_data;
+  logic [TABLE_DWORDS-1:0][           31:0] ram_read_data;
 
-  logic                                    engine_read;
-  logic [     INDEX_W-1:0]                 engine_index;
-  logic                                    table_write;
-  logic                                    table_read;
+  logic                                     engine_read;
+  logic [     INDEX_W-1:0]                  engine_index;
+  logic                                     table_write;
+  logic                                     table_read;
 
-  logic [TABLE_DWORDS-1:0][2**INDEX_W-1:0] written_padded;
-  logic [  2**INDEX_W-1:0]                 mask_padded;
+  logic [TABLE_DWORDS-1:0][ 2**INDEX_W-1:0] written_padded;
+  logic [  2**INDEX_W-1:0]                  mask_padded;
 
   always_comb begin
     for (int d = 0; d < TABLE_DWORDS; d++) begin
@@ -185,7 +188,7 @@ module hep_irq
 
   // Entry of a table access, decoded from the function and offset as
   // entry_index numbers them, so the flag writes need no add or index mux
-  logic [ENTRIES-1:0] table_entry;
+  logic [ENTRY_COUNT-1:0] table_entry;
 
   always_comb begin
     for (int e = 0; e < PF_VECTORS; e++) begin
@@ -193,7 +196,7 @@ module hep_irq
                        (mmio_reg_req.func == '0) && (32'(mmio_reg_req.offset[6:4]) == e) :
                        (32'(mmio_reg_req.offset[8:4]) == e);
     end
-    for (int e = PF_VECTORS; e < ENTRIES; e++) begin
+    for (int e = PF_VECTORS; e < ENTRY_COUNT; e++) begin
       table_entry[e] = mmio_reg_req.vf_bar
                     && (32'(mmio_reg_req.func) == (e - PF_VECTORS) / VF_VECTORS + 1)
                     && (32'(mmio_reg_req.offset[6:4]) == (e - PF_VECTORS) % VF_VECTORS);
@@ -229,7 +232,7 @@ module hep_irq
 
   for (genvar d = 0; d < TABLE_DWORDS; d++) begin : g_table
     hep_ram_sp #(
-      .DEPTH(ENTRIES),
+      .DEPTH(ENTRY_COUNT),
       .WIDTH(32)
     ) u_table_ram (
       .clk         (clk),
@@ -247,7 +250,7 @@ module hep_irq
       written_q <= '0;
       mask_q    <= '1;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e]) begin
           for (int d = 0; d < TABLE_DWORDS; d++) begin
             written_q[d][e] <= 1'b0;
@@ -344,13 +347,13 @@ module hep_irq
   // Moderation and pending bits
   // ===========================================================================
 
-  logic                       engine_pick;
-  logic         [INDEX_W-1:0] pick_index;
-  logic         [ENTRIES-1:0] event_set;
-  logic         [ENTRIES-1:0] entry_masked;
-  logic                       mod_request;
-  mod_setting_t               mod_write_data;
-  mod_setting_t               mod_read_data;
+  logic                           engine_pick;
+  logic         [    INDEX_W-1:0] pick_index;
+  logic         [ENTRY_COUNT-1:0] event_set;
+  logic         [ENTRY_COUNT-1:0] entry_masked;
+  logic                           mod_request;
+  mod_setting_t                   mod_write_data;
+  mod_setting_t                   mod_read_data;
 
   assign entry_masked = mask_q | ~entry_function_open;
   assign mod_request  = mmio_reg_req_valid && mod_hit
@@ -358,7 +361,9 @@ module hep_irq
   assign mod_write_data.interval = mmio_reg_req.wdata[MOD_INTERVAL_W-1:0];
   assign mod_write_data.threshold = mmio_reg_req.wdata[MOD_THRESHOLD_LSB+:MOD_THRESHOLD_W];
 
-  hep_irq_moderation u_moderation (
+  hep_irq_moderation #(
+    .ENTRY_COUNT(ENTRY_COUNT)
+  ) u_moderation (
     .clk               (clk),
     .rst_n             (rst_n),
     .entry_in_reset    (entry_in_reset),
@@ -379,7 +384,7 @@ module hep_irq
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e]) begin
           pending_q[e] <= 1'b0;
         end else if (event_set[e]) begin
@@ -397,7 +402,7 @@ module hep_irq
   // Two-stage find-first over the deliverable vectors. After each pick the
   // encoder output is stale for ENCODE_STAGES cycles and is not used.
 
-  logic [      ENTRIES-1:0]                 deliverable;
+  logic [  ENTRY_COUNT-1:0]                 deliverable;
   logic [       GROUPS-1:0]                 group_any_s1;
   logic [       GROUPS-1:0][IN_GROUP_W-1:0] group_first_s1;
   logic                                     found_s2;
@@ -416,7 +421,7 @@ module hep_irq
       group_any_s1[g]   <= 1'b0;
       group_first_s1[g] <= '0;
       for (int i = GROUP_SIZE - 1; i >= 0; i--) begin
-        if (g * GROUP_SIZE + i < ENTRIES && deliverable[g*GROUP_SIZE+i]) begin
+        if (g * GROUP_SIZE + i < ENTRY_COUNT && deliverable[g*GROUP_SIZE+i]) begin
           group_any_s1[g]   <= 1'b1;
           group_first_s1[g] <= IN_GROUP_W'(i);
         end

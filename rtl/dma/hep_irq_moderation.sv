@@ -5,11 +5,13 @@
 module hep_irq_moderation
   import hep_pkg::*;
   import hep_irq_pkg::*;
-(
+#(
+  parameter int ENTRY_COUNT = hep_irq_pkg::ENTRIES
+) (
   input  logic                            clk,
   input  logic                            rst_n,
-  input  logic         [     ENTRIES-1:0] entry_in_reset,
-  input  logic         [     ENTRIES-1:0] entry_masked,
+  input  logic         [ ENTRY_COUNT-1:0] entry_in_reset,
+  input  logic         [ ENTRY_COUNT-1:0] entry_masked,
   input  logic                            setting_request,
   input  logic                            setting_write,
   input  logic         [     INDEX_W-1:0] setting_index,
@@ -19,7 +21,7 @@ module hep_irq_moderation
   input  logic         [     INDEX_W-1:0] event_index,
   input  logic         [IRQ_FRAMES_W-1:0] event_frames,
   output logic                            event_ready,
-  output logic         [     ENTRIES-1:0] window_close
+  output logic         [ ENTRY_COUNT-1:0] window_close
 );
 
   // ===========================================================================
@@ -27,7 +29,7 @@ module hep_irq_moderation
   // ===========================================================================
 
   localparam int GROUP_SIZE = 32;
-  localparam int GROUPS = (ENTRIES + GROUP_SIZE - 1) / GROUP_SIZE;
+  localparam int GROUPS = (ENTRY_COUNT + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int TICK_W = $clog2(MOD_TICK_CYCLES);
   localparam int COUNT_MAX = 2 ** MOD_THRESHOLD_W - 1;
@@ -38,13 +40,13 @@ module hep_irq_moderation
   // A register access owns the RAM in its cycle and holds events back. Entries
   // never written since their function's reset read 0.
 
-  logic                       ram_request;
-  logic                       ram_write;
-  logic         [INDEX_W-1:0] ram_address;
-  mod_setting_t               ram_read_data;
-  logic         [INDEX_W-1:0] ram_index_q;
-  logic         [ENTRIES-1:0] written_q;
-  logic                       ram_written;
+  logic                           ram_request;
+  logic                           ram_write;
+  logic         [    INDEX_W-1:0] ram_address;
+  mod_setting_t                   ram_read_data;
+  logic         [    INDEX_W-1:0] ram_index_q;
+  logic         [ENTRY_COUNT-1:0] written_q;
+  logic                           ram_written;
 
   assign event_ready = !setting_request;
   assign ram_request = setting_request || event_valid;
@@ -52,7 +54,7 @@ module hep_irq_moderation
   assign ram_address = setting_request ? setting_index : event_index;
 
   hep_ram_sp #(
-    .DEPTH(ENTRIES),
+    .DEPTH(ENTRY_COUNT),
     .WIDTH($bits(mod_setting_t))
   ) u_setting_ram (
     .clk         (clk),
@@ -71,7 +73,7 @@ module hep_irq_moderation
 
   always_comb begin
     ram_written = 1'b0;
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       if (ram_index_q == INDEX_W'(e)) begin
         ram_written = written_q[e];
       end
@@ -84,7 +86,7 @@ module hep_irq_moderation
     if (!rst_n) begin
       written_q <= '0;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e]) begin
           written_q[e] <= 1'b0;
         end else if (ram_write && setting_index == INDEX_W'(e)) begin
@@ -131,15 +133,15 @@ module hep_irq_moderation
   // Windows
   // ===========================================================================
 
-  logic [   ENTRIES-1:0]                      armed_q;
-  logic [   ENTRIES-1:0][MOD_THRESHOLD_W-1:0] count_q;
-  logic [MOD_TIME_W-1:0]                      deadline_q    [ENTRIES];
+  logic [ENTRY_COUNT-1:0]                      armed_q;
+  logic [ENTRY_COUNT-1:0][MOD_THRESHOLD_W-1:0] count_q;
+  logic [ MOD_TIME_W-1:0]                      deadline_q    [ENTRY_COUNT];
 
   // Deadline scan
-  logic [GROUP_SIZE-1:0]                      lane_armed;
-  logic [GROUP_SIZE-1:0][     MOD_TIME_W-1:0] lane_deadline;
-  logic [GROUP_SIZE-1:0]                      lane_expired;
-  logic [   ENTRIES-1:0]                      expired;
+  logic [ GROUP_SIZE-1:0]                      lane_armed;
+  logic [ GROUP_SIZE-1:0][     MOD_TIME_W-1:0] lane_deadline;
+  logic [ GROUP_SIZE-1:0]                      lane_expired;
+  logic [ENTRY_COUNT-1:0]                      expired;
 
   always_comb begin
     lane_armed    = '0;
@@ -147,7 +149,7 @@ module hep_irq_moderation
     for (int g = 0; g < GROUPS; g++) begin
       if (scan_group_q == GROUP_W'(g)) begin
         for (int i = 0; i < GROUP_SIZE; i++) begin
-          if (g * GROUP_SIZE + i < ENTRIES) begin
+          if (g * GROUP_SIZE + i < ENTRY_COUNT) begin
             lane_armed[i]    = armed_q[g*GROUP_SIZE+i];
             lane_deadline[i] = deadline_q[g*GROUP_SIZE+i];
           end
@@ -157,7 +159,7 @@ module hep_irq_moderation
     for (int i = 0; i < GROUP_SIZE; i++) begin
       lane_expired[i] = scan_active_q && lane_armed[i] && lane_deadline[i] == now_q;
     end
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       expired[e] = lane_expired[e%GROUP_SIZE] && scan_group_q == GROUP_W'(e / GROUP_SIZE);
     end
   end
@@ -187,12 +189,12 @@ module hep_irq_moderation
 
   // The vector is kept decoded, so the lookups below are AND-OR trees
   // and the per-vector updates need no compare of the index
-  logic [ENTRIES-1:0] event_select_q;
+  logic [ENTRY_COUNT-1:0] event_select_q;
 
   always_ff @(posedge clk) begin
     if (event_valid && event_ready) begin
       event_frames_q <= event_frames;
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         event_select_q[e] <= (event_index == INDEX_W'(e));
       end
     end
@@ -203,7 +205,7 @@ module hep_irq_moderation
     event_in_reset = |(entry_in_reset & event_select_q);
     event_masked   = |(entry_masked & event_select_q);
     event_count    = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       event_count = event_count | (count_q[e] & {MOD_THRESHOLD_W{event_select_q[e]}});
     end
   end
@@ -222,7 +224,7 @@ module hep_irq_moderation
   assign event_deadline = now_q + MOD_TIME_W'(setting.interval) + 1'b1;
 
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       window_close[e] = !entry_in_reset[e] && (expired[e] || (event_close && event_select_q[e]));
     end
   end
@@ -231,7 +233,7 @@ module hep_irq_moderation
     if (!rst_n) begin
       armed_q <= '0;
     end else begin
-      for (int e = 0; e < ENTRIES; e++) begin
+      for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e] || window_close[e]) begin
           armed_q[e] <= 1'b0;
         end else if (event_hold && event_select_q[e]) begin
@@ -243,7 +245,7 @@ module hep_irq_moderation
 
   // Count and deadline are read only while the vector is armed
   always_ff @(posedge clk) begin
-    for (int e = 0; e < ENTRIES; e++) begin
+    for (int e = 0; e < ENTRY_COUNT; e++) begin
       if (event_hold && event_select_q[e]) begin
         count_q[e] <= event_total;
       end

@@ -6,21 +6,22 @@ module hep_irq_moderation_checker
   import hep_pkg::*;
   import hep_irq_pkg::*;
 #(
-  parameter int GROUP_SIZE = 32,
-  parameter int GROUP_W    = 5
+  parameter int ENTRY_COUNT = hep_irq_pkg::ENTRIES,
+  parameter int GROUP_SIZE  = 32,
+  parameter int GROUP_W     = 5
 ) (
-  input logic                  clk,
-  input logic                  rst_n,
-  input logic [   ENTRIES-1:0] entry_in_reset,
-  input logic [   ENTRIES-1:0] armed_q,
-  input logic [   ENTRIES-1:0] window_close,
-  input logic [MOD_TIME_W-1:0] deadline_q     [ENTRIES],
-  input logic [MOD_TIME_W-1:0] now_q,
-  input logic                  scan_active_q,
-  input logic [   GROUP_W-1:0] scan_group_q,
-  input logic                  tick_end,
-  input logic                  setting_request,
-  input logic                  event_ready
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [ENTRY_COUNT-1:0] entry_in_reset,
+  input logic [ENTRY_COUNT-1:0] armed_q,
+  input logic [ENTRY_COUNT-1:0] window_close,
+  input logic [ MOD_TIME_W-1:0] deadline_q     [ENTRY_COUNT],
+  input logic [ MOD_TIME_W-1:0] now_q,
+  input logic                   scan_active_q,
+  input logic [    GROUP_W-1:0] scan_group_q,
+  input logic                   tick_end,
+  input logic                   setting_request,
+  input logic                   event_ready
 );
 
   localparam logic [MOD_TIME_W-1:0] AHEAD_MAX = MOD_TIME_W'(2 ** MOD_INTERVAL_W);
@@ -41,7 +42,7 @@ module hep_irq_moderation_checker
 
   // An open window's deadline lies ahead of the time base, or is now and its
   // group is still to be compared, so no expiry is missed
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+  for (genvar e = 0; e < ENTRY_COUNT; e++) begin : g_entry
     logic [MOD_TIME_W-1:0] ahead;
 
     assign ahead = deadline_q[e] - now_q;
@@ -55,8 +56,9 @@ module hep_irq_moderation_checker
 endmodule
 
 bind hep_irq_moderation hep_irq_moderation_checker #(
-  .GROUP_SIZE(GROUP_SIZE),
-  .GROUP_W   (GROUP_W)
+  .ENTRY_COUNT(ENTRY_COUNT),
+  .GROUP_SIZE (GROUP_SIZE),
+  .GROUP_W    (GROUP_W)
 ) u_checker (
   .clk            (clk),
   .rst_n          (rst_n),
