@@ -1097,6 +1097,20 @@ in ``hep_stats``, and no proof is marked as a known failure.
    capture again captured a stale slot, as described under Counters. The tag
    is now three bits wide.
 
+A bounded check of ``p_writeback_bound`` with loads in any cycle found a
+fault of ``hep_queue_mgr_wb``. Its write engine started the lowest ready
+record, so a ready record could be passed over without bound while lower
+records were loaded again. With ``BOUND`` 48, to a depth of 75 cycles and
+otherwise the waits of ``queue_mgr_order_bound``, the check ended in a
+counterexample at step 63, in which record 2 was ready from step 21 to step
+59 and was passed over five times by records 1 and 0 in turn. The
+translation request was picked the same way. Both picks are now round robin,
+as described under Record picks. The unit test ``qm_wb_fair`` keeps eight
+rings writing back under slow egress with a ``QM_WB_TIMER`` of 4 cycles and
+fails when a descriptor is written back more than 3,000 cycles after its
+report. On the RTL before the change it failed with waits above 6,000
+cycles, and the longest wait is now 1,112 cycles.
+
 Planted faults
 ==============
 
@@ -1136,7 +1150,8 @@ in which every fault was caught.
    * - ``inval_record_early``
      - A record starts before the pins of its snapshot are released.
      - ``inval_record_release``
-     - counterexample, on the fact for the record in flight
+     - counterexample of ``p_record_after_release`` in the base case, at
+       step 6
    * - ``inval_record_early_sim``
      - A record starts before the pins of its snapshot are released.
      - ``props_xlate_inval_pin``
@@ -1181,6 +1196,19 @@ in which every fault was caught.
      - The write engine starts no write in a cycle with a translation answer.
      - ``queue_mgr_order_bound``
      - counterexample of ``p_writeback_bound``
+   * - ``qm_send_fixed``
+     - Every round robin arbiter grants the lowest request, which restores
+       the lowest-first picks of the writeback records.
+     - ``queue_mgr_order_send``
+     - counterexample of ``p_send_turn`` at step 50
+   * - ``qm_send_fixed_sim``
+     - As ``qm_send_fixed``.
+     - ``props_qm_order_wb_fair``
+     - caught by ``p_send_turn``
+   * - ``qm_xreq_fixed``
+     - As ``qm_send_fixed``.
+     - ``queue_mgr_order_xreq``
+     - counterexample of ``p_xreq_bound`` at step 41
    * - ``qm_pool_take_free``
      - A chunk taken in a cycle in which another chunk is freed stays in
        the free set.
@@ -1225,10 +1253,15 @@ The five writeback record faults were run by ``make formal-planted`` with
 traces, replayed outside the make targets, because the witness reader stops
 as described below. On the three faults of the bounded check the full proof
 ``queue_mgr_order`` ends UNKNOWN, with its base case of 3 cycles passed and
-its induction step failed, which is no catch. The script counted these
-failed steps as catches in an earlier run, because it takes an engine's FAIL
-line in the log as a counterexample, and the faults were moved to the
-bounded check for that reason.
+its induction step failed, which is no catch, so the faults are run against
+the bounded check.
+
+``qm_send_fixed`` places the fault in the arbiter that both record picks
+use. With ``p_send_turn`` taken out of a copy of the properties, the same
+faulty copy failed ``p_send_bound`` at step 73 in a run of 96 cycles outside
+the make targets. ``qm_xreq_fixed`` is the same fault run against
+``queue_mgr_order_xreq``. It took 448 s at a load average near 50, close to
+the 600 s limit of the script.
 
 The ring stage and RX DMA faults were run by ``dv/formal/run_planted.sh``
 with their names, which ``make formal-planted`` calls. The witness reader
@@ -1253,10 +1286,14 @@ fault breaks. ``inval_record_fixed`` and ``inval_record_late`` failed
 When a proof of ``hep_cpl_tracker`` or ``hep_fifo``, or the bounded check of
 ``hep_queue_mgr_wb``, finds its counterexample,
 the witness reader of SymbiYosys stops with an internal assertion before it writes the
-trace, and the run ends in ERROR. The script therefore also takes the
-engine's own FAIL verdict in the log as a counterexample. A proof of the
-tracker marked in ``FORMAL_XFAIL`` would for the same reason be reported as
-FAIL.
+trace, and the run ends in ERROR. The script therefore also takes an
+engine's FAIL in the log as a counterexample when the engine has written its
+trace file (``trace.aiw``, ``trace.yw`` or ``trace.vcd``) and the FAIL is not
+that of an induction step. A failed induction step of a k-induction leaves
+the run UNKNOWN and shows no trace from the initial state, so it is no
+catch. In the last run nine of the faults were caught this way and the
+others with the status FAIL. A proof of the tracker marked in
+``FORMAL_XFAIL`` would for the same reason be reported as FAIL.
 
 Limits
 ======
@@ -1309,19 +1346,8 @@ Limits
 8. Yosys reports a missing asynchronous load value for two block-local
    variables of ``hep_cpl_tracker`` (``t`` and ``next``). Both are assigned
    before use in every cycle, so the warning is not acted on.
-9. The write engine of ``hep_queue_mgr_wb`` starts the lowest record that is
-   ready, so a ready record can be passed over without bound while lower
-   records are loaded again. ``p_writeback_bound`` is therefore checked only
-   with loads at most one in 8 cycles. A bounded check of ``BOUND`` 48 to a
-   depth of 75 cycles, with loads in any cycle and otherwise the waits of
-   ``queue_mgr_order_bound``, was run outside the make targets and ended in a
-   counterexample at step 63. In it record 2 is ready from step 21 to step
-   59 and is passed over five times, by records 1 and 0 in turn, each loaded
-   again within 15 cycles of its previous start and ready whenever the engine
-   becomes free. Nothing in the unit ends this pattern. In the block it needs
-   two or more other rings whose writebacks are checked again within about
-   12 cycles of their commit, for example with a small ``QM_WB_TIMER``. No
-   test shows it in simulation. Read from the RTL, the translation requests
-   of the records are picked the same way, so a record of a VF function can
-   also wait without bound for its translation request. No check was run of
-   that case.
+9. The record picks of ``hep_queue_mgr_wb`` are checked to 72 and 48
+   cycles at waits of one cycle, and no full proof of them was run.
+   ``p_writeback_bound`` is still checked only with loads at most one in 8
+   cycles, and a bound from load to acceptance under loads in any cycle,
+   which adds the translation path to the pick bounds, is not checked.
