@@ -1120,8 +1120,9 @@ listed in ``dv/formal/planted.txt`` and run by ``make formal-planted``
 (``FORMAL_FAULTS`` picks some by name). A proof must end in a
 counterexample. A simulation test must fail in an assertion of the bound
 checker, which is instance ``u_props``, and a failure of the testbench alone
-is not taken as a catch. The table below gives the result of the last run,
-in which every fault was caught.
+is not taken as a catch. The table below gives the result of the last run
+of ``make formal-planted``, in which every fault was caught, with
+``qm_xreq_fixed`` run alone after it.
 
 .. list-table::
    :header-rows: 1
@@ -1291,8 +1292,8 @@ engine's FAIL in the log as a counterexample when the engine has written its
 trace file (``trace.aiw``, ``trace.yw`` or ``trace.vcd``) and the FAIL is not
 that of an induction step. A failed induction step of a k-induction leaves
 the run UNKNOWN and shows no trace from the initial state, so it is no
-catch. In the last run nine of the faults were caught this way and the
-others with the status FAIL. A proof of the tracker marked in
+catch. Of the proof faults of the last run, eleven were caught this way
+and six with the status FAIL. A proof of the tracker marked in
 ``FORMAL_XFAIL`` would for the same reason be reported as FAIL.
 
 Limits
