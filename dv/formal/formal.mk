@@ -12,7 +12,7 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound \
                  queue_mgr_order_send queue_mgr_order_xreq \
                  queue_mgr_pool queue_mgr_pool_bmc \
-                 queue_mgr_event queue_mgr_event_bmc dma_rx_order_bmc
+                 queue_mgr_event queue_mgr_event_bmc dma_rx_order_bmc irq_order irq_order_bmc
 FORMAL_XFAIL  :=
 FORMAL_NOT_CI :=
 FORMAL_RUN    ?= $(FORMAL_PROOFS)

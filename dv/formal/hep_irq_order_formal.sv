@@ -5,7 +5,10 @@
 module hep_irq_order_formal
   import hep_pkg::*;
   import hep_irq_pkg::*;
-(
+#(
+  parameter  int VFS          = 1,
+  localparam int ENTRIES_USED = PF_VECTORS + VFS * VF_VECTORS
+) (
   input logic       clk,
   input func_ctrl_t cfg_func_ctrl,
   input logic       tlptx_irq_req_ready,
@@ -36,14 +39,16 @@ module hep_irq_order_formal
 
   always_ff @(posedge clk) watch_entry <= watch_entry;
 
-  always @(posedge clk) assume (watch_entry < INDEX_W'(ENTRIES));
+  always @(posedge clk) assume (watch_entry < INDEX_W'(ENTRIES_USED));
 
   // ===========================================================================
   // Unit under test
   // ===========================================================================
 
   /* verilator lint_off PINCONNECTEMPTY */
-  hep_irq dut (
+  hep_irq #(
+    .VFS(VFS)
+  ) dut (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cfg_func_ctrl        (cfg_func_ctrl),
@@ -78,6 +83,7 @@ module hep_irq_order_formal
     .rst_n         (rst_n),
     .event_taken   (dut.moderation_valid && dut.moderation_ready),
     .event_index   (dut.moderation_index),
+    .close_set     (ENTRIES'(dut.event_set)),
     .pick_valid    (dut.engine_pick),
     .pick_index    (dut.pick_index),
     .message_accept(dut.message_granted),

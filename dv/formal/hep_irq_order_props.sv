@@ -12,6 +12,7 @@ module hep_irq_order_props
   input logic               rst_n,
   input logic               event_taken,
   input logic [INDEX_W-1:0] event_index,
+  input logic [ENTRIES-1:0] close_set,
   input logic               pick_valid,
   input logic [INDEX_W-1:0] pick_index,
   input logic               message_accept,
@@ -24,29 +25,39 @@ module hep_irq_order_props
   // ===========================================================================
   // Watched entries
   // ===========================================================================
-  // An entry owes a message from an event that moderation takes for it until
-  // the message engine picks it. A pick arms the entry until egress accepts
-  // the message request.
+  // An event that moderation takes for an entry is held until a window of
+  // the entry closes. The entry then owes a message until the message engine
+  // picks it, and a pick arms the entry until egress accepts the message
+  // request. An event taken while a message is on its way is held for the
+  // next window, so it never counts for a pick already made.
 
   for (genvar t = 0; t < TRACKED; t++) begin : g_track
     logic [INDEX_W-1:0] id;
     logic               pick;
+    logic               close;
+    logic               held_q;
     logic               owed_q;
     logic               armed_q;
 
     assign id   = WATCH_ALL ? INDEX_W'(t) : watch_entry_i;
     assign pick = pick_valid && pick_index == id;
+    assign close = close_set[id];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        held_q  <= 1'b0;
         owed_q  <= 1'b0;
         armed_q <= 1'b0;
       end else begin
-        owed_q <= (event_taken && event_index == id) || (owed_q && !pick);
+        held_q <= (event_taken && event_index == id) || (held_q && !close);
+        owed_q <= close || (owed_q && !pick);
         if (pick) armed_q <= 1'b1;
         else if (message_accept && message_index == id) armed_q <= 1'b0;
       end
     end
+
+    p_close_held :
+    assert property (@(posedge clk) !rst_n || !close || held_q);
 
     p_pick_owed :
     assert property (@(posedge clk) !rst_n || !pick || owed_q);

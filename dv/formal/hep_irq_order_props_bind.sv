@@ -9,6 +9,7 @@ bind hep_irq hep_irq_order_props #(
   .rst_n         (rst_n),
   .event_taken   (moderation_valid && moderation_ready),
   .event_index   (moderation_index),
+  .close_set     (event_set),
   .pick_valid    (engine_pick),
   .pick_index    (pick_index),
   .message_accept(message_granted),

@@ -4,10 +4,10 @@
 
 [options]
 mode bmc
-depth 12
+depth 20
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang hep_pkg.sv hep_ram_sp.sv hep_irq_pkg.sv hep_irq_moderation.sv hep_irq_fault.sv hep_irq.sv hep_irq_order_props.sv hep_irq_order_formal.sv --top hep_irq_order_formal
