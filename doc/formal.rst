@@ -77,7 +77,7 @@ The two writeback record proofs were timed by ``make formal-NAME`` at a
 load average near 70, and the two descriptor pool proofs by
 ``make formal-NAME`` at a load average near 28. The ring stage event proofs
 and the RX DMA order check were timed by ``make formal-NAME`` at a load
-average near 60, and the two record pick checks at 41 to 57.
+average near 60, the MSI-X order proofs at a load average near 54, and the two record pick checks at 41 to 57.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +279,19 @@ average near 60, and the two record pick checks at 41 to 57.
      - ``hep_dma_rx`` with two contexts, issue and finish queues of two,
        frames of any length from both ports, every other input free in
        every cycle, buffer reads answered after two cycles
+   * - ``irq_order``
+     - ``abc pdr``
+     - full
+     - proved
+     - 32 s (24 s)
+     - ``hep_irq`` with one VF (40 entries), table and setting RAMs cut,
+       every input free in every cycle
+   * - ``irq_order_bmc``
+     - ``abc bmc3``
+     - bounded, 20
+     - no failure
+     - 22 s (18 s)
+     - As ``irq_order``
    * - ``acl_commit``
      - ``smtbmc`` yices
      - bounded, 9
@@ -869,27 +882,24 @@ queue manager testbench with the bind, and those in
 quiesce and port stalls) with the bind on all 32 contexts. All properties
 hold in them.
 
-The three steps give the order on the link only together with the following
-rules, which no proof covers:
+The writeback event reaches ``hep_irq``, which must send the ring's message
+only after that event. This rule is proved in ``hep_irq``, the smallest unit
+that holds both the moderation windows and the message engine. The unit takes the number of VFs
+with vectors as a parameter (``VFS``), and the harness
+``hep_irq_order_formal`` runs it with one VF, so 40 entries: the 32 of the
+PF and the 8 of VF 1. Events on the vectors of other VFs are taken and
+dropped as for a VF that does not exist. The MSI-X table and the moderation
+settings RAM are cut, so every read returns any value, and every input,
+including the function controls, register traffic, events of all three
+sources and the ready signals of egress, is free in every cycle. The
+harness watches one entry, chosen freely.
 
-1. A writeback record holds only descriptors that RX DMA or TX DMA has
-   reported done. This rule lies in ``hep_queue_mgr_data`` and the
-   writeback check of the ring stage.
-2. ``hep_irq`` sends a message of a vector only after an event of that
-   vector has been taken since the vector's previous message, so the
-   message that announces a writeback leaves after its event.
-3. Egress takes requests of all sources in one order, puts them on the link
-   in that order, and takes data beats in the order of their requests.
-4. The neighbours behave as the harnesses assume: the ring stage latencies
-   of ``queue_mgr_order``, translation answers only for a waiting record,
-   and packet buffer reads answered after two cycles.
-
-The queue manager testbench checks rule 1 in simulation, because its
-scoreboard reports a writeback ahead of a reported completion as an error.
-Rule 2 is stated by the properties below, bound to every entry of
-``hep_irq`` in simulation. An entry owes a message from each event that
-moderation takes for it, from the queue manager, the mailbox or the fault
-queue, until the message engine picks the entry.
+An event that moderation takes for the entry, from the queue manager, the
+mailbox or the fault queue, is held until a window of the entry closes. The
+entry then owes a message until the message engine picks it. An event taken
+while an earlier window's message is on its way is held for the next window,
+because the pick of that message may come before the new window closes. The
+properties are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -898,27 +908,52 @@ queue, until the message engine picks the entry.
    * - Property
      - Statement
      - Checker assertion
+   * - ``p_close_held``
+     - A window of the watched entry closes only when an event of the entry
+       was taken since its previous close.
+     - new, ``hep_irq_order_props``
    * - ``p_pick_owed``
-     - The message engine picks an entry only when an event of the entry was
-       taken since its previous pick.
+     - The message engine picks the watched entry only when a window of the
+       entry closed since its previous pick.
      - new, ``hep_irq_order_props``
    * - ``p_message_picked``
-     - Egress accepts a message request of an entry only after a pick of the
-       entry since its previous accepted message.
+     - Egress accepts a message request of the watched entry only after a
+       pick of the entry since its previous accepted message.
      - new, ``hep_irq_order_props``
 
-The tests in ``dv/formal/sim/irq_order`` rerun seven scenarios of the
-interrupt testbench (messages, egress backpressure, the fault queue, and
-moderation by rate, threshold, mask and FLR) with the bind, and both
-properties hold in them. No proof of rule 2 is in the make targets. The
-harness ``hep_irq_order_formal`` (``irq_order_bmc``) runs ``hep_irq`` at its
-full size of 544 entries, because the unit has no size parameters, with the
-table and setting RAMs cut. With ``abc bmc3`` the model had not been built
-after 270 s, and with ``smtbmc`` bitwuzla the check reached step 9 of 12 in
-174 s and was stopped at 240 s, against the 120 s that a check in CI may
-take. The scoreboard of the top-level tests checks the whole order on the
-link, with each frame's data writes ahead of its writeback and an MSI-X
-message after it when the vector is enabled and unmasked.
+``irq_order`` proves the three properties in full with ``abc pdr``, and
+``irq_order_bmc`` checks them to a depth of 20 cycles, for the planted
+faults. A first form of ``p_pick_owed`` cleared the owed message at any
+pick, and ``irq_order_bmc`` ended in a counterexample at step 12. In it an
+event of the watched entry was taken in the cycle before a pick of the
+entry, its window closed after the pick and set the pending bit again, and a
+second message followed. Both messages follow an event, so the order holds,
+and the property was corrected as described above. The tests in
+``dv/formal/sim/irq_order`` rerun seven scenarios of the interrupt testbench
+(messages, egress backpressure, the fault queue, and moderation by rate,
+threshold, mask and FLR) with the bind on all 544 entries, and the three
+properties hold in them. The full size of ``hep_irq`` is run in simulation
+only. With ``abc bmc3`` the model of the unit at 544 entries had not been
+built after 270 s, and with ``smtbmc`` bitwuzla the check reached step 9 of
+12 in 174 s.
+
+The three steps and the message rule give the order on the link only
+together with the following rules, which no proof covers:
+
+1. A writeback record holds only descriptors that RX DMA or TX DMA has
+   reported done. This rule lies in ``hep_queue_mgr_data`` and the
+   writeback check of the ring stage.
+2. Egress takes requests of all sources in one order, puts them on the link
+   in that order, and takes data beats in the order of their requests.
+3. The neighbours behave as the harnesses assume: the ring stage latencies
+   of ``queue_mgr_order``, translation answers only for a waiting record,
+   and packet buffer reads answered after two cycles.
+
+The queue manager testbench checks rule 1 in simulation, because its
+scoreboard reports a writeback ahead of a reported completion as an error.
+The scoreboard of the top-level tests checks the whole order on the link,
+with each frame's data writes ahead of its writeback and an MSI-X message
+after it when the vector is enabled and unmasked.
 
 Descriptor pool
 ---------------
@@ -1244,10 +1279,18 @@ of ``make formal-planted``, in which every fault was caught, with
      - A write counts as sent when egress accepts its request.
      - ``dma_rx_order_bmc``
      - counterexample of ``p_finish_sent`` at step 11
-   * - ``irq_pick_kept_sim``
+   * - ``irq_pick_kept``
      - A pick leaves the entry's pending bit set.
+     - ``irq_order_bmc``
+     - counterexample of ``p_pick_owed`` at step 12
+   * - ``irq_pick_kept_sim``
+     - As ``irq_pick_kept``.
      - ``order_irq_messages``
      - caught by ``p_pick_owed``
+   * - ``irq_select_all``
+     - An event of one entry selects the windows of every entry.
+     - ``irq_order_bmc``
+     - counterexample of ``p_close_held`` at step 3
 
 The five writeback record faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The failed properties were read from the
@@ -1264,11 +1307,11 @@ the make targets. ``qm_xreq_fixed`` is the same fault run against
 ``queue_mgr_order_xreq``. It took 448 s at a load average near 50, close to
 the 600 s limit of the script.
 
-The ring stage and RX DMA faults were run by ``dv/formal/run_planted.sh``
-with their names, which ``make formal-planted`` calls. The witness reader
-stopped on both RX DMA faults, so the failed property was read from a
-bounded run (``smtbmc``, 14 cycles) of the same faulty copy outside the make
-targets.
+The ring stage, RX DMA and MSI-X faults were run by
+``dv/formal/run_planted.sh`` with their names, which ``make formal-planted``
+calls. The witness reader stopped on the RX DMA and MSI-X faults, so the
+failed property was read from a bounded run (``smtbmc``, 14 cycles) of the
+same faulty copy outside the make targets.
 
 The two FIFO faults were run by ``make formal-planted`` with
 ``FORMAL_FAULTS`` naming them. The full proof leaves no trace, and a bounded
@@ -1299,8 +1342,9 @@ and six with the status FAIL. A proof of the tracker marked in
 Limits
 ======
 
-1. ``hep_fifo``, ``hep_stats``, ``hep_acl``, ``hep_cpl_tracker`` and
-   ``hep_xlate_inval`` are reduced through their parameters. ``acl_commit`` covers 16 of the 256 rules
+1. ``hep_fifo``, ``hep_stats``, ``hep_acl``, ``hep_cpl_tracker``,
+   ``hep_xlate_inval``, ``hep_dma_rx`` and ``hep_irq`` are reduced through
+   their parameters. ``acl_commit`` covers 16 of the 256 rules
    in two groups of 8, and the full size runs in simulation only.
 2. ``hep_stats`` is not run with a PF reset, and its snapshot progress bound
    (64 cycles of waiting) is not proved.
@@ -1337,10 +1381,10 @@ Limits
    commit, under the ring stage latencies of its harness, and in
    ``hep_queue_mgr_ring`` from the take of a commit to its event. The report
    of RX DMA after its data writes is checked to 22 cycles only, at two
-   contexts. The load of a record with done descriptors only rests on the
-   scoreboards of the queue manager and top-level tests, and the message of
-   ``hep_irq`` after its event on simulation with bound properties, as
-   described under Writeback order.
+   contexts, and the message of ``hep_irq`` after its event is proved at one
+   VF. The load of a record with done descriptors only rests on the
+   scoreboards of the queue manager and top-level tests, as described under
+   Writeback order.
 7. ``p_record_bound`` is proved at egress waits of at most 15 cycles with a
    free pipeline. The 512 cycles at full size need egress to take every beat
    of a record within 30 cycles, which no proof covers.
