@@ -178,8 +178,8 @@ module hep_queue_mgr_wb
   logic [WB_RECORD_W-1:0] xreq_record_q;
   logic                   xreq_sent;
 
-  logic [WB_RECORDS-1:0] xreq_request;
-  logic                  xreq_load;
+  logic [ WB_RECORDS-1:0] xreq_request;
+  logic                   xreq_load;
 
   always_comb begin
     for (int k = 0; k < WB_RECORDS; k++) xreq_request[k] = state_q[k] == W_XREQ && !stop_q[k];
@@ -197,9 +197,6 @@ module hep_queue_mgr_wb
     .grant_index(xreq_pick)
   );
 
-  assign xreq_load = xreq_found && (!xreq_valid_q || xreq_sent)
-                  && !(xreq_sent && xreq_pick == xreq_record_q) && !clear_all;
-
   assign xreq_sent        = xreq_valid_q && xlate_req_ready;
   assign xlate_req_valid  = xreq_valid_q;
   assign xlate_req.ctx    = XL_CTX_W'(WB_CTX_BASE) + XL_CTX_W'(xreq_record_q);
@@ -207,6 +204,12 @@ module hep_queue_mgr_wb
   assign xlate_req.iova   = addr_q[xreq_record_q];
   assign xlate_req.access = ACCESS_WRITE;
   assign xlate_req.pin    = 1'b1;
+
+  // Load as the register empties, never with the record that leaves it
+  always_comb begin
+    xreq_load = xreq_found && !clear_all;
+    if (xreq_valid_q && !(xreq_sent && xreq_pick != xreq_record_q)) xreq_load = 1'b0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
