@@ -100,10 +100,10 @@ The items below are built but not fully checked.
 
    * - Item
      - Reason
-   * - Completion tracker proofs in CI
-     - ``make formal-ci`` checks the six property groups of the tracker to a depth of 40 cycles only. The full proofs (``make formal``) took 256 to 519 s at load averages of 30 to 60 and can pass the 600 s limit on a busier machine. ``p_done_reported`` has no full proof. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX line budget and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead.
-   * - Proofs not written
-     - No proof covers the queue manager's descriptor pool (no slot lost or handed out twice), the order of a frame's data writes, writeback and message across RX DMA, the queue manager and the interrupt unit, or the 512-cycle invalidation record bound. The record bound is checked in simulation (five translation unit tests with the bound checker), and ``inval_record_release`` proves that a record is written only after the pins are released.
+   * - Completion tracker proofs
+     - The six property groups have full proofs in ``make formal``, which CI runs, each in 9 to 56 s of processor time. They cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX line budget and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
+   * - Limits of the pool, order and record bound proofs
+     - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size
      - ``acl_commit`` is proved at 16 rules to a depth of 9. The full 256 rules are checked in simulation only.
    * - Formal tool on tracker counterexamples
@@ -111,19 +111,19 @@ The items below are built but not fully checked.
    * - Mutant M20
      - Waived. It advances the arbitration pointer and marks ring 0's function busy during a PF clear, which changes timing only. No equivalence proof was run.
    * - Random regression reach
-     - The random test now draws RX overflow bursts, failed descriptor reads, VF FLRs with the VF's reads in flight and table-full inserts. Most of its overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts. A descriptor read failure is drawn on RX rings only while the ring is empty. Four plan bins cannot be hit as the test draws: out of range on 2 MB and 1 GB pages (out-of-range buffers use 4 KB pages), VF Enable cycled under traffic, and completions split in several parts (the split is sampled only as whole or split).
+     - The nine seeds of ``make test`` hit all 227 plan bins together and 190 to 202 each. Several bins are hit by one or two seeds only, so a design change that moves timing can move which of them a seed reaches. The twelve reset and traffic pairs are drawn by seed, but the flow command and invalidation crosses still depend on the draws. Most overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts in an earlier measurement. A descriptor read failure is drawn on RX rings only while the ring is empty. The pinned bin of the invalidation cover point records an invalidation issued while frames of the function are sent, and does not observe a pin.
+   * - Top-level reference model
+     - The model decides that a frame finds no descriptor when the frame is sent, while the design takes the descriptor when a context asks for it, and the model does not predict RX overflow drops. With slower translations or descriptor supply, as in a probe that held the translation unit's prefetches, frames that the design delivered correctly after more descriptors were posted are reported as buffers that match no frame, and overflow drops as frames left outstanding.
    * - CI run time
      - A fresh clone ran ``.ci/run`` in 9.5 minutes on eight cores at commit 26890ba (lint 58 s, test 353 s, elab 14 s, formal-ci 17 s, mutants 114 s). It was not measured on two cores.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
-   * - New queue-manager paths
-     - The forwarding of ring state into the ring stage and the ring-order fill added in the timing work have no checker assertion of their own, and no test checks the fill order directly.
    * - TX prefetch under a slow translation port
      - A TX descriptor that finds the prefetch queue full is handed out without its prefetch (2,559 of 5,083 TX pages in ``qm_backpressure``, 25 % ready). The unit check of at most one page in ten missed applies only at full ready.
    * - Configuration-space checker
      - ``a_quiesce_ack_hold`` fired once during a PF FLR with one VF's walk and descriptor reads held, and could not be reproduced.
    * - ``vf_flr_load`` stall
-     - One run in a copy of the tree with changes in flight left two RX frames outstanding. It was not reproduced on the committed tree, where the test and four more seeds of it pass.
+     - One run in a copy of the tree with changes in flight left two RX frames outstanding. It was not reproduced on the committed tree, where the test and four more seeds of it pass. In a probe with a held prefetch port the same symptom came from RX overflow drops that the reference model does not predict (see above), which is the likely cause.
    * - Gate-level runs
      - Only ``enum_basic`` and ``rx_one_vf`` ran on the netlist, without timing. The routed unit netlists were not simulated.
 
@@ -139,20 +139,20 @@ test in the suite.
 
    * - Item
      - Reason
-   * - RX data with slow translations
-     - When the translation unit held prefetches and pushed back on the queue manager's translation port (a variant, not committed), ``rx_line_rate_mix`` and ``mac_tx_no_gap`` saw RX descriptors carrying bytes that matched no frame, and ``vf_flr_load`` left 30 RX frames outstanding. The same tests pass on the committed design. The cause is not found.
    * - Fault records lost with early TX prefetch
-     - Prefetching TX buffers when their descriptors arrive (a variant, not committed) made ``rand_s3`` and ``rand_s8`` lose three expected fault records each, during a VF reset with reads held. The cause is not found. It may lie in how the translation unit records a fault for a pinned lookup that joins a prefetch's walk.
-   * - TX frame offered before it is whole
-     - A frame is offered on MAC TX at 96 beats, before its last beat is queued. It rests on the argument that its queue cannot run dry, since each port gets at least every other line read. Nothing asserts it apart from the port checker's no-gap assertion in the tests that run.
+     - A pinning lookup that joined a failing walk finishing just before its function's reset got the fault without a record. This is fixed (the replayed fault now checks the function's state, ``dv/unit/xlate`` xlate_join_fault). The variant that first lost three records in ``rand_s3`` and ``rand_s8`` did not fail again when rebuilt, so the link between the two rests on reasoning.
+   * - Translation port held by the translation unit
+     - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
+   * - Prefetch queue shared by TX and RX
+     - TX hand-outs may fill the queue manager's translation prefetch queue to 15 entries, while an RX line is filled only with the queue at 11 or fewer, so a slow translation port could hold RX fills back. Found by reading. Giving RX lines priority in a trial did not change the slow unit test, which was bound by throughput, and was not kept.
    * - Invalidation record order
-     - The record engine served the lowest ready slot, so a stream of commands could hold a higher slot's record back past the 512-cycle bound. Ready slots are now served in round robin, which bounds the wait by seven other records. No test or proof drives such a stream.
+     - Ready records are served in round robin, and ``inval_record_bound`` proves that at most seven other records start ahead of a ready slot with commands in any cycle. No simulation test drives such a stream.
    * - Completion after the quarantine
      - A completion that arrives more than twice ``CPL_TIMEOUT`` after its request can be taken for a newer read of the same tag. The specification requires the host to answer within that time.
-   * - Timeout and unexpected completion in one cycle
-     - The tracker's error output has one slot and the unexpected completion takes it, so the timeout's AER report is lost.
+   * - Timeout report held behind a completion error
+     - A timeout that meets a completion error in the same cycle is held on its tag and reported when the retire scan next reaches the tag, up to 128 cycles later, and later still under a steady stream of completion errors. Its tag retires only after the report.
    * - Finish delayed behind a timeout
-     - A completion's finish pushed out by a timeout waits for the retire scan, up to 128 cycles, and longer when further timeouts take the slot.
+     - A completion's finish pushed out by a timeout is held for one cycle. Only a finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, waits for the retire scan of up to 128 cycles.
    * - RX contexts held by two functions
      - Two stalled functions at the 16-context cap hold all 32 RX contexts, and frames of other functions then wait. The cap limits each function but reserves nothing for the others.
    * - RX DMA intake rate
@@ -166,13 +166,11 @@ test in the suite.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
    * - Thin layout margins
-     - Synthesized alone, ``hep_flow_table``, ``hep_stats`` and ``hep_cpl_tracker`` meet the clock by 2 to 8 ps by the estimate of the layout, and ``hep_dma_tx`` and ``hep_queue_mgr`` have 2.2 and 4.4 ps of endpoint slack (``make synth-unit-NAME``), so their layouts may miss.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, and ``hep_queue_mgr`` has 4.4 ps of endpoint slack, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), and ``hep_xlate`` by 73 ps with an endpoint at -24.8 ps. These runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files
-     - ``hep_queue_mgr_ring.sv`` (817 lines) and ``hep_queue_mgr_fetch.sv`` (774 lines) are past the 600-line split of the house style.
-   * - TX read span
-     - Nothing asserts that a read in the TX stream spans at most 8 lines. It holds because reads end on an MRRS boundary and MRRS is at most 512 bytes.
+     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_queue_mgr.sv`` (631), ``hep_xlate_pipe.sv`` (622), ``hep_xlate_walk.sv`` (614) and ``hep_queue_mgr_ring.sv`` (607) are a little past the split at about 600 lines of logic of the house style.
    * - Specification gaps
      - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
    * - Flop arrays over 4,096 bits
