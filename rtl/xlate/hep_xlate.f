@@ -8,6 +8,7 @@ rtl/xlate/hep_xlate_pins.sv
 rtl/xlate/hep_xlate_answer.sv
 rtl/xlate/hep_xlate_intake.sv
 rtl/xlate/hep_xlate_pipe.sv
+rtl/xlate/hep_xlate_prefetch.sv
 rtl/xlate/hep_xlate_waiters.sv
 rtl/xlate/hep_xlate_walk_cache.sv
 rtl/xlate/hep_xlate_walk.sv

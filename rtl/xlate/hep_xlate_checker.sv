@@ -54,6 +54,11 @@ module hep_xlate_checker
   input logic                              fault_push_ready_s3,
   input logic                              waiter_alloc,
   input logic                              waiter_slot_free,
+  input logic           [    NUM_FUNC-1:0] blocked_q,
+  input logic                              attach_walk_start,
+  input logic                              prefetch_walk_start,
+  input logic                              walk_start,
+  input logic           [      FUNC_W-1:0] walk_start_func,
   input logic                              done_valid_q,
   input logic                              done_match,
   input logic                              record_valid,
@@ -256,6 +261,18 @@ module hep_xlate_checker
   a_waiter_space :
   assert property (@(posedge clk) disable iff (!rst_n) waiter_alloc |-> waiter_slot_free);
 
+  // ===========================================================================
+  // Walk starts and queued prefetches
+  // ===========================================================================
+
+  a_one_walk_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(attach_walk_start && prefetch_walk_start));
+
+  a_walk_start_open :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !flag_of(
+    blocked_q, walk_start_func
+  ));
+
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
     record_valid && record_ready |-> record_snapshot == '0);
@@ -390,6 +407,11 @@ bind hep_xlate hep_xlate_checker u_checker (
   .fault_push_ready_s3       (u_pipe.fault_push_ready),
   .waiter_alloc              (u_walk.u_waiters.miss_alloc),
   .waiter_slot_free          (u_walk.u_waiters.waiter_state_q[u_walk.u_waiters.miss_slot] == 2'd0),
+  .blocked_q                 (cfg_func_ctrl_q.quiesce_req | cfg_func_ctrl_q.reset_req),
+  .attach_walk_start         (u_walk.u_waiters.attach_walk_start),
+  .prefetch_walk_start       (u_walk.u_waiters.prefetch_start),
+  .walk_start                (u_walk.attach_start),
+  .walk_start_func           (u_walk.attach_func),
   .done_valid_q              (u_walk.done_valid_q),
   .done_match                (u_walk.done_match),
   .record_valid              (u_inval.inval_record_valid),

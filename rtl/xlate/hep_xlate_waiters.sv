@@ -5,7 +5,9 @@
 module hep_xlate_waiters
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter int PREFETCH_DEPTH = XL_PREFETCH_DEPTH
+) (
   input  logic                                              clk,
   input  logic                                              rst_n,
   input  func_ctrl_t                                        cfg_func_ctrl,
@@ -148,9 +150,14 @@ module hep_xlate_waiters
     end
   end
 
+  logic attach_queue;
+  logic prefetch_full;
+  logic prefetch_busy;
+
   // Outcome for the waiter in stage B
   always_comb begin
     attach_start  = 1'b0;
+    attach_queue  = 1'b0;
     attach_next   = WT_NEW;
     attach_status = XL_OK;
     if (attach_blocked) begin
@@ -160,14 +167,72 @@ module hep_xlate_waiters
       // A walk's result reaches its waiters one cycle after it is given, so
       // a waiter that merges in that cycle still sees it
       attach_next = attach_pin ? WT_WAIT : WT_FREE;
-    end else if (attach_idle) begin
+    end else if (attach_pin && attach_idle) begin
       attach_start = 1'b1;
-      attach_next  = attach_pin ? WT_WAIT : WT_FREE;
+      attach_next  = WT_WAIT;
     end else if (!attach_pin) begin
-      // Prefetch with every walker busy is dropped
-      attach_next = WT_FREE;
+      // A prefetch goes behind those already queued, so prefetches start in
+      // order. One that finds the queue full is dropped.
+      attach_start = attach_idle && !prefetch_busy;
+      attach_queue = !(attach_idle && !prefetch_busy) && !prefetch_full;
+      attach_next  = WT_FREE;
     end
   end
+
+  // ===========================================================================
+  // Queued prefetches
+  // ===========================================================================
+
+  // A prefetch may take a free walker only while no pinning lookup waits for
+  // one. The flag is registered and also covers a pinning miss that arrives.
+  logic                   pin_waiting;
+  logic                   pin_waiting_q;
+  logic                   prefetch_hold;
+  logic                   prefetch_start;
+  logic [XL_WALKER_W-1:0] prefetch_start_id;
+  logic [     FUNC_W-1:0] prefetch_func;
+  logic [   XL_VPN_W-1:0] prefetch_vpn;
+
+  always_comb begin
+    pin_waiting = miss_alloc && pipe_walk_miss_s3.req.pin;
+    for (int i = 0; i < XL_WAITERS; i++) begin
+      if ((waiter_state_q[i] == WT_NEW) && waiter_q[i].req.pin) begin
+        pin_waiting = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_waiting_q <= 1'b0;
+    end else begin
+      pin_waiting_q <= pin_waiting;
+    end
+  end
+
+  assign prefetch_hold = pin_waiting_q || (attach_b_valid_q && attach_pin);
+
+  hep_xlate_prefetch #(
+    .DEPTH(PREFETCH_DEPTH)
+  ) u_prefetch (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_func_ctrl         (cfg_func_ctrl),
+    .waiters_prefetch_push (attach_b_valid_q && attach_queue),
+    .waiters_prefetch_func (attach_func),
+    .waiters_prefetch_vpn  (attach_vpn),
+    .waiters_prefetch_hold (prefetch_hold),
+    .prefetch_waiters_full (prefetch_full),
+    .prefetch_waiters_busy (prefetch_busy),
+    .walk_prefetch_merge_ok(walk_waiters_merge_ok),
+    .walk_prefetch_idle    (walk_waiters_idle),
+    .walk_prefetch_func    (walk_waiters_func),
+    .walk_prefetch_vpn     (walk_waiters_vpn),
+    .prefetch_walk_start   (prefetch_start),
+    .prefetch_walk_start_id(prefetch_start_id),
+    .prefetch_walk_func    (prefetch_func),
+    .prefetch_walk_vpn     (prefetch_vpn)
+  );
 
   // ===========================================================================
   // Replay of woken waiters
@@ -263,10 +328,16 @@ module hep_xlate_waiters
   // Walker start and busy functions
   // ===========================================================================
 
-  assign waiters_walk_start     = attach_b_valid_q && attach_start;
-  assign waiters_walk_start_id  = attach_idle_id;
-  assign waiters_walk_func      = attach_func;
-  assign waiters_walk_vpn       = attach_vpn;
+  // Stage B and the queue never start a walker in the same cycle. A pinning
+  // lookup in stage B holds the queue, and a prefetch in stage B starts only
+  // while the queue is empty.
+  logic attach_walk_start;
+
+  assign attach_walk_start     = attach_b_valid_q && attach_start;
+  assign waiters_walk_start    = attach_walk_start || prefetch_start;
+  assign waiters_walk_start_id = attach_walk_start ? attach_idle_id : prefetch_start_id;
+  assign waiters_walk_func     = attach_walk_start ? attach_func : prefetch_func;
+  assign waiters_walk_vpn      = attach_walk_start ? attach_vpn : prefetch_vpn;
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin

@@ -345,6 +345,61 @@ task automatic test_prefetch_burst();
   end
 endtask
 
+task automatic test_prefetch_reset();
+  localparam int Pages = 2 * XL_WALKERS;
+  lookup_item item;
+  int         waited;
+  latency_min = 300;
+  latency_max = 400;
+  setup_func(1, 3);
+  for (int k = 0; k < Pages; k++) begin
+    host.map(1, burst_page(k), 1, PHYS_BASE + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+  end
+
+  // Half of the burst walks, the other half waits for a walker
+  issue_prefetches(0, Pages);
+  while (queue_of[2].size() != 0) @(posedge clk);
+  wait_cycles(20);
+
+  // Function reset while prefetches are queued
+  cfg_func_ctrl.quiesce_req[1] = 1'b1;
+  waited                       = 0;
+  while (!quiesce_ack[1] && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(quiesce_ack[1], "quiesce acknowledged with prefetches queued");
+  cfg_func_ctrl.quiesced[1] = 1'b1;
+  waited = 0;
+  while (waited < 5000) begin
+    bit busy;
+    busy = 1'b0;
+    foreach (tag_state[t]) if (tag_state[t] != TAG_FREE && tag_func[t] == 1) busy = 1'b1;
+    if (!busy) break;
+    @(posedge clk);
+    waited++;
+  end
+  cfg_func_ctrl.reset_req[1] = 1'b1;
+  waited                     = 0;
+  while (!reset_ack[1] && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reset_ack[1], "reset acknowledged within 2048 cycles");
+  cfg_func_ctrl.quiesce_req[1] = 1'b0;
+  cfg_func_ctrl.quiesced[1]    = 1'b0;
+  cfg_func_ctrl.reset_req[1]   = 1'b0;
+
+  // No queued prefetch walks after the reset
+  wait_cycles(8 * latency_max);
+  for (int k = XL_WALKERS; k < Pages; k++) begin
+    expect_true(!reads_of_addr.exists(leaf_addr(1, burst_page(k), 1)),
+                $sformatf("queued prefetch %0d discarded by the reset", k));
+  end
+  lookup(0, 1, burst_page(Pages - 1) + 64'h80, 1'b1, item);
+  expect_true(item.rsp.status == XL_OK, "function walks again after the reset");
+endtask
+
 task automatic test_inval_pin();
   lookup_item        item;
   lookup_item        again;
@@ -657,6 +712,7 @@ task automatic run_test(string name);
     "poison":     test_poison();
     "prefetch":   test_prefetch();
     "prefetch_burst": test_prefetch_burst();
+    "prefetch_reset": test_prefetch_reset();
     "inval_pin":  test_inval_pin();
     "dr05":       test_dr05();
     "dr10":       test_dr10();
