@@ -1081,7 +1081,20 @@ A lookup without a pin is a prefetch. It gets no response, and a prefetch that
 misses starts a walk so that a later pinning lookup of the page hits. The
 translation unit runs 16 walks at once, and a miss of a page whose walk is
 already running joins that walk. A prefetch that finds every walker busy and
-no running walk of its page is dropped, and its requester is not told.
+no running walk of its page waits in a queue of 16 prefetches. Prefetches are
+queued because the buffers of a cold RX ring and the pages of a TX burst are
+prefetched faster than 16 walks finish. A dropped prefetch leaves its walk to
+the pinning lookup, when the buffer is already needed. Queued prefetches
+take free walkers in the order they arrived, and only while no pinning lookup
+waits for a walker. A queued prefetch whose page has a running walk when it
+reaches the head of the queue joins that walk. A prefetch that finds the queue
+full is dropped, and its requester is not told. The translation port never
+waits for room in the queue.
+
+A queued prefetch of a function that is disabled or whose quiesce or reset has
+started is discarded, and a function reset does not wait for it. A queued
+prefetch holds only its function and page, and its walk reads the tables when
+it starts. A generation raise while it waits therefore leaves nothing stale.
 
 Pinning and invalidation
 ------------------------
