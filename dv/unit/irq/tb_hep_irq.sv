@@ -345,6 +345,37 @@ module tb_hep_irq;
   endtask
 
   // ===========================================================================
+  // Table dword writes
+  // ===========================================================================
+
+  // One dword written into a fresh entry reads back, and the other dwords keep
+  // their reset values (address and data 0, vector masked)
+  task automatic scenario_table_dwords();
+    logic [63:0] low;
+    logic [63:0] high;
+    logic [31:0] expected[4];
+    int          func;
+    int          vector;
+    for (int dword = 0; dword < 4; dword++) begin
+      for (int entry = 0; entry < 2; entry++) begin
+        func   = entry == 0 ? 0 : 1 + dword;
+        vector = entry == 0 ? 8 + dword : 1 + dword;
+        expected = '{32'h0, 32'h0, 32'h0, 32'h1};
+        expected[dword] = dword == 3 ? 32'h0 : 32'hA5C0_0000 | (dword << 8) | vector;
+        reg_write(7'(func), func != 0, table_offset(func, vector) + 20'(dword / 2 * 8),
+                  dword % 2 == 0 ? {32'b0, expected[dword]} : {expected[dword], 32'b0},
+                  dword % 2 == 0 ? 8'h0F : 8'hF0);
+        reg_read(7'(func), func != 0, table_offset(func, vector), low);
+        reg_read(7'(func), func != 0, table_offset(func, vector) + 20'h8, high);
+        check({high, low} == {expected[3], expected[2], expected[1], expected[0]},
+              $sformatf("function %0d vector %0d after a write of dword %0d reads %h_%h, expected %h_%h_%h_%h",
+                        func, vector, dword, high, low, expected[3], expected[2], expected[1],
+                        expected[0]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Moderation scenarios
   // ===========================================================================
 
@@ -630,6 +661,7 @@ module tb_hep_irq;
         "mod_threshold": scenario_mod_threshold();
         "mod_mask":      scenario_mod_mask();
         "mod_flr":       scenario_mod_flr();
+        "table_dwords":  scenario_table_dwords();
         default: begin
           $error("unknown scenario %s", scenario);
           errors++;
