@@ -155,9 +155,9 @@ not counted. The last kind is listed with a reason in
 The run times and points of the full-load tests and the run times of
 ``rand_s3`` to ``rand_s6`` were measured in an earlier partial run on an
 earlier design and have not been measured again. In the complete run below,
-``rand_s1``, ``rand_s2`` and ``rand_s7`` hit no more than 2 line and branch
-points that no other run hit, but 7, 1 and 8 plan bins that no other run
-hit, so they stay in the run.
+``rand_s1`` and ``rand_s7`` hit no line or branch that no other run hit, and
+``rand_s2`` hit 4, but they hit 4, 15 and 8 plan bins that no other run hit,
+so they stay in the run.
 
 Counting
 ========
@@ -202,22 +202,21 @@ A plan bin that no test hits is listed but does not fail the run.
 Results
 =======
 
-The complete run below is ``make coverage JOBS=4`` on a clean export of
-commit ``4501cf2``, started at 22:14 UTC with this flow before the unit
-builds were held back behind the top-level model. The machine's eight cores were
-shared with other work at a load average between 20 and 77 for the whole
-run, so its wall times are several times those of an idle machine. The run
-passed, and its figures are given in the table below.
+The complete run below is ``make coverage BUILD=build/c1 JOBS=4`` on a clean
+export of commit ``c67eb96``, started at 23:14 UTC. The machine's eight cores
+were shared with other work at a load average between 17 and 74 for the
+whole run, so its wall times are several times those of an idle machine. The
+run passed, and its figures are given in the table below.
 
 =========  ===========  ======  ======
 Figure     Hit/total    %       Target
 =========  ===========  ======  ======
-Lines      1958/2070    94.6    90
-Branches   2608/2688    97.0    90
+Lines      1961/2076    94.5    90
+Branches   2605/2686    97.0    90
 =========  ===========  ======  ======
 
-All 168 selected tests passed. The plan bins hit are given by covergroup in
-the table below, 218 of the 227 in all.
+All 171 selected tests passed. The plan bins hit are given by covergroup in
+the table below, 221 of the 227 in all.
 
 ===================  ====  =====
 Covergroup           Hit   Bins
@@ -226,20 +225,19 @@ Covergroup           Hit   Bins
 ``page_cg``          3     3
 ``completion_cg``    3     3
 ``credit_cg``        3     3
-``outcome_port_cg``  43    44
+``outcome_port_cg``  42    44
 ``frame_shape_cg``   54    54
-``page_fault_cg``    21    23
-``invalidation_cg``  14    14
-``reset_cg``         15    20
-``flow_cg``          43    44
+``page_fault_cg``    23    23
+``invalidation_cg``  13    14
+``reset_cg``         19    20
+``flow_cg``          42    44
 ===================  ====  =====
 
-The nine bins missed were ``flow_cg.result_by_load_cx.deleted_x_below_50``,
-``outcome_port_cg.reason_by_port_cx.not_present_x_port1``, the out-of-range
-buffers on 2 MB and 1 GB pages of ``page_fault_cg.page_by_kind_cx``, the
-crosses ``hot_reset_x_idle``, ``rst_n_x_idle``, ``vf_enable_x_busy`` and
-``vf_enable_x_idle`` of ``reset_cg.kind_by_traffic_cx``, and
-``reset_cg.reset_kind_cp.vf_enable``.
+The six bins missed were ``full_x_below_50`` and ``updated_x_below_50`` of
+``flow_cg.result_by_load_cx``, ``out_of_range_x_port0`` and
+``read_error_x_port0`` of ``outcome_port_cg.reason_by_port_cx``,
+``invalidation_cg.scope_by_pinned_cx.whole_x_quiet`` and
+``reset_cg.kind_by_traffic_cx.numvfs_write_x_busy``.
 
 The time of each part of the run is given in the table below. Processor time
 is that of the processes that the flow waits for, so it leaves out the SMT
@@ -255,36 +253,28 @@ solver that a simulation starts for ``randomize()``.
      - Processor (s)
    * - Top-level model, verilated and compiled with 4 jobs
      - 1
-     - 1017
-     - 846
-   * - Environment self-test model (now left out)
-     - 1
-     - 314
-     - 299
+     - 912
+     - 820
    * - Unit models, one compile job each
      - 25
      -
-     - 1159
-   * - Top-level runs, of which ``rand_s1`` is the longest
-     - 35
-     - 1132
-     - 975
-   * - Unit runs
-     - 133
-     -
-     - 566
+     - 1164
+   * - Runs, of which ``rand_s2`` is the longest
+     - 171
+     - 883
+     - 1554
    * - Whole run
-     - 168
-     - 3389
-     - 3846
+     -
+     - 3453
+     - 3538
 
-The flow-table model took 254 s of processor time to build. Its runs took
-at most 30 s each, and those of the RAM and FIFO testbenches under 1 s each.
+The flow-table model took 252 s of processor time to build. Its runs took
+at most 26 s each, and those of the RAM and FIFO testbenches under 1 s each.
 
-The whole run without the environment model needs about 3,550 s of
-processor time, which is about 7.4 minutes on eight idle cores. Its longest
-chain is the top-level model (about 60 s of verilation and 800 s of compile
-over eight jobs) followed by ``rand_s1`` (263 s of processor time), so a run
-on an idle eight-core machine is expected to take about 10 minutes. This is
-an estimate from the processor times above, because no idle machine was
-available to measure it.
+The whole run needs about 3,540 s of processor time, which is about 7.4
+minutes on eight idle cores. Its longest chain is the top-level model (about
+60 s of verilation and 760 s of compile over eight jobs) followed by the
+longest random seed, which took 263 s of processor time in an earlier run.
+A run on an idle eight-core machine is therefore expected to take about 10
+minutes. This is an estimate from the processor times above, because no idle
+machine was available to measure it.
