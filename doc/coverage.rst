@@ -259,7 +259,7 @@ solver that a simulation starts for ``randomize()``.
      - 25
      -
      - 1164
-   * - Runs, of which ``rand_s2`` is the longest
+   * - Runs, with the wall time of ``rand_s2``, the longest
      - 171
      - 883
      - 1554
