@@ -32,17 +32,32 @@ module hep_xlate_prefetch
 
   logic [NUM_FUNC-1:0] func_blocked;
   logic [NUM_FUNC-1:0] func_closed;
+  logic [NUM_FUNC-1:0] func_blocked_q;
+  logic                flush_q;
 
   assign func_blocked = cfg_func_ctrl.quiesce_req | cfg_func_ctrl.reset_req;
   assign func_closed  = func_blocked | ~cfg_func_ctrl.enable | ~cfg_func_ctrl.bus_master;
+
+  // The start of any function's quiesce or reset empties the whole queue. A
+  // per-entry check of the function's flag put a 65-way select behind every
+  // entry, and prefetches are only hints. Until the flush, the head check
+  // below keeps a blocked function's prefetch from starting a walk.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_blocked_q <= '0;
+      flush_q        <= 1'b0;
+    end else begin
+      func_blocked_q <= func_blocked;
+      flush_q        <= |(func_blocked & ~func_blocked_q);
+    end
+  end
 
   // ===========================================================================
   // Ring of queued pages
   // ===========================================================================
 
-  logic [  FUNC_W-1:0] entry_func_q    [DEPTH];
-  logic [XL_VPN_W-1:0] entry_vpn_q     [DEPTH];
-  logic [   DEPTH-1:0] entry_discard_q;
+  logic [  FUNC_W-1:0] entry_func_q   [DEPTH];
+  logic [XL_VPN_W-1:0] entry_vpn_q    [DEPTH];
   logic [   PTR_W-1:0] write_ptr_q;
   logic [   PTR_W-1:0] read_ptr_q;
   logic [   CNT_W-1:0] stored_q;
@@ -51,11 +66,19 @@ module hep_xlate_prefetch
   logic                head_valid_q;
   logic [  FUNC_W-1:0] head_func_q;
   logic [XL_VPN_W-1:0] head_vpn_q;
-  logic                head_discard_q;
   logic                head_leave;
   logic                head_load;
 
-  assign head_load             = (stored_q != '0) && !head_valid_q;
+  logic [   PTR_W-1:0] write_ptr_next;
+
+  assign head_load = (stored_q != '0) && !head_valid_q && !flush_q;
+
+  always_comb begin
+    write_ptr_next = write_ptr_q;
+    if (waiters_prefetch_push) begin
+      write_ptr_next = (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
+    end
+  end
 
   // Occupancy counts the head too, so the queue holds DEPTH prefetches
   assign prefetch_waiters_full = occupancy_q == CNT_W'(DEPTH);
@@ -69,13 +92,19 @@ module hep_xlate_prefetch
       occupancy_q <= '0;
     end else begin
       if (waiters_prefetch_push) begin
-        write_ptr_q <= (write_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : write_ptr_q + 1'b1;
+        write_ptr_q <= write_ptr_next;
       end
-      if (head_load) begin
-        read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+      if (flush_q) begin
+        read_ptr_q  <= write_ptr_next;
+        stored_q    <= '0;
+        occupancy_q <= '0;
+      end else begin
+        if (head_load) begin
+          read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
+        end
+        stored_q    <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
+        occupancy_q <= occupancy_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_leave);
       end
-      stored_q    <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
-      occupancy_q <= occupancy_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_leave);
     end
   end
 
@@ -88,41 +117,17 @@ module hep_xlate_prefetch
     end
   end
 
-  // A prefetch of a function whose quiesce or reset starts is marked at once
-  // and dropped when it reaches the head. It is never counted as walk work,
-  // so the quiesce does not wait for it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_discard_q <= '0;
-    end else begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (waiters_prefetch_push && (write_ptr_q == PTR_W'(i))) begin
-          entry_discard_q[i] <= 1'b0;
-        end else if (flag_of(func_blocked, entry_func_q[i])) begin
-          entry_discard_q[i] <= 1'b1;
-        end
-      end
-    end
-  end
-
   // ===========================================================================
   // Head: join a running walk or start a free walker
   // ===========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_valid_q   <= 1'b0;
-      head_discard_q <= 1'b0;
+      head_valid_q <= 1'b0;
     end else if (head_load) begin
       head_valid_q <= 1'b1;
-      head_discard_q <= entry_discard_q[read_ptr_q] || flag_of(
-        func_blocked, entry_func_q[read_ptr_q]
-      );
-    end else if (head_leave) begin
-      head_valid_q   <= 1'b0;
-      head_discard_q <= 1'b0;
-    end else if (head_valid_q && flag_of(func_blocked, head_func_q)) begin
-      head_discard_q <= 1'b1;
+    end else if (head_leave || flush_q) begin
+      head_valid_q <= 1'b0;
     end
   end
 
@@ -138,7 +143,7 @@ module hep_xlate_prefetch
   logic                   head_idle;
   logic [XL_WALKER_W-1:0] head_idle_id;
 
-  assign head_closed = head_discard_q || flag_of(func_closed, head_func_q);
+  assign head_closed = flag_of(func_closed, head_func_q);
 
   always_comb begin
     head_merge   = 1'b0;
