@@ -1091,8 +1091,10 @@ reaches the head of the queue joins that walk. A prefetch that finds the queue
 full is dropped, and its requester is not told. The translation port never
 waits for room in the queue.
 
-A queued prefetch of a function that is disabled or whose quiesce or reset has
-started is discarded, and a function reset does not wait for it. A queued
+The start of the quiesce or reset of any function discards every queued
+prefetch, and a prefetch of a function that is disabled or in quiesce or reset
+is discarded when it reaches the head of the queue. A function reset does not
+wait for queued prefetches. A queued
 prefetch holds only its function and page, and its walk reads the tables when
 it starts. A generation raise while it waits therefore leaves nothing stale.
 
