@@ -175,7 +175,8 @@ mutant, and eqy compares the two with ``dv/mutants/eqy/<id>.eqy``. The
 submodules are the same files on both sides, so they are read as black boxes,
 and the proof covers the module's own logic for any value they return. The row
 counts as equivalent only when eqy proves every partition within 1,200 s
-(``HEP_EQY_TIMEOUT``).
+(``HEP_EQY_TIMEOUT``). eqy runs as many partitions at once as the check has
+jobs.
 
 The script prints one line per row and closes with ``N passed, M failed``. It
 exits non-zero when any row failed. Per-row outcomes are written to
@@ -232,7 +233,7 @@ tree only.
      - killed
    * - M05
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:503``
+     - ``hep_cpl_tracker.sv:538``
      - data
      - index
      - ``tag_q[t].func      <= client_cpl_alloc[c].func;``
@@ -241,7 +242,7 @@ tree only.
      - killed
    * - M06
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:581``
+     - ``hep_cpl_tracker.sv:616``
      - control
      - index
      - ``if (release_event[c]) begin``
@@ -250,7 +251,7 @@ tree only.
      - killed
    * - M07
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:766``
+     - ``hep_cpl_tracker.sv:827``
      - data
      - const
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};``
@@ -304,7 +305,7 @@ tree only.
      - killed
    * - M14
      - irq
-     - ``hep_irq.sv:570``
+     - ``hep_irq.sv:575``
      - data
      - eq
      - ``assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``
@@ -358,7 +359,7 @@ tree only.
      - killed
    * - M20
      - queue_mgr
-     - ``hep_queue_mgr_select.sv:287``
+     - ``hep_queue_mgr_select.sv:316``
      - control
      - bit
      - ``op_next_valid = 1'b0;``
@@ -367,7 +368,7 @@ tree only.
      - waived
    * - M21
      - queue_mgr
-     - ``hep_queue_mgr_ring.sv:719``
+     - ``hep_queue_mgr_ring_next.sv:61``
      - data
      - const
      - ``2'd1: begin``
@@ -376,7 +377,7 @@ tree only.
      - killed
    * - M22
      - queue_mgr
-     - ``hep_queue_mgr_stage.sv:383``
+     - ``hep_queue_mgr_stage.sv:386``
      - data
      - bit
      - ``OP_HANDOUT: stage_next.act = 1'b1;``
@@ -412,7 +413,7 @@ tree only.
      - killed
    * - M28
      - xlate
-     - ``hep_xlate_pipe.sv:609``
+     - ``hep_xlate_pipe.sv:612``
      - control
      - lt
      - ``for (int w = 0; w < XL_WAYS; w++) begin``
@@ -421,7 +422,7 @@ tree only.
      - equivalent
    * - M29
      - xlate
-     - ``hep_xlate_waiters.sv:72``
+     - ``hep_xlate_waiters.sv:74``
      - control
      - bit
      - ``attach_a_valid = 1'b0;``
@@ -446,43 +447,43 @@ tree only.
      - ``p_next.remaining  = p.remaining + FRAME_LEN_W'(read_length);``
      - dma_tx_mixed
      - killed
-   * - M35
-     - dma_tx
-     - ``hep_dma_tx_stream.sv:379``
-     - data
-     - bit
-     - ``whole_in_q <= 1'b0;``
-     - ``whole_in_q <= 1'b1;``
-     - dma_tx_mixed
-     - killed
    * - M36
      - irq
-     - ``hep_irq.sv:258``
+     - ``hep_irq.sv:261``
      - control
      - index
      - ``if (ram_write[d]) begin``
      - ``if (ram_write[d + 1]) begin``
-     - irq_messages
+     - irq_table_dwords
      - killed
    * - M37
      - queue_mgr
-     - ``hep_queue_mgr_wb.sv:348``
+     - ``hep_queue_mgr_wb.sv:367``
      - data
      - index
      - ``commit_new.chunk  = chunk_q[k];``
      - ``commit_new.chunk  = chunk_q[k + 1];``
      - qm_traffic_vf
      - killed
+   * - M38
+     - dma_tx
+     - ``hep_dma_tx.sv:121``
+     - data
+     - arith
+     - ``assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};``
+     - ``assign func_open    = {{(FUNC_SPAN + NUM_FUNC) {1'b0}}, func_open_q};``
+     - dma_tx_mixed
+     - equivalent
 
-The run gave 27 rows killed, M09 and M20 waived, and M28 not proved, because
-its equivalence job did not read the translation pipeline's new intake
-submodule. With that submodule read as a black box, eqy proved M28 equivalent
-in 131 s, so every row passes: 27 killed, one equivalent and two waived. Rows
-M23, M24, M30 and M33 left the table before this run because their lines were
-gone after the timing changes, and M34 to M37 were drawn in their place. M25
-now runs against ``tlp_tx_tight_credits``, because the registered egress grant
-left ``tlp_tx_random`` unable to catch it. The run took under 8 minutes on
-four jobs of an eight-core machine at a load average near 20.
+The run gave 26 rows killed, M28 and M38 proved equivalent and M09 and M20
+waived, so every row passes. It took 2 minutes 49 seconds on eight jobs of an
+eight-core machine at a load average near 15, most of it in the two
+equivalence proofs, which run eqy with as many jobs as the check. M35 left the
+table because its line was gone after the TX stream no longer counted a frame
+a cycle late, and the draw added M38 in its place. Earlier, M23, M24, M30 and
+M33 left the table after the timing changes, and M34 to M37 were drawn. M25
+runs against ``tlp_tx_tight_credits``, because the registered egress grant
+left ``tlp_tx_random`` unable to catch it.
 
 Survivors
 =========
@@ -534,6 +535,21 @@ what was done for each.
        missed the pointer, so an eqy proof cannot pass.
      - Waived with that reason (two of two waivers). A PF FLR test
        (``qm_pf_flr``) runs the path and does not kill it. No proof was run.
+   * - M36
+     - After the interrupt unit took its VF count as a parameter, with no
+       change of its logic, the mutant survived ``irq_messages``, which had
+       killed it before. That test writes every dword of each entry, so the
+       flags of the address and data dwords are still set, by the write of
+       the next dword. Why the earlier run failed was not found.
+     - The row names ``irq_table_dwords``, which writes single dwords into
+       fresh entries and reads the whole entry back. Killed.
+   * - M38
+     - Equivalent. The padding of ``func_open_q`` grows from
+       ``FUNC_SPAN - NUM_FUNC`` to ``FUNC_SPAN + NUM_FUNC`` zeros, and the
+       assignment to the ``FUNC_SPAN``-bit ``func_open`` keeps the same low
+       bits.
+     - Proved in every ``make mutants`` run by eqy on ``hep_dma_tx``, with its
+       submodules as black boxes, over 2,543 partitions.
    * - M28
      - Equivalent. The extra loop iteration writes bit 4 of the four-bit
        ``kill_ways``, and a write out of range has no effect.

@@ -31,6 +31,10 @@ COPIED = ("rtl", "dv", "tools")
 TIMEOUT = os.environ.get("HEP_SIM_TIMEOUT", "300")
 EQY_TIMEOUT = os.environ.get("HEP_EQY_TIMEOUT", "1200")
 
+# Partitions that an equivalence proof solves at once, set from -j. The proof
+# of the TX DMA top has over 2,500 partitions of about a second each.
+EQY_JOBS = 1
+
 # Outcomes that count as a pass and as a failure of the check
 PASSED = {"killed", "equivalent"}
 FAILED = {"survived", "not built", "gone", "timed out", "no result", "no test"}
@@ -210,7 +214,7 @@ def prove(row, note):
     (work / "gate.sv").write_text("".join(lines))
     (work / "proof.eqy").write_text(config.read_text().replace("@ROOT@", str(Path.cwd())))
     try:
-        subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, stdout=subprocess.DEVNULL,
+        subprocess.run(["eqy", "-j", str(EQY_JOBS), "-f", "proof.eqy"], cwd=work, stdout=subprocess.DEVNULL,
                        stderr=subprocess.DEVNULL, timeout=int(EQY_TIMEOUT))
     except subprocess.TimeoutExpired:
         return "survived", f"{note}equivalence proof stopped after {EQY_TIMEOUT} s"
@@ -230,6 +234,8 @@ def main():
     parser.add_argument("--pending", action="store_true", help="run rows of pending units as well")
     parser.add_argument("ids", nargs="*", help="rows to run (default: all)")
     arguments = parser.parse_args()
+    global EQY_JOBS
+    EQY_JOBS = arguments.jobs
 
     with TABLE.open(newline="") as handle:
         rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
