@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Clock of 450 MHz in synthesis
-     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized.
+     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized.
    * - Unit layouts
      - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time.
    * - Equivalence
@@ -54,19 +54,16 @@ cold RX targets have had two rounds of work.
      - Reason
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
-     - Every page of a posted buffer is prefetched and a ring's reads fill in ring order, but the translation unit drops a prefetch while all 16 walkers are busy. With every page cold, the ring page walk, the descriptor read and the buffer walks of the first frames take longer than the packet buffer covers.
+     - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
    * - Host TX at 12.5 GB/s for 9,216-byte frames
-     - 9.33 GB/s at the top level, with 18,520 bytes of reads in flight at peak and 11,510 on average (``make test``, ``dv/top`` tx_line_rate_9216, xfail)
-     - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,510) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
+     - 9.12 GB/s at the top level, with 18,520 bytes of reads in flight at peak and 11,524 on average (``make test``, ``dv/top`` tx_line_rate_9216, xfail). It was 9.33 GB/s before the translation unit queued its prefetches.
+     - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
    * - Host TX at 12.5 GB/s for 256-byte frames
-     - 12.14 GB/s at the top level, with 17,024 bytes in flight at peak and 13,740 on average (``dv/top`` tx_line_rate_256, xfail) and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
+     - 12.05 GB/s at the top level, with 16,896 bytes in flight at peak and 13,662 on average (``dv/top`` tx_line_rate_256, xfail) and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
      - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
-   * - Coverage in CI
-     - No complete run of ``make coverage``. A partial run over the 150 tests that finished reached 97.7 % of lines, 97.2 % of branches and 215 of 227 plan bins.
-     - The Verilator model of the flow-table unit testbench is one 34 MB C++ file, which compiled for over 23 processor minutes without finishing, and the top-level model took 17 minutes to build on a loaded machine. So ``make coverage`` is not in CI. The run leaves out ``drops_lite``, ``rand_s8`` and 18 unit tests that need a second parameter set, and 10 slow full-load tests and five random seeds for run time, each with its reason in ``dv/coverage/skipped.txt``. ``rand_s3`` failed in Verilator on the cycle of the first request after ``rst_n`` before a testbench race at that edge was fixed, and was not run there again.
 
 Failing tests
 -------------
@@ -86,8 +83,6 @@ not fail CI.
      - TX pin slots, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/unit/xlate`` xlate_prefetch_burst
-     - A burst of 32 prefetches loses the 16 that find every walker busy.
 
 Verification gaps
 -----------------
@@ -114,14 +109,16 @@ The items below are built but not fully checked.
      - The nine seeds of ``make test`` hit all 227 plan bins together and 190 to 202 each. Several bins are hit by one or two seeds only, so a design change that moves timing can move which of them a seed reaches. The twelve reset and traffic pairs are drawn by seed, but the flow command and invalidation crosses still depend on the draws. Most overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts in an earlier measurement. A descriptor read failure is drawn on RX rings only while the ring is empty. The pinned bin of the invalidation cover point records an invalidation issued while frames of the function are sent, and does not observe a pin.
    * - Top-level reference model
      - The model decides that a frame finds no descriptor when the frame is sent, while the design takes the descriptor when a context asks for it, and the model does not predict RX overflow drops. With slower translations or descriptor supply, as in a probe that held the translation unit's prefetches, frames that the design delivered correctly after more descriptors were posted are reported as buffers that match no frame, and overflow drops as frames left outstanding.
+   * - Coverage run
+     - ``make coverage`` passes in CI (94.5 % of lines, 97.0 % of branches, 221 of 227 plan bins in the run given in the coverage datasheet). It leaves out the lite build (``drops_lite``, ``rand_s8``), 18 unit tests with a second parameter set, ten slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The reasons of the full-load tests and of ``rand_s3`` to ``rand_s6`` come from an earlier partial run and were not measured again. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - CI run time
-     - A fresh clone ran ``.ci/run`` in 9.5 minutes on eight cores at commit 26890ba (lint 58 s, test 353 s, elab 14 s, formal-ci 17 s, mutants 114 s). It was not measured on two cores.
+     - CI aims at half an hour. A fresh clone of commit 1dfb6ed ran ``.ci/run`` in 43.5 minutes on eight cores shared with other work at a load average of 15 to 85 (lint 60 s, test 1,209 s, elab 13 s, formal 71 s, mutants 35 s, coverage 1,210 s). Its mutation check failed on table lines that had moved, which are fixed since. The time on an idle machine was not measured.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - TX prefetch under a slow translation port
      - A TX descriptor that finds the prefetch queue full is handed out without its prefetch (2,559 of 5,083 TX pages in ``qm_backpressure``, 25 % ready). The unit check of at most one page in ten missed applies only at full ready.
    * - Configuration-space checker
-     - ``a_quiesce_ack_hold`` fired once during a PF FLR with one VF's walk and descriptor reads held, and could not be reproduced.
+     - ``a_quiesce_ack_hold`` fired once during a PF FLR with one VF's walk and descriptor reads held, and could not be reproduced. It also fired for RX DMA five and ten cycles after a hot reset under traffic that followed a VF Enable clear with held reads (one random seed of 159 on a tree with changes in flight), and was not reproduced in a rerun of the seed or in 14 directed runs.
    * - ``vf_flr_load`` stall
      - One run in a copy of the tree with changes in flight left two RX frames outstanding. It was not reproduced on the committed tree, where the test and four more seeds of it pass. In a probe with a held prefetch port the same symptom came from RX overflow drops that the reference model does not predict (see above), which is the likely cause.
    * - Gate-level runs
@@ -166,7 +163,7 @@ test in the suite.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, and ``hep_queue_mgr`` has 4.4 ps of endpoint slack, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), and ``hep_xlate`` by 73 ps with an endpoint at -24.8 ps. These runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files

@@ -436,19 +436,19 @@ only when its test passes.
      - Met. 45.29 Mpps over 4,000 frames with none lost, with 256 descriptors per ring. With 64 per ring, 1,727 frames were dropped (25.7 Mpps). The 400 frames of ``rx_one_ring_rate`` fit in the packet buffer, so that test alone cannot show such a shortfall.
    * - FLR quiesce under full load
      - ``vf_flr_load``
-     - Met. Reset over 506 cycles after the last read timed out.
+     - Met. Reset over 355 cycles after the last read timed out.
    * - Other VFs within 1% during an FLR
      - ``vf_flr_load``
      - Met. 608 frames and 540,339 bytes with and without the FLR (100.00%).
    * - 100 VF FLRs in a row
      - ``vf_flr_repeat``
-     - Met. Worst 345 cycles after step 3, mean 322.
+     - Met. Worst 343 cycles after step 3, mean 321.
    * - Two PF FLRs in a row
      - ``pf_flr_repeat``, ``pf_flr_held_walk``
      - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
    * - Host TX at 12.5 GB/s
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 13.52 GB/s. Not met for 9,216 and 256-byte frames, 9.33 and 12.14 GB/s. Read bytes in flight at the host, peak and mean: 18,520 and 11,510 for 9,216 bytes, 20,172 and 15,495 for 1,500 bytes, 17,024 and 13,740 for 256 bytes.
+     - Met for 1,500-byte frames, 13.67 GB/s. Not met for 9,216 and 256-byte frames, 9.12 and 12.05 GB/s. Read bytes in flight at the host, peak and mean: 18,520 and 11,524 for 9,216 bytes, 20,684 and 15,666 for 1,500 bytes, 16,896 and 13,662 for 256 bytes.
    * - TX admission per port
      - ``tx_port_holdoff``
      - Met. Port 1 sent 7.87 GB/s while port 0 was held, against 6.95 GB/s before.
