@@ -117,3 +117,34 @@ architecture and the specification were changed for each.
      - high
      - Only walks whose page the command covers restart. The packet buffer allocates 256-byte blocks from a free list, frees them per frame, and caps each function's blocks and RX contexts.
      - ``dv/unit/port`` port_share, ``dv/unit/xlate`` xlate_restart, ``dv/top`` rx_overflow
+
+Three later changes were reviewed in the same way: the queue of translation
+prefetches, the output buffer of the FIFO's RAM path, and the completion
+tracker's held timeout report and held finish. The review found no fault in the
+FIFO and the cases in the next table, none of which has a fix yet. All three
+are in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-17
+     - A timeout meets an unexpected completion, so its AER report is held on its tag, and a PF reset follows. The held report reaches AER about 400 cycles after the reset, naming a VF that no longer exists.
+     - low
+     - None yet. The specification does not say what a PF reset does to a timeout taken just before it. Clearing the held reports on a PF reset is the likely rule.
+     - A directed probe of the tracker testbench (not in the suite)
+   * - DR-18
+     - The prefetch queue is emptied one cycle after any function's quiesce or reset starts, so prefetches of other functions pushed in that cycle and the next are dropped too.
+     - low
+     - None. Prefetches are hints, no reset waits for them and nothing stale is cached, so the loss is an occasional walk started later.
+     - Reading only
+   * - DR-19
+     - With every walker busy and a pinning miss waiting, a walker that frees while a new prefetch of another page is in the lookup stage is taken by that prefetch, and the pinning lookup waits for the next walker.
+     - low
+     - None yet. The specification gives pinning lookups priority over queued prefetches only. Queueing such a prefetch while a pinning lookup waits would close the gap.
+     - Reading only
