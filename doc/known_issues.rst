@@ -110,9 +110,9 @@ The items below are built but not fully checked.
    * - Top-level reference model
      - The model decides that a frame finds no descriptor when the frame is sent, while the design takes the descriptor when a context asks for it, and the model does not predict RX overflow drops. With slower translations or descriptor supply, as in a probe that held the translation unit's prefetches, frames that the design delivered correctly after more descriptors were posted are reported as buffers that match no frame, and overflow drops as frames left outstanding.
    * - Coverage run
-     - ``make coverage`` passes in CI (94.5 % of lines, 97.0 % of branches, 221 of 227 plan bins in the run given in the coverage datasheet). It leaves out the lite build (``drops_lite``, ``rand_s8``), 18 unit tests with a second parameter set, ten slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The reasons of the full-load tests and of ``rand_s3`` to ``rand_s6`` come from an earlier partial run and were not measured again. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
+     - ``make coverage`` passes in CI (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins in the CI run below). It leaves out the lite build (``drops_lite``, ``rand_s8``), 18 unit tests with a second parameter set, ten slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The reasons of the full-load tests and of ``rand_s3`` to ``rand_s6`` come from an earlier partial run and were not measured again. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - CI run time
-     - CI aims at half an hour. A fresh clone of commit 1dfb6ed ran ``.ci/run`` in 43.5 minutes on eight cores shared with other work at a load average of 15 to 85 (lint 60 s, test 1,209 s, elab 13 s, formal 71 s, mutants 35 s, coverage 1,210 s). Its mutation check failed on table lines that had moved, which are fixed since. The time on an idle machine was not measured.
+     - CI aims at half an hour. A fresh clone of commit 3e7c689 passed ``.ci/run`` with an empty HOME in 20.4 minutes on eight cores at a load average under 13 (lint 51 s, test 342 s with 280 passed, elab 14 s, formal 69 s, mutants 115 s, coverage 623 s). It was not measured on fewer cores, where coverage and the test suite would take several times as long.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - TX prefetch under a slow translation port
