@@ -61,7 +61,7 @@ module hep_xlate_prefetch
   logic [   PTR_W-1:0] write_ptr_q;
   logic [   PTR_W-1:0] read_ptr_q;
   logic [   CNT_W-1:0] stored_q;
-  logic [   CNT_W-1:0] occupancy_q;
+  logic [   CNT_W-1:0] occupancy;
 
   logic                head_valid_q;
   logic [  FUNC_W-1:0] head_func_q;
@@ -81,29 +81,27 @@ module hep_xlate_prefetch
   end
 
   // Occupancy counts the head too, so the queue holds DEPTH prefetches
-  assign prefetch_waiters_full = occupancy_q == CNT_W'(DEPTH);
-  assign prefetch_waiters_busy = occupancy_q != '0;
+  assign occupancy             = stored_q + CNT_W'(head_valid_q);
+  assign prefetch_waiters_full = occupancy == CNT_W'(DEPTH);
+  assign prefetch_waiters_busy = occupancy != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       stored_q    <= '0;
-      occupancy_q <= '0;
     end else begin
       if (waiters_prefetch_push) begin
         write_ptr_q <= write_ptr_next;
       end
       if (flush_q) begin
-        read_ptr_q  <= write_ptr_next;
-        stored_q    <= '0;
-        occupancy_q <= '0;
+        read_ptr_q <= write_ptr_next;
+        stored_q   <= '0;
       end else begin
         if (head_load) begin
           read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
         end
-        stored_q    <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
-        occupancy_q <= occupancy_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_leave);
+        stored_q <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
       end
     end
   end

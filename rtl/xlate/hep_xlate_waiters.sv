@@ -174,7 +174,7 @@ module hep_xlate_waiters
       // A prefetch goes behind those already queued, so prefetches start in
       // order. One that finds the queue full is dropped.
       attach_start = attach_idle && !prefetch_busy;
-      attach_queue = !(attach_idle && !prefetch_busy) && !prefetch_full;
+      attach_queue = !attach_start && !prefetch_full;
       attach_next  = WT_FREE;
     end
   end
