@@ -16,10 +16,8 @@ Flow
 The block runs on one 450 MHz clock (2,222 ps) and targets ASAP7. Synthesis
 uses the RVT cells of the slow corner and the platform's RAM macros, which the
 RAM wrappers choose for arrays over 4,096 bits. Every build and unit is timed
-against ``syn/constraints.sdc``. It gives every data port a maximum delay of
-40% of the period and a minimum delay of 50 ps on inputs and -50 ps on
-outputs. The tool of each step and its version are listed in
-``tools/README.rst``.
+against ``syn/constraints.sdc``. The tool of each step and its version are
+listed in ``tools/README.rst``.
 
 The whole design is too large for one layout, so ``make pnr`` lays out units
 of ``hep_top`` one at a time. Each unit is synthesized and laid out under the
@@ -27,6 +25,49 @@ stock OpenROAD flow with ``syn/config.mk`` (``HEP_UNIT`` names the unit) and
 the same SDC. Layout is timed at the WC and BC corners. A unit of more than
 40,000 cells is laid out at a reduced size, set by a unit parameter in
 ``syn/config.mk``.
+
+Timing rules
+============
+
+Two rules keep the units' own timing valid in the whole design.
+
+Port budgets
+------------
+
+A signal between two units may use 40% of the cycle (889 ps) in the unit that
+sends it, from the clock edge to the unit's output port, and 60% (1,333 ps) in
+the unit that receives it, from its input port to the capturing register. The
+two parts add up to one cycle, so units that meet the clock alone meet it
+together. The SDC applies the budgets as port delays, as the table below
+shows. The ports of the block itself keep the delays that the controller and
+the MACs need, and a unit port that drives a block port keeps the block
+port's name, so it takes the same delay in a unit run.
+
+==========================  ===============  =============================
+Ports                       Maximum delay    Minimum delay
+==========================  ===============  =============================
+Inputs of a unit or block   40% of period    50 ps
+Outputs between units       60% of period    -50 ps
+Outputs of the block        40% of period    -50 ps
+==========================  ===============  =============================
+
+A signal that passes through a unit from an input to an output without a
+register cannot meet both budgets, so every such path is registered in one of
+the two units, or its own split is stated in the specification next to the
+interface it belongs to.
+
+Selects by index
+----------------
+
+A value picked from a per-function or per-entry array by a loop of compares
+(``for f ... if (func == f) flag = flags[f]``) is a priority chain as deep as
+the array. Synthesis rebuilds such a chain as a tree in some runs and not in
+others. In the first synthesis of the whole design, one such chain 65
+functions deep in the translation unit missed the clock by 1.5 ns. The RTL
+therefore never selects by a loop of compares. A select is written as an
+index into an array padded to a power of two, so that no read passes the end
+of the array and ``make elab`` stays clean, or as an AND-OR over a one-hot
+decode.
 
 Timing exceptions
 =================
