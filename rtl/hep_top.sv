@@ -65,10 +65,12 @@ module hep_top
 
   logic rst_sync_n;
 
+  // pcie_rx_ready is low exactly in reset
   hep_reset_sync u_reset_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n_o(rst_sync_n)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rst_sync_n_o(rst_sync_n),
+      .rst_ready_o (pcie_rx_ready)
   );
 
   // ===========================================================================
@@ -250,7 +252,6 @@ module hep_top
       .pcie_rx_eop(pcie_rx_eop),
       .pcie_rx_eop_dw(pcie_rx_eop_dw),
       .pcie_rx_valid(pcie_rx_valid),
-      .pcie_rx_ready(pcie_rx_ready),
       .pcie_np_credit_return(pcie_np_credit_return),
       .tlprx_cfg_req_valid(tlprx_cfg_req_valid),
       .tlprx_cfg_req(tlprx_cfg_req),

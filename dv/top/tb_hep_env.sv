@@ -17,7 +17,8 @@ module tb_hep_env;
   hep_reset_sync dut (
       .clk         (clk),
       .rst_n       (rst_n),
-      .rst_sync_n_o(rst_sync_n)
+      .rst_sync_n_o(rst_sync_n),
+      .rst_ready_o ()
   );
 
   // ===========================================================================

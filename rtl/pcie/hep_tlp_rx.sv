@@ -12,7 +12,6 @@ module hep_tlp_rx
   input  logic                         pcie_rx_eop,
   input  logic        [DW_INDEX_W-1:0] pcie_rx_eop_dw,
   input  logic                         pcie_rx_valid,
-  output logic                         pcie_rx_ready,
   output logic                         pcie_np_credit_return,
   output logic                         tlprx_cfg_req_valid,
   output cfg_req_t                     tlprx_cfg_req,
@@ -86,9 +85,6 @@ module hep_tlp_rx
   // ===========================================================================
   // Input register
   // ===========================================================================
-
-  // Ready is the synchronized reset itself, so it is low exactly in reset
-  assign pcie_rx_ready = rst_n;
 
   logic                  rx_valid_s1;
   logic                  rx_sop_s1;

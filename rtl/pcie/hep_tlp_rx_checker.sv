@@ -12,7 +12,6 @@ module hep_tlp_rx_checker
   input logic                     pcie_rx_sop,
   input logic                     pcie_rx_eop,
   input logic                     pcie_rx_valid,
-  input logic                     pcie_rx_ready,
   input logic                     pcie_np_credit_return,
   input logic                     tlprx_cfg_req_valid,
   input logic        [FUNC_W-1:0] cfg_req_func,
@@ -40,7 +39,7 @@ module hep_tlp_rx_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_inside_q <= 1'b0;
-    end else if (pcie_rx_valid && pcie_rx_ready) begin
+    end else if (pcie_rx_valid) begin
       rx_inside_q <= !pcie_rx_eop;
     end
   end
@@ -124,7 +123,6 @@ bind hep_tlp_rx hep_tlp_rx_checker u_checker (
   .pcie_rx_sop          (pcie_rx_sop),
   .pcie_rx_eop          (pcie_rx_eop),
   .pcie_rx_valid        (pcie_rx_valid),
-  .pcie_rx_ready        (pcie_rx_ready),
   .pcie_np_credit_return(pcie_np_credit_return),
   .tlprx_cfg_req_valid  (tlprx_cfg_req_valid),
   .cfg_req_func         (tlprx_cfg_req.func),

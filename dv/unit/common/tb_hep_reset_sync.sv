@@ -25,11 +25,13 @@ module tb_hep_reset_sync #(
   logic clk;
   logic rst_n;
   logic rst_sync_n;
+  logic rst_ready;
 
   hep_reset_sync dut (
     .clk         (clk),
     .rst_n       (rst_n),
-    .rst_sync_n_o(rst_sync_n)
+    .rst_sync_n_o(rst_sync_n),
+    .rst_ready_o (rst_ready)
   );
 
   initial begin
@@ -70,20 +72,24 @@ module tb_hep_reset_sync #(
       rst_n = 1'b1;
       @(posedge clk);
       #1 check(!rst_sync_n, "released after one edge");
+      check(!rst_ready, "ready after one edge");
       @(posedge clk);
       #1 check(rst_sync_n, "not released after two edges");
+      check(rst_ready, "ready not with the release");
       repeat (stimulus.hold_time % 4) @(posedge clk);
       #1 check(rst_sync_n, "dropped without reset");
+      check(rst_ready, "ready dropped without reset");
 
       // Assertion takes effect well before the next clock edge
       @(posedge clk);
       #(1 + stimulus.assert_delay % 3);
       rst_n = 1'b0;
       #1 check(!rst_sync_n, "assertion waited for the clock");
+      check(!rst_ready, "ready stayed up in reset");
       repeat (stimulus.hold_time % 3) @(posedge clk);
     end
 
-    if (errors == 0 && checks >= ROUNDS * 4) begin
+    if (errors == 0 && checks >= ROUNDS * 8) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors in %0d checks", errors, checks);

@@ -18,7 +18,8 @@ module tb_hep_regs;
   hep_reset_sync dut (
       .clk         (clk),
       .rst_n       (1'b0),
-      .rst_sync_n_o(rst_sync_n)
+      .rst_sync_n_o(rst_sync_n),
+      .rst_ready_o ()
   );
 
   int errors = 0;

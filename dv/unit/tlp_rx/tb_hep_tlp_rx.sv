@@ -30,7 +30,6 @@ module tb_hep_tlp_rx;
   logic                         rx_eop;
   logic        [DW_INDEX_W-1:0] rx_eop_dw;
   logic                         rx_valid;
-  logic                         rx_ready;
   logic                         np_credit_return;
   logic                         cfg_req_valid;
   cfg_req_t                     cfg_req;
@@ -59,7 +58,6 @@ module tb_hep_tlp_rx;
     .pcie_rx_eop          (rx_eop),
     .pcie_rx_eop_dw       (rx_eop_dw),
     .pcie_rx_valid        (rx_valid),
-    .pcie_rx_ready        (rx_ready),
     .pcie_np_credit_return(np_credit_return),
     .tlprx_cfg_req_valid  (cfg_req_valid),
     .tlprx_cfg_req        (cfg_req),
@@ -650,8 +648,6 @@ module tb_hep_tlp_rx;
   // ===========================================================================
 
   function automatic void sample ();
-    check(rx_ready, "pcie_rx_ready low out of reset");
-
     if (cfg_req_valid) begin
       if (exp_cfg.size() == 0) begin
         check(0, "unexpected configuration request");
