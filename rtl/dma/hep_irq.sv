@@ -274,7 +274,51 @@ module hep_irq
   // Events
   // ===========================================================================
   // One event per cycle enters moderation. A written fault record waits in a
-  // flag, and the queue manager and the mailbox take turns.
+  // flag, and the queue manager and the mailbox take turns. Each source enters
+  // through a two-entry FIFO, so that its ready output comes from flops and
+  // not from the register decode or the other source's valid.
+
+  logic             qmgr_event_valid;
+  irq_event_t       qmgr_event;
+  logic             qmgr_event_ready;
+  logic             mmio_event_valid;
+  irq_event_t       mmio_event;
+  logic             mmio_event_ready;
+  // Occupancy is not needed beside the FIFOs' own ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [1:0] qmgr_event_count;
+  logic       [1:0] mmio_event_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hep_fifo #(
+    .WIDTH($bits(irq_event_t)),
+    .DEPTH(2)
+  ) u_qmgr_event_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(qmgr_irq_event_valid),
+    .push_ready_o(irq_qmgr_event_ready),
+    .push_data_i (qmgr_irq_event),
+    .pop_valid_o (qmgr_event_valid),
+    .pop_ready_i (qmgr_event_ready),
+    .pop_data_o  (qmgr_event),
+    .count_o     (qmgr_event_count)
+  );
+
+  hep_fifo #(
+    .WIDTH($bits(irq_event_t)),
+    .DEPTH(2)
+  ) u_mmio_event_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(mmio_irq_event_valid),
+    .push_ready_o(irq_mmio_event_ready),
+    .push_data_i (mmio_irq_event),
+    .pop_valid_o (mmio_event_valid),
+    .pop_ready_i (mmio_event_ready),
+    .pop_data_o  (mmio_event),
+    .count_o     (mmio_event_count)
+  );
 
   logic                    event_fault_written;
   logic                    fault_event_q;
@@ -289,8 +333,8 @@ module hep_irq
   logic                    qmgr_event_exists;
   logic                    mmio_event_exists;
 
-  assign qmgr_event_exists = vector_exists(qmgr_irq_event.func, qmgr_irq_event.vector);
-  assign mmio_event_exists = vector_exists(mmio_irq_event.func, mmio_irq_event.vector);
+  assign qmgr_event_exists = vector_exists(qmgr_event.func, qmgr_event.vector);
+  assign mmio_event_exists = vector_exists(mmio_event.func, mmio_event.vector);
 
   always_comb begin
     take_fault = 1'b0;
@@ -298,9 +342,9 @@ module hep_irq
     take_mmio  = 1'b0;
     if (fault_event_q) begin
       take_fault = 1'b1;
-    end else if (mmio_irq_event_valid && (prefer_mmio_q || !qmgr_irq_event_valid)) begin
+    end else if (mmio_event_valid && (prefer_mmio_q || !qmgr_event_valid)) begin
       take_mmio = 1'b1;
-    end else if (qmgr_irq_event_valid) begin
+    end else if (qmgr_event_valid) begin
       take_qmgr = 1'b1;
     end
   end
@@ -315,17 +359,17 @@ module hep_irq
       moderation_index = INDEX_W'(VECTOR_FAULT);
     end else if (take_mmio) begin
       moderation_valid  = mmio_event_exists;
-      moderation_index  = entry_index(mmio_irq_event.func, mmio_irq_event.vector);
-      moderation_frames = mmio_irq_event.frames;
+      moderation_index  = entry_index(mmio_event.func, mmio_event.vector);
+      moderation_frames = mmio_event.frames;
     end else if (take_qmgr) begin
       moderation_valid  = qmgr_event_exists;
-      moderation_index  = entry_index(qmgr_irq_event.func, qmgr_irq_event.vector);
-      moderation_frames = qmgr_irq_event.frames;
+      moderation_index  = entry_index(qmgr_event.func, qmgr_event.vector);
+      moderation_frames = qmgr_event.frames;
     end
   end
 
-  assign irq_qmgr_event_ready = take_qmgr && moderation_ready;
-  assign irq_mmio_event_ready = take_mmio && moderation_ready;
+  assign qmgr_event_ready = take_qmgr && moderation_ready;
+  assign mmio_event_ready = take_mmio && moderation_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -691,7 +735,13 @@ module hep_irq
   // Quiesce and reset
   // ===========================================================================
   // A function is quiet once no message of it is being sent. The PF also
-  // waits for the fault writer. Reset clears flops only, so it acks at once.
+  // waits for the fault writer, and for a record taken in the first cycle of
+  // its quiesce, before the writer's ready has dropped. Reset clears flops
+  // only, so it acks at once.
+
+  logic fault_taken;
+
+  assign fault_taken = xlate_irq_fault_valid && irq_xlate_fault_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -702,7 +752,7 @@ module hep_irq
         irq_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f]
             && !(engine_state_q != ENGINE_IDLE && entry_func(
           engine_index_q
-        ) == FUNC_W'(f)) && !(f == PF_FUNC && fq_writing_q);
+        ) == FUNC_W'(f)) && !(f == PF_FUNC && (fq_writing_q || fault_taken));
         irq_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
       end
     end

@@ -51,11 +51,24 @@ module hep_irq_fault
     fq_size_mask = FQ_INDEX_W'((1 << size_log) - 1);
   end
 
-  assign fq_full               = ((fq_tail_q + 1'b1) & fq_size_mask) == (fq_head_q & fq_size_mask);
+  assign fq_full = ((fq_tail_q + 1'b1) & fq_size_mask) == (fq_head_q & fq_size_mask);
 
   // A record is taken when the writer is idle. A record that finds the queue
   // full or disabled is dropped at once and counted.
-  assign irq_xlate_fault_ready = !fq_writing_q && !pf_quiesce && !pf_reset;
+  // Quiesce and reset hold records back from the next cycle on, so that no
+  // path runs from the function controls to the ready output. A record taken
+  // in the first cycle of a reset is discarded with the queue.
+  logic fq_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fq_blocked_q <= 1'b0;
+    end else begin
+      fq_blocked_q <= pf_quiesce || pf_reset;
+    end
+  end
+
+  assign irq_xlate_fault_ready = !fq_writing_q && !fq_blocked_q;
   assign fault_request         = fq_writing_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -31,6 +31,7 @@ module hep_irq_moderation
   localparam int GROUP_SIZE = 32;
   localparam int GROUPS = (ENTRY_COUNT + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_W = $clog2(GROUPS);
+  localparam int PADDED_COUNT = 2 ** GROUP_W * GROUP_SIZE;
   localparam int TICK_W = $clog2(MOD_TICK_CYCLES);
   localparam int COUNT_MAX = 2 ** MOD_THRESHOLD_W - 1;
 
@@ -71,16 +72,36 @@ module hep_irq_moderation
     end
   end
 
-  always_comb begin
-    ram_written = 1'b0;
-    for (int e = 0; e < ENTRY_COUNT; e++) begin
-      if (ram_index_q == INDEX_W'(e)) begin
-        ram_written = written_q[e];
-      end
+  logic [2**INDEX_W-1:0] written_padded;
+
+  assign written_padded    = (2 ** INDEX_W)'(written_q);
+  assign ram_written       = written_padded[ram_index_q];
+
+  assign setting_read_data = ram_written ? ram_read_data : '0;
+
+  // The flag of a write is set one cycle after the RAM write, so that the
+  // register decode does not reach all the flags in the request cycle. The
+  // flag is read only one cycle after a read request, which never comes in
+  // the cycle of a write, so nothing sees the late flag.
+  logic                  flag_write_q;
+  logic [   INDEX_W-1:0] flag_index_q;
+  logic [2**INDEX_W-1:0] in_reset_padded;
+
+  assign in_reset_padded = (2 ** INDEX_W)'(entry_in_reset);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_write_q <= 1'b0;
+    end else begin
+      flag_write_q <= ram_write && !in_reset_padded[setting_index];
     end
   end
 
-  assign setting_read_data = ram_written ? ram_read_data : '0;
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      flag_index_q <= setting_index;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -89,7 +110,7 @@ module hep_irq_moderation
       for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e]) begin
           written_q[e] <= 1'b0;
-        end else if (ram_write && setting_index == INDEX_W'(e)) begin
+        end else if (flag_write_q && flag_index_q == INDEX_W'(e)) begin
           written_q[e] <= 1'b1;
         end
       end
@@ -133,29 +154,34 @@ module hep_irq_moderation
   // Windows
   // ===========================================================================
 
-  logic [ENTRY_COUNT-1:0]                      armed_q;
-  logic [ENTRY_COUNT-1:0][MOD_THRESHOLD_W-1:0] count_q;
-  logic [ MOD_TIME_W-1:0]                      deadline_q    [ENTRY_COUNT];
+  logic [ENTRY_COUNT-1:0]                                      armed_q;
+  logic [ENTRY_COUNT-1:0][MOD_THRESHOLD_W-1:0]                 count_q;
+  logic [ MOD_TIME_W-1:0]                                      deadline_q      [ENTRY_COUNT];
 
   // Deadline scan
-  logic [ GROUP_SIZE-1:0]                      lane_armed;
-  logic [ GROUP_SIZE-1:0][     MOD_TIME_W-1:0] lane_deadline;
-  logic [ GROUP_SIZE-1:0]                      lane_expired;
-  logic [ENTRY_COUNT-1:0]                      expired;
+  logic [ GROUP_SIZE-1:0]                                      lane_armed;
+  logic [ GROUP_SIZE-1:0][     MOD_TIME_W-1:0]                 lane_deadline;
+  logic [ GROUP_SIZE-1:0]                                      lane_expired;
+  logic [ENTRY_COUNT-1:0]                                      expired;
+
+  logic [ 2**GROUP_W-1:0][     GROUP_SIZE-1:0]                 armed_padded;
+  logic [ 2**GROUP_W-1:0][     GROUP_SIZE-1:0][MOD_TIME_W-1:0] deadline_padded;
 
   always_comb begin
-    lane_armed    = '0;
-    lane_deadline = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      if (scan_group_q == GROUP_W'(g)) begin
-        for (int i = 0; i < GROUP_SIZE; i++) begin
-          if (g * GROUP_SIZE + i < ENTRY_COUNT) begin
-            lane_armed[i]    = armed_q[g*GROUP_SIZE+i];
-            lane_deadline[i] = deadline_q[g*GROUP_SIZE+i];
-          end
-        end
+    armed_padded = PADDED_COUNT'(armed_q);
+    for (int e = 0; e < PADDED_COUNT; e++) begin
+      if (e < ENTRY_COUNT) begin
+        deadline_padded[e/GROUP_SIZE][e%GROUP_SIZE] = deadline_q[e];
+      end else begin
+        deadline_padded[e/GROUP_SIZE][e%GROUP_SIZE] = '0;
       end
     end
+  end
+
+  assign lane_armed    = armed_padded[scan_group_q];
+  assign lane_deadline = deadline_padded[scan_group_q];
+
+  always_comb begin
     for (int i = 0; i < GROUP_SIZE; i++) begin
       lane_expired[i] = scan_active_q && lane_armed[i] && lane_deadline[i] == now_q;
     end
