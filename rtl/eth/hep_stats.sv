@@ -87,44 +87,63 @@ module hep_stats
   // ===========================================================================
 
   logic [      SRC_W-1:0] rr_next_q;
-  logic                   grant_any;
-  logic [      SRC_W-1:0] grant_src;
+  logic                   grant_any_q;
+  logic [      SRC_W-1:0] grant_src_q;
+  logic                   grant_any_next;
+  logic [      SRC_W-1:0] grant_src_next;
+  logic [      SRC_W-1:0] rr_start;
+  logic                   event_take;
   logic                   snap_pending_q;
   logic [ SNAP_TAG_W-1:0] snap_request_q;
   logic [     FUNC_W-1:0] snap_func_q;
   logic [SNAP_WAIT_W-1:0] snap_wait_q;
   logic                   snap_take;
 
-  // Round robin from rr_next_q. NUM_COUNT_SRC is a power of two, so the
+  // The grant is chosen a cycle ahead from the valids, so that the ready
+  // outputs come from flops. A source that is not taken holds its valid, so
+  // its grant finds it still there. The source just taken comes last, and is
+  // granted again only when no other source waits, in case it has another
+  // event; otherwise that grant goes unused.
+  assign event_take = grant_any_q && src_stats_count_valid[grant_src_q] && !clearing_q
+                   && !snap_take;
+  assign rr_start = event_take ? grant_src_q + 1'b1 : rr_next_q;
+
+  // Round robin from rr_start. NUM_COUNT_SRC is a power of two, so the
   // source index wraps by itself.
   always_comb begin
-    grant_any = 1'b0;
-    grant_src = '0;
+    grant_any_next = 1'b0;
+    grant_src_next = '0;
     for (int k = NUM_COUNT_SRC - 1; k >= 0; k--) begin
       logic [SRC_W-1:0] candidate;
-      candidate = rr_next_q + SRC_W'(k);
+      candidate = rr_start + SRC_W'(k);
       if (src_stats_count_valid[candidate]) begin
-        grant_any = 1'b1;
-        grant_src = candidate;
+        grant_any_next = 1'b1;
+        grant_src_next = candidate;
       end
     end
   end
 
-  // A snapshot takes an idle slot, or any slot once it has waited too long
+  // A snapshot takes a slot without a grant, or any slot once it has waited
+  // too long
   assign snap_take = snap_pending_q && !clearing_q
-                   && (!grant_any || snap_wait_q == SNAP_WAIT_W'(SNAP_WAIT_MAX));
+                   && (!grant_any_q || snap_wait_q == SNAP_WAIT_W'(SNAP_WAIT_MAX));
 
   always_comb begin
     for (int s = 0; s < NUM_COUNT_SRC; s++) begin
-      stats_src_count_ready[s] = !clearing_q && !snap_take && grant_any && grant_src == SRC_W'(s);
+      stats_src_count_ready[s] = !clearing_q && !snap_take && grant_any_q
+                              && grant_src_q == SRC_W'(s);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_next_q <= '0;
-    end else if (grant_any && !clearing_q && !snap_take) begin
-      rr_next_q <= grant_src + 1'b1;
+      rr_next_q   <= '0;
+      grant_any_q <= 1'b0;
+      grant_src_q <= '0;
+    end else begin
+      rr_next_q   <= rr_start;
+      grant_any_q <= grant_any_next;
+      grant_src_q <= grant_src_next;
     end
   end
 
@@ -134,24 +153,30 @@ module hep_stats
   // s1 RAM read, s2 forward and low half add, s3 high half add,
   // s4 RAM write, s5 row just written (read-during-write returns old data).
 
-  slot_t slot_s1;
-  slot_t slot_s2;
-  slot_t slot_s3;
+  slot_t                    slot_s1;
+  slot_t                    slot_s2;
+  slot_t                    slot_s3;
   // The counter index is not used once the row is final
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_t slot_s4;
+  slot_t                    slot_s4;
   /* verilator lint_on UNUSEDSIGNAL */
-  slot_t slot_next;
-  logic  forward_s3_s2;
-  logic  forward_s4_s2;
-  logic  forward_s5_s2;
-  logic  forward_s4_s3;
+  slot_t                    slot_next;
+  // Selects and increments are kept per counter, so that no select drives
+  // the whole row and no counter index stands in front of the adders
+  logic  [NUM_COUNTERS-1:0] forward_s3_s2;
+  logic  [NUM_COUNTERS-1:0] forward_s4_s2;
+  logic  [NUM_COUNTERS-1:0] forward_s5_s2;
+  logic  [NUM_COUNTERS-1:0] forward_s4_s3;
+  logic  [NUM_COUNTERS-1:0] zero_s2;
+  logic  [NUM_COUNTERS-1:0] zero_s3;
+  logic  [NUM_COUNTERS-1:0] bump_s2;
+  logic  [NUM_COUNTERS-1:0] bump_s3;
 
-  row_t  ram_read_row;
-  row_t  row_s3;
-  row_t  row_s4;
-  row_t  row_s5;
-  logic  carry_s3;
+  row_t                     ram_read_row;
+  row_t                     row_s3;
+  row_t                     row_s4;
+  row_t                     row_s5;
+  logic                     carry_s3;
 
   always_comb begin
     slot_next = '0;
@@ -164,11 +189,11 @@ module hep_stats
       slot_next.snapshot = 1'b1;
       slot_next.func     = snap_func_q;
       slot_next.request  = snap_request_q;
-    end else if (grant_any) begin
+    end else if (event_take) begin
       slot_next.valid     = 1'b1;
       slot_next.increment = 1'b1;
-      slot_next.func      = src_stats_count[grant_src].func;
-      slot_next.counter   = src_stats_count[grant_src].counter;
+      slot_next.func      = src_stats_count[grant_src_q].func;
+      slot_next.counter   = src_stats_count[grant_src_q].counter;
     end
   end
 
@@ -192,15 +217,25 @@ module hep_stats
   // stalls, so the pairs always advance together.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_s3_s2 <= 1'b0;
-      forward_s4_s2 <= 1'b0;
-      forward_s5_s2 <= 1'b0;
-      forward_s4_s3 <= 1'b0;
+      forward_s3_s2 <= '0;
+      forward_s4_s2 <= '0;
+      forward_s5_s2 <= '0;
+      forward_s4_s3 <= '0;
+      zero_s2       <= '0;
+      zero_s3       <= '0;
+      bump_s2       <= '0;
+      bump_s3       <= '0;
     end else begin
-      forward_s3_s2 <= slot_s2.valid && !slot_s2.snapshot && slot_s2.func == slot_s1.func;
-      forward_s4_s2 <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s1.func;
-      forward_s5_s2 <= slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s1.func;
-      forward_s4_s3 <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s2.func;
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        forward_s3_s2[c] <= slot_s2.valid && !slot_s2.snapshot && slot_s2.func == slot_s1.func;
+        forward_s4_s2[c] <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s1.func;
+        forward_s5_s2[c] <= slot_s4.valid && !slot_s4.snapshot && slot_s4.func == slot_s1.func;
+        forward_s4_s3[c] <= slot_s3.valid && !slot_s3.snapshot && slot_s3.func == slot_s2.func;
+        zero_s2[c]       <= slot_s1.clear;
+        zero_s3[c]       <= slot_s2.clear;
+        bump_s2[c]       <= slot_s1.increment && slot_s1.counter == counter_e'(c);
+        bump_s3[c]       <= bump_s2[c];
+      end
     end
   end
 
@@ -219,30 +254,31 @@ module hep_stats
 
   // Low half. The youngest older slot on the same row holds the freshest
   // low halves: s3 has them final, s4 and s5 have the whole row final.
-  row_t row_low_src_s2;
-  row_t row_s2_next;
-  logic carry_s2_next;
+  row_t                    row_low_src_s2;
+  row_t                    row_s2_next;
+  logic [NUM_COUNTERS-1:0] carry_s2;
+  logic                    carry_s2_next;
 
   always_comb begin
-    row_low_src_s2 = ram_read_row;
-    if (forward_s5_s2) begin
-      row_low_src_s2 = row_s5;
-    end
-    if (forward_s4_s2) begin
-      row_low_src_s2 = row_s4;
-    end
-    if (forward_s3_s2) begin
-      row_low_src_s2 = row_s3;
-    end
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      row_low_src_s2[c] = ram_read_row[c];
+      if (forward_s5_s2[c]) begin
+        row_low_src_s2[c] = row_s5[c];
+      end
+      if (forward_s4_s2[c]) begin
+        row_low_src_s2[c] = row_s4[c];
+      end
+      if (forward_s3_s2[c]) begin
+        row_low_src_s2[c] = row_s3[c];
+      end
 
-    // A clear slot zeroes its row here already, because a younger slot on the
-    // same row takes its low halves from s3 in the next cycle
-    row_s2_next   = slot_s2.clear ? '0 : row_low_src_s2;
-    carry_s2_next = 1'b0;
-    if (slot_s2.increment) begin
-      {carry_s2_next, row_s2_next[slot_s2.counter][HALF_W-1:0]} =
-          {1'b0, row_low_src_s2[slot_s2.counter][HALF_W-1:0]} + (HALF_W + 1)'(1);
+      // A clear slot zeroes its row here already, because a younger slot on
+      // the same row takes its low halves from s3 in the next cycle
+      row_s2_next[c] = zero_s2[c] ? '0 : row_low_src_s2[c];
+      {carry_s2[c], row_s2_next[c][HALF_W-1:0]} =
+          {1'b0, row_s2_next[c][HALF_W-1:0]} + (HALF_W + 1)'(bump_s2[c]);
     end
+    carry_s2_next = |carry_s2;
   end
 
   always_ff @(posedge clk) begin
@@ -257,18 +293,16 @@ module hep_stats
   row_t row_s3_next;
 
   always_comb begin
-    row_s3_next = row_s3;
-    if (forward_s4_s3) begin
-      for (int c = 0; c < NUM_COUNTERS; c++) begin
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      row_s3_next[c] = row_s3[c];
+      if (forward_s4_s3[c]) begin
         row_s3_next[c][COUNT_W-1:HALF_W] = row_s4[c][COUNT_W-1:HALF_W];
       end
-    end
-    if (slot_s3.increment) begin
-      row_s3_next[slot_s3.counter][COUNT_W-1:HALF_W] =
-          row_s3_next[slot_s3.counter][COUNT_W-1:HALF_W] + HALF_W'(carry_s3);
-    end
-    if (slot_s3.clear) begin
-      row_s3_next = '0;
+      row_s3_next[c][COUNT_W-1:HALF_W] =
+          row_s3_next[c][COUNT_W-1:HALF_W] + HALF_W'(bump_s3[c] && carry_s3);
+      if (zero_s3[c]) begin
+        row_s3_next[c] = '0;
+      end
     end
   end
 
@@ -350,7 +384,16 @@ module hep_stats
   // Register read
   // ===========================================================================
 
-  logic [63:0] read_data;
+  localparam int DATA_INDEX_W = $clog2(NUM_COUNTERS);
+
+  logic [            63:0] read_data;
+  logic                    snap_data_hit;
+  logic [DATA_INDEX_W-1:0] snap_data_index;
+
+  // SNAP_DATA spans NUM_COUNTERS dwords from its base, a power of two
+  assign snap_data_hit = reg_offset[11:DATA_INDEX_W+3] == REG_SNAP_DATA[11:DATA_INDEX_W+3]
+                      && reg_offset[2:0] == 3'b000;
+  assign snap_data_index = reg_offset[DATA_INDEX_W+2:3];
 
   always_comb begin
     read_data = '0;
@@ -358,13 +401,9 @@ module hep_stats
       if (reg_offset == REG_SNAP_STATUS) begin
         read_data[0]    = snap_done_q;
         read_data[14:8] = snap_func_q;
-      end
-      for (int c = 0; c < NUM_COUNTERS; c++) begin
-        if (reg_offset == REG_SNAP_DATA + 12'(c * 8)) begin
-          read_data = 64'(snap_row_q[c]);
-        end
-      end
-      if (reg_offset == REG_SNAP_CTRL) begin
+      end else if (snap_data_hit) begin
+        read_data = 64'(snap_row_q[snap_data_index]);
+      end else if (reg_offset == REG_SNAP_CTRL) begin
         read_data[FUNC_W-1:0] = snap_func_q;
       end
     end
