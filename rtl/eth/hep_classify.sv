@@ -225,8 +225,22 @@ module hep_classify
   assign cls_flow_lookup_key   = s2_key;
   assign s2_advance            = cls_flow_lookup_valid && flow_cls_lookup_ready;
   assign s2_accept             = !s2_valid || s2_advance;
-  assign cls_acl_lookup_valid  = s2_advance && ACL_EN;
-  assign cls_acl_lookup_key    = s2_key;
+
+  // The ACL lookup leaves a cycle after the flow lookup is taken, so that the
+  // flow table's ready does not reach an output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cls_acl_lookup_valid <= 1'b0;
+    end else begin
+      cls_acl_lookup_valid <= s2_advance && ACL_EN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_advance) begin
+      cls_acl_lookup_key <= s2_key;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -356,18 +370,19 @@ module hep_classify
     end
   end
 
-  always_comb begin
-    function_live = 1'b0;
-    fallback      = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (context_head.func == FUNC_W'(f)) begin
-        function_live = func_live_q[f];
-        fallback      = default_action[f];
-      end
-    end
-  end
+  // Flag and default action are read by index from arrays padded to every
+  // function number, and the padding reads as a dead function
+  localparam int FUNC_SLOTS = 2 ** FUNC_W;
 
-  assign can_match = (context_head.status == PARSE_OK);
+  logic    [FUNC_SLOTS-1:0] func_live_padded;
+  action_t [FUNC_SLOTS-1:0] default_action_padded;
+
+  assign func_live_padded      = FUNC_SLOTS'(func_live_q);
+  assign default_action_padded = (FUNC_SLOTS * $bits(action_t))'(default_action);
+  assign function_live         = func_live_padded[context_head.func];
+  assign fallback              = default_action_padded[context_head.func];
+
+  assign can_match             = (context_head.status == PARSE_OK);
 
   always_comb begin
     if (can_match && flow_head.hit) begin

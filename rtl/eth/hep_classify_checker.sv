@@ -85,7 +85,7 @@ module hep_classify_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (key_count[0] <= 4'd6) && (key_count[1] <= 4'd6));
 
-  // Flow lookup holds until ready, and the ACL lookup goes with it
+  // Flow lookup holds until ready, and the ACL lookup follows it a cycle later
   a_lookup_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     cls_flow_lookup_valid && !flow_cls_lookup_ready |=>
@@ -94,8 +94,9 @@ module hep_classify_checker
   ));
 
   a_acl_with_flow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    cls_acl_lookup_valid |-> cls_flow_lookup_valid && flow_cls_lookup_ready && ACL_EN);
+  assert property (@(posedge clk) disable iff (!rst_n) cls_acl_lookup_valid |-> $past(
+    cls_flow_lookup_valid && flow_cls_lookup_ready
+  ) && ACL_EN);
 
   // One verdict per cycle
   a_one_verdict :

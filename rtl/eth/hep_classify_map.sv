@@ -218,18 +218,23 @@ module hep_classify_map
     end
   end
 
+  // Default actions are read by index, padded to every function number
+  localparam int FUNC_SLOTS = 2 ** FUNC_W;
+
+  action_t [FUNC_SLOTS-1:0] default_padded;
+  action_t                  default_read;
+
+  assign default_padded = (FUNC_SLOTS * $bits(action_t))'(map_default_action);
+  assign default_read   = (index_s1 < INDEX_W'(FUNC_SLOTS)) ? default_padded[index_s1[FUNC_W-1:0]] : '0;
+
   always_comb begin
     read_data_s1 = '0;
     if (map_read_s1) begin
       read_data_s1[6:0] = map_lookup_func_s1;
       read_data_s1[8]   = map_lookup_hit_s1;
     end else if (default_read_s1) begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
-        if (index_s1 == INDEX_W'(f)) begin
-          read_data_s1[1:0]  = map_default_action[f].kind;
-          read_data_s1[10:8] = map_default_action[f].queue;
-        end
-      end
+      read_data_s1[1:0]  = default_read.kind;
+      read_data_s1[10:8] = default_read.queue;
     end
   end
 
