@@ -42,7 +42,9 @@ module hep_classify
   // Each port delivers at most one key per cycle in bursts of up to eight,
   // and the pipeline takes at least three keys in four cycles, so eight
   // entries per port never fill. Lookups in flight are bounded by the
-  // context FIFO, which sizes the response FIFOs.
+  // context FIFO, which sizes the response FIFOs. The ACL FIFO has two more
+  // entries for the keys in stage 2, whose ACL lookups leave before their
+  // contexts are pushed.
   localparam int KEY_FIFO_DEPTH = 8;
   localparam int INFLIGHT = 16;
   localparam int INFLIGHT_W = $clog2(INFLIGHT + 1);
@@ -173,13 +175,11 @@ module hep_classify
   logic                       s1_hit;
   logic          [FUNC_W-1:0] s1_func;
   logic                       s1_advance;
-  logic                       s2_accept;
 
   // Map data lasts one cycle, so a stalled stage 1 keeps it in a hold register
-  assign s1_hit     = s1_hold_valid ? s1_hold_hit : map_hit_s1;
-  assign s1_func    = s1_hold_valid ? s1_hold_func : map_func_s1;
-  assign s1_advance = s1_valid && s2_accept;
-  assign s1_accept  = !s1_valid || s1_advance;
+  assign s1_hit    = s1_hold_valid ? s1_hold_hit : map_hit_s1;
+  assign s1_func   = s1_hold_valid ? s1_hold_func : map_func_s1;
+  assign s1_accept = !s1_valid || s1_advance;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,6 +208,15 @@ module hep_classify
   // ===========================================================================
   // Lookup issue, stage 2
   // ===========================================================================
+  // Stage 2 is a two-entry FIFO, so that the flow table's ready reaches no
+  // further back than its head. Stage 1 advances on the FIFO's room alone.
+
+  typedef struct packed {
+    logic          port;
+    parse_status_e status;
+    logic          mapped;
+    flow_key_t     key;
+  } lookup_t;
 
   logic                           s2_valid;
   logic                           s2_port;
@@ -215,49 +224,64 @@ module hep_classify
   flow_key_t                      s2_key;
   logic                           s2_mapped;
   logic                           s2_advance;
+  logic                           s2_push_ready;
+  lookup_t                        s2_push;
+  lookup_t                        s2_head;
+  logic          [           1:0] lookup_count;
   logic                           context_push_ready;
   logic          [INFLIGHT_W-1:0] context_count;
   context_t                       context_push;
+
+  // The parser leaves the function at 0; the map fills it before the lookups
+  always_comb begin
+    s2_push.port     = s1_port;
+    s2_push.status   = s1_status;
+    s2_push.mapped   = s1_hit;
+    s2_push.key      = s1_key;
+    s2_push.key.func = s1_hit ? s1_func : FUNC_W'(PF_FUNC);
+  end
+
+  assign s1_advance = s1_valid && s2_push_ready;
+
+  hep_fifo #(
+    .WIDTH($bits(lookup_t)),
+    .DEPTH(2)
+  ) u_lookup_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(s1_valid),
+    .push_ready_o(s2_push_ready),
+    .push_data_i (s2_push),
+    .pop_valid_o (s2_valid),
+    .pop_ready_i (s2_advance),
+    .pop_data_o  (s2_head),
+    .count_o     (lookup_count)
+  );
+
+  assign s2_port               = s2_head.port;
+  assign s2_status             = s2_head.status;
+  assign s2_mapped             = s2_head.mapped;
+  assign s2_key                = s2_head.key;
 
   // Room in the context FIFO only grows while a lookup waits, so the lookup
   // valid, once raised, holds until ready
   assign cls_flow_lookup_valid = s2_valid && context_push_ready;
   assign cls_flow_lookup_key   = s2_key;
   assign s2_advance            = cls_flow_lookup_valid && flow_cls_lookup_ready;
-  assign s2_accept             = !s2_valid || s2_advance;
 
-  // The ACL lookup leaves a cycle after the flow lookup is taken, so that the
-  // flow table's ready does not reach an output
+  // The ACL lookup leaves from flops loaded as the key enters stage 2, so no
+  // later than the flow lookup of the key is taken
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cls_acl_lookup_valid <= 1'b0;
     end else begin
-      cls_acl_lookup_valid <= s2_advance && ACL_EN;
+      cls_acl_lookup_valid <= s1_advance && ACL_EN;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (s2_advance) begin
-      cls_acl_lookup_key <= s2_key;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid <= 1'b0;
-    end else if (s2_accept) begin
-      s2_valid <= s1_advance;
-    end
-  end
-
-  // The parser leaves the function at 0; the map fills it before the lookups
   always_ff @(posedge clk) begin
     if (s1_advance) begin
-      s2_port     <= s1_port;
-      s2_status   <= s1_status;
-      s2_key      <= s1_key;
-      s2_key.func <= s1_hit ? s1_func : FUNC_W'(PF_FUNC);
-      s2_mapped   <= s1_hit;
+      cls_acl_lookup_key <= s2_push.key;
     end
   end
 
@@ -324,7 +348,7 @@ module hep_classify
 
     hep_fifo #(
       .WIDTH($bits(match_t)),
-      .DEPTH(INFLIGHT)
+      .DEPTH(INFLIGHT + 2)
     ) u_acl_fifo (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -29,6 +29,8 @@ module hep_classify_checker
   input logic                            flow_cls_rsp_valid,
   input logic                            flow_push_ready,
   input logic                            cls_acl_lookup_valid,
+  input logic                            s2_valid,
+  input logic       [          1:0]      lookup_count,
   input logic                            acl_cls_rsp_valid,
   input logic                            acl_push_ready,
   input logic                            mmio_reg_req_valid,
@@ -77,15 +79,18 @@ module hep_classify_checker
   a_flow_behind :
   assert property (@(posedge clk) disable iff (!rst_n) flow_count <= context_count);
 
+  // The keys in stage 2 may have their ACL responses before their contexts
+  // are pushed
   a_acl_behind :
-  assert property (@(posedge clk) disable iff (!rst_n) acl_count <= context_count);
+  assert property (@(posedge clk) disable iff (!rst_n) acl_count <= context_count + 5'(lookup_count));
 
   // The key FIFOs keep a margin of two entries at the rates of the parsers
   a_key_margin :
   assert property (@(posedge clk) disable iff (!rst_n)
     (key_count[0] <= 4'd6) && (key_count[1] <= 4'd6));
 
-  // Flow lookup holds until ready, and the ACL lookup follows it a cycle later
+  // Flow lookup holds until ready. The ACL lookup leaves as the key enters
+  // stage 2, so a key waits there while it is out.
   a_lookup_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     cls_flow_lookup_valid && !flow_cls_lookup_ready |=>
@@ -93,10 +98,16 @@ module hep_classify_checker
     cls_flow_lookup_key
   ));
 
-  a_acl_with_flow :
-  assert property (@(posedge clk) disable iff (!rst_n) cls_acl_lookup_valid |-> $past(
-    cls_flow_lookup_valid && flow_cls_lookup_ready
-  ) && ACL_EN);
+  a_lookup_from_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) cls_flow_lookup_valid |-> s2_valid);
+
+  if (ACL_EN) begin : g_acl_lookup
+    a_acl_with_flow :
+    assert property (@(posedge clk) disable iff (!rst_n) cls_acl_lookup_valid |-> s2_valid);
+  end else begin : g_no_acl_lookup
+    a_acl_silent :
+    assert property (@(posedge clk) disable iff (!rst_n) !cls_acl_lookup_valid);
+  end
 
   // One verdict per cycle
   a_one_verdict :
@@ -148,6 +159,8 @@ bind hep_classify hep_classify_checker #(
   .flow_cls_rsp_valid     (flow_cls_rsp_valid),
   .flow_push_ready        (flow_push_ready),
   .cls_acl_lookup_valid   (cls_acl_lookup_valid),
+  .s2_valid               (s2_valid),
+  .lookup_count           (lookup_count),
   .acl_cls_rsp_valid      (acl_cls_rsp_valid),
   .acl_push_ready         (acl_push_ready),
   .mmio_reg_req_valid     (mmio_reg_req_valid),

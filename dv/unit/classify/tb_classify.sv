@@ -355,15 +355,14 @@ module tb_classify #(
     acl_rsp_t        acl;
   } answer_t;
 
-  answer_t         flow_queue       [$];
-  answer_t         acl_queue        [$];
+  answer_t         flow_queue    [$];
+  answer_t         acl_queue     [$];
   longint unsigned flow_last_due;
   longint unsigned acl_last_due;
   int unsigned     ready_percent;
   bit              held_valid;
   flow_key_t       held_key;
-  bit              flow_taken_q;
-  flow_key_t       flow_taken_key_q;
+  flow_key_t       acl_issued    [$];
   longint unsigned lookups;
   longint unsigned lookup_cycles;
 
@@ -388,6 +387,11 @@ module tb_classify #(
       end
       held_valid <= cls_flow_lookup_valid && !flow_cls_lookup_ready;
       held_key   <= cls_flow_lookup_key;
+      // The ACL lookup of a key leaves no later than its flow lookup is taken
+      if (cls_acl_lookup_valid) begin
+        check(ACL_EN, "ACL lookup without the ACL");
+        acl_issued.push_back(cls_acl_lookup_key);
+      end
       if (cls_flow_lookup_valid && flow_cls_lookup_ready) begin
         answer_t a;
         lookups++;
@@ -396,16 +400,14 @@ module tb_classify #(
         flow_last_due = a.due;
         a.flow        = flow_answer(cls_flow_lookup_key);
         flow_queue.push_back(a);
+        if (ACL_EN) begin
+          check(acl_issued.size() != 0, "flow lookup taken before the ACL lookup of its key");
+          if (acl_issued.size() != 0) begin
+            check(acl_issued.pop_front() == cls_flow_lookup_key, "ACL and flow keys differ");
+          end
+        end
       end
-      // The ACL lookup follows the flow lookup by one cycle
-      if (flow_taken_q) begin
-        check(cls_acl_lookup_valid == ACL_EN, "ACL lookup not issued after the flow lookup");
-        check(cls_acl_lookup_key == flow_taken_key_q, "ACL and flow keys differ");
-      end else begin
-        check(!cls_acl_lookup_valid, "ACL lookup without a flow lookup");
-      end
-      flow_taken_q     <= cls_flow_lookup_valid && flow_cls_lookup_ready;
-      flow_taken_key_q <= cls_flow_lookup_key;
+      check(acl_issued.size() <= 2, "ACL lookup without a flow lookup");
       if (cls_acl_lookup_valid && ACL_EN) begin
         answer_t a;
         a.due = cycle + longint'($urandom_range(12, 4));
