@@ -74,23 +74,19 @@ module hep_flow_table_engine
     PHASE_SWEEP
   } engine_phase_e;
 
+  // Generation of a function, read by index from the array padded to every
+  // function number; the padding reads 0
   function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
                                                    logic [FUNC_W-1:0] func);
-    logic [FLOW_GEN_W-1:0] gen;
-    gen = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) gen = gens[f];
-    end
-    return gen;
+    logic [2**FUNC_W-1:0][FLOW_GEN_W-1:0] padded;
+    padded = (2 ** FUNC_W * FLOW_GEN_W)'(gens);
+    return padded[func];
   endfunction
 
   function automatic logic func_enabled(logic [NUM_FUNC-1:0] enable, logic [FUNC_W-1:0] func);
-    logic flag;
-    flag = 1'b0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) flag = enable[f];
-    end
-    return flag;
+    logic [2**FUNC_W-1:0] padded;
+    padded = (2 ** FUNC_W)'(enable);
+    return padded[func];
   endfunction
 
   // ===========================================================================

@@ -43,7 +43,16 @@ module hep_flow_table_gen
   end
 
   assign gen_engine_sweep_needed = |stale_live_q;
-  assign gen_engine_sweep_urgent = |(cfg_func_ctrl.reset_req & ~reset_done_q & ~raise_allowed);
+
+  // Registered, because it reaches the lookup ready output through the
+  // engine's busy flag. The engine's own requests make it busy meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_engine_sweep_urgent <= 1'b0;
+    end else begin
+      gen_engine_sweep_urgent <= |(cfg_func_ctrl.reset_req & ~reset_done_q & ~raise_allowed);
+    end
+  end
 
   logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gen_next;
   logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] oldest_gen_next;

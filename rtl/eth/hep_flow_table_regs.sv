@@ -28,6 +28,7 @@ module hep_flow_table_regs
   // ===========================================================================
 
   localparam int STAGING_REGS = 6;
+  localparam int STAGING_INDEX_W = $clog2(STAGING_REGS);
   localparam int ROW_W = STAGING_REGS * 64;
   localparam int COUNT_W = $clog2(FLOW_CMD_DEPTH + 1);
   localparam int SLOT_W = $clog2(FLOW_RESULT_DEPTH);
@@ -67,22 +68,18 @@ module hep_flow_table_regs
   endfunction
 
   function automatic logic func_staged(logic [NUM_FUNC-1:0] staged, logic [FUNC_W-1:0] func);
-    logic flag;
-    flag = 1'b0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) flag = staged[f];
-    end
-    return flag;
+    logic [2**FUNC_W-1:0] padded;
+    padded = (2 ** FUNC_W)'(staged);
+    return padded[func];
   endfunction
 
+  // Generation of a function, read by index from the array padded to every
+  // function number; the padding reads 0
   function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
                                                    logic [FUNC_W-1:0] func);
-    logic [FLOW_GEN_W-1:0] gen;
-    gen = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) gen = gens[f];
-    end
-    return gen;
+    logic [2**FUNC_W-1:0][FLOW_GEN_W-1:0] padded;
+    padded = (2 ** FUNC_W * FLOW_GEN_W)'(gens);
+    return padded[func];
   endfunction
 
   // ===========================================================================
@@ -329,18 +326,14 @@ module hep_flow_table_regs
   assign result_push = |pushed;
   assign result_pop  = |popped;
 
-  always_comb begin
-    pop_slot  = '0;
-    push_slot = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (req_func == FUNC_W'(f)) begin
-        pop_slot = result_head_q[f];
-      end
-      if (push_func == FUNC_W'(f)) begin
-        push_slot = result_tail_q[f];
-      end
-    end
-  end
+  // Slots are read by index, padded to every function number
+  logic [2**FUNC_W-1:0][SLOT_W-1:0] head_padded;
+  logic [2**FUNC_W-1:0][SLOT_W-1:0] tail_padded;
+
+  assign head_padded = (2 ** FUNC_W * SLOT_W)'(result_head_q);
+  assign tail_padded = (2 ** FUNC_W * SLOT_W)'(result_tail_q);
+  assign pop_slot    = head_padded[req_func];
+  assign push_slot   = tail_padded[push_func];
 
   // A push never meets a pop of the same slot: the FIFO then is neither
   // empty nor full
@@ -389,24 +382,25 @@ module hep_flow_table_regs
   // Read response, stage 2
   // ===========================================================================
 
-  logic [63:0] read_data_r1;
-  logic [63:0] status_r1;
+  logic [                  63:0]       read_data_r1;
+  logic [                  63:0]       status_r1;
+  logic [         2**FUNC_W-1:0][15:0] discard_padded;
+  logic [2**STAGING_INDEX_W-1:0][63:0] row_padded_r1;
+
+  assign discard_padded = (2 ** FUNC_W * 16)'(discard_count_q);
+  assign row_padded_r1  = (2 ** STAGING_INDEX_W * 64)'(row_r1);
 
   always_comb begin
-    status_r1      = '0;
-    status_r1[4:0] = 5'(FLOW_CMD_DEPTH) - 5'(cmd_count);
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func_r1 == FUNC_W'(f)) begin
-        status_r1[47:32] = discard_count_q[f];
-      end
-    end
+    status_r1        = '0;
+    status_r1[4:0]   = 5'(FLOW_CMD_DEPTH) - 5'(cmd_count);
+    status_r1[47:32] = discard_padded[func_r1];
   end
 
   always_comb begin
     read_data_r1 = '0;
     if (in_window_r1) begin
       if (reg_index_r1 < 4'(STAGING_REGS)) begin
-        read_data_r1 = row_r1[reg_index_r1[2:0]];
+        read_data_r1 = row_padded_r1[reg_index_r1[STAGING_INDEX_W-1:0]];
       end else if (reg_index_r1 == REG_STATUS) begin
         read_data_r1 = status_r1;
       end else if ((reg_index_r1 == REG_RESULT) && pop_r1) begin

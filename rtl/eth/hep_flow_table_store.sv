@@ -39,14 +39,13 @@ module hep_flow_table_store
   localparam int WAYS_TOTAL = SIDES * FLOW_WAYS;
   localparam int ENTRY_W = $bits(flow_entry_t);
 
+  // Generation of a function, read by index from the array padded to every
+  // function number; the padding reads 0
   function automatic logic [FLOW_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gens,
                                                    logic [FUNC_W-1:0] func);
-    logic [FLOW_GEN_W-1:0] gen;
-    gen = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) gen = gens[f];
-    end
-    return gen;
+    logic [2**FUNC_W-1:0][FLOW_GEN_W-1:0] padded;
+    padded = (2 ** FUNC_W * FLOW_GEN_W)'(gens);
+    return padded[func];
   endfunction
 
   // ===========================================================================
