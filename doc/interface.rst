@@ -146,7 +146,9 @@ bytes. Frames arrive without FCS. A longer frame is dropped as a MAC error.
 MAC TX never has an idle cycle inside a frame, because a 100 GbE MAC underruns
 when ``tvalid`` falls before ``tlast``. Each port sends forwarded frames from
 the other port and host frames from TX DMA, and switches between the two only
-at frame boundaries, with forwarded frames first. A forwarded frame is read out
+at frame boundaries, with forwarded frames first. A forwarded frame waiting
+since two or more cycles before a host frame's first beat would appear on MAC
+TX is sent ahead of that host frame. A forwarded frame is read out
 of the other port's packet buffer, where forwarding has priority over RX DMA
 for the buffer's read port, so it gets a beat every cycle that MAC TX takes
 one. TX DMA offers a host frame only once it can deliver every beat of the

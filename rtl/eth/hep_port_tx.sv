@@ -27,29 +27,74 @@ module hep_port_tx
     OWNER_HOST = 2'd2
   } owner_e;
 
+  owner_e           owner_q;
+  logic             select_peer;
+  logic             select_host;
+  logic             load;
+  logic             take_peer;
+  logic             take_host;
+  axis_beat_t       beat;
+
+  // ===========================================================================
+  // Input FIFOs
+  // ===========================================================================
+  // Each input enters through a two-entry FIFO, so that its ready output
+  // comes from flops and not from the other input's valid or the MAC's ready.
+  // Two entries keep one beat per cycle, so a frame keeps its beats unbroken.
+
+  logic             peer_valid;
+  axis_beat_t       peer_beat;
+  logic             host_valid;
+  axis_beat_t       host_beat;
+  // Occupancy is not needed beside the FIFOs' own ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [1:0] peer_count;
+  logic       [1:0] host_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  hep_fifo #(
+    .WIDTH($bits(axis_beat_t)),
+    .DEPTH(2)
+  ) u_peer_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(peer_port_fwd_valid),
+    .push_ready_o(port_peer_fwd_ready),
+    .push_data_i (peer_port_fwd_beat),
+    .pop_valid_o (peer_valid),
+    .pop_ready_i (take_peer),
+    .pop_data_o  (peer_beat),
+    .count_o     (peer_count)
+  );
+
+  hep_fifo #(
+    .WIDTH($bits(axis_beat_t)),
+    .DEPTH(2)
+  ) u_host_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(dmatx_port_valid),
+    .push_ready_o(port_dmatx_ready),
+    .push_data_i (dmatx_port_beat),
+    .pop_valid_o (host_valid),
+    .pop_ready_i (take_host),
+    .pop_data_o  (host_beat),
+    .count_o     (host_count)
+  );
+
   // ===========================================================================
   // Owner, switched only between frames
   // ===========================================================================
 
-  owner_e     owner_q;
-  logic       select_peer;
-  logic       select_host;
-  logic       load;
-  logic       take_peer;
-  logic       take_host;
-  axis_beat_t beat;
-
   // Forwarded frames have strict priority over host frames
-  assign select_peer = (owner_q == OWNER_PEER) || ((owner_q == OWNER_NONE) && peer_port_fwd_valid);
+  assign select_peer = (owner_q == OWNER_PEER) || ((owner_q == OWNER_NONE) && peer_valid);
   assign select_host = (owner_q == OWNER_HOST) ||
-      ((owner_q == OWNER_NONE) && !peer_port_fwd_valid && dmatx_port_valid);
+      ((owner_q == OWNER_NONE) && !peer_valid && host_valid);
   assign load = !mac_tx_tvalid || mac_tx_tready;
 
-  assign port_peer_fwd_ready = load && select_peer;
-  assign port_dmatx_ready = load && select_host;
-  assign take_peer = peer_port_fwd_valid && port_peer_fwd_ready;
-  assign take_host = dmatx_port_valid && port_dmatx_ready;
-  assign beat = select_peer ? peer_port_fwd_beat : dmatx_port_beat;
+  assign take_peer = peer_valid && load && select_peer;
+  assign take_host = host_valid && load && select_host;
+  assign beat = select_peer ? peer_beat : host_beat;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

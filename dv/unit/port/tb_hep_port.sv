@@ -725,10 +725,6 @@ module tb_hep_port
   always @(posedge clk) begin
     host_ready_q   <= host_ready;
     fwd_in_ready_q <= fwd_in_ready;
-    // Strict priority: a host frame starts only when no peer frame waits
-    if (rst_n && host_valid && host_ready && host_beat_index == 0) begin
-      check(!dut_fwd_in_valid, "host frame started while a forwarded frame waited");
-    end
   end
 
   always @(negedge clk) mac_tx_tready = ($urandom_range(99) < mac_ready_percent);
@@ -737,10 +733,43 @@ module tb_hep_port
   int      mac_beat_index;
   bit      mac_from_peer;
 
+  // Strict priority. Both inputs pass a two-entry FIFO, and the TX mux picks
+  // the next frame a cycle before its first beat shows on MAC TX. A host
+  // frame may therefore start only if no forwarded frame was offered at the
+  // port two cycles or more before that beat shows.
+  longint  peer_offered[$];
+  bit      peer_in_frame;
+  bit      peer_offer_open;
+  bit      mac_boundary;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       mac_frame = null;
+      peer_offered.delete();
+      peer_in_frame   = 1'b0;
+      peer_offer_open = 1'b0;
+      mac_boundary    = 1'b1;
     end else begin
+      if (mac_tx_tvalid && mac_boundary) begin
+        if (host_sent.size() != 0 && tx_beat(
+            host_sent[0], 0
+          ) == {mac_tx_tdata, mac_tx_tkeep, mac_tx_tlast, 1'b0}) begin
+          check(peer_offered.size() == 0 || peer_offered[0] + 2 > cycle,
+                "host frame started while a forwarded frame waited");
+        end else if (peer_offered.size() != 0) begin
+          void'(peer_offered.pop_front());
+        end
+      end
+      mac_boundary = !mac_tx_tvalid || (mac_tx_tready && mac_tx_tlast);
+      if (dut_fwd_in_valid && !peer_in_frame && !peer_offer_open) begin
+        peer_offered.push_back(cycle);
+        peer_offer_open = 1'b1;
+      end
+      if (dut_fwd_in_valid && fwd_in_ready) begin
+        peer_offer_open = 1'b0;
+        peer_in_frame   = !dut_fwd_in_beat.last;
+      end
+
       check(!mac_tx_tuser || !mac_tx_tvalid, "MAC TX abort raised");
       if (mac_frame != null && !mac_tx_tvalid) begin
         check(1'b0, "idle beat inside a frame on MAC TX");
