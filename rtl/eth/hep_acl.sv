@@ -158,17 +158,29 @@ module hep_acl
   // Register read
   // ===========================================================================
 
-  logic [63:0] read_data;
+  // The staging qwords are read by index from a map of 16 qword slots
+  localparam int READ_SLOTS = 16;
+  localparam int READ_SLOT_W = $clog2(READ_SLOTS);
+  localparam int VALUE_SLOT = int'(REG_VALUE0) / 8;
+  localparam int MASK_SLOT = int'(REG_MASK0) / 8;
+  localparam int ACTION_SLOT = int'(REG_ACTION) / 8;
+
+  logic [READ_SLOTS-1:0][63:0] read_slots;
+  logic [          63:0]       read_data;
+  logic                        read_slot_hit;
 
   always_comb begin
-    read_data = '0;
+    read_slots = '0;
     for (int w = 0; w < KEY_QWORDS; w++) begin
-      if (reg_offset == REG_VALUE0 + 8'(w * 8)) read_data = stage_value_q[w];
-      if (reg_offset == REG_MASK0 + 8'(w * 8)) read_data = stage_mask_q[w];
+      read_slots[VALUE_SLOT+w] = stage_value_q[w];
+      read_slots[MASK_SLOT+w]  = stage_mask_q[w];
     end
-    if (reg_offset == REG_ACTION) read_data = stage_action_q;
-    if (mmio_reg_req.vf_bar) read_data = '0;
+    read_slots[ACTION_SLOT] = stage_action_q;
   end
+
+  assign read_slot_hit = reg_offset[7:READ_SLOT_W+3] == '0 && reg_offset[2:0] == 3'b000
+                      && !mmio_reg_req.vf_bar;
+  assign read_data = read_slot_hit ? read_slots[reg_offset[READ_SLOT_W+2:3]] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -313,14 +325,30 @@ module hep_acl
     history_action_q <= {history_action_q[HISTORY-2:0], rule_action_q[commit_rule]};
   end
 
+  // The oldest replaced action of the rule is picked by a one-hot select
+  logic    [HISTORY-1:0] history_match;
+  logic    [HISTORY-1:0] history_pick;
+  logic                  history_any;
+  logic                  history_older;
+  action_t               history_action;
+
   always_comb begin
-    action_s5 = rule_action_q[rule_s5];
     for (int h = 0; h < HISTORY; h++) begin
-      if (history_valid_q[h] && history_rule_q[h] == rule_s5) begin
-        action_s5 = history_action_q[h];
-      end
+      history_match[h] = history_valid_q[h] && history_rule_q[h] == rule_s5;
+    end
+    history_older = 1'b0;
+    for (int h = HISTORY - 1; h >= 0; h--) begin
+      history_pick[h] = history_match[h] && !history_older;
+      history_older   = history_older || history_match[h];
+    end
+    history_any    = |history_match;
+    history_action = '0;
+    for (int h = 0; h < HISTORY; h++) begin
+      history_action = history_action | (history_action_q[h] & {ACTION_W{history_pick[h]}});
     end
   end
+
+  assign action_s5 = history_any ? history_action : rule_action_q[rule_s5];
 
   always_ff @(posedge clk) begin
     if (valid_s5) begin
