@@ -148,7 +148,6 @@ module hep_parser
   logic [               15:0] type_20;
   logic                       outer_tag;
   logic                       inner_tag;
-  logic [                4:0] l3_offset;
   logic [       L3_PAD_W-1:0] l3_window;
   logic [        LIMIT_W-1:0] l3_limit;
 
@@ -157,25 +156,43 @@ module hep_parser
   assign window[DATA_W+:DATA_W] = (beat_index == 2'd1) ? port_parser_beat.data : slot1_q;
   assign window[2*DATA_W+:DATA_W] = port_parser_beat.data;
 
-  // Keep is contiguous from bit 0 in the last beat
+  // Keep is contiguous from bit 0 in the last beat, so its count is the
+  // position of its top edge, taken by an AND-OR over the one-hot edge
+  logic [  BEAT_BYTES:0] keep_padded;
+  logic [BEAT_BYTES-1:0] keep_edge;
+  logic [           6:0] keep_count;
+
+  assign keep_padded = {1'b0, port_parser_beat.keep};
+
   always_comb begin
-    tail_bytes = 7'(BEAT_BYTES);
-    if (port_parser_beat.last) begin
-      tail_bytes = '0;
-      for (int i = 0; i < BEAT_BYTES; i++) begin
-        tail_bytes = tail_bytes + 7'(port_parser_beat.keep[i]);
-      end
+    keep_count = '0;
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      keep_edge[i] = keep_padded[i] && !keep_padded[i+1];
+      keep_count   = keep_count | (7'(i + 1) & {7{keep_edge[i]}});
     end
   end
+
+  assign tail_bytes   = port_parser_beat.last ? keep_count : 7'(BEAT_BYTES);
 
   assign window_bytes = {beat_index[0+:BEAT_INDEX_W], 6'b0} + {1'b0, tail_bytes};
 
   assign type_12      = {window[12*8+:8], window[13*8+:8]};
   assign type_16      = {window[16*8+:8], window[17*8+:8]};
   assign type_20      = {window[20*8+:8], window[21*8+:8]};
-  assign outer_tag    = is_tpid(type_12);
-  assign inner_tag    = outer_tag && is_tpid(type_16);
-  assign l3_offset    = inner_tag ? 5'd22 : outer_tag ? 5'd18 : 5'd14;
+
+  // The tags lie in the first beat. They are tested on the beat and on its
+  // stored copy at once, so that the start flag selects only the result.
+  logic beat_outer_tag;
+  logic beat_inner_tag;
+  logic slot_outer_tag;
+  logic slot_inner_tag;
+
+  assign beat_outer_tag = is_tpid(field16(port_parser_beat.data[12*8+:16]));
+  assign beat_inner_tag = beat_outer_tag && is_tpid(field16(port_parser_beat.data[16*8+:16]));
+  assign slot_outer_tag = is_tpid(field16(slot0_q[12*8+:16]));
+  assign slot_inner_tag = slot_outer_tag && is_tpid(field16(slot0_q[16*8+:16]));
+  assign outer_tag      = (beat_index == 2'd0) ? beat_outer_tag : slot_outer_tag;
+  assign inner_tag      = (beat_index == 2'd0) ? beat_inner_tag : slot_inner_tag;
 
   // Three fixed alignments of the L3 header, padded with zero bytes
   always_comb begin
@@ -189,7 +206,18 @@ module hep_parser
     end
   end
 
-  assign l3_limit = (window_bytes > {3'b0, l3_offset}) ? window_bytes - {3'b0, l3_offset} : '0;
+  // The limit is formed for each tag depth at once, ahead of the tag compares
+  function automatic logic [LIMIT_W-1:0] limit_from(logic [7:0] bytes, logic [4:0] offset);
+    return (bytes > {3'b0, offset}) ? bytes - {3'b0, offset} : '0;
+  endfunction
+
+  assign l3_limit = inner_tag ? limit_from(
+    window_bytes, 5'd22
+  ) : outer_tag ? limit_from(
+    window_bytes, 5'd18
+  ) : limit_from(
+    window_bytes, 5'd14
+  );
 
   // ===========================================================================
   // Stage 1 registers
@@ -288,14 +316,23 @@ module hep_parser
 
   // Second header starts 48 to 176 bytes into L3 when it lies in the window.
   // Each length has its own constant slice, so no read can pass the window.
+  localparam int EXT_LENGTH_MAX = 16;
+  localparam int EXT_LENGTH_W = $clog2(EXT_LENGTH_MAX + 1);
+
+  logic [2**EXT_LENGTH_W-1:0][31:0] ip6_ext2_words;
+
   always_comb begin
-    ip6_ext2_word = '0;
-    for (int unsigned length = 0; length <= 16; length++) begin
-      if (ip6_ext1_length == 8'(length)) begin
-        ip6_ext2_word = l3_s1[8*(IPV6_HDR_BYTES+8)+64*length+:32];
+    for (int length = 0; length < 2 ** EXT_LENGTH_W; length++) begin
+      if (length <= EXT_LENGTH_MAX) begin
+        ip6_ext2_words[length] = l3_s1[8*(IPV6_HDR_BYTES+8)+64*length+:32];
+      end else begin
+        ip6_ext2_words[length] = '0;
       end
     end
   end
+
+  assign ip6_ext2_word = (ip6_ext1_length < 8'(2 ** EXT_LENGTH_W)) ?
+      ip6_ext2_words[ip6_ext1_length[EXT_LENGTH_W-1:0]] : '0;
 
   logic [FRAME_SEQ_W-1:0] seq_s2;
   logic                   ended_s2;
