@@ -9,7 +9,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang hep_pkg.sv hep_ram_sp.sv hep_irq_pkg.sv hep_irq_moderation.sv hep_irq_fault.sv hep_irq.sv hep_irq_order_props.sv hep_irq_order_formal.sv --top hep_irq_order_formal
+read_slang hep_pkg.sv hep_ram_sp.sv hep_fifo.sv hep_irq_pkg.sv hep_irq_moderation.sv hep_irq_fault.sv hep_irq.sv hep_irq_order_props.sv hep_irq_order_formal.sv --top hep_irq_order_formal
 prep -top hep_irq_order_formal
 # Table and setting RAMs cut, so every read returns any value
 cutpoint w:dut.ram_read_data w:dut.u_moderation.ram_read_data
@@ -17,6 +17,7 @@ cutpoint w:dut.ram_read_data w:dut.u_moderation.ram_read_data
 [files]
 rtl/hep_pkg.sv
 rtl/common/hep_ram_sp.sv
+rtl/common/hep_fifo.sv
 rtl/dma/hep_irq_pkg.sv
 rtl/dma/hep_irq_moderation.sv
 rtl/dma/hep_irq_fault.sv
