@@ -126,12 +126,17 @@ from the via on the track outside the edge. With the blockage
 ``make pnr-mmio``, ``make pnr-stats`` and ``make pnr-dma_rx`` end with 0
 violations.
 
-``hep_tlp_tx`` chooses each egress grant one cycle ahead, from the requests
-then presented, so ``tlptx_src_req_ready`` is a register gated only by
-``pcie_link_up``. A source that has just been served is granted again without
-its next request in view when no other source waits and every class has
-credits for the largest request, so one source still gets one acceptance per
-cycle.
+``hep_tlp_tx`` chooses each egress grant one cycle ahead, from registered
+copies of the requests presented in the cycle before, so the request and
+grant handshake has a register on each side of the boundary. A source's
+request reaches only registers of egress, and ``tlptx_src_req_ready`` is the
+grant register itself, which also holds the link state of the cycle before.
+A request is accepted at the earliest in the second cycle after it is first
+presented. A source that has just been served is granted again without its
+next request in view when no other source waits and every class has credits
+for the largest request, so one source still gets one acceptance per cycle.
+Such a blind grant is counted as taking the largest request of every class
+until the acceptance is known.
 
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the

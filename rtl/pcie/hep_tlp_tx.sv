@@ -64,30 +64,29 @@ module hep_tlp_tx
   assign link_ready      = &link_up_history_q;
   assign link_ready_next = &{link_up_history_q[LINK_SETTLE-2:0], pcie_link_up};
 
-  logic [ HDR_CREDIT_W-1:0] hdr_limit_q      [NUM_CLASS];
-  logic [ HDR_CREDIT_W-1:0] hdr_limit_prev_q [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_limit_q     [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_limit_prev_q[NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_limit_in    [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_limit_in   [NUM_CLASS];
+  logic [ HDR_CREDIT_W-1:0] hdr_limit_q     [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_limit_q    [NUM_CLASS];
   logic [    NUM_CLASS-1:0] hdr_infinite_q;
   logic [    NUM_CLASS-1:0] data_infinite_q;
+
+  assign hdr_limit_in[CLASS_POSTED]      = pcie_tlptx_credit_limit.ph;
+  assign hdr_limit_in[CLASS_NON_POSTED]  = pcie_tlptx_credit_limit.nph;
+  assign hdr_limit_in[CLASS_COMPLETION]  = pcie_tlptx_credit_limit.cplh;
+  assign data_limit_in[CLASS_POSTED]     = pcie_tlptx_credit_limit.pd;
+  assign data_limit_in[CLASS_NON_POSTED] = pcie_tlptx_credit_limit.npd;
+  assign data_limit_in[CLASS_COMPLETION] = pcie_tlptx_credit_limit.cpld;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_infinite_q  <= '0;
       data_infinite_q <= '0;
       for (int c = 0; c < NUM_CLASS; c++) begin
-        hdr_limit_q[c]       <= '0;
-        hdr_limit_prev_q[c]  <= '0;
-        data_limit_q[c]      <= '0;
-        data_limit_prev_q[c] <= '0;
+        hdr_limit_q[c]  <= '0;
+        data_limit_q[c] <= '0;
       end
     end else begin
-      hdr_limit_q[CLASS_POSTED] <= pcie_tlptx_credit_limit.ph;
-      hdr_limit_q[CLASS_NON_POSTED] <= pcie_tlptx_credit_limit.nph;
-      hdr_limit_q[CLASS_COMPLETION] <= pcie_tlptx_credit_limit.cplh;
-      data_limit_q[CLASS_POSTED] <= pcie_tlptx_credit_limit.pd;
-      data_limit_q[CLASS_NON_POSTED] <= pcie_tlptx_credit_limit.npd;
-      data_limit_q[CLASS_COMPLETION] <= pcie_tlptx_credit_limit.cpld;
       hdr_infinite_q <= {
         pcie_tlptx_credit_limit.cplh_inf,
         pcie_tlptx_credit_limit.nph_inf,
@@ -99,8 +98,8 @@ module hep_tlp_tx
         pcie_tlptx_credit_limit.pd_inf
       };
       for (int c = 0; c < NUM_CLASS; c++) begin
-        hdr_limit_prev_q[c]  <= hdr_limit_q[c];
-        data_limit_prev_q[c] <= data_limit_q[c];
+        hdr_limit_q[c]  <= hdr_limit_in[c];
+        data_limit_q[c] <= data_limit_in[c];
       end
     end
   end
@@ -117,12 +116,18 @@ module hep_tlp_tx
   // Source decode
   // ===========================================================================
 
-  tlp_class_e                     src_class    [NUM_EGRESS_SRC];
-  logic       [DATA_CREDIT_W-1:0] src_data_need[NUM_EGRESS_SRC];
+  // Data credits are ceil((offset + bytes) / 16), kept as the upper bits of
+  // the byte count and a carry of 0 to 2 from its low bits and the offset
+  tlp_class_e                      src_class    [NUM_EGRESS_SRC];
+  logic       [ DATA_CREDIT_W-1:0] src_data_need[NUM_EGRESS_SRC];
+  logic       [               1:0] src_carry    [NUM_EGRESS_SRC];
+  logic       [ DATA_CREDIT_W-1:0] src_upper    [NUM_EGRESS_SRC];
+  logic       [NUM_EGRESS_SRC-1:0] src_has_data;
 
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       logic [1:0] offset;
+      logic [4:0] low;
 
       case (src_tlptx_req[s].kind)
         EG_MEM_RD:        src_class[s] = CLASS_NON_POSTED;
@@ -130,15 +135,61 @@ module hep_tlp_tx
         default:          src_class[s] = CLASS_POSTED;
       endcase
 
-      // Data credits are ceil((offset + bytes) / 16)
       offset = (src_tlptx_req[s].kind == EG_CPL_D) ? src_tlptx_req[s].cpl_lower_addr[1:0] :
                                                      src_tlptx_req[s].addr[1:0];
-      if (src_tlptx_req[s].kind == EG_MEM_WR || src_tlptx_req[s].kind == EG_CPL_D) begin
+      src_has_data[s] = (src_tlptx_req[s].kind == EG_MEM_WR) || (src_tlptx_req[s].kind == EG_CPL_D);
+      if (src_has_data[s]) begin
         src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count + BYTE_COUNT_W'(offset) +
                                            BYTE_COUNT_W'(15)) >> 4);
       end else begin
         src_data_need[s] = '0;
       end
+      low = 5'(src_tlptx_req[s].byte_count[3:0]) + 5'(offset);
+      src_carry[s] = !src_has_data[s] ? 2'd0 : (low == '0) ? 2'd0 : (low > 5'd16) ? 2'd2 : 2'd1;
+      src_upper[s] = src_has_data[s] ?
+          DATA_CREDIT_W'(src_tlptx_req[s].byte_count[BYTE_COUNT_W-1:4]) : '0;
+    end
+  end
+
+  // ===========================================================================
+  // Registered view of the requests
+  // ===========================================================================
+
+  // The grant is chosen from requests seen in the cycle before, because a
+  // source holds its request until it is taken. A request presented in cycle t
+  // and not taken then is therefore still presented in cycle t + 1, and the
+  // inputs reach only these registers and the accepted stage.
+  logic       [NUM_EGRESS_SRC-1:0] grant_q;
+  logic       [         SRC_W-1:0] grant_index_q;
+  logic                            grant_valid_q;
+  logic                            grant_blind_q;
+  logic       [ DATA_CREDIT_W-1:0] grant_need_q;
+  logic                            arb_accept;
+  logic       [         SRC_W-1:0] arb_index;
+  tlp_class_e                      arb_class;
+  logic       [               1:0] arb_carry;
+  logic       [ DATA_CREDIT_W-1:0] arb_upper;
+
+  logic       [NUM_EGRESS_SRC-1:0] view_valid_q;
+  tlp_class_e                      view_class_q    [NUM_EGRESS_SRC];
+  logic       [NUM_EGRESS_SRC-1:0] view_has_data_q;
+  logic       [ DATA_CREDIT_W-1:0] view_need_q     [NUM_EGRESS_SRC];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+        view_valid_q[s] <= src_tlptx_req_valid[s] && !(arb_accept && (arb_index == SRC_W'(s)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      view_class_q[s]    <= src_class[s];
+      view_has_data_q[s] <= src_has_data[s];
+      view_need_q[s]     <= src_data_need[s];
     end
   end
 
@@ -146,49 +197,53 @@ module hep_tlp_tx
   // Acceptance
   // ===========================================================================
 
-  // The grant of each cycle is chosen in the cycle before, from the requests
-  // then presented, so tlptx_src_req_ready is a register gated by the link
-  // alone. This relies on every source holding its request until it is taken.
-  logic       [NUM_EGRESS_SRC-1:0] grant_q;
-  logic       [         SRC_W-1:0] grant_index_q;
-  logic                            grant_valid_q;
-  logic                            grant_blind_q;
-  logic       [ DATA_CREDIT_W-1:0] grant_need;
-  logic                            arb_accept;
-  logic       [         SRC_W-1:0] arb_index;
-  tlp_class_e                      arb_class;
-  logic       [ DATA_CREDIT_W-1:0] arb_need;
-  logic       [        SLOT_W-1:0] slot_count_q;
-  logic                            framer_arb_slot_free;
+  // tlptx_src_req_ready is the grant register alone. The grant already holds
+  // the link state of the cycle before, so a request can still be taken in
+  // the cycle in which pcie_link_up falls, and none after it.
+  logic [   SLOT_W-1:0] slot_count_q;
+  logic                 framer_arb_slot_free;
+  logic [NUM_CLASS-1:0] view_taken;
 
-  // The raw link state gates the grant, so nothing issues in the cycle it falls
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      tlptx_src_req_ready[s] = grant_q[s] && pcie_link_up;
+      tlptx_src_req_ready[s] = grant_q[s];
     end
   end
 
   assign arb_index  = grant_index_q;
-  assign arb_accept = grant_valid_q && pcie_link_up && src_tlptx_req_valid[arb_index];
+  assign arb_accept = grant_valid_q && src_tlptx_req_valid[arb_index];
   assign arb_class  = src_class[arb_index];
-  assign arb_need   = src_data_need[arb_index];
+  assign arb_carry  = src_carry[arb_index];
+  assign arb_upper  = src_upper[arb_index];
+
+  // A granted request that was in view is certain to be taken. A blind grant
+  // may or may not be, so the next grant assumes that it takes the largest
+  // request of every class. Both are registered with the grant, as the class
+  // taken and the source taken in view.
+  logic [NUM_EGRESS_SRC-1:0] view_grant_q;
+  logic [     NUM_CLASS-1:0] view_taken_q;
+
+  assign view_taken = view_taken_q;
 
   // ===========================================================================
   // Available credits per class
   // ===========================================================================
 
-  // avail holds (limit_prev - consumed) modulo the field size, and each cycle
-  // adds the limit's growth.
-  logic [ HDR_CREDIT_W-1:0] hdr_avail_q [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_avail_q[NUM_CLASS];
-  logic [ HDR_CREDIT_W-1:0] hdr_grown   [NUM_CLASS];
-  logic [DATA_CREDIT_W-1:0] data_grown  [NUM_CLASS];
+  // room holds (limit - consumed) modulo the field size, for the limits now
+  // registered. It takes the limit's growth and the need of an acceptance in
+  // one sum. A request taken on a blind grant was never in view, so its need
+  // comes from the inputs as its upper bits and its carry.
+  logic [ HDR_CREDIT_W-1:0] hdr_room_q  [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] data_room_q [NUM_CLASS];
   logic [    NUM_CLASS-1:0] class_taken;
+  logic [DATA_CREDIT_W-1:0] taken_upper;
+  logic [DATA_CREDIT_W-1:0] taken_carry;
+
+  assign taken_upper = grant_blind_q ? arb_upper : view_need_q[arb_index];
+  assign taken_carry = grant_blind_q ? DATA_CREDIT_W'(arb_carry) : '0;
 
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      hdr_grown[c]   = hdr_avail_q[c] + (hdr_limit_q[c] - hdr_limit_prev_q[c]);
-      data_grown[c]  = data_avail_q[c] + (data_limit_q[c] - data_limit_prev_q[c]);
       class_taken[c] = arb_accept && (arb_class == tlp_class_e'(c));
     end
   end
@@ -196,20 +251,21 @@ module hep_tlp_tx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLASS; c++) begin
-        hdr_avail_q[c]  <= '0;
-        data_avail_q[c] <= '0;
+        hdr_room_q[c]  <= '0;
+        data_room_q[c] <= '0;
       end
     end else begin
       for (int c = 0; c < NUM_CLASS; c++) begin
         if (!link_ready) begin
-          hdr_avail_q[c]  <= hdr_limit_q[c];
-          data_avail_q[c] <= data_limit_q[c];
+          hdr_room_q[c]  <= hdr_limit_in[c];
+          data_room_q[c] <= data_limit_in[c];
         end else if (class_taken[c]) begin
-          hdr_avail_q[c]  <= hdr_grown[c] - HDR_CREDIT_W'(1);
-          data_avail_q[c] <= data_grown[c] - arb_need;
+          hdr_room_q[c] <= hdr_room_q[c] + hdr_limit_in[c] - hdr_limit_q[c] - HDR_CREDIT_W'(1);
+          data_room_q[c] <= data_room_q[c] + data_limit_in[c] - data_limit_q[c] - taken_upper -
+              taken_carry;
         end else begin
-          hdr_avail_q[c]  <= hdr_grown[c];
-          data_avail_q[c] <= data_grown[c];
+          hdr_room_q[c]  <= hdr_room_q[c] + hdr_limit_in[c] - hdr_limit_q[c];
+          data_room_q[c] <= data_room_q[c] + data_limit_in[c] - data_limit_q[c];
         end
       end
     end
@@ -219,51 +275,39 @@ module hep_tlp_tx
   // Credits of the next cycle
   // ===========================================================================
 
-  // Next cycle's grant is checked against next cycle's credits. Each class
-  // has two cases, with and without an acceptance of its own in this cycle,
-  // and the acceptance picks one only after the compares. The data of that
-  // acceptance is taken at its registered bound, which keeps the request
-  // decode off this path.
-  logic [DATA_CREDIT_W-1:0] room_next   [NUM_CLASS][2];
-  logic [DATA_CREDIT_W-1:0] room_less   [NUM_CLASS][2] [3];
-  logic                     room_valid  [NUM_CLASS][2] [3];
+  // Next cycle's grant is checked against this cycle's room less this cycle's
+  // acceptance as the view gives it, which leaves out this cycle's growth of
+  // the limits. While the link settles the room holds the registered limits,
+  // and a grant is made only in the last cycle of that, so the room needs no
+  // link state here. Each class has two cases, with and without an acceptance of
+  // its own, and the view picks one only after the compares.
+  logic [DATA_CREDIT_W-1:0] room_base   [NUM_CLASS];
+  logic [DATA_CREDIT_W-1:0] room_taken  [NUM_CLASS] [2];
   logic [    NUM_CLASS-1:0] hdr_next_ok;
   logic [    NUM_CLASS-1:0] room_any_ok;
 
+
   always_comb begin
     for (int c = 0; c < NUM_CLASS; c++) begin
-      logic [HDR_CREDIT_W-1:0] hdr_room [2];
+      logic [HDR_CREDIT_W-1:0] hdr_base;
+      logic [HDR_CREDIT_W-1:0] hdr_taken;
       logic [             1:0] any_fits;
 
-      if (!link_ready) begin
-        hdr_room[0]     = hdr_limit_q[c];
-        hdr_room[1]     = hdr_limit_q[c];
-        room_next[c][0] = data_limit_q[c];
-        room_next[c][1] = data_limit_q[c];
-      end else begin
-        hdr_room[0]     = hdr_grown[c];
-        hdr_room[1]     = hdr_grown[c] - HDR_CREDIT_W'(1);
-        room_next[c][0] = data_grown[c];
-        room_next[c][1] = data_grown[c] - grant_need;
-      end
+      hdr_base         = hdr_room_q[c];
+      hdr_taken        = view_taken[c] ? HDR_CREDIT_W'(2) : HDR_CREDIT_W'(1);
+      room_base[c]     = data_room_q[c];
+      room_taken[c][0] = '0;
+      room_taken[c][1] = grant_need_q;
 
-      hdr_next_ok[c] = hdr_infinite_q[c] || hdr_fits(hdr_room[class_taken[c]] - HDR_CREDIT_W'(1));
+      hdr_next_ok[c]   = hdr_infinite_q[c] || hdr_fits(hdr_base - hdr_taken);
 
       // Room for any request of the class, for a grant made before its
       // request is seen
       for (int t = 0; t < 2; t++) begin
-        any_fits[t] = data_fits(room_next[c][t] - DATA_NEED_MAX);
-      end
-
-      // Room less each carry of the need, and whether it is still a count
-      for (int t = 0; t < 2; t++) begin
-        for (int k = 0; k < 3; k++) begin
-          room_less[c][t][k]  = room_next[c][t] - DATA_CREDIT_W'(k);
-          room_valid[c][t][k] = data_fits(room_less[c][t][k]);
-        end
+        any_fits[t] = data_fits(room_base[c] - room_taken[c][t] - DATA_NEED_MAX);
       end
       room_any_ok[c] = hdr_next_ok[c] && ((c == int'(CLASS_NON_POSTED)) || data_infinite_q[c] ||
-                       any_fits[class_taken[c]]);
+                       any_fits[view_taken[c]]);
     end
   end
 
@@ -274,119 +318,122 @@ module hep_tlp_tx
   // A source just taken has no request in view, so it is granted blind when
   // nothing else waits and every class has room for the largest request. A
   // single source then keeps one acceptance per cycle.
-  logic [        SLOT_W-1:0] slot_next;
-  logic                      open_next;
-  logic [NUM_EGRESS_SRC-1:0] src_eligible;
-  logic [         SRC_W-1:0] arb_last_q;
-  logic [         SRC_W-1:0] arb_pointer;
-  logic                      arb_found;
-  logic [         SRC_W-1:0] arb_next_index;
-  logic                      blind_ok;
+  logic       [        SLOT_W-1:0] slot_next;
+  logic       [        SLOT_W-1:0] slot_view;
+  logic                            open_view;
+  logic       [NUM_EGRESS_SRC-1:0] src_eligible;
+  logic       [NUM_EGRESS_SRC-1:0] arb_last_upto_q;
+  logic       [NUM_EGRESS_SRC-1:0] grant_upto;
+  logic       [NUM_EGRESS_SRC-1:0] arb_upto;
+  logic       [ DATA_CREDIT_W-1:0] pick_need;
+  tlp_class_e                      pick_class;
+  logic       [NUM_EGRESS_SRC-1:0] arb_above;
+  logic       [NUM_EGRESS_SRC-1:0] arb_pool;
+  logic       [NUM_EGRESS_SRC-1:0] arb_pick;
+  logic                            arb_found;
+  logic       [         SRC_W-1:0] arb_next_index;
+  logic                            blind_ok;
 
+  // A blind grant counts as taking a slot, and a slot that the framer frees
+  // in this cycle is counted from the next, to keep pcie_tx_ready off the
+  // grant
   assign slot_next = slot_count_q - SLOT_W'(arb_accept) + SLOT_W'(framer_arb_slot_free);
-  assign open_next = link_ready_next && (slot_next != '0);
+  assign slot_view = slot_count_q - SLOT_W'(grant_valid_q);
+  assign open_view = (slot_view != '0);
 
-  // The need is split into its upper bits and a carry of 0 to 2 from the low
-  // bits and the offset. The carry picks a room with that much taken off, and
-  // the upper bits are compared with it, so no subtract follows the request.
+  // Data rooms are padded to four classes, so the class indexes them
   always_comb begin
-    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      logic                     waiting;
-      logic                     has_data;
-      logic [              1:0] offset;
-      logic [              4:0] low;
-      logic [              1:0] carry;
-      logic [DATA_CREDIT_W-1:0] upper;
-      logic [  NUM_CLASS*2-1:0] fits;
-      logic                     hdr_ok;
-      logic                     data_ok;
-      logic [DATA_CREDIT_W-1:0] room;
+    logic [NUM_CLASS*2-1:0] fits     [NUM_EGRESS_SRC];
+    logic [            3:0] hdr_view;
+    logic [            3:0] data_view[NUM_EGRESS_SRC];
 
-      waiting = src_tlptx_req_valid[s] && !(arb_accept && (arb_index == SRC_W'(s)));
-      has_data = (src_tlptx_req[s].kind == EG_MEM_WR) || (src_tlptx_req[s].kind == EG_CPL_D);
-      offset   = (src_tlptx_req[s].kind == EG_CPL_D) ? src_tlptx_req[s].cpl_lower_addr[1:0] :
-                                                       src_tlptx_req[s].addr[1:0];
-      low = 5'(src_tlptx_req[s].byte_count[3:0]) + 5'(offset);
-      carry = (low == '0) ? 2'd0 : (low > 5'd16) ? 2'd2 : 2'd1;
-      upper = DATA_CREDIT_W'(src_tlptx_req[s].byte_count[BYTE_COUNT_W-1:4]);
+    hdr_view = {1'b0, hdr_next_ok};
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      logic waiting;
 
       // Non-posted requests carry no data
-      fits = '1;
+      fits[s] = '1;
       for (int c = 0; c < NUM_CLASS; c++) begin
         if (c != int'(CLASS_NON_POSTED)) begin
           for (int t = 0; t < 2; t++) begin
-            room        = room_less[c][t][carry];
-            fits[c*2+t] = room_valid[c][t][carry] && (room >= upper);
+            fits[s][c*2+t] = data_fits(room_base[c] - room_taken[c][t] - view_need_q[s]);
           end
         end
       end
-
-      // The class is matched rather than used as an index, because its type
-      // has a fourth code
-      hdr_ok  = 1'b0;
-      data_ok = 1'b0;
+      data_view[s] = '0;
       for (int c = 0; c < NUM_CLASS; c++) begin
-        if (src_class[s] == tlp_class_e'(c)) begin
-          hdr_ok  = hdr_next_ok[c];
-          data_ok = !has_data || data_infinite_q[c] || fits[c*2+int'(class_taken[c])];
-        end
+        data_view[s][c] = !view_has_data_q[s] || data_infinite_q[c] ||
+                          fits[s][c*2+int'(view_taken[c])];
       end
-      src_eligible[s] = waiting && hdr_ok && data_ok && open_next;
+
+      waiting = view_valid_q[s] && !view_grant_q[s];
+      src_eligible[s] = waiting && hdr_view[2'(view_class_q[s])] && data_view[s][2'(view_class_q[s])] &&
+                        open_view;
     end
   end
 
-  assign arb_pointer = arb_accept ? arb_index : arb_last_q;
+  // Round robin from the source after the last one taken: the eligible
+  // sources above the pointer first, then all, each lowest first
+  assign grant_upto = grant_q | (grant_q - 1'b1);
+  assign arb_upto   = grant_valid_q ? grant_upto : arb_last_upto_q;
+  assign arb_above  = src_eligible & ~arb_upto;
+  assign arb_pool   = (arb_above != '0) ? arb_above : src_eligible;
+  assign arb_pick   = arb_pool & (~arb_pool + 1'b1);
+  assign arb_found  = (src_eligible != '0);
 
+  // Index, need and class of the pick, as AND-OR over its one-hot
   always_comb begin
-    arb_found      = 1'b0;
     arb_next_index = '0;
-    for (int k = 1; k <= NUM_EGRESS_SRC; k++) begin
-      logic [SRC_W-1:0] candidate;
-      candidate = arb_pointer + SRC_W'(k);
-      if (!arb_found && src_eligible[candidate]) begin
-        arb_found      = 1'b1;
-        arb_next_index = candidate;
-      end
+    pick_need      = '0;
+    pick_class     = CLASS_POSTED;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      arb_next_index |= arb_pick[s] ? SRC_W'(s) : '0;
+      pick_need |= arb_pick[s] ? view_need_q[s] : '0;
+      pick_class = tlp_class_e'(pick_class | (arb_pick[s] ? view_class_q[s] : CLASS_POSTED));
     end
   end
 
-  assign blind_ok = arb_accept && open_next && (&room_any_ok);
+  // The raw link state and the acceptance of this cycle enter last
+  assign blind_ok = arb_accept && (&room_any_ok) && open_view;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grant_q       <= '0;
-      grant_index_q <= '0;
-      grant_valid_q <= 1'b0;
-      grant_blind_q <= 1'b0;
-      arb_last_q    <= SRC_W'(NUM_EGRESS_SRC - 1);
+      grant_q         <= '0;
+      grant_index_q   <= '0;
+      grant_valid_q   <= 1'b0;
+      grant_blind_q   <= 1'b0;
+      arb_last_upto_q <= '1;
+      grant_need_q    <= '0;
+      view_grant_q    <= '0;
+      view_taken_q    <= '0;
     end else begin
-      grant_valid_q <= arb_found || blind_ok;
-      grant_blind_q <= !arb_found && blind_ok;
-      if (arb_found) begin
-        grant_q       <= NUM_EGRESS_SRC'(1) << arb_next_index;
-        grant_index_q <= arb_next_index;
+      grant_valid_q <= link_ready_next && (arb_found || blind_ok);
+      grant_blind_q <= link_ready_next && !arb_found && blind_ok;
+      if (!link_ready_next) begin
+        grant_q <= '0;
+      end else if (arb_found) begin
+        grant_q <= arb_pick;
       end else if (blind_ok) begin
-        grant_q <= NUM_EGRESS_SRC'(1) << arb_index;
+        grant_q <= grant_q;
       end else begin
         grant_q <= '0;
       end
+      view_grant_q <= (link_ready_next && arb_found) ? arb_pick : '0;
+      for (int c = 0; c < NUM_CLASS; c++) begin
+        view_taken_q[c] <= link_ready_next &&
+            (arb_found ? (pick_class == tlp_class_e'(c)) : blind_ok);
+      end
+      if (arb_found) begin
+        grant_index_q <= arb_next_index;
+        grant_need_q  <= pick_need;
+      end else begin
+        grant_need_q <= DATA_NEED_MAX;
+      end
       if (arb_accept) begin
-        arb_last_q <= arb_index;
+        arb_last_upto_q <= grant_upto;
       end
     end
   end
-
-  // The registered need is exact for a request seen at the grant, because the
-  // source holds it
-  logic [DATA_CREDIT_W-1:0] src_data_need_q[NUM_EGRESS_SRC];
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      src_data_need_q[s] <= src_data_need[s];
-    end
-  end
-
-  assign grant_need = grant_blind_q ? DATA_NEED_MAX : src_data_need_q[grant_index_q];
 
   // ===========================================================================
   // Accepted request

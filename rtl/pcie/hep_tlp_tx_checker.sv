@@ -61,8 +61,19 @@ module hep_tlp_tx_checker
   a_one_accept :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(accept));
 
+  // The grant register holds the link state of the cycle before
+  logic link_up_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_up_q <= 1'b0;
+    end else begin
+      link_up_q <= pcie_link_up;
+    end
+  end
+
   a_accept_link_up :
-  assert property (@(posedge clk) disable iff (!rst_n) (accept != '0) |-> pcie_link_up);
+  assert property (@(posedge clk) disable iff (!rst_n) (accept != '0) |-> link_up_q);
 
   a_accept_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(accept));
