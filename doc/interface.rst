@@ -1495,7 +1495,7 @@ Other settings
      - ``RX_WAIT_CAP``
      - RW
      - 16
-     - Bits 5:0 RX DMA contexts of the function that may wait on the host at once before RX DMA stops taking its frames. A value above 16 is stored as 16.
+     - Bits 5:0 RX DMA contexts of the function that may wait for a descriptor or a translation at once. A value of 0 is stored as 1 and a value above 16 as 16.
    * - 98000h + f*8
      - ``TX_PORT``
      - RW
@@ -1528,35 +1528,38 @@ in arrival order and offers RX DMA the oldest frame of one function at a time,
 chosen round robin among the functions whose frames RX DMA can take. RX DMA
 takes a frame while both of these hold:
 
-* its function holds fewer than ``RX_CTX_CAP`` contexts, counting a frame
-  taken and not yet given a context, and
-* fewer than ``RX_WAIT_CAP`` contexts of its function wait on the host.
+* its function holds fewer than ``RX_CTX_CAP`` contexts, and
+* fewer than ``RX_WAIT_CAP`` contexts of its function wait for their reads.
 
-A context waits on the host while its descriptor request or its translation
-request has been outstanding for 128 cycles or more. RX DMA counts such a
-context no later than 160 cycles after the request was sent, and stops
-counting it when the answer arrives. A port withdraws an offer that RX DMA no
-longer takes and offers another function's frame. A function whose frames
-wait on translations, descriptors or egress therefore delays only its own
-frames, which wait in the packet buffer within its ``PB_CAP`` share, and the
-frames of other functions are delivered past them. Frames of one function
-from one port are taken in arrival order, and the order across functions is
-free. While every context is busy, frames wait in the packet buffer. Frames of
-a function that is disabled or in reset, or whose ``RX_CTX_CAP`` is 0, are
-always taken and dropped without a context, under VF disabled or RX overflow.
+Both counts include a frame taken and not yet given a context. A context
+waits for its reads from the take of its frame until its descriptor and the
+translation of its first page have arrived, or until it finishes without
+them. Translations of later pages of a frame are not counted. A port
+withdraws an offer that RX DMA no longer takes and offers another function's
+frame. A function whose frames wait on translations, descriptors or egress
+therefore delays only its own frames, which wait in the packet buffer within
+its ``PB_CAP`` share, and the frames of other functions are delivered past
+them. Frames of one function from one port are taken in arrival order, and
+the order across functions is free. While every context is busy, frames wait
+in the packet buffer. Frames of a function that is disabled or in reset, or
+whose ``RX_CTX_CAP`` is 0, are always taken and dropped without a context,
+under VF disabled or RX overflow.
 
 The wait cap is there because a function whose host answers slowly (slow page
 walks or slow descriptor reads) would otherwise hold all of its
 ``RX_CTX_CAP`` contexts while its reads are outstanding. At the reset values
 two such functions hold all 32 contexts, and one can hold the whole packet
-buffer, so every other function waits or drops. A cap on contexts alone
-cannot fix this, because one VF at 256-byte line rate needs about 8 contexts
-at 1 µs read latency (the 5% of frames that miss the IOTLB each hold a
-context for at least 450 cycles), and four slow functions at a cap of 8 fill
-all 32. The wait cap stops a slow function at a few contexts, while a
-function whose reads are answered on chip or within about 1 µs rarely has
-more than one or two of its contexts waiting at once, so it can still use
-its whole ``RX_CTX_CAP``.
+buffer, so every other function waits or drops. The contexts of a slow
+function pile up while they wait for their reads, whereas a context whose
+translation has arrived writes its frame and finishes without waiting on the
+host. Capping the waiting
+contexts therefore bounds a slow function at ``RX_WAIT_CAP`` contexts plus the
+few that are writing, while a function whose reads are answered on chip or
+within about 1 µs seldom has more than one of its contexts waiting at its
+share of the line. The reset value of 16 leaves only ``RX_CTX_CAP`` in force,
+for a few active functions that each need up to 8 contexts at 256-byte line
+rate (the 5% of frames that miss the IOTLB each hold a context for at least
+450 cycles at 1 µs read latency).
 
 Software that runs more than two functions at once should set the caps below.
 The table gives the caps for twelve active VFs sharing one port at line rate,
@@ -1575,23 +1578,23 @@ eight keep their delivery.
      - Room for one VF's burst after a miss, and twelve caps of 8 are not all needed at once
    * - ``RX_WAIT_CAP``
      - 2
-     - A slow VF holds at most 2 waiting contexts, plus the frames it is given in the 160 cycles before a wait is counted
+     - A slow VF holds at most 2 contexts that wait for reads, plus the few that are writing
    * - ``PB_CAP``
      - 16
      - Twelve shares of 16 blocks leave 64 of the 256 blocks of the port for forwarding and other functions
 
 At one port of 256-byte frames at line rate (45.3 Mpps, a frame every 9.9
 cycles) over twelve VFs, each VF gets a frame every 119 cycles. A slow VF
-stops taking frames once 2 of its contexts wait, and receives at most 2 more
-frames in the 160 cycles before a new wait is counted, so it holds about 4
-contexts and four slow VFs hold about 16. That leaves 16 contexts for the
-eight other VFs, which at this rate hold about one context each. The frames
-that a slow VF cannot take wait in the packet buffer and are dropped under RX
-overflow once it holds more than ``PB_CAP`` blocks, so four slow VFs hold at
-most 68 blocks. The other eight VFs are then delivered as if all twelve saw
-host reads of 1 µs. A working VF that has two misses outstanding at once also
-stops taking frames, for about 1 µs. Its ``PB_CAP`` of 16 blocks holds the 16
-frames that it receives in 1,900 cycles, which covers that wait.
+stops taking frames while 2 of its contexts wait for reads, so it holds 2
+contexts and the few that are writing, and four slow VFs hold at most about
+16. That leaves 16 contexts for the eight other VFs, which at this rate hold
+about one context each. The frames that a slow VF cannot take wait in the
+packet buffer and are dropped under RX overflow once it holds more than
+``PB_CAP`` blocks, so four slow VFs hold at most 68 blocks. The other eight
+VFs are then delivered as if all twelve saw host reads of 1 µs. A working VF
+whose two waiting contexts both missed the IOTLB stops taking frames for
+about 1 µs. Its ``PB_CAP`` of 16 blocks holds the 16 frames that it receives
+in 1,900 cycles, which covers that wait.
 
 Interrupts
 ==========
