@@ -138,6 +138,18 @@ for the largest request, so one source still gets one acceptance per cycle.
 Such a blind grant is counted as taking the largest request of every class
 until the acceptance is known.
 
+``hep_dma_rx`` registers ``dmarx_port0_frame_ready`` and
+``dmarx_port1_frame_ready``. Each is chosen in the cycle before, from the
+function that the port presents then, so that no path runs from a port's
+offer or from ``cfg_func_ctrl`` to a ready in one cycle. This relies on each
+port showing the function of an offer from the cycle before its valid and
+holding it while the offer stands, which ``hep_port_deliver`` does (the offer
+passes through a read state first), and which the bound checker of
+``hep_dma_rx`` asserts. Taken frames wait in an intake queue of two, so a port
+can be ready again in the cycle after a take. The payload beats to egress
+leave through an output register, and the packet buffer read is offered
+whatever the port's ready.
+
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. Cells are counted after synthesis

@@ -31,10 +31,14 @@ module hep_dma_rx_checker
   input logic                             stats_dmarx_count_ready,
   input logic                             port0_dmarx_frame_valid,
   input logic                             dmarx_port0_frame_ready,
+  input logic         [  FUNC_W-1:0]      port0_dmarx_frame_func,
   input logic                             port1_dmarx_frame_valid,
   input logic                             dmarx_port1_frame_ready,
+  input logic         [  FUNC_W-1:0]      port1_dmarx_frame_func,
   input logic                             dmarx_port0_rd_valid,
+  input logic                             port0_dmarx_rd_ready,
   input logic                             dmarx_port1_rd_valid,
+  input logic                             port1_dmarx_rd_ready,
   input logic                             port0_dmarx_rd_data_valid,
   input logic                             port1_dmarx_rd_data_valid,
   input logic                             mmio_reg_req_valid,
@@ -46,6 +50,8 @@ module hep_dma_rx_checker
   input logic                             finish_push,
   input logic                             finish_push_ready,
   input logic         [NUM_FUNC-1:0][5:0] held,
+  input logic                             intake_push,
+  input logic                             intake_push_ready,
   input logic                             beat_push,
   input logic                             beat_push_ready
 );
@@ -54,13 +60,14 @@ module hep_dma_rx_checker
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_push_ready);
 
-  // No function holds more than half of the contexts
+  // No function claims more than half of the contexts and the two intake
+  // entries, which a closed function fills while its contexts abort
   logic held_over_max;
 
   always_comb begin
     held_over_max = 1'b0;
     for (int f = 0; f < NUM_FUNC; f++) begin
-      if (held[f] > 6'(DMA_RX_CTX / 2)) held_over_max = 1'b1;
+      if (held[f] > 6'(DMA_RX_CTX / 2 + 2)) held_over_max = 1'b1;
     end
   end
 
@@ -129,6 +136,19 @@ module hep_dma_rx_checker
     cfg_func_ctrl.quiesce_req
   )) == '0);
 
+  // A port shows the function of an offer from the cycle before its valid
+  a_port0_func_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port0_dmarx_frame_valid |-> (port0_dmarx_frame_func == $past(
+    port0_dmarx_frame_func
+  )));
+
+  a_port1_func_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    port1_dmarx_frame_valid |-> (port1_dmarx_frame_func == $past(
+    port1_dmarx_frame_func
+  )));
+
   // At most one frame taken a cycle
   a_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,18 +158,21 @@ module hep_dma_rx_checker
   // Read data follows each read by two cycles
   a_port0_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ##2 port0_dmarx_rd_data_valid == $past(
-    dmarx_port0_rd_valid, 2
+    dmarx_port0_rd_valid && port0_dmarx_rd_ready, 2
   ));
 
   a_port1_latency :
   assert property (@(posedge clk) disable iff (!rst_n) ##2 port1_dmarx_rd_data_valid == $past(
-    dmarx_port1_rd_valid, 2
+    dmarx_port1_rd_valid && port1_dmarx_rd_ready, 2
   ));
 
   // Queues sized by credit never refuse
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_valid_s2 |-> issue_push_ready && cmd_push_ready);
+
+  a_intake_room :
+  assert property (@(posedge clk) disable iff (!rst_n) intake_push |-> intake_push_ready);
 
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
@@ -191,10 +214,14 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .stats_dmarx_count_ready  (stats_dmarx_count_ready),
   .port0_dmarx_frame_valid  (port0_dmarx_frame_valid),
   .dmarx_port0_frame_ready  (dmarx_port0_frame_ready),
+  .port0_dmarx_frame_func   (port0_dmarx_frame.func),
   .port1_dmarx_frame_valid  (port1_dmarx_frame_valid),
   .dmarx_port1_frame_ready  (dmarx_port1_frame_ready),
+  .port1_dmarx_frame_func   (port1_dmarx_frame.func),
   .dmarx_port0_rd_valid     (dmarx_port0_rd_valid),
   .dmarx_port1_rd_valid     (dmarx_port1_rd_valid),
+  .port0_dmarx_rd_ready     (port0_dmarx_rd_ready),
+  .port1_dmarx_rd_ready     (port1_dmarx_rd_ready),
   .port0_dmarx_rd_data_valid(port0_dmarx_rd_data_valid),
   .port1_dmarx_rd_data_valid(port1_dmarx_rd_data_valid),
   .mmio_reg_req_valid       (mmio_reg_req_valid),
@@ -205,7 +232,9 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .cmd_push_ready           (u_issue.cmd_push_ready),
   .finish_push              (u_finish.finish_push),
   .finish_push_ready        (u_finish.finish_push_ready),
-  .held                     (u_intake.held_q),
+  .held                     (u_intake.claimed_q),
+  .intake_push              (u_intake.take),
+  .intake_push_ready        (u_intake.intake_push_ready),
   .beat_push                (u_issue.u_read.push),
   .beat_push_ready          (u_issue.u_read.beat_push_ready)
 );

@@ -127,6 +127,7 @@ module hep_dma_rx_read
   logic                    engine_next_valid_q;
 
   logic                    start;
+  logic                    read_valid;
   logic                    fire;
   logic                    last_read;
   logic [             3:0] start_reads;
@@ -142,9 +143,11 @@ module hep_dma_rx_read
   assign beat_room = (beat_count <= BEAT_COUNT_W'(BEAT_DEPTH - BEAT_SLACK));
   assign start = !engine_active_q && cmd_valid && !resume_pending_q[cmd_ctx];
   assign cmd_ready = start;
-  // The port's forwarding takes the buffer read port first
+  // The port's forwarding takes the buffer read port first. The read is
+  // offered whatever the port's ready, which stays off the offer.
   assign port_ready = engine_port_q ? port1_rd_ready : port0_rd_ready;
-  assign fire = engine_active_q && !engine_wait_next_q && beat_room && port_ready;
+  assign read_valid = engine_active_q && !engine_wait_next_q && beat_room;
+  assign fire = read_valid && port_ready;
   assign last_read = (engine_reads_left_q == 4'd1);
 
   // Reads span the payload from its offset inside the first beat
@@ -220,8 +223,8 @@ module hep_dma_rx_read
     end
   end
 
-  assign port0_rd_valid = fire && !engine_port_q;
-  assign port1_rd_valid = fire && engine_port_q;
+  assign port0_rd_valid = read_valid && !engine_port_q;
+  assign port1_rd_valid = read_valid && engine_port_q;
   assign port0_rd_addr  = '{block: engine_block_q, beat: engine_beat_q};
   assign port1_rd_addr  = '{block: engine_block_q, beat: engine_beat_q};
 
@@ -392,6 +395,11 @@ module hep_dma_rx_read
   logic [BEAT_ENTRY_W-1:0] beat_pop_entry;
   logic [     AHEAD_W-1:0] accepted_ahead_q;
   logic                    beat_last;
+  logic                    out_load;
+  logic                    out_valid_q;
+  logic                    out_last_q;
+  logic [       CTX_W-1:0] out_ctx_q;
+  logic [      DATA_W-1:0] out_data_q;
 
   hep_fifo #(
     .WIDTH  (BEAT_ENTRY_W),
@@ -409,20 +417,42 @@ module hep_dma_rx_read
     .count_o     (beat_count)
   );
 
-  assign beat_last  = beat_pop_entry[CTX_W];
-  assign data_valid = beat_pop_valid && (accepted_ahead_q != '0);
-  assign data       = '{data: beat_pop_entry[BEAT_ENTRY_W-1-:DATA_W], last: beat_last};
-  assign beat_pop   = data_valid && data_ready;
-  assign sent_valid = beat_pop && beat_last;
-  assign sent_ctx   = beat_pop_entry[CTX_W-1:0];
+  // Beats leave through an output register, so egress sees flops alone. A
+  // payload's beats load only once its request has been accepted.
+  assign beat_last = beat_pop_entry[CTX_W];
+  assign out_load  = beat_pop_valid && (accepted_ahead_q != '0) && (!out_valid_q || data_ready);
+  assign beat_pop  = out_load;
 
-  // Accepted requests whose payload is not yet fully sent. Egress may accept
-  // every scheduled write before its payload is read, so the count covers all
-  // writes that the contexts may have in flight.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= 1'b1;
+    end else if (data_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_data_q <= beat_pop_entry[BEAT_ENTRY_W-1-:DATA_W];
+      out_last_q <= beat_last;
+      out_ctx_q  <= beat_pop_entry[CTX_W-1:0];
+    end
+  end
+
+  assign data_valid = out_valid_q;
+  assign data       = '{data: out_data_q, last: out_last_q};
+  assign sent_valid = out_valid_q && data_ready && out_last_q;
+  assign sent_ctx   = out_ctx_q;
+
+  // Accepted requests whose payload has not yet loaded whole into the output
+  // register. Egress may accept every scheduled write before its payload is
+  // read, so the count covers all writes that the contexts may have in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_ahead_q <= '0;
-    end else if (req_accept != sent_valid) begin
+    end else if (req_accept != (out_load && beat_last)) begin
       accepted_ahead_q <= req_accept ? accepted_ahead_q + 1'b1 : accepted_ahead_q - 1'b1;
     end
   end

@@ -391,7 +391,10 @@ module tb_dma_rx;
             end
           end
         end
-        if (port_pending[p] == null && !frame_valid[p]) begin
+        // The function of an offer shows a cycle before its valid
+        if (port_pending[p] != null && !frame_valid[p]) begin
+          frame_valid[p] <= 1'b1;
+        end else if (port_pending[p] == null && !frame_valid[p]) begin
           foreach (waiting[i]) begin
             if (func_ready[waiting[i].func]) begin
               port_pending[p] = waiting[i];
@@ -399,7 +402,6 @@ module tb_dma_rx;
             end
           end
           if (port_pending[p] != null) begin
-            frame_valid[p] <= 1'b1;
             frame[p] <= '{
               func: FUNC_W'(port_pending[p].func),
               queue: LOCAL_QUEUE_W'(port_pending[p].queue),
@@ -926,7 +928,11 @@ module tb_dma_rx;
       rx_frame f = frames[i];
       if (f.func == func) begin
         check(stream_frame[f.func][f.queue] != f, $sformatf(
-              "frame %0d still held at the acknowledge", f.id));
+              "frame %0d still held at the acknowledge (made %0d taken %0d)",
+              f.id,
+              f.made_cycle,
+              f.taken_cycle
+              ));
         check(!f.pin_active, $sformatf("frame %0d still pinned at the acknowledge", f.id));
       end
     end
