@@ -125,6 +125,12 @@ module hep_dma_rx
   logic                      finish_from_intake;
   logic                      finish_from_ctx;
   logic      [    CTX_W-1:0] finish_grant_ctx;
+  logic                      wait_end_desc;
+  logic      [   FUNC_W-1:0] wait_end_desc_func;
+  logic                      wait_end_xlate;
+  logic      [   FUNC_W-1:0] wait_end_xlate_func;
+  logic                      wait_end_finish;
+  logic      [   FUNC_W-1:0] wait_end_finish_func;
 
   hep_dma_rx_intake #(
     .CONTEXTS(CONTEXTS),
@@ -156,7 +162,13 @@ module hep_dma_rx
     .alloc                  (alloc),
     .alloc_ctx              (alloc_ctx),
     .func_quiesce           (func_quiesce),
-    .dmarx_port_func_ready  (dmarx_port_func_ready)
+    .dmarx_port_func_ready  (dmarx_port_func_ready),
+    .wait_end_desc          (wait_end_desc),
+    .wait_end_desc_func     (wait_end_desc_func),
+    .wait_end_xlate         (wait_end_xlate),
+    .wait_end_xlate_func    (wait_end_xlate_func),
+    .wait_end_finish        (wait_end_finish),
+    .wait_end_finish_func   (wait_end_finish_func)
   );
 
   // ===========================================================================
@@ -391,6 +403,9 @@ module hep_dma_rx
   assign desc_rsp  = qmgr_dmarx_desc_rsp;
   assign xlate_rsp = xlate_dmarx_rsp;
 
+  logic [CONTEXTS-1:0] desc_rsp_taken;
+  logic [CONTEXTS-1:0] xlate_rsp_taken;
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     logic       alloc_here;
     logic       desc_grant_here;
@@ -423,6 +438,8 @@ module hep_dma_rx
     assign sent_here = sent_valid && (sent_ctx == CTX_W'(c));
     assign finish_here = finish_from_ctx && (finish_grant_ctx == CTX_W'(c));
     assign quiesce = func_quiesce[frame_q[c].func];
+    assign desc_rsp_taken[c] = desc_rsp_here;
+    assign xlate_rsp_taken[c] = xlate_rsp_here;
 
     // Frame and descriptor fields
     always_ff @(posedge clk) begin
@@ -474,5 +491,30 @@ module hep_dma_rx
       .prefetch_page_q    (prefetch_page_q[c])
     );
   end
+
+  // ===========================================================================
+  // Contexts that wait for their reads
+  // ===========================================================================
+
+  hep_dma_rx_wait #(
+    .CONTEXTS(CONTEXTS)
+  ) u_wait (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .frame_q               (frame_q),
+    .progress_q            (progress_q),
+    .alloc                 (alloc),
+    .alloc_ctx             (alloc_ctx),
+    .desc_rsp_taken        (desc_rsp_taken),
+    .xlate_rsp_taken       (xlate_rsp_taken),
+    .finish_from_ctx       (finish_from_ctx),
+    .finish_grant_ctx      (finish_grant_ctx),
+    .wait_end_desc_q       (wait_end_desc),
+    .wait_end_desc_func_q  (wait_end_desc_func),
+    .wait_end_xlate_q      (wait_end_xlate),
+    .wait_end_xlate_func_q (wait_end_xlate_func),
+    .wait_end_finish_q     (wait_end_finish),
+    .wait_end_finish_func_q(wait_end_finish_func)
+  );
 
 endmodule

@@ -52,6 +52,11 @@ module hep_dma_rx_checker
   input logic         [NUM_FUNC-1:0][5:0] held,
   input logic                             intake_push,
   input logic                             intake_push_ready,
+  input logic         [  FUNC_W-1:0]      intake_push_func,
+  input logic                             intake_push_open,
+  input logic         [NUM_FUNC-1:0][5:0] waiting,
+  input logic         [         5:0]      ctx_cap                  [NUM_FUNC],
+  input logic         [         5:0]      wait_cap                 [NUM_FUNC],
   input logic                             beat_push,
   input logic                             beat_push_ready
 );
@@ -174,6 +179,22 @@ module hep_dma_rx_checker
   a_intake_room :
   assert property (@(posedge clk) disable iff (!rst_n) intake_push |-> intake_push_ready);
 
+  // A frame of an open function is taken only under both of its caps
+  logic [5:0] push_claimed;
+  logic [5:0] push_waiting;
+  logic [5:0] push_ctx_cap;
+  logic [5:0] push_wait_cap;
+
+  assign push_claimed  = held[intake_push_func];
+  assign push_waiting  = waiting[intake_push_func];
+  assign push_ctx_cap  = ctx_cap[intake_push_func];
+  assign push_wait_cap = wait_cap[intake_push_func];
+
+  a_take_under_caps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    intake_push && intake_push_open && (push_ctx_cap != '0) |->
+      (push_claimed < push_ctx_cap) && (push_waiting < push_wait_cap));
+
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
 
@@ -235,6 +256,11 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .held                     (u_intake.claimed_q),
   .intake_push              (u_intake.take),
   .intake_push_ready        (u_intake.intake_push_ready),
+  .intake_push_func         (u_intake.take_frame.func),
+  .intake_push_open         (u_intake.func_open[u_intake.take_frame.func]),
+  .waiting                  (u_intake.waiting_q),
+  .ctx_cap                  (u_intake.ctx_cap_q),
+  .wait_cap                 (u_intake.wait_cap_q),
   .beat_push                (u_issue.u_read.push),
   .beat_push_ready          (u_issue.u_read.beat_push_ready)
 );

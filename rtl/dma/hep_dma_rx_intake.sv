@@ -36,11 +36,18 @@ module hep_dma_rx_intake
   output logic                       alloc,
   output logic       [    CTX_W-1:0] alloc_ctx,
   output logic       [FUNC_SPAN-1:0] func_quiesce,
-  output logic       [ NUM_FUNC-1:0] dmarx_port_func_ready
+  output logic       [ NUM_FUNC-1:0] dmarx_port_func_ready,
+  input  logic                       wait_end_desc,
+  input  logic       [   FUNC_W-1:0] wait_end_desc_func,
+  input  logic                       wait_end_xlate,
+  input  logic       [   FUNC_W-1:0] wait_end_xlate_func,
+  input  logic                       wait_end_finish,
+  input  logic       [   FUNC_W-1:0] wait_end_finish_func
 );
 
   localparam logic [CAP_W-1:0] CAP_MAX = CAP_W'(DMA_RX_CTX / 2);
   localparam logic [9:0] CAP_REGION = PF_DMA_RX_BASE[19:10];
+  localparam logic [9:0] WAIT_CAP_REGION = CAP_REGION + 10'd1;
   localparam int unsigned INTAKE_DEPTH = 2;
   localparam int unsigned INTAKE_W = $clog2(INTAKE_DEPTH + 1);
 
@@ -51,26 +58,49 @@ module hep_dma_rx_intake
   // Function state padded to the whole index range. An index above the last
   // VF then reads as a closed function rather than past the end.
   logic [FUNC_SPAN-1:0] func_open;
-  logic [    CAP_W-1:0] cap_view  [FUNC_SPAN];
+  logic [ NUM_FUNC-1:0] func_open_q;
+  logic [    CAP_W-1:0] cap_view     [FUNC_SPAN];
+  logic [    CAP_W-1:0] wait_cap_view[FUNC_SPAN];
 
-  logic [    CAP_W-1:0] ctx_cap_q [ NUM_FUNC];
+  logic [    CAP_W-1:0] ctx_cap_q    [ NUM_FUNC];
+  logic [    CAP_W-1:0] wait_cap_q   [ NUM_FUNC];
   logic [   FUNC_W-1:0] reg_func;
-  logic                 reg_hit;
+  logic                 reg_slot;
+  logic                 reg_cap_hit;
+  logic                 reg_wait_hit;
+  logic [    CAP_W-1:0] reg_value;
 
   assign reg_func = mmio_reg_req.offset[9:3];
-  assign reg_hit  = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[19:10] == CAP_REGION) &&
-                    (mmio_reg_req.offset[2:0] == 3'd0) && (reg_func < FUNC_W'(NUM_FUNC));
+  assign reg_slot     = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[2:0] == 3'd0) &&
+                        (reg_func < FUNC_W'(NUM_FUNC));
+  assign reg_cap_hit = reg_slot && (mmio_reg_req.offset[19:10] == CAP_REGION);
+  assign reg_wait_hit = reg_slot && (mmio_reg_req.offset[19:10] == WAIT_CAP_REGION);
+
+  // Both caps store at most CAP_MAX. A wait cap of 0 is stored as 1, so that
+  // a function with nothing waiting can always take a frame.
+  assign reg_value = (mmio_reg_req.wdata[CAP_W-1:0] > CAP_MAX) ? CAP_MAX :
+                     mmio_reg_req.wdata[CAP_W-1:0];
 
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_cap
+    logic write_here;
+
+    assign write_here = mmio_reg_req_valid && mmio_reg_req.write && mmio_reg_req.byte_enable[0] &&
+                        (reg_func == FUNC_W'(f));
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ctx_cap_q[f] <= CAP_MAX;
+        ctx_cap_q[f]  <= CAP_MAX;
+        wait_cap_q[f] <= CAP_MAX;
       end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
-        ctx_cap_q[f] <= CAP_MAX;
-      end else if (mmio_reg_req_valid && mmio_reg_req.write && reg_hit &&
-                   mmio_reg_req.byte_enable[0] && reg_func == FUNC_W'(f)) begin
-        ctx_cap_q[f] <= (mmio_reg_req.wdata[CAP_W-1:0] > CAP_MAX) ? CAP_MAX :
-            mmio_reg_req.wdata[CAP_W-1:0];
+        ctx_cap_q[f]  <= CAP_MAX;
+        wait_cap_q[f] <= CAP_MAX;
+      end else begin
+        if (write_here && reg_cap_hit) begin
+          ctx_cap_q[f] <= reg_value;
+        end
+        if (write_here && reg_wait_hit) begin
+          wait_cap_q[f] <= (reg_value == '0) ? CAP_W'(1) : reg_value;
+        end
       end
     end
   end
@@ -82,7 +112,8 @@ module hep_dma_rx_intake
     end else begin
       reg_mmio_rsp_valid <= mmio_reg_req_valid && !mmio_reg_req.write;
       if (mmio_reg_req_valid && !mmio_reg_req.write) begin
-        reg_mmio_rsp.rdata <= reg_hit ? 64'(cap_view[reg_func]) : '0;
+        reg_mmio_rsp.rdata <= reg_cap_hit ? 64'(cap_view[reg_func]) :
+            reg_wait_hit ? 64'(wait_cap_view[reg_func]) : '0;
       end
     end
   end
@@ -106,9 +137,12 @@ module hep_dma_rx_intake
   logic                      intake_push_ready;
   logic                      intake_done;
   logic      [ INTAKE_W-1:0] intake_count;
-  logic      [ INTAKE_W-1:0] intake_count_next;
   logic                      intake_room_next;
-  logic      [FUNC_SPAN-1:0] take_ok_next;
+  logic      [ NUM_FUNC-1:0] take_ok_next;
+  logic      [FUNC_SPAN-1:0] ok_taken;
+  logic      [FUNC_SPAN-1:0] ok_untaken;
+  logic                      same0;
+  logic                      same1;
   logic                      want0;
   logic                      want1;
   logic                      ready0_next;
@@ -128,6 +162,17 @@ module hep_dma_rx_intake
   };
   assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req};
 
+  // The take decisions use the function state of the cycle before, which keeps
+  // cfg_func_ctrl off the readies. A function that has just closed is held to
+  // its caps for one more cycle, and one that has just opened claims nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_open_q <= '0;
+    end else begin
+      func_open_q <= func_open[NUM_FUNC-1:0];
+    end
+  end
+
   // Taken frames wait in a queue of two, so a port can be ready in the cycle
   // after a take
   hep_fifo #(
@@ -146,15 +191,22 @@ module hep_dma_rx_intake
     .count_o     (intake_count)
   );
 
-  assign intake_count_next = intake_count + INTAKE_W'(take) - INTAKE_W'(intake_done);
-  assign intake_room_next  = (intake_count_next < INTAKE_W'(INTAKE_DEPTH));
+  // The readies leave out this cycle's pop from the intake, and the caps leave
+  // out this cycle's finish and drop, to keep the function state and the
+  // finish arbiter off the readies. Either holds a count one high for a cycle.
+  assign intake_room_next = ((INTAKE_W + 1)'(intake_count) + (INTAKE_W + 1)'(take) <
+                             (INTAKE_W + 1)'(INTAKE_DEPTH));
+
+  // Each function's take decision is ready for both outcomes of this cycle's
+  // take, which picks one only at the end, to keep the port's valid short
+  assign same0 = take0 || (take1 && (port1_dmarx_frame.func == port0_dmarx_frame.func));
+  assign same1 = take1 || (take0 && (port0_dmarx_frame.func == port1_dmarx_frame.func));
+  assign want0 = same0 ? ok_taken[port0_dmarx_frame.func] : ok_untaken[port0_dmarx_frame.func];
+  assign want1 = same1 ? ok_taken[port1_dmarx_frame.func] : ok_untaken[port1_dmarx_frame.func];
 
   // Both ports may want the next cycle, and they take turns
-  assign want0             = take_ok_next[port0_dmarx_frame.func];
-  assign want1             = take_ok_next[port1_dmarx_frame.func];
-
-  assign ready0_next       = intake_room_next && want0 && (!want1 || !prefer1_q);
-  assign ready1_next       = intake_room_next && want1 && (!want0 || prefer1_q);
+  assign ready0_next = intake_room_next && want0 && (!want1 || !prefer1_q);
+  assign ready1_next = intake_room_next && want1 && (!want0 || prefer1_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,48 +244,79 @@ module hep_dma_rx_intake
   // ===========================================================================
 
   // A function claims a context from the take of its frame until the context
-  // finishes, or until the intake drops the frame. A frame is taken while its
-  // function claims fewer contexts than its cap. Frames of a closed function
-  // or of a cap of zero are always taken, to be dropped at the intake head.
-  // The quiesce acknowledge waits a cycle after the last context finishes,
-  // when its blocks are released, and for a take that a ready has promised.
+  // finishes, or until the intake drops the frame. Of these, a context waits
+  // from the take until its descriptor and the translation of its first page
+  // are in, or until it finishes without them. A frame is taken while its
+  // function claims fewer contexts than its cap and has fewer waiting than its
+  // wait cap. Frames of a closed function or of a cap of zero are always
+  // taken, to be dropped at the intake head. The quiesce acknowledge waits a
+  // cycle after the last context finishes, when its blocks are released, and
+  // while a port offers a frame of the function.
   logic [NUM_FUNC-1:0][CAP_W-1:0] claimed_q;
+  logic [NUM_FUNC-1:0][CAP_W-1:0] waiting_q;
   logic [   CAP_W-1:0]            claimed_next[FUNC_SPAN];
+  logic [   CAP_W-1:0]            waiting_next[FUNC_SPAN];
 
   for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_func
     if (f < NUM_FUNC) begin : g_real
-      logic up;
-      logic down;
-      logic promised;
+      logic             up;
+      logic             down;
+      logic             dropped;
+      logic             promised;
+      logic [      1:0] wait_ends;
+      logic [CAP_W-1:0] claimed_base;
+      logic [CAP_W-1:0] waiting_base;
+      logic [CAP_W-1:0] claimed_view;
+      logic [CAP_W-1:0] waiting_view;
 
       assign up = take && (take_frame.func == FUNC_W'(f));
-      assign down = (finish_from_ctx && (finish_func == FUNC_W'(f))) ||
-          (finish_from_intake && (intake_frame_q.func == FUNC_W'(f)));
-      assign claimed_next[f] = claimed_q[f] + CAP_W'(up) - CAP_W'(down);
-      assign promised = (ready0_next && (port0_dmarx_frame.func == FUNC_W'(f))) ||
-          (ready1_next && (port1_dmarx_frame.func == FUNC_W'(f)));
-      assign take_ok_next[f] = !func_open[f] || (ctx_cap_q[f] == '0) ||
-          (claimed_next[f] < ctx_cap_q[f]);
+      assign dropped = finish_from_intake && (intake_frame_q.func == FUNC_W'(f));
+      assign down = (finish_from_ctx && (finish_func == FUNC_W'(f))) || dropped;
+      assign claimed_base = claimed_q[f] - CAP_W'(down);
+      assign claimed_view = claimed_q[f];
+      assign claimed_next[f] = claimed_base + CAP_W'(up);
+      assign promised = (port0_dmarx_frame_valid && (port0_dmarx_frame.func == FUNC_W'(f))) ||
+          (port1_dmarx_frame_valid && (port1_dmarx_frame.func == FUNC_W'(f)));
+
+      assign wait_ends = 2'(wait_end_desc && (wait_end_desc_func == FUNC_W'(f))) +
+          2'(wait_end_xlate && (wait_end_xlate_func == FUNC_W'(f))) +
+          2'(wait_end_finish && (wait_end_finish_func == FUNC_W'(f)));
+      assign waiting_base = waiting_q[f] - CAP_W'(dropped) - CAP_W'(wait_ends);
+      assign waiting_view = waiting_q[f] - CAP_W'(wait_ends);
+      assign waiting_next[f] = waiting_base + CAP_W'(up);
+
+      assign ok_untaken[f] = !func_open_q[f] || (ctx_cap_q[f] == '0) ||
+          ((claimed_view < ctx_cap_q[f]) && (waiting_view < wait_cap_q[f]));
+      assign ok_taken[f] = !func_open_q[f] || (ctx_cap_q[f] == '0) ||
+          ((claimed_view + CAP_W'(1) < ctx_cap_q[f]) &&
+           (waiting_view + CAP_W'(1) < wait_cap_q[f]));
+      assign take_ok_next[f] = up ? ok_taken[f] : ok_untaken[f];
       assign cap_view[f] = ctx_cap_q[f];
+      assign wait_cap_view[f] = wait_cap_q[f];
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           claimed_q[f]             <= '0;
+          waiting_q[f]             <= '0;
           dmarx_port_func_ready[f] <= 1'b0;
           dmarx_cfg_quiesce_ack[f] <= 1'b0;
           dmarx_cfg_reset_ack[f]   <= 1'b0;
         end else begin
           claimed_q[f] <= claimed_next[f];
+          waiting_q[f] <= waiting_next[f];
           dmarx_port_func_ready[f] <= take_ok_next[f];
           dmarx_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f] && (claimed_q[f] == '0) &&
-              (claimed_next[f] == '0) && !promised;
+              !up && !promised;
           dmarx_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
         end
       end
     end else begin : g_pad
-      assign claimed_next[f] = '0;
-      assign take_ok_next[f] = 1'b1;
-      assign cap_view[f]     = '0;
+      assign claimed_next[f]  = '0;
+      assign waiting_next[f]  = '0;
+      assign ok_taken[f]      = 1'b1;
+      assign ok_untaken[f]    = 1'b1;
+      assign cap_view[f]      = '0;
+      assign wait_cap_view[f] = '0;
     end
   end
 

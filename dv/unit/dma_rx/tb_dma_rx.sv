@@ -18,6 +18,17 @@ module tb_dma_rx;
   localparam int unsigned STALL_CAP = 4;
   localparam int unsigned STALL_OTHERS = 300;
   localparam int unsigned CAP_MAX = DMA_RX_CTX / 2;
+
+  // Four functions whose host answers in 10 us, two on translations and two
+  // on descriptors, beside working functions, all at the caps for many VFs
+  localparam int unsigned SLOW_FIRST = 1;
+  localparam int unsigned SLOW_LAST = 4;
+  localparam int unsigned SLOW_FUNCS = SLOW_LAST - SLOW_FIRST + 1;
+  localparam int unsigned SLOW_CYCLES = 4500;
+  localparam int unsigned SLOW_CTX_CAP = 8;
+  localparam int unsigned SLOW_WAIT_CAP = 2;
+  localparam int unsigned SLOW_OTHERS = 400;
+  localparam int unsigned WORKING_FUNCS[3] = '{0, 5, 6};
   localparam longint unsigned XL_KEY = 64'h0000_2000_0000_0000;
 
   int unsigned                    frame_target;
@@ -28,6 +39,8 @@ module tb_dma_rx;
   bit                             quiesce_test;
   bit                             perf_test;
   bit                             stall_test;
+  bit                             slow_test;
+  bit                             slow_active;
   bit                             stall_active;
 
   // ===========================================================================
@@ -256,11 +269,11 @@ module tb_dma_rx;
   // Port models: frames, block chains, reads, releases
   // ===========================================================================
 
-  int unsigned     block_owner            [2]            [PKT_BLOCKS];
-  int              block_part             [2]            [PKT_BLOCKS];
-  int unsigned     block_next             [2]            [PKT_BLOCKS];
-  int unsigned     free_blocks            [2]            [         $];
-  rx_frame         port_pending           [2];
+  int unsigned     block_owner            [          2]  [PKT_BLOCKS];
+  int              block_part             [          2]  [PKT_BLOCKS];
+  int unsigned     block_next             [          2]  [PKT_BLOCKS];
+  int unsigned     free_blocks            [          2]  [         $];
+  rx_frame         port_pending           [          2];
   rx_frame         id_frame               [int unsigned];
 
   // One function's translations stall while the others run
@@ -274,7 +287,34 @@ module tb_dma_rx;
   longint unsigned stall_start;
   longint unsigned stall_end;
 
+  // Contexts held by the slow functions, counted from the take to the close
+  int unsigned     slow_held              [SLOW_LAST+1];
+  int unsigned     slow_held_max          [SLOW_LAST+1];
+  int unsigned     slow_held_total_max;
+  longint unsigned slow_start;
+  longint unsigned slow_end;
+
+  function automatic bit is_slow(int unsigned func);
+    return slow_test && func >= SLOW_FIRST && func <= SLOW_LAST;
+  endfunction
+
+  always @(negedge clk) begin
+    if (slow_test && rst_n) begin
+      automatic int unsigned total = 0;
+      for (int f = SLOW_FIRST; f <= SLOW_LAST; f++) begin
+        total += slow_held[f];
+        if (slow_held[f] > slow_held_max[f]) slow_held_max[f] = slow_held[f];
+      end
+      if (total > slow_held_total_max) slow_held_total_max = total;
+    end
+  end
+
   function automatic void port_taken(rx_frame f);
+    if (is_slow(f.func)) begin
+      slow_held[f.func]++;
+    end else if (slow_test && slow_active && cycle - f.made_cycle > others_wait_max) begin
+      others_wait_max = cycle - f.made_cycle;
+    end
     if (f.func == STALL_FUNC) begin
       stall_outstanding++;
     end else if (stall_active && cycle - f.made_cycle > others_wait_max) begin
@@ -300,7 +340,13 @@ module tb_dma_rx;
     int unsigned queue;
     int unsigned tries;
     // The two functions that always drop get few frames
-    if (stall_test) begin
+    if (slow_test) begin
+      for (tries = 0; tries < 16; tries++) begin
+        func  = $urandom_range(6);
+        queue = $urandom_range(STREAM_QUEUES - 1);
+        if (stream_frame[func][queue] == null) break;
+      end
+    end else if (stall_test) begin
       for (tries = 0; tries < 16; tries++) begin
         func  = ($urandom_range(1) == 0) ? STALL_FUNC : $urandom_range(2, CAP_ZERO_FUNC - 1);
         queue = $urandom_range(STREAM_QUEUES - 1);
@@ -320,7 +366,7 @@ module tb_dma_rx;
     if (stream_frame[func][queue] != null) return null;
     if (quiesce_active && func == QUIESCE_FUNC) return null;
     f = new(frames_made + 1, port, func, queue);
-    f.pick_length(small_frames || perf_test || stall_test);
+    f.pick_length(small_frames || perf_test || stall_test || slow_test);
     if (free_blocks[port].size() < (f.length + 255) / 256) return null;
     for (int unsigned k = 0; k < (f.length + 255) / 256; k++) begin
       int unsigned b;
@@ -377,7 +423,8 @@ module tb_dma_rx;
           port_pending[p] = null;
           withdrawals++;
         end
-        if (waiting.size() < (stall_test ? 12 : 1) && frames_made < frame_target) begin
+        if (waiting.size() < (slow_test ? 40 : stall_test ? 12 : 1) &&
+            frames_made < frame_target) begin
           if (gap != 0) begin
             gap--;
           end else begin
@@ -387,7 +434,8 @@ module tb_dma_rx;
               f.made_cycle = cycle;
               waiting.push_back(f);
               // A stall run offers less than RX DMA can take
-              gap = perf_test ? 0 : stall_test ? $urandom_range(30, 50) : $urandom_range(12);
+              gap = perf_test ?
+                0 : (stall_test || slow_test) ? $urandom_range(30, 50) : $urandom_range(12);
             end
           end
         end
@@ -458,11 +506,13 @@ module tb_dma_rx;
     end
     stream_frame[f.func][f.queue] = null;
     frames_closed++;
-    if (f.func == STALL_FUNC) begin
+    if (is_slow(f.func)) begin
+      if (f.taken_cycle != 0) slow_held[f.func]--;
+    end else if (f.func == STALL_FUNC) begin
       stall_outstanding--;
     end else begin
       others_closed++;
-      if (stall_active) others_closed_in_stall++;
+      if (stall_active || slow_active) others_closed_in_stall++;
     end
   endfunction
 
@@ -569,6 +619,8 @@ module tb_dma_rx;
             decide(f, CNT_RX_DELIVERED, 1'b1, DESC_ST_OK);
           end
           t.due = cycle + (perf_test ? 2 : $urandom_range(40, 2));
+          // Descriptor reads of two slow functions miss the prefetch
+          if (slow_active && is_slow(f.func) && f.func % 2 == 0) t.due = cycle + SLOW_CYCLES;
           t.rsp = '{
             ctx: dq_req.ctx,
             status: f.desc_status,
@@ -664,6 +716,10 @@ module tb_dma_rx;
           t.due = cycle + (perf_test ? 4 : $urandom_range(60, 1));
           // Cold translations of one function, held until the stall ends
           if (stall_active && xl_req.func == STALL_FUNC) t.due = '1;
+          // Walks of two slow functions
+          if (slow_active && is_slow(xl_req.func) && xl_req.func % 2 == 1) begin
+            t.due = cycle + SLOW_CYCLES;
+          end
           t.rsp     = '0;
           t.rsp.ctx = xl_req.ctx;
           if (cfg_func_ctrl.quiesce_req[xl_req.func]) begin
@@ -971,12 +1027,19 @@ module tb_dma_rx;
     ready_percent   = 70;
     void'($value$plusargs("frames=%d", frame_target));
     void'($value$plusargs("ready=%d", ready_percent));
-    mps_small              = $test$plusargs("mps128");
-    small_frames           = $test$plusargs("small");
-    quiesce_test           = $test$plusargs("quiesce");
-    perf_test              = $test$plusargs("perf");
-    stall_test             = $test$plusargs("stall");
-    stall_active           = 1'b0;
+    mps_small           = $test$plusargs("mps128");
+    small_frames        = $test$plusargs("small");
+    quiesce_test        = $test$plusargs("quiesce");
+    perf_test           = $test$plusargs("perf");
+    stall_test          = $test$plusargs("stall");
+    stall_active        = 1'b0;
+    slow_test           = $test$plusargs("slow");
+    slow_active         = 1'b0;
+    slow_held_total_max = 0;
+    foreach (slow_held[f]) begin
+      slow_held[f]     = 0;
+      slow_held_max[f] = 0;
+    end
     withdrawals            = 0;
     stall_outstanding      = 0;
     stall_outstanding_max  = 0;
@@ -1012,6 +1075,22 @@ module tb_dma_rx;
     reg_read(32'h94000 + 70 * 8, 0);
     reg_read(32'h94008 + 4, 0);
 
+    // Wait caps, stored between 1 and the context maximum
+    reg_read(32'h94400 + 5 * 8, CAP_MAX);
+    reg_write(32'h94400 + 5 * 8, 0);
+    reg_read(32'h94400 + 5 * 8, 1);
+    reg_write(32'h94400 + 5 * 8, 40);
+    reg_read(32'h94400 + 5 * 8, CAP_MAX);
+    reg_read(32'h94400 + 70 * 8, 0);
+
+    if (slow_test) begin
+      for (int f = 0; f <= 6; f++) begin
+        reg_write(32'h94000 + f * 8, SLOW_CTX_CAP);
+        reg_write(32'h94400 + f * 8, SLOW_WAIT_CAP);
+      end
+      reg_read(32'h94400 + 6 * 8, SLOW_WAIT_CAP);
+    end
+
     if (stall_test) begin
       reg_write(32'h94000 + STALL_FUNC * 8, STALL_CAP);
     end
@@ -1031,6 +1110,19 @@ module tb_dma_rx;
           foreach (xlate_due[i]) begin
             if (xlate_due[i].due == '1) xlate_due[i].due = cycle;
           end
+        end
+      end
+      begin
+        if (slow_test) begin
+          // Delivery of the working functions without slow answers, then with
+          base_cycles = cycle;
+          wait (others_closed >= SLOW_OTHERS || cycle >= watchdog_cycles);
+          base_cycles = cycle - base_cycles;
+          slow_active = 1'b1;
+          slow_start  = cycle;
+          wait (others_closed_in_stall >= SLOW_OTHERS || cycle >= watchdog_cycles);
+          slow_end    = cycle;
+          slow_active = 1'b0;
         end
       end
       begin
@@ -1096,6 +1188,26 @@ module tb_dma_rx;
       check(stall_outstanding_max == STALL_CAP, "the stalled function never reached its cap");
       check(withdrawals != 0, "no offer of the stalled function was withdrawn");
       check(others_wait_max <= 100, "a frame of another function waited over 100 cycles");
+    end
+    if (slow_test) begin
+      $display(
+        "working functions: %0d frames in %0d cycles before, in %0d cycles with slow answers",
+        SLOW_OTHERS, base_cycles, slow_end - slow_start);
+      $display("slow functions held at most %0d contexts together, longest wait of another %0d",
+               slow_held_total_max, others_wait_max);
+      for (int f = SLOW_FIRST; f <= SLOW_LAST; f++) begin
+        $display("  function %0d held at most %0d", f, slow_held_max[f]);
+        check(slow_held_max[f] >= SLOW_WAIT_CAP, $sformatf(
+              "slow function %0d never reached its wait cap", f));
+        check(slow_held_max[f] < SLOW_CTX_CAP, $sformatf(
+              "slow function %0d reached its context cap of %0d", f, SLOW_CTX_CAP));
+      end
+      check(slow_held_total_max + 8 <= DMA_RX_CTX,
+            "the slow functions left fewer than 8 contexts to the others");
+      check(others_closed_in_stall >= SLOW_OTHERS, "working functions stopped");
+      check(slow_end - slow_start <= base_cycles + base_cycles / 10,
+            "working functions more than 10% slower with slow answers");
+      check(others_wait_max <= 100, "a frame of a working function waited over 100 cycles");
     end
     if (perf_test) begin
       automatic real rate = real'(delivered) / real'(last_data_cycle - first_accept_cycle + 1);
