@@ -78,7 +78,7 @@ hep_acl            577,684    27         97.9            register request to the
 hep_cfg_space      12,239     136        28.1
 hep_classify       60,911     112        23.2
 hep_cpl_tracker    100,819    8          -91.0           retire scan to the timeout sweep age
-hep_dma_rx         86,142     -4         86.7            input ``cfg_func_ctrl`` to output ``dmarx_port0_frame_ready``
+hep_dma_rx         95,263     125        9.7
 hep_dma_tx         300,748    80         2.2
 hep_flow_table     216,698    2          134.4
 hep_irq            67,938     35         92.7
@@ -88,14 +88,21 @@ hep_port           91,537     46         130.1
 hep_queue_mgr      389,989    39         4.4
 hep_stats          12,909     8          85.9
 hep_tlp_rx         24,084     203        106.5
-hep_tlp_tx         30,640     33         -157.2          input ``src_tlptx_req`` to the egress grant ``grant_q``
+hep_tlp_tx         29,673     9          89.6
 hep_xlate          160,809    67         42.0
 =================  =========  =========  ==============  ====================================================
 
+The rows of ``hep_tlp_tx`` and ``hep_dma_rx`` were measured again after
+their handshakes between units were registered, at commits e624846 and
+0fff7f4. The latest path of ``hep_tlp_tx`` by the estimate is the framer's
+``tlptx_src_data_ready`` output, and its worst endpoint the grant's view of the
+class taken. The latest path and the worst endpoint of ``hep_dma_rx`` are a
+context's increment of its prefetch page.
+
 The estimate is the slack of the latest path with wires, clock tree and port
-buffers estimated, and a positive figure meets the clock. ``hep_tlp_tx`` and
-``hep_parser`` have negative endpoint slack from their inputs but pass their
-layouts (see below), where the input delay meets real placement.
+buffers estimated, and a positive figure meets the clock. ``hep_parser`` has
+negative endpoint slack from its input but passes its layout (see below),
+where the input delay meets real placement.
 
 
 Layout of units

@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Clock of 450 MHz in synthesis
-     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized.
+     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). ``hep_tlp_tx`` and ``hep_dma_rx`` have since registered their handshakes and meet the clock alone with endpoints that are not negative, at the figures of the synthesis table in the implementation notes. Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well, and the whole design was not synthesized again after egress and RX DMA registered their sides. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized.
    * - Unit layouts
      - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time.
    * - Equivalence
@@ -163,7 +163,11 @@ test in the suite.
    * - ``TX_PORT`` change with descriptors outstanding
      - Up to 5 descriptors of the function can reach the new port's queue. If it is full, both ports' descriptor streams wait for as long as that port is held off. The specification asks software to change ``TX_PORT`` only with no TX descriptor outstanding.
    * - Egress rate of one source
-     - One source gets an acceptance every cycle only while every class has credits for the largest request (17 data credits). Otherwise it waits a cycle between acceptances, and a request from an idle source is accepted one cycle after it is first presented.
+     - One source gets an acceptance every cycle only while every class has credits for the largest request (17 data credits). Otherwise it waits two cycles between acceptances, because egress sees requests through registers, and a request from an idle source is accepted at the earliest two cycles after it is first presented. A blind grant is counted as taking the largest request of every class for a cycle, which can hold back a grant to another source by a cycle under tight credits.
+   * - RX DMA quiesce acknowledge beside a new offer
+     - The acknowledge waits while a port offers a frame of the function, but a port that is still announcing an offer (its function shown, valid not yet high) is not seen. Such a frame can be taken in the cycle the acknowledge rises. It is dropped at the intake head under VF disabled without a context, so no TLP follows, but its blocks are released a few cycles after the acknowledge.
+   * - RX DMA wait cap and on-chip answers
+     - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value. The twelve-VF case with four VFs at 10 µs reads was run only in the unit testbench (``dv/unit/dma_rx`` dma_rx_slow_hosts), not at the top level.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
    * - Thin layout margins
