@@ -1207,7 +1207,9 @@ module tb_dma_rx;
       check(others_closed_in_stall >= SLOW_OTHERS, "working functions stopped");
       check(slow_end - slow_start <= base_cycles + base_cycles / 10,
             "working functions more than 10% slower with slow answers");
-      check(others_wait_max <= 100, "a frame of a working function waited over 100 cycles");
+      // A working function's own wait cap holds a frame while its two earlier
+      // frames wait for their reads, which here take up to 100 cycles
+      check(others_wait_max <= 300, "a frame of a working function waited over 300 cycles");
     end
     if (perf_test) begin
       automatic real rate = real'(delivered) / real'(last_data_cycle - first_accept_cycle + 1);
