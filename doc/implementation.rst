@@ -119,7 +119,7 @@ hep_acl            577,684    27         97.9            register request to the
 hep_cfg_space      12,239     136        28.1
 hep_classify       60,911     112        23.2
 hep_cpl_tracker    100,819    8          -91.0           retire scan to the timeout sweep age
-hep_dma_rx         86,142     -4         86.7            input ``cfg_func_ctrl`` to output ``dmarx_port0_frame_ready``
+hep_dma_rx         95,263     125        9.7
 hep_dma_tx         300,748    80         2.2
 hep_flow_table     216,698    2          134.4
 hep_irq            67,938     35         92.7
@@ -129,14 +129,21 @@ hep_port           91,537     46         130.1
 hep_queue_mgr      389,989    39         4.4
 hep_stats          12,909     8          85.9
 hep_tlp_rx         24,084     203        106.5
-hep_tlp_tx         30,640     33         -157.2          input ``src_tlptx_req`` to the egress grant ``grant_q``
+hep_tlp_tx         29,673     9          89.6
 hep_xlate          160,809    67         42.0
 =================  =========  =========  ==============  ====================================================
 
+The rows of ``hep_tlp_tx`` and ``hep_dma_rx`` were measured again after
+their handshakes between units were registered, at commits e624846 and
+0fff7f4. The latest path of ``hep_tlp_tx`` by the estimate is the framer's
+``tlptx_src_data_ready`` output, and its worst endpoint the grant's view of the
+class taken. The latest path and the worst endpoint of ``hep_dma_rx`` are a
+context's increment of its prefetch page.
+
 The estimate is the slack of the latest path with wires, clock tree and port
-buffers estimated, and a positive figure meets the clock. ``hep_tlp_tx`` and
-``hep_parser`` have negative endpoint slack from their inputs but pass their
-layouts (see below), where the input delay meets real placement.
+buffers estimated, and a positive figure meets the clock. ``hep_parser`` has
+negative endpoint slack from its input but passes its layout (see below),
+where the input delay meets real placement.
 
 
 Layout of units
@@ -167,12 +174,29 @@ from the via on the track outside the edge. With the blockage
 ``make pnr-mmio``, ``make pnr-stats`` and ``make pnr-dma_rx`` end with 0
 violations.
 
-``hep_tlp_tx`` chooses each egress grant one cycle ahead, from the requests
-then presented, so ``tlptx_src_req_ready`` is a register gated only by
-``pcie_link_up``. A source that has just been served is granted again without
-its next request in view when no other source waits and every class has
-credits for the largest request, so one source still gets one acceptance per
-cycle.
+``hep_tlp_tx`` chooses each egress grant one cycle ahead, from registered
+copies of the requests presented in the cycle before, so the request and
+grant handshake has a register on each side of the boundary. A source's
+request reaches only registers of egress, and ``tlptx_src_req_ready`` is the
+grant register itself, which also holds the link state of the cycle before.
+A request is accepted at the earliest in the second cycle after it is first
+presented. A source that has just been served is granted again without its
+next request in view when no other source waits and every class has credits
+for the largest request, so one source still gets one acceptance per cycle.
+Such a blind grant is counted as taking the largest request of every class
+until the acceptance is known.
+
+``hep_dma_rx`` registers ``dmarx_port0_frame_ready`` and
+``dmarx_port1_frame_ready``. Each is chosen in the cycle before, from the
+function that the port presents then, so that no path runs from a port's
+offer or from ``cfg_func_ctrl`` to a ready in one cycle. This relies on each
+port showing the function of an offer from the cycle before its valid and
+holding it while the offer stands, which ``hep_port_deliver`` does (the offer
+passes through a read state first), and which the bound checker of
+``hep_dma_rx`` asserts. Taken frames wait in an intake queue of two, so a port
+can be ready again in the cycle after a take. The payload beats to egress
+leave through an output register, and the packet buffer read is offered
+whatever the port's ready.
 
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
