@@ -8,7 +8,17 @@ class hep_check;
   static int errors = 0;
   static int error_limit = 50;
 
+  // While capture is set a self-test expects failures: they are counted in
+  // caught and neither reported nor counted as errors
+  static bit capture = 0;
+  static int caught = 0;
+
   static function void fail(string what);
+    if (capture) begin
+      caught++;
+      $display("  caught: %s", what);
+      return;
+    end
     errors++;
     if (errors <= error_limit) $error("%s", what);
   endfunction

@@ -17,6 +17,11 @@ class hep_env;
 
   bit [7:0]           bus = 8'h03;
   int                 completion_timeout = 4000;
+
+  // When set, wait_quiet ends once every host frame is written back, no host
+  // read is pending and nothing has been written or sent for this many
+  // cycles, because the frames that the model delivers may have been dropped
+  int                 settle_quiet = 0;
   bit [63:0]          pf_bar = 64'h0000_0000_8000_0000;
   bit [63:0]          vf_bar = 64'h0000_0040_0000_0000;
   hep_page_table      tables[NUM_FUNC];
@@ -475,10 +480,22 @@ class hep_env;
   // Waits until the MACs are idle and every expected effect is seen, then drains
   task wait_quiet(int timeout, int drain = 600);
     int waited = 0;
+    int activity = -1;
+    int still = 0;
     while (waited < timeout) begin
-      if (!mac_rx[0].busy() && !mac_rx[1].busy() && board.ports_complete() &&
-          board.rings_complete())
+      bit idle = !mac_rx[0].busy() && !mac_rx[1].busy();
+      if (settle_quiet == 0 && idle && board.ports_complete() && board.rings_complete())
         break;
+      if (settle_quiet > 0) begin
+        int now = host.writes.size() + mac_tx[0].received.size() + mac_tx[1].received.size();
+        if (now != activity || !idle || responder.pending.size() > 0) begin
+          activity = now;
+          still = 0;
+        end else if (still >= settle_quiet && board.tx_rings_complete()) begin
+          break;
+        end
+        still += 16;
+      end
       wait_cycles(16);
       waited += 16;
     end
@@ -489,6 +506,22 @@ class hep_env;
   task wait_mac_idle(int drain);
     while (mac_rx[0].busy() || mac_rx[1].busy()) wait_cycles(1);
     wait_cycles(drain);
+  endtask
+
+  // Settles the received frames whose outcome the specification leaves open,
+  // with the counters of every row they may touch
+  task settle_rx();
+    longint unsigned seen[NUM_FUNC][NUM_COUNTERS];
+    bit rows[NUM_FUNC];
+    board.open_rows(rows);
+    for (int f = 0; f < NUM_FUNC; f++) if (rows[f]) begin
+      longint unsigned values[NUM_COUNTERS];
+      bit done;
+      snapshot(f, values, done);
+      if (!done) return;
+      for (int c = 0; c < NUM_COUNTERS; c++) seen[f][c] = values[c];
+    end
+    board.settle_rx(seen, rows);
   endtask
 
   task check_all(bit all_rows = 0);

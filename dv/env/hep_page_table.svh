@@ -14,11 +14,13 @@ class hep_page_table;
   hep_host_mem  host;
   bit [63:0]    root;
   int           levels;
+  bit [63:0]    table_pages[$];
 
   function new(hep_host_mem host, int levels);
     this.host = host;
     this.levels = levels;
     root = host.alloc(4096);
+    table_pages.push_back(root);
   endfunction
 
   static function bit [63:0] entry_value(bit [63:0] address, bit present, bit read, bit write,
@@ -44,6 +46,7 @@ class hep_page_table;
         bit [63:0] next;
         if (!create) return 0;
         next = host.alloc(4096);
+        table_pages.push_back(next);
         host.write64(slot, entry_value(next, 1, 1, 1, 0));
         entry = host.read64(slot);
       end

@@ -468,6 +468,9 @@ class hep_host_responder;
   bit [63:0]         hold_start[$];
   bit [63:0]         hold_stop[$];
 
+  // Latency of reads that start in a slow 4 KB page, by page number
+  int                slow_page[bit [51:0]];
+
   function new(hep_vif_t vif, hep_rc_driver rc, hep_tx_monitor monitor, hep_host_mem host);
     this.vif = vif;
     this.rc = rc;
@@ -491,6 +494,20 @@ class hep_host_responder;
   function void hold_range(bit [63:0] start, longint unsigned bytes);
     hold_start.push_back(start);
     hold_stop.push_back(start + bytes);
+  endfunction
+
+  function void slow_range(bit [63:0] start, longint unsigned bytes, int cycles);
+    for (bit [63:0] page = start >> 12; page <= (start + bytes - 1) >> 12; page++)
+      slow_page[page[51:0]] = cycles;
+  endfunction
+
+  function void clear_slow();
+    slow_page.delete();
+  endfunction
+
+  function int read_latency(hep_tlp request);
+    bit [63:0] page = request.first_byte() >> 12;
+    return slow_page.exists(page[51:0]) ? slow_page[page[51:0]] : latency;
   endfunction
 
   function void release_holds();
@@ -567,7 +584,7 @@ class hep_host_responder;
       while (monitor.reads.try_get(request)) begin
         hep_host_read read = new();
         read.request = request;
-        read.due = vif.cycle + latency + $urandom_range(jitter);
+        read.due = vif.cycle + read_latency(request) + $urandom_range(jitter);
         read.built = 0;
         pending[request.tag] = read;
         outstanding_bytes += request.request_bytes();

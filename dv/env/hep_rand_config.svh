@@ -233,3 +233,45 @@ class hep_rand_slot;
   bit [63:0]         next_iova;
 
 endclass
+
+// =============================================================================
+// Host latency of one epoch
+// =============================================================================
+
+typedef enum int {
+  PHASE_NORMAL,
+  PHASE_SLOW_WALKS,
+  PHASE_SLOW_DESCRIPTORS,
+  PHASE_SLOW_HOST
+} phase_kind_e;
+
+class hep_rand_phase;
+
+  rand draw_t   kind_draw;
+  rand draw_t   latency_draw;
+  rand draw_t   pace_draw;
+  rand int      slow_mask;
+
+  phase_kind_e  kind = PHASE_NORMAL;
+  int           latency;
+  bit           paced = 1;
+
+  // Slow reads take 1 to 10 us at 450 MHz, and half of the slow epochs send
+  // at line rate without waiting for room in the packet buffer
+  function void post_randomize();
+    kind = phase_kind_e'(hep_rand_pick::weighted(kind_draw, '{3, 1, 1, 1}));
+    latency = hep_rand_pick::uniform(latency_draw, 450, 4500);
+    paced = kind == PHASE_NORMAL || hep_rand_pick::chance(pace_draw, 1, 1);
+  endfunction
+
+  function bit slow_function(int slot);
+    return slow_mask[slot % 32];
+  endfunction
+
+  function string describe();
+    return (kind == PHASE_NORMAL) ? "normal host latency" :
+           $sformatf("%s at %0d cycles, %s", kind.name(), latency,
+                     paced ? "paced" : "unpaced");
+  endfunction
+
+endclass

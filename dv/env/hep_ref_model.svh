@@ -2,6 +2,8 @@
 // hep_ref_model.svh : transaction-level reference model of Hobart-EP
 // =============================================================================
 
+localparam longint unsigned NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+
 typedef enum int {
   OUT_FORWARD,
   OUT_DELIVER,
@@ -45,6 +47,21 @@ class hep_outcome;
   hep_fault      fault;
   bit            writeback;
 
+  // Received frames: descriptors posted to the target ring when the frame was
+  // sent (-1 while the ring cannot take one), the function's PB_CAP then, and
+  // whether the outcome is still open to settle_rx
+  bit            rx;
+  longint        posted_mark = -1;
+  int            ring_clears;
+  int            cap_blocks = PKT_BLOCKS;
+  bit            deliver_verdict;
+  bit            open;
+
+  // Set by the scoreboard while it settles an open outcome
+  longint unsigned leave_cycle = NEVER;
+  int            alt_counter = -1;
+  int            overflow_row = -1;
+
   function string describe();
     return $sformatf("%s -> %s func %0d counter %s pair %0d index %0d",
                      (frame != null) ? frame.describe() : "none", kind.name(), func,
@@ -65,6 +82,11 @@ class hep_ring_model;
   hep_outcome   used[int];
   longint unsigned used_count;
 
+  // Descriptors posted and taken since enable was last set
+  longint       posted_count;
+  longint       taken_count;
+  int           clears;
+
   function int size();
     return 1 << size_log;
   endfunction
@@ -73,7 +95,14 @@ class hep_ring_model;
     tail = 0;
     next = 0;
     stopped = 0;
+    posted_count = 0;
+    taken_count = 0;
+    clears++;
     posted.delete();
+  endfunction
+
+  function bit can_take();
+    return enable && !stopped;
   endfunction
 endclass
 
@@ -108,6 +137,7 @@ class hep_ref_model;
   hep_ring_model    rx_ring[NUM_QUEUE_PAIRS];
   hep_ring_model    tx_ring[NUM_QUEUE_PAIRS];
   int               tx_port[NUM_FUNC];
+  int               pb_cap[NUM_FUNC][NUM_PORTS];
   bit [63:0]        fq_base;
   int               fq_size_log;
   bit               fq_enable;
@@ -186,6 +216,7 @@ class hep_ref_model;
       xl_levels[f] = 0;
       xl_enable[f] = 0;
       tx_port[f] = 0;
+      for (int p = 0; p < NUM_PORTS; p++) pb_cap[f][p] = PKT_BLOCKS;
       default_action[f] = 0;
       flow_results[f].delete();
       mailbox_clear(f);
@@ -451,6 +482,10 @@ class hep_ref_model;
     end else if (offset >= 20'h98000 && offset < 20'h98400) begin
       int f = int'((offset - 20'h98000) >> 3);
       if (f < NUM_FUNC) tx_port[f] = value[0];
+    end else if ((offset >= 20'hA0000 && offset < 20'hA0400) ||
+                 (offset >= 20'hA8000 && offset < 20'hA8400)) begin
+      int f = int'(offset[9:0] >> 3);
+      if (f < NUM_FUNC) pb_cap[f][offset[15]] = int'(value[8:0]);
     end else if (offset >= 20'hF0000 && offset < 20'hF0200) begin
       msix_write(0, offset[11:0], value);
     end
@@ -594,6 +629,7 @@ class hep_ref_model;
         desc.valid = 0;
       end
       ring.posted[ring.tail] = desc;
+      ring.posted_count++;
       if (tx && !ring.stopped) transmit(q, ring, ring.tail, desc);
       ring.tail = (ring.tail + 1) % ring.size();
     end
@@ -810,6 +846,8 @@ class hep_ref_model;
     outcome.frame = frame;
     outcome.port = port;
     outcome.kind = OUT_DROP;
+    outcome.rx = 1;
+    outcome.open = 1;
     outcome.parse = hep_parse_model::parse(frame.bytes);
     outcomes.push_back(outcome);
     entry = port * 4096 + int'(outcome.parse.vlan);
@@ -857,10 +895,14 @@ class hep_ref_model;
     hep_ring_model ring;
     posted_desc_t desc;
     outcome.counter = CNT_DROP_NO_DESC;
+    outcome.deliver_verdict = 1;
     outcome.target_pair = q;
     if (q < 0) return;
     ring = rx_ring[q];
-    if (!ring.enable || ring.stopped || ring.next == ring.tail) return;
+    outcome.ring_clears = ring.clears;
+    outcome.cap_blocks = pb_cap[f][outcome.port];
+    outcome.posted_mark = ring.can_take() ? ring.posted_count : -1;
+    if (!ring.can_take() || ring.next == ring.tail) return;
 
     desc = ring.posted[ring.next];
     outcome.pair = q;
@@ -870,6 +912,7 @@ class hep_ref_model;
     ring.used[ring.next] = outcome;
     ring.used_count++;
     ring.next = (ring.next + 1) % ring.size();
+    ring.taken_count++;
 
     if (desc.length < outcome.frame.length()) begin
       outcome.wb_length = 0;

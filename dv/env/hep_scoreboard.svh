@@ -146,6 +146,12 @@ class hep_scoreboard;
     return 1;
   endfunction
 
+  // Host frames have no open outcome, so they are waited for in full
+  function bit tx_rings_complete();
+    foreach (model.tx_ring[q]) if (!ring_complete(q, model.tx_ring[q])) return 0;
+    return 1;
+  endfunction
+
   // A ring whose own memory no longer translates cannot be written back
   function bit ring_complete(int q, hep_ring_model ring);
     foreach (ring.used[index])
@@ -329,6 +335,322 @@ class hep_scoreboard;
     end
     hep_check::equal(expected.size(), 0, "fault records expected and not written");
     foreach (expected[e]) if (e < 5) $display("  missing %s", expected[e].describe());
+  endfunction
+
+  // ===========================================================================
+  // Received frames whose outcome the specification leaves open
+  // ===========================================================================
+
+  // A frame may be dropped under RX overflow while the frames that may still
+  // be in the packet buffer ahead of it fill the buffer or its function's
+  // PB_CAP share, and a delivered frame under no descriptor once the frames
+  // that may have been taken before it used every descriptor posted when it
+  // was sent. Frames of one function from one port are taken in arrival
+  // order, the order across ports is free. Writebacks and the frames on the
+  // ports decide every frame they show, and the counters decide how many of
+  // the others fall under each reason that each of them allows.
+  localparam int PORT_FRAME_LIMIT = 256;
+
+  hep_outcome       undecided[$];
+
+  // Rows that settle_rx reads
+  function void open_rows(ref bit rows[NUM_FUNC]);
+    foreach (rows[f]) rows[f] = (f == 0);
+    foreach (model.outcomes[i])
+      if (model.outcomes[i].rx && model.outcomes[i].open) rows[model.outcomes[i].func] = 1;
+  endfunction
+
+  function longint unsigned write_cycle(bit [63:0] start, int bytes);
+    for (int i = host.writes.size() - 1; i >= 0; i--) begin
+      bit [63:0] stop = host.writes[i].address + host.writes[i].bytes.size();
+      if (start < stop && host.writes[i].address < start + bytes) return host.writes[i].cycle;
+    end
+    return NEVER;
+  endfunction
+
+  function void uncount(hep_outcome outcome);
+    if (model.counters[outcome.func][outcome.counter] > 0)
+      model.counters[outcome.func][outcome.counter]--;
+  endfunction
+
+  function void make_undecided(hep_outcome outcome, int counter);
+    outcome.kind = OUT_DROP;
+    outcome.pair = -1;
+    outcome.index = -1;
+    outcome.writeback = 0;
+    outcome.fault = null;
+    outcome.phys.delete();
+    outcome.alt_counter = counter;
+    undecided.push_back(outcome);
+  endfunction
+
+  // Status that a descriptor gives this frame
+  function int status_for(int f, posted_desc_t desc, hep_outcome outcome);
+    bit [63:0] phys[$];
+    if (desc.length < outcome.frame.length()) return DESC_ST_TOO_SMALL;
+    if (model.translate_range(f, desc.buffer, outcome.frame.length(), ACCESS_WRITE, phys) != null)
+      return DESC_ST_XLATE;
+    return DESC_ST_OK;
+  endfunction
+
+  function void settle_rx(const ref longint unsigned seen[NUM_FUNC][NUM_COUNTERS],
+                          input bit rows[NUM_FUNC]);
+    hep_outcome open_rx[$];
+    undecided.delete();
+    foreach (model.outcomes[i]) begin
+      hep_outcome outcome = model.outcomes[i];
+      if (!outcome.rx || !outcome.open) continue;
+      outcome.open = 0;
+      if (outcome.kind == OUT_ABORTED || outcome.counter == CNT_DROP_MAC_ERROR) continue;
+      // A ring enabled again since the frame was sent keeps the model's outcome
+      if (outcome.target_pair >= 0 && outcome.ring_clears != model.rx_ring[outcome.target_pair].clears)
+        continue;
+      if (outcome.fault != null) model.withdraw_fault(outcome.fault);
+      uncount(outcome);
+      outcome.leave_cycle = NEVER;
+      open_rx.push_back(outcome);
+    end
+
+    foreach (model.rx_ring[q]) settle_ring(q, open_rx);
+    settle_forwarded(open_rx);
+    foreach (open_rx[i])
+      if (open_rx[i].kind == OUT_DROP && open_rx[i].target_pair < 0)
+        make_undecided(open_rx[i], int'(open_rx[i].counter));
+
+    foreach (undecided[u]) begin
+      hep_outcome outcome = undecided[u];
+      outcome.overflow_row = overflow_row(outcome);
+      if (outcome.alt_counter < 0 && outcome.overflow_row < 0)
+        hep_check::fail((outcome.target_pair >= 0) ?
+            $sformatf("%s for pair %0d shows no outcome, while its ring had a descriptor for it and the packet buffer had room",
+                      outcome.frame.describe(), outcome.target_pair) :
+            $sformatf("%s shows no outcome, and the frames ahead of it cannot have filled the packet buffer",
+                      outcome.frame.describe()));
+    end
+    settle_counters(seen, rows);
+  endfunction
+
+  // Descriptors written back from the first one the open frames may take,
+  // matched to those frames, and the model's delivery redone in that order
+  function void settle_ring(int q, const ref hep_outcome open_rx[$]);
+    hep_ring_model ring = model.rx_ring[q];
+    int f = model.qmap_func[q];
+    hep_outcome candidates[$];
+    bit pinned[$];
+    int last[NUM_PORTS];
+    int took = 0;
+    longint first;
+    longint k;
+
+    foreach (open_rx[i]) if (open_rx[i].target_pair == q) candidates.push_back(open_rx[i]);
+    if (candidates.size() == 0) return;
+    foreach (candidates[c]) begin
+      hep_outcome outcome = candidates[c];
+      if (outcome.pair == q && outcome.index >= 0) begin
+        took++;
+        if (ring.used.exists(outcome.index) && ring.used[outcome.index] == outcome) begin
+          ring.used.delete(outcome.index);
+          ring.used_count--;
+        end
+      end
+      outcome.kind = OUT_DROP;
+      outcome.pair = -1;
+      outcome.index = -1;
+      outcome.writeback = 0;
+      outcome.fault = null;
+      outcome.phys.delete();
+      pinned.push_back(0);
+    end
+    foreach (last[p]) last[p] = -1;
+    first = ring.taken_count - took;
+    ring.taken_count = first;
+    ring.next = int'(first % ring.size());
+
+    for (k = first; k < ring.posted_count; k++) begin
+      int index = int'(k % ring.size());
+      bit [63:0] slot = ring_slot_phys(f, ring, index);
+      byte unsigned wb[$];
+      int found = -1;
+      hep_outcome outcome;
+      longint mark;
+      int clears;
+      int cap;
+      if (slot == 0) break;
+      host.read_bytes(slot, 16, wb);
+      if (!wb[11][0]) break;
+      if (wb[10] == DESC_ST_OK) begin
+        found = frame_in_slot(q, index, wb, candidates, pinned, open_rx);
+      end else begin
+        foreach (candidates[c])
+          if (!pinned[c] && c > last[candidates[c].port] &&
+              status_for(f, ring.posted[index], candidates[c]) == int'(wb[10])) begin
+            found = c;
+            break;
+          end
+        hep_check::ok(found >= 0, $sformatf("RX pair %0d descriptor %0d written back with status %0d, which no open frame of the ring gets",
+                                            q, index, wb[10]));
+      end
+      if (found < 0) break;
+
+      outcome = candidates[found];
+      hep_check::ok(found > last[outcome.port],
+                    $sformatf("RX pair %0d descriptor %0d holds %s, which arrived on port %0d before a frame already taken",
+                              q, index, outcome.frame.describe(), outcome.port));
+      if (found > last[outcome.port]) last[outcome.port] = found;
+      pinned[found] = 1;
+      mark = outcome.posted_mark;
+      clears = outcome.ring_clears;
+      cap = outcome.cap_blocks;
+      model.deliver(outcome, f, model.qmap_local[q]);
+      outcome.posted_mark = mark;
+      outcome.ring_clears = clears;
+      outcome.cap_blocks = cap;
+      model.count(outcome.func, outcome.counter);
+      outcome.leave_cycle = write_cycle(slot, 16);
+    end
+    for (longint later = k + 1; later < ring.posted_count; later++)
+      hep_check::ok(!written_back(f, ring, int'(later % ring.size())),
+                    $sformatf("RX pair %0d descriptor %0d written back after descriptor %0d was not",
+                              q, later % ring.size(), k % ring.size()));
+
+    // Frames without a descriptor: the ring may have been empty when a frame
+    // was taken only if the frames that could be taken first used every
+    // descriptor posted when it was sent
+    foreach (candidates[c]) if (!pinned[c]) begin
+      hep_outcome outcome = candidates[c];
+      int earlier = 0;
+      bit empty;
+      foreach (candidates[d])
+        if (pinned[d] && (candidates[d].port != outcome.port || d < c)) earlier++;
+      empty = outcome.posted_mark < 0 || first + earlier >= outcome.posted_mark;
+      make_undecided(outcome, empty ? int'(CNT_DROP_NO_DESC) : -1);
+    end
+  endfunction
+
+  // Index among the candidates of the frame written into descriptor index, or -1
+  function int frame_in_slot(int q, int index, byte unsigned wb[$], const ref hep_outcome candidates[$],
+                             const ref bit pinned[$], const ref hep_outcome open_rx[$]);
+    int f = model.qmap_func[q];
+    hep_outcome probe = new();
+    byte unsigned bytes[$];
+    int length = int'({wb[9], wb[8]});
+    probe.buffer = {wb[7], wb[6], wb[5], wb[4], wb[3], wb[2], wb[1], wb[0]};
+    if (model.translate_range(f, probe.buffer, length, ACCESS_WRITE, probe.phys) != null) begin
+      hep_check::fail($sformatf("RX pair %0d descriptor %0d written back with status 0 for a buffer that does not translate",
+                                q, index));
+      return -1;
+    end
+    gather_frame(probe, length, bytes);
+    foreach (candidates[c])
+      if (!pinned[c] && candidates[c].frame.same_bytes(bytes)) return c;
+    foreach (candidates[c])
+      if (pinned[c] && candidates[c].frame.same_bytes(bytes)) begin
+        hep_check::fail($sformatf("RX pair %0d descriptor %0d holds %s a second time",
+                                  q, index, candidates[c].frame.describe()));
+        return -1;
+      end
+    foreach (open_rx[i])
+      if (open_rx[i].frame.same_bytes(bytes)) begin
+        hep_check::fail($sformatf("RX pair %0d descriptor %0d holds %s, whose verdict is pair %0d counter %s",
+                                  q, index, open_rx[i].frame.describe(), open_rx[i].target_pair,
+                                  open_rx[i].counter.name()));
+        return -1;
+      end
+    hep_check::fail($sformatf("RX pair %0d descriptor %0d holds %0d bytes that match no frame sent",
+                              q, index, length));
+    return -1;
+  endfunction
+
+  // A forwarded frame not seen on the other port can only have overflowed
+  function void settle_forwarded(const ref hep_outcome open_rx[$]);
+    bit used[NUM_PORTS][int];
+    foreach (open_rx[i]) begin
+      hep_outcome outcome = open_rx[i];
+      int p = 1 - outcome.port;
+      int found = -1;
+      if (outcome.kind != OUT_FORWARD) continue;
+      foreach (sinks[p].received[r])
+        if (!used[p].exists(r) && outcome.frame.same_bytes(sinks[p].received[r].bytes)) begin
+          found = r;
+          break;
+        end
+      if (found >= 0) begin
+        used[p][found] = 1;
+        outcome.leave_cycle = sinks[p].received[found].done_cycle;
+        model.count(outcome.func, outcome.counter);
+      end else begin
+        make_undecided(outcome, -1);
+      end
+    end
+  endfunction
+
+  // Row on which the frame may be counted under RX overflow, or -1. A frame
+  // whose leaving is not seen may hold its blocks until the check.
+  function int overflow_row(hep_outcome outcome);
+    longint unsigned start = outcome.frame.sof_cycle;
+    int blocks = (outcome.frame.length() + PKT_BLOCK_BYTES - 1) / PKT_BLOCK_BYTES;
+    int port_blocks = 0;
+    int function_blocks = 0;
+    int frames = 0;
+    foreach (model.outcomes[i]) begin
+      hep_outcome ahead = model.outcomes[i];
+      int ahead_blocks;
+      if (!ahead.rx || ahead == outcome || ahead.port != outcome.port || ahead.frame == null) continue;
+      if (ahead.frame.sof_cycle >= start || ahead.leave_cycle <= start) continue;
+      ahead_blocks = (ahead.frame.length() + PKT_BLOCK_BYTES - 1) / PKT_BLOCK_BYTES;
+      port_blocks += ahead_blocks;
+      frames++;
+      if (ahead.func == outcome.func) function_blocks += ahead_blocks;
+    end
+    if (port_blocks + blocks > PKT_BLOCKS) return outcome.func;
+    if (outcome.deliver_verdict && function_blocks + blocks > outcome.cap_blocks) return outcome.func;
+    if (frames >= PORT_FRAME_LIMIT) return 0;
+    return -1;
+  endfunction
+
+  // Per row and reason, the design's count less the frames that must have it
+  // is the number of frames that may have it or RX overflow and took it
+  function void settle_counters(const ref longint unsigned seen[NUM_FUNC][NUM_COUNTERS],
+                                input bit rows[NUM_FUNC]);
+    for (int f = 0; f < NUM_FUNC; f++)
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        int must = 0;
+        int either = 0;
+        longint need;
+        counter_e counter = counter_e'(c);
+        if (c == CNT_DROP_OVERFLOW) continue;
+        foreach (undecided[u])
+          if (undecided[u].func == f && undecided[u].alt_counter == c) begin
+            if (undecided[u].overflow_row >= 0) either++;
+            else must++;
+          end
+        if (must + either == 0) continue;
+        need = rows[f] ? longint'(seen[f][c]) - longint'(model.counters[f][c]) - must : either;
+        hep_check::ok(need >= 0 && need <= either,
+                      $sformatf("counter %0d %s of row %0d reads %0d, and the frames open to it allow %0d to %0d",
+                                c, counter.name(), f, seen[f][c], model.counters[f][c] + must,
+                                model.counters[f][c] + must + either));
+        if (need < 0) need = 0;
+        if (need > either) need = either;
+        // The latest frames keep the reason, because a ring runs out last
+        for (int u = undecided.size() - 1; u >= 0; u--) begin
+          hep_outcome outcome = undecided[u];
+          if (outcome.func != f || outcome.alt_counter != c) continue;
+          if (outcome.overflow_row < 0 || need > 0) begin
+            if (outcome.overflow_row >= 0) need--;
+            outcome.counter = counter_e'(c);
+            outcome.alt_counter = -2;
+            model.count(f, outcome.counter);
+          end
+        end
+      end
+    foreach (undecided[u]) begin
+      hep_outcome outcome = undecided[u];
+      if (outcome.alt_counter == -2) continue;
+      if (outcome.overflow_row >= 0) outcome.func = outcome.overflow_row;
+      outcome.counter = CNT_DROP_OVERFLOW;
+      model.count(outcome.func, CNT_DROP_OVERFLOW);
+    end
   endfunction
 
 endclass

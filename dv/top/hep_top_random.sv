@@ -26,6 +26,9 @@
     bit               rand_tx_odd_offsets = 0;
     int               rand_ring_uses[string];
     int               rand_ring_size[string];
+    hep_rand_phase    rand_phase;
+    int               rand_phases[phase_kind_e];
+    int               rand_settled[int];
 
     task run_random(string name, output bit known);
       known = name == "random";
@@ -49,6 +52,7 @@
       rand_tx_odd_offsets = $test$plusargs("TX_ODD_OFFSETS");
       void'($value$plusargs("EVENT_CELL=%d", event_cell));
       random_knobs();
+      rand_phase = new();
       random_bring_up(1);
 
       for (rand_epoch = 0; rand_epoch < rand_config.epochs; rand_epoch++) begin
@@ -71,6 +75,8 @@
 
       random_note($sformatf("done, %0d resets crossed, %0d flow entries, %0d table-full results",
                             rand_resets, env.model.flow_action.size(), rand_full_results));
+      random_note($sformatf("epochs by host latency phase %p, RX overflow %0d, no descriptor %0d",
+                            rand_phases, rand_settled[CNT_DROP_OVERFLOW], rand_settled[CNT_DROP_NO_DESC]));
       begin
         int wrapped = 0;
         int most = 0;
@@ -430,6 +436,7 @@
 
       if (draw.kind == EVENT_VF_FLR && draw.traffic == TRAFFIC_BUSY) flr_slot = rand_slots[draw.target];
       if ($urandom_range(3) == 0) random_arm_descriptor_failure(flr_slot);
+      random_phase_begin();
       foreach (rand_slots[s]) random_post(rand_slots[s], $urandom_range(8, 3));
       foreach (rand_slots[s]) begin
         rand_slots[s].busy_key.delete();
@@ -453,11 +460,13 @@
       join
 
       if (busy_global) begin
+        random_phase_end();
         random_global_reset(draw.kind, 1);
         return;
       end
-      if ($urandom_range(2) == 0) random_overflow_burst();
       random_checkpoint();
+      random_phase_end();
+      if ($urandom_range(2) == 0) random_overflow_burst();
       random_restart_failed_ring();
       if ($urandom_range(2) == 0) random_quiet_invalidation();
       case (draw.kind)
@@ -504,10 +513,10 @@
           continue;
         end
         coverage.sample_shape(draw);
-        random_buffer_room(port, draw.frame.length());
+        if (rand_phase.paced) random_buffer_room(port, draw.frame.length());
         while (env.mac_rx[port].queue.size() >= 2) env.wait_cycles(1);
         rand_in_buffer[port].push_back(env.send_frame(port, draw.frame));
-        env.wait_cycles($urandom_range(draw.frame.length() / 40 + 8, 1));
+        if (rand_phase.paced) env.wait_cycles($urandom_range(draw.frame.length() / 40 + 8, 1));
       end
     endtask
 
@@ -896,11 +905,67 @@
     endtask
 
     // =========================================================================
+    // Host latency phases
+    // =========================================================================
+
+    // Walks or descriptor reads of some VFs, or every read, take up to 10 us in
+    // an epoch. The completion timeout is raised above the slow latency so that
+    // no slow read times out.
+    localparam int RANDOM_SETTLE_QUIET = 3000;
+
+    task random_phase_begin();
+      rand_phase = new();
+      void'(rand_phase.randomize());
+      rand_phases[rand_phase.kind]++;
+      env.settle_quiet = RANDOM_SETTLE_QUIET;
+      random_note({"phase ", rand_phase.describe()});
+      if (rand_phase.kind == PHASE_NORMAL) return;
+      env.mmio_write(0, 20'h90000, rand_config.completion_timeout + rand_phase.latency +
+                                   rand_config.host_jitter);
+      if (rand_phase.kind == PHASE_SLOW_HOST) begin
+        env.responder.latency = rand_phase.latency;
+        return;
+      end
+      foreach (rand_slots[s]) begin
+        hep_rand_slot slot = rand_slots[s];
+        if (!rand_phase.slow_function(s) || !slot.up) continue;
+        if (rand_phase.kind == PHASE_SLOW_WALKS) begin
+          foreach (env.tables[slot.func].table_pages[t])
+            env.responder.slow_range(env.tables[slot.func].table_pages[t], 4096, rand_phase.latency);
+        end else begin
+          foreach (slot.rx_pairs[r]) random_slow_ring(slot.func, env.model.rx_ring[slot.rx_pairs[r]]);
+          random_slow_ring(slot.func, env.model.tx_ring[slot.tx_pair]);
+        end
+        random_note($sformatf("VF %0d slow", slot.func));
+      end
+    endtask
+
+    function void random_slow_ring(int f, hep_ring_model ring);
+      for (int index = 0; index < ring.size(); index += 256) begin
+        bit [63:0] slot = env.board.ring_slot_phys(f, ring, index);
+        if (slot != 0) env.responder.slow_range(slot, 16 * ((ring.size() < 256) ? ring.size() : 256),
+                                                rand_phase.latency);
+      end
+    endfunction
+
+    task random_phase_end();
+      if (rand_phase.kind == PHASE_NORMAL) return;
+      env.responder.clear_slow();
+      env.responder.latency = rand_config.host_latency;
+      env.mmio_write(0, 20'h90000, rand_config.completion_timeout);
+      rand_phase.kind = PHASE_NORMAL;
+      rand_phase.paced = 1;
+    endtask
+
+    // =========================================================================
     // Checks at a quiet point
     // =========================================================================
 
     task random_checkpoint();
       random_quiet();
+      env.settle_rx();
+      foreach (env.model.outcomes[i])
+        if (env.model.outcomes[i].rx) rand_settled[int'(env.model.outcomes[i].counter)]++;
       sample_coverage_ports();
       begin
         int errors_before = hep_check::errors;
@@ -1487,16 +1552,14 @@
     // would fill it twice over. The VF's frames wait behind the first ones in
     // arrival order, whatever their descriptors. In two bursts of three a
     // small PB_CAP makes the VF's share run out before its ring does, and in
-    // the third the port's own blocks have to run out. Which frames found no space is then read from
-    // what left the block.
+    // the third the port's own blocks have to run out. The checkpoint then
+    // settles which frames found no space.
     localparam int RANDOM_BURST_BLOCKS   = 512;
-    localparam int RANDOM_SETTLE_CYCLES  = 8000;
     localparam int RANDOM_MESSAGE_BOUND  = 4000;
 
     task random_overflow_burst();
       hep_rand_slot slot = rand_slots[$urandom_range(rand_slots.size() - 1)];
       int port = slot.setup.port;
-      int first[int];
       hep_outcome group[$];
       int blocks = 0;
       int overflowed;
@@ -1505,15 +1568,13 @@
       bit [19:0] cap = (port == 0) ? 20'hA0000 : 20'hA8000;
       if (slot.excluded || !slot.up || slot == rand_failed_slot) return;
 
-      // Checked and retired first, because random_post writes over the
+      // Called after a checkpoint, because random_post writes over the
       // descriptors that the epoch has used. Frames without a flow entry or
       // ACL rule go to the first ring.
-      random_checkpoint();
       random_post(slot, 0);
       env.default_action(slot.func, ACT_DELIVER, 0);
       env.mmio_write(0, cap + 20'(8 * slot.func), share);
       env.flush_writes();
-      foreach (slot.rx_pairs[r]) first[slot.rx_pairs[r]] = env.model.rx_ring[slot.rx_pairs[r]].next;
       random_note($sformatf("burst of %0d blocks into VF %0d on port %0d, PB_CAP %0d, posted credits starved",
                             RANDOM_BURST_BLOCKS, slot.func, port, share));
 
@@ -1542,157 +1603,13 @@
         foreach (group[g]) reasons[int'(group[g].counter)]++;
         random_note($sformatf("burst sent, model outcomes by counter %p", reasons));
       end
-      random_settle_writes();
-      random_settle_overflow(slot, port, first, group, overflowed);
+      random_checkpoint();
+      overflowed = 0;
+      foreach (group[g]) if (group[g].counter == CNT_DROP_OVERFLOW) overflowed++;
       env.default_action(slot.func, slot.setup.default_kind, slot.setup.default_queue);
       env.mmio_write(0, cap + 20'(8 * slot.func), 256);
       random_note($sformatf("burst: %0d of %0d frames found no space", overflowed, group.size()));
     endtask
-
-    // Until no host write and no MAC frame has appeared for longer than a
-    // three-level walk of host reads takes
-    task random_settle_writes();
-      longint unsigned start = env.vif.cycle;
-      longint unsigned last_change = env.vif.cycle;
-      int seen = -1;
-      while (env.vif.cycle < last_change + RANDOM_SETTLE_CYCLES &&
-             env.vif.cycle < start + RANDOM_QUIET_BOUND) begin
-        int now = env.host.writes.size() + env.mac_tx[0].received.size() + env.mac_tx[1].received.size();
-        if (now != seen) begin
-          seen = now;
-          last_change = env.vif.cycle;
-        end
-        env.wait_cycles(16);
-      end
-    endtask
-
-    // Each frame of the burst has the model's outcome or is dropped under RX
-    // overflow on its VF's row, and a MAC error keeps its reason. A frame into
-    // a ring takes the next descriptor only if it is not dropped, so the ring's
-    // deliveries are done again in arrival order against the writebacks. A
-    // frame whose drop leaves no trace is settled by the VF's counters, which
-    // may fall short of the model's by at most the frames that could have
-    // found no space.
-    task random_settle_overflow(hep_rand_slot slot, int port, int first[int], hep_outcome group[$],
-                                output int overflowed);
-      int f = slot.func;
-      bit sent[int];
-      hep_outcome unsure[$];
-      overflowed = 0;
-
-      // Forwarded frames
-      foreach (group[g]) begin
-        bit found = 0;
-        if (group[g].kind != OUT_FORWARD) continue;
-        foreach (env.mac_tx[1 - port].received[r])
-          if (!sent.exists(r) && group[g].frame.same_bytes(env.mac_tx[1 - port].received[r].bytes)) begin
-            sent[r] = 1;
-            found = 1;
-            break;
-          end
-        if (!found) begin
-          env.model.overflow(group[g]);
-          overflowed++;
-        end
-      end
-
-      // Frames into each ring
-      foreach (slot.rx_pairs[r]) begin
-        int q = slot.rx_pairs[r];
-        hep_ring_model ring = env.model.rx_ring[q];
-        hep_outcome candidates[$];
-        foreach (group[g])
-          if (group[g].target_pair == q && group[g].counter != CNT_DROP_MAC_ERROR)
-            candidates.push_back(group[g]);
-        foreach (candidates[c]) begin
-          hep_outcome outcome = candidates[c];
-          if (env.model.counters[f][outcome.counter] > 0) env.model.counters[f][outcome.counter]--;
-          if (outcome.fault != null) env.model.withdraw_fault(outcome.fault);
-          if (outcome.index >= 0 && ring.used.exists(outcome.index) && ring.used[outcome.index] == outcome) begin
-            ring.used.delete(outcome.index);
-            ring.used_count--;
-          end
-          outcome.kind = OUT_DROP;
-          outcome.pair = -1;
-          outcome.index = -1;
-          outcome.writeback = 0;
-          outcome.fault = null;
-          outcome.phys.delete();
-        end
-        ring.next = first[q];
-
-        foreach (candidates[c]) begin
-          hep_outcome outcome = candidates[c];
-          if (ring.next == ring.tail) begin
-            outcome.counter = CNT_DROP_NO_DESC;
-            unsure.push_back(outcome);
-          end else if (random_took_descriptor(f, ring, outcome)) begin
-            env.model.deliver(outcome, f, env.model.qmap_local[q]);
-          end else begin
-            outcome.counter = CNT_DROP_OVERFLOW;
-            overflowed++;
-          end
-          env.model.count(f, outcome.counter);
-        end
-        if (ring.next != ring.tail)
-          hep_check::ok(!env.board.written_back(f, ring, ring.next),
-                        $sformatf("RX pair %0d descriptor %0d written back for no frame of the burst",
-                                  q, ring.next));
-      end
-
-      // Drops without a trace
-      foreach (group[g])
-        if (group[g].kind == OUT_DROP && group[g].target_pair < 0 &&
-            !(group[g].counter inside {CNT_DROP_MAC_ERROR, CNT_DROP_OVERFLOW}))
-          unsure.push_back(group[g]);
-      if (unsure.size() > 0) begin
-        longint unsigned values[NUM_COUNTERS];
-        bit done;
-        env.snapshot(f, values, done);
-        if (!done) return;
-        for (int c = 0; c < NUM_COUNTERS; c++) begin
-          longint unsigned model_count = env.model.counters[f][c];
-          int doubtful = 0;
-          longint unsigned missing;
-          foreach (unsure[u]) if (unsure[u].counter == c) doubtful++;
-          // Overflow gains the frames settled under the counters after it, so
-          // it is left to the next check, which compares every counter whole
-          if (doubtful == 0 || c == CNT_DROP_OVERFLOW) continue;
-          if (!hep_check::ok(values[c] <= model_count && values[c] + doubtful >= model_count,
-                             $sformatf("counter %0d %s of row %0d reads %0d after a burst, model %0d with %0d frames that may have found no space",
-                                       c, counter_e'(c), f, values[c], model_count, doubtful)))
-            continue;
-          missing = model_count - values[c];
-          foreach (unsure[u])
-            if (missing > 0 && unsure[u].counter == c) begin
-              env.model.overflow(unsure[u]);
-              overflowed++;
-              missing--;
-            end
-        end
-      end
-    endtask
-
-    // The writeback of the ring's next descriptor is the one the model gives
-    // for this frame
-    function bit random_took_descriptor(int f, hep_ring_model ring, hep_outcome outcome);
-      bit [63:0] slot = env.board.ring_slot_phys(f, ring, ring.next);
-      posted_desc_t desc = ring.posted[ring.next];
-      bit [63:0] phys[$];
-      hep_fault fault;
-      byte unsigned bytes[$];
-      int length = outcome.frame.length();
-      if (slot == 0 || !env.host.read8(slot + 11)[0]) return 0;
-      if (desc.length < length) return env.host.read8(slot + 10) == DESC_ST_TOO_SMALL;
-      fault = env.model.translate_range(f, desc.buffer, length, ACCESS_WRITE, phys);
-      if (fault != null) return env.host.read8(slot + 10) == DESC_ST_XLATE;
-      if (env.host.read8(slot + 10) != DESC_ST_OK) return 0;
-      for (int i = 0; i < length; i++) begin
-        int page = int'(((desc.buffer & 64'hFFF) + i) >> 12);
-        bytes.push_back(env.host.read8((phys[page] & ~64'hFFF) | ((desc.buffer + i) & 64'hFFF)));
-      end
-      return outcome.frame.same_bytes(bytes);
-    endfunction
 
     // =========================================================================
     // VF FLR with the VF's own reads in flight

@@ -194,10 +194,180 @@ module tb_hep_env;
     walk_expect(three, 64'h0000_1234_5000, ACCESS_READ, XL_READ_ERROR, 0, "poisoned entry");
   endtask
 
+  // ===========================================================================
+  // Settling of open RX outcomes, against writebacks and counters made up here
+  // ===========================================================================
+
+  localparam bit [63:0] SETTLE_RING   = 64'h1000_0000;
+  localparam bit [63:0] SETTLE_BUFFER = 64'h2000_0000;
+  localparam int        SETTLE_LENGTH = 2000;
+  localparam int        SETTLE_VLAN   = 5;
+
+  hep_host_mem      settle_host;
+  hep_ref_model     settle_model;
+  hep_scoreboard    settle_board;
+  longint unsigned  settle_seen[NUM_FUNC][NUM_COUNTERS];
+  longint unsigned  settle_order;
+  hep_frame         settle_frames[$];
+
+  // The PF with pairs 0 and 1 on local queues 0 and 1, 16-slot rings, buffers
+  // of 2 KB and PB_CAP 16 on port 0. Frames on VLAN 5 of either port go to
+  // pair 0, and frames with the flow key of the one in to_pair_1 to pair 1.
+  task automatic settle_setup(int posted[2], hep_frame to_pair_1 = null);
+    settle_host = new();
+    settle_model = new(settle_host);
+    settle_board = new(settle_model, settle_host);
+    settle_order = 1;
+    settle_frames.delete();
+    foreach (settle_seen[f, c]) settle_seen[f][c] = 0;
+    settle_model.bus_master[0] = 1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      settle_model.instance_valid[port * 4096 + SETTLE_VLAN] = 1;
+      settle_model.instance_func[port * 4096 + SETTLE_VLAN] = 0;
+    end
+    settle_model.default_action[0] = 11'(ACT_DELIVER);
+    settle_model.pf_register_write(20'hA0000, 16);
+    for (int q = 0; q < 2; q++) begin
+      bit [63:0] ring = SETTLE_RING + 64'(q) * 4096;
+      settle_model.pf_register_write(20'h24000 + 20'(8 * q), 64'h1_0000 | (q << 8));
+      settle_model.queue_register_write(q, 6'h00, ring);
+      settle_model.queue_register_write(q, 6'h08, (1 << 8) | 4);
+      for (int i = 0; i < posted[q]; i++) begin
+        settle_host.write64(ring + 16 * i, SETTLE_BUFFER + 64'(q) * 64'h10_0000 + 64'(i) * 4096);
+        settle_host.write64(ring + 16 * i + 8, 2048);
+      end
+      settle_model.queue_register_write(q, 6'h18, posted[q]);
+    end
+    if (to_pair_1 != null) begin
+      flow_key_t key = hep_parse_model::parse(to_pair_1.bytes).key;
+      key.func = 0;
+      settle_model.flow_action[$sformatf("%h", key)] = {3'd1, 6'd0, 2'(ACT_DELIVER)};
+    end
+  endtask
+
+  function automatic hep_frame settle_frame(int id, int port = 0);
+    hep_frame frame = hep_frame::udp4(SETTLE_LENGTH, SETTLE_VLAN, 32'h0A00_0001, 32'h0A00_0002,
+                                      16'(1000 + id), 16'(2000 + id));
+    frame.port = port;
+    return frame;
+  endfunction
+
+  // Frames reach their port 100 cycles apart
+  function automatic void settle_send(hep_frame frame, int port = 0);
+    frame.sof_cycle = 100 * (settle_frames.size() + 1);
+    settle_frames.push_back(frame);
+    void'(settle_model.receive(frame, port));
+  endfunction
+
+  // The design writes a frame into descriptor index of pair q, then writes it back
+  function automatic void settle_write(int q, int index, hep_frame frame, longint unsigned cycle);
+    bit [63:0] slot = SETTLE_RING + 64'(q) * 4096 + 16 * index;
+    bit [63:0] buffer = settle_host.read64(slot);
+    byte unsigned writeback[$];
+    settle_host.record_write(settle_order++, cycle, buffer, 16'h0300, frame.bytes);
+    for (int b = 0; b < 8; b++) writeback.push_back(buffer[8*b +: 8]);
+    writeback.push_back(8'(frame.length()));
+    writeback.push_back(8'(frame.length() >> 8));
+    writeback.push_back(DESC_ST_OK);
+    writeback.push_back(8'h01);
+    repeat (4) writeback.push_back(8'h00);
+    settle_host.record_write(settle_order++, cycle + 1, slot, 16'h0300, writeback);
+    settle_seen[0][CNT_RX_DELIVERED]++;
+  endfunction
+
+  // Settles and checks rings and counters, and returns the failures caught
+  function automatic int settle_run(string what, bit expect_fault);
+    bit rows[NUM_FUNC];
+    int caught;
+    foreach (rows[f]) rows[f] = (f == 0);
+    hep_check::capture = expect_fault;
+    hep_check::caught = 0;
+    settle_board.settle_rx(settle_seen, rows);
+    settle_board.check_rings();
+    for (int c = 0; c < NUM_COUNTERS; c++) begin
+      counter_e counter = counter_e'(c);
+      hep_check::equal(settle_seen[0][c], settle_model.counters[0][c],
+                       $sformatf("%s: counter %s", what, counter.name()));
+    end
+    caught = hep_check::caught;
+    hep_check::capture = 0;
+    if (expect_fault) hep_check::ok(caught > 0, {what, ": not caught"});
+    $display("settle %s: %0d failures caught", what, caught);
+    return caught;
+  endfunction
+
+  // Six frames of 8 blocks against 4 descriptors. The third finds two frames
+  // of its function in the buffer and overflows its PB_CAP of 16, and the
+  // sixth finds the ring empty.
+  task automatic settle_legal_drops(string what, int overflow_count, int delivered_extra);
+    int posted[2] = '{4, 0};
+    settle_setup(posted);
+    for (int i = 0; i < 6; i++) settle_send(settle_frame(i));
+    settle_write(0, 0, settle_frames[0], 10000);
+    settle_write(0, 1, settle_frames[1], 10010);
+    settle_write(0, 2, settle_frames[3], 10020);
+    settle_write(0, 3, settle_frames[4], 10030);
+    settle_seen[0][CNT_DROP_OVERFLOW] = overflow_count;
+    settle_seen[0][CNT_DROP_NO_DESC] = 1;
+    settle_seen[0][CNT_RX_DELIVERED] += delivered_extra;
+    void'(settle_run(what, overflow_count != 1 || delivered_extra != 0));
+  endtask
+
+  task automatic settle_checks();
+    int posted[2] = '{4, 0};
+    hep_frame to_pair_1;
+
+    settle_legal_drops("overflow and no descriptor", 1, 0);
+    settle_legal_drops("overflow counter one high", 2, 0);
+    settle_legal_drops("delivered counter one high", 1, 1);
+
+    // Either port may be taken first
+    settle_setup(posted);
+    settle_send(settle_frame(0, 0), 0);
+    settle_send(settle_frame(1, 1), 1);
+    settle_write(0, 0, settle_frames[1], 5000);
+    settle_write(0, 1, settle_frames[0], 5010);
+    void'(settle_run("ports in either order", 0));
+
+    settle_setup(posted);
+    settle_send(settle_frame(0));
+    settle_send(settle_frame(1));
+    settle_write(0, 0, settle_frames[1], 5000);
+    settle_write(0, 1, settle_frames[0], 5010);
+    void'(settle_run("one port out of arrival order", 1));
+
+    settle_setup(posted);
+    settle_send(settle_frame(0));
+    settle_send(settle_frame(1));
+    settle_write(0, 0, settle_frames[0], 5000);
+    settle_write(0, 1, settle_frames[0], 5010);
+    settle_write(0, 2, settle_frames[1], 5020);
+    void'(settle_run("frame delivered twice", 1));
+
+    posted = '{4, 4};
+    to_pair_1 = settle_frame(9);
+    settle_setup(posted, to_pair_1);
+    settle_send(settle_frame(0));
+    settle_send(to_pair_1);
+    settle_write(0, 0, settle_frames[0], 5000);
+    settle_write(0, 1, to_pair_1, 5010);
+    void'(settle_run("frame delivered to the wrong ring", 1));
+
+    // With one frame of 8 blocks ahead, neither drop reason is allowed
+    posted = '{4, 0};
+    settle_setup(posted);
+    settle_send(settle_frame(0));
+    settle_send(settle_frame(1));
+    settle_write(0, 0, settle_frames[0], 5000);
+    settle_seen[0][CNT_DROP_NO_DESC] = 1;
+    void'(settle_run("drop under no descriptor with descriptors posted", 1));
+  endtask
+
   initial begin
     tlp_checks();
     parser_checks();
     walk_checks();
+    settle_checks();
     hep_check::close("env_selftest");
     $finish;
   end
