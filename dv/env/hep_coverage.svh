@@ -30,6 +30,8 @@ class hep_coverage;
   int  flow_op;
   int  flow_result;
   int  flow_load;
+  int  settle_phase;
+  int  settle_reason;
 
   // Hits by bin name, for the bins that a run missed
   int     bin_hits[string];
@@ -234,7 +236,24 @@ class hep_coverage;
     result_by_load_cx : cross flow_result_cp, flow_load_cp;
   endgroup
 
+  // Settled outcomes of delivered frames by host latency phase
+  covergroup settle_cg;
+    settle_phase_cp : coverpoint settle_phase {
+      bins normal           = {PHASE_NORMAL};
+      bins slow_walks       = {PHASE_SLOW_WALKS};
+      bins slow_descriptors = {PHASE_SLOW_DESCRIPTORS};
+      bins slow_host        = {PHASE_SLOW_HOST};
+    }
+    settle_reason_cp : coverpoint settle_reason {
+      bins delivered = {CNT_RX_DELIVERED};
+      bins overflow  = {CNT_DROP_OVERFLOW};
+      bins no_desc   = {CNT_DROP_NO_DESC};
+    }
+    phase_by_reason_cx : cross settle_phase_cp, settle_reason_cp;
+  endgroup
+
   function new();
+    settle_cg = new();
     outcome_cg = new();
     outcome_port_cg = new();
     frame_shape_cg = new();
@@ -341,6 +360,15 @@ class hep_coverage;
     flow_load = load;
     flow_cg.sample();
     tally_flow();
+  endfunction
+
+  function void sample_settled(phase_kind_e phase, counter_e reason);
+    settle_phase = phase;
+    settle_reason = reason;
+    settle_cg.sample();
+    tally_point("settle_cg.settle_phase_cp", "phase", settle_phase);
+    tally_point("settle_cg.settle_reason_cp", "settled", settle_reason);
+    tally_cross("settle_cg.phase_by_reason_cx", "phase", settle_phase, "settled", settle_reason);
   endfunction
 
   function void sample_flow_result(int result, int load);
@@ -493,6 +521,21 @@ class hep_coverage;
           FLOW_RES_DENIED:    return "denied";
           default:            return "";
         endcase
+      "phase":
+        case (value)
+          PHASE_NORMAL:           return "normal";
+          PHASE_SLOW_WALKS:       return "slow_walks";
+          PHASE_SLOW_DESCRIPTORS: return "slow_descriptors";
+          PHASE_SLOW_HOST:        return "slow_host";
+          default:                return "";
+        endcase
+      "settled":
+        case (value)
+          CNT_RX_DELIVERED:  return "delivered";
+          CNT_DROP_OVERFLOW: return "overflow";
+          CNT_DROP_NO_DESC:  return "no_desc";
+          default:           return "";
+        endcase
       "load":
         if (value >= 0 && value <= 24) return "below_25";
         else if (value >= 25 && value <= 49) return "below_50";
@@ -562,6 +605,9 @@ class hep_coverage;
     declare_point("flow_cg.flow_load_cp", "load", 100);
     declare_cross("flow_cg.op_by_load_cx", "flow_op", 1, "load", 100);
     declare_cross("flow_cg.result_by_load_cx", "flow_result", 5, "load", 100);
+    declare_point("settle_cg.settle_phase_cp", "phase", 3);
+    declare_point("settle_cg.settle_reason_cp", "settled", 15);
+    declare_cross("settle_cg.phase_by_reason_cx", "phase", 3, "settled", 15);
   endfunction
 
   function void tally_point(string path, string point, int value);
@@ -638,6 +684,8 @@ class hep_coverage;
     line = {line, $sformatf(", reset_cg %0d/%0d", covered, total)};
     void'(flow_cg.get_coverage(covered, total));
     line = {line, $sformatf(", flow_cg %0d/%0d", covered, total)};
+    void'(settle_cg.get_coverage(covered, total));
+    line = {line, $sformatf(", settle_cg %0d/%0d", covered, total)};
     $display("%s", line);
   endfunction
 
@@ -645,10 +693,10 @@ class hep_coverage;
     $display("coverage: outcomes %0.1f%%, pages %0.1f%%, completion splits %0.1f%%, credit stalls %0.1f%%",
              outcome_cg.get_coverage(), page_cg.get_coverage(), completion_cg.get_coverage(),
              credit_cg.get_coverage());
-    $display("coverage: outcome by port %0.1f%%, frame shape %0.1f%%, page by fault %0.1f%%, invalidation %0.1f%%, resets %0.1f%%, flow commands %0.1f%%",
+    $display("coverage: outcome by port %0.1f%%, frame shape %0.1f%%, page by fault %0.1f%%, invalidation %0.1f%%, resets %0.1f%%, flow commands %0.1f%%, settled outcomes %0.1f%%",
              outcome_port_cg.get_coverage(), frame_shape_cg.get_coverage(),
              page_fault_cg.get_coverage(), invalidation_cg.get_coverage(),
-             reset_cg.get_coverage(), flow_cg.get_coverage());
+             reset_cg.get_coverage(), flow_cg.get_coverage(), settle_cg.get_coverage());
     report_bins();
     report_missed();
   endfunction

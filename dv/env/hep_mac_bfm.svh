@@ -133,6 +133,11 @@ class hep_mac_tx_sink;
   longint unsigned   first_cycle;
   longint unsigned   stall_cycles = 0;
 
+  // At line rate the sink takes beats at no more than 12.5 GB/s with 20 bytes
+  // of preamble and gap a frame, kept in ninths of a byte as on RX
+  bit                line_rate = 0;
+  int                budget = 0;
+
   // A MAC underruns on an idle cycle inside a frame, so every one is an error
   bit                check_gaps = 1;
   longint unsigned   gap_cycles_total = 0;
@@ -149,7 +154,8 @@ class hep_mac_tx_sink;
       bit ready;
       @(negedge vif.clk);
       valid = vif.mac_tx_tvalid[port];
-      ready = $urandom_range(99) < ready_percent;
+      budget = (budget + 250 > 250) ? 250 : budget + 250;
+      ready = line_rate ? (ready_percent > 0 && budget > 0) : ($urandom_range(99) < ready_percent);
       vif.mac_tx_tready[port] = ready;
       if (vif.rst_n !== 1'b1) begin
         in_frame = 0;
@@ -184,6 +190,7 @@ class hep_mac_tx_sink;
     hep_check::ok(last ? (count > 0 && (keep >> count) == 0) : (keep == '1),
                   $sformatf("mac%0d_tx_tkeep %h not contiguous from bit 0", port, keep));
     for (int i = 0; i < count; i++) bytes.push_back(vif.mac_tx_tdata[port][8*i +: 8]);
+    budget -= 9 * (count + (last ? 20 : 0));
     if (last) begin
       hep_frame frame = new();
       frame.bytes = bytes;

@@ -965,7 +965,10 @@
       random_quiet();
       env.settle_rx();
       foreach (env.model.outcomes[i])
-        if (env.model.outcomes[i].rx) rand_settled[int'(env.model.outcomes[i].counter)]++;
+        if (env.model.outcomes[i].rx && env.model.outcomes[i].deliver_verdict) begin
+          rand_settled[int'(env.model.outcomes[i].counter)]++;
+          coverage.sample_settled(rand_phase.kind, env.model.outcomes[i].counter);
+        end
       sample_coverage_ports();
       begin
         int errors_before = hep_check::errors;

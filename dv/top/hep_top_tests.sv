@@ -36,6 +36,7 @@ package hep_top_tests_pkg;
           bit known;
           run_more(name, known);
           if (!known) run_load(name, known);
+          if (!known) run_rate(name, known);
           if (!known) run_random(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
@@ -938,6 +939,7 @@ package hep_top_tests_pkg;
 
 `include "hep_top_tests_more.sv"
 `include "hep_top_tests_load.sv"
+`include "hep_top_tests_rate.sv"
 `include "hep_top_random.sv"
 
   endclass

@@ -321,36 +321,55 @@
     // tx_line_rate
     // =========================================================================
 
-    // One port's host TX from eight rings of four VFs at 1 us read latency.
-    // Frame data rate and the host's view of read bytes in flight are taken
-    // over a window after warm-up.
+    // One port's host TX from eight rings of four VFs at 1 us read latency,
+    // with one fresh buffer in twenty so that about 95% of page uses hit the
+    // IOTLB, and both MAC sinks taking beats at no more than line rate. The
+    // rate is taken over FRAMES frames after warm-up, against 100 GbE with 20
+    // bytes of preamble and gap a frame. TX_LENGTH sets one frame length for
+    // every ring, and TX_MIX gives pairs of rings 256, 257 to 1,500, 1,501 to
+    // 4,096 and 4,097 to 9,216 bytes.
+    localparam real LINE_MBYTES_PER_S = 12500.0;
+    localparam int  WIRE_GAP_BYTES    = 20;
+
     task tx_line_rate();
       int length = 1500;
-      int warm_cycles = 10000;
-      int window_cycles = 40000;
+      int frames = 2000;
+      int warm = 200;
+      bit mix = 0;
+      int low[8];
+      int high[8];
       hep_driven_ring rings[$];
       longint unsigned drops[NUM_COUNTERS];
       longint unsigned start;
-      longint unsigned stop;
-      longint unsigned in_flight_sum = 0;
-      longint unsigned in_flight_peak = 0;
-      longint unsigned bytes;
-      int window;
-      real rate;
+      longint unsigned wire_bytes = 0;
+      longint unsigned walks;
+      longint unsigned uses = 0;
+      longint unsigned cycles;
+      real mpps;
+      real gbps;
+      real line_mpps;
 
       void'($value$plusargs("TX_LENGTH=%d", length));
-      void'($value$plusargs("WINDOW=%d", window_cycles));
-      window = (length > 4096) ? 6 : (length > 1000) ? 16 : 48;
+      void'($value$plusargs("TX_MIX=%d", mix));
+      void'($value$plusargs("FRAMES=%d", frames));
+      foreach (low[r]) begin
+        int band = r / 2;
+        low[r] = !mix ? length : (band == 0) ? 256 : (band == 1) ? 257 : (band == 2) ? 1501 : 4097;
+        high[r] = !mix ? length : (band == 0) ? 256 : (band == 1) ? 1500 : (band == 2) ? 4096 : 9216;
+      end
       bring_up(4);
       env.fault_queue_setup();
+      for (int p = 0; p < NUM_PORTS; p++) env.mac_tx[p].line_rate = 1;
       driver = new(env);
-      driver.tx_length_min = length;
-      driver.tx_length_max = length;
       for (int f = 1; f <= 4; f++) begin
         vf_up(f);
         for (int l = 0; l < 2; l++) begin
           hep_driven_ring ring;
-          load_ring(f, l, 1, 7, window, length, (length + 4095) / 4096 * 4096, 0, ring);
+          int r = 2 * (f - 1) + l;
+          int window = (high[r] > 4096) ? 6 : (high[r] > 1000) ? 16 : 48;
+          load_ring(f, l, 1, 7, window, high[r], (high[r] + 4095) / 4096 * 4096, 50, ring);
+          ring.length_min = low[r];
+          ring.length_max = high[r];
           rings.push_back(ring);
         end
       end
@@ -359,28 +378,37 @@
         driver.run();
       join_none
 
-      env.wait_cycles(warm_cycles);
       start = env.vif.cycle;
-      env.responder.peak_outstanding_bytes = env.responder.outstanding_bytes;
-      while (env.vif.cycle < start + window_cycles) begin
-        env.wait_cycles(1);
-        in_flight_sum += env.responder.outstanding_bytes;
-      end
-      stop = env.vif.cycle;
-      in_flight_peak = env.responder.peak_outstanding_bytes;
-      bytes = port_bytes(0, start, stop);
-      load_drain(200000);
+      while (env.mac_tx[0].received.size() < warm + frames &&
+             env.vif.cycle < start + 400 * (warm + frames))
+        env.wait_cycles(64);
+      if (!hep_check::ok(env.mac_tx[0].received.size() >= warm + frames,
+                         $sformatf("%0d of %0d frames sent on port 0", env.mac_tx[0].received.size(),
+                                   warm + frames)))
+        return;
+      for (int i = warm; i < warm + frames; i++)
+        wire_bytes += env.mac_tx[0].received[i].length() + WIRE_GAP_BYTES;
+      cycles = env.mac_tx[0].received[warm + frames - 1].done_cycle -
+               env.mac_tx[0].received[warm - 1].done_cycle;
+      load_drain(400000);
       load_checks(4, drops);
 
-      rate = real'(bytes) / real'(stop - start) * 0.45;
-      $display("tx_line_rate: %0d-byte frames from %0d rings on port 0, %0d frames in the window, %0d in all, %0d frames on port 1",
-               length, rings.size(), port_bytes(0, start, stop) / length,
-               env.mac_tx[0].received.size(), env.mac_tx[1].received.size());
-      $display("tx_line_rate: read bytes in flight at the host: peak %0d, mean %0.0f",
-               in_flight_peak, real'(in_flight_sum) / real'(stop - start));
-      $display("tx_line_rate: drops by reason:%s", drop_text(drops));
-      target($sformatf("tx_line_rate_%0d", length), rate, "GB/s", 12.5,
-             rate >= 12.5 && env.mac_tx[1].received.size() == 0);
+      driver.hit_ratio(walks, uses);
+      foreach (env.model.outcomes[i])
+        if (env.model.outcomes[i].kind == OUT_TX_SENT) uses += env.model.outcomes[i].phys.size();
+      mpps = real'(frames) * 450.0 / real'(cycles);
+      gbps = real'(wire_bytes) * 8.0 * 0.45 / real'(cycles);
+      line_mpps = LINE_MBYTES_PER_S / real'(length + WIRE_GAP_BYTES);
+      $display("tx_line_rate: %s from %0d rings on port 0, %0d frames measured after %0d, %0d sent in all, %0d on port 1",
+               mix ? "frames of 256 to 9,216 bytes" : $sformatf("%0d-byte frames", length), rings.size(),
+               frames, warm, env.mac_tx[0].received.size(), env.mac_tx[1].received.size());
+      $display("tx_line_rate: %0.3f Mpps, %0.2f Gb/s with 20 bytes a frame, IOTLB hit ratio seen %0.2f%% (%0d buffer-page walk reads for %0d page uses), drops by reason:%s",
+               mpps, gbps, 100.0 * (1.0 - real'(walks) / real'(uses)), walks, uses, drop_text(drops));
+      if (mix)
+        target("tx_line_rate_mix", gbps, "Gb/s", 100.0, gbps >= 99.0 && env.mac_tx[1].received.size() == 0);
+      else
+        target($sformatf("tx_line_rate_%0d", length), mpps, "Mpps", line_mpps,
+               mpps >= 0.99 * line_mpps && env.mac_tx[1].received.size() == 0);
     endtask
 
     // =========================================================================
@@ -1103,6 +1131,7 @@
     // Port 0's MAC stops accepting for 50 us while port 1's host TX runs on
     task tx_port_holdoff();
       int hold_cycles = 22500;
+      int invalidation_cycles;
       hep_driven_ring rings[$];
       longint unsigned drops[NUM_COUNTERS];
       longint unsigned start;
@@ -1134,7 +1163,9 @@
       hold_start = env.vif.cycle;
       rate_before = real'(port_bytes(1, start, hold_start)) / real'(hold_start - start) * 0.45;
       env.mac_tx[0].ready_percent = 0;
-      env.wait_cycles(hold_cycles);
+      env.wait_cycles(2000);
+      holdoff_invalidation(rings, invalidation_cycles);
+      env.wait_cycles(hold_cycles - int'(env.vif.cycle - hold_start));
       env.mac_tx[0].ready_percent = 100;
       // The first 2,000 cycles of the hold are left out, while frames of port
       // 0 already admitted drain into its TX path
@@ -1148,6 +1179,32 @@
                env.mac_tx[1].received.size());
       target("tx_port_holdoff_port1", rate_during, "GB/s", (rate_before < 12.5) ? 0.99 * rate_before : 12.5,
              rate_during >= ((0.99 * rate_before < 12.5) ? 0.99 * rate_before : 12.5));
+      target("tx_port_holdoff_invalidation", real'(invalidation_cycles), "cycles", 512.0,
+             invalidation_cycles >= 0 && invalidation_cycles <= 512);
+    endtask
+
+    // An invalidation of every page of a VF whose frames wait on port 0 while
+    // the port is held, the oldest of them on its ring named. Its completion
+    // record is waited for in cycles from the write that queues the command.
+    task holdoff_invalidation(hep_driven_ring rings[$], output int cycles);
+      bit [63:0] record = env.host.alloc(4096, 4096, 1);
+      hep_driven_ring ring = null;
+      bit [63:0] buffer;
+      longint unsigned issued;
+      int index;
+      foreach (rings[r])
+        if (ring == null && env.model.tx_port[rings[r].func] == 0 && rings[r].posted > 0)
+          ring = rings[r];
+      cycles = -1;
+      if (!hep_check::ok(ring != null, "no frame waits on port 0 during its hold")) return;
+      buffer = ring.slot_buffer[ring.head];
+      env.invalidate(ring.func, 2, 0, 0, 32'hD020_0001, record, 0);
+      issued = env.vif.cycle;
+      env.mmio_write(0, 20'h18018, record);
+      env.wait_record(record, 32'hD020_0001, 20000, index);
+      if (index >= 0) cycles = int'(env.host.writes[index].cycle - issued);
+      $display("tx_port_holdoff: invalidation of every page of VF %0d, whose frame at %h waits in pair %0d descriptor %0d, completed in %0d cycles",
+               ring.func, buffer, ring.pair, ring.head, cycles);
     endtask
 
     // =========================================================================
