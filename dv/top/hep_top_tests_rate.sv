@@ -145,7 +145,7 @@
       int frames_before;
       int scanned = 0;
       real gbps;
-      real before;
+      real gbps_before;
 
       bring_up(2);
       env.fault_queue_setup();
@@ -196,13 +196,13 @@
                               failed_cycle - read_cycle, LOST_TIMEOUT));
 
       gbps = port_wire_gbps(0, read_cycle + LOST_SETTLE, failed_cycle, frames);
-      before = port_wire_gbps(0, start + LOST_SETTLE, read_cycle, frames_before);
+      gbps_before = port_wire_gbps(0, start + LOST_SETTLE, read_cycle, frames_before);
       load_drain(200000);
       load_checks(2, drops);
       $display("tx_lost_completion: read at cycle %0d without completion, frame written back at cycle %0d (%0d cycles, timeout %0d)",
                read_cycle, failed_cycle, failed_cycle - read_cycle, LOST_TIMEOUT);
       $display("tx_lost_completion: port 0 sent %0d frames at %0.2f Gb/s with 20 bytes a frame before the read and %0d frames at %0.2f Gb/s from %0d cycles after it until the writeback",
-               frames_before, before, frames, gbps, LOST_SETTLE);
+               frames_before, gbps_before, frames, gbps, LOST_SETTLE);
       target("tx_lost_completion", gbps, "Gb/s", 100.0, gbps >= 99.0);
     endtask
 
