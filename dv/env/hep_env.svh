@@ -20,8 +20,11 @@ class hep_env;
 
   // When set, wait_quiet ends once every host frame is written back, no host
   // read is pending and nothing has been written or sent for this many
-  // cycles, because the frames that the model delivers may have been dropped
+  // cycles, because the frames that the model delivers may have been dropped.
+  // A read that gets no completion ends a frame only at its timeout, so the
+  // wait also lasts lost_read_wait cycles from the last such read.
   int                 settle_quiet = 0;
+  int                 lost_read_wait = 0;
   bit [63:0]          pf_bar = 64'h0000_0000_8000_0000;
   bit [63:0]          vf_bar = 64'h0000_0040_0000_0000;
   hep_page_table      tables[NUM_FUNC];
@@ -488,7 +491,8 @@ class hep_env;
         break;
       if (settle_quiet > 0) begin
         int now = host.writes.size() + mac_tx[0].received.size() + mac_tx[1].received.size();
-        if (now != activity || !idle || responder.pending.size() > 0) begin
+        if (now != activity || !idle || responder.pending.size() > 0 ||
+            vif.cycle < responder.last_lost_cycle + lost_read_wait) begin
           activity = now;
           still = 0;
         end else if (still >= settle_quiet && board.tx_rings_complete()) begin

@@ -471,6 +471,9 @@ class hep_host_responder;
   // Latency of reads that start in a slow 4 KB page, by page number
   int                slow_page[bit [51:0]];
 
+  // Cycle at which the last read without completion was due
+  longint unsigned   last_lost_cycle = 0;
+
   function new(hep_vif_t vif, hep_rc_driver rc, hep_tx_monitor monitor, hep_host_mem host);
     this.vif = vif;
     this.rc = rc;
@@ -541,7 +544,10 @@ class hep_host_responder;
     if (host.injected(address, remaining, kind)) begin
       injected_count[kind]++;
       case (kind)
-        INJECT_NO_COMPLETION: return;
+        INJECT_NO_COMPLETION: begin
+          last_lost_cycle = vif.cycle;
+          return;
+        end
         INJECT_UR, INJECT_CA: begin
           byte unsigned none[$];
           read.parts.push_back(hep_tlp::completion(completer_id, request.requester_id,

@@ -911,17 +911,20 @@
     // Walks or descriptor reads of some VFs, or every read, take up to 10 us in
     // an epoch. The completion timeout is raised above the slow latency so that
     // no slow read times out.
-    localparam int RANDOM_SETTLE_QUIET = 3000;
+    localparam int RANDOM_SETTLE_QUIET = 1000;
 
     task random_phase_begin();
       rand_phase = new();
       void'(rand_phase.randomize());
       rand_phases[rand_phase.kind]++;
       env.settle_quiet = RANDOM_SETTLE_QUIET;
+      env.lost_read_wait = rand_config.completion_timeout + RANDOM_SETTLE_QUIET;
       random_note({"phase ", rand_phase.describe()});
       if (rand_phase.kind == PHASE_NORMAL) return;
       env.mmio_write(0, 20'h90000, rand_config.completion_timeout + rand_phase.latency +
                                    rand_config.host_jitter);
+      env.lost_read_wait = rand_config.completion_timeout + rand_phase.latency +
+                           rand_config.host_jitter + RANDOM_SETTLE_QUIET;
       if (rand_phase.kind == PHASE_SLOW_HOST) begin
         env.responder.latency = rand_phase.latency;
         return;
