@@ -414,7 +414,8 @@ class hep_scoreboard;
     foreach (model.rx_ring[q]) settle_ring(q, open_rx);
     settle_forwarded(open_rx);
     foreach (open_rx[i])
-      if (open_rx[i].kind == OUT_DROP && open_rx[i].target_pair < 0)
+      if (open_rx[i].kind == OUT_DROP && open_rx[i].target_pair < 0 &&
+          open_rx[i].counter != CNT_RX_FORWARDED)
         make_undecided(open_rx[i], int'(open_rx[i].counter));
 
     foreach (undecided[u]) begin

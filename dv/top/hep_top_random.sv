@@ -925,13 +925,18 @@
                                    rand_config.host_jitter);
       env.lost_read_wait = rand_config.completion_timeout + rand_phase.latency +
                            rand_config.host_jitter + RANDOM_SETTLE_QUIET;
-      if (rand_phase.kind == PHASE_SLOW_HOST) begin
-        env.responder.latency = rand_phase.latency;
-        return;
-      end
+      if (rand_phase.kind == PHASE_SLOW_HOST) env.responder.latency = rand_phase.latency;
       foreach (rand_slots[s]) begin
         hep_rand_slot slot = rand_slots[s];
         if (!rand_phase.slow_function(s) || !slot.up) continue;
+        // Unpaced, a slow VF also gets a small PB_CAP, so that its share runs out
+        if (!rand_phase.paced)
+          env.mmio_write(0, (slot.setup.port ? 20'hA8000 : 20'hA0000) + 20'(8 * slot.func),
+                         $urandom_range(64, 8));
+        if (rand_phase.kind == PHASE_SLOW_HOST) begin
+          if (!rand_phase.paced) random_note($sformatf("VF %0d with a small PB_CAP", slot.func));
+          continue;
+        end
         if (rand_phase.kind == PHASE_SLOW_WALKS) begin
           foreach (env.tables[slot.func].table_pages[t])
             env.responder.slow_range(env.tables[slot.func].table_pages[t], 4096, rand_phase.latency);
@@ -953,6 +958,10 @@
 
     task random_phase_end();
       if (rand_phase.kind == PHASE_NORMAL) return;
+      if (!rand_phase.paced)
+        foreach (rand_slots[s])
+          env.mmio_write(0, (rand_slots[s].setup.port ? 20'hA8000 : 20'hA0000) +
+                            20'(8 * rand_slots[s].func), 256);
       env.responder.clear_slow();
       env.responder.latency = rand_config.host_latency;
       env.mmio_write(0, 20'h90000, rand_config.completion_timeout);

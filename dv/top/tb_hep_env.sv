@@ -220,6 +220,7 @@ module tb_hep_env;
     settle_order = 1;
     settle_frames.delete();
     foreach (settle_seen[f, c]) settle_seen[f][c] = 0;
+    for (int port = 0; port < NUM_PORTS; port++) settle_board.sinks[port] = new(null, port);
     settle_model.bus_master[0] = 1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       settle_model.instance_valid[port * 4096 + SETTLE_VLAN] = 1;
@@ -352,6 +353,26 @@ module tb_hep_env;
     settle_write(0, 0, settle_frames[0], 5000);
     settle_write(0, 1, to_pair_1, 5010);
     void'(settle_run("frame delivered to the wrong ring", 1));
+
+    // Forwarded frames: one missing behind 248 blocks of frames still held,
+    // then one missing with the buffer empty
+    settle_setup(posted);
+    settle_model.default_action[0] = 11'(ACT_FORWARD);
+    for (int i = 0; i < 33; i++) settle_send(settle_frame(i));
+    for (int i = 0; i < 32; i++) begin
+      hep_frame out = settle_frames[i].copy();
+      out.done_cycle = 20000;
+      settle_board.sinks[1].received.push_back(out);
+    end
+    settle_seen[0][CNT_RX_FORWARDED] = 32;
+    settle_seen[0][CNT_DROP_OVERFLOW] = 1;
+    void'(settle_run("forwarded frame overflowed", 0));
+
+    settle_setup(posted);
+    settle_model.default_action[0] = 11'(ACT_FORWARD);
+    settle_send(settle_frame(0));
+    settle_seen[0][CNT_DROP_OVERFLOW] = 1;
+    void'(settle_run("forwarded frame missing with room", 1));
 
     // With one frame of 8 blocks ahead, neither drop reason is allowed
     posted = '{4, 0};
