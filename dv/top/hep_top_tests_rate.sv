@@ -124,20 +124,23 @@
     // =========================================================================
 
     // Four rings of two VFs send 1,500-byte frames on port 0, the MAC taking
-    // beats at line rate. One read of the frame in slot 12 of the first ring
-    // gets no completion, so the frame waits for the completion timeout and
-    // then completes with a read error. The other rings must keep the port at
-    // line rate meanwhile, and later frames of the first ring follow after it.
+    // beats at line rate. After 300 frames, one read of a frame of the first
+    // ring gets no completion, so the frame waits for the completion timeout
+    // and then completes with a read error. The other rings must keep the
+    // port at line rate meanwhile, and later frames of the first ring follow.
     localparam int LOST_TIMEOUT = 9000;
-    localparam int LOST_INDEX   = 12;
+    localparam int LOST_WARM    = 300;
+    localparam int LOST_BEFORE  = 5000;
     localparam int LOST_SETTLE  = 1000;
 
     task tx_lost_completion();
       hep_driven_ring rings[$];
       hep_driven_ring lost;
       longint unsigned drops[NUM_COUNTERS];
+      bit [63:0] buffer;
       bit [63:0] phys;
       bit [63:0] slot;
+      int index;
       longint unsigned read_cycle = 0;
       longint unsigned failed_cycle = 0;
       longint unsigned start;
@@ -164,19 +167,31 @@
         end
       end
 
-      // The first ring is posted by hand, so that the lost read is set up
-      // before the model reads its descriptors at the doorbell
-      lost = rings[0];
-      while (lost.posted < lost.window) driver.post_one(lost, driver.next_buffer(lost));
-      phys = driver.buffer_phys(lost.func, lost.slot_buffer[LOST_INDEX]);
-      slot = lost.slot_phys[LOST_INDEX];
-      env.host.inject(phys + 512, 64, INJECT_NO_COMPLETION, 1);
-      env.ring_tail(lost.pair, 1, lost.tail);
-      lost.doorbells++;
-      for (int r = 1; r < rings.size(); r++) driver.fill(rings[r]);
+      foreach (rings[r]) driver.fill(rings[r]);
       fork
         driver.run();
       join_none
+
+      // After warm-up the lost read is set on the buffer that the first ring
+      // posts next, before its doorbell, so that the model sees it too
+      lost = rings[0];
+      start = env.vif.cycle;
+      while ((env.mac_tx[0].received.size() < LOST_WARM || lost.due.size() == 0) &&
+             env.vif.cycle < start + 100 * LOST_WARM)
+        env.wait_cycles(1);
+      if (!hep_check::ok(lost.due.size() > 0, "no buffer of the first ring waits to be posted again"))
+        return;
+      buffer = lost.due_buffer[0];
+      index = lost.tail;
+      phys = driver.buffer_phys(lost.func, buffer);
+      slot = lost.slot_phys[index];
+      env.host.inject(phys + 512, 64, INJECT_NO_COMPLETION, 1);
+      scanned = env.monitor.read_log.size();
+      start = env.vif.cycle;
+      while (lost.tail == index && env.vif.cycle < start + LOST_TIMEOUT) env.wait_cycles(1);
+      if (!hep_check::ok(lost.slot_buffer[index] == buffer,
+                         $sformatf("the first ring posted slot %0d with another buffer than %h", index, buffer)))
+        return;
 
       start = env.vif.cycle;
       while (failed_cycle == 0 && env.vif.cycle < start + 20 * LOST_TIMEOUT) begin
@@ -196,13 +211,13 @@
                               failed_cycle - read_cycle, LOST_TIMEOUT));
 
       gbps = port_wire_gbps(0, read_cycle + LOST_SETTLE, failed_cycle, frames);
-      gbps_before = port_wire_gbps(0, start + LOST_SETTLE, read_cycle, frames_before);
+      gbps_before = port_wire_gbps(0, read_cycle - LOST_BEFORE, read_cycle, frames_before);
       load_drain(200000);
       load_checks(2, drops);
       $display("tx_lost_completion: read at cycle %0d without completion, frame written back at cycle %0d (%0d cycles, timeout %0d)",
                read_cycle, failed_cycle, failed_cycle - read_cycle, LOST_TIMEOUT);
-      $display("tx_lost_completion: port 0 sent %0d frames at %0.2f Gb/s with 20 bytes a frame before the read and %0d frames at %0.2f Gb/s from %0d cycles after it until the writeback",
-               frames_before, gbps_before, frames, gbps, LOST_SETTLE);
+      $display("tx_lost_completion: port 0 sent %0d frames at %0.2f Gb/s with 20 bytes a frame in the %0d cycles before the read and %0d frames at %0.2f Gb/s from %0d cycles after it until the writeback",
+               frames_before, gbps_before, LOST_BEFORE, frames, gbps, LOST_SETTLE);
       target("tx_lost_completion", gbps, "Gb/s", 100.0, gbps >= 99.0);
     endtask
 
