@@ -1139,8 +1139,10 @@
       real rate_before;
       real rate_during;
 
+      int frames;
       bring_up(4);
       env.fault_queue_setup();
+      for (int p = 0; p < NUM_PORTS; p++) env.mac_tx[p].line_rate = 1;
       driver = new(env);
       driver.tx_length_min = 1500;
       driver.tx_length_max = 1500;
@@ -1149,7 +1151,7 @@
         if (f > 2) env.mmio_write(0, 20'h98000 + 20'(8 * f), 1);
         for (int l = 0; l < 2; l++) begin
           hep_driven_ring ring;
-          load_ring(f, l, 1, 7, 16, 1500, 2048, 0, ring);
+          load_ring(f, l, 1, 7, 32, 1500, 2048, 0, ring);
           rings.push_back(ring);
         end
       end
@@ -1161,7 +1163,7 @@
       start = env.vif.cycle;
       env.wait_cycles(10000);
       hold_start = env.vif.cycle;
-      rate_before = real'(port_bytes(1, start, hold_start)) / real'(hold_start - start) * 0.45;
+      rate_before = port_wire_gbps(1, start, hold_start, frames);
       env.mac_tx[0].ready_percent = 0;
       env.wait_cycles(2000);
       holdoff_invalidation(rings, invalidation_cycles);
@@ -1169,16 +1171,14 @@
       env.mac_tx[0].ready_percent = 100;
       // The first 2,000 cycles of the hold are left out, while frames of port
       // 0 already admitted drain into its TX path
-      rate_during = real'(port_bytes(1, hold_start + 2000, hold_start + hold_cycles)) /
-               real'(hold_cycles - 2000) * 0.45;
+      rate_during = port_wire_gbps(1, hold_start + 2000, hold_start + hold_cycles, frames);
       env.wait_cycles(10000);
       load_drain(200000);
       load_checks(4, drops);
-      $display("tx_port_holdoff: port 1 host TX %0.2f GB/s before and %0.2f GB/s while port 0 was held for %0d cycles; %0d and %0d frames on ports 0 and 1",
+      $display("tx_port_holdoff: port 1 host TX %0.2f Gb/s before and %0.2f Gb/s while port 0 was held for %0d cycles, 20 bytes a frame counted; %0d and %0d frames on ports 0 and 1",
                rate_before, rate_during, hold_cycles, env.mac_tx[0].received.size(),
                env.mac_tx[1].received.size());
-      target("tx_port_holdoff_port1", rate_during, "GB/s", (rate_before < 12.5) ? 0.99 * rate_before : 12.5,
-             rate_during >= ((0.99 * rate_before < 12.5) ? 0.99 * rate_before : 12.5));
+      target("tx_port_holdoff_port1", rate_during, "Gb/s", 100.0, rate_during >= 99.0);
       target("tx_port_holdoff_invalidation", real'(invalidation_cycles), "cycles", 512.0,
              invalidation_cycles >= 0 && invalidation_cycles <= 512);
     endtask

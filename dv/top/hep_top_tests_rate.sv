@@ -17,10 +17,11 @@
 
     // Port 0 at line rate with 256-byte frames spread over VFs 1 to 12, one
     // ring of 4,096 slots each, posted in full before the traffic with 16
-    // buffers to a page, so that 15 of 16 buffer-page uses hit the IOTLB. The
-    // same frames are offered twice: with every read at 1 us, then with the
-    // walks and descriptor reads of VFs 1 to 4 at 10 us. VFs 5 to 12 must
-    // deliver within 1% of the first pass in the second.
+    // buffers to a page, so that 15 of 16 buffer-page uses hit the IOTLB, and
+    // the caps that the specification gives for twelve active VFs. The same
+    // frames are offered twice: with every read at 1 us, then with the walks
+    // and descriptor reads of VFs 1 to 4 at 10 us. VFs 5 to 12 must deliver
+    // within 1% of the first pass in the second.
     localparam int ISOLATION_VFS      = 12;
     localparam int ISOLATION_SLOW_VFS = 4;
     localparam int ISOLATION_FAST     = 450;
@@ -29,8 +30,9 @@
 
     task rx_isolation_slow();
       int frames = 2400;
-      int pb_cap = 21;
-      int context_cap = 2;
+      int pb_cap = 16;
+      int context_cap = 8;
+      int wait_cap = 2;
       int vlans[$];
       longint unsigned start_state;
       int delivered[2][2];
@@ -41,6 +43,7 @@
       void'($value$plusargs("FRAMES=%d", frames));
       void'($value$plusargs("PB_CAP=%d", pb_cap));
       void'($value$plusargs("RX_CTX_CAP=%d", context_cap));
+      void'($value$plusargs("RX_WAIT_CAP=%d", wait_cap));
       stimulus_state ^= 64'($urandom);
       start_state = stimulus_state;
 
@@ -55,14 +58,15 @@
         env.default_action(f, ACT_DELIVER, 0);
         env.mmio_write(0, 20'hA0000 + 20'(8 * f), pb_cap);
         env.mmio_write(0, 20'h94000 + 20'(8 * f), context_cap);
+        env.mmio_write(0, 20'h94400 + 20'(8 * f), wait_cap);
         isolation_ring(f);
         vlans.push_back(100 + f);
       end
       env.flush_writes();
       env.wait_cycles(4000);
       env.mac_rx[0].pace = MAC_PACE_LINE_RATE;
-      $display("rx_isolation_slow: %0d frames of 256 bytes a pass over %0d VFs, PB_CAP %0d, RX_CTX_CAP %0d",
-               frames, ISOLATION_VFS, pb_cap, context_cap);
+      $display("rx_isolation_slow: %0d frames of 256 bytes a pass over %0d VFs, PB_CAP %0d, RX_CTX_CAP %0d, RX_WAIT_CAP %0d",
+               frames, ISOLATION_VFS, pb_cap, context_cap, wait_cap);
 
       for (int pass = 0; pass < 2; pass++) begin
         hep_frame sent[$];
