@@ -148,3 +148,43 @@ are in the known issues.
      - low
      - None yet. The specification gives pinning lookups priority over queued prefetches only. Queueing such a prefetch while a pinning lookup waits would close the gap.
      - Reading only
+
+A review of the TX frame buffer per port and of the RX caps for stalled
+functions found the cases in the next table. The TX fixes are in the
+specification's TX frames section. The tests run against the design as
+committed, and those that fail there are in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - With buffer space reserved per read, a frame pinned its pages and then waited for space while its port's MAC was held off, so an invalidation of those pages waited as long as the hold. Later frames pinned too and could take every TX pin slot, which stopped the other port.
+     - high
+     - A frame takes the chunks of its whole span before it takes any pin or issues any read.
+     - ``dv/top`` tx_port_holdoff (invalidation of every page of a VF with queued frames during the hold, record within 512 cycles)
+   * - DR-21
+     - Two functions stalled on their host at the reset ``RX_CTX_CAP`` of 16 hold all 32 RX contexts, and one at the reset ``PB_CAP`` of 256 blocks holds the whole packet buffer, so every function drops.
+     - high
+     - A cap on the contexts of a function that wait for a descriptor or a first translation (``RX_WAIT_CAP``), and the caps that software should set for twelve active VFs.
+     - ``dv/top`` rx_isolation_slow (four of twelve VFs at 10 µs, with the caps for twelve active VFs)
+   * - DR-22
+     - With one port held off, the half shares still applied to the sending port, which bounded it near 71% of line rate at 256 bytes.
+     - medium
+     - A port that waits only for its own frame buffer does not count as waiting, and a frame whose reads have moved holds no tag, line or pin.
+     - ``dv/top`` tx_port_holdoff (port 1's rate during the hold)
+   * - DR-23
+     - A circular frame buffer sent in order stalls every ring of the port for up to ``CPL_TIMEOUT`` behind one frame that lost a completion.
+     - medium
+     - Chunks on a free list, with order kept within a ring only.
+     - ``dv/top`` tx_lost_completion
+   * - DR-24
+     - A frame buffer time-shared on a one-port RAM gives a line every other cycle, so a frame sent at one beat per cycle underruns.
+     - low
+     - One write and one read per cycle, from two banks by line parity with MAC reads first.
+     - The MAC TX sink fails any idle cycle inside a frame in every top-level test, under load in ``mac_tx_no_gap``, ``tx_line_rate_*`` and ``tx_lost_completion``

@@ -58,9 +58,21 @@ cold RX targets have had two rounds of work.
    * - Host TX at 12.5 GB/s for 9,216-byte frames
      - 9.12 GB/s at the top level, with 18,520 bytes of reads in flight at peak and 11,524 on average (``make test``, ``dv/top`` tx_line_rate_9216, xfail). It was 9.33 GB/s before the translation unit queued its prefetches.
      - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
-   * - Host TX at 12.5 GB/s for 256-byte frames
-     - 12.05 GB/s at the top level, with 16,896 bytes in flight at peak and 13,662 on average (``dv/top`` tx_line_rate_256, xfail) and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
-     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures.
+   * - Host TX at line rate for 256-byte frames, 45.29 Mpps
+     - 38.12 Mpps (84.2 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
+     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures. The fresh buffers add cold walks, and the hit ratio seen over the whole run was 79.9 %, warm-up included.
+   * - Host TX at line rate for a mix of 256 to 9,216 bytes
+     - 80.45 Gb/s on the wire (3.75 Mpps) over 2,000 frames (``make test``, ``dv/top`` tx_line_rate_mix, xfail)
+     - Measured on the design as committed, whose TX frames wait in the completion buffer. The TX frame buffer per port is the specified remedy.
+   * - Other rings of a port while one frame waits for a completion timeout (DR-23)
+     - 29.87 Gb/s on port 0 while a frame of one ring waited 9,245 cycles for its timeout, against 99 Gb/s, and 100.68 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail)
+     - The design as committed streams a port's frames in order, so every ring waits behind the frame that lost its completion. The TX frame buffer per port keeps order within a ring only.
+   * - One port at line rate while the other is held off (DR-22)
+     - 64.86 Gb/s on port 1 while port 0 was held for 50 µs, against 99 Gb/s (``make test``, ``dv/top`` tx_port_holdoff, xfail). The invalidation of the held VF's pages in the same run completed in 24 cycles.
+     - In the design as committed a port whose partner has a descriptor waiting may hold only half of the TX contexts, lines and tags, and a port held off by its MAC keeps its frames waiting. The TX frame buffer per port does not count a port that waits only for its own buffer.
+   * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
+     - 95.04 % of the frames of VFs 5 to 12 delivered against the run at 1 µs (1,493 of 1,571), 80 of them dropped under RX overflow, with the caps for twelve active VFs (``make test``, ``dv/top`` rx_isolation_slow, xfail)
+     - The design as committed has no ``RX_WAIT_CAP``, so the four slow VFs hold up to 8 contexts each, all 32 together. In a run with the reset caps the figure was 96.64 %, and with 21 blocks and 2 contexts per VF it was 100 %.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -77,8 +89,14 @@ not fail CI.
 
    * - Test
      - Reason
-   * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256
+   * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256, tx_line_rate_mix
      - Host TX rate, see the missed targets above.
+   * - ``dv/top`` tx_lost_completion
+     - A lost completion holds up the port, see the missed targets above.
+   * - ``dv/top`` tx_port_holdoff
+     - Port 1 below line rate while port 0 is held, see the missed targets above.
+   * - ``dv/top`` rx_isolation_slow
+     - Slow VFs take every RX context, see the missed targets above.
    * - ``dv/unit/dma_tx`` dma_tx_rate_256
      - TX pin slots, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
@@ -106,9 +124,9 @@ The items below are built but not fully checked.
    * - Mutant M20
      - Waived. It advances the arbitration pointer and marks ring 0's function busy during a PF clear, which changes timing only. No equivalence proof was run.
    * - Random regression reach
-     - The nine seeds of ``make test`` hit all 227 plan bins together and 190 to 202 each. Several bins are hit by one or two seeds only, so a design change that moves timing can move which of them a seed reaches. The twelve reset and traffic pairs are drawn by seed, but the flow command and invalidation crosses still depend on the draws. Most overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts in an earlier measurement. A descriptor read failure is drawn on RX rings only while the ring is empty. The pinned bin of the invalidation cover point records an invalidation issued while frames of the function are sent, and does not observe a pin.
+     - The nine seeds of ``make test`` hit all 246 plan bins together and 195 to 224 each. Their epochs with slow host reads make them run 370,000 to 540,000 cycles. Several bins are hit by one or two seeds only, so a design change that moves timing can move which of them a seed reaches. The twelve reset and traffic pairs are drawn by seed, but the flow command and invalidation crosses still depend on the draws. Most overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts in an earlier measurement. A descriptor read failure is drawn on RX rings only while the ring is empty. The pinned bin of the invalidation cover point records an invalidation issued while frames of the function are sent, and does not observe a pin.
    * - Top-level reference model
-     - The model decides that a frame finds no descriptor when the frame is sent, while the design takes the descriptor when a context asks for it, and the model does not predict RX overflow drops. With slower translations or descriptor supply, as in a probe that held the translation unit's prefetches, frames that the design delivered correctly after more descriptors were posted are reported as buffers that match no frame, and overflow drops as frames left outstanding.
+     - The scoreboard settles RX overflow and no descriptor from what the design shows (see the verification plan), in the random regression and ``rx_isolation_slow`` only. The other tests, the host-driver load tests among them, compare the model's prediction, because settling reads the ring's writebacks from ring memory and a driver that reposts slots between checks overwrites them. A frame whose leaving the testbench cannot see (a drop by its verdict, or a frame not yet settled) is taken to hold its blocks until the check, so after many such drops the RX overflow bound is loose. The port's limit of 256 frames is counted on the PF row only where the block bounds do not allow the function's row.
    * - Coverage run
      - ``make coverage`` passes in CI (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins in the CI run below). It leaves out the lite build (``drops_lite``, ``rand_s8``), 18 unit tests with a second parameter set, ten slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The reasons of the full-load tests and of ``rand_s3`` to ``rand_s6`` come from an earlier partial run and were not measured again. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - CI run time

@@ -141,13 +141,55 @@ and the first fault gives the drop reason, writeback status 2 and one fault
 record. A TX descriptor is checked for length (status 4), translated for a
 read, and its frame is read from host memory at the ``TAIL`` write.
 
-Two outcomes depend on timing that the model cannot know. A frame that the
-model delivers can be dropped under RX overflow when the packet buffer or the
-function's share of it is full. The tests that load a ring find the delivered
-frames from the ring's writebacks and data, count the others as RX overflow,
-and redo the model's delivery into that ring before the comparison. A
-descriptor that a VF reset cuts before its writeback is withdrawn from the
-model and counted under no counter.
+Two outcomes depend on timing that the model cannot know: RX overflow, and
+whether a ring still had a descriptor when a frame was taken. The model
+predicts delivery, and the scoreboard settles every received frame at the
+next check (``settle_rx``) to one of the outcomes that the specification
+allows it at that point. Settling counts a frame as holding its packet buffer
+blocks from its start until its descriptor is written back or it has left the
+other port. Any other frame is taken to hold them until the check. A frame may
+then be dropped under RX overflow when the frames of its port that started
+before it and may still hold blocks leave fewer blocks than it needs, or when
+it is delivered and those of its function leave it over its ``PB_CAP``, both
+on its function's row, or when they number 256, on the PF row. A delivered
+frame may be dropped under no descriptor only when the frames that can have
+been taken before it (those of its port that arrived earlier and every frame
+of the other port, because the order across ports is free) took every
+descriptor posted to its ring when it was sent.
+
+The steps of settling are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Step
+     - Action
+   * - Ring
+     - The ring's writebacks from the first descriptor that the open frames may take are matched in ring order to those frames, by the data for status 0 and by the status that the descriptor gives each frame for statuses 1 and 2. A frame found twice, a frame sent to another ring or dropped by its verdict, a frame taken ahead of an earlier frame of its own port, a status that no open frame gets, and a writeback after a descriptor without one all fail. The model's delivery is then done again in the matched order.
+   * - Forwarded frames
+     - A frame not seen on the other port may only have been dropped under RX overflow.
+   * - Other frames
+     - Each may have the reason of its verdict (no descriptor for a delivered frame, where allowed) or RX overflow, where allowed. A frame that is allowed neither fails.
+   * - Counters
+     - For each row and reason, the snapshot less the frames that can only have that reason gives how many of the frames that may have it or RX overflow took it. That number must lie between 0 and the number of such frames, and the others are RX overflow. The full comparison of every counter row follows.
+
+While settling is on, a check waits until every host frame is written back, no
+host read is pending, nothing has been written or sent for 1,000 cycles (3,000
+in ``rx_isolation_slow``, both test bounds), and a completion timeout has
+passed since the last read that the host left without completion, instead of
+waiting for the model's outcomes. The random
+regression and ``rx_isolation_slow`` settle at every check, and the other
+tests compare the model's outcomes as predicted.
+
+Settling is checked without the design in ``env_selftest``, against
+writebacks and counters made up for it. A legal mix of delivery, RX overflow
+and no descriptor, and frames of two ports taken in either order, must pass.
+Five faults planted in the design's view must each be caught: a frame
+delivered twice, a frame delivered into the wrong ring, two frames of one
+port taken out of arrival order, a drop under no descriptor while the ring had
+descriptors and the buffer had room, and the RX overflow or RX delivered
+counter one high.
 
 The scoreboard checks the items below.
 
@@ -192,7 +234,7 @@ except ``env_selftest``.
    * - Test
      - Stimulus and checks
    * - ``env_selftest``
-     - Testbench classes alone (``tb_hep_env``): TLP encodings against hand-assembled headers and their decode, parser statuses and keys of built frames, page-table walks of every page size and fault.
+     - Testbench classes alone (``tb_hep_env``): TLP encodings against hand-assembled headers and their decode, parser statuses and keys of built frames, page-table walks of every page size and fault, and the settling of open RX outcomes with the faults planted in section 2.
    * - ``enum_basic``
      - A CfgRd0 waiting through reset, accepted in the first normal cycle. PF header, capability offsets and contents of PCI Express, MSI-X, AER, ARI and SR-IOV, BAR sizing of BAR0 to BAR5 and of the VF BARs, NumVFs above 64, VF Enable with NumVFs 4, a NumVFs write while VF Enable is set, VF headers and capabilities, UR for a VF beyond NumVFs and for CfgRd1, ``HEP_ID``, ``HEP_BUILD``, ``SCRATCH``, ``VF_ID``, a 1 DW read, UR for a read to no BAR with its AER status, header log and error message, a poisoned write to ``SCRATCH`` dropped and logged, UR for a 3 DW read.
    * - ``rx_one_vf``
@@ -376,11 +418,20 @@ its cycle watchdog fails.
      - Every read of VF 4 (descriptor, walk and data) held by the host while VFs 1 to 3 receive 1,500 frames at line rate, then released
      - Every frame of VFs 1 to 3 delivered, VF 4's TX frames sent after the release
    * - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, MAC always ready. Rate and the host's read bytes in flight over 40,000 cycles after 10,000 of warm-up.
-     - 12.5 GB/s of frame data or more
+     - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, one buffer in twenty replaced by a fresh one, both MAC sinks taking beats at no more than line rate with 20 bytes of preamble and gap a frame. The rate is taken over 2,000 frames after 200 of warm-up.
+     - 99% of line rate at the frame size: 45.29, 8.22 or 1.353 Mpps
+   * - ``tx_line_rate_mix``
+     - As ``tx_line_rate_1500`` with two rings each of 256, 257 to 1,500, 1,501 to 4,096 and 4,097 to 9,216-byte frames
+     - 99 Gb/s or more on the wire, 20 bytes a frame counted
    * - ``tx_port_holdoff``
-     - Eight TX rings of 1,500-byte frames, four on each port. Port 0's MAC accepts nothing for 22,500 cycles (50 µs).
-     - Port 1's rate during the hold, leaving out its first 2,000 cycles, at least 99% of its rate before it (or 12.5 GB/s if that is lower), and every frame of port 0 sent after it
+     - Eight TX rings of 1,500-byte frames with windows of 32, four on each port, both MAC sinks at line rate. Port 0's MAC accepts nothing for 22,500 cycles (50 µs). 2,000 cycles into the hold, an invalidation of every page of a port 0 VF whose frames wait is queued.
+     - Port 1 at 99 Gb/s or more on the wire during the hold, leaving out its first 2,000 cycles, the completion record within 512 cycles of the write that queues the command, and every frame of port 0 sent after the hold
+   * - ``tx_lost_completion``
+     - Four TX rings of VFs 1 and 2 on port 0 with 1,500-byte frames, MAC sinks at line rate, ``CPL_TIMEOUT`` 9,000 cycles. After 300 frames, the read of bytes 512 to 575 of the next frame that the first ring posts gets no completion.
+     - That frame written back with status 3 no sooner than the timeout after its read, port 0 at 99 Gb/s or more on the wire from 1,000 cycles after the read until that writeback, and every frame of every ring sent
+   * - ``rx_isolation_slow``
+     - Port 0 at line rate with 2,400 frames of 256 bytes (with FCS) spread over VFs 1 to 12, one ring of 4,096 slots each with every descriptor posted before the traffic, 16 buffers to a page (15 of 16 page uses hit), and the caps that the specification gives for twelve active VFs (``RX_CTX_CAP`` 8, ``RX_WAIT_CAP`` 2, ``PB_CAP`` 16). The same frames are sent twice, first with every read at 1 µs, then with the walks and descriptor reads of VFs 1 to 4 at 10 µs.
+     - Frames of VFs 5 to 12 delivered in the second pass at least 99% of those in the first, and every frame settled to an outcome that the specification allows
    * - ``tx_ring_mix``
      - Eight TX rings of port 0, four with 9,216-byte frames and four with 64-byte frames, for 70,000 cycles
      - Every ring sends a frame in each of six 10,000-cycle windows after warm-up
@@ -446,12 +497,21 @@ only when its test passes.
    * - Two PF FLRs in a row
      - ``pf_flr_repeat``, ``pf_flr_held_walk``
      - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
-   * - Host TX at 12.5 GB/s
+   * - Host TX at line rate, 1 µs latency, about 95% IOTLB hits
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 13.67 GB/s. Not met for 9,216 and 256-byte frames, 9.12 and 12.05 GB/s. Read bytes in flight at the host, peak and mean: 18,520 and 11,524 for 9,216 bytes, 20,684 and 15,666 for 1,500 bytes, 16,896 and 13,662 for 256 bytes.
-   * - TX admission per port
+     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 90.0%, warm-up included). Not met for 256-byte frames, 38.12 Mpps against 45.29 (hit ratio seen 79.9%). 9,216-byte frames: see the known issues.
+   * - Host TX at line rate, 256 to 9,216 bytes
+     - ``tx_line_rate_mix``
+     - Not met. 80.45 Gb/s on the wire against 99, 3.75 Mpps, hit ratio seen 87.8%.
+   * - Port 1 at line rate while port 0 is held off (DR-22), invalidation during the hold (DR-20)
      - ``tx_port_holdoff``
-     - Met. Port 1 sent 7.87 GB/s while port 0 was held, against 6.95 GB/s before.
+     - Not met for the rate: port 1 sent 64.86 Gb/s on the wire while port 0 was held, against 53.63 Gb/s before with both ports sending. Met for the invalidation: the record of every page of VF 1, whose frames waited on port 0, came 24 cycles after the command.
+   * - Other rings while one frame waits for a completion timeout (DR-23)
+     - ``tx_lost_completion``
+     - Not met. Port 0 sent 100.68 Gb/s on the wire in the 5,000 cycles before the lost read, and 29.87 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,245 cycles after the read (timeout 9,000).
+   * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
+     - ``rx_isolation_slow``
+     - Not met. VFs 5 to 12 delivered 1,493 frames against 1,571 with every read at 1 µs (95.04%), 80 dropped under RX overflow. VFs 1 to 4 delivered 734 of 827.
    * - Every TX ring makes progress
      - ``tx_ring_mix``
      - Met. Every ring sent in every window, 36 to 40 jumbo and 62 to 77 small frames per ring in 70,000 cycles.
@@ -495,6 +555,8 @@ What is drawn is listed below.
      - Range
    * - Run
      - NumVFs 4 to 16 with 3 to 6 VFs set up, 8 to 10 epochs of 50 to 100 frames, 4 to 24 ACL rules on function, protocol and destination port
+   * - Host latency phase
+     - Per epoch, at weights 3:1:1:1: no change, the walks of a random half of the VFs (every page of their tables), their descriptor reads (every page of their rings), or every read, at 450 to 4,500 cycles (1 to 10 µs) plus the jitter. ``CPL_TIMEOUT`` is raised by that latency for the epoch. Half of the slow epochs send frames at line rate without waiting for room in the packet buffer, and give the VFs drawn slow a ``PB_CAP`` of 8 to 64 blocks for the epoch.
    * - Host and link
      - Read latency 100 to 900 cycles plus up to 200 of jitter, completions split at 64-byte boundaries in 0 to 90% of places and interleaved across tags, ``pcie_tx_ready`` 60 to 100%, finite or infinite completion credits, ``CPL_TIMEOUT`` 3,000 to 6,000 cycles
    * - MAC
@@ -514,7 +576,7 @@ What is drawn is listed below.
    * - Descriptor read
      - In one epoch of four, the read of the first descriptor posted to a TX ring, or to an RX ring with no descriptor left, answered with UR or CA
    * - RX overflow
-     - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks in two bursts of three and 256 in the third, and posted credits starved
+     - In one epoch of three, after a check, a burst of 512 blocks of frames of 257 bytes to the buffer size into one VF, with its default action set to deliver into its first ring, ``PB_CAP`` of 8 to 64 blocks in two bursts of three and 256 in the third, and posted credits starved, at normal latency
    * - Event
      - VF FLR, PF FLR, hot reset, ``rst_n``, VF Enable cleared and set, NumVFs write while VF Enable is set, each with traffic idle or busy. A VF FLR with traffic busy has the VF's own reads in flight in half of the draws, and VF Enable cleared with traffic busy has the reads of every VF in flight
 
@@ -564,15 +626,12 @@ descriptor of the ring, so frames for it are dropped under no descriptor and
 no TX frame of it is sent. After the next check the ring is disabled, enabled
 again once busy clears, and its error bit and ``HEAD`` must read 0.
 
-The model cannot know which frames of an overflow burst find no space. A
-forwarded frame that does not leave the other port, and a frame into a ring
-whose next descriptor is not written back as the model gives for that frame,
-are taken as RX overflow on the VF's row. The ring's deliveries are then done
-again in arrival order. A frame that leaves no trace (a flow or ACL drop, or
-no descriptor) is settled by the VF's counters, each of which must lie
-between the model's count less those frames and the model's count. A MAC
-error keeps its reason, and a written-back descriptor that no frame of the
-burst explains fails the test.
+Outside the slow epochs, a frame is sent only while the frames that may still
+hold blocks of its port leave room for it in half of the packet buffer, so
+RX overflow comes mostly from the bursts and the unpaced slow epochs. The
+frames of a burst and of every epoch are settled as section 2 describes, and
+the last line of a run gives the epochs of each phase and the delivered
+frames settled under RX overflow and no descriptor.
 
 At each check the scoreboard compares the items of the table of section 2
 (MAC frames, writebacks, RX data, the order of data, writeback and message,
@@ -592,7 +651,7 @@ as the simulator's ``get_coverage()`` counts them, and names the bins it missed
 on a line that starts with ``coverage missed``. The table below gives the
 fewest and the most bins hit by one seed in ``make test TESTS=dv/top/rand_``
 on the design as committed, and the bins hit by the nine seeds together. Each
-seed hit 190 to 202 of the 227 bins, and the nine together hit all 227.
+seed hit 195 to 224 of the 246 bins, and the nine together hit all 246.
 
 .. list-table::
    :header-rows: 1
@@ -606,7 +665,7 @@ seed hit 190 to 202 of the 227 bins, and the nine together hit all 227.
    * - ``outcome_cg``
      - 19
      - 16
-     - 18
+     - 19
      - 19
    * - ``page_cg``
      - 3
@@ -626,33 +685,38 @@ seed hit 190 to 202 of the 227 bins, and the nine together hit all 227.
    * - ``outcome_port_cg``
      - 44
      - 31
-     - 38
+     - 42
      - 44
    * - ``frame_shape_cg``
      - 54
-     - 54
+     - 53
      - 54
      - 54
    * - ``page_fault_cg``
      - 23
-     - 17
-     - 23
+     - 14
+     - 22
      - 23
    * - ``invalidation_cg``
      - 14
-     - 9
+     - 7
      - 13
      - 14
    * - ``reset_cg``
      - 20
-     - 5
-     - 11
+     - 9
+     - 13
      - 20
    * - ``flow_cg``
      - 44
-     - 37
+     - 40
      - 43
      - 44
+   * - ``settle_cg``
+     - 19
+     - 10
+     - 17
+     - 19
 
 The seeds of ``make test`` are ``rand_s1`` to ``rand_s8`` in
 ``dv/top/tests.txt``, the last on the lite build, and ``rand_tx_odd``, which
@@ -717,9 +781,13 @@ of their cover points and crosses are those of the coverage data file.
    * - ``flow_cg``
      - ``flow_op_cp``, ``flow_result_cp``, ``flow_load_cp``, ``op_by_load_cx``, ``result_by_load_cx``
      - Insert and delete, the six results, table load below 25, 50 and 80% and above 80%
+   * - ``settle_cg``
+     - ``settle_phase_cp``, ``settle_reason_cp``, ``phase_by_reason_cx``
+     - Frames with a deliver verdict settled as delivered, RX overflow or no descriptor, by host latency phase (normal, slow walks, slow descriptor reads, slow host)
 
-The split cover point takes the number of completions of every read that the
-host served. The pinned bin of ``inval_pinned_cp`` records an invalidation
+The 19 bins of ``settle_cg`` are not yet in the bin counts of the coverage
+run. The split cover point
+takes the number of completions of every read that the host served. The pinned bin of ``inval_pinned_cp`` records an invalidation
 issued while frames of the function were being sent, which makes a pinned
 entry likely but does not observe the pin.
 
@@ -770,6 +838,21 @@ without a test is written as such.
    * - DR-10
      - Range invalidation with unrelated pinned traffic
      - ``invalidate_range_unrelated``
+   * - DR-20
+     - Invalidation of a queued TX frame's pages while its port is held off
+     - ``tx_port_holdoff``, record within 512 cycles
+   * - DR-21
+     - Four of twelve VFs with walks and descriptor reads at 10 µs
+     - ``rx_isolation_slow``, with the caps for twelve active VFs
+   * - DR-22
+     - One port held off while the other sends
+     - ``tx_port_holdoff``, port 1's rate during the hold
+   * - DR-23
+     - A lost completion on one ring's TX frame
+     - ``tx_lost_completion``
+   * - DR-24
+     - MAC TX underrun inside a host frame
+     - The MAC TX sink's idle-cycle check in every test, under load in ``mac_tx_no_gap``, ``tx_line_rate_*`` and ``tx_lost_completion``
 
 Open questions
 ==============
