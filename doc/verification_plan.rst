@@ -89,7 +89,7 @@ The state that the model keeps is listed below.
    * - Translation
      - ``XL_ROOT`` and ``XL_CTRL`` per function. A VF transfer is translated by walking the host's tables at the time of the transfer. The PF is not translated.
    * - Queues
-     - ``QMAP`` per pair (ignored while a ring of the pair is enabled), base, size, enable, vector and interrupt enable per ring, the posted descriptors (read from host memory at the ``TAIL`` write) and the outcome of each used descriptor.
+     - ``QMAP`` per pair (ignored while a ring of the pair is enabled), base, size, enable, vector and interrupt enable per ring, the posted descriptors (read from host memory at the ``TAIL`` write), the descriptors posted and taken since enable was set, and the outcome of each used descriptor. ``PB_CAP`` of each function on each port.
    * - Classification
      - Instance map, default actions, flow entries by key and function, flow command results per window, the 256 ACL rules, and the parser (next table).
    * - Observables

@@ -382,10 +382,12 @@
       while (env.mac_tx[0].received.size() < warm + frames &&
              env.vif.cycle < start + 400 * (warm + frames))
         env.wait_cycles(64);
+      // A run too slow for the bound is measured over the frames it sent
       if (!hep_check::ok(env.mac_tx[0].received.size() >= warm + frames,
-                         $sformatf("%0d of %0d frames sent on port 0", env.mac_tx[0].received.size(),
-                                   warm + frames)))
-        return;
+                         $sformatf("%0d of %0d frames sent on port 0 within %0d cycles",
+                                   env.mac_tx[0].received.size(), warm + frames, 400 * (warm + frames))))
+        frames = env.mac_tx[0].received.size() - warm;
+      if (frames < 2) return;
       for (int i = warm; i < warm + frames; i++)
         wire_bytes += env.mac_tx[0].received[i].length() + WIRE_GAP_BYTES;
       cycles = env.mac_tx[0].received[warm + frames - 1].done_cycle -
