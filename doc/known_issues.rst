@@ -55,20 +55,20 @@ cold RX targets have had two rounds of work.
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
-   * - Host TX at 12.5 GB/s for 9,216-byte frames
-     - 9.12 GB/s at the top level, with 18,520 bytes of reads in flight at peak and 11,524 on average (``make test``, ``dv/top`` tx_line_rate_9216, xfail). It was 9.33 GB/s before the translation unit queued its prefetches.
+   * - Host TX at line rate for 9,216-byte frames, 1.353 Mpps
+     - 1.004 Mpps (74.22 Gb/s on the wire) over 1,752 frames with the MAC at line rate and one fresh buffer in twenty, the frames sent within the test's bound of 880,000 cycles (``make test``, ``dv/top`` tx_line_rate_9216, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 9.12 GB/s, with 18,520 bytes of reads in flight at peak and 11,524 on average.
      - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
    * - Host TX at line rate for 256-byte frames, 45.29 Mpps
-     - 38.12 Mpps (84.2 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
+     - 38.12 Mpps (84.2 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty, measured before the last merge of the main branch (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
      - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures. The fresh buffers add cold walks, and the hit ratio seen over the whole run was 79.9 %, warm-up included.
    * - Host TX at line rate for a mix of 256 to 9,216 bytes
-     - 80.45 Gb/s on the wire (3.75 Mpps) over 2,000 frames (``make test``, ``dv/top`` tx_line_rate_mix, xfail)
+     - 81.49 Gb/s on the wire (3.83 Mpps) over 2,000 frames (``make test``, ``dv/top`` tx_line_rate_mix, xfail)
      - Measured on the design as committed, whose TX frames wait in the completion buffer. The TX frame buffer per port is the specified remedy.
    * - Other rings of a port while one frame waits for a completion timeout (DR-23)
-     - 29.87 Gb/s on port 0 while a frame of one ring waited 9,245 cycles for its timeout, against 99 Gb/s, and 100.68 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail)
+     - 30.94 Gb/s on port 0 while a frame of one ring waited 9,312 cycles for its timeout, against 99 Gb/s, and 100.68 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail)
      - The design as committed streams a port's frames in order, so every ring waits behind the frame that lost its completion. The TX frame buffer per port keeps order within a ring only.
    * - One port at line rate while the other is held off (DR-22)
-     - 64.86 Gb/s on port 1 while port 0 was held for 50 µs, against 99 Gb/s (``make test``, ``dv/top`` tx_port_holdoff, xfail). The invalidation of the held VF's pages in the same run completed in 24 cycles.
+     - 60.86 Gb/s on port 1 while port 0 was held for 50 µs, against 99 Gb/s (``make test``, ``dv/top`` tx_port_holdoff, xfail). The invalidation of the held VF's pages in the same run completed in 31 cycles.
      - In the design as committed a port whose partner has a descriptor waiting may hold only half of the TX contexts, lines and tags, and a port held off by its MAC keeps its frames waiting. The TX frame buffer per port does not count a port that waits only for its own buffer.
    * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
      - 95.04 % of the frames of VFs 5 to 12 delivered against the run at 1 µs (1,493 of 1,571), 80 of them dropped under RX overflow, with the caps for twelve active VFs (``make test``, ``dv/top`` rx_isolation_slow, xfail)

@@ -499,16 +499,16 @@ only when its test passes.
      - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
    * - Host TX at line rate, 1 µs latency, about 95% IOTLB hits
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 90.0%, warm-up included). Not met for 256-byte frames, 38.12 Mpps against 45.29 (hit ratio seen 79.9%). 9,216-byte frames: see the known issues.
+     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 90.0%, warm-up included). Not met for 256-byte frames, 38.12 Mpps against 45.29 (hit ratio seen 79.9%). These two were measured before the last merge of the main branch. Not met for 9,216-byte frames, 1.004 Mpps (74.22 Gb/s on the wire) against 1.353, over the 1,752 frames sent within the test's bound of 880,000 cycles (hit ratio seen 93.5%).
    * - Host TX at line rate, 256 to 9,216 bytes
      - ``tx_line_rate_mix``
-     - Not met. 80.45 Gb/s on the wire against 99, 3.75 Mpps, hit ratio seen 87.8%.
+     - Not met. 81.49 Gb/s on the wire against 99, 3.83 Mpps, hit ratio seen 89.2%.
    * - Port 1 at line rate while port 0 is held off (DR-22), invalidation during the hold (DR-20)
      - ``tx_port_holdoff``
-     - Not met for the rate: port 1 sent 64.86 Gb/s on the wire while port 0 was held, against 53.63 Gb/s before with both ports sending. Met for the invalidation: the record of every page of VF 1, whose frames waited on port 0, came 24 cycles after the command.
+     - Not met for the rate: port 1 sent 60.86 Gb/s on the wire while port 0 was held, against 54.72 Gb/s before with both ports sending. Met for the invalidation: the record of every page of VF 1, whose frames waited on port 0, came 31 cycles after the command.
    * - Other rings while one frame waits for a completion timeout (DR-23)
      - ``tx_lost_completion``
-     - Not met. Port 0 sent 100.68 Gb/s on the wire in the 5,000 cycles before the lost read, and 29.87 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,245 cycles after the read (timeout 9,000).
+     - Not met. Port 0 sent 100.68 Gb/s on the wire in the 5,000 cycles before the lost read, and 30.94 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,312 cycles after the read (timeout 9,000).
    * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
      - ``rx_isolation_slow``
      - Not met. VFs 5 to 12 delivered 1,493 frames against 1,571 with every read at 1 µs (95.04%), 80 dropped under RX overflow. VFs 1 to 4 delivered 734 of 827.
