@@ -59,8 +59,8 @@ cold RX targets have had two rounds of work.
      - 1.004 Mpps (74.22 Gb/s on the wire) over 1,752 frames with the MAC at line rate and one fresh buffer in twenty, the frames sent within the test's bound of 880,000 cycles (``make test``, ``dv/top`` tx_line_rate_9216, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 9.12 GB/s, with 18,520 bytes of reads in flight at peak and 11,524 on average.
      - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
    * - Host TX at line rate for 256-byte frames, 45.29 Mpps
-     - 38.12 Mpps (84.2 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty, measured before the last merge of the main branch (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
-     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures. The fresh buffers add cold walks, and the hit ratio seen over the whole run was 79.9 %, warm-up included.
+     - 37.72 Mpps (83.3 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
+     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures. The fresh buffers add cold walks, and the hit ratio seen over the whole run was 79.4 %, warm-up included.
    * - Host TX at line rate for a mix of 256 to 9,216 bytes
      - 81.49 Gb/s on the wire (3.83 Mpps) over 2,000 frames (``make test``, ``dv/top`` tx_line_rate_mix, xfail)
      - Measured on the design as committed, whose TX frames wait in the completion buffer. The TX frame buffer per port is the specified remedy.

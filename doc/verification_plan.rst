@@ -499,7 +499,7 @@ only when its test passes.
      - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
    * - Host TX at line rate, 1 µs latency, about 95% IOTLB hits
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 90.0%, warm-up included). Not met for 256-byte frames, 38.12 Mpps against 45.29 (hit ratio seen 79.9%). These two were measured before the last merge of the main branch. Not met for 9,216-byte frames, 1.004 Mpps (74.22 Gb/s on the wire) against 1.353, over the 1,752 frames sent within the test's bound of 880,000 cycles (hit ratio seen 93.5%).
+     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 89.5%, warm-up included). Not met for 256-byte frames, 37.72 Mpps against 45.29 (hit ratio seen 79.4%). Not met for 9,216-byte frames, 1.004 Mpps (74.22 Gb/s on the wire) against 1.353, over the 1,752 frames sent within the test's bound of 880,000 cycles (hit ratio seen 93.5%).
    * - Host TX at line rate, 256 to 9,216 bytes
      - ``tx_line_rate_mix``
      - Not met. 81.49 Gb/s on the wire against 99, 3.83 Mpps, hit ratio seen 89.2%.
