@@ -82,11 +82,12 @@ model:
 # Further seeds of the random top-level regression, outside CI
 SEEDS     ?= 20
 SEED_BASE ?= 1000
+RANDOM_PLUSARGS ?=
 
 random:
 	@mkdir -p $(BUILD)/random && cp dv/top/sim.f $(BUILD)/random/sim.f
 	@seq $(SEED_BASE) $$(($(SEED_BASE) + $(SEEDS) - 1)) | awk '{ print "rand_" $$1, "tb_hep", $$1, \
-	  "+TEST=random +WATCHDOG=4000000" }' >$(BUILD)/random/tests.txt
+	  "+TEST=random +WATCHDOG=4000000 $(RANDOM_PLUSARGS)" }' >$(BUILD)/random/tests.txt
 	dv/run_tests.sh -j $(JOBS) $(BUILD)/random
 
 clean:

@@ -49,7 +49,10 @@ class hep_rand_event;
   }
 
   function void post_randomize();
-    kind = event_kind_e'(hep_rand_pick::weighted(kind_draw, '{6, 3, 1, 1, 1, 1, 1}));
+    int reset_weight = 1;
+    void'($value$plusargs("RESET_WEIGHT=%d", reset_weight));
+    kind = event_kind_e'(hep_rand_pick::weighted(kind_draw, '{6, 3, reset_weight, reset_weight, 1,
+                                                               reset_weight, 1}));
     traffic = traffic_state_e'(hep_rand_pick::chance(traffic_draw, 1, 1));
     target = hep_rand_pick::uniform(target_draw, 0, active_vfs - 1);
     if (forced_cell >= 0) begin
