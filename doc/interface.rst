@@ -255,9 +255,68 @@ The table below lists each reset and its effect.
      - Every VF is reset as by a VF FLR, at the same time. Afterwards the VFs do not respond to configuration or memory requests.
 
 A VF FLR is started by writing 1 to Initiate Function Level Reset in the VF's
-Device Control register. The configuration write completes at once. While the
-reset runs, memory reads to the VF's BAR get a UR completion and memory writes
-to it are dropped.
+Device Control register, and a PF FLR by the same bit of the PF. The
+configuration write completes at once with SC.
+
+Requests during a function reset
+--------------------------------
+
+A function is in reset from the start of its reset until the sequencer has
+collected the release of every step 4 acknowledge. A PF FLR and a hot reset
+put every function in reset, a VF FLR its VF, and clearing VF Enable every
+VF. Requests to a function in reset are answered as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Request to a function in reset
+     - Outcome
+   * - CfgRd0 / CfgWr0
+     - Completion with Configuration Request Retry Status (CRS), without data. The request has no other effect, so a write neither changes a register nor captures the bus number.
+   * - Memory read
+     - UR completion, logged as unsupported request
+   * - Memory write, doorbells included
+     - Dropped, logged as unsupported request
+
+The PCI Express Base Specification lets a function that is not yet ready after
+a conventional reset or an FLR, and a VF after VF Enable is set, complete
+configuration requests with CRS. The root complex then repeats the request or
+shows CRS to software, so the host sees the reset end at the first
+configuration request to the function that completes with SC. Memory
+requests get the answer given to a disabled function, because the function's
+memory space is closed until its state has been cleared. A PF FLR and a hot
+reset leave Memory Space Enable and the BAR clear, so memory requests to the
+PF keep that answer after the reset until the host enables them again.
+
+Setting VF Enable while the resets of the VFs that followed an earlier clear
+are still running makes the VFs exist at once. Each VF stays in reset until
+its own reset ends, and its requests get the answers above until then.
+
+Every request is judged by its function's state at one instant, so
+configuration and memory requests see the start and the end of a reset in the
+same cycle. The reference is the cycle in which the request's last beat is
+accepted on ``pcie_rx`` (its arrival), and the cycles below are counted from
+there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Event
+     - Requests treated as in reset
+   * - Configuration write that starts a VF FLR, a PF FLR or a VF Enable clear, arriving in cycle W
+     - From arrival W + 4
+   * - ``pcie_hot_reset`` sampled high in cycle H
+     - From arrival H - 3
+   * - End of the reset
+     - Up to arrival E - 1, where E is the first arrival served normally
+
+Requests arriving between W + 1 and W + 3 are served as before the reset, and
+their effects on the function's state are cleared by the reset. A request
+arriving in cycle E or later is served as by a function out of reset, with
+every register at its reset value. The end E follows step 4 by at most 8
+cycles, so it comes at most 2,056 cycles after step 3 ends.
 
 PCI Express transactions
 ========================
@@ -282,6 +341,8 @@ The table below gives the outcome of each received request.
      - Outcome
    * - CfgRd0 / CfgWr0, 1 DW, to an existing function
      - Served by the configuration space, completion with SC. The bus number is captured from every CfgWr0.
+   * - CfgRd0 / CfgWr0 to a function in reset
+     - Completion with CRS, no other effect (see Resets)
    * - CfgRd0 / CfgWr0 to a function that does not exist
      - UR completion
    * - CfgRd1 / CfgWr1
