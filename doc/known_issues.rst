@@ -83,6 +83,8 @@ not fail CI.
      - TX pin slots, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
+   * - ``dv/top`` hot_reset
+     - The test expects SC for a CfgRd0 presented in the cycle after the hot reset pulse. The specification now completes a configuration request to a function in reset with CRS (Resets, requests during a function reset), and the block answers that read with CRS. The test's expectation must follow the specification.
 
 Verification gaps
 -----------------

@@ -37,6 +37,7 @@ package hep_top_tests_pkg;
           run_more(name, known);
           if (!known) run_load(name, known);
           if (!known) run_random(name, known);
+          if (!known) run_reset(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -939,6 +940,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_more.sv"
 `include "hep_top_tests_load.sv"
 `include "hep_top_random.sv"
+`include "hep_top_tests_reset.sv"
 
   endclass
 

@@ -104,14 +104,20 @@ module hep_cfg_space
   // Request stage
   // ===========================================================================
 
-  logic                  req_valid_s1_q;
-  cfg_req_t              req_s1_q;
-  logic     [      31:0] req_mask_s1;
-  logic     [      31:0] req_bits_s1;
-  logic                  pf_write_s1;
-  logic     [NUM_VF-1:0] vf_write_s1;
-  logic                  req_is_pf_s1;
-  logic     [NUM_VF-1:0] req_vf_sel_s1;
+  localparam int FUNC_SPACE = 1 << FUNC_W;
+
+  logic                      req_valid_s1_q;
+  cfg_req_t                  req_s1_q;
+  logic                      req_retry_s1_q;
+  logic     [  NUM_FUNC-1:0] in_reset_d1_q;
+  logic     [  NUM_FUNC-1:0] in_reset_d2_q;
+  logic     [FUNC_SPACE-1:0] in_reset_late;
+  logic     [          31:0] req_mask_s1;
+  logic     [          31:0] req_bits_s1;
+  logic                      pf_write_s1;
+  logic     [    NUM_VF-1:0] vf_write_s1;
+  logic                      req_is_pf_s1;
+  logic     [    NUM_VF-1:0] req_vf_sel_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,7 +129,8 @@ module hep_cfg_space
 
   always_ff @(posedge clk) begin
     if (tlprx_cfg_req_valid) begin
-      req_s1_q <= tlprx_cfg_req;
+      req_s1_q       <= tlprx_cfg_req;
+      req_retry_s1_q <= in_reset_late[tlprx_cfg_req.func];
     end
   end
 
@@ -140,8 +147,8 @@ module hep_cfg_space
     assign req_vf_sel_s1[vf] = (req_s1_q.func == FUNC_W'(vf + 1));
   end
 
-  assign pf_write_s1 = req_valid_s1_q && req_s1_q.write && req_is_pf_s1;
-  assign vf_write_s1 = (req_valid_s1_q && req_s1_q.write) ? req_vf_sel_s1 : '0;
+  assign pf_write_s1 = req_valid_s1_q && req_s1_q.write && !req_retry_s1_q && req_is_pf_s1;
+  assign vf_write_s1 = (req_valid_s1_q && req_s1_q.write && !req_retry_s1_q) ? req_vf_sel_s1 : '0;
 
   function automatic logic [31:0] merge(logic [31:0] old_value, logic [31:0] mask,
                                         logic [31:0] bits);
@@ -193,6 +200,26 @@ module hep_cfg_space
     .seq_pf_clear        (seq_pf_clear),
     .seq_hot_clear       (seq_hot_clear)
   );
+
+  // ===========================================================================
+  // Retry status
+  // ===========================================================================
+
+  // A request that arrives in cycle A is judged on seq_in_reset of cycle A + 4,
+  // the state that TLP ingress applies to memory requests through
+  // cfg_func_ctrl. It reaches the input here in cycle A + 6, hence two
+  // registers. The padding keeps the lookup by function index inside the array.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reset_d1_q <= '0;
+      in_reset_d2_q <= '0;
+    end else begin
+      in_reset_d1_q <= seq_in_reset;
+      in_reset_d2_q <= in_reset_d1_q;
+    end
+  end
+
+  assign in_reset_late = {(FUNC_SPACE - NUM_FUNC)'(0), in_reset_d2_q};
 
   // ===========================================================================
   // AER
@@ -385,7 +412,7 @@ module hep_cfg_space
       bus_q <= '0;
     end else if (seq_hot_clear) begin
       bus_q <= '0;
-    end else if (req_valid_s1_q && req_s1_q.write) begin
+    end else if (req_valid_s1_q && req_s1_q.write && !req_retry_s1_q) begin
       bus_q <= req_s1_q.bus;
     end
   end
@@ -443,6 +470,7 @@ module hep_cfg_space
 
   typedef struct packed {
     logic              write;
+    logic              retry;
     logic [FUNC_W-1:0] func;
     logic              is_pf;
     logic [9:0]        dword;
@@ -466,6 +494,7 @@ module hep_cfg_space
   always_comb begin
     read_s1 = '0;
     read_s1.write = req_s1_q.write;
+    read_s1.retry = req_retry_s1_q;
     read_s1.func = req_s1_q.func;
     read_s1.is_pf = req_is_pf_s1;
     read_s1.dword = req_s1_q.dword;
@@ -577,6 +606,7 @@ module hep_cfg_space
     .rst_n               (rst_n),
     .read_valid_i        (req_valid_s2_q),
     .read_write_i        (read_s2_q.write),
+    .read_retry_i        (read_s2_q.retry),
     .read_func_i         (read_s2_q.func),
     .read_info_i         (read_s2_q.info),
     .read_data_i         (read_s2_q.is_pf ? pf_rdata_s2 : vf_rdata_s2),

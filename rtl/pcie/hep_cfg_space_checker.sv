@@ -27,6 +27,11 @@ module hep_cfg_space_checker
   input logic                        out_valid,
   input logic                        out_is_cpl,
   input logic         [NUM_FUNC-1:0] seq_in_reset,
+  input logic                        req_retry_s1,
+  input logic         [  FUNC_W-1:0] req_func_s1,
+  input logic                        req_write_s1,
+  input logic                        pf_write_s1,
+  input logic         [  NUM_VF-1:0] vf_write_s1,
   input logic                        vf_enable_q,
   input logic         [         6:0] num_vfs_q
 );
@@ -166,6 +171,38 @@ module hep_cfg_space_checker
     seq_in_reset
   )) == '0);
 
+  // ===========================================================================
+  // Retry status
+  // ===========================================================================
+
+  // Configuration requests see the state that ingress gives memory requests
+  // through cfg_func_ctrl, three cycles before the request stage
+  logic [NUM_FUNC-1:0] in_reset_past[3];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 3; i++) in_reset_past[i] <= '0;
+    end else begin
+      in_reset_past[0] <= seq_in_reset;
+      in_reset_past[1] <= in_reset_past[0];
+      in_reset_past[2] <= in_reset_past[1];
+    end
+  end
+
+  a_retry_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_s1 && (req_func_s1 < FUNC_W'(NUM_FUNC)) |->
+      req_retry_s1 == in_reset_past[2][req_func_s1]);
+
+  a_retry_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid_s1 && req_write_s1 && req_retry_s1 |-> !pf_write_s1 && (vf_write_s1 == '0));
+
+  a_retry_without_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_tlptx_req_valid && (cfg_tlptx_req.kind != EG_MSG) && (cfg_tlptx_req.cpl_status != CPL_SC)
+      |-> (cfg_tlptx_req.kind == EG_CPL) && (cfg_tlptx_req.cpl_status == CPL_CRS));
+
   a_request_means_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) (quiesce_req & ~seq_in_reset) == '0);
 
@@ -239,6 +276,11 @@ bind hep_cfg_space hep_cfg_space_checker u_checker (
   .out_valid           (u_egress.out_valid_q),
   .out_is_cpl          (u_egress.out_is_cpl_q),
   .seq_in_reset        (seq_in_reset),
+  .req_retry_s1        (req_retry_s1_q),
+  .req_func_s1         (req_s1_q.func),
+  .req_write_s1        (req_s1_q.write),
+  .pf_write_s1         (pf_write_s1),
+  .vf_write_s1         (vf_write_s1),
   .vf_enable_q         (vf_enable_q),
   .num_vfs_q           (num_vfs_q)
 );

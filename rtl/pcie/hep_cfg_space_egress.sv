@@ -10,6 +10,7 @@ module hep_cfg_space_egress
   // Request leaving the read stage
   input  logic                      read_valid_i,
   input  logic                      read_write_i,
+  input  logic                      read_retry_i,
   input  logic         [FUNC_W-1:0] read_func_i,
   input  req_info_t                 read_info_i,
   input  logic         [      31:0] read_data_i,
@@ -35,6 +36,7 @@ module hep_cfg_space_egress
 
   typedef struct packed {
     logic              with_data;
+    logic              retry;
     logic [FUNC_W-1:0] func;
     req_info_t         info;
     logic [31:0]       data;
@@ -52,7 +54,8 @@ module hep_cfg_space_egress
 
   always_comb begin
     cpl_push_data           = '0;
-    cpl_push_data.with_data = !read_write_i;
+    cpl_push_data.with_data = !read_write_i && !read_retry_i;
+    cpl_push_data.retry     = read_retry_i;
     cpl_push_data.func      = read_func_i;
     cpl_push_data.info      = read_info_i;
     cpl_push_data.data      = read_write_i ? 32'd0 : read_data_i;
@@ -140,7 +143,7 @@ module hep_cfg_space_egress
     cpl_req.tag              = cpl_pop_data.info.tag;
     cpl_req.byte_count       = cpl_pop_data.with_data ? BYTE_COUNT_W'(4) : '0;
     cpl_req.cpl_requester_id = cpl_pop_data.info.requester_id;
-    cpl_req.cpl_status       = CPL_SC;
+    cpl_req.cpl_status       = cpl_pop_data.retry ? CPL_CRS : CPL_SC;
     cpl_req.cpl_byte_count   = 12'd4;
     cpl_req.cpl_tc           = cpl_pop_data.info.tc;
     cpl_req.cpl_attr         = cpl_pop_data.info.attr;

@@ -284,6 +284,7 @@ module tb_cfg_space;
 
   typedef struct {
     bit          with_data;
+    bit          retry;
     int          func;
     logic [7:0]  tag;
     logic [15:0] requester_id;
@@ -294,17 +295,28 @@ module tb_cfg_space;
     int          dword;
   } expect_t;
 
-  access_t           access_q      [$];
-  expect_t           expect_q      [$];
-  int                credits_used;
-  bit                random_reads;
-  int                ready_percent;
-  int unsigned       completions;
-  int unsigned       messages      [3];
-  bit                pending_data;
-  expect_t           data_expect;
-  bit          [1:0] reset_effect_q[$];
-  int                reset_func_q  [$];
+  access_t                    access_q          [$];
+  expect_t                    expect_q          [$];
+  int                         credits_used;
+  bit                         random_reads;
+  int                         ready_percent;
+  int unsigned                completions;
+  int unsigned                messages          [3];
+  bit                         pending_data;
+  expect_t                    data_expect;
+  bit          [         1:0] reset_effect_q    [$];
+  int                         reset_func_q      [$];
+  int unsigned                retries;
+  int unsigned                first_after_end;
+
+  // Reset window seen by requests, see below
+  logic        [NUM_FUNC-1:0] window;
+  logic        [NUM_FUNC-1:0] window_before     [3];
+  logic        [NUM_FUNC-1:0] window_rise;
+  logic        [NUM_FUNC-1:0] window_fall;
+  logic        [NUM_FUNC-1:0] window_released;
+  logic        [NUM_FUNC-1:0] window_start = '0;
+  logic        [NUM_FUNC-1:0] window_request;
 
   task automatic access (bit write, int func, int dword, logic [3:0] be = 4'hF,
                          logic [31:0] wdata = 0);
@@ -354,20 +366,31 @@ module tb_cfg_space;
       req.info.attr         <= expected.attr;
       req_valid             <= 1'b1;
       #1;
-      expected.with_data = !item.write;
+      // A request in cycle i is judged on the function's state in cycle i - 2
+      expected.retry     = window_before[1][item.func];
+      expected.with_data = !item.write && !expected.retry;
       expected.func      = item.func;
       expected.dword     = item.dword;
       // Transactions Pending follows reads that the testbench starts at random
       expected.mask      = (random_reads && item.dword == 'h12) ? 32'hFFDF_FFFF : '1;
-      if (item.write) begin
+      if (expected.retry) begin
+        expected.data = 0;
+        retries++;
+      end else if (item.write) begin
         effect        = model.write(item.func, item.dword, item.be, item.wdata, req.bus);
         expected.data = 0;
         if (effect != 0) begin
           reset_effect_q.push_back(effect);
           reset_func_q.push_back(item.func);
+          if (effect[0] && item.func == 0) window_start = '1;
+          else if (effect[0]) window_start[item.func] = 1'b1;
+          if (effect[1]) window_start[NUM_FUNC-1:1] = '1;
         end
       end else begin
         expected.data = model.read(item.func, item.dword, pcie_link_up, outstanding[item.func]);
+      end
+      if (!expected.retry && window_before[1][item.func] != window_before[2][item.func]) begin
+        first_after_end++;
       end
       expect_q.push_back(expected);
       credits_used++;
@@ -408,9 +431,14 @@ module tb_cfg_space;
               eg_req.cpl_tc == expected.tc && eg_req.cpl_attr == expected.attr,
           "completion routing fields");
         check(
-          eg_req.cpl_status == CPL_SC && eg_req.cpl_byte_count == 12'd4 &&
-              eg_req.cpl_lower_addr == 0,
-          "completion status, byte count or lower address");
+          eg_req.cpl_status == (expected.retry ? CPL_CRS : CPL_SC) &&
+              eg_req.cpl_byte_count == 12'd4 && eg_req.cpl_lower_addr == 0,
+          $sformatf(
+          "completion status %0d, byte count or lower address, func %0d dword %h",
+          eg_req.cpl_status,
+          expected.func,
+          expected.dword
+          ));
         check(eg_req.byte_count == (expected.with_data ? 4 : 0), "completion payload size");
         if (expected.with_data) begin
           check(!pending_data, "second CplD before the first one's data");
@@ -598,6 +626,24 @@ module tb_cfg_space;
     end
   end
 
+  // Reads of one function in most cycles until every reset window has closed,
+  // so that some land in the first cycle after a reset ends
+  task automatic poll_resets(int func);
+    int guard;
+    guard = 0;
+    while (access_q.size() > 0) @(posedge clk);
+    repeat (3) @(posedge clk);
+    while ((expected_reset != 0 || window != 0) && guard < 100000) begin
+      if (access_q.size() < 2) access (0, func, 'h00);
+      @(posedge clk);
+      guard++;
+    end
+    repeat (6) begin
+      if (access_q.size() < 2) access (0, func, 'h00);
+      @(posedge clk);
+    end
+  endtask
+
   task automatic wait_resets();
     int guard;
     guard = 0;
@@ -607,6 +653,49 @@ module tb_cfg_space;
     end
     check(expected_reset == 0, $sformatf("resets never finished: %h", expected_reset));
   endtask
+
+  // ===========================================================================
+  // Reset window seen by requests
+  // ===========================================================================
+
+  // A function is in reset from the second cycle after the write that starts
+  // its reset enters, or the cycle after the hot reset pulse, until the
+  // sequencer sees every acknowledge low after the release. It leaves reset
+  // two cycles after that cycle, unless another reset of it was asked for.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window          <= '0;
+      window_rise     <= '0;
+      window_fall     <= '0;
+      window_released <= '0;
+      window_request  <= '0;
+      for (int i = 0; i < 3; i++) window_before[i] <= '0;
+    end else begin
+      logic [NUM_FUNC-1:0] ack_any;
+      logic [NUM_FUNC-1:0] released;
+      logic [NUM_FUNC-1:0] fall;
+      ack_any = '0;
+      for (int unit = 0; unit < NUM_ACK_UNITS; unit++) begin
+        ack_any |= quiesce_ack[unit] | reset_ack[unit];
+      end
+      released = window_released | (window_request & ~func_ctrl.quiesce_req);
+      fall     = '0;
+      if (released[PF_FUNC] && ack_any == '0) fall = '1;
+      for (int func = 1; func < NUM_FUNC; func++) begin
+        if (released[func] && !ack_any[func] && !window[PF_FUNC]) fall[func] = 1'b1;
+      end
+      fall &= ~(window_start | window_rise);
+      window_released <= released & ~fall;
+      window_fall     <= fall;
+      window_rise     <= window_start;
+      window_start = '0;
+      window_request   <= func_ctrl.quiesce_req;
+      window           <= (window & ~window_fall) | window_rise | (pcie_hot_reset ? '1 : '0);
+      window_before[0] <= window;
+      window_before[1] <= window_before[0];
+      window_before[2] <= window_before[1];
+    end
+  end
 
   // ===========================================================================
   // Outputs against the model
@@ -853,6 +942,7 @@ module tb_cfg_space;
         access (0, vf, 'h00);
         access (0, vf, 'h11);
       end
+      poll_resets(first);
       drain();
       wait_resets();
       drain();
@@ -869,6 +959,13 @@ module tb_cfg_space;
     access (1, 0, 'h56, 4'h1, 32'h0);
     drain();
     wait_resets();
+
+    // VF Enable set again while the resets of a second clear run
+    access (1, 0, 'h56, 4'h1, 32'h0);
+    access (1, 0, 'h56, 4'h1, 32'h19);
+    poll_resets(3);
+    drain();
+    wait_resets();
     drain();
     check_outputs();
     for (int vf = 1; vf <= NUM_VF; vf += 5) read_all(vf);
@@ -879,6 +976,7 @@ module tb_cfg_space;
     access (1, 0, 'h42, 4'hF, 32'h0001_0000);
     access (1, 0, 'h12, 4'h3, 32'h802F);
     access (0, 0, 'h00);
+    poll_resets(0);
     drain();
     wait_resets();
     drain();
@@ -895,12 +993,15 @@ module tb_cfg_space;
     hot_expected   = 1;
     @(negedge clk);
     pcie_hot_reset = 1'b0;
+    poll_resets(0);
     wait_resets();
     drain();
     check_outputs();
     read_all(0);
     drain();
     check(group_resets == 2, $sformatf("%0d PF resets seen", group_resets));
+    check(retries > 0 && first_after_end > 0, $sformatf(
+          "%0d requests in reset, %0d in the first cycle after a reset", retries, first_after_end));
     random_reads = 0;
   endtask
 
@@ -1125,6 +1226,8 @@ module tb_cfg_space;
 
     $display("%0d checks, %0d completions, %0d group resets, messages %0d/%0d/%0d", checks,
              completions, group_resets, messages[0], messages[1], messages[2]);
+    $display("%0d requests answered with CRS, %0d in the first cycle after a reset", retries,
+             first_after_end);
     if (errors == 0 && checks > 0 && completions > 0) begin
       $display("TEST PASSED");
     end else begin
