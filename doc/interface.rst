@@ -315,8 +315,10 @@ there.
 Requests arriving between W + 1 and W + 3 are served as before the reset, and
 their effects on the function's state are cleared by the reset. A request
 arriving in cycle E or later is served as by a function out of reset, with
-every register at its reset value. The end E follows step 4 by at most 8
-cycles, so it comes at most 2,056 cycles after step 3 ends.
+every register at its reset value. The function leaves reset in the second
+cycle after the acknowledges of every unit for it are low again, and E is 4
+cycles before that cycle, because a request is judged on the state 4 cycles
+after its arrival.
 
 PCI Express transactions
 ========================
