@@ -215,7 +215,7 @@ tree only.
      - killed
    * - M02
      - cfg_space
-     - ``hep_cfg_space.sv:333``
+     - ``hep_cfg_space.sv:335``
      - data
      - bit
      - ``cmd_serr_q       <= 1'b0;``

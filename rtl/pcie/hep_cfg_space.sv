@@ -264,17 +264,19 @@ module hep_cfg_space
     .aer_cfg_msg_fatal    (aer_msg_fatal)
   );
 
-  // Device Status error bits set per function
-  logic [3:0] status_set[NUM_FUNC];
+  // Device Status error bits set per function, AND-OR over a decode of
+  // each source's function
+  logic [           3:0] status_set   [NUM_FUNC];
+  logic [FUNC_SPACE-1:0] status_decode[       2];
 
   always_comb begin
+    for (int source = 0; source < 2; source++) begin
+      status_decode[source] = aer_status_valid[source] ? (FUNC_SPACE'(1) << aer_status_func[source])
+                                                       : '0;
+    end
     for (int func = 0; func < NUM_FUNC; func++) begin
-      status_set[func] = '0;
-      for (int source = 0; source < 2; source++) begin
-        if (aer_status_valid[source] && (aer_status_func[source] == FUNC_W'(func))) begin
-          status_set[func] = status_set[func] | aer_status_bits[source];
-        end
-      end
+      status_set[func] = ({4{status_decode[0][func]}} & aer_status_bits[0]) |
+                         ({4{status_decode[1][func]}} & aer_status_bits[1]);
     end
   end
 
@@ -482,28 +484,30 @@ module hep_cfg_space
     logic              pending;
   } read_ctx_t;
 
-  logic             req_valid_s2_q;
-  read_ctx_t        read_s2_q;
-  read_ctx_t        read_s1;
-  logic      [ 5:0] vf_index_s1;
-  logic      [31:0] pf_rdata_s2;
-  logic      [31:0] vf_rdata_s2;
+  logic                       req_valid_s2_q;
+  read_ctx_t                  read_s2_q;
+  read_ctx_t                  read_s1;
+  logic      [           5:0] vf_index_s1;
+  logic      [          31:0] pf_rdata_s2;
+  logic      [          31:0] vf_rdata_s2;
+  logic      [FUNC_SPACE-1:0] outstanding_padded;
 
-  assign vf_index_s1 = 6'(req_s1_q.func - FUNC_W'(1));
+  assign vf_index_s1        = 6'(req_s1_q.func - FUNC_W'(1));
+  assign outstanding_padded = {(FUNC_SPACE - NUM_FUNC)'(0), cpl_cfg_outstanding};
 
   always_comb begin
-    read_s1 = '0;
-    read_s1.write = req_s1_q.write;
-    read_s1.retry = req_retry_s1_q;
-    read_s1.func = req_s1_q.func;
-    read_s1.is_pf = req_is_pf_s1;
-    read_s1.dword = req_s1_q.dword;
-    read_s1.info = req_s1_q.info;
-    read_s1.vf_bme = vf_bme_q[vf_index_s1];
+    read_s1                = '0;
+    read_s1.write          = req_s1_q.write;
+    read_s1.retry          = req_retry_s1_q;
+    read_s1.func           = req_s1_q.func;
+    read_s1.is_pf          = req_is_pf_s1;
+    read_s1.dword          = req_s1_q.dword;
+    read_s1.info           = req_s1_q.info;
+    read_s1.vf_bme         = vf_bme_q[vf_index_s1];
     read_s1.vf_msix_enable = vf_msix_enable_q[vf_index_s1];
-    read_s1.vf_msix_mask = vf_msix_mask_q[vf_index_s1];
-    read_s1.vf_status = vf_status_q[vf_index_s1];
-    read_s1.pending = (req_s1_q.func < FUNC_W'(NUM_FUNC)) && cpl_cfg_outstanding[req_s1_q.func];
+    read_s1.vf_msix_mask   = vf_msix_mask_q[vf_index_s1];
+    read_s1.vf_status      = vf_status_q[vf_index_s1];
+    read_s1.pending        = outstanding_padded[req_s1_q.func];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -142,6 +142,13 @@ module hep_cfg_space_checker
     cpl_cfg_outstanding
   )) == '0);
 
+  // The sequencer tests a registered copy of the outstanding flags, which
+  // holds only while no read of a quiesced function starts
+  a_no_read_start_quiesced :
+  assert property (@(posedge clk) disable iff (!rst_n) (quiesced & cpl_cfg_outstanding & ~$past(
+    cpl_cfg_outstanding
+  )) == '0);
+
   a_reset_after_quiesced :
   assert property (@(posedge clk) disable iff (!rst_n) (reset_req & ~$past(
     reset_req

@@ -65,6 +65,23 @@ module hep_cfg_space_seq
     end
   end
 
+  // Outstanding reads are registered before the drain test, because the PF
+  // clear that follows it fans out to most registers of the configuration
+  // space. No read starts after the quiesce acknowledges, so the flag can
+  // only fall while a function drains.
+  logic [NUM_FUNC-1:0] outstanding_q;
+  logic                outstanding_none_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q      <= '0;
+      outstanding_none_q <= 1'b1;
+    end else begin
+      outstanding_q      <= cpl_cfg_outstanding;
+      outstanding_none_q <= (cpl_cfg_outstanding == '0);
+    end
+  end
+
   // ===========================================================================
   // PF and hot reset
   // ===========================================================================
@@ -87,7 +104,7 @@ module hep_cfg_space_seq
     case (pf_state_q)
       SEQ_IDLE:    if (pf_start) pf_state_next = SEQ_QUIESCE;
       SEQ_QUIESCE: if (&quiesce_ack_all_q) pf_state_next = SEQ_DRAIN;
-      SEQ_DRAIN:   if (cpl_cfg_outstanding == '0) pf_state_next = SEQ_RESET;
+      SEQ_DRAIN:   if (outstanding_none_q) pf_state_next = SEQ_RESET;
       SEQ_RESET:   if (&reset_ack_all_q) pf_state_next = SEQ_RELEASE;
       SEQ_RELEASE: if (ack_any_q == '0) pf_state_next = SEQ_IDLE;
       default:     pf_state_next = SEQ_IDLE;
@@ -153,7 +170,7 @@ module hep_cfg_space_seq
       case (vf_state_q[vf])
         SEQ_IDLE:    if (vf_start[vf]) vf_state_next[vf] = SEQ_QUIESCE;
         SEQ_QUIESCE: if (quiesce_ack_all_q[Func]) vf_state_next[vf] = SEQ_DRAIN;
-        SEQ_DRAIN:   if (!cpl_cfg_outstanding[Func]) vf_state_next[vf] = SEQ_RESET;
+        SEQ_DRAIN:   if (!outstanding_q[Func]) vf_state_next[vf] = SEQ_RESET;
         SEQ_RESET:   if (reset_ack_all_q[Func]) vf_state_next[vf] = SEQ_RELEASE;
         SEQ_RELEASE: if (!ack_any_q[Func]) vf_state_next[vf] = SEQ_IDLE;
         default:     vf_state_next[vf] = SEQ_IDLE;
