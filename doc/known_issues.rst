@@ -83,8 +83,8 @@ not fail CI.
      - TX pin slots, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/top`` hot_reset
-     - The test expects SC for a CfgRd0 presented in the cycle after the hot reset pulse. The specification now completes a configuration request to a function in reset with CRS (Resets, requests during a function reset), and the block answers that read with CRS. The test's expectation must follow the specification.
+   * - ``dv/top`` hot_reset, rand_s3 to rand_s8, rand_tx_odd
+     - These tests expect SC for a configuration read of a function whose reset still runs: hot_reset and the random hot reset for a CfgRd0 in the cycle after the pulse, and the random VF Enable cycle for the first read of a VF after VF Enable is set again. The specification completes such a request with CRS (Resets, requests during a function reset), and the block does. The tests' expectations must follow the specification, for example by repeating a request that completes with CRS as a root complex does. rand_s1 and rand_s2 pass.
 
 Verification gaps
 -----------------
