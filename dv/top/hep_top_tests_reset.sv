@@ -432,7 +432,7 @@
         void'(env.tables[1].map_buffer(buffer_iova + 64'(i) * 16384, MAX_FRAME_BYTES));
         env.write_descriptor(1, ring_iova, i, buffer_iova + 64'(i) * 16384, MAX_FRAME_BYTES);
       end
-      rx_ring_up(0, 0, 0, 5, 16, ring_iova, buffer_iova + 64'h100_0000, 2048);
+      rx_ring_up(0, 0, 0, 10, 1000, ring_iova, buffer_iova + 64'h100_0000, 2048);
       env.wait_cycles(2000);
 
       // The VF's reads are held from here, with frames for it and the PF
@@ -445,6 +445,17 @@
       end
       env.wait_cycles(300);
       hep_check::ok(env.responder.held_count() > 0, "no read of VF 1 held before the reset");
+
+      // PF frames at line rate through both resets, so that some reach RX DMA
+      // while the PF's quiesce is acknowledged
+      feed_stop = 0;
+      fork
+        while (!feed_stop) begin
+          if (env.mac_rx[0].queue.size() < 4)
+            void'(env.send_frame(0, hep_frame::udp4(300, 200, $urandom, $urandom, 1, 2)));
+          env.wait_cycles(1);
+        end
+      join_none
 
       // First reset, then the second one OFFSET cycles into its quiesce. A
       // configuration write sampled in cycle W sets its pending flag in W + 8
@@ -497,7 +508,9 @@
                quiesce_case, offset);
       env.wait_cycles(600);
       env.responder.hold_function.delete(1);
-      env.wait_cycles(8000);
+      env.wait_cycles(3000);
+      feed_stop = 1;
+      env.wait_cycles(5000);
       env.mac_rx[0].queue.delete();
 
       // The block comes back: a PF configuration read answers with SC
