@@ -289,8 +289,10 @@ memory space is closed until its state has been cleared. A PF FLR and a hot
 reset leave Memory Space Enable and the BAR clear, so memory requests to the
 PF keep that answer after the reset until the host enables them again.
 
-Setting VF Enable while the resets of the VFs that followed an earlier clear
-are still running makes the VFs exist at once. Each VF stays in reset until
+A PF FLR or hot reset clears VF Enable in step 4, and from then on requests
+to a VF get the answer to a function that does not exist. Setting VF Enable
+while the resets of the VFs that followed an earlier clear are still running
+makes the VFs exist at once. Each VF stays in reset until
 its own reset ends, and its requests get the answers above until then.
 
 Every request is judged by its function's state at one instant, so

@@ -97,6 +97,10 @@ The items below are built but not fully checked.
 
    * - Item
      - Reason
+   * - Quiesce acknowledge of RX DMA
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired twice in earlier runs (a PF FLR with one VF's walk and descriptor reads held, and RX DMA 5 and 10 cycles after a hot reset under traffic that followed a VF Enable clear) and was not reproduced. A likely cause was found by reading the code and is not confirmed: ``hep_func_hold`` recomputes the acknowledge every cycle and clears it while an entry of the function waits at the intake, and RX DMA takes frames of a function in quiesce into its intake to drop them there. A frame classified before the quiesce and offered afterwards can therefore lower an acknowledge that was already given. The directed test ``quiesce_offset`` (script ``dv/top/reset_offset_sweep.sh``) and the random seeds weighted by ``+RESET_WEIGHT`` did not fire it.
+   * - Random seed 5007 with ``+RESET_WEIGHT=6``
+     - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated.
    * - Completion tracker proofs
      - The six property groups have full proofs in ``make formal``, which CI runs, each in 9 to 56 s of processor time. They cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX line budget and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
    * - Limits of the pool, order and record bound proofs
