@@ -38,6 +38,7 @@ package hep_top_tests_pkg;
           if (!known) run_load(name, known);
           if (!known) run_rate(name, known);
           if (!known) run_random(name, known);
+          if (!known) run_reset(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -941,6 +942,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_load.sv"
 `include "hep_top_tests_rate.sv"
 `include "hep_top_random.sv"
+`include "hep_top_tests_reset.sv"
 
   endclass
 
