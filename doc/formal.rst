@@ -316,6 +316,11 @@ entry, chosen freely, is followed from push to pop together with the number of
 entries in front of it. Its data must be the data popped when it reaches the
 head, which rules out loss, duplication and reordering of any entry.
 
+The synchronous clear ``clear_i`` is a free input of the harness. While it is
+high, ``push_ready_o`` and ``pop_valid_o`` are low, and the FIFO is empty in
+the next cycle. The port defaults to low, so instances that never clear leave
+it unconnected.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 46 30
@@ -331,19 +336,20 @@ head, which rules out loss, duplication and reordering of any entry.
      - The followed entry is inside the FIFO until it leaves.
      - new, ``hep_fifo_props``
    * - ``p_count_exact``
-     - ``count_o`` equals pushes less pops since reset.
+     - ``count_o`` equals pushes less pops since reset or the last clear.
      - ``a_count_step``
    * - ``p_count_range``
      - ``count_o`` never exceeds ``DEPTH``.
      - ``a_count_range``
    * - ``p_push_ready``
-     - ``push_ready_o`` is high exactly when the FIFO is not full.
+     - ``push_ready_o`` is high exactly when the FIFO is neither full nor
+       being cleared.
      - new, ``hep_fifo_props`` (``a_no_push_full`` holds one direction)
    * - ``p_pop_not_empty``
      - ``pop_valid_o`` is never high on an empty FIFO.
      - ``a_no_pop_empty``
    * - ``p_pop_hold``
-     - A refused output stays valid with the same data.
+     - A refused output stays valid with the same data unless a clear comes.
      - ``a_pop_hold``
    * - ``p_no_bubble``
      - After a pop that leaves entries in the FIFO, ``pop_valid_o`` is high in
@@ -352,6 +358,12 @@ head, which rules out loss, duplication and reordering of any entry.
    * - ``p_pop_follows``
      - An entry is offered within two cycles of the FIFO holding one.
      - ``a_pop_follows``
+   * - ``p_clear_closed``
+     - Both ports are closed while ``clear_i`` is high.
+     - ``a_clear_closed``
+   * - ``p_clear_empties``
+     - The count is zero and no entry is offered in the cycle after a clear.
+     - ``a_clear_empties``
    * - ``p_reset_closed``
      - Both ports are closed and the count is zero during reset.
      - ``a_reset_closed``

@@ -10,6 +10,7 @@ module hep_fifo_formal #(
 ) (
   input logic             clk,
   input logic             reset_i,
+  input logic             clear_i,
   input logic             push_valid_i,
   input logic [WIDTH-1:0] push_data_i,
   input logic             pop_ready_i,
@@ -36,6 +37,7 @@ module hep_fifo_formal #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .clear_i     (clear_i),
     .push_valid_i(push_valid_i),
     .push_ready_o(push_ready),
     .push_data_i (push_data_i),
@@ -51,6 +53,7 @@ module hep_fifo_formal #(
   ) u_props (
     .clk         (clk),
     .rst_n       (rst_n),
+    .clear_i     (clear_i),
     .push_valid_i(push_valid_i),
     .push_ready_o(push_ready),
     .push_data_i (push_data_i),

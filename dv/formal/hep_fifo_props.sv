@@ -9,6 +9,7 @@ module hep_fifo_props #(
 ) (
   input logic                   clk,
   input logic                   rst_n,
+  input logic                   clear_i,
   input logic                   push_valid_i,
   input logic                   push_ready_o,
   input logic [      WIDTH-1:0] push_data_i,
@@ -45,6 +46,10 @@ module hep_fifo_props #(
       model_count_q <= '0;
       tracking_q    <= 1'b0;
       ahead_q       <= '0;
+    end else if (clear_i) begin
+      model_count_q <= '0;
+      tracking_q    <= 1'b0;
+      ahead_q       <= '0;
     end else begin
       model_count_q <= model_count_q + COUNT_WIDTH'(push) - COUNT_WIDTH'(pop);
       if (tracking_q) begin
@@ -66,21 +71,27 @@ module hep_fifo_props #(
     end
   end
 
-  // Output hold, pop with entries behind, and wait for the output buffer
+  // Output hold, pop with entries behind, wait for the output buffer, clear
+  logic             cleared_q;
   logic             held_q;
   logic             popped_more_q;
   logic [WIDTH-1:0] held_data_q;
   logic [      1:0] wait_q;
+  logic             waiting;
+
+  assign waiting = count_o != '0 && !pop_valid_o && !clear_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cleared_q     <= 1'b0;
       held_q        <= 1'b0;
       popped_more_q <= 1'b0;
       wait_q        <= '0;
     end else begin
+      cleared_q     <= clear_i;
       held_q        <= pop_valid_o && !pop_ready_i;
       popped_more_q <= pop && (count_o > COUNT_WIDTH'(1));
-      wait_q        <= (count_o != '0 && !pop_valid_o && wait_q != 2'd3) ? wait_q + 2'd1 : 2'd0;
+      wait_q        <= (waiting && wait_q != 2'd3) ? wait_q + 2'd1 : 2'd0;
     end
   end
 
@@ -105,20 +116,30 @@ module hep_fifo_props #(
   p_count_range :
   assert property (@(posedge clk) !rst_n || count_o <= COUNT_WIDTH'(DEPTH));
 
+  // Clear
+  p_clear_closed :
+  assert property (@(posedge clk) !rst_n || !clear_i || (!push_ready_o && !pop_valid_o));
+
+  p_clear_empties :
+  assert property (@(posedge clk) !rst_n || !cleared_q || (count_o == '0 && !pop_valid_o));
+
   // Handshakes
   p_push_ready :
-  assert property (@(posedge clk) !rst_n || push_ready_o == (count_o != COUNT_WIDTH'(DEPTH)));
+  assert property (@(posedge clk)
+    !rst_n || push_ready_o == (!clear_i && count_o != COUNT_WIDTH'(DEPTH)));
 
   p_pop_not_empty :
   assert property (@(posedge clk) !rst_n || !pop_valid_o || count_o != '0);
 
   p_pop_hold :
-  assert property (@(posedge clk) !rst_n || !held_q || (pop_valid_o && pop_data_o == held_data_q));
+  assert property (@(posedge clk)
+    !rst_n || !held_q || clear_i || (pop_valid_o && pop_data_o == held_data_q));
 
   p_no_bubble :
-  assert property (@(posedge clk) !rst_n || !popped_more_q || pop_valid_o);
+  assert property (@(posedge clk) !rst_n || !popped_more_q || clear_i || pop_valid_o);
 
   p_pop_follows :
-  assert property (@(posedge clk) !rst_n || count_o == '0 || pop_valid_o || wait_q < 2'd2);
+  assert property (@(posedge clk)
+    !rst_n || count_o == '0 || clear_i || pop_valid_o || wait_q < 2'd2);
 
 endmodule

@@ -8,6 +8,7 @@ bind hep_fifo hep_fifo_props #(
 ) u_props (
   .clk         (clk),
   .rst_n       (rst_n),
+  .clear_i     (clear_i),
   .push_valid_i(push_valid_i),
   .push_ready_o(push_ready_o),
   .push_data_i (push_data_i),

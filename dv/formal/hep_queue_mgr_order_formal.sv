@@ -282,13 +282,15 @@ module hep_queue_mgr_order_formal
   // These facts tie the watched record's state to the properties' own record
   // of it. They are proved with the properties and make them inductive.
 
-  logic [          2:0] watch_state;
-  logic                 watch_loaded;
-  logic                 watch_accepted;
-  logic [   RING_W-1:0] watch_ring;
-  logic [          3:0] watch_count;
-  logic                 watch_busy;
-  logic [WB_RECORD_W:0] entries        [WB_RECORDS];
+  logic    [          2:0] watch_state;
+  logic                    watch_loaded;
+  logic                    watch_accepted;
+  logic    [   RING_W-1:0] watch_ring;
+  logic    [          3:0] watch_count;
+  logic                    watch_busy;
+  logic    [WB_RECORD_W:0] entries        [WB_RECORDS];
+  logic    [WB_RECORD_W:0] commit_count;
+  commit_t                 commit_queue   [WB_RECORDS];
 
   assign watch_state = dut.state_q[watch_record];
   assign watch_loaded = u_props.g_track[0].loaded_q;
@@ -298,13 +300,22 @@ module hep_queue_mgr_order_formal
   assign watch_busy     = watch_state == REC_XREQ || watch_state == REC_XWAIT
                        || watch_state == REC_READY || watch_state == REC_SEND;
 
+  // Commit queue from its head
+  assign commit_count = dut.u_commit_fifo.count_q;
+
+  always_comb begin
+    for (int i = 0; i < WB_RECORDS; i++) begin
+      commit_queue[i] = commit_t'(dut.u_commit_fifo.g_flop.storage_q[
+          dut.u_commit_fifo.read_addr+WB_RECORD_W'(i)]);
+    end
+  end
+
   // Commit entries of each record
   always_comb begin
     for (int k = 0; k < WB_RECORDS; k++) begin
       entries[k] = '0;
       for (int i = 0; i < WB_RECORDS; i++) begin
-        if ((WB_RECORD_W + 1)'(i) < dut.commit_count_q
-            && dut.commit_fifo_q[dut.commit_head_q+WB_RECORD_W'(i)].record == WB_RECORD_W'(k)) begin
+        if ((WB_RECORD_W + 1)'(i) < commit_count && commit_queue[i].record == WB_RECORD_W'(k)) begin
           entries[k] = entries[k] + 1'b1;
         end
       end
@@ -313,8 +324,9 @@ module hep_queue_mgr_order_formal
 
   always @(posedge clk) begin
     if (rst_n && CHECK_FACTS) begin
-      assert (dut.commit_count_q <= (WB_RECORD_W + 1)'(WB_RECORDS));
-      assert (dut.commit_tail_q == dut.commit_head_q + WB_RECORD_W'(dut.commit_count_q));
+      assert (commit_count <= (WB_RECORD_W + 1)'(WB_RECORDS));
+      assert (dut.u_commit_fifo.write_addr
+              == dut.u_commit_fifo.read_addr + WB_RECORD_W'(commit_count));
       assert (!dut.xreq_valid_q || dut.state_q[dut.xreq_record_q] == REC_XREQ);
       assert (!(dut.egress_state_q == EGRESS_READ) || dut.state_q[dut.egress_record_q] == REC_READY);
       assert (!(dut.egress_state_q == EGRESS_REQ) || dut.state_q[dut.egress_record_q] == REC_SEND);
@@ -354,12 +366,10 @@ module hep_queue_mgr_order_formal
         end
       end
       for (int i = 0; i < WB_RECORDS; i++) begin
-        if ((WB_RECORD_W + 1)'(i) < dut.commit_count_q
-            && dut.commit_fifo_q[dut.commit_head_q+WB_RECORD_W'(i)].record == watch_record
-            && !dut.commit_fifo_q[dut.commit_head_q+WB_RECORD_W'(i)].error) begin
-          assert (watch_accepted
-                  && dut.commit_fifo_q[dut.commit_head_q+WB_RECORD_W'(i)].ring == watch_ring
-                  && dut.commit_fifo_q[dut.commit_head_q+WB_RECORD_W'(i)].count == watch_count);
+        if ((WB_RECORD_W + 1)'(i) < commit_count && commit_queue[i].record == watch_record
+            && !commit_queue[i].error) begin
+          assert (watch_accepted && commit_queue[i].ring == watch_ring
+                  && commit_queue[i].count == watch_count);
         end
       end
     end

@@ -10,7 +10,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang hep_pkg.sv hep_queue_mgr_pkg.sv hep_ram_1r1w.sv hep_queue_mgr_pick.sv hep_rr_arbiter.sv hep_queue_mgr_wb.sv hep_queue_mgr_order_props.sv hep_queue_mgr_order_formal.sv --top hep_queue_mgr_order_formal -G CHECK_BOUND=0 -G CHECK_FACTS=0
+read_slang hep_pkg.sv hep_queue_mgr_pkg.sv hep_ram_1r1w.sv hep_queue_mgr_pick.sv hep_rr_arbiter.sv hep_fifo.sv hep_queue_mgr_wb.sv hep_queue_mgr_order_props.sv hep_queue_mgr_order_formal.sv --top hep_queue_mgr_order_formal -G CHECK_BOUND=0 -G CHECK_FACTS=0
 prep -top hep_queue_mgr_order_formal
 
 [files]
@@ -19,6 +19,7 @@ rtl/dma/hep_queue_mgr_pkg.sv
 rtl/common/hep_ram_1r1w.sv
 rtl/dma/hep_queue_mgr_pick.sv
 rtl/common/hep_rr_arbiter.sv
+rtl/common/hep_fifo.sv
 rtl/dma/hep_queue_mgr_wb.sv
 dv/formal/hep_queue_mgr_order_props.sv
 dv/formal/hep_queue_mgr_order_formal.sv

@@ -11,6 +11,9 @@ module hep_fifo #(
   input logic clk,
   input logic rst_n,
 
+  // Synchronous clear: both ports closed while high, empty in the next cycle
+  input logic clear_i = 1'b0,
+
   input  logic             push_valid_i,
   output logic             push_ready_o,
   input  logic [WIDTH-1:0] push_data_i,
@@ -34,12 +37,15 @@ module hep_fifo #(
 
   // rst_n is the synchronized reset, so it gates readiness directly. Pushes
   // are refused during reset and accepted from the first cycle after it.
-  assign push_ready_o = rst_n && (count_q != COUNT_WIDTH'(DEPTH));
+  // A clear closes both ports for its cycle and empties the FIFO at its edge.
+  assign push_ready_o = rst_n && !clear_i && (count_q != COUNT_WIDTH'(DEPTH));
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear_i) begin
       count_q <= '0;
     end else if (push != pop) begin
       count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
@@ -75,6 +81,8 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_addr_q <= '0;
+      end else if (clear_i) begin
+        write_addr_q <= '0;
       end else if (push) begin
         write_addr_q <= next_addr(write_addr_q);
       end
@@ -82,6 +90,8 @@ module hep_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        read_addr_q <= '0;
+      end else if (clear_i) begin
         read_addr_q <= '0;
       end else if (pop) begin
         read_addr_q <= next_addr(read_addr_q);
@@ -94,7 +104,7 @@ module hep_fifo #(
       end
     end
 
-    assign pop_valid_o = (count_q != '0);
+    assign pop_valid_o = !clear_i && (count_q != '0);
     assign pop_data_o  = storage_q[in_range(read_addr_q)];
     assign write_addr  = write_addr_q;
     assign read_addr   = read_addr_q;
@@ -147,6 +157,8 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         write_addr_q <= '0;
+      end else if (clear_i) begin
+        write_addr_q <= '0;
       end else if (ram_write) begin
         write_addr_q <= next_addr(write_addr_q);
       end
@@ -155,6 +167,8 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_addr_q <= '0;
+      end else if (clear_i) begin
+        read_addr_q <= '0;
       end else if (ram_read) begin
         read_addr_q <= next_addr(read_addr_q);
       end
@@ -162,6 +176,8 @@ module hep_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        ram_count_q <= '0;
+      end else if (clear_i) begin
         ram_count_q <= '0;
       end else if (ram_write != ram_read) begin
         ram_count_q <= ram_write ? ram_count_q + 1'b1 : ram_count_q - 1'b1;
@@ -172,7 +188,7 @@ module hep_fifo #(
       if (!rst_n) begin
         read_pending_q <= 1'b0;
       end else begin
-        read_pending_q <= ram_read;
+        read_pending_q <= ram_read && !clear_i;
       end
     end
 
@@ -211,6 +227,8 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_tail_q <= '0;
+      end else if (clear_i) begin
+        out_tail_q <= '0;
       end else if (read_pending_q || bypass) begin
         out_tail_q <= out_tail_next;
       end
@@ -219,6 +237,8 @@ module hep_fifo #(
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         out_head_q <= '0;
+      end else if (clear_i) begin
+        out_head_q <= '0;
       end else if (pop) begin
         out_head_q <= next_slot(out_head_q);
       end
@@ -226,6 +246,8 @@ module hep_fifo #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
+        out_count_q <= '0;
+      end else if (clear_i) begin
         out_count_q <= '0;
       end else if (read_pending_q || bypass || pop) begin
         out_count_q <= out_count_next;
@@ -242,7 +264,7 @@ module hep_fifo #(
       end
     end
 
-    assign pop_valid_o = (out_count_q != '0);
+    assign pop_valid_o = !clear_i && (out_count_q != '0);
     assign write_addr  = write_addr_q;
     assign read_addr   = read_addr_q;
 

@@ -12,6 +12,7 @@ module hep_fifo_checker #(
 ) (
   input logic                   clk,
   input logic                   rst_n,
+  input logic                   clear_i,
   input logic                   push_valid_i,
   input logic                   push_ready_o,
   input logic [      WIDTH-1:0] push_data_i,
@@ -38,7 +39,7 @@ module hep_fifo_checker #(
   // Control known
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-    {push_valid_i, push_ready_o, pop_valid_o, pop_ready_i, count_o}
+    {clear_i, push_valid_i, push_ready_o, pop_valid_o, pop_ready_i, count_o}
   ));
 
   a_push_data_known :
@@ -55,7 +56,9 @@ module hep_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid_o |-> count_o != '0);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 count_o == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 $past(
+    clear_i
+  ) || count_o == $past(
     count_o
   ) + COUNT_WIDTH'($past(
     push
@@ -63,26 +66,34 @@ module hep_fifo_checker #(
     pop
   )));
 
+  // Clear
+  a_clear_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_i |-> !push_ready_o && !pop_valid_o);
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_i |=> count_o == '0 && !pop_valid_o);
+
   // Storage pointers never pass the last entry
   a_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     {1'b0, write_addr} < (ADDR_WIDTH + 1)'(DEPTH) && {1'b0, read_addr} < (ADDR_WIDTH + 1)'(DEPTH));
 
-  // Output holds until taken
+  // Output holds until taken or cleared
   a_pop_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop_valid_o && !pop_ready_i |=> pop_valid_o && $stable(
+    pop_valid_o && !pop_ready_i |=> clear_i || (pop_valid_o && $stable(
     pop_data_o
-  ));
+  )));
 
   // No bubble behind a pop while entries remain
   a_no_bubble :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pop && (count_o > COUNT_WIDTH'(1)) |=> pop_valid_o);
+    pop && (count_o > COUNT_WIDTH'(1)) |=> clear_i || pop_valid_o);
 
   // Liveness at the bound of the output buffer
   a_pop_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) count_o != '0 |-> ##[0:2] pop_valid_o);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    count_o != '0 && !clear_i |-> ##[0:2] (pop_valid_o || clear_i));
 
 endmodule
 
@@ -92,6 +103,7 @@ bind hep_fifo hep_fifo_checker #(
 ) u_fifo_checker (
   .clk         (clk),
   .rst_n       (rst_n),
+  .clear_i     (clear_i),
   .push_valid_i(push_valid_i),
   .push_ready_o(push_ready_o),
   .push_data_i (push_data_i),

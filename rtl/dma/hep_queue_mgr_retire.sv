@@ -27,14 +27,8 @@ module hep_queue_mgr_retire
   input  logic                       retire_take
 );
 
-  localparam int RETIRE_DEPTH = READ_SLOTS;
-
   logic                       retire_push;
-
-  retire_t                    retire_fifo_q  [RETIRE_DEPTH];
-  logic    [ READ_SLOT_W-1:0] retire_head_q;
-  logic    [ READ_SLOT_W-1:0] retire_tail_q;
-  logic    [   READ_SLOT_W:0] retire_count_q;
+  logic                       retire_push_ready;
   retire_t                    retire_new;
 
   // A parked slot waits for the retire of the read before it. The retire is
@@ -96,28 +90,21 @@ module hep_queue_mgr_retire
     retire_new.error  = failed_q[s];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      retire_head_q  <= '0;
-      retire_tail_q  <= '0;
-      retire_count_q <= '0;
-    end else if (clear_all) begin
-      retire_head_q  <= '0;
-      retire_tail_q  <= '0;
-      retire_count_q <= '0;
-    end else begin
-      if (retire_push) retire_tail_q <= retire_tail_q + 1'b1;
-      if (retire_valid && retire_take) retire_head_q <= retire_head_q + 1'b1;
-      retire_count_q <= retire_count_q + (READ_SLOT_W + 1)'(retire_push)
-                      - (READ_SLOT_W + 1)'(retire_valid && retire_take);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (retire_push) retire_fifo_q[retire_tail_q] <= retire_new;
-  end
-
-  assign retire_valid = retire_count_q != '0;
-  assign retire       = retire_fifo_q[retire_head_q];
+  // One entry per read slot, so a push always finds room
+  hep_fifo #(
+    .WIDTH($bits(retire_t)),
+    .DEPTH(READ_SLOTS)
+  ) u_retire_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_all),
+    .push_valid_i(retire_push),
+    .push_ready_o(retire_push_ready),
+    .push_data_i (retire_new),
+    .pop_valid_o (retire_valid),
+    .pop_ready_i (retire_take),
+    .pop_data_o  (retire),
+    .count_o     ()
+  );
 
 endmodule

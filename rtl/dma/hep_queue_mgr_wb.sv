@@ -337,14 +337,14 @@ module hep_queue_mgr_wb
   // A record is committed once its write is accepted, or with an error after
   // a translation fault. The queue holds one entry per record.
 
-  commit_t                   commit_fifo_q  [WB_RECORDS];
-  logic    [WB_RECORD_W-1:0] commit_head_q;
-  logic    [WB_RECORD_W-1:0] commit_tail_q;
-  logic    [  WB_RECORD_W:0] commit_count_q;
-  logic                      commit_push;
-  commit_t                   commit_new;
-  logic                      fault_found;
-  logic    [WB_RECORD_W-1:0] fault_pick;
+  localparam int COMMIT_COUNT_W = $clog2(WB_RECORDS + 1);
+
+  logic    [COMMIT_COUNT_W-1:0] commit_count;
+  logic                         commit_push;
+  logic                         commit_push_ready;
+  commit_t                      commit_new;
+  logic                         fault_found;
+  logic    [   WB_RECORD_W-1:0] fault_pick;
 
   always_comb begin
     fault_found = 1'b0;
@@ -368,30 +368,23 @@ module hep_queue_mgr_wb
     commit_new.error  = !(egress_state_q == E_REQ && egress_accept);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_head_q  <= '0;
-      commit_tail_q  <= '0;
-      commit_count_q <= '0;
-    end else if (clear_all) begin
-      commit_head_q  <= '0;
-      commit_tail_q  <= '0;
-      commit_count_q <= '0;
-    end else begin
-      if (commit_push) commit_tail_q <= commit_tail_q + 1'b1;
-      if (commit_valid && commit_take) commit_head_q <= commit_head_q + 1'b1;
-      commit_count_q <= commit_count_q + (WB_RECORD_W + 1)'(commit_push)
-                      - (WB_RECORD_W + 1)'(commit_valid && commit_take);
-    end
-  end
+  hep_fifo #(
+    .WIDTH($bits(commit_t)),
+    .DEPTH(WB_RECORDS)
+  ) u_commit_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_all),
+    .push_valid_i(commit_push),
+    .push_ready_o(commit_push_ready),
+    .push_data_i (commit_new),
+    .pop_valid_o (commit_valid),
+    .pop_ready_i (commit_take),
+    .pop_data_o  (commit),
+    .count_o     (commit_count)
+  );
 
-  always_ff @(posedge clk) begin
-    if (commit_push) commit_fifo_q[commit_tail_q] <= commit_new;
-  end
-
-  assign commit_valid = commit_count_q != '0;
-  assign commit       = commit_fifo_q[commit_head_q];
-  assign commit_empty = commit_count_q == '0;
+  assign commit_empty = commit_count == '0;
 
   // ===========================================================================
   // Pin releases

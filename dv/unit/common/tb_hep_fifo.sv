@@ -24,13 +24,15 @@ module tb_hep_fifo #(
     bit                      push;
     bit                      pop;
     bit                      reset;
+    bit                      clear;
     logic        [WIDTH-1:0] data;
 
-    // Reset 1 in 3000
+    // Reset 1 in 3000, clear 1 in 400
     function void draw();
       push  = ($urandom_range(99) < push_percent);
       pop   = ($urandom_range(99) < pop_percent);
       reset = ($urandom_range(2999) == 0);
+      clear = ($urandom_range(399) == 0);
       data  = '0;
       for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
         data = (data << 32) | WIDTH'($urandom());
@@ -44,6 +46,7 @@ module tb_hep_fifo #(
 
   logic                   clk;
   logic                   rst_n;
+  logic                   clear;
   logic                   push_valid;
   logic                   push_ready;
   logic [      WIDTH-1:0] push_data;
@@ -59,6 +62,7 @@ module tb_hep_fifo #(
   ) dut (
     .clk         (clk),
     .rst_n       (rst_n),
+    .clear_i     (clear),
     .push_valid_i(push_valid),
     .push_ready_o(push_ready),
     .push_data_i (push_data),
@@ -83,6 +87,7 @@ module tb_hep_fifo #(
   int unsigned             full_cycles;
   int unsigned             empty_cycles;
   int unsigned             resets;
+  int unsigned             clears;
   int unsigned             first_cycle_pushes;
 
   task automatic check(bit condition, string message);
@@ -97,10 +102,10 @@ module tb_hep_fifo #(
     logic [WIDTH-1:0] front;
     check(count == COUNT_WIDTH'(expected.size()), $sformatf(
           "count %0d, expected %0d", count, expected.size()));
-    check(push_ready == (expected.size() < DEPTH), $sformatf(
-          "push_ready %b with %0d entries", push_ready, expected.size()));
-    check(pop_valid == (expected.size() != 0), $sformatf(
-          "pop_valid %b with %0d entries", pop_valid, expected.size()));
+    check(push_ready == (!clear && expected.size() < DEPTH), $sformatf(
+          "push_ready %b with %0d entries, clear %b", push_ready, expected.size(), clear));
+    check(pop_valid == (!clear && expected.size() != 0), $sformatf(
+          "pop_valid %b with %0d entries, clear %b", pop_valid, expected.size(), clear));
     if (pop_valid && pop_ready) begin
       front = expected.pop_front();
       check(pop_data === front, $sformatf("pop data %h, expected %h", pop_data, front));
@@ -114,6 +119,12 @@ module tb_hep_fifo #(
     end
     if (expected.size() == DEPTH) full_cycles++;
     if (expected.size() == 0) empty_cycles++;
+
+    // Entries are dropped at the edge that ends the clear
+    if (clear) begin
+      if (expected.size() != 0) clears++;
+      expected.delete();
+    end
   endtask
 
   task automatic apply_reset(int unsigned cycles);
@@ -138,7 +149,9 @@ module tb_hep_fifo #(
     full_cycles        = 0;
     empty_cycles       = 0;
     resets             = 0;
+    clears             = 0;
     first_cycle_pushes = 0;
+    clear              = 1'b0;
     push_valid         = 1'b0;
     pop_ready          = 1'b0;
     push_data          = '0;
@@ -170,6 +183,7 @@ module tb_hep_fifo #(
         push_data  = stimulus.data;
       end
       pop_ready = stimulus.pop;
+      clear     = stimulus.clear;
 
       #4;
       observe(first_cycle);
@@ -177,6 +191,7 @@ module tb_hep_fifo #(
       @(negedge clk);
 
       if (stimulus.reset || cycle == CYCLES / 2) begin
+        clear = 1'b0;
         apply_reset(1 + cycle % 3);
         first_cycle = 1'b1;
         push_valid  = 1'b0;
@@ -188,10 +203,11 @@ module tb_hep_fifo #(
       end
     end
 
-    $display("pops %0d, full cycles %0d, empty cycles %0d, resets %0d, first-cycle pushes %0d",
-             pops, full_cycles, empty_cycles, resets, first_cycle_pushes);
+    $display(
+      "pops %0d, full cycles %0d, empty cycles %0d, resets %0d, clears %0d, first-cycle pushes %0d",
+      pops, full_cycles, empty_cycles, resets, clears, first_cycle_pushes);
     if (errors == 0 && pops > CYCLES / 4 && full_cycles > 0 && empty_cycles > 0 &&
-        resets > 1 && first_cycle_pushes > 0) begin
+        resets > 1 && clears > 1 && first_cycle_pushes > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
