@@ -305,6 +305,7 @@ module hep_queue_mgr_fetch
   read_status_e                   done_event_status_q;
   logic                           done_hit;
   logic         [READ_SLOT_W-1:0] done_slot;
+  logic         [ READ_SLOTS-1:0] done_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,16 +322,17 @@ module hep_queue_mgr_fetch
     end
   end
 
+  // A tag is held by one slot at most, so the match is one-hot
   always_comb begin
-    done_hit  = 1'b0;
     done_slot = '0;
-    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if ((state_q[s] == S_ISSUED || state_q[s] == S_ALLOC) && tag_q[s] == done_event_tag_q) begin
-        done_hit  = 1'b1;
-        done_slot = READ_SLOT_W'(s);
-      end
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      done_match[s] = (state_q[s] == S_ISSUED || state_q[s] == S_ALLOC)
+                   && tag_q[s] == done_event_tag_q;
+      done_slot = done_slot | (done_match[s] ? READ_SLOT_W'(s) : '0);
     end
   end
+
+  assign done_hit = done_match != '0;
 
   // ===========================================================================
   // Fill

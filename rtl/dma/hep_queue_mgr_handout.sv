@@ -124,20 +124,21 @@ module hep_queue_mgr_handout
     end
   end
 
+  // The order is total, so at most one entry is oldest
   always_comb begin
-    handout_valid = 1'b0;
-    handout_entry = '0;
-    for (int i = WAIT_ENTRIES - 1; i >= 0; i--) begin
-      if (oldest[i]) begin
-        handout_valid = 1'b1;
-        handout_entry = WAIT_W'(i);
-      end
+    handout_entry  = '0;
+    handout_ring   = '0;
+    handout_ctx    = '0;
+    handout_refuse = 1'b0;
+    for (int i = 0; i < WAIT_ENTRIES; i++) begin
+      handout_entry  = handout_entry | (oldest[i] ? WAIT_W'(i) : '0);
+      handout_ring   = handout_ring | (oldest[i] ? ring_q[i] : '0);
+      handout_ctx    = handout_ctx | (oldest[i] ? ctx_q[i] : '0);
+      handout_refuse = handout_refuse | (oldest[i] && refuse_q[i]);
     end
   end
 
-  assign handout_ring   = ring_q[handout_entry];
-  assign handout_ctx    = ctx_q[handout_entry];
-  assign handout_refuse = refuse_q[handout_entry];
+  assign handout_valid = oldest != '0;
 
   logic                 insert;
   logic                 remove;

@@ -67,14 +67,16 @@ module hep_queue_mgr_retire
     end
   end
 
+  // One read of a ring starts at a given index, so one slot at most wakes
+  logic [READ_SLOTS-1:0] wake_ready;
+
+  assign wake_ready = wake_match_q & slot_parked;
+  assign wake_push  = wake_ready != '0;
+
   always_comb begin
-    wake_push = 1'b0;
     wake_slot = '0;
-    for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (wake_match_q[s] && slot_parked[s]) begin
-        wake_push = 1'b1;
-        wake_slot = READ_SLOT_W'(s);
-      end
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      wake_slot = wake_slot | (wake_ready[s] ? READ_SLOT_W'(s) : '0);
     end
   end
 
