@@ -71,6 +71,9 @@ lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr.sv" -match "*'count_o'*"
 // The retire queue has an entry per read slot, so its count is not read
 lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr_retire.sv" -match "*'count_o'*"
 
+// The completion report queues are read by their heads alone
+lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr_data.sv" -match "*'count_o'*"
+
 // The group slot of a ring index is bits 5:3, taken from whole indices
 lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_pkg.sv" -match "*'index'*"
 

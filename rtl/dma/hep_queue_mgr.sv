@@ -635,13 +635,33 @@ module hep_queue_mgr
     end
   end
 
-  assign qmgr_xlate_req_valid     = xlate_out_valid_q;
-  assign qmgr_xlate_req           = xlate_out_q;
+  assign qmgr_xlate_req_valid = xlate_out_valid_q;
+  assign qmgr_xlate_req       = xlate_out_q;
 
-  assign wb_unpin_take            = wb_unpin_valid;
-  assign fetch_unpin_take         = fetch_unpin_valid && !wb_unpin_valid;
-  assign qmgr_xlate_release_valid = wb_unpin_valid || fetch_unpin_valid;
-  assign qmgr_xlate_release       = wb_unpin_valid ? wb_unpin : fetch_unpin;
+  // The release is registered, because the pick among the read slots leaves
+  // too little of the cycle for a path to another unit.
+  logic         release_valid_q;
+  pin_release_t release_q;
+
+  assign wb_unpin_take    = wb_unpin_valid;
+  assign fetch_unpin_take = fetch_unpin_valid && !wb_unpin_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= wb_unpin_valid || fetch_unpin_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_unpin_valid || fetch_unpin_valid) begin
+      release_q <= wb_unpin_valid ? wb_unpin : fetch_unpin;
+    end
+  end
+
+  assign qmgr_xlate_release_valid = release_valid_q;
+  assign qmgr_xlate_release       = release_q;
 
   // ===========================================================================
   // Interrupt events and TX descriptors
@@ -700,7 +720,7 @@ module hep_queue_mgr
              | stage_func_busy;
     if (xlate_out_valid_q) activity[xlate_out_q.func] = 1'b1;
     if (xlate_skid_valid_q) activity[xlate_skid_q.func] = 1'b1;
-    if (retire_valid || !commit_empty) activity = '1;
+    if (retire_valid || !commit_empty || release_valid_q) activity = '1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -259,7 +259,7 @@ module hep_queue_mgr_data
 
   logic [   CHUNK_W-1:0] chunk3;
   logic [    ADDR_W-1:0] base3;
-  logic [    ADDR_W-1:0] addr3;
+  logic [          25:0] addr_low3;
   logic [DESC_BATCH-1:0] done_bits3;
 
   assign chunk3 = stage3_q.chunk_known ? stage3_q.chunk : map_b_data;
@@ -268,9 +268,10 @@ module hep_queue_mgr_data
     stage3_q.read_base_low ? base_low_data : 25'd0,
     7'd0
   };
-  assign addr3 = {
-    base3[ADDR_W-1:7] + (ADDR_W - 7)'(stage3_q.index[RING_INDEX_W-1:3]), stage3_q.index[2:0], 4'd0
-  };
+
+  // The line offset is added to the low base word here and its carry to the
+  // high word in stage 4, so that no 57-bit add follows the base RAM read.
+  assign addr_low3 = {1'b0, base3[31:7]} + 26'(stage3_q.index[RING_INDEX_W-1:3]);
 
   assign desc_read_chunk = chunk3;
   assign desc_read       = valid3_q && stage3_q.act
@@ -297,7 +298,8 @@ module hep_queue_mgr_data
   end
 
   logic [   CHUNK_W-1:0] chunk4_q;
-  logic [    ADDR_W-1:0] addr4_q;
+  logic [          25:0] addr_low4_q;
+  logic [    ADDR_W-1:0] addr4;
   logic [    ADDR_W-1:0] base4_q;
   logic [DESC_BATCH-1:0] done_bits4_q;
   logic [DESC_BATCH-1:0] span4_q;
@@ -307,7 +309,7 @@ module hep_queue_mgr_data
   always_ff @(posedge clk) begin
     stage4_q     <= stage3_q;
     chunk4_q     <= chunk3;
-    addr4_q      <= addr3;
+    addr_low4_q  <= addr_low3;
     base4_q      <= base3;
     done_bits4_q <= done_bits3;
     span4_q      <= span3;
@@ -321,9 +323,13 @@ module hep_queue_mgr_data
 
   logic [      SLOT_W-1:0] slot4;
   logic [DESC_ENTRY_W-1:0] entry4;
-  logic [             3:0] run;
-  logic                    run_full;
-  logic                    wb_go;
+
+  assign addr4 = {
+    base4_q[ADDR_W-1:32] + 32'(addr_low4_q[25]), addr_low4_q[24:0], stage4_q.index[2:0], 4'd0
+  };
+  logic [3:0] run;
+  logic       run_full;
+  logic       wb_go;
 
   assign slot4  = stage4_q.index[2:0];
   assign entry4 = desc_data[slot4];
@@ -371,22 +377,48 @@ module hep_queue_mgr_data
   assign handout_result_entry = stage4_q.entry;
   assign handout_result_retry = stage4_q.result == HO_RETRY;
 
+  // The answer to RX DMA is registered, because the lane select behind the
+  // descriptor RAM leaves too little of the cycle for a path to another unit.
+  logic                   answer_valid;
+  desc_rsp_t              answer;
+  logic                   desc_rsp_valid_q;
+  desc_rsp_t              desc_rsp_q;
+  logic      [FUNC_W-1:0] desc_rsp_func_q;
+
   always_comb begin
-    desc_rsp_valid = is_handout4 && stage4_q.result != HO_RETRY;
-    desc_rsp       = '0;
-    desc_rsp.ctx   = stage4_q.ctx;
-    desc_rsp.ring  = stage4_q.ring;
+    answer_valid = is_handout4 && stage4_q.result != HO_RETRY;
+    answer       = '0;
+    answer.ctx   = stage4_q.ctx;
+    answer.ring  = stage4_q.ring;
     case (stage4_q.result)
       HO_OK: begin
-        desc_rsp.status = DQ_OK;
-        desc_rsp.index  = stage4_q.index;
-        desc_rsp.buffer = entry4[DESC_ENTRY_W-1:16];
-        desc_rsp.length = entry4[15:0];
+        answer.status = DQ_OK;
+        answer.index  = stage4_q.index;
+        answer.buffer = entry4[DESC_ENTRY_W-1:16];
+        answer.length = entry4[15:0];
       end
-      HO_EMPTY: desc_rsp.status = DQ_EMPTY;
-      default:  desc_rsp.status = DQ_DISABLED;
+      HO_EMPTY: answer.status = DQ_EMPTY;
+      default:  answer.status = DQ_DISABLED;
     endcase
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_rsp_valid_q <= 1'b0;
+    end else begin
+      desc_rsp_valid_q <= answer_valid && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_valid) begin
+      desc_rsp_q      <= answer;
+      desc_rsp_func_q <= stage4_q.func;
+    end
+  end
+
+  assign desc_rsp_valid   = desc_rsp_valid_q;
+  assign desc_rsp         = desc_rsp_q;
 
   assign tx_push_valid    = is_push4;
   assign tx_push.ring     = stage4_q.ring;
@@ -403,7 +435,7 @@ module hep_queue_mgr_data
   assign fetch_rec.finish = stage4_q.wake_start;
   assign fetch_rec.count  = stage4_q.count;
   assign fetch_rec.chunk  = chunk4_q;
-  assign fetch_rec.addr   = addr4_q;
+  assign fetch_rec.addr   = addr4;
 
   assign wb_rec_valid     = is_wb4 && wb_go;
   assign wb_rec.record    = stage4_q.record;
@@ -411,7 +443,7 @@ module hep_queue_mgr_data
   assign wb_rec.func      = stage4_q.func;
   assign wb_rec.count     = run;
   assign wb_rec.chunk     = chunk4_q;
-  assign wb_rec.addr      = addr4_q;
+  assign wb_rec.addr      = addr4;
 
   assign wb_idle_valid    = is_wb4 && !wb_go;
   assign wb_idle_ring     = stage4_q.ring;
@@ -426,8 +458,15 @@ module hep_queue_mgr_data
   // ===========================================================================
   // One report a cycle, alternating between RX and TX when both wait. A report
   // outside the ring's handed-out range is dropped, which covers reports that
-  // race with a ring reset.
+  // race with a ring reset. Each source has a queue of two, so that its ready
+  // comes from registers alone.
 
+  localparam int DONE_QUEUE_DEPTH = 2;
+
+  logic       rx_head_valid;
+  desc_done_t rx_head;
+  logic       tx_head_valid;
+  desc_done_t tx_head;
   logic       intake_tx_first_q;
   logic       take_rx;
   logic       take_tx;
@@ -437,10 +476,40 @@ module hep_queue_mgr_data
   logic       set_valid_q;
   desc_done_t set_q;
 
-  assign take_tx       = tx_done_valid && (intake_tx_first_q || !rx_done_valid);
-  assign take_rx       = rx_done_valid && !take_tx;
-  assign rx_done_ready = take_rx;
-  assign tx_done_ready = take_tx;
+  hep_fifo #(
+    .WIDTH($bits(desc_done_t)),
+    .DEPTH(DONE_QUEUE_DEPTH)
+  ) u_rx_done_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_all),
+    .push_valid_i(rx_done_valid),
+    .push_ready_o(rx_done_ready),
+    .push_data_i (rx_done),
+    .pop_valid_o (rx_head_valid),
+    .pop_ready_i (take_rx),
+    .pop_data_o  (rx_head),
+    .count_o     ()
+  );
+
+  hep_fifo #(
+    .WIDTH($bits(desc_done_t)),
+    .DEPTH(DONE_QUEUE_DEPTH)
+  ) u_tx_done_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear_i     (clear_all),
+    .push_valid_i(tx_done_valid),
+    .push_ready_o(tx_done_ready),
+    .push_data_i (tx_done),
+    .pop_valid_o (tx_head_valid),
+    .pop_ready_i (take_tx),
+    .pop_data_o  (tx_head),
+    .count_o     ()
+  );
+
+  assign take_tx = tx_head_valid && (intake_tx_first_q || !rx_head_valid);
+  assign take_rx = rx_head_valid && !take_tx;
 
   // The report is reset because it addresses the chunk map in every cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -452,7 +521,7 @@ module hep_queue_mgr_data
       intake_valid_q <= (take_rx || take_tx) && !clear_all;
       if (take_rx || take_tx) begin
         intake_tx_first_q <= take_rx;
-        intake_q          <= take_tx ? tx_done : rx_done;
+        intake_q          <= take_tx ? tx_head : rx_head;
       end
     end
   end
@@ -562,11 +631,15 @@ module hep_queue_mgr_data
   // Activity for the quiesce acknowledge
   // ===========================================================================
 
+  // A waiting completion report holds every function, as its own function is
+  // not stored with it
   always_comb begin
     stage_func_busy = '0;
     if (stage2_valid) stage_func_busy[stage2.func] = 1'b1;
     if (valid3_q) stage_func_busy[stage3_q.func] = 1'b1;
     if (valid4_q) stage_func_busy[stage4_q.func] = 1'b1;
+    if (desc_rsp_valid_q) stage_func_busy[desc_rsp_func_q] = 1'b1;
+    if (rx_head_valid || tx_head_valid) stage_func_busy = '1;
   end
 
 endmodule

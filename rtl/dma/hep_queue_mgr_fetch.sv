@@ -240,12 +240,14 @@ module hep_queue_mgr_fetch
   // Tag allocation and read request
   // ===========================================================================
 
-  logic                   issue_found;
-  logic [READ_SLOT_W-1:0] issue_pick;
-  logic                   alloc_valid_q;
-  logic [READ_SLOT_W-1:0] alloc_slot_q;
-  logic                   mrd_valid_q;
-  logic [READ_SLOT_W-1:0] mrd_slot_q;
+  logic                             issue_found;
+  logic           [READ_SLOT_W-1:0] issue_pick;
+  logic                             alloc_valid_q;
+  logic           [READ_SLOT_W-1:0] alloc_slot_q;
+  tag_alloc_req_t                   alloc_q;
+  logic                             mrd_valid_q;
+  logic           [READ_SLOT_W-1:0] mrd_slot_q;
+  egress_req_t                      mrd_q;
 
   always_comb begin
     issue_found = 1'b0;
@@ -258,10 +260,10 @@ module hep_queue_mgr_fetch
     end
   end
 
-  assign alloc_valid    = alloc_valid_q;
-  assign alloc.func     = func_q[alloc_slot_q];
-  assign alloc.lines    = lines_of(start_q[alloc_slot_q][SLOT_W-1:0], count_q[alloc_slot_q]);
-  assign alloc.reserved = 1'b0;
+  // The tag request and the read request are registered whole, so that the
+  // ports to the tracker and to egress come straight from registers
+  assign alloc_valid = alloc_valid_q;
+  assign alloc       = alloc_q;
 
   logic alloc_granted;
   assign alloc_granted = alloc_valid_q && alloc_ready;
@@ -288,14 +290,27 @@ module hep_queue_mgr_fetch
     end
   end
 
+  tag_alloc_req_t alloc_next;
+  egress_req_t    mrd_next;
+
   always_comb begin
-    mrd            = '0;
-    mrd.kind       = EG_MEM_RD;
-    mrd.func       = func_q[mrd_slot_q];
-    mrd.tag        = tag_q[mrd_slot_q];
-    mrd.addr       = addr_q[mrd_slot_q];
-    mrd.byte_count = BYTE_COUNT_W'({count_q[mrd_slot_q], 4'd0});
+    alloc_next          = '0;
+    alloc_next.func     = func_q[issue_pick];
+    alloc_next.lines    = lines_of(start_q[issue_pick][SLOT_W-1:0], count_q[issue_pick]);
+    mrd_next            = '0;
+    mrd_next.kind       = EG_MEM_RD;
+    mrd_next.func       = func_q[alloc_slot_q];
+    mrd_next.tag        = alloc_tag;
+    mrd_next.addr       = addr_q[alloc_slot_q];
+    mrd_next.byte_count = BYTE_COUNT_W'({count_q[alloc_slot_q], 4'd0});
   end
+
+  always_ff @(posedge clk) begin
+    if (!alloc_valid_q && !mrd_valid_q && issue_found) alloc_q <= alloc_next;
+    if (alloc_granted) mrd_q <= mrd_next;
+  end
+
+  assign mrd       = mrd_q;
 
   assign mrd_valid = mrd_valid_q;
 
@@ -437,10 +452,22 @@ module hep_queue_mgr_fetch
   // Prefetch of buffer pages
   // ===========================================================================
 
-  logic fill_prefetch;
+  // Each slot's kind is registered on its own, well before the slot fills, so
+  // that one flop is selected on the way to the line read request
+  logic [READ_SLOTS-1:0] slot_prefetch_q;
+  logic                  fill_prefetch;
 
-  assign fill_prefetch = func_q[fill_slot_q] != FUNC_W'(PF_FUNC)
-                      && ring_q[fill_slot_q] < RING_W'(NUM_QUEUE_PAIRS);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_prefetch_q <= '0;
+    end else begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        slot_prefetch_q[s] <= func_q[s] != FUNC_W'(PF_FUNC) && ring_q[s] < RING_W'(NUM_QUEUE_PAIRS);
+      end
+    end
+  end
+
+  assign fill_prefetch = slot_prefetch_q[fill_slot_q];
 
   hep_queue_mgr_prefetch u_prefetch (
     .clk           (clk),

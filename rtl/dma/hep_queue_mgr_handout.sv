@@ -104,8 +104,8 @@ module hep_queue_mgr_handout
   logic [WAIT_ENTRIES-1:0] eligible;
   logic [WAIT_ENTRIES-1:0] oldest;
 
-  // A ring's in-flight flag is set a cycle after its take, so no entry of a
-  // ring is handed out in the cycle after a take.
+  // A ring's in-flight flag is set two cycles after its take, so the pick
+  // passes over the ring taken in the cycle before.
   logic                    taken_valid_q;
   logic [      RING_W-1:0] taken_ring_q;
 
@@ -117,7 +117,8 @@ module hep_queue_mgr_handout
   always_comb begin
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       eligible[i] = valid_q[i] && !inflight_q[i]
-                 && (refuse_q[i] || (entry_ready_q[i] && !entry_busy_q[i] && !taken_valid_q));
+                 && (refuse_q[i] || (entry_ready_q[i] && !entry_busy_q[i]
+                                     && !(taken_valid_q && ring_q[i] == taken_ring_q)));
     end
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       oldest[i] = eligible[i] && ((eligible & older_q[i]) == '0);
@@ -125,20 +126,58 @@ module hep_queue_mgr_handout
   end
 
   // The order is total, so at most one entry is oldest
+  logic                offer_valid;
+  logic [  WAIT_W-1:0] offer_entry;
+  logic [  RING_W-1:0] offer_ring;
+  logic [XL_CTX_W-1:0] offer_ctx;
+  logic                offer_refuse;
+
   always_comb begin
-    handout_entry  = '0;
-    handout_ring   = '0;
-    handout_ctx    = '0;
-    handout_refuse = 1'b0;
+    offer_entry  = '0;
+    offer_ring   = '0;
+    offer_ctx    = '0;
+    offer_refuse = 1'b0;
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
-      handout_entry  = handout_entry | (oldest[i] ? WAIT_W'(i) : '0);
-      handout_ring   = handout_ring | (oldest[i] ? ring_q[i] : '0);
-      handout_ctx    = handout_ctx | (oldest[i] ? ctx_q[i] : '0);
-      handout_refuse = handout_refuse | (oldest[i] && refuse_q[i]);
+      offer_entry  = offer_entry | (oldest[i] ? WAIT_W'(i) : '0);
+      offer_ring   = offer_ring | (oldest[i] ? ring_q[i] : '0);
+      offer_ctx    = offer_ctx | (oldest[i] ? ctx_q[i] : '0);
+      offer_refuse = offer_refuse | (oldest[i] && refuse_q[i]);
     end
   end
 
-  assign handout_valid = oldest != '0;
+  assign offer_valid = oldest != '0;
+
+  // The pick is registered before the select sees it. An offered entry is
+  // neither in flight nor removed before it is shown, but a take in the cycle
+  // before may have taken it or its ring, so the offer waits a cycle then.
+  logic                offer_valid_q;
+  logic [  WAIT_W-1:0] offer_entry_q;
+  logic [  RING_W-1:0] offer_ring_q;
+  logic [XL_CTX_W-1:0] offer_ctx_q;
+  logic                offer_refuse_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+    end else begin
+      offer_valid_q <= offer_valid && !clear_all;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (offer_valid) begin
+      offer_entry_q  <= offer_entry;
+      offer_ring_q   <= offer_ring;
+      offer_ctx_q    <= offer_ctx;
+      offer_refuse_q <= offer_refuse;
+    end
+  end
+
+  assign handout_valid  = offer_valid_q && !taken_valid_q;
+  assign handout_entry  = offer_entry_q;
+  assign handout_ring   = offer_ring_q;
+  assign handout_ctx    = offer_ctx_q;
+  assign handout_refuse = offer_refuse_q;
 
   logic                 insert;
   logic                 remove;

@@ -140,14 +140,20 @@ module hep_queue_mgr_prefetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    logic [DEPTH_W-1:0] position;
-    position = tail_q;
+  // Each lane's place is the tail plus the valid lanes below it, counted in
+  // parallel rather than by a running sum across the lanes
+  logic [DEPTH_W-1:0] lane_position[LANES];
+
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (incoming_valid_q[lane]) begin
-        queue_q[position] <= incoming_q[lane];
-        position = position + 1'b1;
-      end
+      lane_position[lane] = tail_q +
+        DEPTH_W'($countones(incoming_valid_q & LANES'((1 << lane) - 1)));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (incoming_valid_q[lane]) queue_q[lane_position[lane]] <= incoming_q[lane];
     end
   end
 

@@ -39,12 +39,15 @@ module hep_queue_mgr_ring_scan
 
   // The scan compares against the time of the previous cycle, which has its
   // own register because the current time fans out to every ring's stamps.
+  // The group counts down, so that synthesis cannot merge it with the low
+  // bits of the time, whose carry chain would then start at the stamp read
+  // select.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_q     <= '0;
       scan_now_q <= '0;
     end else begin
-      scan_q     <= scan_q + 1'b1;
+      scan_q     <= scan_q - 1'b1;
       scan_now_q <= now_q;
     end
   end
