@@ -554,114 +554,47 @@ module hep_queue_mgr
   );
 
   // ===========================================================================
-  // Egress requests
+  // Egress, translation and pin release requests
   // ===========================================================================
-  // A request that was shown and not taken keeps its source.
 
-  logic egress_locked_q;
-  logic egress_wb_q;
-  logic egress_wb;
+  logic [NUM_FUNC-1:0] request_func_busy;
+  logic                release_busy;
 
-  assign egress_wb            = egress_locked_q ? egress_wb_q : mwr_valid;
-  assign qmgr_tlptx_req_valid = egress_wb ? mwr_valid : mrd_valid;
-  assign qmgr_tlptx_req       = egress_wb ? mwr : mrd;
-  assign mwr_ready            = egress_wb && tlptx_qmgr_req_ready;
-  assign mrd_ready            = !egress_wb && tlptx_qmgr_req_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egress_locked_q <= 1'b0;
-      egress_wb_q     <= 1'b0;
-    end else begin
-      egress_locked_q <= qmgr_tlptx_req_valid && !tlptx_qmgr_req_ready;
-      egress_wb_q     <= egress_wb;
-    end
-  end
-
-  // ===========================================================================
-  // Translation requests and pin releases
-  // ===========================================================================
-  // A request waits in the output register, and one more in a skid register,
-  // so that the sources see a ready that does not depend on the translation
-  // unit's ready in the same cycle.
-
-  logic       xlate_out_valid_q;
-  xlate_req_t xlate_out_q;
-  logic       xlate_skid_valid_q;
-  xlate_req_t xlate_skid_q;
-  logic       xlate_load;
-  logic       xlate_push;
-  logic       xlate_pop;
-  xlate_req_t xlate_push_req;
-
-  assign xlate_load        = !xlate_skid_valid_q;
-  assign wb_xlate_ready    = xlate_load && wb_xlate_valid;
-  assign fetch_xlate_ready = xlate_load && fetch_xlate_valid && !wb_xlate_valid;
-  assign prefetch_take     = xlate_load && prefetch_valid && !wb_xlate_valid && !fetch_xlate_valid;
-  assign xlate_push        = xlate_load && (wb_xlate_valid || fetch_xlate_valid || prefetch_valid);
-  assign xlate_pop         = xlate_out_valid_q && xlate_qmgr_req_ready;
-
-  always_comb begin
-    if (wb_xlate_valid) begin
-      xlate_push_req = wb_xlate;
-    end else if (fetch_xlate_valid) begin
-      xlate_push_req = fetch_xlate;
-    end else begin
-      xlate_push_req        = '0;
-      xlate_push_req.func   = prefetch.func;
-      xlate_push_req.iova   = prefetch.iova;
-      xlate_push_req.access = ACCESS_WRITE;
-      xlate_push_req.pin    = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xlate_out_valid_q  <= 1'b0;
-      xlate_skid_valid_q <= 1'b0;
-    end else if (!xlate_out_valid_q || xlate_pop) begin
-      xlate_out_valid_q  <= xlate_skid_valid_q || xlate_push;
-      xlate_skid_valid_q <= 1'b0;
-    end else if (xlate_push) begin
-      xlate_skid_valid_q <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!xlate_out_valid_q || xlate_pop) begin
-      xlate_out_q <= xlate_skid_valid_q ? xlate_skid_q : xlate_push_req;
-    end else if (xlate_push) begin
-      xlate_skid_q <= xlate_push_req;
-    end
-  end
-
-  assign qmgr_xlate_req_valid = xlate_out_valid_q;
-  assign qmgr_xlate_req       = xlate_out_q;
-
-  // The release is registered, because the pick among the read slots leaves
-  // too little of the cycle for a path to another unit.
-  logic         release_valid_q;
-  pin_release_t release_q;
-
-  assign wb_unpin_take    = wb_unpin_valid;
-  assign fetch_unpin_take = fetch_unpin_valid && !wb_unpin_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_valid_q <= 1'b0;
-    end else begin
-      release_valid_q <= wb_unpin_valid || fetch_unpin_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_unpin_valid || fetch_unpin_valid) begin
-      release_q <= wb_unpin_valid ? wb_unpin : fetch_unpin;
-    end
-  end
-
-  assign qmgr_xlate_release_valid = release_valid_q;
-  assign qmgr_xlate_release       = release_q;
+  hep_queue_mgr_requests u_requests (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .mwr_valid        (mwr_valid),
+    .mwr              (mwr),
+    .mwr_ready        (mwr_ready),
+    .mrd_valid        (mrd_valid),
+    .mrd              (mrd),
+    .mrd_ready        (mrd_ready),
+    .tlptx_req_valid  (qmgr_tlptx_req_valid),
+    .tlptx_req        (qmgr_tlptx_req),
+    .tlptx_req_ready  (tlptx_qmgr_req_ready),
+    .wb_xlate_valid   (wb_xlate_valid),
+    .wb_xlate         (wb_xlate),
+    .wb_xlate_ready   (wb_xlate_ready),
+    .fetch_xlate_valid(fetch_xlate_valid),
+    .fetch_xlate      (fetch_xlate),
+    .fetch_xlate_ready(fetch_xlate_ready),
+    .prefetch_valid   (prefetch_valid),
+    .prefetch         (prefetch),
+    .prefetch_take    (prefetch_take),
+    .xlate_req_valid  (qmgr_xlate_req_valid),
+    .xlate_req        (qmgr_xlate_req),
+    .xlate_req_ready  (xlate_qmgr_req_ready),
+    .wb_unpin_valid   (wb_unpin_valid),
+    .wb_unpin         (wb_unpin),
+    .wb_unpin_take    (wb_unpin_take),
+    .fetch_unpin_valid(fetch_unpin_valid),
+    .fetch_unpin      (fetch_unpin),
+    .fetch_unpin_take (fetch_unpin_take),
+    .release_valid    (qmgr_xlate_release_valid),
+    .release_req      (qmgr_xlate_release),
+    .func_busy        (request_func_busy),
+    .release_busy     (release_busy)
+  );
 
   // ===========================================================================
   // Interrupt events and TX descriptors
@@ -710,36 +643,26 @@ module hep_queue_mgr
   // Quiesce and reset acknowledges
   // ===========================================================================
 
-  logic [NUM_FUNC-1:0] activity;
-  logic [NUM_FUNC-1:0] quiesce_delay_q[ACK_DELAY];
-  logic [NUM_FUNC-1:0] quiesce_ack_q;
-  logic [NUM_FUNC-1:0] reset_ack_q;
+  logic [NUM_FUNC-1:0] func_activity;
+  logic                all_activity;
 
-  always_comb begin
-    activity = handout_func_busy | fetch_func_busy | wb_func_busy | pipe_func_busy
-             | stage_func_busy;
-    if (xlate_out_valid_q) activity[xlate_out_q.func] = 1'b1;
-    if (xlate_skid_valid_q) activity[xlate_skid_q.func] = 1'b1;
-    if (retire_valid || !commit_empty || release_valid_q) activity = '1;
-  end
+  assign func_activity = handout_func_busy | fetch_func_busy | wb_func_busy | pipe_func_busy
+                       | stage_func_busy | request_func_busy;
+  assign all_activity = retire_valid || !commit_empty || release_busy;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int d = 0; d < ACK_DELAY; d++) quiesce_delay_q[d] <= '0;
-      quiesce_ack_q <= '0;
-      reset_ack_q   <= '0;
-    end else begin
-      quiesce_delay_q[0] <= quiesce_q & cfg_func_ctrl.quiesce_req;
-      for (int d = 1; d < ACK_DELAY; d++) begin
-        quiesce_delay_q[d] <= quiesce_delay_q[d-1] & cfg_func_ctrl.quiesce_req;
-      end
-      quiesce_ack_q <= cfg_func_ctrl.quiesce_req
-                     & (quiesce_ack_q | (quiesce_delay_q[ACK_DELAY-1] & ~activity));
-      reset_ack_q <= reset_ack & cfg_func_ctrl.reset_req;
-    end
-  end
-
-  assign qmgr_cfg_quiesce_ack = quiesce_ack_q;
-  assign qmgr_cfg_reset_ack   = reset_ack_q;
+  hep_queue_mgr_ack #(
+    .ACK_DELAY(ACK_DELAY)
+  ) u_ack (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .quiesce_req(cfg_func_ctrl.quiesce_req),
+    .reset_req  (cfg_func_ctrl.reset_req),
+    .quiesce_q  (quiesce_q),
+    .reset_done (reset_ack),
+    .func_busy  (func_activity),
+    .all_busy   (all_activity),
+    .quiesce_ack(qmgr_cfg_quiesce_ack),
+    .reset_ack  (qmgr_cfg_reset_ack)
+  );
 
 endmodule

@@ -146,89 +146,57 @@ module hep_queue_mgr_ring
     end
   end
 
-  // Owner and service of each ring. Function vectors are padded to the
-  // range of a function index.
-  logic [    RINGS-1:0] blocked;
-  logic [    RINGS-1:0] tx_held;
-  logic [   FUNC_W-1:0] owner          [RINGS];
-  logic [2**FUNC_W-1:0] quiesce_padded;
-  logic [2**FUNC_W-1:0] reset_padded;
-  logic [2**FUNC_W-1:0] hold_padded;
-  logic [ NUM_FUNC-1:0] tx_func_hold_q;
-
-  // TX hold, registered at the block boundary for timing. TX DMA raises it at
-  // 3 of 8 queued descriptors, which leaves room for the extra cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_func_hold_q <= '0;
-    end else begin
-      tx_func_hold_q <= tx_func_hold;
-    end
-  end
-
-  assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
-  assign reset_padded   = (2 ** FUNC_W)'(reset_req);
-  assign hold_padded    = (2 ** FUNC_W)'(tx_func_hold_q);
-
-  // A ring's service state is registered, a cycle behind its pair mapping and
-  // its function's requests.
-  logic [    RINGS-1:0] blocked_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      blocked_q <= '1;
-    end else begin
-      for (int n = 0; n < RINGS; n++) begin
-        blocked_q[n] <= !qmap[n % PAIRS].valid
-                     || quiesce_padded[qmap[n % PAIRS].func]
-                     || reset_padded[qmap[n % PAIRS].func];
-      end
-    end
-  end
-
-  assign blocked = blocked_q;
-
-  always_comb begin
-    for (int n = 0; n < RINGS; n++) begin
-      owner[n]   = qmap[n % PAIRS].func;
-      tx_held[n] = (n >= PAIRS) && hold_padded[qmap[n % PAIRS].func];
-    end
-  end
-
   // ===========================================================================
-  // Ready maps
+  // Owners and ready maps
   // ===========================================================================
 
-  logic [    RINGS-1:0] fetch_ready;
-  logic [    RINGS-1:0] push_ready;
-  logic [    RINGS-1:0] wb_ready;
-  logic                 pool_avail;
-  logic [  CHUNK_W-1:0] pool_id;
-  logic [    RINGS-1:0] scan_idle;
-  logic [    RINGS-1:0] scan_expire;
+  logic [  RINGS-1:0] blocked;
+  logic [ FUNC_W-1:0] owner       [RINGS];
+  logic [  RINGS-1:0] fetch_ready;
+  logic [  RINGS-1:0] push_ready;
+  logic [  RINGS-1:0] wb_ready;
+  logic               pool_avail;
+  logic [CHUNK_W-1:0] pool_id;
+  logic [  RINGS-1:0] scan_idle;
+  logic [  RINGS-1:0] scan_expire;
 
-  always_comb begin
-    for (int n = 0; n < RINGS; n++) begin
-      logic ring_serving;
-      logic chunk_ok;
-      ring_serving = enable_q[n] && !error_q[n] && !blocked[n] && !drain_q[n];
-      chunk_ok = chunk_valid_q[n][wslot(fetch_q[n])] ?
-        (fetch_q[n][2:0] != '0 || size_log_q[n] <= 4'(RING_CAP_LOG)) :
-        (chunk_count_q[n] == '0 || (chunk_count_q[n] < COUNT_W'(CHUNKS_PER_RING) &&
-                                    !idle_hold_q[n] && borrowed_q < CHUNK_W'(SHARED)));
-      fetch_ready[n]   = ring_serving && tail_q[n] != fetch_q[n]
-                      && read_count_q[n] < COUNT_W'(READS_PER_RING) && chunk_ok;
-      push_ready[n] = (n >= PAIRS) && ring_serving && !tx_held[n]
-                   && handout_q[n] != ready_q[n];
-      handout_ready[n] = !ring_serving || handout_q[n] == tail_q[n] || handout_q[n] != ready_q[n];
-      wb_ready[n] = wb_check_q[n] && !wb_busy_q[n] && !blocked[n];
-      ring_head[n] = head_q[n];
-      ring_handout[n] = handout_q[n];
-      ring_size_log[n] = size_log_q[n];
-    end
-  end
+  hep_queue_mgr_ring_ready #(
+    .PAIRS (PAIRS),
+    .SHARED(SHARED)
+  ) u_ready (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .quiesce_req  (quiesce_req),
+    .reset_req    (reset_req),
+    .tx_func_hold (tx_func_hold),
+    .qmap         (qmap),
+    .enable_q     (enable_q),
+    .error_q      (error_q),
+    .drain_q      (drain_q),
+    .size_log_q   (size_log_q),
+    .tail_q       (tail_q),
+    .fetch_q      (fetch_q),
+    .ready_q      (ready_q),
+    .handout_q    (handout_q),
+    .chunk_valid_q(chunk_valid_q),
+    .chunk_count_q(chunk_count_q),
+    .read_count_q (read_count_q),
+    .idle_hold_q  (idle_hold_q),
+    .wb_check_q   (wb_check_q),
+    .wb_busy_q    (wb_busy_q),
+    .borrowed_q   (borrowed_q),
+    .blocked      (blocked),
+    .owner        (owner),
+    .fetch_ready  (fetch_ready),
+    .push_ready   (push_ready),
+    .handout_ready(handout_ready),
+    .wb_ready     (wb_ready)
+  );
 
-  assign ring_expired = wb_expired_q;
+  assign ring_head     = head_q;
+  assign ring_handout  = handout_q;
+  assign ring_size_log = size_log_q;
+  assign ring_expired  = wb_expired_q;
 
   // ===========================================================================
   // Operation select
@@ -384,7 +352,7 @@ module hep_queue_mgr_ring
   logic                          chunk_dec;
   logic       [     WSLOT_W-1:0] chunk_dec_wslot;
 
-  assign r         = op2_q.ring;
+  assign r = op2_q.ring;
   assign pair_idle = !enable_q[RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)]
                   && !enable_q[(RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)) | RING_W'(PAIRS)];
 
