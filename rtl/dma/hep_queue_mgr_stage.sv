@@ -123,12 +123,7 @@ module hep_queue_mgr_stage
     to_group_end = 4'd8 - {1'b0, view.fetch[2:0]};
     fetch_count  = (tail_distance < RING_INDEX_W'(to_group_end)) ? 4'(tail_distance) : to_group_end;
   end
-
-  // A read ends at tail or at the end of its group. Both ends are formed
-  // beside the compare instead of adding the count after it.
-  assign fetch_next = (tail_distance < RING_INDEX_W'(4'd8 - {1'b0, view.fetch[2:0]}))
-                    ? view.tail & mask
-                    : {view.fetch[RING_INDEX_W-1:3] + 1'b1, 3'b000} & mask;
+  assign fetch_next = (view.fetch + RING_INDEX_W'(fetch_count)) & mask;
   assign fetch_alloc = !fetch_chunk_valid;
   assign fetch_go    = serving && tail_distance != '0
                     && view.read_count < COUNT_W'(READS_PER_RING)
