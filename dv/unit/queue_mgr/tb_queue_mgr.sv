@@ -238,6 +238,8 @@ module tb_queue_mgr;
   int         latency_max;
   int         latency_min;
   int         done_latency_max;
+  int         slow_funcs;
+  int         slow_latency;
   int         read_error_ring;
   int         fault_ring;
   bit         rx_run;
@@ -516,6 +518,20 @@ module tb_queue_mgr;
     return -1;
   endfunction
 
+  // Most tags held at once by each of the first functions
+  localparam int PEAK_FUNCS = 8;
+
+  int peak_tags[PEAK_FUNCS];
+
+  always @(posedge clk) begin
+    int held[PEAK_FUNCS];
+    held = '{default: 0};
+    for (int t = 0; t < TAGS; t++) begin
+      if (tags[t].allocated && tags[t].func < PEAK_FUNCS) held[tags[t].func]++;
+    end
+    for (int f = 0; f < PEAK_FUNCS; f++) if (held[f] > peak_tags[f]) peak_tags[f] = held[f];
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alloc_ready   <= 1'b0;
@@ -652,8 +668,16 @@ module tb_queue_mgr;
           int t;
           int ring;
           int lines;
+          int latency;
           t     = int'(eg_req.tag) - FIRST_TAG;
           lines = (int'(eg_req.addr[5:0]) + int'(eg_req.byte_count) + 63) / 64;
+
+          // Functions 1 to SLOW_FUNCS read slowly
+          if (int'(eg_req.func) >= 1 && int'(eg_req.func) <= slow_funcs) begin
+            latency = slow_latency;
+          end else begin
+            latency = $urandom_range(latency_min, latency_max);
+          end
           check(t >= 0 && t < TAGS && tags[t].allocated && !tags[t].issued,
                 "read with a tag not granted");
           check(tags[t].func == int'(eg_req.func) && tags[t].lines == lines,
@@ -667,7 +691,7 @@ module tb_queue_mgr;
           tags[t].issued    = 1;
           tags[t].addr      = eg_req.addr;
           tags[t].bytes     = eg_req.byte_count;
-          tags[t].due       = cycle + $urandom_range(latency_min, latency_max);
+          tags[t].due       = cycle + latency;
           tags[t].fail_read = (ring == read_error_ring) && ($urandom_range(0, 3) == 0);
           tags[t].order     = read_order++;
           if (ring >= 0) begin
@@ -1467,6 +1491,66 @@ module tb_queue_mgr;
     check_ring_registers(0);
   endtask
 
+  // Functions 1 to 4 own two TX rings each and their descriptor reads take
+  // SLOW_LATENCY cycles. They may hold only FUNC_READS_SLOW reads each, so the
+  // RX ring of function 5 keeps the line rate. TX descriptors are taken as
+  // soon as they are read, so the slow rings keep reading without holding
+  // any RX context.
+  task automatic scenario_isolation();
+    int     count;
+    int     warm;
+    int     healthy;
+    longint first;
+    longint last;
+    longint stop_at;
+    real    interval;
+    if (!$value$plusargs("RATE_COUNT=%d", count)) count = 3000;
+    if (!$value$plusargs("RATE_WARM=%d", warm)) warm = 500;
+    for (int q = 0; q < 8; q++) begin
+      assign_pair(q, 1 + q % 4, q / 4);
+      enable_ring(q + 128, 12, 64'h90_0000 + 64'(q) * 64'h1_0000, q % 8, 1);
+      tx_rings.push_back(q + 128);
+    end
+    healthy = 8;
+    assign_pair(healthy, 5, 0);
+    enable_ring(healthy, 12, 64'h10_0000 + 64'(healthy) * 64'h1_0000, 0, 1);
+    rx_rings.push_back(healthy);
+    post(healthy, rings[healthy].free_slots());
+    foreach (tx_rings[k]) post(tx_rings[k], 256);
+    tx_run = 1;
+    wait_cycles(4 * latency_max + 200);
+
+    rx_run  = 1;
+    first   = 0;
+    stop_at = cycle + 40 * count;
+    while (rings[healthy].handed_total < count && cycle < stop_at) begin
+      if (first == 0 && rings[healthy].handed_total >= warm) first = cycle;
+      if (rings[healthy].free_slots() >= 64) post(healthy, rings[healthy].free_slots());
+      wait_cycles(1);
+    end
+    last = cycle;
+    check(rings[healthy].handed_total >= count, $sformatf(
+          "%0d of %0d descriptors handed out", rings[healthy].handed_total, count));
+
+    interval = real'(last - first) / real'(count - warm);
+    $display(
+      "measure: beside 4 slow functions, one ring hand-out every %0.2f cycles, target %0.1f; most tags held by functions 1 to 5: %0d %0d %0d %0d %0d",
+      interval, LINE_RATE_INTERVAL, peak_tags[1], peak_tags[2], peak_tags[3], peak_tags[4],
+      peak_tags[5]);
+    check(interval <= LINE_RATE_INTERVAL, $sformatf(
+          "the ring of function 5 hands out a descriptor every %0.2f cycles", interval));
+    for (int f = 1; f <= 4; f++) begin
+      check(peak_tags[f] >= 1 && peak_tags[f] <= hep_queue_mgr_pkg::FUNC_READS_SLOW, $sformatf(
+            "function %0d held %0d tags at once", f, peak_tags[f]));
+    end
+
+    // Reads after this return in time, so the slow rings drain
+    slow_funcs = 0;
+    drain(400000);
+    rx_run = 0;
+    tx_run = 0;
+  endtask
+
   // TX rings of a held function are passed over while other functions' rings
   // are served, and are served again when the hold drops. Functions 1 and 2
   // own two TX rings each.
@@ -1645,6 +1729,8 @@ module tb_queue_mgr;
     if (!$value$plusargs("LATENCY=%d", latency_max)) latency_max = 120;
     if (!$value$plusargs("LATENCY_MIN=%d", latency_min)) latency_min = 4;
     if (!$value$plusargs("DONE_LATENCY=%d", done_latency_max)) done_latency_max = latency_max;
+    if (!$value$plusargs("SLOW_FUNCS=%d", slow_funcs)) slow_funcs = 0;
+    if (!$value$plusargs("SLOW_LATENCY=%d", slow_latency)) slow_latency = latency_max;
     if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 2000000;
     if (!$value$plusargs("XLATE_HOLD=%d", xlate_hold_max)) xlate_hold_max = 0;
     if (!$value$plusargs("WB_WAIT_LIMIT=%d", wb_wait_limit)) wb_wait_limit = 0;
@@ -1689,6 +1775,7 @@ module tb_queue_mgr;
       "reset":      scenario_reset();
       "pf_flr":     scenario_pf_flr();
       "rate":       scenario_rate();
+      "isolation":  scenario_isolation();
       "tx_hold":    scenario_tx_hold();
       "fill_order": scenario_fill_order();
       default:      fail({"unknown scenario ", scenario});
