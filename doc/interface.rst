@@ -815,12 +815,6 @@ The limits are listed below.
      - 256
    * - Descriptor reads in flight per ring
      - 16
-   * - Descriptor reads of one function, while its reads return in time
-     - 16
-   * - Descriptor reads of one function, after a late read
-     - 2
-   * - Time from tag grant to completion of a late read
-     - 2,048 cycles
 
 The per-ring limit is set by one ring at 100 GbE line rate for 256-byte
 frames, 45.3 Mpps or one descriptor every 9.9 cycles, at 1 µs host read
@@ -832,27 +826,6 @@ descriptors. Chunks are taken and freed 8 descriptors at a time, which adds up
 to 16 more, so a limit of 128 is short and the limit is the next power of two.
 With 16 reads of 8 in flight a ring is supplied 128 descriptors per 1.3 µs
 round trip, against the 59 that line rate uses.
-
-The 32 descriptor reads that may be in flight, with their tags and the 4 KB
-descriptor share of the completion buffer, are shared by all functions. A read
-counts against its function from the decision to issue it until its line has
-entered the store and its tag is released, or until it is dropped. A function
-may have the number of reads given above for reads that return in time. Once
-one of its reads completes more than 2,048 cycles (4.6 µs) after its tag was
-granted, the function is limited to 2 reads until one of its reads completes
-in time again. A function starts with the lower limit after reset, after a PF
-reset and after its own quiesce, and reaches the higher one with its first
-read that returns in time. A ring whose fetch is refused because its function
-is at its limit is passed over by fetches until a read of that function
-counts out, or until a register write or reset of the ring.
-
-The lower limit keeps functions whose host reads stall from holding the reads
-that the others need. Four functions whose reads take 10 µs hold at most 8
-reads, and the other functions keep 24, more than the 16 reads that one ring
-may have in flight. The higher limit equals the per-ring limit, so one ring of a
-function still reaches line rate, and no function holds more than half of the
-reads. A function whose reads slow down while it holds more than 2 reads keeps
-them until each completes, up to the higher limit.
 
 The buffers of VF rings are looked up in the translation unit without a pin,
 so that a walk that misses starts before the buffer is used. An RX buffer is

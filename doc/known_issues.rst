@@ -165,15 +165,15 @@ test in the suite.
    * - Egress rate of one source
      - One source gets an acceptance every cycle only while every class has credits for the largest request (17 data credits). Otherwise it waits a cycle between acceptances, and a request from an idle source is accepted one cycle after it is first presented.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.41 cycles (qm_slow_funcs).
-   * - Descriptor reads of a function that slows down
-     - A function is limited to 2 descriptor reads only after one of its reads has completed late. A function whose host slows down while its reads return in time can hold up to 16 reads until each completes, so two such functions can hold all 32 for the length of their stall. A function whose reads stall from the start, or that was reset or quiesced since, holds at most 2 (``dv/unit/queue_mgr`` qm_slow_funcs). Found by reasoning and not simulated.
+     - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+   * - Descriptor reads of stalled functions
+     - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 18 ps with an endpoint at -64.7 ps into the shared chunk count (``borrowed_q``, behind the fetch decision, which now also checks the function's read limit; the same endpoint was between +48.9 and +105.2 ps in the runs before that limit), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 19 ps with endpoints at -11.2 and -8.1 ps into its registered tag request (from the slots' functions through the issue pick), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files
-     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_xlate_pipe.sv`` (622), ``hep_xlate_walk.sv`` (614), ``hep_queue_mgr_ring.sv`` (613) and ``hep_queue_mgr_fetch.sv`` (612) are a little past the split at about 600 lines of logic of the house style. The two queue manager files passed it again with the per-function read limit, after the split that brought them to 588 and 590.
+     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_xlate_pipe.sv`` (622) and ``hep_xlate_walk.sv`` (614) are a little past the split at about 600 lines of logic of the house style.
    * - Specification gaps
      - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
    * - Flop arrays over 4,096 bits

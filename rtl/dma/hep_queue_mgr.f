@@ -7,7 +7,6 @@ rtl/dma/hep_queue_mgr_ring_scan.sv
 rtl/dma/hep_queue_mgr_ring_read.sv
 rtl/dma/hep_queue_mgr_ring_next.sv
 rtl/dma/hep_queue_mgr_ring_ready.sv
-rtl/dma/hep_queue_mgr_func_reads.sv
 rtl/dma/hep_queue_mgr_ring.sv
 rtl/dma/hep_queue_mgr_data.sv
 rtl/dma/hep_queue_mgr_handout.sv
@@ -15,7 +14,6 @@ rtl/dma/hep_queue_mgr_prefetch.sv
 rtl/dma/hep_queue_mgr_fill.sv
 rtl/dma/hep_queue_mgr_fill_order.sv
 rtl/dma/hep_queue_mgr_retire.sv
-rtl/dma/hep_queue_mgr_slot_funcs.sv
 rtl/dma/hep_queue_mgr_fetch.sv
 rtl/dma/hep_queue_mgr_wb.sv
 rtl/dma/hep_queue_mgr_requests.sv

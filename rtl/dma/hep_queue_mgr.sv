@@ -197,9 +197,6 @@ module hep_queue_mgr
   logic                            irq_push_valid;
   irq_event_t                      irq_push;
   logic       [      NUM_FUNC-1:0] pipe_func_busy;
-  logic                            read_done_valid;
-  logic       [        FUNC_W-1:0] read_done_func;
-  logic       [     2**FUNC_W-1:0] func_fast;
   logic       [      NUM_FUNC-1:0] reset_ack;
   logic                            commit_in_range;
   logic                            done_clear_check;
@@ -260,9 +257,6 @@ module hep_queue_mgr
     .record_release_id     (record_release_id),
     .tx_pop                (tx_pop),
     .irq_room              (irq_room),
-    .func_fast             (func_fast),
-    .read_done_valid       (read_done_valid),
-    .read_done_func        (read_done_func),
     .done_arm_valid        (done_arm_valid),
     .done_arm_ring         (done_arm_ring),
     .done_check_valid      (done_check_valid),
@@ -505,9 +499,6 @@ module hep_queue_mgr
     .fill_chunk        (fill_chunk),
     .fill_lanes        (fill_lanes),
     .fill_entry        (fill_entry),
-    .read_done_valid   (read_done_valid),
-    .read_done_func    (read_done_func),
-    .func_fast         (func_fast),
     .func_busy         (fetch_func_busy)
   );
 

@@ -76,11 +76,7 @@ module hep_queue_mgr_fetch
   output logic [  DESC_BATCH-1:0] fill_lanes,
   output logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
 
-  // Reads of each function
-  output logic                 read_done_valid,
-  output logic [   FUNC_W-1:0] read_done_func,
-  output logic [2**FUNC_W-1:0] func_fast,
-  output logic [ NUM_FUNC-1:0] func_busy
+  output logic [NUM_FUNC-1:0] func_busy
 );
 
   typedef enum logic [3:0] {
@@ -126,12 +122,10 @@ module hep_queue_mgr_fetch
 
   // Free slot pick
   logic [READ_SLOTS-1:0] slot_free_map;
-  logic [READ_SLOTS-1:0] slot_active;
-  logic [READ_SLOTS-1:0] slot_counted;
 
   always_comb begin
     for (int s = 0; s < READ_SLOTS; s++) begin
-      slot_free_map[s] = state_q[s] == S_FREE && !unpin_q[s] && !slot_counted[s];
+      slot_free_map[s] = state_q[s] == S_FREE && !unpin_q[s];
     end
   end
 
@@ -707,36 +701,18 @@ module hep_queue_mgr_fetch
   end
 
   // ===========================================================================
-  // Reads of each function and activity for the quiesce acknowledge
+  // Activity for the quiesce acknowledge
   // ===========================================================================
 
   always_comb begin
+    func_busy = '0;
     for (int s = 0; s < READ_SLOTS; s++) begin
-      slot_active[s] = state_q[s] != S_FREE && state_q[s] != S_PARKED && state_q[s] != S_RETIRE;
+      if (state_q[s] != S_FREE && state_q[s] != S_PARKED && state_q[s] != S_RETIRE) begin
+        func_busy[func_q[s]] = 1'b1;
+      end
+      if (unpin_q[s]) func_busy[func_q[s]] = 1'b1;
     end
+    if (fill_busy) func_busy[func_q[fill_slot_q]] = 1'b1;
   end
-
-  hep_queue_mgr_slot_funcs u_slot_funcs (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear_all      (clear_all),
-    .quiesce_req    (quiesce_req),
-    .slot_active    (slot_active),
-    .slot_unpin     (unpin_q),
-    .slot_func      (func_q),
-    .fetch_rec_valid(fetch_rec_valid),
-    .fetch_rec_slot (fetch_rec.slot),
-    .alloc_granted  (alloc_granted),
-    .alloc_slot     (alloc_slot_q),
-    .done_push      (done_push),
-    .done_slot      (done_slot),
-    .fill_busy      (fill_busy),
-    .fill_slot      (fill_slot_q),
-    .slot_counted   (slot_counted),
-    .read_done_valid(read_done_valid),
-    .read_done_func (read_done_func),
-    .func_fast      (func_fast),
-    .func_busy      (func_busy)
-  );
 
 endmodule

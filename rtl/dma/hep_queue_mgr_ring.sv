@@ -68,9 +68,6 @@ module hep_queue_mgr_ring
   output logic    [WB_RECORD_W-1:0] record_release_id,
   input  logic                      tx_pop,
   input  logic                      irq_room,
-  input  logic    [  2**FUNC_W-1:0] func_fast,
-  input  logic                      read_done_valid,
-  input  logic    [     FUNC_W-1:0] read_done_func,
 
   // Done intake
   input  logic                    done_arm_valid,
@@ -156,7 +153,6 @@ module hep_queue_mgr_ring
   logic [  RINGS-1:0] blocked;
   logic [ FUNC_W-1:0] owner       [RINGS];
   logic [  RINGS-1:0] fetch_ready;
-  logic [  RINGS-1:0] fetch_hold;
   logic [  RINGS-1:0] push_ready;
   logic [  RINGS-1:0] wb_ready;
   logic               pool_avail;
@@ -228,7 +224,7 @@ module hep_queue_mgr_ring
     .reset_req       (reset_req),
     .reset_ack       (reset_ack),
     .qmap            (qmap),
-    .fetch_ready     (fetch_ready & ~fetch_hold),
+    .fetch_ready     (fetch_ready),
     .push_ready      (push_ready),
     .wb_ready        (wb_ready),
     .idle_request    (idle_req_q),
@@ -332,7 +328,6 @@ module hep_queue_mgr_ring
 
   logic       [      RING_W-1:0] r;
   ring_view_t                    view;
-  logic                          func_room_q;
   logic                          pair_idle;
   logic                          do_reg_ring;
   logic                          do_enable;
@@ -384,7 +379,6 @@ module hep_queue_mgr_ring
     .wb_timer              (wb_timer),
     .idle_timer            (idle_timer),
     .slot_stale            (slot_stale),
-    .func_room             (func_room_q),
     .pool_avail            (pool_avail),
     .pool_id               (pool_id),
     .borrowed              (borrowed_q),
@@ -668,30 +662,6 @@ module hep_queue_mgr_ring
     .done_arm_ring     (done_arm_ring),
     .scan_idle         (scan_idle),
     .scan_expire       (scan_expire)
-  );
-
-  // ===========================================================================
-  // Descriptor reads of each function
-  // ===========================================================================
-
-  hep_queue_mgr_func_reads #(
-    .RINGS(RINGS)
-  ) u_func_reads (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .clear_all  (clear_all),
-    .func_fast  (func_fast),
-    .next_func  (owner[op_q.ring]),
-    .take_valid (do_fetch),
-    .take_func  (view.owner),
-    .done_valid (read_done_valid),
-    .done_func  (read_done_func),
-    .stage_fetch(op2_valid_q && op2_q.kind == OP_FETCH),
-    .stage_reset(op2_valid_q && (op2_q.kind == OP_REG || op2_q.kind == OP_RESET)),
-    .stage_ring (r),
-    .owner      (owner),
-    .func_room_q(func_room_q),
-    .fetch_hold (fetch_hold)
   );
 
   // ===========================================================================

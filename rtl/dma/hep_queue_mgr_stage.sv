@@ -22,7 +22,6 @@ module hep_queue_mgr_stage
   input logic       [  WB_TIMER_W-1:0] wb_timer,
   input logic       [IDLE_TIMER_W-1:0] idle_timer,
   input logic       [  READ_SLOTS-1:0] slot_stale,
-  input logic                          func_room,
   input logic                          pool_avail,
   input logic       [     CHUNK_W-1:0] pool_id,
   input logic       [     CHUNK_W-1:0] borrowed,
@@ -126,7 +125,7 @@ module hep_queue_mgr_stage
   end
   assign fetch_next = (view.fetch + RING_INDEX_W'(fetch_count)) & mask;
   assign fetch_alloc = !fetch_chunk_valid;
-  assign fetch_go    = serving && tail_distance != '0 && func_room
+  assign fetch_go    = serving && tail_distance != '0
                     && view.read_count < COUNT_W'(READS_PER_RING)
                     && (fetch_chunk_valid
                         ? (view.fetch[2:0] != '0 || view.size_log <= 4'(RING_CAP_LOG))

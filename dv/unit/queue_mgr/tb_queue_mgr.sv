@@ -1492,10 +1492,10 @@ module tb_queue_mgr;
   endtask
 
   // Functions 1 to 4 own two TX rings each and their descriptor reads take
-  // SLOW_LATENCY cycles. They may hold only FUNC_READS_SLOW reads each, so the
-  // RX ring of function 5 keeps the line rate. TX descriptors are taken as
-  // soon as they are read, so the slow rings keep reading without holding
-  // any RX context.
+  // SLOW_LATENCY cycles. None of them may hold more than SLOW_READS_MAX tags,
+  // and the RX ring of function 5 must keep the line rate. TX descriptors are
+  // taken as soon as they are read, so the slow rings keep reading without
+  // holding any RX context.
   task automatic scenario_isolation();
     int     count;
     int     warm;
@@ -1504,8 +1504,10 @@ module tb_queue_mgr;
     longint last;
     longint stop_at;
     real    interval;
+    int     slow_reads_max;
     if (!$value$plusargs("RATE_COUNT=%d", count)) count = 3000;
     if (!$value$plusargs("RATE_WARM=%d", warm)) warm = 500;
+    if (!$value$plusargs("SLOW_READS_MAX=%d", slow_reads_max)) slow_reads_max = 2;
     for (int q = 0; q < 8; q++) begin
       assign_pair(q, 1 + q % 4, q / 4);
       enable_ring(q + 128, 12, 64'h90_0000 + 64'(q) * 64'h1_0000, q % 8, 1);
@@ -1540,7 +1542,7 @@ module tb_queue_mgr;
     check(interval <= LINE_RATE_INTERVAL, $sformatf(
           "the ring of function 5 hands out a descriptor every %0.2f cycles", interval));
     for (int f = 1; f <= 4; f++) begin
-      check(peak_tags[f] >= 1 && peak_tags[f] <= hep_queue_mgr_pkg::FUNC_READS_SLOW, $sformatf(
+      check(peak_tags[f] >= 1 && peak_tags[f] <= slow_reads_max, $sformatf(
             "function %0d held %0d tags at once", f, peak_tags[f]));
     end
 
