@@ -193,13 +193,15 @@ test in the suite.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value. The twelve-VF case with four VFs at 10 µs reads was run only in the unit testbench (``dv/unit/dma_rx`` dma_rx_slow_hosts), not at the top level.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
+     - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+   * - Descriptor reads of stalled functions
+     - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 19 ps with endpoints at -11.2 and -8.1 ps into its registered tag request (from the slots' functions through the issue pick), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files
-     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_queue_mgr.sv`` (631), ``hep_xlate_pipe.sv`` (622), ``hep_xlate_walk.sv`` (614) and ``hep_queue_mgr_ring.sv`` (607) are a little past the split at about 600 lines of logic of the house style.
+     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_xlate_pipe.sv`` (622) and ``hep_xlate_walk.sv`` (614) are a little past the split at about 600 lines of logic of the house style.
    * - Specification gaps
      - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
    * - Flop arrays over 4,096 bits
