@@ -886,43 +886,129 @@ TX frames
 
 TX DMA sends each TX frame on the port set in its function's ``TX_PORT``,
 taken when the descriptor reaches TX DMA. Each port has its own intake queue of
-8 descriptors. The frame contexts, the TX lines of the completion buffer and
-the TX read tags are shared, and while the other port has a descriptor waiting
-at the head of its queue a port may hold at most the half listed below. A port
-whose partner has nothing waiting may use all of them, so one port alone can
-reach its full rate.
+8 descriptors and its own TX frame buffer of 32 KB. A frame is read from host
+memory into its port's frame buffer and is sent on MAC TX only once it is whole
+there. The frame buffer, not the completion buffer, therefore holds a frame
+while it waits for its port, so a frame held back by its MAC holds no read
+tag, no completion-buffer line and no pin.
+
+The table below lists the TX resources and who holds them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20
+   :widths: 30 14 56
 
    * - Resource
-     - Half
-     - Total
+     - Size
+     - Held
    * - Frame contexts
-     - 32
-     - 64
-   * - Completion-buffer lines (64 bytes)
-     - 192
-     - 384
-   * - Read tags
-     - 40
-     - 80
+     - 64, shared
+     - By a frame from admission until every read of it has moved into its chunks or failed
+   * - Frame-buffer chunks (256 bytes)
+     - 128 per port
+     - By a frame from admission until the chunk has been read out to MAC TX, or the frame is dropped
+   * - Read tags and completion-buffer lines (64 bytes)
+     - 80 tags, 384 lines, shared
+     - By one read from its tag allocation until its data have moved into the frame buffer
+   * - Pins
+     - 64 pin slots, shared
+     - By a frame for one page, as described under translation
 
-A descriptor is admitted at the head of its port's queue when a context is
-free, the lines that the buffer's address range spans and the frame's reads
-fit in what is free and in the port's allowance, and the completion buffer has
-reserved the lines. A frame takes one tag for each naturally aligned block of
-Max_Read_Request_Size that its buffer touches. A frame that waits keeps its
-place at the head, so later frames of that port do not pass it, and the two
-ports take turns for the reservation. A port that is held off by MAC
-backpressure or by forwarded frames while the other port has frames waiting
-therefore never holds more than its half, and never delays a frame for the
-other port. Two exceptions remain. Frames that a port admitted beyond its half
-while the other port had nothing waiting delay the other port's frames until
-they have left. A frame of more than 40 reads, possible only with a
-Max_Read_Request_Size of 128 bytes and a frame longer than 4,993 bytes, is
-admitted while its port holds no tag and may then use tags of the other half.
+Admission
+^^^^^^^^^
+
+A frame spans the 64-byte lines from its buffer address rounded down to 64 to
+its last byte, at most 153 lines for a frame of 9,728 bytes, and takes one
+chunk for each 4 lines of its span, rounded up (37 chunks for 9,216 bytes on
+any alignment). A descriptor at the head of its port's queue is admitted when
+a context is free, within the port's allowance below, and when its port's
+frame buffer has free chunks for the whole span. The frame takes its chunks at
+admission, and only once it holds all of them does it take pins and issue
+reads. A frame never waits for buffer space while it holds a pin, so an
+invalidation is never held up by a port that its MAC holds off. A frame that
+waits keeps its place at the head, so later frames of that port do not pass
+it, and the two ports take turns for admission.
+
+While the other port has a descriptor waiting at the head of its queue for a
+context, a port may hold at most 32 of the 64 contexts. A port alone may use
+all of them. A port whose head waits only for chunks of its own frame buffer
+does not count as waiting, because it is bounded by its MAC and not by the
+shared resources, so a port held off by its MAC does not limit the other port.
+A frame holds its context only until its reads have moved, so frames that
+wait in a held-off port's buffer hold no context.
+
+Reads
+^^^^^
+
+Reads of a frame are split at naturally aligned blocks of Max_Read_Request_Size
+and issue in frame order. Each read takes its tag and its 1 to 8 lines of the
+completion buffer's TX share together, at tag allocation. When the completion
+tracker reports that all completions of a read have arrived, its lines are
+read out of the completion buffer one per cycle and written into the frame's
+chunks, and its tag and lines are released as soon as the last line has been
+read. The reads of both ports share the completion buffer's read port and move
+in the order their done events arrive. A read that fails (UR, CA, poisoned
+data or timeout) is released without being read. A pin is released after the
+last completion of the last read under its page has arrived or timed out, as
+for every read transfer.
+
+Frame buffer
+^^^^^^^^^^^^
+
+Line *n* of a frame's span is held in line *n* mod 4 of the frame's chunk
+*n* div 4, in the byte positions it has in host memory, so the data of a read
+move without a shift and reads of one frame may move in any order. The buffer
+of each port is built from two banks of one-port RAM, one for even and one for
+odd lines (256 lines of 64 bytes each). In every cycle the port's MAC side reads
+one line and the move writes one line. When both need the same bank the read
+goes first and the write waits one cycle in a queue of 4 lines. The reads of a
+frame alternate between the banks, so a write waits at most one cycle and the
+buffer sustains one line written and one line read per cycle.
+
+Free chunks of a port are kept on a free list in the order they return. A
+chunk is either on the free list or owned by exactly one frame, and the free
+count plus the chunks owned equals 128 at all times.
+
+Sending
+^^^^^^^
+
+A frame is ready to send once every read of it has moved into its chunks.
+Frames of one ring leave their port in ring order, so a ready frame is sent
+only after every earlier frame of its ring on that port has started. Among the
+ready frames that are first of their ring, the port takes the next in round
+robin over its frame records. Frames of different rings therefore pass each
+other, and a frame that waits for a slow completion or a completion timeout
+holds back only the later frames of its own ring.
+
+A frame is read from its chunks at one line per cycle, the offset of its buffer
+address is removed, and its beats enter a queue of 32 beats for its port. The
+port sees the first beat once 8 beats, or the whole frame, are in the queue.
+Because the buffer gives the port's reads a line every cycle, every later
+beat of the frame is ready in consecutive cycles, and MAC TX sees no idle beat
+inside a host frame. A chunk returns to the free list when its last line has
+been read.
+
+Errors and resets
+^^^^^^^^^^^^^^^^^
+
+A frame whose read fails, or whose translation faults, issues no further read,
+waits for its reads in flight, and then takes its turn in ring order like a
+ready frame. It is not sent. Its chunks return to the free list one per cycle,
+its descriptor completes with status 3 (read error) or 2 (translation fault),
+and it is counted as TX error. A descriptor whose function is disabled, in
+reset or quiescing when it reaches the head of its queue completes with status
+2 and sends nothing, and one with a bad length completes with status 4.
+
+A frame of a function that starts to quiesce issues no further read, and is
+dropped like a failed frame without being counted. The function is quiesced
+for TX DMA when no frame of it is held in a context or a frame buffer and no
+descriptor of it waits in a port queue, so its reset acknowledge follows the
+last of its chunks returning to the free list. A frame that has started on
+MAC TX is always sent to its end, so a function reset waits for that frame
+while its port is held off.
+
+Descriptor flow
+^^^^^^^^^^^^^^^
 
 The queue manager hands out the TX descriptors of a port's rings in round
 robin. TX DMA raises ``dmatx_qmgr_func_hold`` for every function whose port
@@ -944,18 +1030,6 @@ new port's queue after it is held, and if that queue is full the descriptor
 stream of both ports waits until the new port has admitted frames. To avoid
 this, software should change ``TX_PORT`` only while the function has no TX
 descriptor outstanding.
-
-Frames of one ring leave their port in ring order. Frames of different rings
-may leave in any order. A descriptor whose function is disabled, in reset or
-quiescing when it reaches the head of its queue completes with status 2 and
-sends nothing, and one with a bad length completes with status 4.
-
-A frame is streamed only when all its reads have completed. Its beats are
-moved from the completion buffer into a queue of 128 beats for its port, and
-the port sees the first beat once the whole frame, or 96 beats of it, is in
-the queue. The two ports share the completion buffer's read port and each gets
-at least every other line, so every beat of a started frame is available in
-consecutive cycles however fast the port takes them.
 
 Fault queue
 -----------
@@ -1162,9 +1236,11 @@ reference model follow them.
 * A pinned way is never chosen as a victim. A fill into a set whose four ways
   are pinned is dropped, and its lookups walk again.
 * A TX frame asks for the translation of a page only once every earlier page
-  of its buffer is pinned. The reads under a pin it holds need only a tag and
-  egress, and the frame was admitted with completion-buffer lines and tags
-  reserved for all of its reads, so they never wait for another translation.
+  of its buffer is pinned. The reads under a pin it holds need only a tag
+  with its completion-buffer lines and egress, and the frame took its
+  frame-buffer chunks before its first pin. A read therefore waits only for
+  tags and lines held by reads in flight, each returned within the completion
+  timeout, and never for another translation or for buffer space.
   A frame that waits for a lookup holds only pins of earlier pages, whose
   reads go on. Every pin is therefore released within the completion timeout
   of its reads, whatever lookups wait, and a set whose four ways are pinned
