@@ -116,6 +116,13 @@ module hep_top
   logic cpl_dmatx_reserve_ready;
   logic dmatx_cpl_unreserve_valid;
   logic [CPL_LINE_W:0] dmatx_cpl_unreserve_lines;
+
+  // TX reads take their lines at tag allocation, so no frame reserves any
+  assign dmatx_cpl_reserve_valid   = 1'b0;
+  assign dmatx_cpl_reserve_lines   = '0;
+  assign dmatx_cpl_unreserve_valid = 1'b0;
+  assign dmatx_cpl_unreserve_lines = '0;
+
   logic client_xlate_req_valid [NUM_XL_CLIENTS];
   xlate_req_t client_xlate_req [NUM_XL_CLIENTS];
   logic xlate_client_req_ready [NUM_XL_CLIENTS];
@@ -549,11 +556,6 @@ module hep_top
       .cpl_dmatx_rd_data(cpl_client_rd_data[CPL_CLIENT_DMA_TX]),
       .dmatx_cpl_release_valid(client_cpl_release_valid[CPL_CLIENT_DMA_TX]),
       .dmatx_cpl_release_tag(client_cpl_release_tag[CPL_CLIENT_DMA_TX]),
-      .dmatx_cpl_reserve_valid(dmatx_cpl_reserve_valid),
-      .dmatx_cpl_reserve_lines(dmatx_cpl_reserve_lines),
-      .cpl_dmatx_reserve_ready(cpl_dmatx_reserve_ready),
-      .dmatx_cpl_unreserve_valid(dmatx_cpl_unreserve_valid),
-      .dmatx_cpl_unreserve_lines(dmatx_cpl_unreserve_lines),
       .dmatx_xlate_req_valid(client_xlate_req_valid[XL_CLIENT_DMA_TX]),
       .dmatx_xlate_req(client_xlate_req[XL_CLIENT_DMA_TX]),
       .xlate_dmatx_req_ready(xlate_client_req_ready[XL_CLIENT_DMA_TX]),

@@ -60,7 +60,19 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'cpl_dmatx_done'*"
 // Queues sized by credit: push readiness and fill are read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'issue_push_ready'"
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'finish_count'"
-lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_stream.sv" -match "*'queue_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_send.sv" -match "*'queue_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_fbuf.sv" -match "*'write_push_ready'"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_move.sv" -match "*'done_push_ready'"
+lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_send.sv" -match "*'count_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_move.sv" -match "*'count_o'*"
+
+// Line data follow each line read by a fixed two cycles, so the move keeps its
+// own pipeline and the data valid is read only by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_move.sv" -match "*'cpl_rd_data_valid'"
+
+// The tracker's frame reservation port is tied off while TX reads take their
+// lines at tag allocation
+lint_off -rule UNUSEDSIGNAL -file "*/hep_top.sv" -match "*'cpl_dmatx_reserve_ready'"
 
 // Page size is not needed because bytes_to_end already bounds the page
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"

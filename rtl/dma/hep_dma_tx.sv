@@ -33,11 +33,6 @@ module hep_dma_tx
   input  logic           [  DATA_W-1:0] cpl_dmatx_rd_data,
   output logic                          dmatx_cpl_release_valid,
   output logic           [   TAG_W-1:0] dmatx_cpl_release_tag,
-  output logic                          dmatx_cpl_reserve_valid,
-  output logic           [CPL_LINE_W:0] dmatx_cpl_reserve_lines,
-  input  logic                          cpl_dmatx_reserve_ready,
-  output logic                          dmatx_cpl_unreserve_valid,
-  output logic           [CPL_LINE_W:0] dmatx_cpl_unreserve_lines,
   output logic                          dmatx_xlate_req_valid,
   output xlate_req_t                    dmatx_xlate_req,
   input  logic                          xlate_dmatx_req_ready,
@@ -68,7 +63,7 @@ module hep_dma_tx
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
-  localparam int unsigned HELD_W = $clog2(CONTEXTS + 1);
+  localparam int unsigned HELD_W = $clog2(TX_PORTS * FBUF_CHUNKS + 1);
   localparam int unsigned FUNC_SPAN = 1 << FUNC_W;
   localparam logic [9:0] PORT_REGION = PF_DMA_TX_BASE[19:10];
 
@@ -138,90 +133,94 @@ module hep_dma_tx
   // Context arrays
   // ===========================================================================
 
-  ctx_desc_t                           desc_q             [CONTEXTS];
-  ctx_progress_t                       progress_q         [CONTEXTS];
-  logic          [         ADDR_W-1:0] look_iova          [CONTEXTS];
-  logic          [         ADDR_W-1:0] prefetch_iova      [CONTEXTS];
-  logic          [       CONTEXTS-1:0] want_prefetch;
-  logic                                prefetch_load;
-  logic          [          CTX_W-1:0] prefetch_grant_ctx;
-  logic          [ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
-  logic          [      PIN_SLOTS-1:0] want_release       [CONTEXTS];
-  pin_handle_t                         slot_handle_q      [CONTEXTS] [PIN_SLOTS];
-  logic          [       XL_CTX_W-1:0] slot_pin_q         [CONTEXTS] [PIN_SLOTS];
-  logic          [       CONTEXTS-1:0] older_q            [CONTEXTS];
-  logic          [       CONTEXTS-1:0] ctx_active;
-  logic          [       CONTEXTS-1:0] want_stream;
-
+  ctx_desc_t                              desc_q             [CONTEXTS];
+  ctx_progress_t                          progress_q         [CONTEXTS];
+  logic          [            ADDR_W-1:0] look_iova          [CONTEXTS];
+  logic          [            ADDR_W-1:0] prefetch_iova      [CONTEXTS];
+  logic          [          CONTEXTS-1:0] want_prefetch;
+  logic                                   prefetch_load;
+  logic          [             CTX_W-1:0] prefetch_grant_ctx;
+  logic          [   ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
+  logic          [         PIN_SLOTS-1:0] want_release       [CONTEXTS];
+  pin_handle_t                            slot_handle_q      [CONTEXTS] [PIN_SLOTS];
+  logic          [          XL_CTX_W-1:0] slot_pin_q         [CONTEXTS] [PIN_SLOTS];
+  logic          [          CONTEXTS-1:0] ctx_ready;
+  logic          [          CONTEXTS-1:0] ctx_port;
 
   // ===========================================================================
   // Admission
   // ===========================================================================
 
-  logic          [       CONTEXTS-1:0] ctx_free;
-  logic                                admit_alloc;
-  logic          [          CTX_W-1:0] alloc_ctx;
-  tx_desc_t                            alloc_desc;
-  logic          [       CPL_LINE_W:0] alloc_lines;
-  logic          [                9:0] alloc_mrrs;
-  logic                                reject_valid;
-  logic          [         FUNC_W-1:0] reject_func;
-  logic          [         RING_W-1:0] reject_ring;
-  logic          [   RING_INDEX_W-1:0] reject_index;
-  logic                                reject_bad;
-  logic                                reject_take;
-  logic          [       NUM_FUNC-1:0] func_waiting;
-  logic                                end_valid;
-  logic          [          CTX_W-1:0] end_ctx;
-  logic                                end_ready;
-  logic                                unreserve_port;
-  logic          [    TAG_INDEX_W-1:0] return_tag;
-  logic          [   READ_LINES_W-1:0] return_lines;
-  logic                                return_port;
-  logic                                alloc_port;
-  logic          [       CONTEXTS-1:0] ctx_port;
-
-  assign return_tag = dmatx_cpl_release_tag[TAG_INDEX_W-1:0];
+  logic          [          CONTEXTS-1:0] ctx_free;
+  logic                                   admit_alloc;
+  logic          [             CTX_W-1:0] alloc_ctx;
+  tx_desc_t                               alloc_desc;
+  logic          [           CHUNK_W-1:0] alloc_record;
+  logic          [                   9:0] alloc_mrrs;
+  logic                                   alloc_port;
+  logic                                   reject_valid;
+  logic          [            FUNC_W-1:0] reject_func;
+  logic          [            RING_W-1:0] reject_ring;
+  logic          [      RING_INDEX_W-1:0] reject_index;
+  logic                                   reject_bad;
+  logic                                   reject_take;
+  logic          [          NUM_FUNC-1:0] func_waiting;
+  logic          [     CHUNK_COUNT_W-1:0] free_count         [TX_PORTS];
+  logic          [          TX_PORTS-1:0] reserve_valid;
+  logic          [     CHUNK_COUNT_W-1:0] reserve_count;
+  logic          [          TX_PORTS-1:0] take_valid;
+  logic          [           CHUNK_W-1:0] take_chunk         [TX_PORTS];
+  logic                                   map_write_valid;
+  logic          [CTX_W+SPAN_CHUNK_W-1:0] map_write_addr;
+  logic          [           CHUNK_W-1:0] map_write_chunk;
+  logic          [          TX_PORTS-1:0] link_valid;
+  logic          [           CHUNK_W-1:0] link_from;
+  logic          [           CHUNK_W-1:0] link_to;
+  logic                                   build_done;
+  logic          [             CTX_W-1:0] build_ctx;
+  logic          [          TX_PORTS-1:0] handover_valid;
+  logic          [             CTX_W-1:0] handover_ctx       [TX_PORTS];
 
   hep_dma_tx_admit #(
     .CONTEXTS(CONTEXTS)
   ) u_admit (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .func_open       (func_open),
-    .port_view       (port_view),
-    .mrrs            (cfg_func_ctrl.mrrs),
-    .desc_valid      (qmgr_dmatx_desc_valid),
-    .desc            (qmgr_dmatx_desc),
-    .desc_ready      (dmatx_qmgr_desc_ready),
-    .func_hold       (dmatx_qmgr_func_hold),
-    .func_waiting    (func_waiting),
-    .reserve_valid   (dmatx_cpl_reserve_valid),
-    .reserve_lines   (dmatx_cpl_reserve_lines),
-    .reserve_ready   (cpl_dmatx_reserve_ready),
-    .ctx_free        (ctx_free),
-    .alloc_valid     (admit_alloc),
-    .alloc_ctx       (alloc_ctx),
-    .alloc_port      (alloc_port),
-    .alloc_desc      (alloc_desc),
-    .alloc_lines     (alloc_lines),
-    .alloc_mrrs      (alloc_mrrs),
-    .reject_valid    (reject_valid),
-    .reject_func     (reject_func),
-    .reject_ring     (reject_ring),
-    .reject_index    (reject_index),
-    .reject_bad      (reject_bad),
-    .reject_take     (reject_take),
-    .tag_return_valid(dmatx_cpl_release_valid),
-    .tag_return_port (return_port),
-    .tag_return_lines(return_lines),
-    .unreserve_valid (dmatx_cpl_unreserve_valid),
-    .unreserve_port  (unreserve_port),
-    .unreserve_lines (dmatx_cpl_unreserve_lines),
-    .end_valid       (end_valid),
-    .end_ctx         (end_ctx),
-    .end_port        (desc_q[end_ctx].port),
-    .end_tags        (progress_q[end_ctx].tags)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .func_open      (func_open),
+    .port_view      (port_view),
+    .mrrs           (cfg_func_ctrl.mrrs),
+    .desc_valid     (qmgr_dmatx_desc_valid),
+    .desc           (qmgr_dmatx_desc),
+    .desc_ready     (dmatx_qmgr_desc_ready),
+    .func_hold      (dmatx_qmgr_func_hold),
+    .func_waiting   (func_waiting),
+    .free_count     (free_count),
+    .reserve_valid  (reserve_valid),
+    .reserve_count  (reserve_count),
+    .take_valid     (take_valid),
+    .take_chunk     (take_chunk),
+    .map_write_valid(map_write_valid),
+    .map_write_addr (map_write_addr),
+    .map_write_chunk(map_write_chunk),
+    .link_valid     (link_valid),
+    .link_from      (link_from),
+    .link_to        (link_to),
+    .build_done     (build_done),
+    .build_ctx      (build_ctx),
+    .ctx_free       (ctx_free),
+    .alloc_valid    (admit_alloc),
+    .alloc_ctx      (alloc_ctx),
+    .alloc_port     (alloc_port),
+    .alloc_desc     (alloc_desc),
+    .alloc_record   (alloc_record),
+    .alloc_mrrs     (alloc_mrrs),
+    .reject_valid   (reject_valid),
+    .reject_func    (reject_func),
+    .reject_ring    (reject_ring),
+    .reject_index   (reject_index),
+    .reject_bad     (reject_bad),
+    .reject_take    (reject_take),
+    .ctx_end_valid  (handover_valid)
   );
 
   // ===========================================================================
@@ -242,14 +241,12 @@ module hep_dma_tx
   logic       [             9:0] length_s1;
   logic       [READ_LINES_W-1:0] lines_s1;
   logic                          alloc_grant;
-  logic       [       CTX_W-1:0] alloc_ctx_q;
-  logic       [ TAG_INDEX_W-1:0] grant_tag;
   logic                          done_valid;
   logic       [       CTX_W-1:0] done_ctx;
   logic       [  PIN_SLOT_W-1:0] done_slot;
   logic                          done_error;
-  logic       [    TX_PORTS-1:0] stream_take;
-  logic       [       CTX_W-1:0] stream_ctx         [TX_PORTS];
+  logic       [    TX_PORTS-1:0] stored_valid;
+  logic       [       CTX_W-1:0] stored_ctx         [TX_PORTS];
 
   logic                          xlate_rsp_in_valid;
   xlate_rsp_t                    xlate_rsp;
@@ -271,16 +268,17 @@ module hep_dma_tx
 
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     logic alloc_here;
-    logic stream_here;
+    logic stored_here;
+    logic handover_here;
 
     assign ctx_free[c] = (progress_q[c].state == CTX_FREE);
     assign ctx_port[c] = desc_q[c].port;
-    assign ctx_active[c] = (progress_q[c].state != CTX_FREE);
-    // Frames of one ring leave in admission order
-    assign want_stream[c] = (progress_q[c].state == CTX_READY) && (older_q[c] == '0);
+    assign ctx_ready[c] = (progress_q[c].state == CTX_READY);
     assign alloc_here = admit_alloc && (alloc_ctx == CTX_W'(c));
-    assign stream_here    = (stream_take[0] && stream_ctx[0] == CTX_W'(c)) ||
-                            (stream_take[1] && stream_ctx[1] == CTX_W'(c));
+    assign stored_here    = (stored_valid[0] && stored_ctx[0] == CTX_W'(c)) ||
+                            (stored_valid[1] && stored_ctx[1] == CTX_W'(c));
+    assign handover_here  = (handover_valid[0] && handover_ctx[0] == CTX_W'(c)) ||
+                            (handover_valid[1] && handover_ctx[1] == CTX_W'(c));
 
     // Descriptor fields
     always_ff @(posedge clk) begin
@@ -292,22 +290,9 @@ module hep_dma_tx
           length: FRAME_LEN_W'(alloc_desc.length),
           port: alloc_port,
           mrrs: alloc_mrrs,
-          line_offset: alloc_desc.buffer[5:0]
+          line_offset: alloc_desc.buffer[5:0],
+          record: alloc_record
         };
-      end
-    end
-
-    // Older contexts of the same ring, cleared as they end
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        older_q[c] <= '0;
-      end else if (alloc_here) begin
-        for (int k = 0; k < CONTEXTS; k++) begin
-          older_q[c][k] <= ctx_active[k] && !(end_valid && end_ctx == CTX_W'(k)) &&
-                           (desc_q[k].ring == alloc_desc.ring);
-        end
-      end else if (end_valid) begin
-        older_q[c][end_ctx] <= 1'b0;
       end
     end
 
@@ -319,7 +304,7 @@ module hep_dma_tx
       .admit_pf          (alloc_desc.func == FUNC_W'(PF_FUNC)),
       .admit_buffer      (alloc_desc.buffer),
       .admit_length      (FRAME_LEN_W'(alloc_desc.length)),
-      .admit_lines       (alloc_lines),
+      .build_done_here   (build_done && (build_ctx == CTX_W'(c))),
       .pin_grant_here    (pin_load && (pin_grant_ctx == CTX_W'(c))),
       .prefetch_here     (prefetch_load && (prefetch_grant_ctx == CTX_W'(c))),
       .xlate_rsp_here    (xlate_rsp_valid && (xlate_rsp_ctx == CTX_W'(c))),
@@ -334,13 +319,11 @@ module hep_dma_tx
       .load_here         (alloc_load && (sched_ctx_s1 == CTX_W'(c))),
       .read_length       (length_s1),
       .read_lines        (lines_s1),
-      .grant_here        (alloc_grant && (alloc_ctx_q == CTX_W'(c))),
-      .grant_tag         (grant_tag),
       .done_here         (done_valid && (done_ctx == CTX_W'(c))),
       .done_slot         (done_slot),
       .done_error        (done_error),
-      .stream_here       (stream_here),
-      .end_here          (end_valid && (end_ctx == CTX_W'(c))),
+      .stored_here       (stored_here),
+      .handover_here     (handover_here),
       .progress_q        (progress_q[c]),
       .look_iova         (look_iova[c]),
       .want_prefetch     (want_prefetch[c]),
@@ -356,10 +339,12 @@ module hep_dma_tx
   // Pins, reads and tags
   // ===========================================================================
 
-  logic                   issue_push_ready;
-  logic [TAG_INDEX_W-1:0] chain_tag        [TX_PORTS];
-  logic [TAG_INDEX_W-1:0] chain_next       [TX_PORTS];
-  logic [            9:0] chain_length     [TX_PORTS];
+  logic                    issue_push_ready;
+  logic [ TAG_INDEX_W-1:0] move_tag;
+  logic [       CTX_W-1:0] move_ctx;
+  logic                    move_port;
+  logic [ SPAN_LINE_W-1:0] move_span_line;
+  logic [READ_LINES_W-1:0] move_lines;
 
   assign dmatx_tlptx_data_valid = 1'b0;
   assign dmatx_tlptx_data       = '0;
@@ -395,18 +380,15 @@ module hep_dma_tx
     .length_s1          (length_s1),
     .lines_s1           (lines_s1),
     .alloc_grant        (alloc_grant),
-    .alloc_ctx_q        (alloc_ctx_q),
-    .grant_tag          (grant_tag),
     .done_valid         (done_valid),
     .done_ctx           (done_ctx),
     .done_slot          (done_slot),
     .done_error         (done_error),
-    .chain_tag          (chain_tag),
-    .chain_next         (chain_next),
-    .chain_length       (chain_length),
-    .return_tag         (return_tag),
-    .return_lines       (return_lines),
-    .return_port        (return_port),
+    .move_tag           (move_tag),
+    .move_ctx           (move_ctx),
+    .move_port          (move_port),
+    .move_span_line     (move_span_line),
+    .move_lines         (move_lines),
     .xlate_req_valid    (dmatx_xlate_req_valid),
     .xlate_req          (dmatx_xlate_req),
     .xlate_req_ready    (xlate_dmatx_req_ready),
@@ -429,42 +411,131 @@ module hep_dma_tx
   );
 
   // ===========================================================================
-  // Frame assembly
+  // Moves into the frame buffers
   // ===========================================================================
 
-  hep_dma_tx_out #(
+  logic [   TX_PORTS-1:0] fbuf_write_valid;
+  logic [FBUF_LINE_W-1:0] fbuf_write_line;
+  logic [     DATA_W-1:0] fbuf_write_data;
+  logic [      CTX_W-1:0] fbuf_write_ctx;
+  logic                   fbuf_write_last;
+  logic [            2:0] fbuf_write_count [TX_PORTS];
+
+  hep_dma_tx_move #(
     .CONTEXTS(CONTEXTS)
-  ) u_out (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .want_stream        (want_stream),
-    .ctx_port           (ctx_port),
-    .desc_q             (desc_q),
-    .progress_q         (progress_q),
-    .stream_take        (stream_take),
-    .stream_ctx         (stream_ctx),
-    .chain_tag          (chain_tag),
-    .chain_next         (chain_next),
-    .chain_length       (chain_length),
-    .end_valid          (end_valid),
-    .end_ctx            (end_ctx),
-    .end_ready          (end_ready),
-    .cpl_rd_valid       (dmatx_cpl_rd_valid),
-    .cpl_rd             (dmatx_cpl_rd),
-    .cpl_rd_data_valid  (cpl_dmatx_rd_data_valid),
-    .cpl_rd_data        (cpl_dmatx_rd_data),
-    .cpl_release_valid  (dmatx_cpl_release_valid),
-    .cpl_release_tag    (dmatx_cpl_release_tag),
-    .cpl_unreserve_valid(dmatx_cpl_unreserve_valid),
-    .cpl_unreserve_lines(dmatx_cpl_unreserve_lines),
-    .cpl_unreserve_port (unreserve_port),
-    .port0_valid        (dmatx_port0_valid),
-    .port0_beat         (dmatx_port0_beat),
-    .port0_ready        (port0_dmatx_ready),
-    .port1_valid        (dmatx_port1_valid),
-    .port1_beat         (dmatx_port1_beat),
-    .port1_ready        (port1_dmatx_ready)
+  ) u_move (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .done_valid       (cpl_dmatx_done_valid),
+    .done_tag         (cpl_dmatx_done.tag[TAG_INDEX_W-1:0]),
+    .done_ok          (cpl_dmatx_done.status == RD_OK),
+    .move_tag         (move_tag),
+    .move_ctx         (move_ctx),
+    .move_port        (move_port),
+    .move_span_line   (move_span_line),
+    .move_lines       (move_lines),
+    .map_write_valid  (map_write_valid),
+    .map_write_addr   (map_write_addr),
+    .map_write_chunk  (map_write_chunk),
+    .cpl_rd_valid     (dmatx_cpl_rd_valid),
+    .cpl_rd           (dmatx_cpl_rd),
+    .cpl_rd_data_valid(cpl_dmatx_rd_data_valid),
+    .cpl_rd_data      (cpl_dmatx_rd_data),
+    .cpl_release_valid(dmatx_cpl_release_valid),
+    .cpl_release_tag  (dmatx_cpl_release_tag),
+    .fbuf_write_valid (fbuf_write_valid),
+    .fbuf_write_line  (fbuf_write_line),
+    .fbuf_write_data  (fbuf_write_data),
+    .fbuf_write_ctx   (fbuf_write_ctx),
+    .fbuf_write_last  (fbuf_write_last),
+    .fbuf_write_count (fbuf_write_count)
   );
+
+  // ===========================================================================
+  // Ports
+  // ===========================================================================
+
+  logic        [TX_PORTS-1:0] finish_valid;
+  finish_rec_t                finish_rec   [TX_PORTS];
+  logic        [TX_PORTS-1:0] finish_grant;
+  logic                       port_valid   [TX_PORTS];
+  axis_beat_t                 port_beat    [TX_PORTS];
+  logic                       port_ready   [TX_PORTS];
+
+  assign port_ready[0]     = port0_dmatx_ready;
+  assign port_ready[1]     = port1_dmatx_ready;
+  assign dmatx_port0_valid = port_valid[0];
+  assign dmatx_port0_beat  = port_beat[0];
+  assign dmatx_port1_valid = port_valid[1];
+  assign dmatx_port1_beat  = port_beat[1];
+
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_port
+    logic       [CONTEXTS-1:0] request;
+    logic                      grant_valid;
+    frame_rec_t                admit_rec;
+
+    // Contexts whose reads have all moved hand their frame to the port
+    assign request = ctx_ready & ((q == 0) ? ~ctx_port : ctx_port);
+
+    hep_rr_arbiter #(
+      .COUNT(CONTEXTS)
+    ) u_handover_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (1'b1),
+      .grant_valid(grant_valid),
+      .grant_index(handover_ctx[q])
+    );
+
+    assign handover_valid[q] = grant_valid;
+
+    assign admit_rec = '{
+        func: alloc_desc.func,
+        ring: alloc_desc.ring,
+        index: alloc_desc.index,
+        length: FRAME_LEN_W'(alloc_desc.length),
+        line_offset: alloc_desc.buffer[5:0],
+        status: DESC_ST_OK,
+        count: 1'b1
+      };
+
+    hep_dma_tx_port #(
+      .CONTEXTS(CONTEXTS)
+    ) u_port (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .func_quiesce (func_quiesce),
+      .reserve_valid(reserve_valid[q]),
+      .reserve_count(reserve_count),
+      .free_count   (free_count[q]),
+      .take_valid   (take_valid[q]),
+      .take_chunk   (take_chunk[q]),
+      .admit_valid  (reserve_valid[q]),
+      .admit_rec    (admit_rec),
+      .link_valid   (link_valid[q]),
+      .link_from    (link_from),
+      .link_to      (link_to),
+      .ready_valid  (grant_valid),
+      .ready_record (desc_q[handover_ctx[q]].record),
+      .ready_status (progress_q[handover_ctx[q]].status),
+      .ready_count  (!progress_q[handover_ctx[q]].aborting),
+      .write_valid  (fbuf_write_valid[q]),
+      .write_line   (fbuf_write_line),
+      .write_data   (fbuf_write_data),
+      .write_ctx    (fbuf_write_ctx),
+      .write_last   (fbuf_write_last),
+      .write_count  (fbuf_write_count[q]),
+      .stored_valid (stored_valid[q]),
+      .stored_ctx   (stored_ctx[q]),
+      .finish_valid (finish_valid[q]),
+      .finish_rec   (finish_rec[q]),
+      .finish_ready (finish_grant[q]),
+      .port_valid   (port_valid[q]),
+      .port_beat    (port_beat[q]),
+      .port_ready   (port_ready[q])
+    );
+  end
 
   // ===========================================================================
   // Descriptor outcomes
@@ -477,23 +548,32 @@ module hep_dma_tx
   logic                                     finish_pop;
   finish_rec_t                              finish_pop_rec;
   logic        [$clog2(FINISH_DEPTH+1)-1:0] finish_count;
+  logic                                     end_valid;
+  logic                                     end_port;
+  logic                                     end_prefer_q;
 
-  // Frame ends first, refused descriptors when no frame ends
-  assign end_ready   = finish_push_ready;
-  assign reject_take = reject_valid && !end_valid && finish_push_ready;
+  // Frame ends of the two ports take turns, refused descriptors go when no
+  // frame ends
+  assign end_port    = finish_valid[end_prefer_q] ? end_prefer_q : !end_prefer_q;
+  assign end_valid   = (finish_valid != '0) && finish_push_ready;
+  assign reject_take = reject_valid && (finish_valid == '0) && finish_push_ready;
   assign finish_push = end_valid || reject_take;
+
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_end_grant
+    assign finish_grant[q] = end_valid && (end_port == 1'(q));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_prefer_q <= 1'b0;
+    end else if (end_valid) begin
+      end_prefer_q <= !end_port;
+    end
+  end
 
   always_comb begin
     if (end_valid) begin
-      finish_push_rec = '{
-        func: desc_q[end_ctx].func,
-        count: !progress_q[end_ctx].aborting,
-        counter: (progress_q[end_ctx].status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR,
-        ring: desc_q[end_ctx].ring,
-        index: desc_q[end_ctx].index,
-        length: (progress_q[end_ctx].status == DESC_ST_OK) ? desc_q[end_ctx].length : '0,
-        status: progress_q[end_ctx].status
-      };
+      finish_push_rec = finish_rec[end_port];
     end else begin
       finish_push_rec = '{
         func: reject_func,
@@ -555,10 +635,12 @@ module hep_dma_tx
   end
 
   // ===========================================================================
-  // Contexts held per function, quiesce and reset
+  // Frames held per function, quiesce and reset
   // ===========================================================================
 
-  // A function is also busy while a descriptor of it waits at the intake
+  // A frame counts for its function from admission until it has been sent or
+  // dropped. A function is also busy while a descriptor of it waits at the
+  // intake.
   logic [NUM_FUNC-1:0] hold_quiesce_ack;
   logic [NUM_FUNC-1:0] waiting_q;
 
@@ -573,7 +655,7 @@ module hep_dma_tx
     .in_claim   (admit_alloc),
     .in_func    (alloc_desc.func),
     .out_valid  (end_valid),
-    .out_func   (desc_q[end_ctx].func),
+    .out_func   (finish_rec[end_port].func),
     .quiesce_req(cfg_func_ctrl.quiesce_req),
     .reset_req  (cfg_func_ctrl.reset_req),
     .held_q     (),

@@ -27,10 +27,20 @@ module hep_dma_tx_admit
   output logic     [NUM_FUNC-1:0] func_hold,
   output logic     [NUM_FUNC-1:0] func_waiting,
 
-  // Completion-buffer reservation
-  output logic                reserve_valid,
-  output logic [CPL_LINE_W:0] reserve_lines,
-  input  logic                reserve_ready,
+  // Frame-buffer chunks of each port
+  input  logic [     CHUNK_COUNT_W-1:0] free_count     [TX_PORTS],
+  output logic [          TX_PORTS-1:0] reserve_valid,
+  output logic [     CHUNK_COUNT_W-1:0] reserve_count,
+  output logic [          TX_PORTS-1:0] take_valid,
+  input  logic [           CHUNK_W-1:0] take_chunk     [TX_PORTS],
+  output logic                          map_write_valid,
+  output logic [CTX_W+SPAN_CHUNK_W-1:0] map_write_addr,
+  output logic [           CHUNK_W-1:0] map_write_chunk,
+  output logic [          TX_PORTS-1:0] link_valid,
+  output logic [           CHUNK_W-1:0] link_from,
+  output logic [           CHUNK_W-1:0] link_to,
+  output logic                          build_done,
+  output logic [             CTX_W-1:0] build_ctx,
 
   // Contexts
   input  logic     [CONTEXTS-1:0] ctx_free,
@@ -38,7 +48,7 @@ module hep_dma_tx_admit
   output logic     [   CTX_W-1:0] alloc_ctx,
   output logic                    alloc_port,
   output tx_desc_t                alloc_desc,
-  output logic     [CPL_LINE_W:0] alloc_lines,
+  output logic     [ CHUNK_W-1:0] alloc_record,
   output logic     [         9:0] alloc_mrrs,
 
   // Descriptors refused at the head of a port
@@ -49,17 +59,8 @@ module hep_dma_tx_admit
   output logic                    reject_bad,
   input  logic                    reject_take,
 
-  // Budget returns
-  input logic                    tag_return_valid,
-  input logic                    tag_return_port,
-  input logic [READ_LINES_W-1:0] tag_return_lines,
-  input logic                    unreserve_valid,
-  input logic                    unreserve_port,
-  input logic [    CPL_LINE_W:0] unreserve_lines,
-  input logic                    end_valid,
-  input logic [       CTX_W-1:0] end_ctx,
-  input logic                    end_port,
-  input logic [             6:0] end_tags
+  // Contexts handed over to the frame buffers
+  input logic [TX_PORTS-1:0] ctx_end_valid
 );
 
   localparam int unsigned SLOT_W = $clog2(INTAKE_DEPTH);
@@ -75,8 +76,7 @@ module hep_dma_tx_admit
   logic                      stage_port_q;
   logic                      stage_push;
   logic    [            9:0] mrrs_bytes;
-  logic    [FRAME_LEN_W+1:0] desc_span;
-  logic    [           17:0] read_span;
+  logic    [FRAME_LEN_W+2:0] desc_span;
   logic    [   TX_PORTS-1:0] queue_room;
 
   always_comb begin
@@ -87,13 +87,9 @@ module hep_dma_tx_admit
     endcase
   end
 
-  // Lines spanned by the buffer, counted from its start rounded down to 64
-  assign desc_span = (FRAME_LEN_W + 2)'(desc.buffer[5:0]) +
-                     (FRAME_LEN_W + 2)'(desc.length) + (FRAME_LEN_W + 2)'(63);
-
-  // Reads of the frame, one per MRRS-aligned block that the buffer touches
-  assign read_span = 18'(desc.buffer[8:0] & 9'(mrrs_bytes - 10'd1)) + 18'(desc.length) +
-                     18'(mrrs_bytes - 10'd1);
+  // Chunks spanned by the buffer, counted from its start rounded down to 64
+  assign desc_span = (FRAME_LEN_W + 3)'(desc.buffer[5:0]) + (FRAME_LEN_W + 3)'(desc.length) +
+                     (FRAME_LEN_W + 3)'(CHUNK_BYTES - 1);
 
   assign stage_push = stage_valid_q && queue_room[stage_port_q];
   assign desc_ready = !stage_valid_q || stage_push;
@@ -108,16 +104,11 @@ module hep_dma_tx_admit
 
   always_ff @(posedge clk) begin
     if (desc_ready && desc_valid) begin
-      stage_q.desc  <= desc;
-      stage_q.lines <= (CPL_LINE_W + 1)'(desc_span >> 6);
-      stage_q.mrrs  <= mrrs_bytes;
-      stage_q.bad   <= (desc.length == '0) || (desc.length > 16'(MAX_FRAME_BYTES));
-      case (mrrs)
-        MRRS_128: stage_q.reads <= READS_W'(read_span >> 7);
-        MRRS_256: stage_q.reads <= READS_W'(read_span >> 8);
-        default:  stage_q.reads <= READS_W'(read_span >> 9);
-      endcase
-      stage_port_q <= port_view[desc.func];
+      stage_q.desc   <= desc;
+      stage_q.chunks <= CHUNK_COUNT_W'(desc_span >> $clog2(CHUNK_BYTES));
+      stage_q.mrrs   <= mrrs_bytes;
+      stage_q.bad    <= (desc.length == '0) || (desc.length > 16'(MAX_FRAME_BYTES));
+      stage_port_q   <= port_view[desc.func];
     end
   end
 
@@ -192,30 +183,23 @@ module hep_dma_tx_admit
   end
 
   // ===========================================================================
-  // Budgets per port
+  // Contexts per port
   // ===========================================================================
 
-  // While the other port has a frame waiting, a port may hold at most half of
-  // the contexts, the TX lines and the TX tags, so frames stuck on one port
-  // never hold what the other port is owed. A port alone may use all of them.
-  logic [  CTX_USED_W-1:0] ctx_used_q  [TX_PORTS];
-  logic [LINES_USED_W-1:0] lines_used_q[TX_PORTS];
-  logic [ TAGS_USED_W-1:0] tags_used_q [TX_PORTS];
-  logic [LINES_USED_W-1:0] lines_total;
-  logic [ TAGS_USED_W-1:0] tags_total;
-  logic [     READS_W-1:0] ctx_reads_q [CONTEXTS];
-  logic [     READS_W-1:0] end_unused;
-  logic                    free_any;
-  logic [       CTX_W-1:0] free_index;
-  logic [    TX_PORTS-1:0] eligible;
-  logic [    TX_PORTS-1:0] refuse;
-  logic [    TX_PORTS-1:0] waiting;
-  logic                    busy_q;
-  logic                    port_q;
-
-  assign lines_total = lines_used_q[0] + lines_used_q[1];
-  assign tags_total  = tags_used_q[0] + tags_used_q[1];
-  assign end_unused  = ctx_reads_q[end_ctx] - READS_W'(end_tags);
+  // While the other port has a frame waiting for a context, a port may hold at
+  // most half of them, so frames stuck on one port never hold what the other
+  // port is owed. A head that lacks chunks of its own buffer is bounded by its
+  // MAC, so it does not count as waiting.
+  logic [CTX_USED_W-1:0] ctx_used_q   [TX_PORTS];
+  logic                  free_any;
+  logic [     CTX_W-1:0] free_index;
+  logic [  TX_PORTS-1:0] eligible;
+  logic [  TX_PORTS-1:0] refuse;
+  logic [  TX_PORTS-1:0] waiting;
+  logic [  TX_PORTS-1:0] chunks_fit;
+  logic                  build_busy_q;
+  logic                  prefer_q;
+  logic                  pick_port;
 
   always_comb begin
     free_any   = 1'b0;
@@ -229,91 +213,102 @@ module hep_dma_tx_admit
   end
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_budget
-    logic                    grant_here;
-    logic                    shared;
-    logic [LINES_USED_W-1:0] lines_down;
-    logic [ TAGS_USED_W-1:0] tags_down;
-    logic                    ctx_fit;
-    logic                    lines_fit;
-    logic                    tags_fit;
+    logic grant_here;
+    logic ctx_fit;
 
-    assign grant_here = alloc_valid && (port_q == 1'(q));
-    assign shared = waiting[1-q];
-    assign lines_down = ((tag_return_valid && tag_return_port == 1'(q)) ?
-                         LINES_USED_W'(tag_return_lines) : '0) +
-                        ((unreserve_valid && unreserve_port == 1'(q)) ?
-                         LINES_USED_W'(unreserve_lines) : '0);
-    assign tags_down  = TAGS_USED_W'(tag_return_valid && tag_return_port == 1'(q)) +
-                        ((end_valid && end_port == 1'(q)) ? TAGS_USED_W'(end_unused) : '0);
+    assign grant_here = alloc_valid && (pick_port == 1'(q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        ctx_used_q[q]   <= '0;
-        lines_used_q[q] <= '0;
-        tags_used_q[q]  <= '0;
+        ctx_used_q[q] <= '0;
       end else begin
-        ctx_used_q[q]   <= ctx_used_q[q] + CTX_USED_W'(grant_here) -
-                           CTX_USED_W'(end_valid && end_port == 1'(q));
-        lines_used_q[q] <= lines_used_q[q] - lines_down +
-                           (grant_here ? LINES_USED_W'(alloc_lines) : '0);
-        tags_used_q[q]  <= tags_used_q[q] - tags_down +
-                           (grant_here ? TAGS_USED_W'(head[port_q].reads) : '0);
+        ctx_used_q[q] <= ctx_used_q[q] + CTX_USED_W'(grant_here) - CTX_USED_W'(ctx_end_valid[q]);
       end
     end
 
-    // A frame of more reads than half the tags, possible only at an MRRS of
-    // 128 bytes, is admitted when its port holds no tag.
-    assign ctx_fit = free_any && (!shared || 32'(ctx_used_q[q]) < PORT_CTX);
-    assign lines_fit = (32'(lines_total) + 32'(head[q].lines) <= CPL_TX_LINES) &&
-                       (!shared || 32'(lines_used_q[q]) + 32'(head[q].lines) <= PORT_LINES);
-    assign tags_fit  = (32'(tags_total) + 32'(head[q].reads) <= CPL_TX_TAGS) &&
-                       (!shared || tags_used_q[q] == '0 ||
-                        32'(tags_used_q[q]) + 32'(head[q].reads) <= PORT_TAGS);
+    assign chunks_fit[q] = (head[q].chunks <= free_count[q]);
+    assign ctx_fit       = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < PORT_CTX);
 
-    assign refuse[q] = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
-    assign waiting[q] = head_valid[q] && !refuse[q];
-    assign eligible[q] = waiting[q] && ctx_fit && lines_fit && tags_fit;
+    assign refuse[q]     = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
+    assign waiting[q]    = head_valid[q] && !refuse[q] && chunks_fit[q];
+    assign eligible[q]   = waiting[q] && ctx_fit;
+  end
+
+  // ===========================================================================
+  // Admission and chunk taking
+  // ===========================================================================
+
+  // One frame at a time takes its chunks, the first in the cycle it is
+  // admitted and one more in each cycle after. Its context starts its pins
+  // and reads only once it holds them all.
+  logic [     TX_PORTS-1:0] build_port_hit;
+  logic                     build_port_q;
+  logic [        CTX_W-1:0] build_ctx_q;
+  logic [ SPAN_CHUNK_W-1:0] build_index_q;
+  logic [CHUNK_COUNT_W-1:0] build_left_q;
+  logic [      CHUNK_W-1:0] build_prev_q;
+  logic                     build_done_q;
+  logic [        CTX_W-1:0] build_done_ctx_q;
+  logic                     build_step;
+
+  assign pick_port    = (eligible[prefer_q]) ? prefer_q : !prefer_q;
+  assign alloc_valid  = !build_busy_q && (eligible != '0);
+  assign alloc_ctx    = free_index;
+  assign alloc_port   = pick_port;
+  assign alloc_desc   = head[pick_port].desc;
+  assign alloc_mrrs   = head[pick_port].mrrs;
+  assign alloc_record = take_chunk[pick_port];
+  assign build_step   = build_busy_q;
+
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_take
+    assign build_port_hit[q] = (build_port_q == 1'(q));
+    assign reserve_valid[q]  = alloc_valid && (pick_port == 1'(q));
+    assign take_valid[q]     = reserve_valid[q] || (build_step && build_port_hit[q]);
+    assign link_valid[q]     = build_step && build_port_hit[q];
+  end
+
+  assign reserve_count = head[pick_port].chunks;
+  assign map_write_valid = alloc_valid || build_step;
+  assign map_write_addr  = build_step ? {build_ctx_q, build_index_q} : {free_index, SPAN_CHUNK_W'(0)};
+  assign map_write_chunk = build_step ? take_chunk[build_port_q] : take_chunk[pick_port];
+  assign link_from = build_prev_q;
+  assign link_to = take_chunk[build_port_q];
+  assign build_done = build_done_q;
+  assign build_ctx = build_done_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_busy_q <= 1'b0;
+      build_done_q <= 1'b0;
+      prefer_q     <= 1'b0;
+      build_left_q <= '0;
+    end else begin
+      build_done_q <= 1'b0;
+      if (alloc_valid) begin
+        prefer_q     <= !pick_port;
+        build_left_q <= head[pick_port].chunks - 1'b1;
+        build_busy_q <= (head[pick_port].chunks != CHUNK_COUNT_W'(1));
+        build_done_q <= (head[pick_port].chunks == CHUNK_COUNT_W'(1));
+      end else if (build_step) begin
+        build_left_q <= build_left_q - 1'b1;
+        if (build_left_q == CHUNK_COUNT_W'(1)) begin
+          build_busy_q <= 1'b0;
+          build_done_q <= 1'b1;
+        end
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      ctx_reads_q[alloc_ctx] <= head[port_q].reads;
-    end
-  end
-
-  // ===========================================================================
-  // Reservation
-  // ===========================================================================
-
-  // One port at a time asks the tracker, holding its request until granted.
-  // The head keeps its place while it waits, and its context stays free
-  // because only this port allocates from its half.
-  logic prefer_q;
-  logic pick_port;
-
-  assign pick_port     = (eligible[prefer_q]) ? prefer_q : !prefer_q;
-  assign reserve_valid = busy_q;
-  assign reserve_lines = head[port_q].lines;
-  assign alloc_valid   = busy_q && reserve_ready;
-  assign alloc_ctx     = free_index;
-  assign alloc_port    = port_q;
-  assign alloc_desc    = head[port_q].desc;
-  assign alloc_lines   = head[port_q].lines;
-  assign alloc_mrrs    = head[port_q].mrrs;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q   <= 1'b0;
-      port_q   <= 1'b0;
-      prefer_q <= 1'b0;
-    end else if (!busy_q) begin
-      if (eligible != '0) begin
-        busy_q   <= 1'b1;
-        port_q   <= pick_port;
-        prefer_q <= !pick_port;
-      end
-    end else if (reserve_ready) begin
-      busy_q <= 1'b0;
+      build_port_q     <= pick_port;
+      build_ctx_q      <= free_index;
+      build_index_q    <= SPAN_CHUNK_W'(1);
+      build_prev_q     <= take_chunk[pick_port];
+      build_done_ctx_q <= free_index;
+    end else if (build_step) begin
+      build_index_q <= build_index_q + 1'b1;
+      build_prev_q  <= take_chunk[build_port_q];
     end
   end
 
@@ -326,7 +321,7 @@ module hep_dma_tx_admit
   logic [TX_PORTS-1:0] reject_ok;
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_reject
-    assign reject_ok[q] = refuse[q] && !(busy_q && port_q == 1'(q));
+    assign reject_ok[q] = refuse[q];
   end
 
   assign reject_port  = reject_ok[reject_prefer_q] ? reject_prefer_q : !reject_prefer_q;
@@ -345,7 +340,7 @@ module hep_dma_tx_admit
   end
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_pop
-    assign pop[q] = (alloc_valid && port_q == 1'(q)) ||
+    assign pop[q] = (alloc_valid && pick_port == 1'(q)) ||
                     (reject_valid && reject_take && reject_port == 1'(q));
   end
 

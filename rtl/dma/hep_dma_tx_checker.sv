@@ -19,9 +19,6 @@ module hep_dma_tx_checker
   input logic                          dmatx_cpl_alloc_valid,
   input tag_alloc_req_t                dmatx_cpl_alloc,
   input logic                          cpl_dmatx_alloc_ready,
-  input logic                          dmatx_cpl_reserve_valid,
-  input logic           [CPL_LINE_W:0] dmatx_cpl_reserve_lines,
-  input logic                          cpl_dmatx_reserve_ready,
   input logic                          dmatx_cpl_rd_valid,
   input logic                          cpl_dmatx_rd_data_valid,
   input logic                          dmatx_xlate_req_valid,
@@ -50,11 +47,7 @@ module hep_dma_tx_checker
   input logic                          alloc_grant,
   input logic                          issue_push_ready,
   input logic                          finish_push,
-  input logic                          finish_push_ready,
-  input logic           [CPL_LINE_W:0] port0_lines_used,
-  input logic           [CPL_LINE_W:0] port1_lines_used,
-  input logic           [         7:0] port0_tags_used,
-  input logic           [         7:0] port1_tags_used
+  input logic                          finish_push_ready
 );
 
   // Requests hold until taken
@@ -70,13 +63,6 @@ module hep_dma_tx_checker
     dmatx_cpl_alloc_valid && !cpl_dmatx_alloc_ready |=>
       dmatx_cpl_alloc_valid && $stable(
     dmatx_cpl_alloc
-  ));
-
-  a_reserve_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dmatx_cpl_reserve_valid && !cpl_dmatx_reserve_ready |=>
-      dmatx_cpl_reserve_valid && $stable(
-    dmatx_cpl_reserve_lines
   ));
 
   a_xlate_hold :
@@ -123,7 +109,7 @@ module hep_dma_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     dmatx_port1_valid && port1_dmatx_ready && !dmatx_port1_beat.last |=> dmatx_port1_valid);
 
-  // Reads only, within MRRS and one 4 KB page, with reserved lines
+  // Reads only, within MRRS and one 4 KB page, taking their lines at grant
   a_no_payload :
   assert property (@(posedge clk) disable iff (!rst_n) !dmatx_tlptx_data_valid);
 
@@ -141,13 +127,8 @@ module hep_dma_tx_checker
   a_alloc_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
     dmatx_cpl_alloc_valid |->
-      dmatx_cpl_alloc.reserved && dmatx_cpl_alloc.lines != '0 &&
+      !dmatx_cpl_alloc.reserved && dmatx_cpl_alloc.lines != '0 &&
       dmatx_cpl_alloc.lines <= READ_LINES_W'(READ_LINES_MAX));
-
-  a_reserve_size :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dmatx_cpl_reserve_valid |->
-      dmatx_cpl_reserve_lines != '0 && dmatx_cpl_reserve_lines <= (CPL_LINE_W + 1)'(CPL_TX_LINES));
 
   // Nothing of a function is issued after its quiesce point
   a_quiesced_silent :
@@ -172,15 +153,6 @@ module hep_dma_tx_checker
 
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
-
-  // Both ports together stay within the TX lines and tags
-  a_lines_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(port0_lines_used) + 32'(port1_lines_used) <= CPL_TX_LINES);
-
-  a_tags_total :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(port0_tags_used) + 32'(port1_tags_used) <= CPL_TX_TAGS);
 
   // Pin numbers in use, from the pinning lookup until it fails or its pin is
   // released
@@ -236,9 +208,6 @@ bind hep_dma_tx hep_dma_tx_checker u_checker (
   .dmatx_cpl_alloc_valid    (dmatx_cpl_alloc_valid),
   .dmatx_cpl_alloc          (dmatx_cpl_alloc),
   .cpl_dmatx_alloc_ready    (cpl_dmatx_alloc_ready),
-  .dmatx_cpl_reserve_valid  (dmatx_cpl_reserve_valid),
-  .dmatx_cpl_reserve_lines  (dmatx_cpl_reserve_lines),
-  .cpl_dmatx_reserve_ready  (cpl_dmatx_reserve_ready),
   .dmatx_cpl_rd_valid       (dmatx_cpl_rd_valid),
   .cpl_dmatx_rd_data_valid  (cpl_dmatx_rd_data_valid),
   .dmatx_xlate_req_valid    (dmatx_xlate_req_valid),
@@ -267,11 +236,7 @@ bind hep_dma_tx hep_dma_tx_checker u_checker (
   .alloc_grant              (alloc_grant),
   .issue_push_ready         (issue_push_ready),
   .finish_push              (finish_push),
-  .finish_push_ready        (finish_push_ready),
-  .port0_lines_used         (u_admit.lines_used_q[0]),
-  .port1_lines_used         (u_admit.lines_used_q[1]),
-  .port0_tags_used          (u_admit.tags_used_q[0]),
-  .port1_tags_used          (u_admit.tags_used_q[1])
+  .finish_push_ready        (finish_push_ready)
 );
 
 `endif

@@ -13,7 +13,7 @@ module hep_dma_tx_ctx
   input  logic                                admit_pf,
   input  logic          [         ADDR_W-1:0] admit_buffer,
   input  logic          [    FRAME_LEN_W-1:0] admit_length,
-  input  logic          [       CPL_LINE_W:0] admit_lines,
+  input  logic                                build_done_here,
   input  logic                                pin_grant_here,
   input  logic                                prefetch_here,
   input  logic                                xlate_rsp_here,
@@ -28,13 +28,11 @@ module hep_dma_tx_ctx
   input  logic                                load_here,
   input  logic          [                9:0] read_length,
   input  logic          [   READ_LINES_W-1:0] read_lines,
-  input  logic                                grant_here,
-  input  logic          [    TAG_INDEX_W-1:0] grant_tag,
   input  logic                                done_here,
   input  logic          [     PIN_SLOT_W-1:0] done_slot,
   input  logic                                done_error,
-  input  logic                                stream_here,
-  input  logic                                end_here,
+  input  logic                                stored_here,
+  input  logic                                handover_here,
   output ctx_progress_t                       progress_q,
   output logic          [         ADDR_W-1:0] look_iova,
   output logic                                want_prefetch,
@@ -79,7 +77,7 @@ module hep_dma_tx_ctx
   assign look_pages = 3'(((PAGE_SHIFT + 3)'(look_iova[PAGE_SHIFT-1:0]) +
                           (PAGE_SHIFT + 3)'(covered)) >> PAGE_SHIFT);
 
-  assign arm = (p.state == CTX_ACTIVE) && !p.armed && !stop && (p.remaining != '0) &&
+  assign arm = (p.state == CTX_ACTIVE) && !p.building && !p.armed && !stop && (p.remaining != '0) &&
                (p.read_slot < SLOT_COUNT_W'(PIN_SLOTS)) && pinned_q[read_index];
 
   always_comb begin
@@ -149,6 +147,14 @@ module hep_dma_tx_ctx
     if (done_here && done_error) begin
       p_next.status = DESC_ST_READ_ERROR;
     end
+    if (build_done_here) begin
+      p_next.building = 1'b0;
+    end
+
+    // Reads done but not yet stored in the frame buffer
+    if ((done_here && !done_error) != stored_here) begin
+      p_next.moving = stored_here ? p.moving - 1'b1 : p.moving + 1'b1;
+    end
 
     // Lookups, one at a time and in page order
     if (pin_grant_here) begin
@@ -181,28 +187,22 @@ module hep_dma_tx_ctx
       p_next.offset     = offset_next[PAGE_SHIFT-1:0];
       p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);
       p_next.read_left  = p.read_left - FRAME_LEN_W'(read_length);
-      p_next.lines_left = p.lines_left - (CPL_LINE_W + 1)'(read_lines);
+      p_next.span_line  = p.span_line + SPAN_LINE_W'(read_lines);
       if (p.read_left == FRAME_LEN_W'(read_length)) begin
         p_next.armed     = 1'b0;
         p_next.read_slot = p.read_slot + 1'b1;
       end
     end
-    if (grant_here) begin
-      p_next.tags     = p.tags + 7'd1;
-      p_next.last_tag = grant_tag;
-      if (p.tags == '0) p_next.first_tag = grant_tag;
-    end
-
     case (p.state)
       CTX_FREE: begin
         if (alloc_here) begin
-          p_next            = '0;
-          pinned_next       = '0;
-          p_next.state      = CTX_ACTIVE;
-          p_next.status     = DESC_ST_OK;
-          p_next.offset     = admit_buffer[PAGE_SHIFT-1:0];
-          p_next.remaining  = admit_length;
-          p_next.lines_left = admit_lines;
+          p_next           = '0;
+          pinned_next      = '0;
+          p_next.state     = CTX_ACTIVE;
+          p_next.status    = DESC_ST_OK;
+          p_next.offset    = admit_buffer[PAGE_SHIFT-1:0];
+          p_next.remaining = admit_length;
+          p_next.building  = 1'b1;
           // PF reads are not translated and run under no pin
           if (admit_pf) begin
             p_next.armed     = 1'b1;
@@ -215,22 +215,17 @@ module hep_dma_tx_ctx
 
       CTX_ACTIVE: begin
         // Ends when nothing is left to read or read is stopped, and no lookup,
-        // read or pin is outstanding
-        if ((p.remaining == '0 || stop) && !p.look_busy && !p.sched_busy && !sched_pick_here &&
-            !load_here && opens_clear && !done_here && pinned_next == '0 && pinned_q == '0) begin
+        // read, move or pin is outstanding
+        if ((p.remaining == '0 || stop) && !p.building && !p.look_busy && !p.sched_busy &&
+            !sched_pick_here && !load_here && opens_clear && !done_here && p.moving == '0 &&
+            pinned_next == '0 && pinned_q == '0) begin
           p_next.state = CTX_READY;
           if (p.aborting && p_next.status == DESC_ST_OK) p_next.status = DESC_ST_XLATE;
         end
       end
 
       CTX_READY: begin
-        if (stream_here) begin
-          p_next.state = CTX_STREAM;
-        end
-      end
-
-      CTX_STREAM: begin
-        if (end_here) begin
+        if (handover_here) begin
           p_next.state = CTX_FREE;
         end
       end

@@ -17,18 +17,23 @@ package hep_dma_tx_pkg;
   localparam int SLOT_COUNT_W = 3;
   localparam int TX_PORTS = 2;
   localparam int PORT_CTX = DMA_TX_CTX / TX_PORTS;
-  localparam int PORT_LINES = CPL_TX_LINES / TX_PORTS;
-  localparam int PORT_TAGS = CPL_TX_TAGS / TX_PORTS;
-  localparam int READS_W = 7;
   localparam int OPEN_W = 7;
-  localparam int LINES_USED_W = CPL_LINE_W + 1;
-  localparam int TAGS_USED_W = 8;
+
+  // Frame buffer of each port, in chunks of four lines
+  localparam int FBUF_BYTES = 32768;
+  localparam int CHUNK_LINES = 4;
+  localparam int CHUNK_BYTES = CHUNK_LINES * LINE_BYTES;
+  localparam int FBUF_CHUNKS = FBUF_BYTES / CHUNK_BYTES;
+  localparam int CHUNK_W = $clog2(FBUF_CHUNKS);
+  localparam int CHUNK_COUNT_W = CHUNK_W + 1;
+  localparam int FBUF_LINE_W = CHUNK_W + 2;
+  localparam int SPAN_LINE_W = 8;
+  localparam int SPAN_CHUNK_W = 6;
 
   typedef enum logic [1:0] {
     CTX_FREE,
     CTX_ACTIVE,
-    CTX_READY,
-    CTX_STREAM
+    CTX_READY
   } ctx_state_e;
 
   // ===========================================================================
@@ -37,11 +42,10 @@ package hep_dma_tx_pkg;
 
   // Descriptor waiting at a port's intake
   typedef struct packed {
-    tx_desc_t            desc;
-    logic [CPL_LINE_W:0] lines;
-    logic [READS_W-1:0]  reads;
-    logic [9:0]          mrrs;
-    logic                bad;
+    tx_desc_t                 desc;
+    logic [CHUNK_COUNT_W-1:0] chunks;
+    logic [9:0]               mrrs;
+    logic                     bad;
   } intake_t;
 
   // Descriptor of a context
@@ -53,6 +57,7 @@ package hep_dma_tx_pkg;
     logic                    port;
     logic [9:0]              mrrs;
     logic [5:0]              line_offset;
+    logic [CHUNK_W-1:0]      record;
   } ctx_desc_t;
 
   // Progress of a context
@@ -62,6 +67,7 @@ package hep_dma_tx_pkg;
     logic                    sched_busy;
     logic                    look_busy;
     logic                    armed;
+    logic                    building;
     logic [SLOT_COUNT_W-1:0] look_slot;
     logic [SLOT_COUNT_W-1:0] read_slot;
     desc_status_e            status;
@@ -69,11 +75,20 @@ package hep_dma_tx_pkg;
     logic [FRAME_LEN_W-1:0]  remaining;
     logic [FRAME_LEN_W-1:0]  read_left;
     logic [FRAME_LEN_W-1:0]  look_left;
-    logic [CPL_LINE_W:0]     lines_left;
-    logic [6:0]              tags;
-    logic [TAG_INDEX_W-1:0]  first_tag;
-    logic [TAG_INDEX_W-1:0]  last_tag;
+    logic [SPAN_LINE_W-1:0]  span_line;
+    logic [OPEN_W-1:0]       moving;
   } ctx_progress_t;
+
+  // Frame held in a port's frame buffer, named by its first chunk
+  typedef struct packed {
+    logic [FUNC_W-1:0]       func;
+    logic [RING_W-1:0]       ring;
+    logic [RING_INDEX_W-1:0] index;
+    logic [FRAME_LEN_W-1:0]  length;
+    logic [5:0]              line_offset;
+    desc_status_e            status;
+    logic                    count;
+  } frame_rec_t;
 
   // Outcome of a descriptor
   typedef struct packed {

@@ -41,20 +41,17 @@ module hep_dma_tx_read
   output logic [             9:0] length_s1,
   output logic [READ_LINES_W-1:0] lines_s1,
   output logic                    alloc_grant,
-  output logic [       CTX_W-1:0] alloc_ctx_q,
-  output logic [ TAG_INDEX_W-1:0] grant_tag,
   output logic                    done_valid,
   output logic [       CTX_W-1:0] done_ctx,
   output logic [  PIN_SLOT_W-1:0] done_slot,
   output logic                    done_error,
 
-  // Tag table reads by the port streams and the budget
-  input  logic [ TAG_INDEX_W-1:0] chain_tag   [TX_PORTS],
-  output logic [ TAG_INDEX_W-1:0] chain_next  [TX_PORTS],
-  output logic [             9:0] chain_length[TX_PORTS],
-  input  logic [ TAG_INDEX_W-1:0] return_tag,
-  output logic [READ_LINES_W-1:0] return_lines,
-  output logic                    return_port,
+  // Tag table read by the move
+  input  logic [ TAG_INDEX_W-1:0] move_tag,
+  output logic [       CTX_W-1:0] move_ctx,
+  output logic                    move_port,
+  output logic [ SPAN_LINE_W-1:0] move_span_line,
+  output logic [READ_LINES_W-1:0] move_lines,
 
   // Translation
   output logic                        xlate_req_valid,
@@ -94,8 +91,8 @@ module hep_dma_tx_read
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_want
     logic active;
 
-    assign active = (progress_q[c].state == CTX_ACTIVE) && !progress_q[c].aborting &&
-                    (progress_q[c].status == DESC_ST_OK);
+    assign active = (progress_q[c].state == CTX_ACTIVE) && !progress_q[c].building &&
+                    !progress_q[c].aborting && (progress_q[c].status == DESC_ST_OK);
     assign want_pin[c] = active && !progress_q[c].look_busy && (progress_q[c].look_left != '0);
     assign want_sched[c] = active && progress_q[c].armed && !progress_q[c].sched_busy &&
                            (progress_q[c].read_left != '0);
@@ -261,6 +258,8 @@ module hep_dma_tx_read
   logic [      ADDR_W-1:0] alloc_addr_q;
   logic [             9:0] alloc_length_q;
   logic [READ_LINES_W-1:0] alloc_lines_q;
+  logic [ SPAN_LINE_W-1:0] alloc_span_q;
+  logic [       CTX_W-1:0] alloc_ctx_q;
   logic [  PIN_SLOT_W-1:0] alloc_slot_q;
   logic [     ISSUE_W-1:0] issue_count;
   logic [  PAGE_SHIFT-1:0] offset_s1;
@@ -320,8 +319,9 @@ module hep_dma_tx_read
       alloc_addr_q   <= {phys_page_q[sched_ctx_s1], offset_s1};
       alloc_length_q <= length_s1;
       alloc_lines_q  <= lines_s1;
+      alloc_span_q   <= progress_q[sched_ctx_s1].span_line;
       alloc_slot_q   <= progress_q[sched_ctx_s1].read_slot[PIN_SLOT_W-1:0];
-      cpl_alloc      <= '{func: desc_q[sched_ctx_s1].func, lines: lines_s1, reserved: 1'b1};
+      cpl_alloc      <= '{func: desc_q[sched_ctx_s1].func, lines: lines_s1, reserved: 1'b0};
     end
   end
 
@@ -362,12 +362,12 @@ module hep_dma_tx_read
   // Tags
   // ===========================================================================
 
-  logic [       CTX_W-1:0] tag_ctx_q   [NUM_TAGS];
-  logic [  PIN_SLOT_W-1:0] tag_slot_q  [NUM_TAGS];
-  logic                    tag_port_q  [NUM_TAGS];
-  logic [ TAG_INDEX_W-1:0] tag_next_q  [NUM_TAGS];
-  logic [             9:0] tag_length_q[NUM_TAGS];
-  logic [READ_LINES_W-1:0] tag_lines_q [NUM_TAGS];
+  logic [       CTX_W-1:0] tag_ctx_q  [NUM_TAGS];
+  logic [  PIN_SLOT_W-1:0] tag_slot_q [NUM_TAGS];
+  logic                    tag_port_q [NUM_TAGS];
+  logic [ SPAN_LINE_W-1:0] tag_span_q [NUM_TAGS];
+  logic [READ_LINES_W-1:0] tag_lines_q[NUM_TAGS];
+  logic [ TAG_INDEX_W-1:0] grant_tag;
   logic [ TAG_INDEX_W-1:0] done_tag;
 
   assign grant_tag  = cpl_alloc_tag[TAG_INDEX_W-1:0];
@@ -379,23 +379,17 @@ module hep_dma_tx_read
 
   always_ff @(posedge clk) begin
     if (alloc_grant) begin
-      tag_ctx_q[grant_tag]    <= alloc_ctx_q;
-      tag_slot_q[grant_tag]   <= alloc_slot_q;
-      tag_port_q[grant_tag]   <= desc_q[alloc_ctx_q].port;
-      tag_length_q[grant_tag] <= alloc_length_q;
-      tag_lines_q[grant_tag]  <= alloc_lines_q;
-      if (progress_q[alloc_ctx_q].tags != '0) begin
-        tag_next_q[progress_q[alloc_ctx_q].last_tag] <= grant_tag;
-      end
+      tag_ctx_q[grant_tag]   <= alloc_ctx_q;
+      tag_slot_q[grant_tag]  <= alloc_slot_q;
+      tag_port_q[grant_tag]  <= desc_q[alloc_ctx_q].port;
+      tag_span_q[grant_tag]  <= alloc_span_q;
+      tag_lines_q[grant_tag] <= alloc_lines_q;
     end
   end
 
-  for (genvar s = 0; s < TX_PORTS; s++) begin : g_chain
-    assign chain_next[s]   = tag_next_q[chain_tag[s]];
-    assign chain_length[s] = tag_length_q[chain_tag[s]];
-  end
-
-  assign return_lines = tag_lines_q[return_tag];
-  assign return_port  = tag_port_q[return_tag];
+  assign move_ctx       = tag_ctx_q[move_tag];
+  assign move_port      = tag_port_q[move_tag];
+  assign move_span_line = tag_span_q[move_tag];
+  assign move_lines     = tag_lines_q[move_tag];
 
 endmodule

@@ -1,2 +1,1 @@
 rtl/dma/hep_dma_tx_checker.sv
-rtl/dma/hep_dma_tx_stream_checker.sv

@@ -4,6 +4,7 @@
 
 module tb_dma_tx;
   import hep_pkg::*;
+  import hep_dma_tx_pkg::FBUF_CHUNKS;
 
   // ===========================================================================
   // Settings
@@ -13,81 +14,76 @@ module tb_dma_tx;
   localparam int unsigned QUIESCE_FUNC = 2;
   localparam longint unsigned XL_KEY = 64'h0000_3000_0000_0000;
 
-  int unsigned                   desc_target;
-  int unsigned                   ready_percent;
-  int unsigned                   latency_min;
-  int unsigned                   latency_max;
-  int unsigned                   watchdog_cycles;
-  int unsigned                   mrrs_bytes;
-  bit                            quiesce_test;
-  bit                            perf_test;
-  bit                            jumbo_only;
-  bit                            holdoff_test;
-  bit                            ring_test;
-  bit                            odd_test;
-  bit                            short_test;
-  int unsigned                   frame_size;
-  longint unsigned               holdoff_start;
-  longint unsigned               holdoff_cycles;
-  bit                            holdoff_active;
-  int unsigned                   ring_turn;
-  int unsigned                   perf_turn;
+  int unsigned                    desc_target;
+  int unsigned                    ready_percent;
+  int unsigned                    latency_min;
+  int unsigned                    latency_max;
+  int unsigned                    watchdog_cycles;
+  int unsigned                    mrrs_bytes;
+  bit                             quiesce_test;
+  bit                             perf_test;
+  bit                             jumbo_only;
+  bit                             holdoff_test;
+  bit                             ring_test;
+  bit                             odd_test;
+  bit                             short_test;
+  int unsigned                    frame_size;
+  longint unsigned                holdoff_start;
+  longint unsigned                holdoff_cycles;
+  bit                             holdoff_active;
+  int unsigned                    ring_turn;
+  int unsigned                    perf_turn;
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
 
-  logic                          clk;
-  logic                          rst_n;
-  func_ctrl_t                    cfg_func_ctrl;
-  logic           [NUM_FUNC-1:0] quiesce_ack;
-  logic           [NUM_FUNC-1:0] reset_ack;
-  logic                          eg_req_valid;
-  egress_req_t                   eg_req;
-  logic                          eg_req_ready;
-  logic                          eg_data_valid;
-  egress_data_t                  eg_data;
-  logic                          alloc_valid;
-  tag_alloc_req_t                alloc;
-  logic                          alloc_ready;
-  logic           [   TAG_W-1:0] alloc_tag;
-  logic                          rd_done_valid;
-  read_done_t                    rd_done;
-  logic                          cpl_rd_valid;
-  cpl_rd_req_t                   cpl_rd;
-  logic                          cpl_rd_data_valid;
-  logic           [  DATA_W-1:0] cpl_rd_data;
-  logic                          tag_release_valid;
-  logic           [   TAG_W-1:0] tag_release;
-  logic                          reserve_valid;
-  logic           [CPL_LINE_W:0] reserve_lines;
-  logic                          reserve_ready;
-  logic                          unreserve_valid;
-  logic           [CPL_LINE_W:0] unreserve_lines;
-  logic                          xl_req_valid;
-  xlate_req_t                    xl_req;
-  logic                          xl_req_ready;
-  logic                          xl_rsp_valid;
-  xlate_rsp_t                    xl_rsp;
-  logic                          xl_release_valid;
-  pin_release_t                  xl_release;
-  logic                          desc_valid;
-  tx_desc_t                      desc;
-  logic                          desc_ready;
-  logic           [NUM_FUNC-1:0] func_hold;
-  logic                          done_valid;
-  desc_done_t                    done;
-  logic                          done_ready;
-  logic                          port_valid        [2];
-  axis_beat_t                    port_beat         [2];
-  logic                          port_ready        [2];
-  logic                          count_valid;
-  count_event_t                  count;
-  logic                          count_ready;
-  reg_req_t                      reg_req;
-  logic                          reg_req_valid;
-  logic                          reg_rsp_valid;
-  reg_rsp_t                      reg_rsp;
+  logic                           clk;
+  logic                           rst_n;
+  func_ctrl_t                     cfg_func_ctrl;
+  logic            [NUM_FUNC-1:0] quiesce_ack;
+  logic            [NUM_FUNC-1:0] reset_ack;
+  logic                           eg_req_valid;
+  egress_req_t                    eg_req;
+  logic                           eg_req_ready;
+  logic                           eg_data_valid;
+  egress_data_t                   eg_data;
+  logic                           alloc_valid;
+  tag_alloc_req_t                 alloc;
+  logic                           alloc_ready;
+  logic            [   TAG_W-1:0] alloc_tag;
+  logic                           rd_done_valid;
+  read_done_t                     rd_done;
+  logic                           cpl_rd_valid;
+  cpl_rd_req_t                    cpl_rd;
+  logic                           cpl_rd_data_valid;
+  logic            [  DATA_W-1:0] cpl_rd_data;
+  logic                           tag_release_valid;
+  logic            [   TAG_W-1:0] tag_release;
+  logic                           xl_req_valid;
+  xlate_req_t                     xl_req;
+  logic                           xl_req_ready;
+  logic                           xl_rsp_valid;
+  xlate_rsp_t                     xl_rsp;
+  logic                           xl_release_valid;
+  pin_release_t                   xl_release;
+  logic                           desc_valid;
+  tx_desc_t                       desc;
+  logic                           desc_ready;
+  logic            [NUM_FUNC-1:0] func_hold;
+  logic                           done_valid;
+  desc_done_t                     done;
+  logic                           done_ready;
+  logic                           port_valid        [2];
+  axis_beat_t                     port_beat         [2];
+  logic                           port_ready        [2];
+  logic                           count_valid;
+  count_event_t                   count;
+  logic                           count_ready;
+  reg_req_t                       reg_req;
+  logic                           reg_req_valid;
+  logic                           reg_rsp_valid;
+  reg_rsp_t                       reg_rsp;
 
   hep_dma_tx dut (
     .clk                      (clk),
@@ -113,11 +109,6 @@ module tb_dma_tx;
     .cpl_dmatx_rd_data        (cpl_rd_data),
     .dmatx_cpl_release_valid  (tag_release_valid),
     .dmatx_cpl_release_tag    (tag_release),
-    .dmatx_cpl_reserve_valid  (reserve_valid),
-    .dmatx_cpl_reserve_lines  (reserve_lines),
-    .cpl_dmatx_reserve_ready  (reserve_ready),
-    .dmatx_cpl_unreserve_valid(unreserve_valid),
-    .dmatx_cpl_unreserve_lines(unreserve_lines),
     .dmatx_xlate_req_valid    (xl_req_valid),
     .dmatx_xlate_req          (xl_req),
     .xlate_dmatx_req_ready    (xl_req_ready),
@@ -204,7 +195,7 @@ module tb_dma_tx;
     read_status_e    error_kind;
     desc_status_e    expect_status;
     bit              may_abort;
-    bit              reserved;
+    bit              admitted;
     bit              done_seen;
     desc_status_e    done_status;
     bit              sent;
@@ -229,27 +220,27 @@ module tb_dma_tx;
     endfunction
   endclass
 
-  tx_frame     all_frames     [        $];
-  tx_frame     admit_order    [        2] [           $];
-  tx_frame     ring_queue     [NUM_RINGS] [           $];
-  tx_frame     slot_frame     [       64];
-  bit          slot_active    [       64];
-  longint unsigned slot_start [       64];
-  longint unsigned slot_end   [       64];
-  pin_handle_t slot_handle    [       64];
-  int unsigned slot_reads_open[       64];
-  int unsigned peak_pins;
-  int unsigned warm_lookups;
-  int unsigned ring_next_index[NUM_RINGS];
-  int          expected_counts[ NUM_FUNC] [NUM_COUNTERS];
-  int unsigned flex_counts    [ NUM_FUNC];
-  int unsigned descs_made;
-  int unsigned descs_done;
-  int unsigned frames_sent;
-  int unsigned errors_seen;
-  bit          quiesce_active;
-  bit          configured;
-  logic        func_port      [ NUM_FUNC];
+  tx_frame         all_frames     [        $];
+  tx_frame         admit_order    [        2] [           $];
+  tx_frame         ring_queue     [NUM_RINGS] [           $];
+  tx_frame         slot_frame     [       64];
+  bit              slot_active    [       64];
+  longint unsigned slot_start     [       64];
+  longint unsigned slot_end       [       64];
+  pin_handle_t     slot_handle    [       64];
+  int unsigned     slot_reads_open[       64];
+  int unsigned     peak_pins;
+  int unsigned     warm_lookups;
+  int unsigned     ring_next_index[NUM_RINGS];
+  int              expected_counts[ NUM_FUNC] [NUM_COUNTERS];
+  int unsigned     flex_counts    [ NUM_FUNC];
+  int unsigned     descs_made;
+  int unsigned     descs_done;
+  int unsigned     frames_sent;
+  int unsigned     errors_seen;
+  bit              quiesce_active;
+  bit              configured;
+  logic            func_port      [ NUM_FUNC];
 
   function automatic void expect_count(tx_frame f);
     counter_e counter = (f.expect_status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR;
@@ -281,7 +272,7 @@ module tb_dma_tx;
     int unsigned place = $urandom_range(3);
     f      = new(descs_made + 1);
     f.func = func;
-    f.ring                  = 128 + f.func * 4 + $urandom_range(3);
+    f.ring = 128 + f.func * 4 + $urandom_range(3);
     if (ring_test) begin
       f.ring    = 128 + f.func * 4 + ring_turn % 4;
       ring_turn = (ring_turn + 1) % 8;
@@ -336,8 +327,9 @@ module tb_dma_tx;
     f.expect_status = DESC_ST_OK;
     if (f.bad_length) begin
       f.expect_status = DESC_ST_BAD_LENGTH;
-    end else if (!perf_test && !ring_test && !odd_test && f.func != 0 &&
-                 $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && f.func != 0 && $urandom_range(
+        99
+      ) < 8) begin
       f.fault_lookup  = f.large_pages ? 0 : $urandom_range(f.page_count() - 1);
       f.expect_status = DESC_ST_XLATE;
     end else if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 8) begin
@@ -363,7 +355,9 @@ module tb_dma_tx;
         desc_valid <= 1'b0;
         // The queue manager hands out nothing of a function that DMA holds
         if (configured && descs_made < desc_target && !func_hold[func] &&
-            (perf_test || $urandom_range(99) < 40)) begin
+            (perf_test || $urandom_range(
+            99
+          ) < 40)) begin
           automatic tx_frame f = make_frame(func);
           desc_valid <= 1'b1;
           desc <= '{
@@ -416,7 +410,9 @@ module tb_dma_tx;
     bit              allocated;
     bit              issued;
     bit              done;
+    bit              failed;
     int unsigned     lines;
+    int unsigned     lines_read;
     int unsigned     func;
     tx_frame         f;
     longint unsigned phys;
@@ -433,67 +429,63 @@ module tb_dma_tx;
   tag_t            tags            [NUM_TAGS];
   timed_done_t     done_due        [       $];
   int              pool_free;
-  int              reservation;
-  int              peak_reserved;
+  int              peak_lines;
   longint unsigned bytes_in_flight;
   longint unsigned peak_in_flight;
-  logic            reserve_allow;
+  logic            tag_offer;
   int              pool_shown;
 
-  // Grant only what the TX share held at the last edge
-  assign reserve_ready = reserve_allow && (pool_shown >= int'(reserve_lines));
+  // A grant takes a tag and the read's lines at once, from what the TX share
+  // held at the last edge
+  assign alloc_ready = tag_offer && (pool_shown >= int'(alloc.lines));
+
+  // Admissions, in queue order on each port, take the chunks of their span
+  always @(posedge clk) begin
+    if (rst_n && dut.admit_alloc) begin
+      automatic int unsigned port = dut.alloc_port;
+      // Frames aborted by a quiesce may have been refused at the head
+      while (admit_order[port].size() > 1 && admit_order[port][0].may_abort &&
+             admit_order[port][0].id != 0 &&
+             !(admit_order[port][0].buffer == dut.alloc_desc.buffer &&
+               admit_order[port][0].length == int'(dut.alloc_desc.length))) begin
+        void'(admit_order[port].pop_front());
+      end
+      check(admit_order[port].size() != 0, "admission without a descriptor");
+      if (admit_order[port].size() != 0) begin
+        automatic tx_frame f = admit_order[port].pop_front();
+        check(
+          f.buffer == dut.alloc_desc.buffer && f.length == int'(dut.alloc_desc.length), $sformatf(
+          "port %0d admits buffer %h, frame %0d expected first", port, dut.alloc_desc.buffer, f.id
+          ));
+        check(int'(dut.reserve_count) == (f.lines_spanned() + 3) / 4, $sformatf(
+              "frame %0d spanning %0d lines takes %0d chunks",
+              f.id,
+              f.lines_spanned(),
+              dut.reserve_count
+              ));
+        f.admitted = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserve_allow <= 1'b0;
-      alloc_ready   <= 1'b0;
+      tag_offer     <= 1'b0;
       rd_done_valid <= 1'b0;
     end else begin
-      // Reservations, in the order frames are admitted on each port
-      if (reserve_valid && reserve_ready) begin
-        automatic int unsigned port = dut.u_admit.port_q;
-        check(admit_order[port].size() != 0, "reservation without a descriptor");
-        // Frames aborted by a quiesce may have been refused at the head
-        while (admit_order[port].size() > 1 && admit_order[port][0].may_abort &&
-               admit_order[port][0].lines_spanned() != int'(reserve_lines)) begin
-          void'(admit_order[port].pop_front());
-        end
-        if (admit_order[port].size() != 0) begin
-          automatic tx_frame f = admit_order[port].pop_front();
-          check(reserve_lines == f.lines_spanned(), $sformatf(
-                "frame %0d at %h length %0d reserves %0d lines, spans %0d",
-                f.id,
-                f.buffer,
-                f.length,
-                reserve_lines,
-                f.lines_spanned()
-                ));
-          f.reserved = 1'b1;
-        end
-        pool_free -= int'(reserve_lines);
-        reservation += int'(reserve_lines);
-        if (CPL_TX_LINES - pool_free > peak_reserved) peak_reserved = CPL_TX_LINES - pool_free;
-        check(pool_free >= 0, "reservation beyond the TX share");
-      end
-      if (unreserve_valid) begin
-        check(unreserve_lines != 0 && int'(unreserve_lines) <= reservation, $sformatf(
-              "unreserve of %0d lines with %0d reserved", unreserve_lines, reservation));
-        reservation -= int'(unreserve_lines);
-        pool_free += int'(unreserve_lines);
-      end
-
-      // Tag grants draw on the reservation
+      // Tag grants take their lines from the TX share
       if (alloc_valid && alloc_ready) begin
         check(!tags[alloc_tag].allocated, "tag granted twice");
-        check(alloc.reserved, "data read without the reservation flag");
+        check(!alloc.reserved, "data read with the reservation flag");
         check(alloc.lines >= 1 && alloc.lines <= READ_LINES_MAX, "read line count out of range");
         tags[alloc_tag].allocated = 1'b1;
         tags[alloc_tag].issued    = 1'b0;
         tags[alloc_tag].done      = 1'b0;
         tags[alloc_tag].lines     = alloc.lines;
         tags[alloc_tag].func      = alloc.func;
-        reservation -= int'(alloc.lines);
-        check(reservation >= 0, "reads draw more lines than were reserved");
+        pool_free -= int'(alloc.lines);
+        check(pool_free >= 0, "reads hold more lines than the TX share");
+        if (CPL_TX_LINES - pool_free > peak_lines) peak_lines = CPL_TX_LINES - pool_free;
       end
 
       // Done events after a random latency
@@ -516,7 +508,8 @@ module tb_dma_tx;
               host_byte(tags[t].phys)
             }
           };
-          tags[t].done = 1'b1;
+          tags[t].done   = 1'b1;
+          tags[t].failed = (done_due[i].status != RD_OK);
           bytes_in_flight -= tags[t].length;
           if (tags[t].f != null) begin
             tags[t].f.reads_open--;
@@ -532,22 +525,28 @@ module tb_dma_tx;
         check(t < NUM_TAGS && tags[t].allocated && tags[t].done, $sformatf(
               "release of tag %0d before its done event", t));
         if (t < NUM_TAGS) begin
-          tags[t].allocated = 1'b0;
+          check(tags[t].failed || tags[t].lines_read == tags[t].lines, $sformatf(
+                "tag %0d released after %0d of its %0d lines were read",
+                t,
+                tags[t].lines_read,
+                tags[t].lines
+                ));
+          tags[t].allocated  = 1'b0;
+          tags[t].lines_read = 0;
           pool_free += int'(tags[t].lines);
         end
       end
 
-      reserve_allow <= perf_test || ($urandom_range(99) < 60);
-      pool_shown    <= pool_free;
+      pool_shown <= pool_free;
 
       // Offer a free tag
-      alloc_ready   <= 1'b0;
+      tag_offer  <= 1'b0;
       if (perf_test || $urandom_range(99) < 80) begin
         for (int tries = 0; tries < 16; tries++) begin
           automatic int unsigned t = $urandom_range(NUM_TAGS - 1);
           if (!tags[t].allocated && !(alloc_valid && alloc_ready && alloc_tag == TAG_W'(t))) begin
-            alloc_ready <= 1'b1;
-            alloc_tag   <= TAG_W'(t);
+            tag_offer <= 1'b1;
+            alloc_tag <= TAG_W'(t);
             break;
           end
         end
@@ -569,6 +568,8 @@ module tb_dma_tx;
             "line read of tag %0d that holds no finished read", t));
       check(t < NUM_TAGS && int'(cpl_rd.line) * 64 < int'(tags[t].phys % 64 + tags[t].length),
             $sformatf("line %0d of tag %0d beyond its data", cpl_rd.line, t));
+      check(t < NUM_TAGS && !tags[t].failed, $sformatf("line read of failed tag %0d", t));
+      if (t < NUM_TAGS) tags[t].lines_read++;
     end
     // The tracker places a read's data at its address within 64-byte lines,
     // so the first line of a read that starts inside a line holds the data
@@ -576,7 +577,9 @@ module tb_dma_tx;
     if (line_stage_valid) begin
       automatic int unsigned t = line_stage.tag;
       for (int b = 0; b < BEAT_BYTES; b++) begin
-        automatic longint unsigned address = (t < NUM_TAGS) ?
+        automatic
+        longint unsigned
+        address = (t < NUM_TAGS) ?
           (tags[t].phys & ~64'd63) + 64'(line_stage.line) * 64 + 64'(b) : 0;
         if (t < NUM_TAGS && address >= tags[t].phys &&
             address < tags[t].phys + tags[t].length) begin
@@ -598,7 +601,7 @@ module tb_dma_tx;
     longint unsigned iova = translate(func, phys);
     foreach (all_frames[i]) begin
       tx_frame f = all_frames[i];
-      if (f.func == func && f.reserved && !f.bad_length && iova >= f.buffer &&
+      if (f.func == func && f.admitted && !f.bad_length && iova >= f.buffer &&
           iova < f.buffer + f.length) begin
         return f;
       end
@@ -651,10 +654,10 @@ module tb_dma_tx;
           end
           f.read_offset += n;
           f.reads_open++;
-          tags[t].issued    = 1'b1;
-          tags[t].f         = f;
-          tags[t].phys      = eg_req.addr;
-          tags[t].length    = n;
+          tags[t].issued = 1'b1;
+          tags[t].f      = f;
+          tags[t].phys   = eg_req.addr;
+          tags[t].length = n;
           if (tags[t].pin_slot >= 0) slot_reads_open[tags[t].pin_slot]++;
           bytes_in_flight += n;
           if (bytes_in_flight > peak_in_flight) peak_in_flight = bytes_in_flight;
@@ -703,15 +706,16 @@ module tb_dma_tx;
         check(xl_req.func != 0, "translation request for the PF");
         check(f != null, $sformatf("lookup at %h hits no admitted buffer", xl_req.iova));
         if (f != null) begin
-          check(!slot_active[xl_req.ctx], $sformatf("lookup on pin slot %0d already held",
-                                                    xl_req.ctx));
+          check(!slot_active[xl_req.ctx], $sformatf(
+                "lookup on pin slot %0d already held", xl_req.ctx));
           check(f.pins_held < 4, $sformatf("frame %0d asks for a fifth pin", f.id));
           check(!f.look_failed, $sformatf("frame %0d looks up after a fault", f.id));
-          check(
-            xl_req.iova == f.buffer + f.look_offset, $sformatf(
-            "frame %0d lookup at %h, next uncovered byte at %h",
-            f.id, xl_req.iova, f.buffer + f.look_offset
-            ));
+          check(xl_req.iova == f.buffer + f.look_offset, $sformatf(
+                "frame %0d lookup at %h, next uncovered byte at %h",
+                f.id,
+                xl_req.iova,
+                f.buffer + f.look_offset
+                ));
           t.due     = cycle + $urandom_range(40, 1);
           t.rsp     = '0;
           t.rsp.ctx = xl_req.ctx;
@@ -765,9 +769,10 @@ module tb_dma_tx;
         check(slot_active[k] && slot_handle[k] == xl_release.handle, $sformatf(
               "release of pin slot %0d that holds no such pin", k));
         if (slot_active[k]) begin
-          check(slot_reads_open[k] == 0, $sformatf(
-                "frame %0d pin released with %0d reads not done", slot_frame[k].id,
-                slot_reads_open[k]));
+          check(
+            slot_reads_open[k] == 0, $sformatf(
+            "frame %0d pin released with %0d reads not done", slot_frame[k].id, slot_reads_open[k]
+            ));
           slot_active[k] = 1'b0;
           slot_frame[k].pins_held--;
         end
@@ -851,16 +856,18 @@ module tb_dma_tx;
                          f.id, f.ring, f.buffer, first_bad);
                 foreach (ring_queue[f.ring][k]) begin
                   automatic tx_frame o = ring_queue[f.ring][k];
-                  $display("    ring %0d entry %0d: frame %0d status %0d done %0d abort %0d sent %0d",
-                           f.ring, k, o.id, o.expect_status, o.done_seen, o.may_abort, o.sent);
+                  $display(
+                    "    ring %0d entry %0d: frame %0d status %0d done %0d abort %0d sent %0d",
+                    f.ring, k, o.id, o.expect_status, o.done_seen, o.may_abort, o.sent);
                 end
               end
             end
             bytes.delete();
           end
         end
-        port_ready[p] <= (perf_test || ring_test || ($urandom_range(99) < ready_percent)) &&
-                         !(holdoff_active && p == 0);
+        port_ready[p] <= (perf_test || ring_test || ($urandom_range(
+          99
+        ) < ready_percent)) && !(holdoff_active && p == 0);
       end
     end
   end
@@ -874,15 +881,15 @@ module tb_dma_tx;
   localparam real CLOCK_GHZ = 0.45;
   localparam longint unsigned RING_WINDOW = 20_000;
 
-  longint unsigned port_bytes       [2];
+  longint unsigned port_bytes         [        2];
   longint unsigned window_bytes_start;
   longint unsigned window_bytes_end;
   longint unsigned window_cycle_start;
   longint unsigned window_cycle_end;
   longint unsigned inflight_sum;
-  longint unsigned holdoff_mark     [3];
-  int unsigned     ring_sent        [NUM_RINGS];
-  int unsigned     ring_window_sent [NUM_RINGS];
+  longint unsigned holdoff_mark       [        3];
+  int unsigned     ring_sent          [NUM_RINGS];
+  int unsigned     ring_window_sent   [NUM_RINGS];
   longint unsigned ring_window_end;
   int unsigned     ring_windows;
   bit              window_open;
@@ -930,8 +937,11 @@ module tb_dma_tx;
             if (r == 136 || r == 137 || r == 138 || r == 139 || r == 144 || r == 145 ||
                 r == 146 || r == 147) begin
               check(ring_sent[r] > ring_window_sent[r], $sformatf(
-                    "ring %0d sent no frame in cycles %0d to %0d", r,
-                    ring_window_end - RING_WINDOW, ring_window_end));
+                    "ring %0d sent no frame in cycles %0d to %0d",
+                    r,
+                    ring_window_end - RING_WINDOW,
+                    ring_window_end
+                    ));
             end
           end
           ring_windows++;
@@ -1074,7 +1084,7 @@ module tb_dma_tx;
     buffer_window   = 1;
     configured      = 1'b0;
     pool_free       = CPL_TX_LINES;
-    reservation     = 0;
+    peak_lines      = 0;
     desc_target     = 500;
     ready_percent   = 70;
     latency_min     = 20;
@@ -1084,7 +1094,7 @@ module tb_dma_tx;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
-    mrrs_bytes   = $test$plusargs("mrrs256") ? 256 : 512;
+    mrrs_bytes = $test$plusargs("mrrs256") ? 256 : 512;
     void'($value$plusargs("mrrs=%d", mrrs_bytes));
     odd_test     = $test$plusargs("odd");
     short_test   = $test$plusargs("short");
@@ -1095,34 +1105,33 @@ module tb_dma_tx;
     ring_test    = $test$plusargs("rings");
     frame_size   = 1500;
     void'($value$plusargs("size=%d", frame_size));
-    holdoff_active = 1'b0;
-    holdoff_cycles = 22_500;
-    holdoff_start  = 45_000;
-    ring_turn      = 0;
-    perf_turn      = 0;
-    ring_windows   = 0;
+    holdoff_active  = 1'b0;
+    holdoff_cycles  = 22_500;
+    holdoff_start   = 45_000;
+    ring_turn       = 0;
+    perf_turn       = 0;
+    ring_windows    = 0;
     ring_window_end = 2 * RING_WINDOW;
-    window_open    = 1'b0;
-    window_done    = 1'b0;
-    inflight_sum   = 0;
-    port_bytes     = '{0, 0};
+    window_open     = 1'b0;
+    window_done     = 1'b0;
+    inflight_sum    = 0;
+    port_bytes      = '{0, 0};
     foreach (ring_sent[r]) ring_sent[r] = 0;
     foreach (ring_window_sent[r]) ring_window_sent[r] = 0;
     foreach (slot_frame[i]) slot_frame[i] = null;
     foreach (slot_active[i]) slot_active[i] = 1'b0;
-    peak_pins = 0;
+    peak_pins    = 0;
     warm_lookups = 0;
     for (int f = 0; f < NUM_FUNC; f++) func_port[f] = 1'(f % 2);
-    cfg_func_ctrl            = '0;
-    cfg_func_ctrl.enable     = '1;
+    cfg_func_ctrl = '0;
+    cfg_func_ctrl.enable = '1;
     cfg_func_ctrl.bus_master = '1;
-    cfg_func_ctrl.mps        = MPS_256;
-    cfg_func_ctrl.mrrs       = (mrrs_bytes == 128) ? MRRS_128 :
-                               (mrrs_bytes == 256) ? MRRS_256 : MRRS_512;
-    reg_req_valid            = 1'b0;
-    reg_req                  = '0;
-    desc_valid               = 1'b0;
-    rst_n                    = 1'b0;
+    cfg_func_ctrl.mps = MPS_256;
+    cfg_func_ctrl.mrrs = (mrrs_bytes == 128) ? MRRS_128 : (mrrs_bytes == 256) ? MRRS_256 : MRRS_512;
+    reg_req_valid = 1'b0;
+    reg_req = '0;
+    desc_valid = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1185,12 +1194,16 @@ module tb_dma_tx;
     for (int t = 0; t < NUM_TAGS; t++) begin
       check(!tags[t].allocated, $sformatf("tag %0d never released", t));
     end
-    check(reservation == 0 && pool_free == CPL_TX_LINES, $sformatf(
-          "%0d lines still reserved, %0d of %0d free", reservation, pool_free, CPL_TX_LINES));
+    check(pool_free == CPL_TX_LINES, $sformatf(
+          "%0d of %0d TX lines free at the end", pool_free, CPL_TX_LINES));
+    for (int q = 0; q < 2; q++) begin
+      check(dut.free_count[q] == FBUF_CHUNKS, $sformatf(
+            "port %0d: %0d of %0d chunks free at the end", q, dut.free_count[q], FBUF_CHUNKS));
+    end
     for (int q = 0; q < 2; q++) begin
       for (int i = 0; i < admit_order[q].size(); i++) begin
-        check(admit_order[q][i].may_abort, $sformatf("frame %0d never admitted",
-                                                     admit_order[q][i].id));
+        check(admit_order[q][i].may_abort, $sformatf(
+              "frame %0d never admitted", admit_order[q][i].id));
       end
     end
 
@@ -1203,15 +1216,17 @@ module tb_dma_tx;
     end
 
     $display(
-      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak reserved %0d lines, peak pins %0d, warming lookups %0d",
-      descs_made, frames_sent, errors_seen, peak_in_flight, peak_reserved, peak_pins, warm_lookups);
+      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak lines held %0d, peak pins %0d, warming lookups %0d",
+      descs_made, frames_sent, errors_seen, peak_in_flight, peak_lines, peak_pins, warm_lookups);
     if (perf_test && window_done) begin
       automatic longint unsigned cycles = window_cycle_end - window_cycle_start;
-      automatic real rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) *
-                            CLOCK_GHZ;
+      automatic
+      real
+      rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) * CLOCK_GHZ;
       automatic real mean = real'(inflight_sum) / real'(cycles);
-      $display("frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
-               frame_size, rate, cycles, peak_in_flight, mean);
+      $display(
+        "frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
+        frame_size, rate, cycles, peak_in_flight, mean);
       if (!holdoff_test) begin
         check(rate >= 12.5, $sformatf("frame data rate %0.2f GB/s, below 12.5 GB/s", rate));
         check(peak_in_flight >= 12500, "fewer than 12.5 KB of reads in flight at the peak");
@@ -1219,10 +1234,12 @@ module tb_dma_tx;
     end
     check(!perf_test || window_done, "rate window never closed");
     if (holdoff_test) begin
-      automatic real rate_before = real'(holdoff_mark[1] - holdoff_mark[0]) / real'(holdoff_cycles) *
-                              CLOCK_GHZ;
-      automatic real rate_during = real'(holdoff_mark[2] - holdoff_mark[1]) / real'(holdoff_cycles) *
-                              CLOCK_GHZ;
+      automatic
+      real
+      rate_before = real'(holdoff_mark[1] - holdoff_mark[0]) / real'(holdoff_cycles) * CLOCK_GHZ;
+      automatic
+      real
+      rate_during = real'(holdoff_mark[2] - holdoff_mark[1]) / real'(holdoff_cycles) * CLOCK_GHZ;
       $display("port 1: %0.2f GB/s before port 0 is held off, %0.2f GB/s during", rate_before,
                rate_during);
       check(holdoff_mark[2] != 0 && rate_before > 0.0, "hold-off window not reached");
@@ -1234,13 +1251,13 @@ module tb_dma_tx;
       automatic int unsigned one_page[64];
       foreach (all_frames[i]) begin
         automatic tx_frame f = all_frames[i];
-        if (f.sent && f.page_count() > 1) crossing[f.buffer % 64]++;
-        if (f.sent && f.page_count() == 1) one_page[f.buffer % 64]++;
+        if (f.sent && f.page_count() > 1) crossing[f.buffer%64]++;
+        if (f.sent && f.page_count() == 1) one_page[f.buffer%64]++;
       end
       for (int b = 0; b < 64; b++) begin
-        check(crossing[b] != 0 && one_page[b] != 0, $sformatf(
-              "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b],
-              one_page[b]));
+        check(
+          crossing[b] != 0 && one_page[b] != 0, $sformatf(
+          "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b], one_page[b]));
       end
     end
     if (ring_test) begin

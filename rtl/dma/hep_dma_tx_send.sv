@@ -1,55 +1,41 @@
 // =============================================================================
-// hep_dma_tx_stream.sv : TX frame assembly for one port
+// hep_dma_tx_send.sv : TX frames read from the frame buffer onto one port
 // =============================================================================
 
-module hep_dma_tx_stream
+module hep_dma_tx_send
   import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
 #(
-  parameter  int unsigned CONTEXTS   = DMA_TX_CTX,
-  parameter  int unsigned BEAT_DEPTH = 128,
-  parameter  int unsigned PREFILL    = 96,
-  localparam int unsigned CTX_W      = $clog2(CONTEXTS)
+  parameter  int unsigned BEAT_DEPTH = 32,
+  parameter  int unsigned PREFILL    = 8,
+  localparam int unsigned FUNC_SPAN  = 1 << FUNC_W
 ) (
   input logic clk,
   input logic rst_n,
 
-  // Frame whose reads are all done
-  input  logic                   start_valid,
-  output logic                   start_ready,
-  input  logic [      CTX_W-1:0] start_ctx,
-  input  logic [TAG_INDEX_W-1:0] start_first_tag,
-  input  logic [            6:0] start_tags,
-  input  logic                   start_error,
-  input  logic [   CPL_LINE_W:0] start_lines_left,
-  input  logic [            5:0] start_offset,
+  input logic [FUNC_SPAN-1:0] func_quiesce,
 
-  // Length and successor of the read now addressed
-  output logic [TAG_INDEX_W-1:0] chain_tag,
-  input  logic [TAG_INDEX_W-1:0] chain_next,
-  input  logic [            9:0] chain_length,
+  // Next frame of the port
+  input  logic                     pick_valid,
+  input  logic       [CHUNK_W-1:0] pick_record,
+  input  frame_rec_t               pick_rec,
+  output logic                     pick_take,
 
-  // Line slot of the shared read port: a line read, or a tag dropped unread
-  output logic       line_request,
-  input  logic       line_grant,
-  output logic       line_read,
-  output logic [2:0] line_index,
-  output logic [5:0] line_skip,
-  output logic [6:0] line_bytes,
-  output logic       line_read_last,
-  output logic       line_frame_last,
+  // Chunk chain and free list
+  output logic [CHUNK_W-1:0] walk_chunk,
+  input  logic [CHUNK_W-1:0] walk_next,
+  output logic               give_valid,
+  output logic [CHUNK_W-1:0] give_chunk,
 
-  // Line data returned for this port
-  input logic              data_valid,
-  input logic [       5:0] data_skip,
-  input logic [       6:0] data_bytes,
-  input logic              data_frame_last,
-  input logic [DATA_W-1:0] data,
+  // Frame buffer
+  output logic                   fbuf_read_valid,
+  output logic [FBUF_LINE_W-1:0] fbuf_read_line,
+  input  logic [     DATA_W-1:0] fbuf_read_data,
 
-  // Frame finished and its context free
-  output logic                end_request,
-  output logic [   CTX_W-1:0] end_ctx,
-  output logic [CPL_LINE_W:0] end_lines_left,
-  input  logic                end_grant,
+  // Frame sent or dropped
+  output logic        finish_valid,
+  output finish_rec_t finish_rec,
+  input  logic        finish_ready,
 
   // Port
   output logic       port_valid,
@@ -63,113 +49,179 @@ module hep_dma_tx_stream
   // Line reads in flight, two packer stages and a flush of the last beat
   localparam int unsigned BEAT_SLACK = 7;
 
-  typedef enum logic [2:0] {
-    STREAM_IDLE,
-    STREAM_LINES,
-    STREAM_DISCARD,
-    STREAM_END,
-    STREAM_GAP
-  } stream_state_e;
+  typedef enum logic [1:0] {
+    SEND_IDLE,
+    SEND_LINES,
+    SEND_DROP,
+    SEND_END
+  } send_state_e;
 
   // ===========================================================================
-  // Line reads
+  // Frame walk
   // ===========================================================================
 
-  stream_state_e                    state_q;
-  logic          [       CTX_W-1:0] ctx_q;
-  logic          [ TAG_INDEX_W-1:0] tag_q;
-  logic          [             6:0] tags_left_q;
-  logic          [             2:0] line_q;
-  logic          [    CPL_LINE_W:0] lines_left_q;
-  logic          [             5:0] skip_q;
-  logic                             room;
-  logic                             line_fire;
-  logic                             read_last_line;
-  logic          [             2:0] read_last_index;
-  logic          [             9:0] read_end;
-  logic          [             6:0] line_begin;
-  logic          [             6:0] line_end;
-  logic          [BEAT_COUNT_W-1:0] beat_count;
+  send_state_e                    state_q;
+  frame_rec_t                     rec_q;
+  logic        [     CHUNK_W-1:0] chunk_q;
+  logic        [             1:0] line_q;
+  logic        [ SPAN_LINE_W-1:0] lines_left_q;
+  logic        [ SPAN_LINE_W-1:0] index_q;
+  logic        [ SPAN_LINE_W-1:0] last_index;
+  logic        [   FRAME_LEN_W:0] span_end;
+  logic        [ SPAN_LINE_W-1:0] pick_lines;
+  logic                           pick_drop;
+  logic                           room;
+  logic                           line_fire;
+  logic                           frame_last;
+  logic                           chunk_done;
+  logic                           drop_fire;
+  logic                           finish_push_ready;
+  logic        [BEAT_COUNT_W-1:0] beat_count;
 
-  assign start_ready = (state_q == STREAM_IDLE);
-  assign chain_tag = tag_q;
+  assign span_end = (FRAME_LEN_W + 1)'(pick_rec.line_offset) + (FRAME_LEN_W + 1)'(pick_rec.length);
+  assign pick_lines = SPAN_LINE_W'((span_end + (FRAME_LEN_W + 1)'(63)) >> 6);
+
+  // A frame whose reads failed, or whose function has begun to quiesce, is
+  // dropped in its turn
+  assign pick_drop = (pick_rec.status != DESC_ST_OK) || func_quiesce[pick_rec.func];
+  assign pick_take = pick_valid && (state_q == SEND_IDLE);
+
   assign room = (beat_count <= BEAT_COUNT_W'(BEAT_DEPTH - BEAT_SLACK));
+  assign line_fire = (state_q == SEND_LINES) && room;
+  assign frame_last = (lines_left_q == SPAN_LINE_W'(1));
+  assign chunk_done = (line_q == 2'd3) || frame_last;
+  assign drop_fire = (state_q == SEND_DROP);
 
-  // The tracker keeps a read's data at its address within the lines, so the
-  // first read of a buffer that does not start on a line begins at skip_q in
-  // its line 0. Later reads start on an MRRS boundary.
-  assign read_end = chain_length + 10'(skip_q);
-  assign read_last_index = 3'((read_end - 10'd1) >> 6);
-  assign read_last_line = (line_q == read_last_index);
-  assign line_begin = (line_q == '0) ? 7'(skip_q) : 7'd0;
-  assign line_end = read_last_line ? 7'(read_end - 10'({read_last_index, 6'd0})) : 7'd64;
+  assign walk_chunk = chunk_q;
+  assign fbuf_read_valid = line_fire;
+  assign fbuf_read_line = {chunk_q, line_q};
 
-  assign line_request    = ((state_q == STREAM_LINES) && room) ||
-                           ((state_q == STREAM_DISCARD) && (tags_left_q != '0));
-  assign line_fire = line_request && line_grant;
-  assign line_read = (state_q == STREAM_LINES);
-  assign line_index = line_q;
-  assign line_skip = line_begin[5:0];
-  assign line_bytes = line_end - line_begin;
-  assign line_read_last = read_last_line || (state_q == STREAM_DISCARD);
-  assign line_frame_last = read_last_line && (tags_left_q == 7'd1);
-
-  assign end_request = (state_q == STREAM_END);
-  assign end_ctx = ctx_q;
-  assign end_lines_left = lines_left_q;
+  // A chunk returns once its last line has been read
+  assign give_valid = (line_fire && chunk_done) || drop_fire;
+  assign give_chunk = chunk_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= STREAM_IDLE;
-      ctx_q        <= '0;
-      tag_q        <= '0;
-      tags_left_q  <= '0;
+      state_q      <= SEND_IDLE;
+      chunk_q      <= '0;
       line_q       <= '0;
       lines_left_q <= '0;
-      skip_q       <= '0;
+      index_q      <= '0;
     end else begin
       case (state_q)
-        STREAM_IDLE: begin
-          if (start_valid) begin
-            ctx_q        <= start_ctx;
-            tag_q        <= start_first_tag;
-            tags_left_q  <= start_tags;
+        SEND_IDLE: begin
+          if (pick_take) begin
+            chunk_q      <= pick_record;
             line_q       <= '0;
-            lines_left_q <= start_lines_left;
-            skip_q       <= start_offset;
-            state_q      <= (start_error || start_tags == '0) ? STREAM_DISCARD : STREAM_LINES;
+            lines_left_q <= pick_lines;
+            index_q      <= '0;
+            state_q      <= pick_drop ? SEND_DROP : SEND_LINES;
           end
         end
 
-        STREAM_LINES: begin
+        SEND_LINES: begin
           if (line_fire) begin
-            if (!read_last_line) begin
-              line_q <= line_q + 3'd1;
-            end else begin
-              line_q      <= '0;
-              skip_q      <= '0;
-              tag_q       <= chain_next;
-              tags_left_q <= tags_left_q - 7'd1;
-              if (tags_left_q == 7'd1) state_q <= STREAM_END;
-            end
+            line_q       <= line_q + 2'd1;
+            lines_left_q <= lines_left_q - 1'b1;
+            index_q      <= index_q + 1'b1;
+            if (chunk_done) chunk_q <= walk_next;
+            if (frame_last) state_q <= SEND_END;
           end
         end
 
-        STREAM_DISCARD: begin
-          if (line_fire) begin
-            tag_q       <= chain_next;
-            tags_left_q <= tags_left_q - 7'd1;
-          end else if (tags_left_q == '0) begin
-            state_q <= STREAM_END;
+        // One chunk a cycle, counted in lines
+        SEND_DROP: begin
+          chunk_q <= walk_next;
+          if (lines_left_q <= SPAN_LINE_W'(CHUNK_LINES)) begin
+            lines_left_q <= '0;
+            state_q      <= SEND_END;
+          end else begin
+            lines_left_q <= lines_left_q - SPAN_LINE_W'(CHUNK_LINES);
           end
         end
 
-        STREAM_END: begin
-          if (end_grant) state_q <= STREAM_GAP;
+        SEND_END: begin
+          if (finish_push_ready) state_q <= SEND_IDLE;
         end
 
-        default: state_q <= STREAM_IDLE;
+        default: state_q <= SEND_IDLE;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      rec_q <= pick_rec;
+      if (pick_drop) begin
+        rec_q.status <= (pick_rec.status == DESC_ST_OK) ? DESC_ST_XLATE : pick_rec.status;
+        rec_q.count  <= pick_rec.count && (pick_rec.status != DESC_ST_OK);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outcomes
+  // ===========================================================================
+
+  finish_rec_t finish_push_rec;
+
+  assign finish_push_rec = '{
+      func: rec_q.func,
+      count: rec_q.count,
+      counter: (rec_q.status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR,
+      ring: rec_q.ring,
+      index: rec_q.index,
+      length: (rec_q.status == DESC_ST_OK) ? rec_q.length : '0,
+      status: rec_q.status
+    };
+
+  hep_fifo #(
+    .WIDTH($bits(finish_rec_t)),
+    .DEPTH(2)
+  ) u_finish_fifo (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push_valid_i(state_q == SEND_END),
+    .push_ready_o(finish_push_ready),
+    .push_data_i (finish_push_rec),
+    .pop_valid_o (finish_valid),
+    .pop_ready_i (finish_ready),
+    .pop_data_o  (finish_rec),
+    .count_o     ()
+  );
+
+  // ===========================================================================
+  // Line data
+  // ===========================================================================
+
+  // The buffer holds a frame's lines as they lie in host memory, so the first
+  // line starts at the buffer's offset and the last ends with the frame
+  logic [          5:0] skip_s1;
+  logic [          6:0] bytes_s1;
+  logic                 last_s1;
+  logic                 valid_s1;
+  logic [FRAME_LEN_W:0] frame_end;
+  logic [          6:0] line_begin;
+  logic [          6:0] line_end;
+
+  assign frame_end  = (FRAME_LEN_W + 1)'(rec_q.line_offset) + (FRAME_LEN_W + 1)'(rec_q.length);
+  assign last_index = SPAN_LINE_W'((frame_end - 1'b1) >> 6);
+  assign line_begin = (index_q == '0) ? 7'(rec_q.line_offset) : 7'd0;
+  assign line_end   = frame_last ? 7'(frame_end - ((FRAME_LEN_W + 1)'(last_index) << 6)) : 7'd64;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= line_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_fire) begin
+      skip_s1  <= line_begin[5:0];
+      bytes_s1 <= line_end - line_begin;
+      last_s1  <= frame_last;
     end
   end
 
@@ -193,17 +245,17 @@ module hep_dma_tx_stream
     if (!rst_n) begin
       line_valid_s3 <= 1'b0;
     end else begin
-      line_valid_s3 <= data_valid;
+      line_valid_s3 <= valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (data_valid) begin
-      skip_s3       <= data_skip;
-      end_s3        <= 7'(data_skip) + data_bytes;
-      bytes_s3      <= data_bytes;
-      frame_last_s3 <= data_frame_last;
-      line_s3       <= data;
+    if (valid_s1) begin
+      skip_s3       <= skip_s1;
+      end_s3        <= 7'(skip_s1) + bytes_s1;
+      bytes_s3      <= bytes_s1;
+      frame_last_s3 <= last_s1;
+      line_s3       <= fbuf_read_data;
     end
   end
 
@@ -211,8 +263,8 @@ module hep_dma_tx_stream
     return (bytes >= 7'd64) ? '1 : BEAT_BYTES'((65'd1 << bytes) - 65'd1);
   endfunction
 
-  // Bytes outside a read's data are cleared, then the line is rotated so that
-  // its first data byte lands on the first free byte of the packer
+  // Bytes outside the frame are cleared, then the line is rotated so that its
+  // first data byte lands on the first free byte of the packer
   logic [    DATA_W-1:0] line_masked;
   logic [    DATA_W-1:0] line_rotated;
   logic [BEAT_BYTES-1:0] data_mask;
@@ -330,9 +382,8 @@ module hep_dma_tx_stream
   // ===========================================================================
 
   // A frame is offered once it is whole in the queue or PREFILL beats deep.
-  // While both ports stream, each gets at least every other line read, so a
-  // frame of up to MAX_FRAME_BYTES offered at PREFILL beats cannot run dry
-  // even when the port takes a beat every cycle.
+  // The buffer gives this port a line every cycle, so once offered the frame
+  // never runs dry.
   logic             queue_push_ready;
   logic             queue_valid;
   logic             queue_pop;

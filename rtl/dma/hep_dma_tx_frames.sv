@@ -1,0 +1,183 @@
+// =============================================================================
+// hep_dma_tx_frames.sv : frame records and ring order of one TX port
+// =============================================================================
+
+module hep_dma_tx_frames
+  import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // Frame admitted, named by its first chunk
+  input logic                     admit_valid,
+  input logic       [CHUNK_W-1:0] admit_record,
+  input frame_rec_t               admit_rec,
+
+  // Later chunks linked as the frame takes them
+  input logic               link_valid,
+  input logic [CHUNK_W-1:0] link_from,
+  input logic [CHUNK_W-1:0] link_to,
+
+  // Every read of the frame moved, or the frame failed
+  input logic                       ready_valid,
+  input logic         [CHUNK_W-1:0] ready_record,
+  input desc_status_e               ready_status,
+  input logic                       ready_count,
+
+  // Next frame to send or drop
+  output logic                     pick_valid,
+  output logic       [CHUNK_W-1:0] pick_record,
+  output frame_rec_t               pick_rec,
+  input  logic                     pick_take,
+
+  // Chunk chain
+  input  logic [CHUNK_W-1:0] walk_chunk,
+  output logic [CHUNK_W-1:0] walk_next
+);
+
+  localparam int unsigned RINGS = 1 << RING_W;
+
+  // ===========================================================================
+  // Records
+  // ===========================================================================
+
+  frame_rec_t                   rec_q        [FBUF_CHUNKS];
+  logic       [FBUF_CHUNKS-1:0] rec_valid_q;
+  logic       [FBUF_CHUNKS-1:0] rec_ready_q;
+  logic       [FBUF_CHUNKS-1:0] rec_head_q;
+  logic       [FBUF_CHUNKS-1:0] rec_more_q;
+  logic       [    CHUNK_W-1:0] rec_next_q   [FBUF_CHUNKS];
+  logic       [    CHUNK_W-1:0] chunk_next_q [FBUF_CHUNKS];
+
+  // ===========================================================================
+  // Ring order
+  // ===========================================================================
+
+  // Each ring keeps its last frame on this port. A frame may leave once the
+  // frame before it in its ring has started.
+  logic       [      RINGS-1:0] ring_live_q;
+  logic       [    CHUNK_W-1:0] ring_tail_q  [      RINGS];
+  logic       [     RING_W-1:0] admit_ring;
+  logic       [     RING_W-1:0] pick_ring;
+  logic       [    CHUNK_W-1:0] admit_tail;
+  logic                         tail_leaving;
+  logic                         behind;
+  logic                         pick_more;
+  logic       [    CHUNK_W-1:0] pick_next;
+
+  assign admit_ring   = admit_rec.ring;
+  assign pick_ring    = pick_rec.ring;
+  assign admit_tail   = ring_tail_q[admit_ring];
+  assign tail_leaving = pick_take && (pick_record == admit_tail);
+  assign behind       = ring_live_q[admit_ring] && !tail_leaving;
+  assign pick_more    = rec_more_q[pick_record];
+  assign pick_next    = rec_next_q[pick_record];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_live_q <= '0;
+    end else begin
+      if (pick_take && !pick_more && ring_tail_q[pick_ring] == pick_record) begin
+        ring_live_q[pick_ring] <= 1'b0;
+      end
+      if (admit_valid) begin
+        ring_live_q[admit_ring] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_valid) begin
+      ring_tail_q[admit_ring] <= admit_record;
+    end
+  end
+
+  // ===========================================================================
+  // Record flags
+  // ===========================================================================
+
+  for (genvar r = 0; r < FBUF_CHUNKS; r++) begin : g_rec
+    logic admit_here;
+    logic take_here;
+    logic link_here;
+    logic follow_here;
+
+    assign admit_here  = admit_valid && (admit_record == CHUNK_W'(r));
+    assign take_here   = pick_take && (pick_record == CHUNK_W'(r));
+    assign link_here   = admit_valid && behind && (admit_tail == CHUNK_W'(r));
+    assign follow_here = pick_take && pick_more && (pick_next == CHUNK_W'(r));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rec_valid_q[r] <= 1'b0;
+        rec_ready_q[r] <= 1'b0;
+        rec_head_q[r]  <= 1'b0;
+        rec_more_q[r]  <= 1'b0;
+      end else begin
+        if (admit_here) begin
+          rec_valid_q[r] <= 1'b1;
+          rec_ready_q[r] <= 1'b0;
+          rec_head_q[r]  <= !behind;
+          rec_more_q[r]  <= 1'b0;
+        end else if (take_here) begin
+          rec_valid_q[r] <= 1'b0;
+          rec_ready_q[r] <= 1'b0;
+          rec_head_q[r]  <= 1'b0;
+          rec_more_q[r]  <= 1'b0;
+        end else begin
+          if (ready_valid && ready_record == CHUNK_W'(r)) begin
+            rec_ready_q[r] <= 1'b1;
+          end
+          if (follow_here) begin
+            rec_head_q[r] <= 1'b1;
+          end
+          if (link_here) begin
+            rec_more_q[r] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (admit_here) begin
+        rec_q[r] <= admit_rec;
+      end else if (ready_valid && ready_record == CHUNK_W'(r)) begin
+        rec_q[r].status <= ready_status;
+        rec_q[r].count  <= ready_count;
+      end
+      if (link_here) begin
+        rec_next_q[r] <= admit_record;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (link_valid && link_from == CHUNK_W'(r)) begin
+        chunk_next_q[r] <= link_to;
+      end
+    end
+  end
+
+  assign walk_next = chunk_next_q[walk_chunk];
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+
+  logic [FBUF_CHUNKS-1:0] sendable;
+
+  assign sendable = rec_valid_q & rec_ready_q & rec_head_q;
+  assign pick_rec = rec_q[pick_record];
+
+  hep_rr_arbiter #(
+    .COUNT(FBUF_CHUNKS)
+  ) u_pick_arb (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request    (sendable),
+    .advance    (pick_take),
+    .grant_valid(pick_valid),
+    .grant_index(pick_record)
+  );
+
+endmodule

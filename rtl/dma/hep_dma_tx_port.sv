@@ -1,0 +1,148 @@
+// =============================================================================
+// hep_dma_tx_port.sv : frame buffer, free list and sender of one TX port
+// =============================================================================
+
+module hep_dma_tx_port
+  import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
+#(
+  parameter  int unsigned CONTEXTS    = DMA_TX_CTX,
+  parameter  int unsigned WRITE_DEPTH = 4,
+  localparam int unsigned CTX_W       = $clog2(CONTEXTS),
+  localparam int unsigned WRITE_W     = $clog2(WRITE_DEPTH + 1),
+  localparam int unsigned FUNC_SPAN   = 1 << FUNC_W
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic [FUNC_SPAN-1:0] func_quiesce,
+
+  // Chunks of admitted frames
+  input  logic                           reserve_valid,
+  input  logic       [CHUNK_COUNT_W-1:0] reserve_count,
+  output logic       [CHUNK_COUNT_W-1:0] free_count,
+  input  logic                           take_valid,
+  output logic       [      CHUNK_W-1:0] take_chunk,
+  input  logic                           admit_valid,
+  input  frame_rec_t                     admit_rec,
+  input  logic                           link_valid,
+  input  logic       [      CHUNK_W-1:0] link_from,
+  input  logic       [      CHUNK_W-1:0] link_to,
+
+  // Frames whose reads have all moved
+  input logic                       ready_valid,
+  input logic         [CHUNK_W-1:0] ready_record,
+  input desc_status_e               ready_status,
+  input logic                       ready_count,
+
+  // Moved lines
+  input  logic                   write_valid,
+  input  logic [FBUF_LINE_W-1:0] write_line,
+  input  logic [     DATA_W-1:0] write_data,
+  input  logic [      CTX_W-1:0] write_ctx,
+  input  logic                   write_last,
+  output logic [    WRITE_W-1:0] write_count,
+  output logic                   stored_valid,
+  output logic [      CTX_W-1:0] stored_ctx,
+
+  // Outcomes
+  output logic        finish_valid,
+  output finish_rec_t finish_rec,
+  input  logic        finish_ready,
+
+  // MAC TX
+  output logic       port_valid,
+  output axis_beat_t port_beat,
+  input  logic       port_ready
+);
+
+  logic                         pick_valid;
+  logic       [    CHUNK_W-1:0] pick_record;
+  frame_rec_t                   pick_rec;
+  logic                         pick_take;
+  logic       [    CHUNK_W-1:0] walk_chunk;
+  logic       [    CHUNK_W-1:0] walk_next;
+  logic                         give_valid;
+  logic       [    CHUNK_W-1:0] give_chunk;
+  logic                         read_valid;
+  logic       [FBUF_LINE_W-1:0] read_line;
+  logic       [     DATA_W-1:0] read_data;
+
+  hep_dma_tx_chunk_pool #(
+    .CHUNKS(FBUF_CHUNKS)
+  ) u_pool (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .reserve_valid(reserve_valid),
+    .reserve_count(reserve_count),
+    .free_count   (free_count),
+    .take_valid   (take_valid),
+    .take_chunk   (take_chunk),
+    .give_valid   (give_valid),
+    .give_chunk   (give_chunk)
+  );
+
+  hep_dma_tx_fbuf #(
+    .CONTEXTS   (CONTEXTS),
+    .WRITE_DEPTH(WRITE_DEPTH)
+  ) u_fbuf (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .read_valid  (read_valid),
+    .read_line   (read_line),
+    .read_data   (read_data),
+    .write_valid (write_valid),
+    .write_line  (write_line),
+    .write_data  (write_data),
+    .write_ctx   (write_ctx),
+    .write_last  (write_last),
+    .write_count (write_count),
+    .stored_valid(stored_valid),
+    .stored_ctx  (stored_ctx)
+  );
+
+  hep_dma_tx_frames u_frames (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .admit_valid (admit_valid),
+    .admit_record(take_chunk),
+    .admit_rec   (admit_rec),
+    .link_valid  (link_valid),
+    .link_from   (link_from),
+    .link_to     (link_to),
+    .ready_valid (ready_valid),
+    .ready_record(ready_record),
+    .ready_status(ready_status),
+    .ready_count (ready_count),
+    .pick_valid  (pick_valid),
+    .pick_record (pick_record),
+    .pick_rec    (pick_rec),
+    .pick_take   (pick_take),
+    .walk_chunk  (walk_chunk),
+    .walk_next   (walk_next)
+  );
+
+  hep_dma_tx_send u_send (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .func_quiesce   (func_quiesce),
+    .pick_valid     (pick_valid),
+    .pick_record    (pick_record),
+    .pick_rec       (pick_rec),
+    .pick_take      (pick_take),
+    .walk_chunk     (walk_chunk),
+    .walk_next      (walk_next),
+    .give_valid     (give_valid),
+    .give_chunk     (give_chunk),
+    .fbuf_read_valid(read_valid),
+    .fbuf_read_line (read_line),
+    .fbuf_read_data (read_data),
+    .finish_valid   (finish_valid),
+    .finish_rec     (finish_rec),
+    .finish_ready   (finish_ready),
+    .port_valid     (port_valid),
+    .port_beat      (port_beat),
+    .port_ready     (port_ready)
+  );
+
+endmodule
