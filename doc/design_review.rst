@@ -121,8 +121,8 @@ architecture and the specification were changed for each.
 Three later changes were reviewed in the same way: the queue of translation
 prefetches, the output buffer of the FIFO's RAM path, and the completion
 tracker's held timeout report and held finish. The review found no fault in the
-FIFO and the cases in the next table, none of which has a fix yet. All three
-are in the known issues.
+FIFO and the cases in the next table. DR-17 has since been fixed, and the
+others are in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -136,8 +136,8 @@ are in the known issues.
    * - DR-17
      - A timeout meets an unexpected completion, so its AER report is held on its tag, and a PF reset follows. The held report reaches AER about 400 cycles after the reset, naming a VF that no longer exists.
      - low
-     - None yet. The specification does not say what a PF reset does to a timeout taken just before it. Clearing the held reports on a PF reset is the likely rule.
-     - A directed probe of the tracker testbench (not in the suite)
+     - A PF FLR or hot reset clears every held timeout report, as the specification now states under requests issued.
+     - ``dv/unit/cpl_tracker`` cpl_held_reset
    * - DR-18
      - The prefetch queue is emptied one cycle after any function's quiesce or reset starts, so prefetches of other functions pushed in that cycle and the next are dropped too.
      - low

@@ -336,14 +336,20 @@ earlier than twice ``CPL_TIMEOUT`` after it was allocated for a read that
 timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
 each is taken after its period ends, never before, and at most 264 cycles
 after it whatever the completion traffic. A timeout is reported by the done
-event of the read in the next cycle. A completion
+event of the read in the next cycle, and logged in AER under the function of
+the read. A timeout that meets a completion error in the same cycle waits for
+its AER report until the retire scan reaches its tag in a cycle without a
+completion error, and the tag does not return to the pool before the report
+is sent. A completion
 for a tag in quarantine, or for a tag that is not allocated, is an unexpected
 completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion
 within twice ``CPL_TIMEOUT`` of the request, because a completion after the
 quarantine can be taken for a newer read of the same tag. A PF FLR or hot
 reset keeps every tag in quarantine there, and puts a tag whose read still
-expects data into quarantine from the reset.
+expects data into quarantine from the reset. It also drops every timeout
+report that is still waiting for AER, because the function that the report
+names may no longer exist after the reset.
 
 Ordering
 --------

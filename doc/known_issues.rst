@@ -140,8 +140,6 @@ test in the suite.
      - A pinning lookup that joined a failing walk finishing just before its function's reset got the fault without a record. This is fixed (the replayed fault now checks the function's state, ``dv/unit/xlate`` xlate_join_fault). The variant that first lost three records in ``rand_s3`` and ``rand_s8`` did not fail again when rebuilt, so the link between the two rests on reasoning.
    * - Translation port held by the translation unit
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
-   * - Held timeout report across a PF reset
-     - A timeout report held behind a completion error is not cleared by a PF reset and reaches AER about 400 cycles later, naming a VF that no longer exists (design review DR-17). The specification does not cover the case.
    * - Translation prefetches around a reset and a free walker
      - The prefetch queue is emptied one cycle after the start of any function's quiesce or reset, which also drops prefetches of other functions pushed in those cycles (DR-18). A new prefetch in the lookup stage can take a walker that frees while a pinning lookup waits (DR-19). Both were found by reading.
    * - Prefetch queue shared by TX and RX

@@ -723,18 +723,21 @@ module hep_cpl_tracker
   // a timeout, then a held timeout. A timeout that finds the output taken is
   // held on its tag and sent when the retire scan next reaches the tag in a
   // free cycle. Its tag does not retire before that, so the function it is
-  // reported under stays in the tag state.
+  // reported under stays in the tag state. A PF reset drops every held
+  // report, because the function it names may no longer exist afterwards.
 
   logic              cpl_error;
   logic              held_report;
   logic [FUNC_W-1:0] held_func;
 
   assign cpl_error   = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
-  assign held_report = report_held_q[retire_tag] && !cpl_error && !sweep_take;
+  assign held_report = report_held_q[retire_tag] && !cpl_error && !sweep_take && !pf_reset;
   assign held_func   = tag_q[retire_tag].func;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      report_held_q <= '0;
+    end else if (pf_reset) begin
       report_held_q <= '0;
     end else begin
       if (sweep_take && cpl_error) begin

@@ -58,27 +58,37 @@ module hep_cpl_tracker_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       finish_now && !sweep_take |-> !finish_expecting);
 
-  // Error events to AER, none dropped. Every completion error and timeout
-  // raised is either sent a cycle later or held on its tag until sent.
+  // Error events to AER. Every completion error and timeout raised is sent a
+  // cycle later, held on its tag until sent, or dropped with the held
+  // reports by a PF reset. A timeout that meets a completion error in the
+  // reset cycle is dropped with them.
   logic [31:0] errors_raised_q;
   logic [31:0] errors_sent_q;
+  logic [31:0] errors_dropped_q;
   logic [31:0] errors_held;
 
   assign errors_held = 32'($countones(report_held));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      errors_raised_q <= '0;
-      errors_sent_q   <= '0;
+      errors_raised_q  <= '0;
+      errors_sent_q    <= '0;
+      errors_dropped_q <= '0;
     end else begin
       errors_raised_q <= errors_raised_q + 32'(cpl_error) + 32'(sweep_take);
       errors_sent_q   <= errors_sent_q + 32'(err_valid);
+      if (pf_reset) begin
+        errors_dropped_q <= errors_dropped_q + errors_held + 32'(sweep_take && cpl_error);
+      end
     end
   end
 
   assert_error_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      errors_raised_q == errors_sent_q + 32'(err_valid) + errors_held);
+      errors_raised_q == errors_sent_q + 32'(err_valid) + errors_held + errors_dropped_q);
+
+  assert_held_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) pf_reset |=> report_held == '0);
 
   assert_held_report_kept :
   assert property (@(posedge clk) disable iff (!rst_n) retire_any |-> !retire_held);

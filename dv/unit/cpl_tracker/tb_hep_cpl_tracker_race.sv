@@ -18,6 +18,7 @@ module tb_hep_cpl_tracker_race;
   localparam int STRAY_TAG = 200;
   localparam int FINISH_READS = 24;
   localparam int FINISH_BOUND = 24;
+  localparam int HELD_WATCH = 2000;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -599,6 +600,80 @@ module tb_hep_cpl_tracker_race;
   endtask
 
   // ===========================================================================
+  // Held timeout report across a PF reset
+  // ===========================================================================
+  // A descriptor read of a VF gets no completion, and unexpected completions
+  // arrive every cycle from before its timeout until after a PF reset, so the
+  // timeout report is held on its tag when the reset comes. No timeout may
+  // reach AER after the reset, and the tag must return to the pool once its
+  // quarantine is over.
+
+  int     late_timeouts;
+  longint held_reset_at;
+
+  always @(posedge clk) begin
+    if (rst_n && held_reset_at != 0 && cycle > held_reset_at && err_valid
+        && err.kind == ERR_CPL_TIMEOUT) begin
+      late_timeouts++;
+      $error("timeout of function %0d reported %0d cycles after the PF reset", err.func,
+             cycle - held_reset_at);
+    end
+  end
+
+  task automatic held_reset();
+    longint expire;
+    int     tag;
+    bit     stray_on;
+    write_timeout(timeout_cycles);
+    grant(CPL_CLIENT_QMGR, VF_FUNC, 1, tag);
+    silent[tag] = 1'b1;
+    expire      = cycle + timeout_cycles;
+
+    // Strays every cycle from before the timeout until after the reset
+    stray_on = 1'b1;
+    fork
+      while (stray_on) begin
+        @(posedge clk);
+        if (cpl_queue.size() < 4) cpl_queue.push_back(STRAY_TAG);
+      end
+    join_none
+    while (cycle < expire - NUM_TAGS) @(posedge clk);
+    while (silent[tag] && cycle < expire + 4 * NUM_TAGS) @(posedge clk);
+    repeat (4) @(posedge clk);
+    checks++;
+    if (silent[tag]) begin
+      $error("tag %0d: no timeout within %0d cycles of CPL_TIMEOUT", tag, 4 * NUM_TAGS);
+      errors++;
+    end
+    checks++;
+    if (dut.report_held_q == '0) begin
+      $error("no timeout report held before the PF reset");
+      errors++;
+    end
+    pf_reset_pulse();
+    held_reset_at = cycle;
+    repeat (8) @(posedge clk);
+    stray_on = 1'b0;
+    while (cpl_queue.size() != 0) @(posedge clk);
+
+    // The reset sets CPL_TIMEOUT back to its default, so the quarantine is
+    // shortened again before waiting for it
+    write_timeout(timeout_cycles);
+    repeat (HELD_WATCH) @(posedge clk);
+    checks++;
+    if (late_timeouts != 0) begin
+      $error("%0d timeout reports after the PF reset", late_timeouts);
+      errors++;
+    end
+    checks++;
+    if (dut.tag_free_q != '1) begin
+      $error("tags not back in the pool %0d cycles after the PF reset: %h", HELD_WATCH,
+             ~dut.tag_free_q);
+      errors++;
+    end
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -620,6 +695,8 @@ module tb_hep_cpl_tracker_race;
     finish_late        = 0;
     timeout_reports    = '{default: 0};
     other_reports      = 0;
+    late_timeouts      = 0;
+    held_reset_at      = 0;
     timeout_cycles     = 400;
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     foreach (held[t]) begin
@@ -650,6 +727,7 @@ module tb_hep_cpl_tracker_race;
     if ($test$plusargs("SWEEP_STARVE")) sweep_starve();
     if ($test$plusargs("ERROR_MEET")) error_meet();
     if ($test$plusargs("FINISH_MEET")) finish_meet();
+    if ($test$plusargs("HELD_RESET")) held_reset();
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
