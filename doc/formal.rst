@@ -121,7 +121,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - bounded, 40
      - no failure
      - 19 s (11 s)
-     - Two tags per client, two TX line pairs, two functions, 1-bit timer,
+     - Two tags per client, three TX line pairs, two functions, 1-bit timer,
        one-line reads, one-beat completions with any header, quiesce of
        functions 0 and 1, no PF reset
    * - ``cpl_tracker_quarantine_bmc``
@@ -417,9 +417,9 @@ Completion tags
 ---------------
 
 The harness of ``hep_cpl_tracker`` reduces the unit by its parameters: two
-tags for each of the three clients, a TX share of four lines in two pairs,
+tags for each of the three clients, a TX share of four lines in three pairs,
 two functions and a 1-bit timer. One tag per client is not possible, because
-the tag index of a client then has no bits. The pair free list fills in two
+the tag index of a client then has no bits. The pair free list fills in three
 cycles, so grants start at once. Each client holds a request for one line
 until it is granted, and releases a tag once, after its done event.
 Completions have one beat, with every header field free, so unexpected,
@@ -446,19 +446,14 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
      - new, ``hep_cpl_tracker_props`` (``assert_walk_tag_free`` and
        ``assert_desc_tag_free`` check the free bitmap only)
    * - ``p_grant_pool``
-     - Ownership. The watched tag is granted only from the pool or after a TX
-       allocation claimed it.
-     - new, ``hep_cpl_tracker_props``
-   * - ``p_claim_pool``
-     - Ownership. A TX allocation claims the watched tag only from the pool.
+     - Ownership. The watched tag is granted only from the pool.
      - new, ``hep_cpl_tracker_props``
    * - ``p_grant_single``
      - Ownership. No two clients are granted the watched tag in one cycle.
      - new, ``hep_cpl_tracker_props``
    * - ``p_pool_exact``
-     - Ownership. The watched tag is in the pool exactly when no read holds it,
-       no TX allocation has claimed it and it is not in quarantine, so no tag
-       is lost or granted twice.
+     - Ownership. The watched tag is in the pool exactly when no read holds it
+       and it is not in quarantine, so no tag is lost or granted twice.
      - new, ``hep_cpl_tracker_props``
    * - ``p_quarantine_after_timeout``
      - Quarantine (``cpl_tracker_quarantine``). The watched tag is in
@@ -507,8 +502,8 @@ table of results.
 At a 1-bit timer ``CPL_TIMEOUT`` is 0 or 1, and a tag cannot be granted again
 in the cycle after its timeout, so ``p_reuse_after_quarantine`` cannot fail at
 these sizes. The end of a quarantine is checked by ``p_pool_exact``,
-``p_grant_pool`` and ``p_claim_pool`` together, which keep a tag in
-quarantine out of the pool and out of every grant.
+and ``p_grant_pool`` together, which keep a tag in quarantine out of the pool
+and out of every grant.
 
 The earlier single proof of all groups, at a 2-bit timer and with TX reads of
 up to eight lines, passed once in 134 s of wall-clock time and 89 s of

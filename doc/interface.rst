@@ -322,6 +322,13 @@ naturally aligned 512-byte boundaries. Completions to received requests carry
 the completer ID of the addressed function, and error messages (ERR_COR,
 ERR_NONFATAL, ERR_FATAL) carry the PF's requester ID.
 
+The completion buffer holds 32 KB, and a read takes its tag and its lines
+of the buffer when the tag is allocated. TX reads use tags 0 to 79 and a
+share of 384 lines, descriptor reads tags 80 to 111 and walk reads tags 112
+to 127. A TX read of 1 to 8 lines is granted only when a TX tag and that many
+lines of the share are free. Its lines return to the share when TX DMA
+releases the tag, or at a PF FLR or hot reset, which ends every read.
+
 Completions received are accepted split at any 64-byte boundary and in any
 order across tags, as the PCI Express Base Specification allows. A read fails
 if a completion of it has UR or CA status, carries EP, or does not arrive

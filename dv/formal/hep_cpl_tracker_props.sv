@@ -13,12 +13,10 @@ module hep_cpl_tracker_props
   input logic                       clk,
   input logic                       rst_n,
   input logic                       pf_reset,
-  input logic                       alloc_ready   [NUM_CPL_CLIENTS],
+  input logic                       alloc_grant   [NUM_CPL_CLIENTS],
   input logic         [  TAG_W-1:0] alloc_tag     [NUM_CPL_CLIENTS],
   input logic                       done_valid    [NUM_CPL_CLIENTS],
   input read_done_t                 done          [NUM_CPL_CLIENTS],
-  input logic                       tx_claim,
-  input logic         [  TAG_W-1:0] tx_claim_tag,
   input logic                       finish_now,
   input logic         [  TAG_W-1:0] finish_tag,
   input read_status_e               finish_status,
@@ -43,7 +41,6 @@ module hep_cpl_tracker_props
 
   logic [NUM_CPL_CLIENTS-1:0] grant;
   logic [NUM_CPL_CLIENTS-1:0] done_event;
-  logic                       claim;
   logic                       retire;
   logic                       finish;
   logic                       timeout_event;
@@ -52,12 +49,11 @@ module hep_cpl_tracker_props
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      grant[c]      = alloc_ready[c] && alloc_tag[c] == watch_tag_i;
+      grant[c]      = alloc_grant[c] && alloc_tag[c] == watch_tag_i;
       done_event[c] = done_valid[c] && done[c].tag == watch_tag_i;
     end
   end
 
-  assign claim            = tx_claim && tx_claim_tag == watch_tag_i;
   assign retire           = retire_any && retire_tag == watch_tag_i;
   assign finish           = finish_now && finish_tag == watch_tag_i;
   assign timeout_event    = finish && finish_status == RD_TIMEOUT;
@@ -65,7 +61,6 @@ module hep_cpl_tracker_props
   assign watch_quarantine = quarantine[watch_tag_i];
 
   logic                       held_q;
-  logic                       claimed_q;
   logic                       finished_q;
   logic                       done_q;
   logic                       report_q;
@@ -77,24 +72,20 @@ module hep_cpl_tracker_props
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q     <= 1'b0;
-      claimed_q  <= 1'b0;
       finished_q <= 1'b0;
       done_q     <= 1'b0;
       report_q   <= 1'b0;
       owner_q    <= '0;
     end else if (pf_reset) begin
       held_q     <= 1'b0;
-      claimed_q  <= 1'b0;
       finished_q <= 1'b0;
       done_q     <= 1'b0;
       report_q   <= 1'b0;
       owner_q    <= '0;
     end else begin
       report_q <= finish && !finish_orphan;
-      if (claim) claimed_q <= 1'b1;
       if (grant != '0) begin
         held_q     <= 1'b1;
-        claimed_q  <= 1'b0;
         finished_q <= 1'b0;
         done_q     <= 1'b0;
         owner_q    <= grant;
@@ -141,7 +132,6 @@ module hep_cpl_tracker_props
 
   logic ok_grant_free;
   logic ok_grant_pool;
-  logic ok_claim_pool;
   logic ok_grant_single;
   logic ok_pool_exact;
   logic ok_quarantine_after_timeout;
@@ -154,13 +144,12 @@ module hep_cpl_tracker_props
 
   // Exclusive ownership
   assign ok_grant_free   = !rst_n || grant == '0 || !held_q;
-  assign ok_grant_pool   = !rst_n || pf_reset || grant == '0 || watch_free || claimed_q;
-  assign ok_claim_pool   = !rst_n || pf_reset || !claim || watch_free;
+  assign ok_grant_pool   = !rst_n || pf_reset || grant == '0 || watch_free;
   assign ok_grant_single = !rst_n || (grant & (grant - 1'b1)) == '0;
 
-  // The pool holds the tag exactly when no read, claim or quarantine has it
+  // The pool holds the tag exactly when no read or quarantine has it
   assign ok_pool_exact = !rst_n || pf_reset
-    || watch_free == !(held_q || claimed_q || watch_quarantine);
+    || watch_free == !(held_q || watch_quarantine);
 
   // No reuse before one CPL_TIMEOUT after a timeout
   assign ok_quarantine_after_timeout = !rst_n || !watch_quarantine || timed_out_q;
@@ -187,8 +176,6 @@ module hep_cpl_tracker_props
     assert property (@(posedge clk) ok_grant_free);
     p_grant_pool :
     assert property (@(posedge clk) ok_grant_pool);
-    p_claim_pool :
-    assert property (@(posedge clk) ok_claim_pool);
     p_grant_single :
     assert property (@(posedge clk) ok_grant_single);
     p_pool_exact :
@@ -198,8 +185,6 @@ module hep_cpl_tracker_props
     assume property (@(posedge clk) ok_grant_free);
     m_grant_pool :
     assume property (@(posedge clk) ok_grant_pool);
-    m_claim_pool :
-    assume property (@(posedge clk) ok_claim_pool);
     m_grant_single :
     assume property (@(posedge clk) ok_grant_single);
     m_pool_exact :

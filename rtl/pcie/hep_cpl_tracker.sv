@@ -10,7 +10,7 @@ module hep_cpl_tracker
   parameter int DESC_TAGS = 32,
   parameter int WALK_TAGS = 16,
   parameter int TX_LINES  = CPL_TX_LINES,
-  parameter int TX_PAIRS  = (CPL_TX_LINES + 2 * DMA_TX_CTX) / 2,
+  parameter int TX_PAIRS  = (TX_LINES + TX_TAGS) / 2,
   parameter int FUNCS     = NUM_FUNC,
   parameter int TIMER_W   = 32
 ) (
@@ -37,11 +37,6 @@ module hep_cpl_tracker
   output logic           [  DATA_W-1:0] cpl_client_rd_data       [NUM_CPL_CLIENTS],
   input  logic                          client_cpl_release_valid [NUM_CPL_CLIENTS],
   input  logic           [   TAG_W-1:0] client_cpl_release_tag   [NUM_CPL_CLIENTS],
-  input  logic                          dmatx_cpl_reserve_valid,
-  input  logic           [CPL_LINE_W:0] dmatx_cpl_reserve_lines,
-  output logic                          cpl_dmatx_reserve_ready,
-  input  logic                          dmatx_cpl_unreserve_valid,
-  input  logic           [CPL_LINE_W:0] dmatx_cpl_unreserve_lines,
   input  reg_req_t                      mmio_reg_req,
   input  logic                          mmio_reg_req_valid,
   output logic                          reg_mmio_rsp_valid,
@@ -54,15 +49,16 @@ module hep_cpl_tracker
   // Tags are split by client so that no client can starve another. TX lines
   // are allocated in pairs (even line in bank 0, odd line in bank 1) so that
   // the two lines a completion beat can finish land in different banks. A
-  // read with an odd line count wastes one line, at most two per frame, and
-  // at most DMA_TX_CTX frames have reads in flight, so the TX banks hold the
-  // 384-line reservation plus that waste. The defaults are the shipped sizes,
-  // and the formal harness reduces them.
+  // read with an odd line count wastes one line, and at most TX_TAGS reads
+  // are in flight, so the TX banks hold the 384-line share plus that waste.
+  // The defaults are the shipped sizes, and the formal harness reduces them.
 
   localparam int TAGS = TX_TAGS + DESC_TAGS + WALK_TAGS;
   localparam int INDEX_W = $clog2(TAGS);
   localparam int TX_PAIR_W = $clog2(TX_PAIRS);
+  localparam int TX_FREE_W = $clog2(TX_LINES + 1);
   localparam int WALK_TAG_BASE = TX_TAGS + DESC_TAGS;
+  localparam int TX_TAG_W = $clog2(TX_TAGS);
   localparam int COUNT_W = 8;
   localparam int DONE_DELAY = 4;
 
@@ -103,25 +99,28 @@ module hep_cpl_tracker
   end
 
   // ===========================================================================
-  // Allocation and TX reservation
+  // Allocation and the TX share
   // ===========================================================================
 
-  logic                    alloc_grant       [NUM_CPL_CLIENTS];
-  logic                    tx_claim;
-  logic                    tx_busy;
-  logic                    tx_cancel;
-  logic [READ_LINES_W-1:0] tx_cancel_lines;
-  logic [       TAG_W-1:0] tx_claim_tag;
+  logic                    alloc_grant    [NUM_CPL_CLIENTS];
   logic                    retire_any;
-  logic                    retire_tx;
   logic [     INDEX_W-1:0] retire_tag;
-  logic                    pair_release_idle;
-  logic [       TAG_W-1:0] lookup_tag        [              2];
-  logic [  CPL_SLOT_W-1:0] lookup_slot       [              2];
-  logic [   TX_PAIR_W-1:0] lookup_pair       [              2];
+  logic [     TX_TAGS-1:0] tx_pairs_held;
+  logic                    tx_release;
+  logic [       TAG_W-1:0] lookup_tag     [              2];
+  logic [  CPL_SLOT_W-1:0] lookup_slot    [              2];
+  logic [   TX_PAIR_W-1:0] lookup_pair    [              2];
   logic [       TAG_W-1:0] read_tag;
-  logic [   TX_PAIR_W-1:0] read_pairs        [ CPL_PAIR_SLOTS];
-  logic [  CPL_LINE_W+1:0] tx_committed;
+  logic [   TX_PAIR_W-1:0] read_pairs     [ CPL_PAIR_SLOTS];
+  logic [   TX_FREE_W-1:0] tx_free_lines;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpl_tag_state_t          tx_release_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Only the first release of a TX read returns its lines
+  assign tx_release_state = tag_q[tag_index(client_cpl_release_tag[CPL_CLIENT_DMA_TX])];
+  assign tx_release = client_cpl_release_valid[CPL_CLIENT_DMA_TX] && tx_release_state.allocated
+                    && !tx_release_state.released && !pf_reset;
 
   hep_cpl_tracker_alloc #(
     .TX_TAGS  (TX_TAGS),
@@ -136,32 +135,20 @@ module hep_cpl_tracker
     .tag_free_i          (tag_free_q),
     .client_alloc_valid_i(client_cpl_alloc_valid),
     .client_alloc_i      (client_cpl_alloc),
+    .alloc_ready_o       (cpl_client_alloc_ready),
     .alloc_grant_o       (alloc_grant),
     .alloc_tag_o         (cpl_client_alloc_tag),
-    .tx_claim_o          (tx_claim),
-    .tx_claim_tag_o      (tx_claim_tag),
-    .tx_busy_o           (tx_busy),
-    .tx_cancel_o         (tx_cancel),
-    .tx_cancel_lines_o   (tx_cancel_lines),
-    .retire_tx_i         (retire_tx),
-    .retire_tag_i        (TAG_W'(retire_tag)),
-    .retire_lines_i      (tag_q[retire_tag].lines),
-    .retire_committed_i  (tag_q[retire_tag].committed),
-    .pair_release_idle_o (pair_release_idle),
+    .tx_release_i        (tx_release),
+    .tx_release_tag_i    (client_cpl_release_tag[CPL_CLIENT_DMA_TX]),
+    .tx_release_lines_i  (tx_release_state.lines),
+    .tx_pairs_held_o     (tx_pairs_held),
     .lookup_tag_i        (lookup_tag),
     .lookup_slot_i       (lookup_slot),
     .lookup_pair_o       (lookup_pair),
     .read_tag_i          (read_tag),
     .read_pairs_o        (read_pairs),
-    .reserve_valid_i     (dmatx_cpl_reserve_valid),
-    .reserve_lines_i     (dmatx_cpl_reserve_lines),
-    .reserve_ready_o     (cpl_dmatx_reserve_ready),
-    .unreserve_valid_i   (dmatx_cpl_unreserve_valid),
-    .unreserve_lines_i   (dmatx_cpl_unreserve_lines),
-    .tx_committed_o      (tx_committed)
+    .tx_free_lines_o     (tx_free_lines)
   );
-
-  assign cpl_client_alloc_ready = alloc_grant;
 
   // ===========================================================================
   // Completion intake
@@ -313,7 +300,7 @@ module hep_cpl_tracker
     sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting) ||
                     (sweep_take && !pf_reset && (sweep_tag_q == sweep_q));
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c] && !pf_reset && (tag_index(cpl_client_alloc_tag[c]) == sweep_q)) begin
+      if (alloc_grant[c] && (tag_index(cpl_client_alloc_tag[c]) == sweep_q)) begin
         sweep_restamp = 1'b1;
       end
     end
@@ -458,30 +445,23 @@ module hep_cpl_tracker
     end
   end
 
+  // A TX tag retires once its line pairs are back in the free list
+  logic retire_pairs_held;
+
+  assign retire_pairs_held = retire_tag < INDEX_W'(TX_TAGS)
+                           && tx_pairs_held[TX_TAG_W'(retire_tag)];
+
   assign retire_tag = retire_scan_q;
   assign retire_any = !pf_reset && tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
                     && (tag_q[retire_tag].released || tag_q[retire_tag].orphan)
                     && !tag_q[retire_tag].finishing && !report_held_q[retire_tag]
-                    && !(tag_q[retire_tag].client == CPL_CLIENT_DMA_TX && !pair_release_idle);
-  assign retire_tx = retire_any && tag_q[retire_tag].client == CPL_CLIENT_DMA_TX;
+                    && !retire_pairs_held;
   assign retire_quarantined = quarantine_q[retire_tag]
                             && !(quarantine_end && sweep_tag_q == retire_tag);
 
   // ===========================================================================
   // Tag state updates
   // ===========================================================================
-
-  // A TX tag whose grant a PF reset cancelled, held only to return its pairs
-  cpl_tag_state_t cancelled_tag;
-
-  always_comb begin
-    cancelled_tag           = '0;
-    cancelled_tag.allocated = 1'b1;
-    cancelled_tag.released  = 1'b1;
-    cancelled_tag.client    = CPL_CLIENT_DMA_TX;
-    cancelled_tag.lines     = tx_cancel_lines;
-    cancelled_tag.status    = RD_OK;
-  end
 
   logic release_event[NUM_CPL_CLIENTS];
 
@@ -500,14 +480,14 @@ module hep_cpl_tracker
       end
     end else if (pf_reset) begin
       // An allocated tag ends its read and is released, so that it retires
-      // and returns its TX pairs, whose lines the reset has already taken off
-      // the reservation. A read still expecting data is taken into
-      // quarantine, and a tag in quarantine stays there.
+      // once its TX pairs are back. A read still expecting data is taken into
+      // quarantine, and a tag in quarantine stays there. A tag granted in the
+      // first cycle of the reset, while the ready was still up, is taken as a
+      // read in flight, because its client may have issued it.
       for (int t = 0; t < TAGS; t++) begin
         if (tag_q[t].allocated) begin
           tag_q[t].expecting <= 1'b0;
           tag_q[t].released  <= 1'b1;
-          tag_q[t].committed <= 1'b0;
           tag_q[t].finishing <= 1'b0;
           tag_q[t].deferred  <= 1'b0;
           tag_free_q[t]      <= 1'b0;
@@ -515,14 +495,22 @@ module hep_cpl_tracker
             quarantine_q[t] <= 1'b1;
           end
         end else begin
-          tag_q[t] <= '0;
-          tag_free_q[t] <= !quarantine_q[t] && !(tx_busy && tag_index(
-            cpl_client_alloc_tag[CPL_CLIENT_DMA_TX]
-          ) == INDEX_W'(t));
+          tag_q[t]      <= '0;
+          tag_free_q[t] <= !quarantine_q[t];
         end
       end
-      if (tx_cancel) begin
-        tag_q[tag_index(cpl_client_alloc_tag[CPL_CLIENT_DMA_TX])] <= cancelled_tag;
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        if (alloc_grant[c]) begin
+          logic [INDEX_W-1:0] t;
+          t = tag_index(cpl_client_alloc_tag[c]);
+          tag_free_q[t]      <= 1'b0;
+          quarantine_q[t]    <= 1'b1;
+          tag_q[t]           <= '0;
+          tag_q[t].allocated <= 1'b1;
+          tag_q[t].released  <= 1'b1;
+          tag_q[t].client    <= cpl_client_e'(c);
+          tag_q[t].status    <= RD_OK;
+        end
       end
     end else begin
       // Allocation
@@ -537,15 +525,8 @@ module hep_cpl_tracker
           tag_q[t].client    <= cpl_client_e'(c);
           tag_q[t].func      <= client_cpl_alloc[c].func;
           tag_q[t].lines     <= client_cpl_alloc[c].lines;
-          tag_q[t].committed <= cpl_client_e'(c) == CPL_CLIENT_DMA_TX;
           tag_q[t].status    <= RD_OK;
         end
-      end
-      if (tx_claim) begin
-        tag_free_q[tag_index(tx_claim_tag)] <= 1'b0;
-      end
-      if (tx_cancel) begin
-        tag_q[tag_index(cpl_client_alloc_tag[CPL_CLIENT_DMA_TX])] <= cancelled_tag;
       end
 
       // Completion accounting at the sop
@@ -634,7 +615,7 @@ module hep_cpl_tracker
       end
     end
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c] && !pf_reset) begin
+      if (alloc_grant[c]) begin
         tag_stamp_q[tag_index(cpl_client_alloc_tag[c])] <= now_q;
       end
     end

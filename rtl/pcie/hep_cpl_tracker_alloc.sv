@@ -1,5 +1,5 @@
 // =============================================================================
-// hep_cpl_tracker_alloc.sv : tag grants, TX line pairs and reservation
+// hep_cpl_tracker_alloc.sv : tag grants, TX share and TX line pairs
 // =============================================================================
 
 module hep_cpl_tracker_alloc
@@ -9,10 +9,11 @@ module hep_cpl_tracker_alloc
   parameter  int TX_TAGS   = 80,
   parameter  int DESC_TAGS = 32,
   parameter  int WALK_TAGS = 16,
-  parameter  int TX_PAIRS  = 208,
+  parameter  int TX_PAIRS  = 232,
   parameter  int TX_LINES  = CPL_TX_LINES,
   localparam int TAGS      = TX_TAGS + DESC_TAGS + WALK_TAGS,
-  localparam int TX_PAIR_W = $clog2(TX_PAIRS)
+  localparam int TX_PAIR_W = $clog2(TX_PAIRS),
+  localparam int TX_FREE_W = $clog2(TX_LINES + 1)
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
@@ -21,19 +22,15 @@ module hep_cpl_tracker_alloc
   // Client requests and grants
   input  logic                              client_alloc_valid_i[NUM_CPL_CLIENTS],
   input  tag_alloc_req_t                    client_alloc_i      [NUM_CPL_CLIENTS],
+  output logic                              alloc_ready_o       [NUM_CPL_CLIENTS],
   output logic                              alloc_grant_o       [NUM_CPL_CLIENTS],
   output logic           [       TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
-  output logic                              tx_claim_o,
-  output logic           [       TAG_W-1:0] tx_claim_tag_o,
-  output logic                              tx_busy_o,
-  output logic                              tx_cancel_o,
-  output logic           [READ_LINES_W-1:0] tx_cancel_lines_o,
-  // Retirement of a tag and the return of its pairs
-  input  logic                              retire_tx_i,
-  input  logic           [       TAG_W-1:0] retire_tag_i,
-  input  logic           [READ_LINES_W-1:0] retire_lines_i,
-  input  logic                              retire_committed_i,
-  output logic                              pair_release_idle_o,
+  // Release of a TX read by its client
+  input  logic                              tx_release_i,
+  input  logic           [       TAG_W-1:0] tx_release_tag_i,
+  input  logic           [READ_LINES_W-1:0] tx_release_lines_i,
+  // TX tags that still hold line pairs, which must not retire
+  output logic           [     TX_TAGS-1:0] tx_pairs_held_o,
   // Pair of a TX line, for the write and read paths
   input  logic           [       TAG_W-1:0] lookup_tag_i        [              2],
   input  logic           [  CPL_SLOT_W-1:0] lookup_slot_i       [              2],
@@ -41,20 +38,15 @@ module hep_cpl_tracker_alloc
   // Every pair of a TX tag, for a client read
   input  logic           [       TAG_W-1:0] read_tag_i,
   output logic           [   TX_PAIR_W-1:0] read_pairs_o        [ CPL_PAIR_SLOTS],
-  // TX reservation
-  input  logic                              reserve_valid_i,
-  input  logic           [    CPL_LINE_W:0] reserve_lines_i,
-  output logic                              reserve_ready_o,
-  input  logic                              unreserve_valid_i,
-  input  logic           [    CPL_LINE_W:0] unreserve_lines_i,
-  output logic           [  CPL_LINE_W+1:0] tx_committed_o
+  // Free lines of the TX share
+  output logic           [   TX_FREE_W-1:0] tx_free_lines_o
 );
 
   localparam int TX_TAG_BASE = 0;
   localparam int DESC_TAG_BASE = TX_TAGS;
   localparam int WALK_TAG_BASE = TX_TAGS + DESC_TAGS;
   localparam int TX_TAG_W = $clog2(TX_TAGS);
-  localparam int RESERVE_W = CPL_LINE_W + 1;
+  localparam int STAGE_W = $clog2(CPL_PAIR_SLOTS + 1);
 
   // Index into the pair map. A TX tag is below TX_TAGS wherever the map is
   // read, and the clamp keeps any other value inside the array.
@@ -62,50 +54,55 @@ module hep_cpl_tracker_alloc
     return (tag < TAG_W'(TX_TAGS)) ? TX_TAG_W'(tag) : '0;
   endfunction
 
+  function automatic logic [STAGE_W-1:0] pairs_of(logic [READ_LINES_W-1:0] lines);
+    return STAGE_W'((lines + 1'b1) >> 1);
+  endfunction
+
   // ===========================================================================
   // First free tag of each client region
   // ===========================================================================
-  // Walk and descriptor tags are granted from the free bitmap at once. A TX
-  // tag pops its line pairs from the free list one a cycle before the grant,
-  // while the client holds its request.
+  // Each region also reports whether a tag is left once its first free tag
+  // is granted, for the registered ready of the next cycle.
 
-  logic [TAG_W-1:0] first_free_desc;
-  logic [TAG_W-1:0] first_free_walk;
-  logic [TAG_W-1:0] first_free_tx;
-  logic             any_free_desc;
-  logic             any_free_walk;
-  logic             any_free_tx;
+  logic [TAG_W-1:0] first_free [NUM_CPL_CLIENTS];
+  logic             second_free[NUM_CPL_CLIENTS];
+  logic             any_free   [NUM_CPL_CLIENTS];
 
   always_comb begin
-    any_free_desc   = 1'b0;
-    any_free_walk   = 1'b0;
-    any_free_tx     = 1'b0;
-    first_free_desc = '0;
-    first_free_walk = '0;
-    first_free_tx   = '0;
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      any_free[c]    = 1'b0;
+      second_free[c] = 1'b0;
+      first_free[c]  = '0;
+    end
+    for (int t = TX_TAG_BASE + TX_TAGS - 1; t >= TX_TAG_BASE; t--) begin
+      if (tag_free_i[t]) begin
+        second_free[CPL_CLIENT_DMA_TX] = any_free[CPL_CLIENT_DMA_TX];
+        any_free[CPL_CLIENT_DMA_TX]    = 1'b1;
+        first_free[CPL_CLIENT_DMA_TX]  = TAG_W'(t);
+      end
+    end
     for (int t = DESC_TAG_BASE + DESC_TAGS - 1; t >= DESC_TAG_BASE; t--) begin
       if (tag_free_i[t]) begin
-        any_free_desc   = 1'b1;
-        first_free_desc = TAG_W'(t);
+        second_free[CPL_CLIENT_QMGR] = any_free[CPL_CLIENT_QMGR];
+        any_free[CPL_CLIENT_QMGR]    = 1'b1;
+        first_free[CPL_CLIENT_QMGR]  = TAG_W'(t);
       end
     end
     for (int t = WALK_TAG_BASE + WALK_TAGS - 1; t >= WALK_TAG_BASE; t--) begin
       if (tag_free_i[t]) begin
-        any_free_walk   = 1'b1;
-        first_free_walk = TAG_W'(t);
-      end
-    end
-    for (int t = TX_TAG_BASE + TX_TAGS - 1; t >= TX_TAG_BASE; t--) begin
-      if (tag_free_i[t]) begin
-        any_free_tx   = 1'b1;
-        first_free_tx = TAG_W'(t);
+        second_free[CPL_CLIENT_XLATE] = any_free[CPL_CLIENT_XLATE];
+        any_free[CPL_CLIENT_XLATE]    = 1'b1;
+        first_free[CPL_CLIENT_XLATE]  = TAG_W'(t);
       end
     end
   end
 
   // ===========================================================================
-  // TX pair free list
+  // TX pair free list and stage
   // ===========================================================================
+  // A TX read takes up to four pairs at its grant, so the pairs are popped
+  // from the free list into a stage of four ahead of the requests, one a
+  // cycle, and a grant takes the oldest of them at once.
 
   logic                          pair_pop;
   logic                          pair_avail;
@@ -132,84 +129,121 @@ module hep_cpl_tracker_alloc
     .count_o     (pair_count)
   );
 
-  // ===========================================================================
-  // TX allocation engine
-  // ===========================================================================
+  logic [TX_PAIR_W-1:0] stage_q          [CPL_PAIR_SLOTS];
+  logic [  STAGE_W-1:0] stage_count_q;
+  logic [  STAGE_W-1:0] stage_kept;
+  logic [  STAGE_W-1:0] stage_count_next;
+  logic [  STAGE_W-1:0] tx_grant_pairs;
+  logic                 init_done_q;
 
-  typedef enum logic [1:0] {
-    TX_ALLOC_IDLE,
-    TX_ALLOC_POP,
-    TX_ALLOC_GRANT
-  } tx_alloc_state_e;
+  assign tx_grant_pairs   = alloc_grant_o[CPL_CLIENT_DMA_TX]
+                          ? pairs_of(client_alloc_i[CPL_CLIENT_DMA_TX].lines) : '0;
+  assign stage_kept       = stage_count_q - tx_grant_pairs;
+  assign pair_pop         = pair_avail && init_done_q && stage_kept < STAGE_W'(CPL_PAIR_SLOTS);
+  assign stage_count_next = stage_kept + STAGE_W'(pair_pop);
 
-  tx_alloc_state_e                                     tx_alloc_state_q;
-  logic            [         TAG_W-1:0]                tx_alloc_tag_q;
-  logic            [               2:0]                tx_alloc_pairs_q;
-  logic            [               2:0]                tx_alloc_popped_q;
-  logic            [               2:0]                tx_request_pairs;
-  logic                                                init_done_q;
-  logic            [CPL_PAIR_SLOTS-1:0][TX_PAIR_W-1:0] tx_pair_map_q     [TX_TAGS];
-
-  assign tx_request_pairs = 3'((client_alloc_i[CPL_CLIENT_DMA_TX].lines + 1'b1) >> 1);
-  assign tx_claim_o       = tx_alloc_state_q == TX_ALLOC_IDLE && init_done_q && !pf_reset
-                          && client_alloc_valid_i[CPL_CLIENT_DMA_TX] && any_free_tx;
-  assign tx_claim_tag_o = first_free_tx;
-  assign pair_pop = tx_alloc_state_q == TX_ALLOC_POP && pair_avail;
-
-  // A PF reset while a TX tag takes its pairs cancels the grant, because the
-  // client may no longer wait for it. The tag is then handed back to retire,
-  // which returns its pairs.
-  logic tx_alloc_cancel_q;
-
+  // Pairs left after a grant move to the front, and a popped pair goes behind them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_alloc_cancel_q <= 1'b0;
-    end else if (tx_alloc_state_q == TX_ALLOC_IDLE) begin
-      tx_alloc_cancel_q <= 1'b0;
-    end else if (pf_reset) begin
-      tx_alloc_cancel_q <= 1'b1;
-    end
-  end
-
-  assign tx_busy_o         = tx_alloc_state_q != TX_ALLOC_IDLE;
-  assign tx_cancel_o       = tx_alloc_state_q == TX_ALLOC_GRANT && (tx_alloc_cancel_q || pf_reset);
-  assign tx_cancel_lines_o = READ_LINES_W'({tx_alloc_pairs_q, 1'b0});
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_alloc_state_q  <= TX_ALLOC_IDLE;
-      tx_alloc_tag_q    <= '0;
-      tx_alloc_pairs_q  <= '0;
-      tx_alloc_popped_q <= '0;
+      stage_count_q <= '0;
     end else begin
-      case (tx_alloc_state_q)
-        TX_ALLOC_IDLE: begin
-          if (tx_claim_o) begin
-            tx_alloc_state_q  <= TX_ALLOC_POP;
-            tx_alloc_tag_q    <= first_free_tx;
-            tx_alloc_pairs_q  <= tx_request_pairs;
-            tx_alloc_popped_q <= '0;
-          end
-        end
-        TX_ALLOC_POP: begin
-          if (pair_pop) begin
-            tx_alloc_popped_q <= tx_alloc_popped_q + 1'b1;
-            if (tx_alloc_popped_q + 1'b1 == tx_alloc_pairs_q) begin
-              tx_alloc_state_q <= TX_ALLOC_GRANT;
-            end
-          end
-        end
-        TX_ALLOC_GRANT: begin
-          tx_alloc_state_q <= TX_ALLOC_IDLE;
-        end
-        default: tx_alloc_state_q <= TX_ALLOC_IDLE;
-      endcase
+      stage_count_q <= stage_count_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pair_pop) begin
-      tx_pair_map_q[tx_index(tx_alloc_tag_q)][CPL_SLOT_W'(tx_alloc_popped_q)] <= pair_head;
+    for (int s = 0; s < CPL_PAIR_SLOTS; s++) begin
+      logic [STAGE_W:0] from;
+      from = (STAGE_W + 1)'(s) + (STAGE_W + 1)'(tx_grant_pairs);
+      if (pair_pop && STAGE_W'(s) == stage_kept) begin
+        stage_q[s] <= pair_head;
+      end else if (from < (STAGE_W + 1)'(CPL_PAIR_SLOTS) && tx_grant_pairs != '0) begin
+        stage_q[s] <= stage_q[from[CPL_SLOT_W-1:0]];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // TX share
+  // ===========================================================================
+  // A grant takes the read's lines and a client release returns them in the
+  // same cycle. A PF reset ends every TX read, so the whole share is free
+  // again from the reset, while the pairs of those reads return afterwards.
+
+  logic [TX_FREE_W-1:0] tx_free_q;
+  logic [TX_FREE_W-1:0] tx_free_next;
+  logic [TX_FREE_W-1:0] tx_taken;
+  logic [TX_FREE_W-1:0] tx_returned;
+
+  assign tx_taken     = alloc_grant_o[CPL_CLIENT_DMA_TX]
+                      ? TX_FREE_W'(client_alloc_i[CPL_CLIENT_DMA_TX].lines) : '0;
+  assign tx_returned  = tx_release_i ? TX_FREE_W'(tx_release_lines_i) : '0;
+  assign tx_free_next = tx_free_q - tx_taken + tx_returned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_free_q <= TX_FREE_W'(TX_LINES);
+    end else if (pf_reset) begin
+      tx_free_q <= TX_FREE_W'(TX_LINES);
+    end else begin
+      tx_free_q <= tx_free_next;
+    end
+  end
+
+  assign tx_free_lines_o = tx_free_q;
+
+  // ===========================================================================
+  // Grants
+  // ===========================================================================
+  // Every ready is a register, so that no request reaches it in the same
+  // cycle. It is computed for the request that waits, and for the largest
+  // read when none waits or the waiting one is granted now.
+
+  logic                    ready_q [NUM_CPL_CLIENTS];
+  logic [READ_LINES_W-1:0] tx_need;
+  logic                    tx_fits;
+
+  assign tx_need = (client_alloc_valid_i[CPL_CLIENT_DMA_TX] && !alloc_grant_o[CPL_CLIENT_DMA_TX])
+                 ? client_alloc_i[CPL_CLIENT_DMA_TX].lines : READ_LINES_W'(READ_LINES_MAX);
+  assign tx_fits = tx_free_next >= TX_FREE_W'(tx_need) && stage_count_next >= pairs_of(tx_need);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        ready_q[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        ready_q[c] <= init_done_q && !pf_reset
+                    && (alloc_grant_o[c] ? second_free[c] : any_free[c])
+                    && (c != int'(CPL_CLIENT_DMA_TX) || tx_fits);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      alloc_ready_o[c] = ready_q[c];
+      alloc_grant_o[c] = ready_q[c] && client_alloc_valid_i[c];
+      alloc_tag_o[c]   = first_free[c];
+    end
+  end
+
+  // ===========================================================================
+  // Pair map
+  // ===========================================================================
+  // A grant writes all four staged pairs into the map of its tag, and only
+  // those of its lines are ever read.
+
+  logic [CPL_PAIR_SLOTS-1:0][TX_PAIR_W-1:0] tx_pair_map_q[TX_TAGS];
+  logic [STAGE_W-1:0]                       tx_pairs_q   [TX_TAGS];
+
+  always_ff @(posedge clk) begin
+    if (alloc_grant_o[CPL_CLIENT_DMA_TX]) begin
+      for (int s = 0; s < CPL_PAIR_SLOTS; s++) begin
+        tx_pair_map_q[tx_index(alloc_tag_o[CPL_CLIENT_DMA_TX])][s] <= stage_q[s];
+      end
+      tx_pairs_q[tx_index(alloc_tag_o[CPL_CLIENT_DMA_TX])] <= tx_grant_pairs;
     end
   end
 
@@ -226,49 +260,49 @@ module hep_cpl_tracker_alloc
   end
 
   // ===========================================================================
-  // Grants
-  // ===========================================================================
-
-  assign alloc_grant_o[CPL_CLIENT_DMA_TX] = tx_alloc_state_q == TX_ALLOC_GRANT
-                                          && !tx_alloc_cancel_q && !pf_reset;
-  assign alloc_grant_o[CPL_CLIENT_QMGR]   = client_alloc_valid_i[CPL_CLIENT_QMGR] && any_free_desc
-                                          && init_done_q && !pf_reset;
-  assign alloc_grant_o[CPL_CLIENT_XLATE]  = client_alloc_valid_i[CPL_CLIENT_XLATE] && any_free_walk
-                                          && init_done_q && !pf_reset;
-
-  assign alloc_tag_o[CPL_CLIENT_DMA_TX] = tx_alloc_tag_q;
-  assign alloc_tag_o[CPL_CLIENT_QMGR] = first_free_desc;
-  assign alloc_tag_o[CPL_CLIENT_XLATE] = first_free_walk;
-
-  // ===========================================================================
   // Pair return
   // ===========================================================================
-  // The free list is filled with every pair after reset. A retired TX tag
-  // then returns its pairs one a cycle.
+  // The free list is filled with every pair after reset. A TX tag's pairs are
+  // marked for return when its client releases it, or by a PF reset, and
+  // return one a cycle. The tag stays held, and so cannot retire or be
+  // granted again, until its last pair is back.
 
-  logic [   TX_PAIR_W:0] init_index_q;
-  logic [     TAG_W-1:0] pair_release_tag_q;
-  logic [           2:0] pair_release_left_q;
-  logic [CPL_SLOT_W-1:0] pair_release_slot_q;
-
-  assign pair_release_idle_o = pair_release_left_q == '0;
-  assign pair_push           = !pair_release_idle_o || !init_done_q;
+  logic [  TX_PAIR_W:0] init_index_q;
+  logic [ TX_TAGS-1:0] held_q;
+  logic [ TX_TAGS-1:0] return_q;
+  logic                return_busy_q;
+  logic [TX_TAG_W-1:0] return_tag_q;
+  logic [ STAGE_W-1:0] return_left_q;
+  logic [ STAGE_W-1:0] return_slot_q;
+  logic                return_start;
+  logic [TX_TAG_W-1:0] return_first;
+  logic                return_last;
 
   always_comb begin
-    if (!init_done_q) begin
-      pair_push_index = init_index_q[TX_PAIR_W-1:0];
-    end else begin
-      pair_push_index = tx_pair_map_q[tx_index(pair_release_tag_q)][pair_release_slot_q];
+    return_start = 1'b0;
+    return_first = '0;
+    for (int t = TX_TAGS - 1; t >= 0; t--) begin
+      if (return_q[t]) begin
+        return_start = !return_busy_q && init_done_q;
+        return_first = TX_TAG_W'(t);
+      end
     end
   end
 
+  assign return_last     = return_busy_q && pair_push_ready && return_left_q == STAGE_W'(1);
+  assign pair_push       = return_busy_q || !init_done_q;
+  assign pair_push_index = init_done_q ? tx_pair_map_q[return_tag_q][return_slot_q[CPL_SLOT_W-1:0]]
+                                       : init_index_q[TX_PAIR_W-1:0];
+  assign tx_pairs_held_o = held_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_done_q         <= 1'b0;
-      init_index_q        <= '0;
-      pair_release_left_q <= '0;
-      pair_release_tag_q  <= '0;
-      pair_release_slot_q <= '0;
+      init_done_q   <= 1'b0;
+      init_index_q  <= '0;
+      return_busy_q <= 1'b0;
+      return_tag_q  <= '0;
+      return_left_q <= '0;
+      return_slot_q <= '0;
     end else begin
       if (!init_done_q && pair_push_ready) begin
         init_index_q <= init_index_q + 1'b1;
@@ -276,56 +310,44 @@ module hep_cpl_tracker_alloc
           init_done_q <= 1'b1;
         end
       end
-      if (retire_tx_i) begin
-        pair_release_tag_q  <= retire_tag_i;
-        pair_release_left_q <= 3'((retire_lines_i + 1'b1) >> 1);
-        pair_release_slot_q <= '0;
-      end else if (!pair_release_idle_o && init_done_q && pair_push_ready) begin
-        pair_release_left_q <= pair_release_left_q - 1'b1;
-        pair_release_slot_q <= pair_release_slot_q + 1'b1;
+      if (return_start) begin
+        return_busy_q <= 1'b1;
+        return_tag_q  <= return_first;
+        return_left_q <= tx_pairs_q[return_first];
+        return_slot_q <= '0;
+      end else if (return_busy_q && pair_push_ready) begin
+        return_busy_q <= !return_last;
+        return_left_q <= return_left_q - 1'b1;
+        return_slot_q <= return_slot_q + 1'b1;
       end
     end
   end
 
-  // ===========================================================================
-  // TX reservation
-  // ===========================================================================
-
-  // The free count is kept instead of the committed count. The request is
-  // compared by halves in parallel, because its ready goes straight back to
-  // the client. A PF reset selects last.
-  localparam int SPLIT = RESERVE_W / 2;
-
-  logic [RESERVE_W:0] tx_free_q;
-  logic [RESERVE_W:0] tx_free_next;
-  logic [RESERVE_W:0] tx_release_lines;
-  logic [RESERVE_W:0] tx_returned;
-  logic [RESERVE_W:0] tx_request;
-  logic               tx_high_less;
-  logic               tx_high_equal;
-  logic               tx_low_fits;
-  logic               tx_reserve_fits;
-  logic               tx_reserve_take;
-
-  assign tx_release_lines = (retire_tx_i && retire_committed_i) ? (RESERVE_W + 1)'(retire_lines_i)
-                                                                : '0;
-  assign tx_returned = tx_release_lines
-      + (unreserve_valid_i ? (RESERVE_W + 1)'(unreserve_lines_i) : '0);
-  assign tx_request = (RESERVE_W + 1)'(reserve_lines_i);
-  assign tx_high_less = tx_request[RESERVE_W:SPLIT] < tx_free_q[RESERVE_W:SPLIT];
-  assign tx_high_equal = tx_request[RESERVE_W:SPLIT] == tx_free_q[RESERVE_W:SPLIT];
-  assign tx_low_fits = tx_request[SPLIT-1:0] <= tx_free_q[SPLIT-1:0];
-  assign tx_reserve_fits = tx_high_less || (tx_high_equal && tx_low_fits);
-  assign tx_reserve_take = reserve_valid_i && tx_reserve_fits;
-  assign reserve_ready_o = tx_reserve_take && !pf_reset;
-  assign tx_committed_o = (RESERVE_W + 1)'(TX_LINES) - tx_free_q;
-  assign tx_free_next = (tx_reserve_take ? tx_free_q - tx_request : tx_free_q) + tx_returned;
-
+  // A release or a reset marks only pairs still held and not yet marked
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_free_q <= (RESERVE_W + 1)'(TX_LINES);
+      held_q   <= '0;
+      return_q <= '0;
     end else begin
-      tx_free_q <= pf_reset ? (RESERVE_W + 1)'(TX_LINES) : tx_free_next;
+      for (int t = 0; t < TX_TAGS; t++) begin
+        logic granted;
+        granted = alloc_grant_o[CPL_CLIENT_DMA_TX]
+               && alloc_tag_o[CPL_CLIENT_DMA_TX] == TAG_W'(TX_TAG_BASE + t);
+        if (granted) begin
+          held_q[t] <= 1'b1;
+        end else if (return_last && return_tag_q == TX_TAG_W'(t)) begin
+          held_q[t] <= 1'b0;
+        end
+        if (return_start && return_first == TX_TAG_W'(t)) begin
+          return_q[t] <= 1'b0;
+        end else if (pf_reset && (granted || (held_q[t] && !(return_busy_q
+                                                             && return_tag_q == TX_TAG_W'(t))))) begin
+          return_q[t] <= 1'b1;
+        end else if (tx_release_i && tx_index(tx_release_tag_i) == TX_TAG_W'(t) && held_q[t]
+                     && !(return_busy_q && return_tag_q == TX_TAG_W'(t))) begin
+          return_q[t] <= 1'b1;
+        end
+      end
     end
   end
 

@@ -31,19 +31,22 @@ module hep_cpl_tracker_checker
   input logic                            retire_any,
   input logic                            retire_expecting,
   input logic                            retire_held,
-  input logic           [CPL_LINE_W+1:0] tx_committed,
-  input logic                            reserve_valid,
-  input logic           [  CPL_LINE_W:0] reserve_lines,
-  input logic                            reserve_ready,
+  input logic           [          15:0] tx_free_lines,
   input logic                            tx_tags_free,
   input logic                            pairs_settled,
-  input logic           [          15:0] pair_count
+  input logic           [          15:0] pair_count,
+  input logic           [          15:0] stage_count
 );
 
-  // Every line pair is back in the free list while every TX tag is free
+  // Every line pair is back in the free list or the stage while every TX
+  // tag is free, and every line in the TX share
   assert_pairs_returned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pairs_settled && tx_tags_free |-> pair_count == 16'(TX_PAIRS));
+      pairs_settled && tx_tags_free |-> pair_count + stage_count == 16'(TX_PAIRS));
+
+  assert_lines_returned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pairs_settled && tx_tags_free |-> tx_free_lines == 16'(TX_LINES));
 
   // A tag returns to the pool only after its last completion or timeout
   assert_retire_after_last :
@@ -104,15 +107,16 @@ module hep_cpl_tracker_checker
     assert property (@(posedge clk) disable iff (!rst_n) outstanding[f] <= COUNT_W'(TAGS));
   end
 
-  // The TX share is never overcommitted
+  // The TX share is never overcommitted, and a TX read is granted only
+  // with its lines free and its pairs in the stage
   assert_tx_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_committed <= (CPL_LINE_W + 2)'(TX_LINES));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_free_lines <= 16'(TX_LINES));
 
-  assert_reserve_held :
+  assert_tx_grant_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reserve_valid && !reserve_ready |=> reserve_valid && $stable(
-    reserve_lines
-  ));
+      alloc_valid[CPL_CLIENT_DMA_TX] && alloc_ready[CPL_CLIENT_DMA_TX]
+      |-> 16'(alloc[CPL_CLIENT_DMA_TX].lines) <= tx_free_lines
+      && (16'(alloc[CPL_CLIENT_DMA_TX].lines) + 16'd1) / 16'd2 <= stage_count);
 
   for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
     // The waiting request is held in flops and compared with |-> instead of
@@ -186,11 +190,9 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .retire_any      (retire_any),
   .retire_expecting(tag_q[retire_tag].expecting),
   .retire_held     (report_held_q[retire_tag]),
-  .tx_committed    (tx_committed),
-  .reserve_valid   (dmatx_cpl_reserve_valid),
-  .reserve_lines   (dmatx_cpl_reserve_lines),
-  .reserve_ready   (cpl_dmatx_reserve_ready),
+  .tx_free_lines   (16'(tx_free_lines)),
   .tx_tags_free    (&tag_free_q[TX_TAGS-1:0]),
-  .pairs_settled   (u_alloc.init_done_q && !tx_busy && pair_release_idle),
-  .pair_count      (16'(u_alloc.pair_count))
+  .pairs_settled   (u_alloc.init_done_q && tx_pairs_held == '0),
+  .pair_count      (16'(u_alloc.pair_count)),
+  .stage_count     (16'(u_alloc.stage_count_q))
 );

@@ -18,7 +18,6 @@ package hep_cpl_tracker_pkg;
     logic                    released;
     logic                    finishing;
     logic                    deferred;
-    logic                    committed;
     cpl_client_e             client;
     logic [FUNC_W-1:0]       func;
     logic [READ_LINES_W-1:0] lines;

@@ -34,11 +34,6 @@ module tb_hep_cpl_tracker;
   logic           [  DATA_W-1:0] rd_data         [NUM_CPL_CLIENTS];
   logic                          release_valid   [NUM_CPL_CLIENTS];
   logic           [   TAG_W-1:0] release_tag     [NUM_CPL_CLIENTS];
-  logic                          reserve_valid;
-  logic           [CPL_LINE_W:0] reserve_lines;
-  logic                          reserve_ready;
-  logic                          unreserve_valid;
-  logic           [CPL_LINE_W:0] unreserve_lines;
   reg_req_t                      reg_req;
   logic                          reg_req_valid;
   logic                          reg_rsp_valid;
@@ -70,11 +65,6 @@ module tb_hep_cpl_tracker;
     .cpl_client_rd_data       (rd_data),
     .client_cpl_release_valid (release_valid),
     .client_cpl_release_tag   (release_tag),
-    .dmatx_cpl_reserve_valid  (reserve_valid),
-    .dmatx_cpl_reserve_lines  (reserve_lines),
-    .cpl_dmatx_reserve_ready  (reserve_ready),
-    .dmatx_cpl_unreserve_valid(unreserve_valid),
-    .dmatx_cpl_unreserve_lines(unreserve_lines),
     .mmio_reg_req             (reg_req),
     .mmio_reg_req_valid       (reg_req_valid),
     .reg_mmio_rsp_valid       (reg_rsp_valid),
@@ -133,7 +123,6 @@ module tb_hep_cpl_tracker;
   int     unexpected_sent;
   int     unexpected_seen;
   int     timeouts_seen;
-  int     tx_reserved;
   bit     late_random;
   int     strays_waiting;
 
@@ -315,24 +304,12 @@ module tb_hep_cpl_tracker;
     int lines;
     lines = lines_touched(address, length);
 
-    // TX reads draw on a reservation made first
-    if (client == CPL_CLIENT_DMA_TX) begin
-      @(posedge clk);
-      #1;
-      reserve_valid = 1'b1;
-      reserve_lines = (CPL_LINE_W + 1)'(lines);
-      @(posedge clk);
-      while (!reserve_ready) @(posedge clk);
-      #1;
-      reserve_valid = 1'b0;
-    end
-
     @(posedge clk);
     #1;
     alloc_valid[client]    = 1'b1;
     alloc[client].func     = FUNC_W'($urandom_range(0, NUM_FUNC - 1));
     alloc[client].lines    = READ_LINES_W'(lines);
-    alloc[client].reserved = client == CPL_CLIENT_DMA_TX;
+    alloc[client].reserved = 1'b0;
     @(posedge clk);
     while (!alloc_ready[client]) @(posedge clk);
     tag = int'(alloc_tag[client]);
@@ -488,7 +465,7 @@ module tb_hep_cpl_tracker;
             end
           end
         end
-        // Release, and for TX hand back nothing: the whole reservation was used
+        // Release
         @(posedge clk);
         #1;
         reads[f.tag].active     = 1'b0;
@@ -679,10 +656,6 @@ module tb_hep_cpl_tracker;
     late_random = !late_reuse;
     foreach (reads[t]) reads[t].active = 1'b0;
     cfg_func_ctrl   = '0;
-    reserve_valid   = 1'b0;
-    reserve_lines   = '0;
-    unreserve_valid = 1'b0;
-    unreserve_lines = '0;
     reg_req         = '0;
     reg_req_valid   = 1'b0;
     rst_n           = 1'b0;

@@ -43,9 +43,6 @@ module tb_hep_cpl_tracker_race;
   logic           [  DATA_W-1:0] rd_data       [NUM_CPL_CLIENTS];
   logic                          release_valid [NUM_CPL_CLIENTS];
   logic           [   TAG_W-1:0] release_tag   [NUM_CPL_CLIENTS];
-  logic                          reserve_valid;
-  logic           [CPL_LINE_W:0] reserve_lines;
-  logic                          reserve_ready;
   reg_req_t                      reg_req;
   logic                          reg_req_valid;
   logic                          reg_rsp_valid;
@@ -77,11 +74,6 @@ module tb_hep_cpl_tracker_race;
     .cpl_client_rd_data       (rd_data),
     .client_cpl_release_valid (release_valid),
     .client_cpl_release_tag   (release_tag),
-    .dmatx_cpl_reserve_valid  (reserve_valid),
-    .dmatx_cpl_reserve_lines  (reserve_lines),
-    .cpl_dmatx_reserve_ready  (reserve_ready),
-    .dmatx_cpl_unreserve_valid(1'b0),
-    .dmatx_cpl_unreserve_lines('0),
     .mmio_reg_req             (reg_req),
     .mmio_reg_req_valid       (reg_req_valid),
     .reg_mmio_rsp_valid       (reg_rsp_valid),
@@ -165,22 +157,12 @@ module tb_hep_cpl_tracker_race;
   // ===========================================================================
 
   task automatic grant(int client, int func, int lines, output int tag);
-    if (client == CPL_CLIENT_DMA_TX) begin
-      @(posedge clk);
-      #1;
-      reserve_valid = 1'b1;
-      reserve_lines = (CPL_LINE_W + 1)'(lines);
-      @(posedge clk);
-      while (!reserve_ready) @(posedge clk);
-      #1;
-      reserve_valid = 1'b0;
-    end
     @(posedge clk);
     #1;
     alloc_valid[client]    = 1'b1;
     alloc[client].func     = FUNC_W'(func);
     alloc[client].lines    = READ_LINES_W'(lines);
-    alloc[client].reserved = client == CPL_CLIENT_DMA_TX;
+    alloc[client].reserved = 1'b0;
     @(posedge clk);
     while (!alloc_ready[client]) @(posedge clk);
     tag = int'(alloc_tag[client]);
@@ -243,20 +225,9 @@ module tb_hep_cpl_tracker_race;
   end
 
   // Stream clients: a request every cycle while streaming, held until its
-  // grant, and every read answered at once. TX reads draw on reservations
-  // of one line made ahead.
-  int tx_credit;
+  // grant, and every read answered at once
   int silence_requests;
   int client_reads     [NUM_CPL_CLIENTS];
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (reserve_valid && reserve_ready) tx_credit += 1;
-      #1;
-      reserve_valid = (reserve_valid && !reserve_ready) || (stream_on && tx_credit < 200);
-      reserve_lines = (CPL_LINE_W + 1)'(1);
-    end
-  end
 
   for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_stream
     always @(posedge clk) begin
@@ -274,7 +245,6 @@ module tb_hep_cpl_tracker_race;
           held[tag]       = 1'b1;
           stale[tag]      = 1'b0;
           granted_at[tag] = cycle;
-          if (c == CPL_CLIENT_DMA_TX) tx_credit -= 1;
           if (c == CPL_CLIENT_QMGR && silence_requests != 0) begin
             silent[tag] = 1'b1;
             silence_requests--;
@@ -285,11 +255,10 @@ module tb_hep_cpl_tracker_race;
           end
         end
         #1;
-        alloc_valid[c]    = (alloc_valid[c] && !granted)
-                          || (stream_on && (c != CPL_CLIENT_DMA_TX || tx_credit >= 1));
-        alloc[c].func = '0;
-        alloc[c].lines = READ_LINES_W'(1);
-        alloc[c].reserved = c == CPL_CLIENT_DMA_TX;
+        alloc_valid[c]    = (alloc_valid[c] && !granted) || stream_on;
+        alloc[c].func     = '0;
+        alloc[c].lines    = READ_LINES_W'(1);
+        alloc[c].reserved = 1'b0;
       end
     end
   end
@@ -674,6 +643,120 @@ module tb_hep_cpl_tracker_race;
   endtask
 
   // ===========================================================================
+  // TX share
+  // ===========================================================================
+  // TX reads of each size from 1 to 8 lines get no completion and are
+  // requested back to back until no grant comes for SHARE_IDLE cycles. The
+  // grants must stop exactly where a TX tag or the lines of the share run
+  // out. The reads then time out and are released, which must return every
+  // line to the share and every pair to the free list. The last round is cut
+  // by a PF reset instead, which must do the same.
+
+  localparam int SHARE_IDLE = 64;
+
+  int share_granted;
+  int share_lines;
+
+  longint share_last_grant;
+
+  // One grant of the held TX request, noted as a read without completions
+  task automatic tx_share_take(bit silence);
+    int tag;
+    tag = int'(alloc_tag[CPL_CLIENT_DMA_TX]);
+    checks++;
+    if (held[tag] || tag >= CPL_TX_TAGS) begin
+      $error("TX tag %0d granted while in use or outside the TX range", tag);
+      errors++;
+    end
+    held[tag]        = 1'b1;
+    stale[tag]       = 1'b0;
+    silent[tag]      = silence;
+    granted_at[tag]  = cycle;
+    share_last_grant = cycle;
+  endtask
+
+  task automatic tx_share_round(int lines, bit reset_instead);
+    int     expected;
+    longint idle;
+    share_granted = 0;
+    share_lines   = 0;
+    expected      = CPL_TX_LINES / lines;
+    if (expected > CPL_TX_TAGS) expected = CPL_TX_TAGS;
+    @(posedge clk);
+    #1;
+    alloc_valid[CPL_CLIENT_DMA_TX]    = 1'b1;
+    alloc[CPL_CLIENT_DMA_TX].func     = FUNC_W'(VF_FUNC);
+    alloc[CPL_CLIENT_DMA_TX].lines    = READ_LINES_W'(lines);
+    alloc[CPL_CLIENT_DMA_TX].reserved = 1'b0;
+    idle                              = 0;
+    while (idle < SHARE_IDLE) begin
+      @(posedge clk);
+      if (alloc_ready[CPL_CLIENT_DMA_TX]) begin
+        tx_share_take(!reset_instead);
+        share_granted++;
+        share_lines += lines;
+        idle = 0;
+      end else begin
+        idle++;
+      end
+      #1;
+    end
+    checks++;
+    if (share_granted != expected) begin
+      $error("%0d-line TX reads: %0d granted, expected %0d", lines, share_granted, expected);
+      errors++;
+    end
+    checks++;
+    if (int'(dut.tx_free_lines) != CPL_TX_LINES - share_lines) begin
+      $error("%0d-line TX reads: %0d lines free with %0d taken", lines, dut.tx_free_lines,
+             share_lines);
+      errors++;
+    end
+
+    // The request stays up until the first read ends and frees its lines, and
+    // the read it then gets has no completion either
+    if (reset_instead) begin
+      pf_reset_pulse();
+      write_timeout(timeout_cycles);
+    end
+    while (!alloc_ready[CPL_CLIENT_DMA_TX]) @(posedge clk);
+    tx_share_take(1'b1);
+    #1;
+    alloc_valid[CPL_CLIENT_DMA_TX] = 1'b0;
+
+    // Every read times out and is released by the done monitor
+    while (cycle < share_last_grant + timeout_cycles + SWEEP_BOUND) @(posedge clk);
+    foreach (silent[t]) begin
+      if (silent[t]) begin
+        $error("TX tag %0d: no timeout", t);
+        errors++;
+        silent[t] = 1'b0;
+      end
+    end
+
+    // Quarantine, retirement and the return of the pairs
+    repeat (timeout_cycles + 2 * SWEEP_BOUND + CPL_TX_LINES) @(posedge clk);
+    checks++;
+    if (int'(dut.tx_free_lines) != CPL_TX_LINES || dut.tag_free_q != '1
+        || int'(dut.u_alloc.pair_count) + int'(dut.u_alloc.stage_count_q) != dut.TX_PAIRS) begin
+      $error("%0d-line TX reads: after their end %0d lines free, %0d pairs back, tags %h in use",
+             lines, dut.tx_free_lines, dut.u_alloc.pair_count + dut.u_alloc.stage_count_q,
+             ~dut.tag_free_q);
+      errors++;
+    end
+  endtask
+
+  task automatic tx_share();
+    write_timeout(timeout_cycles);
+    for (int lines = 1; lines <= READ_LINES_MAX; lines++) begin
+      tx_share_round(lines, 1'b0);
+      $display("tx_share: %0d-line reads, %0d granted", lines, share_granted);
+    end
+    tx_share_round(3, 1'b1);
+    $display("tx_share: 3-line reads cut by a PF reset, %0d granted", share_granted);
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -683,7 +766,6 @@ module tb_hep_cpl_tracker_race;
     stale_done         = 0;
     stream_on          = 1'b0;
     stream_clients     = 1'b0;
-    tx_credit          = 0;
     silence_requests   = 0;
     client_reads       = '{default: 0};
     stream_reads       = 0;
@@ -713,8 +795,6 @@ module tb_hep_cpl_tracker_race;
       release_tag[c]   = '0;
     end
     cfg_func_ctrl = '0;
-    reserve_valid = 1'b0;
-    reserve_lines = '0;
     reg_req       = '0;
     reg_req_valid = 1'b0;
     rst_n         = 1'b0;
@@ -728,6 +808,7 @@ module tb_hep_cpl_tracker_race;
     if ($test$plusargs("ERROR_MEET")) error_meet();
     if ($test$plusargs("FINISH_MEET")) finish_meet();
     if ($test$plusargs("HELD_RESET")) held_reset();
+    if ($test$plusargs("TX_SHARE")) tx_share();
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
