@@ -322,6 +322,13 @@ naturally aligned 512-byte boundaries. Completions to received requests carry
 the completer ID of the addressed function, and error messages (ERR_COR,
 ERR_NONFATAL, ERR_FATAL) carry the PF's requester ID.
 
+The completion buffer holds 32 KB, and a read takes its tag and its lines
+of the buffer when the tag is allocated. TX reads use tags 0 to 79 and a
+share of 384 lines, descriptor reads tags 80 to 111 and walk reads tags 112
+to 127. A TX read of 1 to 8 lines is granted only when a TX tag and that many
+lines of the share are free. Its lines return to the share when TX DMA
+releases the tag, or at a PF FLR or hot reset, which ends every read.
+
 Completions received are accepted split at any 64-byte boundary and in any
 order across tags, as the PCI Express Base Specification allows. A read fails
 if a completion of it has UR or CA status, carries EP, or does not arrive
@@ -336,14 +343,20 @@ earlier than twice ``CPL_TIMEOUT`` after it was allocated for a read that
 timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
 each is taken after its period ends, never before, and at most 264 cycles
 after it whatever the completion traffic. A timeout is reported by the done
-event of the read in the next cycle. A completion
+event of the read in the next cycle, and logged in AER under the function of
+the read. A timeout that meets a completion error in the same cycle waits for
+its AER report until the retire scan reaches its tag in a cycle without a
+completion error, and the tag does not return to the pool before the report
+is sent. A completion
 for a tag in quarantine, or for a tag that is not allocated, is an unexpected
 completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion
 within twice ``CPL_TIMEOUT`` of the request, because a completion after the
 quarantine can be taken for a newer read of the same tag. A PF FLR or hot
 reset keeps every tag in quarantine there, and puts a tag whose read still
-expects data into quarantine from the reset.
+expects data into quarantine from the reset. It also drops every timeout
+report that is still waiting for AER, because the function that the report
+names may no longer exist after the reset.
 
 Ordering
 --------
