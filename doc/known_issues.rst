@@ -55,12 +55,12 @@ cold RX targets have had two rounds of work.
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
-   * - Host TX at 12.5 GB/s for 9,216-byte frames
-     - 9.12 GB/s at the top level, with 18,520 bytes of reads in flight at peak and 11,524 on average (``make test``, ``dv/top`` tx_line_rate_9216, xfail). It was 9.33 GB/s before the translation unit queued its prefetches.
-     - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
-   * - Host TX at 12.5 GB/s for 256-byte frames
-     - 12.05 GB/s at the top level, with 16,896 bytes in flight at peak and 13,662 on average (``dv/top`` tx_line_rate_256, xfail) and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
-     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures.
+   * - Host TX at line rate for 256-byte frames (45.29 Mpps, 11.59 GB/s)
+     - In TX DMA alone with the MAC model at line rate and 1 µs read latency, 29.66 Mpps (7.59 GB/s, 65.5 %) with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.34 Mpps (10.84 GB/s, 93.5 %) with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each
+     - A frame holds a pin for each page until its last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. Both runs peak at 64 pins. With random placement the 64 frame contexts, each held for the read latency plus its lookups and moves, bound the rate as well. More TX pin slots and contexts would raise both figures.
+   * - A lost completion holds back only its own ring
+     - The other three rings of the port send 9.90 GB/s (80 % of line rate) while one ring waits 4,000 cycles for a completion that then times out (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
+     - Later frames of the waiting ring are still admitted from the port's queue, and they fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it. A real completion timeout of ``CPL_TIMEOUT`` cycles fills the buffer sooner than the 4,000 cycles of the test.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -78,9 +78,11 @@ not fail CI.
    * - Test
      - Reason
    * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256
-     - Host TX rate, see the missed targets above.
-   * - ``dv/unit/dma_tx`` dma_tx_rate_256
-     - TX pin slots, see the missed targets above.
+     - Host TX rate at the top level. These tests still measure against 12.5 GB/s with a MAC that takes a beat every cycle, and are to be rewritten against line rate at the frame size.
+   * - ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
+     - TX pin slots and contexts, see the missed targets above.
+   * - ``dv/unit/dma_tx`` dma_tx_lost_cpl
+     - Frames of a waiting ring fill the frame buffer, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
 

@@ -111,18 +111,6 @@ module hep_top
   logic [DATA_W-1:0] cpl_client_rd_data [NUM_CPL_CLIENTS];
   logic client_cpl_release_valid [NUM_CPL_CLIENTS];
   logic [TAG_W-1:0] client_cpl_release_tag [NUM_CPL_CLIENTS];
-  logic dmatx_cpl_reserve_valid;
-  logic [CPL_LINE_W:0] dmatx_cpl_reserve_lines;
-  logic cpl_dmatx_reserve_ready;
-  logic dmatx_cpl_unreserve_valid;
-  logic [CPL_LINE_W:0] dmatx_cpl_unreserve_lines;
-
-  // TX reads take their lines at tag allocation, so no frame reserves any
-  assign dmatx_cpl_reserve_valid   = 1'b0;
-  assign dmatx_cpl_reserve_lines   = '0;
-  assign dmatx_cpl_unreserve_valid = 1'b0;
-  assign dmatx_cpl_unreserve_lines = '0;
-
   logic client_xlate_req_valid [NUM_XL_CLIENTS];
   xlate_req_t client_xlate_req [NUM_XL_CLIENTS];
   logic xlate_client_req_ready [NUM_XL_CLIENTS];
@@ -331,11 +319,6 @@ module hep_top
       .cpl_client_rd_data(cpl_client_rd_data),
       .client_cpl_release_valid(client_cpl_release_valid),
       .client_cpl_release_tag(client_cpl_release_tag),
-      .dmatx_cpl_reserve_valid(dmatx_cpl_reserve_valid),
-      .dmatx_cpl_reserve_lines(dmatx_cpl_reserve_lines),
-      .cpl_dmatx_reserve_ready(cpl_dmatx_reserve_ready),
-      .dmatx_cpl_unreserve_valid(dmatx_cpl_unreserve_valid),
-      .dmatx_cpl_unreserve_lines(dmatx_cpl_unreserve_lines),
       .mmio_reg_req(mmio_reg_req),
       .mmio_reg_req_valid(mmio_reg_req_valid[REG_TGT_CPL]),
       .reg_mmio_rsp_valid(reg_mmio_rsp_valid[REG_TGT_CPL]),

@@ -70,10 +70,6 @@ lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_move.sv" -match "*'count_o'*"
 // own pipeline and the data valid is read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_move.sv" -match "*'cpl_rd_data_valid'"
 
-// The tracker's frame reservation port is tied off while TX reads take their
-// lines at tag allocation
-lint_off -rule UNUSEDSIGNAL -file "*/hep_top.sv" -match "*'cpl_dmatx_reserve_ready'"
-
 // Page size is not needed because bytes_to_end already bounds the page
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'xlate_rsp'*"
 

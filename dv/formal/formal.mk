@@ -11,7 +11,7 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  cpl_tracker_done_once cpl_tracker_done_sent inval_record_release inval_record_bound \
                  inval_record_bound_bmc queue_mgr_order queue_mgr_order_bmc queue_mgr_order_bound \
                  queue_mgr_order_send queue_mgr_order_xreq \
-                 queue_mgr_pool queue_mgr_pool_bmc \
+                 queue_mgr_pool queue_mgr_pool_bmc dma_tx_pool dma_tx_pool_bmc \
                  queue_mgr_event queue_mgr_event_bmc dma_rx_order_bmc irq_order irq_order_bmc
 FORMAL_XFAIL  :=
 FORMAL_NOT_CI :=

@@ -237,6 +237,7 @@ module hep_dma_tx
   logic                          sched_pick;
   logic       [       CTX_W-1:0] sched_grant_ctx;
   logic                          alloc_load;
+  logic                          sched_cancel;
   logic       [       CTX_W-1:0] sched_ctx_s1;
   logic       [             9:0] length_s1;
   logic       [READ_LINES_W-1:0] lines_s1;
@@ -317,6 +318,7 @@ module hep_dma_tx
       .release_slot      (release_slot),
       .sched_pick_here   (sched_pick && (sched_grant_ctx == CTX_W'(c))),
       .load_here         (alloc_load && (sched_ctx_s1 == CTX_W'(c))),
+      .cancel_here       (sched_cancel && (sched_ctx_s1 == CTX_W'(c))),
       .read_length       (length_s1),
       .read_lines        (lines_s1),
       .done_here         (done_valid && (done_ctx == CTX_W'(c))),
@@ -376,6 +378,7 @@ module hep_dma_tx
     .sched_pick         (sched_pick),
     .sched_grant_ctx    (sched_grant_ctx),
     .alloc_load         (alloc_load),
+    .sched_cancel       (sched_cancel),
     .sched_ctx_s1       (sched_ctx_s1),
     .length_s1          (length_s1),
     .lines_s1           (lines_s1),
@@ -384,6 +387,8 @@ module hep_dma_tx
     .done_ctx           (done_ctx),
     .done_slot          (done_slot),
     .done_error         (done_error),
+    .share_release_valid(dmatx_cpl_release_valid),
+    .share_release_tag  (dmatx_cpl_release_tag[TAG_INDEX_W-1:0]),
     .move_tag           (move_tag),
     .move_ctx           (move_ctx),
     .move_port          (move_port),

@@ -47,7 +47,11 @@ module hep_dma_tx_checker
   input logic                          alloc_grant,
   input logic                          issue_push_ready,
   input logic                          finish_push,
-  input logic                          finish_push_ready
+  input logic                          finish_push_ready,
+  input logic                          move_done_room,
+  input logic                          cpl_dmatx_done_valid,
+  input logic           [         8:0] share_lines_used,
+  input logic           [         6:0] share_tags_used
 );
 
   // Requests hold until taken
@@ -151,6 +155,16 @@ module hep_dma_tx_checker
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_grant |-> issue_push_ready);
 
+  a_move_done_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_dmatx_done_valid |-> move_done_room);
+
+  // Reads in flight stay within the TX share of the completion buffer
+  a_share_lines :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(share_lines_used) <= CPL_TX_LINES);
+
+  a_share_tags :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(share_tags_used) <= CPL_TX_TAGS);
+
   a_finish_room :
   assert property (@(posedge clk) disable iff (!rst_n) finish_push |-> finish_push_ready);
 
@@ -236,7 +250,11 @@ bind hep_dma_tx hep_dma_tx_checker u_checker (
   .alloc_grant              (alloc_grant),
   .issue_push_ready         (issue_push_ready),
   .finish_push              (finish_push),
-  .finish_push_ready        (finish_push_ready)
+  .finish_push_ready        (finish_push_ready),
+  .move_done_room           (u_move.done_push_ready),
+  .cpl_dmatx_done_valid     (cpl_dmatx_done_valid),
+  .share_lines_used         (u_read.lines_used_q),
+  .share_tags_used          (u_read.tags_used_q)
 );
 
 `endif

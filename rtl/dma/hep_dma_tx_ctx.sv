@@ -26,6 +26,7 @@ module hep_dma_tx_ctx
   input  logic          [     PIN_SLOT_W-1:0] release_slot,
   input  logic                                sched_pick_here,
   input  logic                                load_here,
+  input  logic                                cancel_here,
   input  logic          [                9:0] read_length,
   input  logic          [   READ_LINES_W-1:0] read_lines,
   input  logic                                done_here,
@@ -181,6 +182,9 @@ module hep_dma_tx_ctx
     end
     if (sched_pick_here) begin
       p_next.sched_busy = 1'b1;
+    end
+    if (cancel_here) begin
+      p_next.sched_busy = 1'b0;
     end
     if (load_here) begin
       p_next.sched_busy = 1'b0;

@@ -37,6 +37,7 @@ module hep_dma_tx_read
   output logic                    sched_pick,
   output logic [       CTX_W-1:0] sched_grant_ctx,
   output logic                    alloc_load,
+  output logic                    sched_cancel,
   output logic [       CTX_W-1:0] sched_ctx_s1,
   output logic [             9:0] length_s1,
   output logic [READ_LINES_W-1:0] lines_s1,
@@ -45,6 +46,10 @@ module hep_dma_tx_read
   output logic [       CTX_W-1:0] done_ctx,
   output logic [  PIN_SLOT_W-1:0] done_slot,
   output logic                    done_error,
+
+  // Tags returned to the tracker
+  input logic                   share_release_valid,
+  input logic [TAG_INDEX_W-1:0] share_release_tag,
 
   // Tag table read by the move
   input  logic [ TAG_INDEX_W-1:0] move_tag,
@@ -78,6 +83,8 @@ module hep_dma_tx_read
 );
 
   localparam int unsigned ISSUE_W = $clog2(ISSUE_DEPTH + 1);
+  localparam int unsigned TX_LINES_USED_W = $clog2(CPL_TX_LINES + 1);
+  localparam int unsigned TX_TAGS_USED_W = $clog2(CPL_TX_TAGS + 1);
   localparam int unsigned PIN_IDS = 1 << XL_CTX_W;
 
   // ===========================================================================
@@ -251,25 +258,34 @@ module hep_dma_tx_read
 
   // S0 picks a context, S1 sizes its next read, then the read waits in the
   // tag request register until the tracker grants a tag.
-  logic                    sched_grant_valid;
-  logic                    sched_valid_s1;
-  logic [             9:0] mrrs_s1;
-  logic [             9:0] chunk_s1;
-  logic [      ADDR_W-1:0] alloc_addr_q;
-  logic [             9:0] alloc_length_q;
-  logic [READ_LINES_W-1:0] alloc_lines_q;
-  logic [ SPAN_LINE_W-1:0] alloc_span_q;
-  logic [       CTX_W-1:0] alloc_ctx_q;
-  logic [  PIN_SLOT_W-1:0] alloc_slot_q;
-  logic [     ISSUE_W-1:0] issue_count;
-  logic [  PAGE_SHIFT-1:0] offset_s1;
-  logic [ FRAME_LEN_W-1:0] read_left_s1;
+  logic                       sched_grant_valid;
+  logic                       sched_valid_s1;
+  logic [                9:0] mrrs_s1;
+  logic [                9:0] chunk_s1;
+  logic [         ADDR_W-1:0] alloc_addr_q;
+  logic [                9:0] alloc_length_q;
+  logic [   READ_LINES_W-1:0] alloc_lines_q;
+  logic [    SPAN_LINE_W-1:0] alloc_span_q;
+  logic [          CTX_W-1:0] alloc_ctx_q;
+  logic [     PIN_SLOT_W-1:0] alloc_slot_q;
+  logic [        ISSUE_W-1:0] issue_count;
+  logic [     PAGE_SHIFT-1:0] offset_s1;
+  logic [TX_LINES_USED_W-1:0] lines_used_q;
+  logic [ TX_TAGS_USED_W-1:0] tags_used_q;
+  logic                       share_room;
+  logic [    FRAME_LEN_W-1:0] read_left_s1;
 
   assign alloc_grant = cpl_alloc_valid && cpl_alloc_ready;
   // The read in the tag register and the one loaded both need a queue slot
-  assign alloc_load  = sched_valid_s1 && (!cpl_alloc_valid || alloc_grant) &&
-                       (32'(issue_count) + 32'(cpl_alloc_valid) < ISSUE_DEPTH);
-  assign sched_pick = sched_grant_valid && (!sched_valid_s1 || alloc_load);
+  assign alloc_load  = sched_valid_s1 && !sched_cancel &&
+                       (!cpl_alloc_valid || alloc_grant) &&
+                       (32'(issue_count) + 32'(cpl_alloc_valid) < ISSUE_DEPTH) && share_room;
+  assign sched_pick = sched_grant_valid && (!sched_valid_s1 || alloc_load || sched_cancel);
+
+  // A read still waiting here when its frame stops is dropped, so that nothing
+  // of a quiescing function asks for a tag later
+  assign sched_cancel = sched_valid_s1 && (progress_q[sched_ctx_s1].aborting ||
+                                           progress_q[sched_ctx_s1].status != DESC_ST_OK);
 
   hep_rr_arbiter #(
     .COUNT(CONTEXTS)
@@ -296,7 +312,7 @@ module hep_dma_tx_read
     end else begin
       if (sched_pick) begin
         sched_valid_s1 <= 1'b1;
-      end else if (alloc_load) begin
+      end else if (alloc_load || sched_cancel) begin
         sched_valid_s1 <= 1'b0;
       end
       if (alloc_load) begin
@@ -387,9 +403,32 @@ module hep_dma_tx_read
     end
   end
 
-  assign move_ctx       = tag_ctx_q[move_tag];
-  assign move_port      = tag_port_q[move_tag];
+  assign move_ctx = tag_ctx_q[move_tag];
+  assign move_port = tag_port_q[move_tag];
   assign move_span_line = tag_span_q[move_tag];
-  assign move_lines     = tag_lines_q[move_tag];
+  assign move_lines = tag_lines_q[move_tag];
+
+  // ===========================================================================
+  // TX share
+  // ===========================================================================
+
+  // A read asks for its tag only when the TX share has a tag and the lines of
+  // the largest read free, counting the reads still to be granted. It is then
+  // granted within a few cycles, so a read of a function that starts to
+  // quiesce never waits for its tag past the quiesce bound.
+  assign share_room = (32'(lines_used_q) + READ_LINES_MAX <= CPL_TX_LINES) &&
+                      (32'(tags_used_q) < CPL_TX_TAGS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lines_used_q <= '0;
+      tags_used_q  <= '0;
+    end else begin
+      lines_used_q <= lines_used_q + (alloc_load ? TX_LINES_USED_W'(lines_s1) : '0) -
+                      (share_release_valid ? TX_LINES_USED_W'(tag_lines_q[share_release_tag]) : '0);
+      tags_used_q  <= tags_used_q + TX_TAGS_USED_W'(alloc_load) -
+                      TX_TAGS_USED_W'(share_release_valid);
+    end
+  end
 
 endmodule

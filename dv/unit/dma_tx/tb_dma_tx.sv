@@ -13,6 +13,10 @@ module tb_dma_tx;
   localparam int unsigned FUNCS = 6;
   localparam int unsigned QUIESCE_FUNC = 2;
   localparam longint unsigned XL_KEY = 64'h0000_3000_0000_0000;
+  localparam int unsigned LOST_RING = 136;
+  localparam int unsigned LOST_INDEX = 200;
+  localparam longint unsigned LOST_CYCLES = 4000;
+  localparam longint unsigned LOST_SETTLE = 1000;
 
   int unsigned                    desc_target;
   int unsigned                    ready_percent;
@@ -22,6 +26,9 @@ module tb_dma_tx;
   int unsigned                    mrrs_bytes;
   bit                             quiesce_test;
   bit                             perf_test;
+  bit                             line_test;
+  bit                             cross_test;
+  bit                             lost_test;
   bit                             jumbo_only;
   bit                             holdoff_test;
   bit                             ring_test;
@@ -220,6 +227,10 @@ module tb_dma_tx;
     endfunction
   endclass
 
+  tx_frame         lost_frame;
+  longint unsigned lost_start;
+  bit              lost_released;
+  longint unsigned lost_other_bytes;
   tx_frame         all_frames     [        $];
   tx_frame         admit_order    [        2] [           $];
   tx_frame         ring_queue     [NUM_RINGS] [           $];
@@ -262,6 +273,7 @@ module tb_dma_tx;
       perf_turn = perf_turn + 1;
     end
     if (ring_test) func = (ring_turn < 4) ? 2 : 4;
+    if (lost_test) func = 2;
     if (quiesce_active && func == QUIESCE_FUNC) func = QUIESCE_FUNC + 1;
     return func;
   endfunction
@@ -273,7 +285,7 @@ module tb_dma_tx;
     f      = new(descs_made + 1);
     f.func = func;
     f.ring = 128 + f.func * 4 + $urandom_range(3);
-    if (ring_test) begin
+    if (ring_test || lost_test) begin
       f.ring    = 128 + f.func * 4 + ring_turn % 4;
       ring_turn = (ring_turn + 1) % 8;
     end
@@ -296,6 +308,17 @@ module tb_dma_tx;
       2:       f.buffer += 64'(4096 * $urandom_range(3));
       default: f.buffer += 64'($urandom_range(20000));
     endcase
+    // Buffers that end in the next page, so every frame takes two pins
+    if (cross_test) begin
+      f.buffer = (buffer_window - 1) << 16 | (64'($urandom_range(1)) << 34);
+      f.buffer += 64'(4096 * $urandom_range(3) + 4096 - $urandom_range(f.length - 1, 1));
+    end
+    // One frame of the first ring loses a completion, which times out
+    if (lost_test && f.ring == LOST_RING && f.index == LOST_INDEX) begin
+      f.error_offset = 0;
+      f.error_kind   = RD_TIMEOUT;
+      lost_frame     = f;
+    end
     // Odd-offset run: every byte offset of a line in turn, and each offset in
     // turn ending its first page within a few lines, so that the frame crosses
     // into the next page, or held inside one page. Lengths run from one byte
@@ -319,20 +342,20 @@ module tb_dma_tx;
         if (f.length > 4096 - start) f.length = 4096 - start;
       end
     end
-    if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 4) begin
+    if (!perf_test && !ring_test && !odd_test && !lost_test && $urandom_range(99) < 4) begin
       f.bad_length = 1'b1;
       f.length     = $urandom_range(1) ? 0 : $urandom_range(16000, MAX_FRAME_BYTES + 1);
     end
-    f.large_pages   = ($urandom_range(3) == 0);
-    f.expect_status = DESC_ST_OK;
+    f.large_pages   = !cross_test && ($urandom_range(3) == 0);
+    f.expect_status = (f.error_offset >= 0) ? DESC_ST_READ_ERROR : DESC_ST_OK;
     if (f.bad_length) begin
       f.expect_status = DESC_ST_BAD_LENGTH;
-    end else if (!perf_test && !ring_test && !odd_test && f.func != 0 && $urandom_range(
+    end else if (!perf_test && !ring_test && !odd_test && !lost_test && f.func != 0 && $urandom_range(
         99
       ) < 8) begin
       f.fault_lookup  = f.large_pages ? 0 : $urandom_range(f.page_count() - 1);
       f.expect_status = DESC_ST_XLATE;
-    end else if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && !lost_test && $urandom_range(99) < 8) begin
       f.error_offset  = $urandom_range(f.length - 1);
       f.error_kind    = read_status_e'($urandom_range(4, 1));
       f.expect_status = DESC_ST_READ_ERROR;
@@ -509,6 +532,9 @@ module tb_dma_tx;
             }
           };
           tags[t].done   = 1'b1;
+          if (tags[t].f != null && tags[t].f == lost_frame && done_due[i].status == RD_TIMEOUT) begin
+            lost_released = 1'b1;
+          end
           tags[t].failed = (done_due[i].status != RD_OK);
           bytes_in_flight -= tags[t].length;
           if (tags[t].f != null) begin
@@ -668,6 +694,10 @@ module tb_dma_tx;
               f.buffer + f.error_offset < iova + n) begin
             d.status = f.error_kind;
           end
+          if (f == lost_frame && f.error_offset >= 0 && iova == f.buffer) begin
+            d.due      = cycle + LOST_CYCLES;
+            lost_start = cycle;
+          end
           done_due.push_back(d);
         end
       end
@@ -788,6 +818,8 @@ module tb_dma_tx;
     return host_byte(translate(f.func, f.buffer + offset));
   endfunction
 
+  int line_credit[2];
+
   for (genvar p = 0; p < 2; p++) begin : g_sink
     logic [7:0] bytes    [$];
     bit         in_frame;
@@ -833,6 +865,17 @@ module tb_dma_tx;
                   f.sent  = 1'b1;
                   frames_sent++;
                   ring_sent[f.ring]++;
+                  // Later frames of the ring wait for the lost one, the other
+                  // rings go on
+                  if (lost_frame != null && f.ring == LOST_RING && f.id > lost_frame.id) begin
+                    check(lost_released, $sformatf(
+                          "frame %0d of ring %0d sent before its ring's lost read ended", f.id,
+                          f.ring));
+                  end
+                  if (lost_frame != null && f.ring != LOST_RING && lost_start != 0 &&
+                      cycle >= lost_start + LOST_SETTLE && cycle < lost_start + LOST_CYCLES) begin
+                    lost_other_bytes += f.length;
+                  end
                   ring_queue[r].delete(k);
                 end
                 // Only an aborted frame may be passed over
@@ -865,9 +908,19 @@ module tb_dma_tx;
             bytes.delete();
           end
         end
-        port_ready[p] <= (perf_test || ring_test || ($urandom_range(
+        // At line rate the MAC takes 250 bytes in 9 cycles with 20 bytes of
+        // preamble and gap after each frame, counted in ninths of a byte
+        if (line_test) begin
+          if (port_valid[p] && port_ready[p]) begin
+            for (int b = 0; b < BEAT_BYTES; b++) line_credit[p] -= 9 * int'(port_beat[p].keep[b]);
+            if (port_beat[p].last) line_credit[p] -= 9 * 20;
+          end
+          line_credit[p] += 250;
+          if (line_credit[p] > 500) line_credit[p] = 500;
+        end
+        port_ready[p] <= (perf_test || ring_test || lost_test || ($urandom_range(
           99
-        ) < ready_percent)) && !(holdoff_active && p == 0);
+        ) < ready_percent)) && !(holdoff_active && p == 0) && (!line_test || line_credit[p] > 0);
       end
     end
   end
@@ -884,6 +937,8 @@ module tb_dma_tx;
   longint unsigned port_bytes         [        2];
   longint unsigned window_bytes_start;
   longint unsigned window_bytes_end;
+  longint unsigned window_frames_start;
+  longint unsigned window_frames_end;
   longint unsigned window_cycle_start;
   longint unsigned window_cycle_end;
   longint unsigned inflight_sum;
@@ -906,6 +961,7 @@ module tb_dma_tx;
         window_open        = 1'b1;
         window_cycle_start = cycle;
         window_bytes_start = port_bytes[0] + port_bytes[1];
+        window_frames_start = frames_sent;
       end
       if (window_open) begin
         inflight_sum += bytes_in_flight;
@@ -914,6 +970,7 @@ module tb_dma_tx;
           window_done      = 1'b1;
           window_cycle_end = cycle;
           window_bytes_end = port_bytes[0] + port_bytes[1];
+          window_frames_end = frames_sent;
         end
       end
 
@@ -1100,6 +1157,14 @@ module tb_dma_tx;
     short_test   = $test$plusargs("short");
     quiesce_test = $test$plusargs("quiesce");
     perf_test    = $test$plusargs("perf");
+    line_test    = $test$plusargs("line");
+    cross_test   = $test$plusargs("cross");
+    lost_test    = $test$plusargs("lost");
+    lost_frame   = null;
+    lost_start   = 0;
+    lost_released = 1'b0;
+    lost_other_bytes = 0;
+    line_credit  = '{0, 0};
     jumbo_only   = $test$plusargs("jumbo");
     holdoff_test = $test$plusargs("holdoff");
     ring_test    = $test$plusargs("rings");
@@ -1220,17 +1285,39 @@ module tb_dma_tx;
       descs_made, frames_sent, errors_seen, peak_in_flight, peak_lines, peak_pins, warm_lookups);
     if (perf_test && window_done) begin
       automatic longint unsigned cycles = window_cycle_end - window_cycle_start;
+      automatic longint unsigned frames = window_frames_end - window_frames_start;
       automatic
       real
       rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) * CLOCK_GHZ;
       automatic real mean = real'(inflight_sum) / real'(cycles);
+      automatic real mpps = real'(frames) / real'(cycles) * CLOCK_GHZ * 1000.0;
       $display(
         "frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
         frame_size, rate, cycles, peak_in_flight, mean);
-      if (!holdoff_test) begin
+      $display("frames of %0d bytes: %0d frames measured, %0.3f Mpps", frame_size, frames, mpps);
+      if (line_test && !lost_test) begin
+        // Line rate of 100 GbE with 20 bytes of preamble and gap per frame
+        automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
+        $display("frames of %0d bytes: %0.2f GB/s against %0.2f GB/s of line rate (%0.1f%%)",
+                 frame_size, rate, target, 100.0 * rate / target);
+        check(rate >= 0.99 * target, $sformatf(
+              "frame data rate %0.2f GB/s, below 99%% of line rate %0.2f GB/s", rate, target));
+      end else if (!holdoff_test && !lost_test) begin
         check(rate >= 12.5, $sformatf("frame data rate %0.2f GB/s, below 12.5 GB/s", rate));
         check(peak_in_flight >= 12500, "fewer than 12.5 KB of reads in flight at the peak");
       end
+    end
+    if (lost_test) begin
+      automatic real other = real'(lost_other_bytes) / real'(LOST_CYCLES - LOST_SETTLE) *
+                             CLOCK_GHZ;
+      automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
+      $display("lost read: other rings %0.2f GB/s while ring %0d waited, line rate %0.2f GB/s",
+               other, LOST_RING, target);
+      check(lost_frame != null && lost_start != 0 && lost_released, "lost read never issued");
+      check(lost_frame != null && lost_frame.done_seen &&
+            lost_frame.done_status == DESC_ST_READ_ERROR, "lost frame not written back as failed");
+      check(other >= 0.9 * target, $sformatf(
+            "other rings sent %0.2f GB/s while one ring waited", other));
     end
     check(!perf_test || window_done, "rate window never closed");
     if (holdoff_test) begin
