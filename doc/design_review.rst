@@ -148,3 +148,37 @@ others are in the known issues.
      - low
      - None yet. The specification gives pinning lookups priority over queued prefetches only. Queueing such a prefetch while a pinning lookup waits would close the gap.
      - Reading only
+
+The TX frame buffer that replaced the whole-frame reservation of the
+completion buffer was reviewed in the same way. The next table holds the cases
+that concern TX DMA and the state of each in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-20
+     - With frame-buffer space taken per read, a frame pinned its pages and then waited for space while its port's MAC was held off, so an invalidation of those pages waited as long as the hold, later frames took every TX pin slot, and frames could pin all four ways of a set that an earlier frame's miss needed.
+     - high
+     - A frame takes the chunks of its whole span at admission, and starts its lookups and reads only once it holds all of them.
+     - By construction in ``hep_dma_tx_admit`` and the context's building flag. The top-level test of an invalidation under a held-off MAC is not yet written.
+   * - DR-22
+     - With one port held off, the half shares of contexts, lines and tags still applied to the sending port, bounding it near 71 % of line rate at 256 bytes.
+     - medium
+     - A port whose head waits only for chunks of its own buffer does not count as waiting, and a frame holds its context, tags, lines and pins only until its reads have moved into its chunks.
+     - ``dv/unit/dma_tx`` dma_tx_holdoff (port 1 at 21.54 GB/s while port 0 is held, against 11.15 GB/s before) and ``dv/top`` tx_port_holdoff.
+   * - DR-23
+     - A circular frame buffer sent in order stalls every ring of the port for up to ``CPL_TIMEOUT`` behind one frame that lost a completion.
+     - medium
+     - Chunks on a free list, frame records linked per ring, and order kept within a ring only.
+     - ``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail. The later frames of the waiting ring still fill the port's buffer, see the known issues.
+   * - DR-24
+     - A frame buffer time-shared on a one-port macro yields a line every other cycle, so a frame sent at one beat per cycle underruns.
+     - low
+     - Two banks of one-port RAM by line parity, with MAC reads first and a queue of 4 lines for the moves.
+     - ``a_port_no_gap`` of the port checker in every unit test, and the line-rate runs dma_tx_rate_1500 and dma_tx_rate_9216.

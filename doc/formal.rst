@@ -271,6 +271,19 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - no failure
      - 9 s (4 s)
      - As ``queue_mgr_event``, without the facts of the harness
+   * - ``dma_tx_pool``
+     - ``smtbmc`` bitwuzla
+     - full (k-induction, 3)
+     - proved
+     - 11 s
+     - ``hep_dma_tx_chunk_pool`` with eight chunks, reserves, takes and
+       returns free in every cycle within the rules of its users
+   * - ``dma_tx_pool_bmc``
+     - ``smtbmc`` bitwuzla
+     - bounded, 16
+     - no failure
+     - 44 s
+     - As ``dma_tx_pool``
    * - ``dma_rx_order_bmc``
      - ``abc bmc3``
      - bounded, 22
@@ -1080,6 +1093,60 @@ every instance of ``hep_queue_mgr_ring`` at full size. All properties hold
 in them, including ``p_free_path`` on the store and ``p_commit_chunk`` on
 the writeback records.
 
+TX frame-buffer pool
+--------------------
+
+Each TX port keeps the free chunks of its frame buffer in
+``hep_dma_tx_chunk_pool``, a list in flops that starts full with every chunk
+in order. An admitted frame reserves the chunks of its span at once and takes
+their numbers from the head of the list, one a cycle, and the sender returns
+each chunk to the tail when its last line has been read. The harness
+``hep_dma_tx_pool_formal`` runs the pool with eight chunks (``CHUNKS``, 128
+at full size). Reserves, takes and returns are free in every cycle, within
+the rules that ``hep_dma_tx_admit`` and ``hep_dma_tx_send`` keep: a reserve
+fits in the free count, a take has a chunk promised to it, and a return names
+a chunk that is out of the list. The proof assumes these three rules, and
+simulation asserts them. The properties track the chunks out of the list and
+the count promised, and are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_chunk_single``
+     - Every chunk is in exactly one place: once between the head and the
+       tail of the list, or out of it.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_tail_follows``
+     - The tail is the head plus the listed count, modulo the size.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_listed_exact``
+     - The listed count and the chunks out of the list add up to the pool.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_free_exact``
+     - The free count and the chunks promised but not yet taken add up to
+       the listed count.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_take_listed``
+     - A take finds a listed chunk that is not out.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_reserve_fits``, ``p_take_promised``, ``p_give_owned``
+     - The rules of the users above.
+     - new, ``hep_dma_tx_pool_props``, assumed in the proof
+
+``dma_tx_pool`` proves the properties in full by k-induction of depth 3.
+Its base case of 3 cycles ends before the first return, so
+``dma_tx_pool_bmc`` checks the same to 16 cycles for the planted faults
+``tx_pool_give_head`` and ``tx_pool_free_lost``. The tests in
+``dv/formal/sim/dma_tx_pool`` rerun five TX DMA unit tests with the bind, which
+attaches the properties to both pools at full size, where the three rules of
+the users are asserted. Which frame owns a chunk, the order of frames within
+a ring and the MAC TX beats are checked in simulation by
+``hep_dma_tx_port_checker`` and not proved.
+
 ACL commit
 ----------
 
@@ -1152,7 +1219,8 @@ counterexample. A simulation test must fail in an assertion of the bound
 checker, which is instance ``u_props``, and a failure of the testbench alone
 is not taken as a catch. The table below gives the result of the last run
 of ``make formal-planted``, in which every fault was caught, with
-``qm_xreq_fixed`` run alone after it.
+``qm_xreq_fixed`` run alone after it. The two faults of the TX frame-buffer
+pool were added later and run alone, by name.
 
 .. list-table::
    :header-rows: 1
@@ -1191,6 +1259,14 @@ of ``make formal-planted``, in which every fault was caught, with
      - A record starts only in a cycle with a new command.
      - ``props_xlate_inval_pin``
      - caught by ``p_record_bound``
+   * - ``tx_pool_give_head``
+     - A returned chunk is written at the head of the list.
+     - ``dma_tx_pool_bmc``
+     - counterexample
+   * - ``tx_pool_free_lost``
+     - A returned chunk is not counted as free.
+     - ``dma_tx_pool_bmc``
+     - counterexample
    * - ``inval_record_fixed``
      - The record arbiter always grants the lowest ready slot.
      - ``inval_record_bound_bmc``

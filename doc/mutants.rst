@@ -278,7 +278,7 @@ tree only.
      - waived
    * - M11
      - dma_tx
-     - ``hep_dma_tx_stream.sv:294``
+     - ``hep_dma_tx_send.sv:346``
      - control
      - bit
      - ``push_last = 1'b1;``
@@ -440,7 +440,7 @@ tree only.
      - killed
    * - M34
      - dma_tx
-     - ``hep_dma_tx_ctx.sv:182``
+     - ``hep_dma_tx_ctx.sv:192``
      - data
      - arith
      - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
@@ -467,7 +467,7 @@ tree only.
      - killed
    * - M38
      - dma_tx
-     - ``hep_dma_tx.sv:121``
+     - ``hep_dma_tx.sv:116``
      - data
      - arith
      - ``assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};``
