@@ -279,21 +279,25 @@ counts as met only when the test that measures it passes.
      - 24 of 24
      - Met, 24 sent in 45,426 cycles (``make test TESTS=top/tx_jumbo_rings``)
    * - TX DMA frame rate, 9,216-byte frames
-     - Frame data on port 0 over the middle 80% of 400 frames of two VFs, 1 µs read latency, in the TX DMA testbench (``dma_tx_rate_9216``)
-     - 12.5 GB/s
-     - Met, 13.65 GB/s, reads in flight peak 18,432 and mean 13,666 bytes (``make test TESTS=dma_tx_rate_9216``)
+     - Frames per second on port 0 over the middle 80% of 2,600 frames of two VFs, 1 µs read latency, with the MAC model taking beats at 100 GbE line rate with 20 bytes of preamble and gap per frame, in the TX DMA testbench (``dma_tx_rate_9216``)
+     - 1.353 Mpps (12.47 GB/s), within 1%
+     - Met, 1.353 Mpps (12.47 GB/s) over 2,080 frames (``make test TESTS=dma_tx_rate_9216``)
    * - TX DMA frame rate, 1,500-byte frames
-     - As above with 2,000 frames (``dma_tx_rate_1500``)
-     - 12.5 GB/s
-     - Met, 19.16 GB/s, reads in flight mean 19,161 bytes (``make test TESTS=dma_tx_rate_1500``)
+     - As above (``dma_tx_rate_1500``)
+     - 8.22 Mpps (12.34 GB/s), within 1%
+     - Met, 8.224 Mpps (12.34 GB/s) over 2,080 frames (``make test TESTS=dma_tx_rate_1500``)
    * - TX DMA frame rate, 256-byte frames
-     - As above with 4,000 frames (``dma_tx_rate_256``)
-     - 12.5 GB/s
-     - Not met, 10.64 GB/s, reads in flight peak 13,029 and mean 10,632 bytes, bounded by the 64 TX pin slots of the translation unit (``make test TESTS=dma_tx_rate_256``, marked xfail)
+     - As above with every buffer across a 4 KB page (``dma_tx_rate_256``) and with buffers placed at random (``dma_tx_rate_256_page``)
+     - 45.29 Mpps (11.59 GB/s), within 1%
+     - Not met, 29.66 Mpps across pages and 42.34 Mpps at random places, bounded by the 64 TX pin slots of the translation unit and the 64 frame contexts (``make test TESTS='dma_tx_rate_256.*'``, marked xfail)
    * - TX port independence
      - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
      - At least 95% of the rate before
-     - Met, 9.12 GB/s before and 9.08 GB/s during (``make test TESTS=dma_tx_holdoff``)
+     - Met, 11.15 GB/s before and 21.54 GB/s during (``make test TESTS=dma_tx_holdoff``)
+   * - TX rings behind a lost completion
+     - Frame data of the other three rings of port 0 while one ring waits 4,000 cycles for a read that then times out, MAC at line rate, 1,500-byte frames (``dma_tx_lost_cpl``)
+     - At least 90% of line rate
+     - Not met, 9.90 GB/s against 12.34 GB/s (``make test TESTS=dma_tx_lost_cpl``, marked xfail)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles
