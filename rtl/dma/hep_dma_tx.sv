@@ -133,53 +133,53 @@ module hep_dma_tx
   // Context arrays
   // ===========================================================================
 
-  ctx_desc_t                              desc_q             [CONTEXTS];
-  ctx_progress_t                          progress_q         [CONTEXTS];
-  logic          [            ADDR_W-1:0] look_iova          [CONTEXTS];
-  logic          [            ADDR_W-1:0] prefetch_iova      [CONTEXTS];
-  logic          [          CONTEXTS-1:0] want_prefetch;
-  logic                                   prefetch_load;
-  logic          [             CTX_W-1:0] prefetch_grant_ctx;
-  logic          [   ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
-  logic          [         PIN_SLOTS-1:0] want_release       [CONTEXTS];
-  pin_handle_t                            slot_handle_q      [CONTEXTS] [PIN_SLOTS];
-  logic          [          XL_CTX_W-1:0] slot_pin_q         [CONTEXTS] [PIN_SLOTS];
-  logic          [          CONTEXTS-1:0] ctx_ready;
-  logic          [          CONTEXTS-1:0] ctx_port;
+  ctx_desc_t                            desc_q             [CONTEXTS];
+  ctx_progress_t                        progress_q         [CONTEXTS];
+  logic          [          ADDR_W-1:0] look_iova          [CONTEXTS];
+  logic          [          ADDR_W-1:0] prefetch_iova      [CONTEXTS];
+  logic          [        CONTEXTS-1:0] want_prefetch;
+  logic                                 prefetch_load;
+  logic          [           CTX_W-1:0] prefetch_grant_ctx;
+  logic          [ ADDR_W-1:PAGE_SHIFT] phys_page_q        [CONTEXTS];
+  logic          [       PIN_SLOTS-1:0] want_release       [CONTEXTS];
+  pin_handle_t                          slot_handle_q      [CONTEXTS] [PIN_SLOTS];
+  logic          [        XL_CTX_W-1:0] slot_pin_q         [CONTEXTS] [PIN_SLOTS];
+  logic          [        CONTEXTS-1:0] ctx_ready;
+  logic          [        CONTEXTS-1:0] ctx_port;
 
   // ===========================================================================
   // Admission
   // ===========================================================================
 
-  logic          [          CONTEXTS-1:0] ctx_free;
-  logic                                   admit_alloc;
-  logic          [             CTX_W-1:0] alloc_ctx;
-  tx_desc_t                               alloc_desc;
-  logic          [           CHUNK_W-1:0] alloc_record;
-  logic          [                   9:0] alloc_mrrs;
-  logic                                   alloc_port;
-  logic                                   reject_valid;
-  logic          [            FUNC_W-1:0] reject_func;
-  logic          [            RING_W-1:0] reject_ring;
-  logic          [      RING_INDEX_W-1:0] reject_index;
-  logic                                   reject_bad;
-  logic                                   reject_take;
-  logic          [          NUM_FUNC-1:0] func_waiting;
-  logic          [     CHUNK_COUNT_W-1:0] free_count         [TX_PORTS];
-  logic          [          TX_PORTS-1:0] reserve_valid;
-  logic          [     CHUNK_COUNT_W-1:0] reserve_count;
-  logic          [          TX_PORTS-1:0] take_valid;
-  logic          [           CHUNK_W-1:0] take_chunk         [TX_PORTS];
-  logic                                   map_write_valid;
-  logic          [CTX_W+SPAN_CHUNK_W-1:0] map_write_addr;
-  logic          [           CHUNK_W-1:0] map_write_chunk;
-  logic          [          TX_PORTS-1:0] link_valid;
-  logic          [           CHUNK_W-1:0] link_from;
-  logic          [           CHUNK_W-1:0] link_to;
-  logic                                   build_done;
-  logic          [             CTX_W-1:0] build_ctx;
-  logic          [          TX_PORTS-1:0] handover_valid;
-  logic          [             CTX_W-1:0] handover_ctx       [TX_PORTS];
+  logic          [        CONTEXTS-1:0] ctx_free;
+  logic                                 admit_alloc;
+  logic          [           CTX_W-1:0] alloc_ctx;
+  tx_desc_t                             alloc_desc;
+  logic          [         CHUNK_W-1:0] alloc_record;
+  logic          [                 9:0] alloc_mrrs;
+  logic                                 alloc_port;
+  logic                                 reject_valid;
+  logic          [          FUNC_W-1:0] reject_func;
+  logic          [          RING_W-1:0] reject_ring;
+  logic          [    RING_INDEX_W-1:0] reject_index;
+  logic                                 reject_bad;
+  logic                                 reject_take;
+  logic          [        NUM_FUNC-1:0] func_waiting;
+  logic          [   CHUNK_COUNT_W-1:0] free_count         [TX_PORTS];
+  logic          [        TX_PORTS-1:0] reserve_valid;
+  logic          [   CHUNK_COUNT_W-1:0] reserve_count;
+  logic          [        TX_PORTS-1:0] take_valid;
+  logic          [         CHUNK_W-1:0] take_chunk         [TX_PORTS];
+  logic                                 map_write_valid;
+  logic          [CTX_W+MAP_WORD_W-1:0] map_write_addr;
+  map_word_t                            map_write_word;
+  logic          [        TX_PORTS-1:0] link_valid;
+  logic          [         CHUNK_W-1:0] link_from;
+  logic          [         CHUNK_W-1:0] link_to;
+  logic                                 build_done;
+  logic          [           CTX_W-1:0] build_ctx;
+  logic          [        TX_PORTS-1:0] handover_valid;
+  logic          [           CTX_W-1:0] handover_ctx       [TX_PORTS];
 
   hep_dma_tx_admit #(
     .CONTEXTS(CONTEXTS)
@@ -201,7 +201,7 @@ module hep_dma_tx
     .take_chunk     (take_chunk),
     .map_write_valid(map_write_valid),
     .map_write_addr (map_write_addr),
-    .map_write_chunk(map_write_chunk),
+    .map_write_word (map_write_word),
     .link_valid     (link_valid),
     .link_from      (link_from),
     .link_to        (link_to),
@@ -222,6 +222,34 @@ module hep_dma_tx
     .reject_take    (reject_take),
     .ctx_end_valid  (handover_valid)
   );
+
+  // The admitted frame reaches its context and its port's records one cycle
+  // later, so the intake's select does not drive the 64 contexts directly.
+  // The context stays marked taken in between.
+  logic                   alloc_pending_q;
+  logic     [  CTX_W-1:0] alloc_ctx_q;
+  tx_desc_t               alloc_desc_q;
+  logic     [CHUNK_W-1:0] alloc_record_q;
+  logic     [        9:0] alloc_mrrs_q;
+  logic                   alloc_port_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_pending_q <= 1'b0;
+    end else begin
+      alloc_pending_q <= admit_alloc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admit_alloc) begin
+      alloc_ctx_q    <= alloc_ctx;
+      alloc_desc_q   <= alloc_desc;
+      alloc_record_q <= alloc_record;
+      alloc_mrrs_q   <= alloc_mrrs;
+      alloc_port_q   <= alloc_port;
+    end
+  end
 
   // ===========================================================================
   // Contexts
@@ -267,15 +295,58 @@ module hep_dma_tx
     end
   end
 
+  // The answer is registered once more in a copy for each group of eight
+  // contexts, loaded only for its group, so that no single flop drives the
+  // lookup state of all 64 contexts
+  localparam int unsigned RSP_GROUP = 8;
+  localparam int unsigned RSP_GROUPS = CONTEXTS / RSP_GROUP;
+
+  typedef struct packed {
+    xlate_status_e              status;
+    logic [ADDR_W-1:PAGE_SHIFT] phys_page;
+    logic [30:0]                bytes_to_end;
+    pin_handle_t                handle;
+    logic [XL_CTX_W-1:0]        pin;
+  } rsp_copy_t;
+
+  rsp_copy_t                 rsp_copy_q[RSP_GROUPS];
+  logic      [RSP_GROUP-1:0] rsp_here_q[RSP_GROUPS];
+
+  for (genvar g = 0; g < RSP_GROUPS; g++) begin : g_rsp_copy
+    logic group_hit;
+
+    assign group_hit = xlate_rsp_valid && (32'(xlate_rsp_ctx) / RSP_GROUP == g);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rsp_here_q[g] <= '0;
+      end else begin
+        rsp_here_q[g] <= group_hit ? RSP_GROUP'(1) << (32'(xlate_rsp_ctx) % RSP_GROUP) : '0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (group_hit) begin
+        rsp_copy_q[g] <= '{
+          status: xlate_rsp.status,
+          phys_page: xlate_rsp.phys_addr[ADDR_W-1:PAGE_SHIFT],
+          bytes_to_end: xlate_rsp.bytes_to_end,
+          handle: xlate_rsp.handle,
+          pin: xlate_rsp.ctx
+        };
+      end
+    end
+  end
+
   for (genvar c = 0; c < CONTEXTS; c++) begin : g_ctx
     logic alloc_here;
     logic stored_here;
     logic handover_here;
 
-    assign ctx_free[c] = (progress_q[c].state == CTX_FREE);
+    assign ctx_free[c] = (progress_q[c].state == CTX_FREE) && !alloc_here;
     assign ctx_port[c] = desc_q[c].port;
     assign ctx_ready[c] = (progress_q[c].state == CTX_READY);
-    assign alloc_here = admit_alloc && (alloc_ctx == CTX_W'(c));
+    assign alloc_here = alloc_pending_q && (alloc_ctx_q == CTX_W'(c));
     assign stored_here    = (stored_valid[0] && stored_ctx[0] == CTX_W'(c)) ||
                             (stored_valid[1] && stored_ctx[1] == CTX_W'(c));
     assign handover_here  = (handover_valid[0] && handover_ctx[0] == CTX_W'(c)) ||
@@ -285,14 +356,14 @@ module hep_dma_tx
     always_ff @(posedge clk) begin
       if (alloc_here) begin
         desc_q[c] <= '{
-          func: alloc_desc.func,
-          ring: alloc_desc.ring,
-          index: alloc_desc.index,
-          length: FRAME_LEN_W'(alloc_desc.length),
-          port: alloc_port,
-          mrrs: alloc_mrrs,
-          line_offset: alloc_desc.buffer[5:0],
-          record: alloc_record
+          func: alloc_desc_q.func,
+          ring: alloc_desc_q.ring,
+          index: alloc_desc_q.index,
+          length: FRAME_LEN_W'(alloc_desc_q.length),
+          port: alloc_port_q,
+          mrrs: alloc_mrrs_q,
+          line_offset: alloc_desc_q.buffer[5:0],
+          record: alloc_record_q
         };
       end
     end
@@ -302,18 +373,18 @@ module hep_dma_tx
       .rst_n             (rst_n),
       .quiesce           (func_quiesce[desc_q[c].func]),
       .alloc_here        (alloc_here),
-      .admit_pf          (alloc_desc.func == FUNC_W'(PF_FUNC)),
-      .admit_buffer      (alloc_desc.buffer),
-      .admit_length      (FRAME_LEN_W'(alloc_desc.length)),
+      .admit_pf          (alloc_desc_q.func == FUNC_W'(PF_FUNC)),
+      .admit_buffer      (alloc_desc_q.buffer),
+      .admit_length      (FRAME_LEN_W'(alloc_desc_q.length)),
       .build_done_here   (build_done && (build_ctx == CTX_W'(c))),
       .pin_grant_here    (pin_load && (pin_grant_ctx == CTX_W'(c))),
       .prefetch_here     (prefetch_load && (prefetch_grant_ctx == CTX_W'(c))),
-      .xlate_rsp_here    (xlate_rsp_valid && (xlate_rsp_ctx == CTX_W'(c))),
-      .xlate_status      (xlate_rsp.status),
-      .xlate_phys_page   (xlate_rsp.phys_addr[ADDR_W-1:PAGE_SHIFT]),
-      .xlate_bytes_to_end(xlate_rsp.bytes_to_end),
-      .xlate_handle      (xlate_rsp.handle),
-      .xlate_pin         (xlate_rsp.ctx),
+      .xlate_rsp_here    (rsp_here_q[c/RSP_GROUP][c%RSP_GROUP]),
+      .xlate_status      (rsp_copy_q[c/RSP_GROUP].status),
+      .xlate_phys_page   (rsp_copy_q[c/RSP_GROUP].phys_page),
+      .xlate_bytes_to_end(rsp_copy_q[c/RSP_GROUP].bytes_to_end),
+      .xlate_handle      (rsp_copy_q[c/RSP_GROUP].handle),
+      .xlate_pin         (rsp_copy_q[c/RSP_GROUP].pin),
       .release_here      (release_valid && (release_ctx == CTX_W'(c))),
       .release_slot      (release_slot),
       .sched_pick_here   (sched_pick && (sched_grant_ctx == CTX_W'(c))),
@@ -419,12 +490,33 @@ module hep_dma_tx
   // Moves into the frame buffers
   // ===========================================================================
 
-  logic [   TX_PORTS-1:0] fbuf_write_valid;
-  logic [FBUF_LINE_W-1:0] fbuf_write_line;
-  logic [     DATA_W-1:0] fbuf_write_data;
-  logic [      CTX_W-1:0] fbuf_write_ctx;
-  logic                   fbuf_write_last;
-  logic [            2:0] fbuf_write_count [TX_PORTS];
+  logic      [        TX_PORTS-1:0] fbuf_write_valid;
+  logic      [     FBUF_LINE_W-1:0] fbuf_write_line;
+  logic      [          DATA_W-1:0] fbuf_write_data;
+  logic      [           CTX_W-1:0] fbuf_write_ctx;
+  logic                             fbuf_write_last;
+  logic      [                 2:0] fbuf_write_count  [TX_PORTS];
+
+  // Chunk map writes are registered on their way to the map's macros. A read
+  // of the map comes at the earliest after the frame's first read completes.
+  logic                             map_write_valid_q;
+  logic      [CTX_W+MAP_WORD_W-1:0] map_write_addr_q;
+  map_word_t                        map_write_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_write_valid_q <= 1'b0;
+    end else begin
+      map_write_valid_q <= map_write_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_write_valid) begin
+      map_write_addr_q <= map_write_addr;
+      map_write_word_q <= map_write_word;
+    end
+  end
 
   hep_dma_tx_move #(
     .CONTEXTS(CONTEXTS)
@@ -439,9 +531,9 @@ module hep_dma_tx
     .move_port        (move_port),
     .move_span_line   (move_span_line),
     .move_lines       (move_lines),
-    .map_write_valid  (map_write_valid),
-    .map_write_addr   (map_write_addr),
-    .map_write_chunk  (map_write_chunk),
+    .map_write_valid  (map_write_valid_q),
+    .map_write_addr   (map_write_addr_q),
+    .map_write_word   (map_write_word_q),
     .cpl_rd_valid     (dmatx_cpl_rd_valid),
     .cpl_rd           (dmatx_cpl_rd),
     .cpl_rd_data_valid(cpl_dmatx_rd_data_valid),
@@ -496,11 +588,11 @@ module hep_dma_tx
     assign handover_valid[q] = grant_valid;
 
     assign admit_rec = '{
-        func: alloc_desc.func,
-        ring: alloc_desc.ring,
-        index: alloc_desc.index,
-        length: FRAME_LEN_W'(alloc_desc.length),
-        line_offset: alloc_desc.buffer[5:0],
+        func: alloc_desc_q.func,
+        ring: alloc_desc_q.ring,
+        index: alloc_desc_q.index,
+        length: FRAME_LEN_W'(alloc_desc_q.length),
+        line_offset: alloc_desc_q.buffer[5:0],
         status: DESC_ST_OK,
         count: 1'b1
       };
@@ -516,7 +608,8 @@ module hep_dma_tx
       .free_count   (free_count[q]),
       .take_valid   (take_valid[q]),
       .take_chunk   (take_chunk[q]),
-      .admit_valid  (reserve_valid[q]),
+      .admit_valid  (alloc_pending_q && (alloc_port_q == 1'(q))),
+      .admit_record (alloc_record_q),
       .admit_rec    (admit_rec),
       .link_valid   (link_valid[q]),
       .link_from    (link_from),

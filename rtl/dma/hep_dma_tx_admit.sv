@@ -28,19 +28,19 @@ module hep_dma_tx_admit
   output logic     [NUM_FUNC-1:0] func_waiting,
 
   // Frame-buffer chunks of each port
-  input  logic [     CHUNK_COUNT_W-1:0] free_count     [TX_PORTS],
-  output logic [          TX_PORTS-1:0] reserve_valid,
-  output logic [     CHUNK_COUNT_W-1:0] reserve_count,
-  output logic [          TX_PORTS-1:0] take_valid,
-  input  logic [           CHUNK_W-1:0] take_chunk     [TX_PORTS],
-  output logic                          map_write_valid,
-  output logic [CTX_W+SPAN_CHUNK_W-1:0] map_write_addr,
-  output logic [           CHUNK_W-1:0] map_write_chunk,
-  output logic [          TX_PORTS-1:0] link_valid,
-  output logic [           CHUNK_W-1:0] link_from,
-  output logic [           CHUNK_W-1:0] link_to,
-  output logic                          build_done,
-  output logic [             CTX_W-1:0] build_ctx,
+  input  logic      [   CHUNK_COUNT_W-1:0] free_count     [TX_PORTS],
+  output logic      [        TX_PORTS-1:0] reserve_valid,
+  output logic      [   CHUNK_COUNT_W-1:0] reserve_count,
+  output logic      [        TX_PORTS-1:0] take_valid,
+  input  logic      [         CHUNK_W-1:0] take_chunk     [TX_PORTS],
+  output logic                             map_write_valid,
+  output logic      [CTX_W+MAP_WORD_W-1:0] map_write_addr,
+  output map_word_t                        map_write_word,
+  output logic      [        TX_PORTS-1:0] link_valid,
+  output logic      [         CHUNK_W-1:0] link_from,
+  output logic      [         CHUNK_W-1:0] link_to,
+  output logic                             build_done,
+  output logic      [           CTX_W-1:0] build_ctx,
 
   // Contexts
   input  logic     [CONTEXTS-1:0] ctx_free,
@@ -268,13 +268,37 @@ module hep_dma_tx_admit
   end
 
   assign reserve_count = head[pick_port].chunks;
-  assign map_write_valid = alloc_valid || build_step;
-  assign map_write_addr  = build_step ? {build_ctx_q, build_index_q} : {free_index, SPAN_CHUNK_W'(0)};
-  assign map_write_chunk = build_step ? take_chunk[build_port_q] : take_chunk[pick_port];
-  assign link_from = build_prev_q;
-  assign link_to = take_chunk[build_port_q];
+  // Chunk numbers gather in a word of the map, written when full or when the
+  // frame has taken its last chunk
+  map_word_t                    map_word_q;
+  logic      [       CTX_W-1:0] map_ctx;
+  logic      [SPAN_CHUNK_W-1:0] map_index;
+  logic      [     CHUNK_W-1:0] map_chunk;
+  logic                         map_last;
+
+  assign map_ctx = build_step ? build_ctx_q : free_index;
+  assign map_index = build_step ? build_index_q : '0;
+  assign map_chunk = build_step ? take_chunk[build_port_q] : take_chunk[pick_port];
+  assign map_last  = build_step ? (build_left_q == CHUNK_COUNT_W'(1)) :
+                                  (head[pick_port].chunks == CHUNK_COUNT_W'(1));
+
+  always_comb begin
+    map_write_word                 = map_word_q;
+    map_write_word[map_index[2:0]] = map_chunk;
+  end
+
+  assign map_write_valid = (alloc_valid || build_step) && ((map_index[2:0] == 3'd7) || map_last);
+  assign map_write_addr  = {map_ctx, map_index[SPAN_CHUNK_W-1:SPAN_CHUNK_W-MAP_WORD_W]};
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid || build_step) begin
+      map_word_q <= map_write_word;
+    end
+  end
+  assign link_from  = build_prev_q;
+  assign link_to    = take_chunk[build_port_q];
   assign build_done = build_done_q;
-  assign build_ctx = build_done_ctx_q;
+  assign build_ctx  = build_done_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -206,7 +206,7 @@ module hep_dma_tx_ctx
           p_next.status    = DESC_ST_OK;
           p_next.offset    = admit_buffer[PAGE_SHIFT-1:0];
           p_next.remaining = admit_length;
-          p_next.building  = 1'b1;
+          p_next.building  = !build_done_here;
           // PF reads are not translated and run under no pin
           if (admit_pf) begin
             p_next.armed     = 1'b1;

@@ -11,7 +11,7 @@ module hep_dma_tx_move
   parameter  int unsigned WRITE_DEPTH = 4,
   localparam int unsigned CTX_W       = $clog2(CONTEXTS),
   localparam int unsigned WRITE_W     = $clog2(WRITE_DEPTH + 1),
-  localparam int unsigned MAP_W       = CTX_W + SPAN_CHUNK_W
+  localparam int unsigned MAP_W       = CTX_W + MAP_WORD_W
 ) (
   input logic clk,
   input logic rst_n,
@@ -29,9 +29,9 @@ module hep_dma_tx_move
   input  logic [READ_LINES_W-1:0] move_lines,
 
   // Chunk map, written as frames take their chunks
-  input logic               map_write_valid,
-  input logic [  MAP_W-1:0] map_write_addr,
-  input logic [CHUNK_W-1:0] map_write_chunk,
+  input logic                  map_write_valid,
+  input logic      [MAP_W-1:0] map_write_addr,
+  input map_word_t             map_write_word,
 
   // Completion buffer
   output logic                     cpl_rd_valid,
@@ -162,19 +162,22 @@ module hep_dma_tx_move
   // Chunk map
   // ===========================================================================
 
-  logic [CHUNK_W-1:0] map_chunk;
+  map_word_t                    map_word;
+  logic      [SPAN_CHUNK_W-1:0] cur_chunk;
+
+  assign cur_chunk = SPAN_CHUNK_W'(cur_span_q >> 2);
 
   hep_ram_1r1w #(
-    .DEPTH(CONTEXTS << SPAN_CHUNK_W),
-    .WIDTH(CHUNK_W)
+    .DEPTH(CONTEXTS << MAP_WORD_W),
+    .WIDTH($bits(map_word_t))
   ) u_map (
     .clk         (clk),
     .read_i      (issue),
-    .read_addr_i ({cur_ctx_q, SPAN_CHUNK_W'(cur_span_q >> 2)}),
-    .read_data_o (map_chunk),
+    .read_addr_i ({cur_ctx_q, cur_chunk[SPAN_CHUNK_W-1:SPAN_CHUNK_W-MAP_WORD_W]}),
+    .read_data_o (map_word),
     .write_i     (map_write_valid),
     .write_addr_i(map_write_addr),
-    .write_data_i(map_write_chunk)
+    .write_data_i(map_write_word)
   );
 
   // ===========================================================================
@@ -182,6 +185,13 @@ module hep_dma_tx_move
   // ===========================================================================
 
   logic [CHUNK_W-1:0] m2_chunk_q;
+  logic [        2:0] m1_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      m1_slot_q <= cur_chunk[2:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,7 +215,7 @@ module hep_dma_tx_move
     end
     if (m1_valid_q) begin
       m2_q       <= m1_q;
-      m2_chunk_q <= map_chunk;
+      m2_chunk_q <= map_word[m1_slot_q];
     end
   end
 

@@ -30,6 +30,12 @@ package hep_dma_tx_pkg;
   localparam int SPAN_LINE_W = 8;
   localparam int SPAN_CHUNK_W = 6;
 
+  // Chunk map of a context, eight chunk numbers a word
+  localparam int MAP_WORD_CHUNKS = 8;
+  localparam int MAP_WORD_W = SPAN_CHUNK_W - $clog2(MAP_WORD_CHUNKS);
+
+  typedef logic [MAP_WORD_CHUNKS-1:0][CHUNK_W-1:0] map_word_t;
+
   typedef enum logic [1:0] {
     CTX_FREE,
     CTX_ACTIVE,

@@ -22,6 +22,7 @@ module hep_dma_tx_port_checker
 
   // Frames and their chains
   input logic               admit_valid,
+  input logic [CHUNK_W-1:0] admit_record,
   input logic [ RING_W-1:0] admit_ring,
   input logic               link_valid,
   input logic [CHUNK_W-1:0] link_from,
@@ -74,8 +75,7 @@ module hep_dma_tx_port_checker
   end
 
   always_ff @(posedge clk) begin
-    if (admit_valid) owner_q[take_chunk] <= take_chunk;
-    if (link_valid) owner_q[link_to] <= owner_q[link_from];
+    if (take_valid) owner_q[take_chunk] <= reserve_valid ? take_chunk : owner_q[link_from];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -140,7 +140,7 @@ module hep_dma_tx_port_checker
   end
 
   always_ff @(posedge clk) begin
-    if (admit_valid) record_place_q[take_chunk] <= ring_admitted_q[admit_ring];
+    if (admit_valid) record_place_q[admit_record] <= ring_admitted_q[admit_ring];
   end
 
   a_ring_order :
@@ -185,6 +185,7 @@ bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
   .give_valid   (give_valid),
   .give_chunk   (give_chunk),
   .admit_valid  (admit_valid),
+  .admit_record (admit_record),
   .admit_ring   (admit_rec.ring),
   .link_valid   (link_valid),
   .link_from    (link_from),
