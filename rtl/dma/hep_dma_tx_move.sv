@@ -114,10 +114,10 @@ module hep_dma_tx_move
   logic                           m2_release;
   logic                           fail_release;
 
-  // Lines already on their way to a port's write queue count against its room
+  // The two lines that may be on their way count against a port's room
+  // whichever port they are for, so that the request leaves from registers
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_room
-    assign room[q] = 32'(fbuf_write_count[q]) + 32'(m1_valid_q && m1_q.port == 1'(q)) +
-                     32'(m2_valid_q && m2_q.port == 1'(q)) < WRITE_DEPTH;
+    assign room[q] = 32'(fbuf_write_count[q]) + 3 <= WRITE_DEPTH;
   end
 
   assign issue = cur_valid_q && room[cur_port_q];
