@@ -171,7 +171,7 @@ that concern TX DMA and the state of each in the design.
      - With one port held off, the half shares of contexts, lines and tags still applied to the sending port, bounding it near 71 % of line rate at 256 bytes.
      - medium
      - A port whose head waits only for chunks of its own buffer does not count as waiting, and a frame holds its context, tags, lines and pins only until its reads have moved into its chunks.
-     - ``dv/unit/dma_tx`` dma_tx_holdoff (port 1 at 21.54 GB/s while port 0 is held, against 11.15 GB/s before) and ``dv/top`` tx_port_holdoff.
+     - ``dv/unit/dma_tx`` dma_tx_holdoff (port 1 at 21.57 GB/s while port 0 is held, against 11.26 GB/s before) and ``dv/top`` tx_port_holdoff.
    * - DR-23
      - A circular frame buffer sent in order stalls every ring of the port for up to ``CPL_TIMEOUT`` behind one frame that lost a completion.
      - medium

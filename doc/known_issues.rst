@@ -56,7 +56,7 @@ cold RX targets have had two rounds of work.
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
    * - Host TX at line rate for 256-byte frames (45.29 Mpps, 11.59 GB/s)
-     - In TX DMA alone with the MAC model at line rate and 1 µs read latency, 29.66 Mpps (7.59 GB/s, 65.5 %) with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.34 Mpps (10.84 GB/s, 93.5 %) with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each
+     - In TX DMA alone with the MAC model at line rate and 1 µs read latency, 29.76 Mpps (7.62 GB/s, 65.7 %) with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps (10.99 GB/s, 94.8 %) with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each
      - A frame holds a pin for each page until its last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. Both runs peak at 64 pins. With random placement the 64 frame contexts, each held for the read latency plus its lookups and moves, bound the rate as well. More TX pin slots and contexts would raise both figures.
    * - A lost completion holds back only its own ring
      - The other three rings of the port send 9.90 GB/s (80 % of line rate) while one ring waits 4,000 cycles for a completion that then times out (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)

@@ -289,11 +289,11 @@ counts as met only when the test that measures it passes.
    * - TX DMA frame rate, 256-byte frames
      - As above with every buffer across a 4 KB page (``dma_tx_rate_256``) and with buffers placed at random (``dma_tx_rate_256_page``)
      - 45.29 Mpps (11.59 GB/s), within 1%
-     - Not met, 29.66 Mpps across pages and 42.34 Mpps at random places, bounded by the 64 TX pin slots of the translation unit and the 64 frame contexts (``make test TESTS='dma_tx_rate_256.*'``, marked xfail)
+     - Not met, 29.76 Mpps across pages and 42.93 Mpps at random places, bounded by the 64 TX pin slots of the translation unit and the 64 frame contexts (``make test TESTS='dma_tx_rate_256.*'``, marked xfail)
    * - TX port independence
      - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
      - At least 95% of the rate before
-     - Met, 11.15 GB/s before and 21.54 GB/s during (``make test TESTS=dma_tx_holdoff``)
+     - Met, 11.26 GB/s before and 21.57 GB/s during (``make test TESTS=dma_tx_holdoff``)
    * - TX rings behind a lost completion
      - Frame data of the other three rings of port 0 while one ring waits 4,000 cycles for a read that then times out, MAC at line rate, 1,500-byte frames (``dma_tx_lost_cpl``)
      - At least 90% of line rate
