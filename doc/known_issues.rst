@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Clock of 450 MHz in synthesis
-     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized. With the TX frame buffer, ``hep_dma_tx`` alone (``make synth-unit-dma_tx``, commit 611057d) has 379,382 cells (84,163 registers) and meets the clock by the estimate with 2 ps to spare. Its worst endpoints are the frame pick of a port into the ring flags (-426.7 ps), the per-group copies of the translation answer into the contexts' lookup page (-172.9 ps, against -92 ps for the single register before) and a context's open reads into the pin numbers in use (-77.1 ps). The first synthesis of that commit's predecessor missed the estimate by 12 ps on the output ``dmatx_cpl_rd_valid``, which the last commit registered.
+     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized. With the TX frame buffer, ``hep_dma_tx`` alone (``make synth-unit-dma_tx``, commit 611057d) has 379,382 cells (84,163 registers) and meets the clock by the estimate with 2 ps to spare. Its worst endpoints are the frame pick of a port into the ring flags (-426.7 ps), the per-group copies of the translation answer into the contexts' lookup page (-172.9 ps, against -92 ps for the single register before) and a context's open reads into the pin numbers in use (-77.1 ps). At commit d9bf203 it missed the estimate by 12 ps on the output ``dmatx_cpl_rd_valid``, which is now computed from registers alone.
    * - Unit layouts
      - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time.
    * - Equivalence
