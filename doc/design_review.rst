@@ -121,8 +121,8 @@ architecture and the specification were changed for each.
 Three later changes were reviewed in the same way: the queue of translation
 prefetches, the output buffer of the FIFO's RAM path, and the completion
 tracker's held timeout report and held finish. The review found no fault in the
-FIFO and the cases in the next table, none of which has a fix yet. All three
-are in the known issues.
+FIFO and the cases in the next table. DR-17 has since been fixed, and the
+others are in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -136,8 +136,8 @@ are in the known issues.
    * - DR-17
      - A timeout meets an unexpected completion, so its AER report is held on its tag, and a PF reset follows. The held report reaches AER about 400 cycles after the reset, naming a VF that no longer exists.
      - low
-     - None yet. The specification does not say what a PF reset does to a timeout taken just before it. Clearing the held reports on a PF reset is the likely rule.
-     - A directed probe of the tracker testbench (not in the suite)
+     - A PF FLR or hot reset clears every held timeout report, as the specification now states under requests issued.
+     - ``dv/unit/cpl_tracker`` cpl_held_reset
    * - DR-18
      - The prefetch queue is emptied one cycle after any function's quiesce or reset starts, so prefetches of other functions pushed in that cycle and the next are dropped too.
      - low
@@ -150,9 +150,9 @@ are in the known issues.
      - Reading only
 
 A review of the TX frame buffer per port and of the RX caps for stalled
-functions found the cases in the next table. The TX fixes are in the
-specification's TX frames section. The tests run against the design as
-committed, and those that fail there are in the known issues.
+functions found the cases in the next table. The fixes are in the
+specification's TX frames and RX DMA sections. Tests that fail on the design
+as committed are in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -164,27 +164,27 @@ committed, and those that fail there are in the known issues.
      - Fix
      - Test or run
    * - DR-20
-     - With buffer space reserved per read, a frame pinned its pages and then waited for space while its port's MAC was held off, so an invalidation of those pages waited as long as the hold. Later frames pinned too and could take every TX pin slot, which stopped the other port.
+     - With frame-buffer space taken per read, a frame pinned its pages and then waited for space while its port's MAC was held off, so an invalidation of those pages waited as long as the hold, later frames took every TX pin slot, and frames could pin all four ways of a set that an earlier frame's miss needed.
      - high
-     - A frame takes the chunks of its whole span before it takes any pin or issues any read.
+     - A frame takes the chunks of its whole span at admission, and starts its lookups and reads only once it holds all of them.
      - ``dv/top`` tx_port_holdoff (invalidation of every page of a VF with queued frames during the hold, record within 512 cycles)
    * - DR-21
      - Two functions stalled on their host at the reset ``RX_CTX_CAP`` of 16 hold all 32 RX contexts, and one at the reset ``PB_CAP`` of 256 blocks holds the whole packet buffer, so every function drops.
      - high
-     - A cap on the contexts of a function that wait for a descriptor or a first translation (``RX_WAIT_CAP``), and the caps that software should set for twelve active VFs.
-     - ``dv/top`` rx_isolation_slow (four of twelve VFs at 10 µs, with the caps for twelve active VFs)
+     - A cap on the contexts of a function that wait for a descriptor or a first translation (``RX_WAIT_CAP``), a cap on the walkers of one function (``XL_WALKER_CAP``), and the caps that software should set for twelve active VFs.
+     - ``dv/top`` rx_isolation_slow (four of twelve VFs at 10 µs, with the caps for twelve active VFs), ``dv/unit/dma_rx`` dma_rx_slow_hosts, ``dv/unit/xlate`` xlate_walker_cap
    * - DR-22
-     - With one port held off, the half shares still applied to the sending port, which bounded it near 71% of line rate at 256 bytes.
+     - With one port held off, the half shares of contexts, lines and tags still applied to the sending port, bounding it near 71 % of line rate at 256 bytes.
      - medium
-     - A port that waits only for its own frame buffer does not count as waiting, and a frame whose reads have moved holds no tag, line or pin.
-     - ``dv/top`` tx_port_holdoff (port 1's rate during the hold)
+     - A port whose head waits only for chunks of its own buffer does not count as waiting, and a frame holds its context, tags, lines and pins only until its reads have moved into its chunks.
+     - ``dv/unit/dma_tx`` dma_tx_holdoff and ``dv/top`` tx_port_holdoff (port 1's rate during the hold)
    * - DR-23
      - A circular frame buffer sent in order stalls every ring of the port for up to ``CPL_TIMEOUT`` behind one frame that lost a completion.
      - medium
-     - Chunks on a free list, with order kept within a ring only.
-     - ``dv/top`` tx_lost_completion
+     - Chunks on a free list, frame records linked per ring, and order kept within a ring only. The later frames of the waiting ring can still fill the port's buffer, see the known issues.
+     - ``dv/unit/dma_tx`` dma_tx_lost_cpl and ``dv/top`` tx_lost_completion
    * - DR-24
-     - A frame buffer time-shared on a one-port RAM gives a line every other cycle, so a frame sent at one beat per cycle underruns.
+     - A frame buffer time-shared on a one-port macro yields a line every other cycle, so a frame sent at one beat per cycle underruns.
      - low
-     - One write and one read per cycle, from two banks by line parity with MAC reads first.
-     - The MAC TX sink fails any idle cycle inside a frame in every top-level test, under load in ``mac_tx_no_gap``, ``tx_line_rate_*`` and ``tx_lost_completion``
+     - Two banks of one-port RAM by line parity, with MAC reads first and a queue of 4 lines for the moves.
+     - ``a_port_no_gap`` of the port checker in every unit test, and the MAC TX sink, which fails any idle cycle inside a frame in every top-level test

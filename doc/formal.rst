@@ -121,7 +121,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - bounded, 40
      - no failure
      - 19 s (11 s)
-     - Two tags per client, two TX line pairs, two functions, 1-bit timer,
+     - Two tags per client, three TX line pairs, two functions, 1-bit timer,
        one-line reads, one-beat completions with any header, quiesce of
        functions 0 and 1, no PF reset
    * - ``cpl_tracker_quarantine_bmc``
@@ -271,6 +271,19 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - no failure
      - 9 s (4 s)
      - As ``queue_mgr_event``, without the facts of the harness
+   * - ``dma_tx_pool``
+     - ``smtbmc`` bitwuzla
+     - full (k-induction, 3)
+     - proved
+     - 11 s
+     - ``hep_dma_tx_chunk_pool`` with eight chunks, reserves, takes and
+       returns free in every cycle within the rules of its users
+   * - ``dma_tx_pool_bmc``
+     - ``smtbmc`` bitwuzla
+     - bounded, 16
+     - no failure
+     - 44 s
+     - As ``dma_tx_pool``
    * - ``dma_rx_order_bmc``
      - ``abc bmc3``
      - bounded, 22
@@ -429,9 +442,9 @@ Completion tags
 ---------------
 
 The harness of ``hep_cpl_tracker`` reduces the unit by its parameters: two
-tags for each of the three clients, a TX share of four lines in two pairs,
+tags for each of the three clients, a TX share of four lines in three pairs,
 two functions and a 1-bit timer. One tag per client is not possible, because
-the tag index of a client then has no bits. The pair free list fills in two
+the tag index of a client then has no bits. The pair free list fills in three
 cycles, so grants start at once. Each client holds a request for one line
 until it is granted, and releases a tag once, after its done event.
 Completions have one beat, with every header field free, so unexpected,
@@ -458,19 +471,14 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
      - new, ``hep_cpl_tracker_props`` (``assert_walk_tag_free`` and
        ``assert_desc_tag_free`` check the free bitmap only)
    * - ``p_grant_pool``
-     - Ownership. The watched tag is granted only from the pool or after a TX
-       allocation claimed it.
-     - new, ``hep_cpl_tracker_props``
-   * - ``p_claim_pool``
-     - Ownership. A TX allocation claims the watched tag only from the pool.
+     - Ownership. The watched tag is granted only from the pool.
      - new, ``hep_cpl_tracker_props``
    * - ``p_grant_single``
      - Ownership. No two clients are granted the watched tag in one cycle.
      - new, ``hep_cpl_tracker_props``
    * - ``p_pool_exact``
-     - Ownership. The watched tag is in the pool exactly when no read holds it,
-       no TX allocation has claimed it and it is not in quarantine, so no tag
-       is lost or granted twice.
+     - Ownership. The watched tag is in the pool exactly when no read holds it
+       and it is not in quarantine, so no tag is lost or granted twice.
      - new, ``hep_cpl_tracker_props``
    * - ``p_quarantine_after_timeout``
      - Quarantine (``cpl_tracker_quarantine``). The watched tag is in
@@ -519,8 +527,8 @@ table of results.
 At a 1-bit timer ``CPL_TIMEOUT`` is 0 or 1, and a tag cannot be granted again
 in the cycle after its timeout, so ``p_reuse_after_quarantine`` cannot fail at
 these sizes. The end of a quarantine is checked by ``p_pool_exact``,
-``p_grant_pool`` and ``p_claim_pool`` together, which keep a tag in
-quarantine out of the pool and out of every grant.
+and ``p_grant_pool`` together, which keep a tag in quarantine out of the pool
+and out of every grant.
 
 The earlier single proof of all groups, at a 2-bit timer and with TX reads of
 up to eight lines, passed once in 134 s of wall-clock time and 89 s of
@@ -1097,6 +1105,60 @@ every instance of ``hep_queue_mgr_ring`` at full size. All properties hold
 in them, including ``p_free_path`` on the store and ``p_commit_chunk`` on
 the writeback records.
 
+TX frame-buffer pool
+--------------------
+
+Each TX port keeps the free chunks of its frame buffer in
+``hep_dma_tx_chunk_pool``, a list in flops that starts full with every chunk
+in order. An admitted frame reserves the chunks of its span at once and takes
+their numbers from the head of the list, one a cycle, and the sender returns
+each chunk to the tail when its last line has been read. The harness
+``hep_dma_tx_pool_formal`` runs the pool with eight chunks (``CHUNKS``, 128
+at full size). Reserves, takes and returns are free in every cycle, within
+the rules that ``hep_dma_tx_admit`` and ``hep_dma_tx_send`` keep: a reserve
+fits in the free count, a take has a chunk promised to it, and a return names
+a chunk that is out of the list. The proof assumes these three rules, and
+simulation asserts them. The properties track the chunks out of the list and
+the count promised, and are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Property
+     - Statement
+     - Checker assertion
+   * - ``p_chunk_single``
+     - Every chunk is in exactly one place: once between the head and the
+       tail of the list, or out of it.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_tail_follows``
+     - The tail is the head plus the listed count, modulo the size.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_listed_exact``
+     - The listed count and the chunks out of the list add up to the pool.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_free_exact``
+     - The free count and the chunks promised but not yet taken add up to
+       the listed count.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_take_listed``
+     - A take finds a listed chunk that is not out.
+     - new, ``hep_dma_tx_pool_props``
+   * - ``p_reserve_fits``, ``p_take_promised``, ``p_give_owned``
+     - The rules of the users above.
+     - new, ``hep_dma_tx_pool_props``, assumed in the proof
+
+``dma_tx_pool`` proves the properties in full by k-induction of depth 3.
+Its base case of 3 cycles ends before the first return, so
+``dma_tx_pool_bmc`` checks the same to 16 cycles for the planted faults
+``tx_pool_give_head`` and ``tx_pool_free_lost``. The tests in
+``dv/formal/sim/dma_tx_pool`` rerun five TX DMA unit tests with the bind, which
+attaches the properties to both pools at full size, where the three rules of
+the users are asserted. Which frame owns a chunk, the order of frames within
+a ring and the MAC TX beats are checked in simulation by
+``hep_dma_tx_port_checker`` and not proved.
+
 ACL commit
 ----------
 
@@ -1169,7 +1231,8 @@ counterexample. A simulation test must fail in an assertion of the bound
 checker, which is instance ``u_props``, and a failure of the testbench alone
 is not taken as a catch. The table below gives the result of the last run
 of ``make formal-planted``, in which every fault was caught, with
-``qm_xreq_fixed`` run alone after it.
+``qm_xreq_fixed`` run alone after it. The two faults of the TX frame-buffer
+pool were added later and run alone, by name.
 
 .. list-table::
    :header-rows: 1
@@ -1208,6 +1271,14 @@ of ``make formal-planted``, in which every fault was caught, with
      - A record starts only in a cycle with a new command.
      - ``props_xlate_inval_pin``
      - caught by ``p_record_bound``
+   * - ``tx_pool_give_head``
+     - A returned chunk is written at the head of the list.
+     - ``dma_tx_pool_bmc``
+     - counterexample
+   * - ``tx_pool_free_lost``
+     - A returned chunk is not counted as free.
+     - ``dma_tx_pool_bmc``
+     - counterexample
    * - ``inval_record_fixed``
      - The record arbiter always grants the lowest ready slot.
      - ``inval_record_bound_bmc``

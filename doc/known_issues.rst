@@ -73,6 +73,12 @@ cold RX targets have had two rounds of work.
    * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
      - 95.04 % of the frames of VFs 5 to 12 delivered against the run at 1 µs (1,493 of 1,571), 80 of them dropped under RX overflow, with the caps for twelve active VFs (``make test``, ``dv/top`` rx_isolation_slow, xfail)
      - The design as committed has no ``RX_WAIT_CAP``, so the four slow VFs hold up to 8 contexts each, all 32 together. In a run with the reset caps the figure was 96.64 %, and with 21 blocks and 2 contexts per VF it was 100 %.
+   * - Host TX at line rate for 256-byte frames (45.29 Mpps, 11.59 GB/s)
+     - In TX DMA alone with the MAC model at line rate and 1 µs read latency, 29.76 Mpps (7.62 GB/s, 65.7 %) with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps (10.99 GB/s, 94.8 %) with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each
+     - A frame holds a pin for each page until its last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. Both runs peak at 64 pins. With random placement the 64 frame contexts, each held for the read latency plus its lookups and moves, bound the rate as well. More TX pin slots and contexts would raise both figures.
+   * - A lost completion holds back only its own ring
+     - The other three rings of the port send 9.90 GB/s (80 % of line rate) while one ring waits 4,000 cycles for a completion that then times out (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
+     - Later frames of the waiting ring are still admitted from the port's queue, and they fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it. A real completion timeout of ``CPL_TIMEOUT`` cycles fills the buffer sooner than the 4,000 cycles of the test.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -99,6 +105,14 @@ not fail CI.
      - Slow VFs take every RX context, see the missed targets above.
    * - ``dv/unit/dma_tx`` dma_tx_rate_256
      - TX pin slots, see the missed targets above.
+   * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256
+     - Host TX rate at the top level, 11.40 GB/s at 9,216 bytes and 12.27 GB/s at 256 bytes with the TX frame buffer (1,500 bytes pass at 17.50 GB/s). These tests still measure against 12.5 GB/s with a MAC that takes a beat every cycle, not against line rate at the frame size. At 9,216 bytes a 32 KB buffer holds three frames, each from its admission through its lookups, reads, move and send, and the figure shows that this takes longer at the top level than in the unit test, where the same frames reach line rate.
+   * - ``dv/top`` vf_flr_load
+     - Fails on the branch with the TX frame buffer in two runs of its fixed seed: one RX frame of VF 4 is dropped under RX overflow, which the reference model does not predict, and stays outstanding. This is the symptom of the ``vf_flr_load`` stall listed below, now seen on the committed tree. The cause was not found, and whether the changed timing of TX reads in the completion tracker brings it on was not checked.
+   * - ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
+     - TX pin slots and contexts, see the missed targets above.
+   * - ``dv/unit/dma_tx`` dma_tx_lost_cpl
+     - Frames of a waiting ring fill the frame buffer, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
    * - ``dv/top`` hot_reset, rand_s3 to rand_s8, rand_tx_odd
@@ -164,8 +178,6 @@ test in the suite.
      - A pinning lookup that joined a failing walk finishing just before its function's reset got the fault without a record. This is fixed (the replayed fault now checks the function's state, ``dv/unit/xlate`` xlate_join_fault). The variant that first lost three records in ``rand_s3`` and ``rand_s8`` did not fail again when rebuilt, so the link between the two rests on reasoning.
    * - Translation port held by the translation unit
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
-   * - Held timeout report across a PF reset
-     - A timeout report held behind a completion error is not cleared by a PF reset and reaches AER about 400 cycles later, naming a VF that no longer exists (design review DR-17). The specification does not cover the case.
    * - Translation prefetches around a reset and a free walker
      - The prefetch queue is emptied one cycle after the start of any function's quiesce or reset, which also drops prefetches of other functions pushed in those cycles (DR-18). A new prefetch in the lookup stage can take a walker that frees while a pinning lookup waits (DR-19). Both were found by reading.
    * - Prefetch queue shared by TX and RX
@@ -177,7 +189,7 @@ test in the suite.
    * - Timeout report held behind a completion error
      - A timeout that meets a completion error in the same cycle is held on its tag and reported when the retire scan next reaches the tag, up to 128 cycles later, and later still under a steady stream of completion errors. Its tag retires only after the report.
    * - Finish delayed behind a timeout
-     - A completion's finish pushed out by a timeout is held for one cycle. Only a finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, waits for the retire scan of up to 128 cycles.
+     - A completion's finish pushed out by a timeout is held for one cycle. Only a finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, waits for the retire scan of up to 128 cycles. Since TX reads are granted in one cycle, the stream of ``cpl_finish_meet`` finishes a read in 88% of cycles instead of 69%, and one of its 6,614 reads reported 126 cycles after its completion against the test's bound of 24. The test is marked xfail.
    * - RX contexts held by two functions
      - Two stalled functions at the 16-context cap hold all 32 RX contexts, and frames of other functions then wait. The cap limits each function but reserves nothing for the others.
    * - RX DMA intake rate

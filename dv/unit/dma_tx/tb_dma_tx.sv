@@ -4,6 +4,7 @@
 
 module tb_dma_tx;
   import hep_pkg::*;
+  import hep_dma_tx_pkg::FBUF_CHUNKS;
 
   // ===========================================================================
   // Settings
@@ -12,82 +13,84 @@ module tb_dma_tx;
   localparam int unsigned FUNCS = 6;
   localparam int unsigned QUIESCE_FUNC = 2;
   localparam longint unsigned XL_KEY = 64'h0000_3000_0000_0000;
+  localparam int unsigned LOST_RING = 136;
+  localparam int unsigned LOST_INDEX = 200;
+  localparam longint unsigned LOST_CYCLES = 4000;
+  localparam longint unsigned LOST_SETTLE = 1000;
 
-  int unsigned                   desc_target;
-  int unsigned                   ready_percent;
-  int unsigned                   latency_min;
-  int unsigned                   latency_max;
-  int unsigned                   watchdog_cycles;
-  int unsigned                   mrrs_bytes;
-  bit                            quiesce_test;
-  bit                            perf_test;
-  bit                            jumbo_only;
-  bit                            holdoff_test;
-  bit                            ring_test;
-  bit                            odd_test;
-  bit                            short_test;
-  int unsigned                   frame_size;
-  longint unsigned               holdoff_start;
-  longint unsigned               holdoff_cycles;
-  bit                            holdoff_active;
-  int unsigned                   ring_turn;
-  int unsigned                   perf_turn;
+  int unsigned                    desc_target;
+  int unsigned                    ready_percent;
+  int unsigned                    latency_min;
+  int unsigned                    latency_max;
+  int unsigned                    watchdog_cycles;
+  int unsigned                    mrrs_bytes;
+  bit                             quiesce_test;
+  bit                             perf_test;
+  bit                             line_test;
+  bit                             cross_test;
+  bit                             lost_test;
+  bit                             jumbo_only;
+  bit                             holdoff_test;
+  bit                             ring_test;
+  bit                             odd_test;
+  bit                             short_test;
+  int unsigned                    frame_size;
+  longint unsigned                holdoff_start;
+  longint unsigned                holdoff_cycles;
+  bit                             holdoff_active;
+  int unsigned                    ring_turn;
+  int unsigned                    perf_turn;
 
   // ===========================================================================
   // Design under test
   // ===========================================================================
 
-  logic                          clk;
-  logic                          rst_n;
-  func_ctrl_t                    cfg_func_ctrl;
-  logic           [NUM_FUNC-1:0] quiesce_ack;
-  logic           [NUM_FUNC-1:0] reset_ack;
-  logic                          eg_req_valid;
-  egress_req_t                   eg_req;
-  logic                          eg_req_ready;
-  logic                          eg_data_valid;
-  egress_data_t                  eg_data;
-  logic                          alloc_valid;
-  tag_alloc_req_t                alloc;
-  logic                          alloc_ready;
-  logic           [   TAG_W-1:0] alloc_tag;
-  logic                          rd_done_valid;
-  read_done_t                    rd_done;
-  logic                          cpl_rd_valid;
-  cpl_rd_req_t                   cpl_rd;
-  logic                          cpl_rd_data_valid;
-  logic           [  DATA_W-1:0] cpl_rd_data;
-  logic                          tag_release_valid;
-  logic           [   TAG_W-1:0] tag_release;
-  logic                          reserve_valid;
-  logic           [CPL_LINE_W:0] reserve_lines;
-  logic                          reserve_ready;
-  logic                          unreserve_valid;
-  logic           [CPL_LINE_W:0] unreserve_lines;
-  logic                          xl_req_valid;
-  xlate_req_t                    xl_req;
-  logic                          xl_req_ready;
-  logic                          xl_rsp_valid;
-  xlate_rsp_t                    xl_rsp;
-  logic                          xl_release_valid;
-  pin_release_t                  xl_release;
-  logic                          desc_valid;
-  tx_desc_t                      desc;
-  logic                          desc_ready;
-  logic           [NUM_FUNC-1:0] func_hold;
-  logic                          done_valid;
-  desc_done_t                    done;
-  logic                          done_ready;
-  logic                          port_valid        [2];
-  axis_beat_t                    port_beat         [2];
-  logic                          port_ready        [2];
-  logic                          count_valid;
-  count_event_t                  count;
-  logic                          count_ready;
-  reg_req_t                      reg_req;
-  logic                          reg_req_valid;
-  logic                          reg_rsp_valid;
-  reg_rsp_t                      reg_rsp;
+  logic                           clk;
+  logic                           rst_n;
+  func_ctrl_t                     cfg_func_ctrl;
+  logic            [NUM_FUNC-1:0] quiesce_ack;
+  logic            [NUM_FUNC-1:0] reset_ack;
+  logic                           eg_req_valid;
+  egress_req_t                    eg_req;
+  logic                           eg_req_ready;
+  logic                           eg_data_valid;
+  egress_data_t                   eg_data;
+  logic                           alloc_valid;
+  tag_alloc_req_t                 alloc;
+  logic                           alloc_ready;
+  logic            [   TAG_W-1:0] alloc_tag;
+  logic                           rd_done_valid;
+  read_done_t                     rd_done;
+  logic                           cpl_rd_valid;
+  cpl_rd_req_t                    cpl_rd;
+  logic                           cpl_rd_data_valid;
+  logic            [  DATA_W-1:0] cpl_rd_data;
+  logic                           tag_release_valid;
+  logic            [   TAG_W-1:0] tag_release;
+  logic                           xl_req_valid;
+  xlate_req_t                     xl_req;
+  logic                           xl_req_ready;
+  logic                           xl_rsp_valid;
+  xlate_rsp_t                     xl_rsp;
+  logic                           xl_release_valid;
+  pin_release_t                   xl_release;
+  logic                           desc_valid;
+  tx_desc_t                       desc;
+  logic                           desc_ready;
+  logic            [NUM_FUNC-1:0] func_hold;
+  logic                           done_valid;
+  desc_done_t                     done;
+  logic                           done_ready;
+  logic                           port_valid        [2];
+  axis_beat_t                     port_beat         [2];
+  logic                           port_ready        [2];
+  logic                           count_valid;
+  count_event_t                   count;
+  logic                           count_ready;
+  reg_req_t                       reg_req;
+  logic                           reg_req_valid;
+  logic                           reg_rsp_valid;
+  reg_rsp_t                       reg_rsp;
 
   hep_dma_tx dut (
     .clk                      (clk),
@@ -113,11 +116,6 @@ module tb_dma_tx;
     .cpl_dmatx_rd_data        (cpl_rd_data),
     .dmatx_cpl_release_valid  (tag_release_valid),
     .dmatx_cpl_release_tag    (tag_release),
-    .dmatx_cpl_reserve_valid  (reserve_valid),
-    .dmatx_cpl_reserve_lines  (reserve_lines),
-    .cpl_dmatx_reserve_ready  (reserve_ready),
-    .dmatx_cpl_unreserve_valid(unreserve_valid),
-    .dmatx_cpl_unreserve_lines(unreserve_lines),
     .dmatx_xlate_req_valid    (xl_req_valid),
     .dmatx_xlate_req          (xl_req),
     .xlate_dmatx_req_ready    (xl_req_ready),
@@ -204,7 +202,7 @@ module tb_dma_tx;
     read_status_e    error_kind;
     desc_status_e    expect_status;
     bit              may_abort;
-    bit              reserved;
+    bit              admitted;
     bit              done_seen;
     desc_status_e    done_status;
     bit              sent;
@@ -229,27 +227,31 @@ module tb_dma_tx;
     endfunction
   endclass
 
-  tx_frame     all_frames     [        $];
-  tx_frame     admit_order    [        2] [           $];
-  tx_frame     ring_queue     [NUM_RINGS] [           $];
-  tx_frame     slot_frame     [       64];
-  bit          slot_active    [       64];
-  longint unsigned slot_start [       64];
-  longint unsigned slot_end   [       64];
-  pin_handle_t slot_handle    [       64];
-  int unsigned slot_reads_open[       64];
-  int unsigned peak_pins;
-  int unsigned warm_lookups;
-  int unsigned ring_next_index[NUM_RINGS];
-  int          expected_counts[ NUM_FUNC] [NUM_COUNTERS];
-  int unsigned flex_counts    [ NUM_FUNC];
-  int unsigned descs_made;
-  int unsigned descs_done;
-  int unsigned frames_sent;
-  int unsigned errors_seen;
-  bit          quiesce_active;
-  bit          configured;
-  logic        func_port      [ NUM_FUNC];
+  tx_frame         lost_frame;
+  longint unsigned lost_start;
+  bit              lost_released;
+  longint unsigned lost_other_bytes;
+  tx_frame         all_frames     [        $];
+  tx_frame         admit_order    [        2] [           $];
+  tx_frame         ring_queue     [NUM_RINGS] [           $];
+  tx_frame         slot_frame     [       64];
+  bit              slot_active    [       64];
+  longint unsigned slot_start     [       64];
+  longint unsigned slot_end       [       64];
+  pin_handle_t     slot_handle    [       64];
+  int unsigned     slot_reads_open[       64];
+  int unsigned     peak_pins;
+  int unsigned     warm_lookups;
+  int unsigned     ring_next_index[NUM_RINGS];
+  int              expected_counts[ NUM_FUNC] [NUM_COUNTERS];
+  int unsigned     flex_counts    [ NUM_FUNC];
+  int unsigned     descs_made;
+  int unsigned     descs_done;
+  int unsigned     frames_sent;
+  int unsigned     errors_seen;
+  bit              quiesce_active;
+  bit              configured;
+  logic            func_port      [ NUM_FUNC];
 
   function automatic void expect_count(tx_frame f);
     counter_e counter = (f.expect_status == DESC_ST_OK) ? CNT_TX_SENT : CNT_TX_ERROR;
@@ -271,6 +273,7 @@ module tb_dma_tx;
       perf_turn = perf_turn + 1;
     end
     if (ring_test) func = (ring_turn < 4) ? 2 : 4;
+    if (lost_test) func = 2;
     if (quiesce_active && func == QUIESCE_FUNC) func = QUIESCE_FUNC + 1;
     return func;
   endfunction
@@ -281,8 +284,8 @@ module tb_dma_tx;
     int unsigned place = $urandom_range(3);
     f      = new(descs_made + 1);
     f.func = func;
-    f.ring                  = 128 + f.func * 4 + $urandom_range(3);
-    if (ring_test) begin
+    f.ring = 128 + f.func * 4 + $urandom_range(3);
+    if (ring_test || lost_test) begin
       f.ring    = 128 + f.func * 4 + ring_turn % 4;
       ring_turn = (ring_turn + 1) % 8;
     end
@@ -305,6 +308,17 @@ module tb_dma_tx;
       2:       f.buffer += 64'(4096 * $urandom_range(3));
       default: f.buffer += 64'($urandom_range(20000));
     endcase
+    // Buffers that end in the next page, so every frame takes two pins
+    if (cross_test) begin
+      f.buffer = (buffer_window - 1) << 16 | (64'($urandom_range(1)) << 34);
+      f.buffer += 64'(4096 * $urandom_range(3) + 4096 - $urandom_range(f.length - 1, 1));
+    end
+    // One frame of the first ring loses a completion, which times out
+    if (lost_test && f.ring == LOST_RING && f.index == LOST_INDEX) begin
+      f.error_offset = 0;
+      f.error_kind   = RD_TIMEOUT;
+      lost_frame     = f;
+    end
     // Odd-offset run: every byte offset of a line in turn, and each offset in
     // turn ending its first page within a few lines, so that the frame crosses
     // into the next page, or held inside one page. Lengths run from one byte
@@ -328,19 +342,20 @@ module tb_dma_tx;
         if (f.length > 4096 - start) f.length = 4096 - start;
       end
     end
-    if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 4) begin
+    if (!perf_test && !ring_test && !odd_test && !lost_test && $urandom_range(99) < 4) begin
       f.bad_length = 1'b1;
       f.length     = $urandom_range(1) ? 0 : $urandom_range(16000, MAX_FRAME_BYTES + 1);
     end
-    f.large_pages   = ($urandom_range(3) == 0);
-    f.expect_status = DESC_ST_OK;
+    f.large_pages   = !cross_test && ($urandom_range(3) == 0);
+    f.expect_status = (f.error_offset >= 0) ? DESC_ST_READ_ERROR : DESC_ST_OK;
     if (f.bad_length) begin
       f.expect_status = DESC_ST_BAD_LENGTH;
-    end else if (!perf_test && !ring_test && !odd_test && f.func != 0 &&
-                 $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && !lost_test && f.func != 0 && $urandom_range(
+        99
+      ) < 8) begin
       f.fault_lookup  = f.large_pages ? 0 : $urandom_range(f.page_count() - 1);
       f.expect_status = DESC_ST_XLATE;
-    end else if (!perf_test && !ring_test && !odd_test && $urandom_range(99) < 8) begin
+    end else if (!perf_test && !ring_test && !odd_test && !lost_test && $urandom_range(99) < 8) begin
       f.error_offset  = $urandom_range(f.length - 1);
       f.error_kind    = read_status_e'($urandom_range(4, 1));
       f.expect_status = DESC_ST_READ_ERROR;
@@ -363,7 +378,9 @@ module tb_dma_tx;
         desc_valid <= 1'b0;
         // The queue manager hands out nothing of a function that DMA holds
         if (configured && descs_made < desc_target && !func_hold[func] &&
-            (perf_test || $urandom_range(99) < 40)) begin
+            (perf_test || $urandom_range(
+            99
+          ) < 40)) begin
           automatic tx_frame f = make_frame(func);
           desc_valid <= 1'b1;
           desc <= '{
@@ -416,7 +433,9 @@ module tb_dma_tx;
     bit              allocated;
     bit              issued;
     bit              done;
+    bit              failed;
     int unsigned     lines;
+    int unsigned     lines_read;
     int unsigned     func;
     tx_frame         f;
     longint unsigned phys;
@@ -433,67 +452,63 @@ module tb_dma_tx;
   tag_t            tags            [NUM_TAGS];
   timed_done_t     done_due        [       $];
   int              pool_free;
-  int              reservation;
-  int              peak_reserved;
+  int              peak_lines;
   longint unsigned bytes_in_flight;
   longint unsigned peak_in_flight;
-  logic            reserve_allow;
+  logic            tag_offer;
   int              pool_shown;
 
-  // Grant only what the TX share held at the last edge
-  assign reserve_ready = reserve_allow && (pool_shown >= int'(reserve_lines));
+  // A grant takes a tag and the read's lines at once, from what the TX share
+  // held at the last edge
+  assign alloc_ready = tag_offer && (pool_shown >= int'(alloc.lines));
+
+  // Admissions, in queue order on each port, take the chunks of their span
+  always @(posedge clk) begin
+    if (rst_n && dut.admit_alloc) begin
+      automatic int unsigned port = dut.alloc_port;
+      // Frames aborted by a quiesce may have been refused at the head
+      while (admit_order[port].size() > 1 && admit_order[port][0].may_abort &&
+             admit_order[port][0].id != 0 &&
+             !(admit_order[port][0].buffer == dut.alloc_desc.buffer &&
+               admit_order[port][0].length == int'(dut.alloc_desc.length))) begin
+        void'(admit_order[port].pop_front());
+      end
+      check(admit_order[port].size() != 0, "admission without a descriptor");
+      if (admit_order[port].size() != 0) begin
+        automatic tx_frame f = admit_order[port].pop_front();
+        check(
+          f.buffer == dut.alloc_desc.buffer && f.length == int'(dut.alloc_desc.length), $sformatf(
+          "port %0d admits buffer %h, frame %0d expected first", port, dut.alloc_desc.buffer, f.id
+          ));
+        check(int'(dut.reserve_count) == (f.lines_spanned() + 3) / 4, $sformatf(
+              "frame %0d spanning %0d lines takes %0d chunks",
+              f.id,
+              f.lines_spanned(),
+              dut.reserve_count
+              ));
+        f.admitted = 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      reserve_allow <= 1'b0;
-      alloc_ready   <= 1'b0;
+      tag_offer     <= 1'b0;
       rd_done_valid <= 1'b0;
     end else begin
-      // Reservations, in the order frames are admitted on each port
-      if (reserve_valid && reserve_ready) begin
-        automatic int unsigned port = dut.u_admit.port_q;
-        check(admit_order[port].size() != 0, "reservation without a descriptor");
-        // Frames aborted by a quiesce may have been refused at the head
-        while (admit_order[port].size() > 1 && admit_order[port][0].may_abort &&
-               admit_order[port][0].lines_spanned() != int'(reserve_lines)) begin
-          void'(admit_order[port].pop_front());
-        end
-        if (admit_order[port].size() != 0) begin
-          automatic tx_frame f = admit_order[port].pop_front();
-          check(reserve_lines == f.lines_spanned(), $sformatf(
-                "frame %0d at %h length %0d reserves %0d lines, spans %0d",
-                f.id,
-                f.buffer,
-                f.length,
-                reserve_lines,
-                f.lines_spanned()
-                ));
-          f.reserved = 1'b1;
-        end
-        pool_free -= int'(reserve_lines);
-        reservation += int'(reserve_lines);
-        if (CPL_TX_LINES - pool_free > peak_reserved) peak_reserved = CPL_TX_LINES - pool_free;
-        check(pool_free >= 0, "reservation beyond the TX share");
-      end
-      if (unreserve_valid) begin
-        check(unreserve_lines != 0 && int'(unreserve_lines) <= reservation, $sformatf(
-              "unreserve of %0d lines with %0d reserved", unreserve_lines, reservation));
-        reservation -= int'(unreserve_lines);
-        pool_free += int'(unreserve_lines);
-      end
-
-      // Tag grants draw on the reservation
+      // Tag grants take their lines from the TX share
       if (alloc_valid && alloc_ready) begin
         check(!tags[alloc_tag].allocated, "tag granted twice");
-        check(alloc.reserved, "data read without the reservation flag");
+        check(!alloc.reserved, "data read with the reservation flag");
         check(alloc.lines >= 1 && alloc.lines <= READ_LINES_MAX, "read line count out of range");
         tags[alloc_tag].allocated = 1'b1;
         tags[alloc_tag].issued    = 1'b0;
         tags[alloc_tag].done      = 1'b0;
         tags[alloc_tag].lines     = alloc.lines;
         tags[alloc_tag].func      = alloc.func;
-        reservation -= int'(alloc.lines);
-        check(reservation >= 0, "reads draw more lines than were reserved");
+        pool_free -= int'(alloc.lines);
+        check(pool_free >= 0, "reads hold more lines than the TX share");
+        if (CPL_TX_LINES - pool_free > peak_lines) peak_lines = CPL_TX_LINES - pool_free;
       end
 
       // Done events after a random latency
@@ -516,7 +531,11 @@ module tb_dma_tx;
               host_byte(tags[t].phys)
             }
           };
-          tags[t].done = 1'b1;
+          tags[t].done   = 1'b1;
+          if (tags[t].f != null && tags[t].f == lost_frame && done_due[i].status == RD_TIMEOUT) begin
+            lost_released = 1'b1;
+          end
+          tags[t].failed = (done_due[i].status != RD_OK);
           bytes_in_flight -= tags[t].length;
           if (tags[t].f != null) begin
             tags[t].f.reads_open--;
@@ -532,22 +551,28 @@ module tb_dma_tx;
         check(t < NUM_TAGS && tags[t].allocated && tags[t].done, $sformatf(
               "release of tag %0d before its done event", t));
         if (t < NUM_TAGS) begin
-          tags[t].allocated = 1'b0;
+          check(tags[t].failed || tags[t].lines_read == tags[t].lines, $sformatf(
+                "tag %0d released after %0d of its %0d lines were read",
+                t,
+                tags[t].lines_read,
+                tags[t].lines
+                ));
+          tags[t].allocated  = 1'b0;
+          tags[t].lines_read = 0;
           pool_free += int'(tags[t].lines);
         end
       end
 
-      reserve_allow <= perf_test || ($urandom_range(99) < 60);
-      pool_shown    <= pool_free;
+      pool_shown <= pool_free;
 
       // Offer a free tag
-      alloc_ready   <= 1'b0;
+      tag_offer  <= 1'b0;
       if (perf_test || $urandom_range(99) < 80) begin
         for (int tries = 0; tries < 16; tries++) begin
           automatic int unsigned t = $urandom_range(NUM_TAGS - 1);
           if (!tags[t].allocated && !(alloc_valid && alloc_ready && alloc_tag == TAG_W'(t))) begin
-            alloc_ready <= 1'b1;
-            alloc_tag   <= TAG_W'(t);
+            tag_offer <= 1'b1;
+            alloc_tag <= TAG_W'(t);
             break;
           end
         end
@@ -569,6 +594,8 @@ module tb_dma_tx;
             "line read of tag %0d that holds no finished read", t));
       check(t < NUM_TAGS && int'(cpl_rd.line) * 64 < int'(tags[t].phys % 64 + tags[t].length),
             $sformatf("line %0d of tag %0d beyond its data", cpl_rd.line, t));
+      check(t < NUM_TAGS && !tags[t].failed, $sformatf("line read of failed tag %0d", t));
+      if (t < NUM_TAGS) tags[t].lines_read++;
     end
     // The tracker places a read's data at its address within 64-byte lines,
     // so the first line of a read that starts inside a line holds the data
@@ -576,7 +603,9 @@ module tb_dma_tx;
     if (line_stage_valid) begin
       automatic int unsigned t = line_stage.tag;
       for (int b = 0; b < BEAT_BYTES; b++) begin
-        automatic longint unsigned address = (t < NUM_TAGS) ?
+        automatic
+        longint unsigned
+        address = (t < NUM_TAGS) ?
           (tags[t].phys & ~64'd63) + 64'(line_stage.line) * 64 + 64'(b) : 0;
         if (t < NUM_TAGS && address >= tags[t].phys &&
             address < tags[t].phys + tags[t].length) begin
@@ -598,7 +627,7 @@ module tb_dma_tx;
     longint unsigned iova = translate(func, phys);
     foreach (all_frames[i]) begin
       tx_frame f = all_frames[i];
-      if (f.func == func && f.reserved && !f.bad_length && iova >= f.buffer &&
+      if (f.func == func && f.admitted && !f.bad_length && iova >= f.buffer &&
           iova < f.buffer + f.length) begin
         return f;
       end
@@ -651,10 +680,10 @@ module tb_dma_tx;
           end
           f.read_offset += n;
           f.reads_open++;
-          tags[t].issued    = 1'b1;
-          tags[t].f         = f;
-          tags[t].phys      = eg_req.addr;
-          tags[t].length    = n;
+          tags[t].issued = 1'b1;
+          tags[t].f      = f;
+          tags[t].phys   = eg_req.addr;
+          tags[t].length = n;
           if (tags[t].pin_slot >= 0) slot_reads_open[tags[t].pin_slot]++;
           bytes_in_flight += n;
           if (bytes_in_flight > peak_in_flight) peak_in_flight = bytes_in_flight;
@@ -664,6 +693,10 @@ module tb_dma_tx;
           if (f.error_offset >= 0 && iova <= f.buffer + f.error_offset &&
               f.buffer + f.error_offset < iova + n) begin
             d.status = f.error_kind;
+          end
+          if (f == lost_frame && f.error_offset >= 0 && iova == f.buffer) begin
+            d.due      = cycle + LOST_CYCLES;
+            lost_start = cycle;
           end
           done_due.push_back(d);
         end
@@ -703,15 +736,16 @@ module tb_dma_tx;
         check(xl_req.func != 0, "translation request for the PF");
         check(f != null, $sformatf("lookup at %h hits no admitted buffer", xl_req.iova));
         if (f != null) begin
-          check(!slot_active[xl_req.ctx], $sformatf("lookup on pin slot %0d already held",
-                                                    xl_req.ctx));
+          check(!slot_active[xl_req.ctx], $sformatf(
+                "lookup on pin slot %0d already held", xl_req.ctx));
           check(f.pins_held < 4, $sformatf("frame %0d asks for a fifth pin", f.id));
           check(!f.look_failed, $sformatf("frame %0d looks up after a fault", f.id));
-          check(
-            xl_req.iova == f.buffer + f.look_offset, $sformatf(
-            "frame %0d lookup at %h, next uncovered byte at %h",
-            f.id, xl_req.iova, f.buffer + f.look_offset
-            ));
+          check(xl_req.iova == f.buffer + f.look_offset, $sformatf(
+                "frame %0d lookup at %h, next uncovered byte at %h",
+                f.id,
+                xl_req.iova,
+                f.buffer + f.look_offset
+                ));
           t.due     = cycle + $urandom_range(40, 1);
           t.rsp     = '0;
           t.rsp.ctx = xl_req.ctx;
@@ -765,9 +799,10 @@ module tb_dma_tx;
         check(slot_active[k] && slot_handle[k] == xl_release.handle, $sformatf(
               "release of pin slot %0d that holds no such pin", k));
         if (slot_active[k]) begin
-          check(slot_reads_open[k] == 0, $sformatf(
-                "frame %0d pin released with %0d reads not done", slot_frame[k].id,
-                slot_reads_open[k]));
+          check(
+            slot_reads_open[k] == 0, $sformatf(
+            "frame %0d pin released with %0d reads not done", slot_frame[k].id, slot_reads_open[k]
+            ));
           slot_active[k] = 1'b0;
           slot_frame[k].pins_held--;
         end
@@ -782,6 +817,8 @@ module tb_dma_tx;
   function automatic logic [7:0] frame_byte(tx_frame f, int unsigned offset);
     return host_byte(translate(f.func, f.buffer + offset));
   endfunction
+
+  int line_credit[2];
 
   for (genvar p = 0; p < 2; p++) begin : g_sink
     logic [7:0] bytes    [$];
@@ -828,6 +865,17 @@ module tb_dma_tx;
                   f.sent  = 1'b1;
                   frames_sent++;
                   ring_sent[f.ring]++;
+                  // Later frames of the ring wait for the lost one, the other
+                  // rings go on
+                  if (lost_frame != null && f.ring == LOST_RING && f.id > lost_frame.id) begin
+                    check(lost_released, $sformatf(
+                          "frame %0d of ring %0d sent before its ring's lost read ended", f.id,
+                          f.ring));
+                  end
+                  if (lost_frame != null && f.ring != LOST_RING && lost_start != 0 &&
+                      cycle >= lost_start + LOST_SETTLE && cycle < lost_start + LOST_CYCLES) begin
+                    lost_other_bytes += f.length;
+                  end
                   ring_queue[r].delete(k);
                 end
                 // Only an aborted frame may be passed over
@@ -851,16 +899,28 @@ module tb_dma_tx;
                          f.id, f.ring, f.buffer, first_bad);
                 foreach (ring_queue[f.ring][k]) begin
                   automatic tx_frame o = ring_queue[f.ring][k];
-                  $display("    ring %0d entry %0d: frame %0d status %0d done %0d abort %0d sent %0d",
-                           f.ring, k, o.id, o.expect_status, o.done_seen, o.may_abort, o.sent);
+                  $display(
+                    "    ring %0d entry %0d: frame %0d status %0d done %0d abort %0d sent %0d",
+                    f.ring, k, o.id, o.expect_status, o.done_seen, o.may_abort, o.sent);
                 end
               end
             end
             bytes.delete();
           end
         end
-        port_ready[p] <= (perf_test || ring_test || ($urandom_range(99) < ready_percent)) &&
-                         !(holdoff_active && p == 0);
+        // At line rate the MAC takes 250 bytes in 9 cycles with 20 bytes of
+        // preamble and gap after each frame, counted in ninths of a byte
+        if (line_test) begin
+          if (port_valid[p] && port_ready[p]) begin
+            for (int b = 0; b < BEAT_BYTES; b++) line_credit[p] -= 9 * int'(port_beat[p].keep[b]);
+            if (port_beat[p].last) line_credit[p] -= 9 * 20;
+          end
+          line_credit[p] += 250;
+          if (line_credit[p] > 500) line_credit[p] = 500;
+        end
+        port_ready[p] <= (perf_test || ring_test || lost_test || ($urandom_range(
+          99
+        ) < ready_percent)) && !(holdoff_active && p == 0) && (!line_test || line_credit[p] > 0);
       end
     end
   end
@@ -874,15 +934,17 @@ module tb_dma_tx;
   localparam real CLOCK_GHZ = 0.45;
   localparam longint unsigned RING_WINDOW = 20_000;
 
-  longint unsigned port_bytes       [2];
+  longint unsigned port_bytes         [        2];
   longint unsigned window_bytes_start;
   longint unsigned window_bytes_end;
+  longint unsigned window_frames_start;
+  longint unsigned window_frames_end;
   longint unsigned window_cycle_start;
   longint unsigned window_cycle_end;
   longint unsigned inflight_sum;
-  longint unsigned holdoff_mark     [3];
-  int unsigned     ring_sent        [NUM_RINGS];
-  int unsigned     ring_window_sent [NUM_RINGS];
+  longint unsigned holdoff_mark       [        3];
+  int unsigned     ring_sent          [NUM_RINGS];
+  int unsigned     ring_window_sent   [NUM_RINGS];
   longint unsigned ring_window_end;
   int unsigned     ring_windows;
   bit              window_open;
@@ -899,6 +961,7 @@ module tb_dma_tx;
         window_open        = 1'b1;
         window_cycle_start = cycle;
         window_bytes_start = port_bytes[0] + port_bytes[1];
+        window_frames_start = frames_sent;
       end
       if (window_open) begin
         inflight_sum += bytes_in_flight;
@@ -907,6 +970,7 @@ module tb_dma_tx;
           window_done      = 1'b1;
           window_cycle_end = cycle;
           window_bytes_end = port_bytes[0] + port_bytes[1];
+          window_frames_end = frames_sent;
         end
       end
 
@@ -930,8 +994,11 @@ module tb_dma_tx;
             if (r == 136 || r == 137 || r == 138 || r == 139 || r == 144 || r == 145 ||
                 r == 146 || r == 147) begin
               check(ring_sent[r] > ring_window_sent[r], $sformatf(
-                    "ring %0d sent no frame in cycles %0d to %0d", r,
-                    ring_window_end - RING_WINDOW, ring_window_end));
+                    "ring %0d sent no frame in cycles %0d to %0d",
+                    r,
+                    ring_window_end - RING_WINDOW,
+                    ring_window_end
+                    ));
             end
           end
           ring_windows++;
@@ -1074,7 +1141,7 @@ module tb_dma_tx;
     buffer_window   = 1;
     configured      = 1'b0;
     pool_free       = CPL_TX_LINES;
-    reservation     = 0;
+    peak_lines      = 0;
     desc_target     = 500;
     ready_percent   = 70;
     latency_min     = 20;
@@ -1084,45 +1151,52 @@ module tb_dma_tx;
     void'($value$plusargs("ready=%d", ready_percent));
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
-    mrrs_bytes   = $test$plusargs("mrrs256") ? 256 : 512;
+    mrrs_bytes = $test$plusargs("mrrs256") ? 256 : 512;
     void'($value$plusargs("mrrs=%d", mrrs_bytes));
     odd_test     = $test$plusargs("odd");
     short_test   = $test$plusargs("short");
     quiesce_test = $test$plusargs("quiesce");
     perf_test    = $test$plusargs("perf");
+    line_test    = $test$plusargs("line");
+    cross_test   = $test$plusargs("cross");
+    lost_test    = $test$plusargs("lost");
+    lost_frame   = null;
+    lost_start   = 0;
+    lost_released = 1'b0;
+    lost_other_bytes = 0;
+    line_credit  = '{0, 0};
     jumbo_only   = $test$plusargs("jumbo");
     holdoff_test = $test$plusargs("holdoff");
     ring_test    = $test$plusargs("rings");
     frame_size   = 1500;
     void'($value$plusargs("size=%d", frame_size));
-    holdoff_active = 1'b0;
-    holdoff_cycles = 22_500;
-    holdoff_start  = 45_000;
-    ring_turn      = 0;
-    perf_turn      = 0;
-    ring_windows   = 0;
+    holdoff_active  = 1'b0;
+    holdoff_cycles  = 22_500;
+    holdoff_start   = 45_000;
+    ring_turn       = 0;
+    perf_turn       = 0;
+    ring_windows    = 0;
     ring_window_end = 2 * RING_WINDOW;
-    window_open    = 1'b0;
-    window_done    = 1'b0;
-    inflight_sum   = 0;
-    port_bytes     = '{0, 0};
+    window_open     = 1'b0;
+    window_done     = 1'b0;
+    inflight_sum    = 0;
+    port_bytes      = '{0, 0};
     foreach (ring_sent[r]) ring_sent[r] = 0;
     foreach (ring_window_sent[r]) ring_window_sent[r] = 0;
     foreach (slot_frame[i]) slot_frame[i] = null;
     foreach (slot_active[i]) slot_active[i] = 1'b0;
-    peak_pins = 0;
+    peak_pins    = 0;
     warm_lookups = 0;
     for (int f = 0; f < NUM_FUNC; f++) func_port[f] = 1'(f % 2);
-    cfg_func_ctrl            = '0;
-    cfg_func_ctrl.enable     = '1;
+    cfg_func_ctrl = '0;
+    cfg_func_ctrl.enable = '1;
     cfg_func_ctrl.bus_master = '1;
-    cfg_func_ctrl.mps        = MPS_256;
-    cfg_func_ctrl.mrrs       = (mrrs_bytes == 128) ? MRRS_128 :
-                               (mrrs_bytes == 256) ? MRRS_256 : MRRS_512;
-    reg_req_valid            = 1'b0;
-    reg_req                  = '0;
-    desc_valid               = 1'b0;
-    rst_n                    = 1'b0;
+    cfg_func_ctrl.mps = MPS_256;
+    cfg_func_ctrl.mrrs = (mrrs_bytes == 128) ? MRRS_128 : (mrrs_bytes == 256) ? MRRS_256 : MRRS_512;
+    reg_req_valid = 1'b0;
+    reg_req = '0;
+    desc_valid = 1'b0;
+    rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -1185,12 +1259,16 @@ module tb_dma_tx;
     for (int t = 0; t < NUM_TAGS; t++) begin
       check(!tags[t].allocated, $sformatf("tag %0d never released", t));
     end
-    check(reservation == 0 && pool_free == CPL_TX_LINES, $sformatf(
-          "%0d lines still reserved, %0d of %0d free", reservation, pool_free, CPL_TX_LINES));
+    check(pool_free == CPL_TX_LINES, $sformatf(
+          "%0d of %0d TX lines free at the end", pool_free, CPL_TX_LINES));
+    for (int q = 0; q < 2; q++) begin
+      check(dut.free_count[q] == FBUF_CHUNKS, $sformatf(
+            "port %0d: %0d of %0d chunks free at the end", q, dut.free_count[q], FBUF_CHUNKS));
+    end
     for (int q = 0; q < 2; q++) begin
       for (int i = 0; i < admit_order[q].size(); i++) begin
-        check(admit_order[q][i].may_abort, $sformatf("frame %0d never admitted",
-                                                     admit_order[q][i].id));
+        check(admit_order[q][i].may_abort, $sformatf(
+              "frame %0d never admitted", admit_order[q][i].id));
       end
     end
 
@@ -1203,26 +1281,52 @@ module tb_dma_tx;
     end
 
     $display(
-      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak reserved %0d lines, peak pins %0d, warming lookups %0d",
-      descs_made, frames_sent, errors_seen, peak_in_flight, peak_reserved, peak_pins, warm_lookups);
+      "descriptors %0d, sent %0d, failed %0d, peak reads in flight %0d bytes, peak lines held %0d, peak pins %0d, warming lookups %0d",
+      descs_made, frames_sent, errors_seen, peak_in_flight, peak_lines, peak_pins, warm_lookups);
     if (perf_test && window_done) begin
       automatic longint unsigned cycles = window_cycle_end - window_cycle_start;
-      automatic real rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) *
-                            CLOCK_GHZ;
+      automatic longint unsigned frames = window_frames_end - window_frames_start;
+      automatic
+      real
+      rate = real'(window_bytes_end - window_bytes_start) / real'(cycles) * CLOCK_GHZ;
       automatic real mean = real'(inflight_sum) / real'(cycles);
-      $display("frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
-               frame_size, rate, cycles, peak_in_flight, mean);
-      if (!holdoff_test) begin
+      automatic real mpps = real'(frames) / real'(cycles) * CLOCK_GHZ * 1000.0;
+      $display(
+        "frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
+        frame_size, rate, cycles, peak_in_flight, mean);
+      $display("frames of %0d bytes: %0d frames measured, %0.3f Mpps", frame_size, frames, mpps);
+      if (line_test && !lost_test) begin
+        // Line rate of 100 GbE with 20 bytes of preamble and gap per frame
+        automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
+        $display("frames of %0d bytes: %0.2f GB/s against %0.2f GB/s of line rate (%0.1f%%)",
+                 frame_size, rate, target, 100.0 * rate / target);
+        check(rate >= 0.99 * target, $sformatf(
+              "frame data rate %0.2f GB/s, below 99%% of line rate %0.2f GB/s", rate, target));
+      end else if (!holdoff_test && !lost_test) begin
         check(rate >= 12.5, $sformatf("frame data rate %0.2f GB/s, below 12.5 GB/s", rate));
         check(peak_in_flight >= 12500, "fewer than 12.5 KB of reads in flight at the peak");
       end
     end
+    if (lost_test) begin
+      automatic real other = real'(lost_other_bytes) / real'(LOST_CYCLES - LOST_SETTLE) *
+                             CLOCK_GHZ;
+      automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
+      $display("lost read: other rings %0.2f GB/s while ring %0d waited, line rate %0.2f GB/s",
+               other, LOST_RING, target);
+      check(lost_frame != null && lost_start != 0 && lost_released, "lost read never issued");
+      check(lost_frame != null && lost_frame.done_seen &&
+            lost_frame.done_status == DESC_ST_READ_ERROR, "lost frame not written back as failed");
+      check(other >= 0.9 * target, $sformatf(
+            "other rings sent %0.2f GB/s while one ring waited", other));
+    end
     check(!perf_test || window_done, "rate window never closed");
     if (holdoff_test) begin
-      automatic real rate_before = real'(holdoff_mark[1] - holdoff_mark[0]) / real'(holdoff_cycles) *
-                              CLOCK_GHZ;
-      automatic real rate_during = real'(holdoff_mark[2] - holdoff_mark[1]) / real'(holdoff_cycles) *
-                              CLOCK_GHZ;
+      automatic
+      real
+      rate_before = real'(holdoff_mark[1] - holdoff_mark[0]) / real'(holdoff_cycles) * CLOCK_GHZ;
+      automatic
+      real
+      rate_during = real'(holdoff_mark[2] - holdoff_mark[1]) / real'(holdoff_cycles) * CLOCK_GHZ;
       $display("port 1: %0.2f GB/s before port 0 is held off, %0.2f GB/s during", rate_before,
                rate_during);
       check(holdoff_mark[2] != 0 && rate_before > 0.0, "hold-off window not reached");
@@ -1234,13 +1338,13 @@ module tb_dma_tx;
       automatic int unsigned one_page[64];
       foreach (all_frames[i]) begin
         automatic tx_frame f = all_frames[i];
-        if (f.sent && f.page_count() > 1) crossing[f.buffer % 64]++;
-        if (f.sent && f.page_count() == 1) one_page[f.buffer % 64]++;
+        if (f.sent && f.page_count() > 1) crossing[f.buffer%64]++;
+        if (f.sent && f.page_count() == 1) one_page[f.buffer%64]++;
       end
       for (int b = 0; b < 64; b++) begin
-        check(crossing[b] != 0 && one_page[b] != 0, $sformatf(
-              "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b],
-              one_page[b]));
+        check(
+          crossing[b] != 0 && one_page[b] != 0, $sformatf(
+          "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b], one_page[b]));
       end
     end
     if (ring_test) begin
