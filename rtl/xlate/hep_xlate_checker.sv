@@ -129,7 +129,9 @@ module hep_xlate_checker
   a_no_read_after_quiesce :
   assert property (@(posedge clk) disable iff (!rst_n)
     xlate_tlptx_req_valid && tlptx_xlate_req_ready |->
-      !cfg_func_ctrl.quiesced[xlate_tlptx_req.func]);
+      !flag_of(
+    cfg_func_ctrl.quiesced, xlate_tlptx_req.func
+  ));
 
   a_record_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -399,7 +401,7 @@ bind hep_xlate hep_xlate_checker u_checker (
   .take_ctx_s2               (u_pipe.s2_q.req.ctx),
   .take_handle_s2            (u_pipe.take_entry_s2.handle),
   .take_gen_s2               (u_pipe.s2_entry_q[u_pipe.s2_hit_way].gen),
-  .current_gen_s2            (u_pipe.gen_q[u_pipe.s2_func]),
+  .current_gen_s2            (hep_xlate_pkg::gen_of(u_pipe.gen_q, u_pipe.s2_q.req.func)),
   .fill_write_s2             (u_pipe.fill_write),
   .fill_way_s2               (u_pipe.fill_way),
   .fill_set_s2               (u_pipe.s2_q.set),

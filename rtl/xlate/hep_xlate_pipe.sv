@@ -227,6 +227,7 @@ module hep_xlate_pipe
   logic [   XL_CLIENT_W-1:0] client_rr_q;
   logic                      s0_issue;
   logic                      inval_raises;
+  logic                      inval_raise_ok;
 
   assign s0_blocked = init_active_q || (s1_valid_q && writes_ram(
     s1_q.kind, s1_q.scope
@@ -253,23 +254,32 @@ module hep_xlate_pipe
   assign s0_replay_credit = (32'(fault_count) + 32'(s0_inflight) < XL_FAULT_DEPTH) &&
       (walk_pipe_waiters_free >= XL_WAITER_CNT_W'(s0_inflight));
 
+  // Lowest function whose reset waits for its raise, as a one-hot found by a
+  // prefix OR, so the pick and its flag are trees rather than a chain
+  logic [NUM_FUNC-1:0] raise_wanted;
+  logic [NUM_FUNC-1:0] raise_below;
+  logic [NUM_FUNC-1:0] raise_onehot;
+  logic                raise_pick_ok;
+
   always_comb begin
-    raise_pending = 1'b0;
+    raise_wanted = cfg_func_ctrl.reset_req & ~pipe_raised;
+    raise_below  = raise_wanted;
+    for (int shift = 1; shift < NUM_FUNC; shift = 2 * shift) begin
+      raise_below = raise_below | (raise_below << shift);
+    end
+    raise_onehot  = raise_wanted & ~(raise_below << 1);
+    raise_pending = raise_wanted != '0;
+    raise_pick_ok = (raise_onehot & raise_ok) != '0;
     raise_pick    = '0;
-    for (int f = NUM_FUNC - 1; f >= 0; f--) begin
-      if (cfg_func_ctrl.reset_req[f] && !pipe_raised[f]) begin
-        raise_pending = 1'b1;
-        raise_pick    = FUNC_W'(f);
-      end
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      raise_pick = raise_pick | (raise_onehot[f] ? FUNC_W'(f) : '0);
     end
   end
 
   assign inval_raises = inval_pipe_cmd.scope != INV_PAGE;
-  assign scrub_boost = (raise_pending && !flag_of(
-    raise_ok, raise_pick
-  )) || (inval_pipe_valid && inval_raises && !flag_of(
-    command_raise_ok, inval_pipe_cmd.func
-  ));
+  assign inval_raise_ok = flag_of(command_raise_ok, inval_pipe_cmd.func);
+  assign scrub_boost    = (raise_pending && !raise_pick_ok) ||
+      (inval_pipe_valid && inval_raises && !inval_raise_ok);
 
   always_comb begin
     client_any  = 1'b0;
@@ -293,13 +303,9 @@ module hep_xlate_pipe
   // bounds the sweep pass under any lookup load.
   assign s0_held = s0_blocked || scrub_due;
   assign take_fill = !s0_held && walk_pipe_fill_valid;
-  assign take_raise = !s0_held && !take_fill && raise_pending && flag_of(
-    raise_ok, raise_pick
-  ) && !s0_raise_busy;
+  assign take_raise = !s0_held && !take_fill && raise_pending && raise_pick_ok && !s0_raise_busy;
   assign take_inval = !s0_held && !take_fill && !take_raise && inval_pipe_valid &&
-      (!inval_raises || (flag_of(
-    command_raise_ok, inval_pipe_cmd.func
-  ) && !s0_raise_busy));
+      (!inval_raises || (inval_raise_ok && !s0_raise_busy));
   assign take_boost = !s0_held && !take_fill && !take_raise && !take_inval && scrub_boost &&
       scrub_ready;
   assign take_replay = !s0_held && !take_fill && !take_raise && !take_inval && !take_boost &&
@@ -331,13 +337,22 @@ module hep_xlate_pipe
   end
 
   // Each source hashes its own set, so only the select lies between the
-  // arbitration and the RAM address
-  logic [XL_SET_W-1:0] client_set[NUM_XL_CLIENTS];
-  logic [XL_SET_W-1:0] s0_set;
+  // arbitration and the RAM address. The client arrays are padded to every
+  // value of the pick.
+  localparam int CLIENT_SLOTS = 1 << XL_CLIENT_W;
+
+  logic       [XL_SET_W-1:0] client_set[CLIENT_SLOTS];
+  xlate_req_t                client_req[CLIENT_SLOTS];
+  logic       [XL_SET_W-1:0] s0_set;
 
   always_comb begin
+    for (int c = 0; c < CLIENT_SLOTS; c++) begin
+      client_set[c] = '0;
+      client_req[c] = '0;
+    end
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
       client_set[c] = set_hash(held_req[c].func, held_req[c].iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
+      client_req[c] = held_req[c];
     end
   end
 
@@ -355,11 +370,7 @@ module hep_xlate_pipe
       s0_set =
         set_hash(walk_pipe_replay.req.func, walk_pipe_replay.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
     end else if (take_client) begin
-      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
-        if (32'(client_pick) == i) begin
-          s0_set = client_set[i];
-        end
-      end
+      s0_set = client_set[client_pick];
     end
   end
 
@@ -398,11 +409,7 @@ module hep_xlate_pipe
     end else if (take_client) begin
       s0_op.kind   = OP_LOOKUP;
       s0_op.client = client_pick;
-      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
-        if (32'(client_pick) == i) begin
-          s0_op.req = held_req[i];
-        end
-      end
+      s0_op.req    = client_req[client_pick];
     end
     s0_op.set = s0_set;
   end

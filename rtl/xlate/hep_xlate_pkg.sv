@@ -151,46 +151,36 @@ package hep_xlate_pkg;
   // Helpers
   // ===========================================================================
 
-  // Per-function settings. Indices above the last VF read the entry of
-  // function 0, and only whole entries are compared, so no read passes the
-  // end of an array.
+  // Per-function settings, read by indexing a copy padded to every value of
+  // the function number. Numbers above the last VF read the entry of
+  // function 0, as no function owns them.
+  localparam int XL_FUNC_SLOTS = 1 << FUNC_W;
+
   function automatic logic flag_of(logic [NUM_FUNC-1:0] flags, logic [FUNC_W-1:0] func);
-    logic flag;
-    flag = flags[0];
-    for (int f = 1; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) flag = flags[f];
-    end
-    return flag;
+    logic [XL_FUNC_SLOTS-1:0] padded;
+    padded = {{(XL_FUNC_SLOTS - NUM_FUNC) {flags[0]}}, flags};
+    return padded[func];
   endfunction
 
   function automatic logic [XL_GEN_W-1:0] gen_of(logic [NUM_FUNC-1:0][XL_GEN_W-1:0] gens,
                                                  logic [FUNC_W-1:0] func);
-    logic [XL_GEN_W-1:0] gen;
-    gen = gens[0];
-    for (int f = 1; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) gen = gens[f];
-    end
-    return gen;
+    logic [XL_FUNC_SLOTS-1:0][XL_GEN_W-1:0] padded;
+    padded = {{(XL_FUNC_SLOTS - NUM_FUNC) {gens[0]}}, gens};
+    return padded[func];
   endfunction
 
   function automatic logic [XL_LEVEL_W-1:0] levels_of(logic [NUM_FUNC-1:0][XL_LEVEL_W-1:0] levels,
                                                       logic [FUNC_W-1:0] func);
-    logic [XL_LEVEL_W-1:0] level;
-    level = levels[0];
-    for (int f = 1; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) level = levels[f];
-    end
-    return level;
+    logic [XL_FUNC_SLOTS-1:0][XL_LEVEL_W-1:0] padded;
+    padded = {{(XL_FUNC_SLOTS - NUM_FUNC) {levels[0]}}, levels};
+    return padded[func];
   endfunction
 
   function automatic logic [XL_PPN_W-1:0] root_of(logic [NUM_FUNC-1:0][XL_PPN_W-1:0] roots,
                                                   logic [FUNC_W-1:0] func);
-    logic [XL_PPN_W-1:0] root;
-    root = roots[0];
-    for (int f = 1; f < NUM_FUNC; f++) begin
-      if (func == FUNC_W'(f)) root = roots[f];
-    end
-    return root;
+    logic [XL_FUNC_SLOTS-1:0][XL_PPN_W-1:0] padded;
+    padded = {{(XL_FUNC_SLOTS - NUM_FUNC) {roots[0]}}, roots};
+    return padded[func];
   endfunction
 
   // Set index: the 27-bit 4 KB page number folded into bytes, XORed with the

@@ -101,30 +101,24 @@ module hep_xlate_regs
   // Translation settings
   // ===========================================================================
 
-  logic [NUM_FUNC-1:0][63:0] root_word;
-  logic [NUM_FUNC-1:0][63:0] ctrl_word;
+  // Words of every function number, padded so that the read index stays in
+  // range
+  logic [XL_FUNC_SLOTS-1:0][63:0] root_word;
+  logic [XL_FUNC_SLOTS-1:0][63:0] ctrl_word;
+  logic [             63:0]       root_selected;
+  logic [             63:0]       ctrl_selected;
 
   always_comb begin
+    root_word = '0;
+    ctrl_word = '0;
     for (int f = 0; f < NUM_FUNC; f++) begin
       root_word[f] = {12'd0, regs_root[f], 12'd0};
       ctrl_word[f] = 64'({regs_enable[f], 6'd0, regs_levels[f]});
     end
   end
 
-  // Words of the addressed function
-  logic [63:0] root_selected;
-  logic [63:0] ctrl_selected;
-
-  always_comb begin
-    root_selected = '0;
-    ctrl_selected = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      if (xl_func == FUNC_W'(f)) begin
-        root_selected = root_word[f];
-        ctrl_selected = ctrl_word[f];
-      end
-    end
-  end
+  assign root_selected = root_word[xl_func];
+  assign ctrl_selected = ctrl_word[xl_func];
 
   // Each function merges the write into its own fields, so no selected word
   // lies on the write path. Fields outside the register layout are dropped.
