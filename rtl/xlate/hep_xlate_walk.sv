@@ -397,27 +397,38 @@ module hep_xlate_walk
     end
   end
 
+  // The read leaves from a register loaded at the pick, because a walker's
+  // fields do not change in W_ISSUE
+  egress_req_t read_next;
+  egress_req_t read_q;
+
+  always_comb begin
+    read_next = '0;
+    read_next.kind = EG_MEM_RD;
+    read_next.func = walker_q[read_pick_id].func;
+    read_next.tag = walker_q[read_pick_id].tag;
+    read_next.addr = ADDR_W'({
+      walker_q[read_pick_id].table_ppn,
+      level_index(walker_q[read_pick_id].vpn, walker_q[read_pick_id].level),
+      3'b000
+    });
+    read_next.byte_count = BYTE_COUNT_W'(8);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!read_busy_q && read_pick) begin
+      read_q <= read_next;
+    end
+  end
+
   assign xlate_cpl_alloc_valid = alloc_busy_q;
   assign xlate_cpl_alloc = '{
       func: walker_q[alloc_id_q].func,
       lines: READ_LINES_W'(1),
       reserved: 1'b0
     };
-
-  always_comb begin
-    walk_read = '0;
-    walk_read.kind = EG_MEM_RD;
-    walk_read.func = walker_q[read_id_q].func;
-    walk_read.tag = walker_q[read_id_q].tag;
-    walk_read.addr = ADDR_W'({
-      walker_q[read_id_q].table_ppn,
-      level_index(walker_q[read_id_q].vpn, walker_q[read_id_q].level),
-      3'b000
-    });
-    walk_read.byte_count = BYTE_COUNT_W'(8);
-  end
-
   assign walk_read_valid = read_busy_q;
+  assign walk_read = read_q;
 
   // ===========================================================================
   // Completions
@@ -425,6 +436,7 @@ module hep_xlate_walk
 
   logic                         done_valid_q;
   read_done_t                   done_q;
+  logic       [ XL_WALKERS-1:0] done_hit_q;
   logic                         done_match;
   logic       [XL_WALKER_W-1:0] done_id;
 
@@ -446,16 +458,28 @@ module hep_xlate_walk
   assign xlate_cpl_release_valid = done_valid_q;
   assign xlate_cpl_release_tag   = done_q.tag;
 
-  always_comb begin
-    done_match = 1'b0;
-    done_id    = '0;
-    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
-      if ((walk_state_q[w] == W_WAIT) && (walker_q[w].tag == done_q.tag)) begin
-        done_match = 1'b1;
-        done_id    = XL_WALKER_W'(w);
+  // Tags are compared as the done event arrives. The walker that waits on
+  // the tag stays in W_WAIT until this event, so the match still holds when
+  // the event is used a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_hit_q <= '0;
+    end else begin
+      for (int w = 0; w < XL_WALKERS; w++) begin
+        done_hit_q[w] <= cpl_xlate_done_valid && (walk_state_q[w] == W_WAIT) &&
+            (walker_q[w].tag == cpl_xlate_done.tag);
       end
     end
   end
+
+  always_comb begin
+    done_id = '0;
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      done_id = done_id | (done_hit_q[w] ? XL_WALKER_W'(w) : '0);
+    end
+  end
+
+  assign done_match = done_hit_q != '0;
 
   // Table entry of the finished read
   logic done_present;
@@ -547,7 +571,7 @@ module hep_xlate_walk
                    (walk_state_q[w] == W_START) && !restart_q[w]) begin
         deliver[w]        = start_disabled || start_range;
         deliver_status[w] = start_disabled ? XL_VF_DISABLED : XL_OUT_OF_RANGE;
-      end else if (done_valid_q && done_match && (done_id == XL_WALKER_W'(w)) && !done_restart) begin
+      end else if (done_hit_q[w] && !done_restart) begin
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
         deliver_status[w] = (done_q.status != RD_OK) ? XL_READ_ERROR : XL_NOT_PRESENT;
       end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w)) &&
@@ -574,7 +598,7 @@ module hep_xlate_walk
         logic is_new;
         is_new       = attach_start && (attach_idle_id == XL_WALKER_W'(w));
         is_start     = start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w));
-        is_done      = done_valid_q && done_match && (done_id == XL_WALKER_W'(w));
+        is_done      = done_hit_q[w];
         is_fill_done = pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w));
 
         // Flags
@@ -704,7 +728,7 @@ module hep_xlate_walk
         end
       end else if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
         walker_q[w].tag <= cpl_xlate_alloc_tag;
-      end else if (done_valid_q && done_match && (done_id == XL_WALKER_W'(w))) begin
+      end else if (done_hit_q[w]) begin
         walker_q[w].level     <= done_walker_level - 1'b1;
         walker_q[w].table_ppn <= done_entry[PHYS_ADDR_W-1:PAGE_SHIFT];
         walker_q[w].size      <= page_size_e'(done_walker_level - 1'b1);
