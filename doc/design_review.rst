@@ -141,8 +141,8 @@ are in the known issues.
    * - DR-18
      - The prefetch queue is emptied one cycle after any function's quiesce or reset starts, so prefetches of other functions pushed in that cycle and the next are dropped too.
      - low
-     - None. Prefetches are hints, no reset waits for them and nothing stale is cached, so the loss is an occasional walk started later.
-     - Reading only
+     - The start of a function's quiesce or reset marks only that function's queued prefetches, in the cycle it is seen, and the head of the queue drops them.
+     - ``dv/unit/xlate`` xlate_prefetch_other
    * - DR-19
      - With every walker busy and a pinning miss waiting, a walker that frees while a new prefetch of another page is in the lookup stage is taken by that prefetch, and the pinning lookup waits for the next walker.
      - low

@@ -1091,12 +1091,14 @@ reaches the head of the queue joins that walk. A prefetch that finds the queue
 full is dropped, and its requester is not told. The translation port never
 waits for room in the queue.
 
-The start of the quiesce or reset of any function discards every queued
-prefetch, and a prefetch of a function that is disabled or in quiesce or reset
-is discarded when it reaches the head of the queue. A function reset does not
-wait for queued prefetches. A queued
-prefetch holds only its function and page, and its walk reads the tables when
-it starts. A generation raise while it waits therefore leaves nothing stale.
+The start of a function's quiesce or reset discards the queued prefetches of
+that function, from the cycle in which the translation unit sees the request,
+and the queued prefetches of other functions stay in the queue. A prefetch of
+a function that is disabled or in quiesce or reset is discarded when it
+reaches the head of the queue. A function reset does not wait for queued
+prefetches. A queued prefetch holds only its function and page, and its walk
+reads the tables when it starts. A generation raise while it waits therefore
+leaves nothing stale.
 
 Pinning and invalidation
 ------------------------

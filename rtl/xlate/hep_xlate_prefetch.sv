@@ -33,22 +33,17 @@ module hep_xlate_prefetch
   logic [NUM_FUNC-1:0] func_blocked;
   logic [NUM_FUNC-1:0] func_closed;
   logic [NUM_FUNC-1:0] func_blocked_q;
-  logic                flush_q;
+  logic [NUM_FUNC-1:0] func_starts;
 
   assign func_blocked = cfg_func_ctrl.quiesce_req | cfg_func_ctrl.reset_req;
   assign func_closed  = func_blocked | ~cfg_func_ctrl.enable | ~cfg_func_ctrl.bus_master;
+  assign func_starts  = func_blocked & ~func_blocked_q;
 
-  // The start of any function's quiesce or reset empties the whole queue. A
-  // per-entry check of the function's flag put a 65-way select behind every
-  // entry, and prefetches are only hints. Until the flush, the head check
-  // below keeps a blocked function's prefetch from starting a walk.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       func_blocked_q <= '0;
-      flush_q        <= 1'b0;
     end else begin
       func_blocked_q <= func_blocked;
-      flush_q        <= |(func_blocked & ~func_blocked_q);
     end
   end
 
@@ -58,12 +53,14 @@ module hep_xlate_prefetch
 
   logic [  FUNC_W-1:0] entry_func_q   [DEPTH];
   logic [XL_VPN_W-1:0] entry_vpn_q    [DEPTH];
+  logic [   DEPTH-1:0] entry_dead_q;
   logic [   PTR_W-1:0] write_ptr_q;
   logic [   PTR_W-1:0] read_ptr_q;
   logic [   CNT_W-1:0] stored_q;
   logic [   CNT_W-1:0] occupancy;
 
   logic                head_valid_q;
+  logic                head_dead_q;
   logic [  FUNC_W-1:0] head_func_q;
   logic [XL_VPN_W-1:0] head_vpn_q;
   logic                head_leave;
@@ -71,7 +68,7 @@ module hep_xlate_prefetch
 
   logic [   PTR_W-1:0] write_ptr_next;
 
-  assign head_load = (stored_q != '0) && !head_valid_q && !flush_q;
+  assign head_load = (stored_q != '0) && !head_valid_q;
 
   always_comb begin
     write_ptr_next = write_ptr_q;
@@ -94,15 +91,10 @@ module hep_xlate_prefetch
       if (waiters_prefetch_push) begin
         write_ptr_q <= write_ptr_next;
       end
-      if (flush_q) begin
-        read_ptr_q <= write_ptr_next;
-        stored_q   <= '0;
-      end else begin
-        if (head_load) begin
-          read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
-        end
-        stored_q <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
+      if (head_load) begin
+        read_ptr_q <= (read_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : read_ptr_q + 1'b1;
       end
+      stored_q <= stored_q + CNT_W'(waiters_prefetch_push) - CNT_W'(head_load);
     end
   end
 
@@ -115,6 +107,24 @@ module hep_xlate_prefetch
     end
   end
 
+  // The start of a function's quiesce or reset marks its queued prefetches
+  // dead, and the head drops them. A function is never pushed while it is
+  // blocked, so a prefetch pushed in the cycle of the mark is of another
+  // function. Each entry indexes the flags, which keeps the mark a mux tree.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_dead_q <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (waiters_prefetch_push && (write_ptr_q == PTR_W'(i))) begin
+          entry_dead_q[i] <= 1'b0;
+        end else if (flag_of(func_starts, entry_func_q[i])) begin
+          entry_dead_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Head: join a running walk or start a free walker
   // ===========================================================================
@@ -122,10 +132,17 @@ module hep_xlate_prefetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
+      head_dead_q  <= 1'b0;
     end else if (head_load) begin
       head_valid_q <= 1'b1;
-    end else if (head_leave || flush_q) begin
-      head_valid_q <= 1'b0;
+      head_dead_q  <= entry_dead_q[read_ptr_q] || flag_of(func_starts, entry_func_q[read_ptr_q]);
+    end else begin
+      if (head_leave) begin
+        head_valid_q <= 1'b0;
+      end
+      if (flag_of(func_starts, head_func_q)) begin
+        head_dead_q <= 1'b1;
+      end
     end
   end
 
@@ -141,7 +158,7 @@ module hep_xlate_prefetch
   logic                   head_idle;
   logic [XL_WALKER_W-1:0] head_idle_id;
 
-  assign head_closed = flag_of(func_closed, head_func_q);
+  assign head_closed = head_dead_q || flag_of(func_closed, head_func_q);
 
   always_comb begin
     head_merge   = 1'b0;

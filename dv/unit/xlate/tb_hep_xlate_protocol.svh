@@ -467,3 +467,87 @@ task automatic test_join_fault();
   expect_true(joined > 0 && walked_again > 0, "the join window was not covered from both sides");
   expect_true(refused > 0 && refused < 48, "the reset was not met from both sides");
 endtask
+
+// ===========================================================================
+// Prefetch of another function pushed as a quiesce starts
+// ===========================================================================
+
+// Every walker reads for function 1 and more of its prefetches are queued.
+// A prefetch of function 2 is queued at offsets around the start of function
+// 1's quiesce, which discards the queued prefetches of function 1. The
+// prefetch of function 2 must stay queued at every offset, in particular when
+// it is pushed in the very cycle that the queue sees the quiesce, and walk
+// once a walker is free.
+longint quiesce_start_cycle;
+longint other_push_cycle;
+logic   quiesce1_seen_q;
+
+always @(posedge clk) begin
+  quiesce1_seen_q <= dut.cfg_func_ctrl_q.quiesce_req[1];
+  if (rst_n && dut.cfg_func_ctrl_q.quiesce_req[1] && !quiesce1_seen_q) begin
+    quiesce_start_cycle <= cycle;
+  end
+  if (rst_n && dut.u_walk.u_waiters.u_prefetch.waiters_prefetch_push &&
+      (dut.u_walk.u_waiters.u_prefetch.waiters_prefetch_func == 2)) begin
+    other_push_cycle <= cycle;
+  end
+end
+
+task automatic test_prefetch_other();
+  localparam int Rounds = 13;
+  localparam int Busy = XL_WALKERS + 4;
+  int same_cycle;
+  int next_cycle;
+  latency_min = 500;
+  latency_max = 500;
+  setup_func(1, 1);
+  setup_func(2, 1);
+  same_cycle = 0;
+  next_cycle = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    bit         [63:0] other_page;
+    lookup_item        other;
+    lookup_item        item;
+    int                took;
+    bit         [63:0] leaf;
+    other_page = 64'h0010_0000 + 64'(round) * SIZE_4K;
+    host.map(2, other_page, 1, PHYS_BASE + 64'h8_0000 + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+    for (int k = 0; k < Busy; k++) begin
+      bit [63:0] page;
+      page = 64'(round * Busy + k) * SIZE_4K;
+      host.map(1, page, 1, PHYS_BASE + page, 1'b1, 1'b1);
+      issue(make(XL_CLIENT_QMGR, 1, page, 1'b0, 1'b0));
+    end
+    while (queue_of[XL_CLIENT_QMGR].size() != 0) @(posedge clk);
+    wait_cycles(40);
+
+    // The prefetch of function 2 is taken, then function 1 quiesces
+    other_push_cycle = -1;
+    other = make(XL_CLIENT_QMGR, 2, other_page, 1'b0, 1'b0);
+    issue(other);
+    wait_done(other);
+    wait_cycles(round);
+    reset_funcs(NUM_FUNC'(1) << 1, took);
+    if (other_push_cycle == quiesce_start_cycle) same_cycle++;
+    if (other_push_cycle == quiesce_start_cycle + 1) next_cycle++;
+
+    // It walks once the walkers of function 1 are free
+    leaf = leaf_addr(2, other_page, 1);
+    wait_cycles(3 * latency_max);
+    expect_true(reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1, $sformatf(
+                "round %0d: prefetch of function 2 pushed %0d cycles from the quiesce start was lost",
+                round, other_push_cycle - quiesce_start_cycle));
+    for (int k = XL_WALKERS; k < Busy; k++) begin
+      expect_true(!reads_of_addr.exists(leaf_addr(1, 64'(round * Busy + k) * SIZE_4K, 1)),
+                  $sformatf("round %0d: queued prefetch %0d of function 1 walked after its quiesce",
+                            round, k));
+    end
+    lookup(0, 2, other_page + 64'h18, 1'b0, item);
+    expect_true(item.rsp.status == XL_OK && reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1,
+                "pinning lookup hits the prefetched entry");
+    settle();
+  end
+  $display("prefetch_other: pushed in the cycle the quiesce starts in %0d rounds, one cycle later in %0d",
+           same_cycle, next_cycle);
+  expect_true(same_cycle > 0 && next_cycle > 0, "the cycles of the quiesce start were not reached");
+endtask

@@ -730,6 +730,7 @@ task automatic run_test(string name);
     "timeout_tag": test_timeout_tag();
     "uncovered_fill": test_uncovered_fill();
     "join_fault": test_join_fault();
+    "prefetch_other": test_prefetch_other();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
