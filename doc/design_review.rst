@@ -121,8 +121,8 @@ architecture and the specification were changed for each.
 Three later changes were reviewed in the same way: the queue of translation
 prefetches, the output buffer of the FIFO's RAM path, and the completion
 tracker's held timeout report and held finish. The review found no fault in the
-FIFO and the cases in the next table, none of which has a fix yet. All three
-are in the known issues.
+FIFO and the cases in the next table. DR-18 and DR-19 have been fixed since,
+and DR-17 is in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -146,5 +146,5 @@ are in the known issues.
    * - DR-19
      - With every walker busy and a pinning miss waiting, a walker that frees while a new prefetch of another page is in the lookup stage is taken by that prefetch, and the pinning lookup waits for the next walker.
      - low
-     - None yet. The specification gives pinning lookups priority over queued prefetches only. Queueing such a prefetch while a pinning lookup waits would close the gap.
-     - Reading only
+     - A new prefetch starts a walk only while no pinning lookup waits, and otherwise joins the queue, whose head already waits for the pinning lookups.
+     - ``dv/unit/xlate`` xlate_walker_order

@@ -1086,7 +1086,8 @@ queued because the buffers of a cold RX ring and the pages of a TX burst are
 prefetched faster than 16 walks finish. A dropped prefetch leaves its walk to
 the pinning lookup, when the buffer is already needed. Queued prefetches
 take free walkers in the order they arrived, and only while no pinning lookup
-waits for a walker. A queued prefetch whose page has a running walk when it
+waits for a walker. A new prefetch that misses likewise starts a walk only
+while no pinning lookup waits, and otherwise joins the queue. A queued prefetch whose page has a running walk when it
 reaches the head of the queue joins that walk. A prefetch that finds the queue
 full is dropped, and its requester is not told. The translation port never
 waits for room in the queue.

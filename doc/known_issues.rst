@@ -142,8 +142,6 @@ test in the suite.
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
    * - Held timeout report across a PF reset
      - A timeout report held behind a completion error is not cleared by a PF reset and reaches AER about 400 cycles later, naming a VF that no longer exists (design review DR-17). The specification does not cover the case.
-   * - Translation prefetches and a free walker
-     - A new prefetch in the lookup stage can take a walker that frees while a pinning lookup waits (DR-19). It was found by reading.
    * - Prefetch queue shared by TX and RX
      - TX hand-outs may fill the queue manager's translation prefetch queue to 15 entries, while an RX line is filled only with the queue at 11 or fewer, so a slow translation port could hold RX fills back. Found by reading. Giving RX lines priority in a trial did not change the slow unit test, which was bound by throughput, and was not kept.
    * - Invalidation record order

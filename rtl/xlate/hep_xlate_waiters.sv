@@ -154,6 +154,12 @@ module hep_xlate_waiters
   logic prefetch_full;
   logic prefetch_busy;
 
+  // A prefetch may take a free walker only while no pinning lookup waits for
+  // one, in stage B or at the head of the queue. The flag is registered and
+  // also covers a pinning miss that arrives.
+  logic pin_waiting;
+  logic pin_waiting_q;
+
   // Outcome for the waiter in stage B
   always_comb begin
     attach_start  = 1'b0;
@@ -172,8 +178,9 @@ module hep_xlate_waiters
       attach_next  = WT_WAIT;
     end else if (!attach_pin) begin
       // A prefetch goes behind those already queued, so prefetches start in
-      // order. One that finds the queue full is dropped.
-      attach_start = attach_idle && !prefetch_busy;
+      // order, and it leaves a free walker to a waiting pinning lookup. One
+      // that finds the queue full is dropped.
+      attach_start = attach_idle && !prefetch_busy && !pin_waiting_q;
       attach_queue = !attach_start && !prefetch_full;
       attach_next  = WT_FREE;
     end
@@ -183,10 +190,6 @@ module hep_xlate_waiters
   // Queued prefetches
   // ===========================================================================
 
-  // A prefetch may take a free walker only while no pinning lookup waits for
-  // one. The flag is registered and also covers a pinning miss that arrives.
-  logic                   pin_waiting;
-  logic                   pin_waiting_q;
   logic                   prefetch_hold;
   logic                   prefetch_start;
   logic [XL_WALKER_W-1:0] prefetch_start_id;

@@ -297,6 +297,7 @@ module tb_hep_xlate #(
   int            reads_total;
   int            reads_of_func                [NUM_FUNC];
   int            reads_of_addr                [bit        [63:0]];
+  longint        first_read_of                [bit        [63:0]];
   int            tags_busy;
   int            tags_busy_max;
   int            lines_limit = CPL_WALK_LINES;
@@ -366,6 +367,7 @@ module tb_hep_xlate #(
           reads_of_func[eg_req.func]++;
           if (reads_of_addr.exists(eg_req.addr)) reads_of_addr[eg_req.addr]++;
           else reads_of_addr[eg_req.addr] = 1;
+          if (!first_read_of.exists(eg_req.addr)) first_read_of[eg_req.addr] = cycle;
         end else if (eg_req.kind == EG_MEM_WR) begin
           expect_true(!record_open, "record header before the previous payload");
           expect_true(eg_req.func == 0 && eg_req.byte_count == 8 && eg_req.addr[2:0] == 0,

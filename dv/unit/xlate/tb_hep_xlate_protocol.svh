@@ -551,3 +551,80 @@ task automatic test_prefetch_other();
            same_cycle, next_cycle);
   expect_true(same_cycle > 0 && next_cycle > 0, "the cycles of the quiesce start were not reached");
 endtask
+
+// ===========================================================================
+// Freed walker taken by a pinning lookup ahead of a new prefetch
+// ===========================================================================
+
+// Sixteen walks of function 3 hold every walker, the first of them ending
+// well before the others. A pinning lookup misses and waits for a walker.
+// A prefetch of another page is sent at offsets around the end of the first
+// walk, so that in some rounds it reaches the attach stage in the very cycle
+// that the walker frees. The pinning lookup must always walk first.
+int freed_to_prefetch;
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_walk.u_waiters.attach_b_valid_q && !dut.u_walk.u_waiters.attach_b_pin_q &&
+      dut.u_walk.u_waiters.attach_idle && dut.u_walk.u_waiters.pin_waiting_q) begin
+    freed_to_prefetch <= freed_to_prefetch + 1;
+  end
+end
+
+task automatic test_walker_order();
+  localparam int Rounds = 25;
+  int raced;
+  latency_min = 400;
+  latency_max = 400;
+  setup_func(3, 1);
+  raced = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    bit         [63:0] base;
+    bit         [63:0] pinned_page;
+    bit         [63:0] prefetch_page;
+    bit         [63:0] first_leaf;
+    lookup_item        first;
+    lookup_item        pinned;
+    lookup_item        prefetch;
+    longint            due;
+    int                seen_before;
+    base          = 64'(round * (XL_WALKERS + 2)) * SIZE_4K;
+    pinned_page   = base + 64'(XL_WALKERS) * SIZE_4K;
+    prefetch_page = base + 64'(XL_WALKERS + 1) * SIZE_4K;
+    for (int k = 0; k < XL_WALKERS + 2; k++) begin
+      host.map(3, base + 64'(k) * SIZE_4K, 1, PHYS_BASE + base + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+    end
+
+    // The first walk, then the other fifteen
+    first_leaf = leaf_addr(3, base, 1);
+    first      = make(0, 3, base + 64'h10, 1'b0, 1'b1);
+    issue(first);
+    while (!first_read_of.exists(first_leaf)) @(posedge clk);
+    due = -1;
+    foreach (pending_reads[k]) if (pending_reads[k].addr == first_leaf) due = pending_reads[k].due;
+    wait_cycles(150);
+    for (int k = 1; k < XL_WALKERS; k++) begin
+      issue(make(k % 2, 3, base + 64'(k) * SIZE_4K + 64'h10, 1'b0, 1'b1));
+    end
+    wait_cycles(60);
+    pinned = make(1, 3, pinned_page + 64'h20, 1'b0, 1'b1);
+    issue(pinned);
+
+    // The prefetch arrives around the end of the first walk
+    while (cycle < due - 18 + round) @(posedge clk);
+    seen_before = freed_to_prefetch;
+    prefetch    = make(XL_CLIENT_QMGR, 3, prefetch_page + 64'h30, 1'b0, 1'b0);
+    issue(prefetch);
+    wait_done(pinned);
+    wait_cycles(3 * latency_max);
+    if (freed_to_prefetch != seen_before) raced++;
+    expect_true(first_read_of.exists(leaf_addr(3, pinned_page, 1)) &&
+                first_read_of.exists(leaf_addr(3, prefetch_page, 1)) &&
+                first_read_of[leaf_addr(3, pinned_page, 1)] <
+                first_read_of[leaf_addr(3, prefetch_page, 1)], $sformatf(
+                "round %0d: the prefetch walked before the waiting pinning lookup", round));
+    settle();
+  end
+  $display("walker_order: a walker freed as the prefetch reached the attach stage in %0d rounds",
+           raced);
+  expect_true(raced > 0, "the prefetch never met a freed walker");
+endtask

@@ -731,6 +731,7 @@ task automatic run_test(string name);
     "uncovered_fill": test_uncovered_fill();
     "join_fault": test_join_fault();
     "prefetch_other": test_prefetch_other();
+    "walker_order": test_walker_order();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
