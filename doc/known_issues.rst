@@ -169,7 +169,7 @@ test in the suite.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files
-     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_queue_mgr.sv`` (631), ``hep_xlate_pipe.sv`` (622), ``hep_xlate_walk.sv`` (614) and ``hep_queue_mgr_ring.sv`` (607) are a little past the split at about 600 lines of logic of the house style.
+     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_queue_mgr.sv`` (631) and ``hep_queue_mgr_ring.sv`` (607) are a little past the split at about 600 lines of logic of the house style.
    * - Specification gaps
      - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
    * - Flop arrays over 4,096 bits

@@ -404,7 +404,7 @@ tree only.
      - killed
    * - M27
      - xlate
-     - ``hep_xlate_pipe.sv:532``
+     - ``hep_xlate_pipe.sv:385``
      - data
      - eq
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind == OP_LOOKUP);``
@@ -413,7 +413,7 @@ tree only.
      - killed
    * - M28
      - xlate
-     - ``hep_xlate_pipe.sv:612``
+     - ``hep_xlate_pipe.sv:465``
      - control
      - lt
      - ``for (int w = 0; w < XL_WAYS; w++) begin``

@@ -48,8 +48,6 @@ module hep_xlate_pipe
   output logic [NUM_FUNC-1:0] pipe_busy
 );
 
-  localparam int INFLIGHT_W = 2;
-
   // A scrub holds S0 only in the cycle that it writes, because it clears dead
   // entries only, which no lookup, kill or victim choice reads as live.
   function automatic logic writes_ram(pipe_kind_e kind, inv_scope_e scope);
@@ -206,28 +204,11 @@ module hep_xlate_pipe
   // S2 are forwarded one cycle to the op behind them.
 
   logic                      s0_blocked;
-  logic                      s0_held;
   logic                      scrub_write_s2;
   logic                      s0_raise_busy;
-  logic [    INFLIGHT_W-1:0] s0_inflight;
+  logic [ XL_INFLIGHT_W-1:0] s0_inflight;
   logic [XL_FAULT_CNT_W-1:0] fault_count;
-  logic                      s0_credit;
-  logic                      s0_replay_credit;
-  logic                      raise_pending;
-  logic [        FUNC_W-1:0] raise_pick;
-  logic                      scrub_boost;
-  logic                      take_fill;
-  logic                      take_raise;
-  logic                      take_inval;
-  logic                      take_boost;
-  logic                      take_replay;
-  logic                      take_client;
-  logic [   XL_CLIENT_W-1:0] client_pick;
-  logic                      client_any;
-  logic [   XL_CLIENT_W-1:0] client_rr_q;
   logic                      s0_issue;
-  logic                      inval_raises;
-  logic                      inval_raise_ok;
 
   assign s0_blocked = init_active_q || (s1_valid_q && writes_ram(
     s1_q.kind, s1_q.scope
@@ -241,181 +222,46 @@ module hep_xlate_pipe
   ));
 
   // Fault FIFO and waiter space for every lookup that may still need one
-  assign s0_inflight = INFLIGHT_W'(s1_valid_q && answers(
+  assign s0_inflight = XL_INFLIGHT_W'(s1_valid_q && answers(
     s1_q.kind
-  )) + INFLIGHT_W'(s2_valid_q && answers(
+  )) + XL_INFLIGHT_W'(s2_valid_q && answers(
     s2_q.kind
-  )) + INFLIGHT_W'(s3_valid_q && answers(
+  )) + XL_INFLIGHT_W'(s3_valid_q && answers(
     s3_kind_q
   ));
-  // A replay frees its own waiter as it issues, so it needs one waiter less
-  assign s0_credit = (32'(fault_count) + 32'(s0_inflight) < XL_FAULT_DEPTH) &&
-      (walk_pipe_waiters_free > XL_WAITER_CNT_W'(s0_inflight));
-  assign s0_replay_credit = (32'(fault_count) + 32'(s0_inflight) < XL_FAULT_DEPTH) &&
-      (walk_pipe_waiters_free >= XL_WAITER_CNT_W'(s0_inflight));
 
-  // Lowest function whose reset waits for its raise, as a one-hot found by a
-  // prefix OR, so the pick and its flag are trees rather than a chain
-  logic [NUM_FUNC-1:0] raise_wanted;
-  logic [NUM_FUNC-1:0] raise_below;
-  logic [NUM_FUNC-1:0] raise_onehot;
-  logic                raise_pick_ok;
-
-  always_comb begin
-    raise_wanted = cfg_func_ctrl.reset_req & ~pipe_raised;
-    raise_below  = raise_wanted;
-    for (int shift = 1; shift < NUM_FUNC; shift = 2 * shift) begin
-      raise_below = raise_below | (raise_below << shift);
-    end
-    raise_onehot  = raise_wanted & ~(raise_below << 1);
-    raise_pending = raise_wanted != '0;
-    raise_pick_ok = (raise_onehot & raise_ok) != '0;
-    raise_pick    = '0;
-    for (int f = 0; f < NUM_FUNC; f++) begin
-      raise_pick = raise_pick | (raise_onehot[f] ? FUNC_W'(f) : '0);
-    end
-  end
-
-  assign inval_raises = inval_pipe_cmd.scope != INV_PAGE;
-  assign inval_raise_ok = flag_of(command_raise_ok, inval_pipe_cmd.func);
-  assign scrub_boost    = (raise_pending && !raise_pick_ok) ||
-      (inval_pipe_valid && inval_raises && !inval_raise_ok);
-
-  always_comb begin
-    client_any  = 1'b0;
-    client_pick = '0;
-    for (int k = NUM_XL_CLIENTS - 1; k >= 0; k--) begin
-      logic [XL_CLIENT_W:0] c;
-      c = {1'b0, client_rr_q} + (XL_CLIENT_W + 1)'(k);
-      if (c >= (XL_CLIENT_W + 1)'(NUM_XL_CLIENTS)) begin
-        c = c - (XL_CLIENT_W + 1)'(NUM_XL_CLIENTS);
-      end
-      for (int i = 0; i < NUM_XL_CLIENTS; i++) begin
-        if ((32'(c) == i) && held_valid[i]) begin
-          client_any  = 1'b1;
-          client_pick = XL_CLIENT_W'(i);
-        end
-      end
-    end
-  end
-
-  // A scrub that has waited too long goes ahead of every other op, which
-  // bounds the sweep pass under any lookup load.
-  assign s0_held = s0_blocked || scrub_due;
-  assign take_fill = !s0_held && walk_pipe_fill_valid;
-  assign take_raise = !s0_held && !take_fill && raise_pending && raise_pick_ok && !s0_raise_busy;
-  assign take_inval = !s0_held && !take_fill && !take_raise && inval_pipe_valid &&
-      (!inval_raises || (inval_raise_ok && !s0_raise_busy));
-  assign take_boost = !s0_held && !take_fill && !take_raise && !take_inval && scrub_boost &&
-      scrub_ready;
-  assign take_replay = !s0_held && !take_fill && !take_raise && !take_inval && !take_boost &&
-      s0_replay_credit && walk_pipe_replay_valid;
-  assign take_client = !s0_held && !take_fill && !take_raise && !take_inval && !take_boost &&
-      !take_replay && s0_credit && client_any;
-  assign take_scrub = (!s0_blocked && scrub_due) || take_boost || (!s0_held && !take_fill &&
-      !take_raise && !take_inval && !take_replay && !take_client && scrub_ready);
-
-  assign s0_issue = take_fill || take_raise || take_inval || take_replay || take_client ||
-      take_scrub;
-
-  assign pipe_walk_fill_ready = take_fill;
-  assign pipe_inval_ready = take_inval;
-  assign pipe_walk_replay_ready = take_replay;
-
-  always_comb begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      held_take[c] = take_client && (32'(client_pick) == c);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      client_rr_q <= '0;
-    end else if (take_client) begin
-      client_rr_q <= (client_pick == XL_CLIENT_W'(NUM_XL_CLIENTS - 1)) ? '0 : client_pick + 1'b1;
-    end
-  end
-
-  // Each source hashes its own set, so only the select lies between the
-  // arbitration and the RAM address. The client arrays are padded to every
-  // value of the pick.
-  localparam int CLIENT_SLOTS = 1 << XL_CLIENT_W;
-
-  logic       [XL_SET_W-1:0] client_set[CLIENT_SLOTS];
-  xlate_req_t                client_req[CLIENT_SLOTS];
-  logic       [XL_SET_W-1:0] s0_set;
-
-  always_comb begin
-    for (int c = 0; c < CLIENT_SLOTS; c++) begin
-      client_set[c] = '0;
-      client_req[c] = '0;
-    end
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      client_set[c] = set_hash(held_req[c].func, held_req[c].iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
-      client_req[c] = held_req[c];
-    end
-  end
-
-  always_comb begin
-    s0_set = '0;
-    if (take_scrub) begin
-      s0_set = scrub_set_q;
-    end else if (take_fill) begin
-      s0_set = set_hash(walk_pipe_fill.func, XL_VPN_W'(walk_pipe_fill.vpn));
-    end else if (take_raise) begin
-      s0_set = set_hash(raise_pick, '0);
-    end else if (take_inval) begin
-      s0_set = set_hash(inval_pipe_cmd.func, inval_pipe_cmd.page[XL_IOVA_TOP-1:PAGE_SHIFT]);
-    end else if (take_replay) begin
-      s0_set =
-        set_hash(walk_pipe_replay.req.func, walk_pipe_replay.req.iova[XL_IOVA_TOP-1:PAGE_SHIFT]);
-    end else if (take_client) begin
-      s0_set = client_set[client_pick];
-    end
-  end
-
-  // Operation
-  always_comb begin
-    s0_op = '0;
-    if (take_fill) begin
-      s0_op.kind     = OP_FILL;
-      s0_op.req.func = walk_pipe_fill.func;
-      s0_op.req.iova = IOVA_W'({walk_pipe_fill.vpn, PAGE_SHIFT'(0)});
-      s0_op.walker   = walk_pipe_fill.walker;
-      s0_op.size     = walk_pipe_fill.size;
-      s0_op.read     = walk_pipe_fill.read;
-      s0_op.write    = walk_pipe_fill.write;
-      s0_op.ppn      = walk_pipe_fill.ppn;
-    end else if (take_raise) begin
-      s0_op.kind     = OP_RAISE;
-      s0_op.req.func = raise_pick;
-      s0_op.scope    = INV_FUNC;
-      s0_op.limit    = XL_BOUND_MAX;
-    end else if (take_inval) begin
-      s0_op.kind     = OP_INVAL;
-      s0_op.req.func = inval_pipe_cmd.func;
-      s0_op.req.iova = inval_pipe_cmd.page;
-      s0_op.cmd      = inval_pipe_cmd.cmd;
-      s0_op.scope    = inval_pipe_cmd.scope;
-      s0_op.first    = inval_pipe_cmd.first;
-      s0_op.limit    = inval_pipe_cmd.limit;
-    end else if (take_scrub) begin
-      s0_op.kind = OP_SCRUB;
-    end else if (take_replay) begin
-      s0_op.kind   = (walk_pipe_replay.status == XL_OK) ? OP_LOOKUP : OP_DELIVER;
-      s0_op.client = walk_pipe_replay.client;
-      s0_op.req    = walk_pipe_replay.req;
-      s0_op.status = walk_pipe_replay.status;
-    end else if (take_client) begin
-      s0_op.kind   = OP_LOOKUP;
-      s0_op.client = client_pick;
-      s0_op.req    = client_req[client_pick];
-    end
-    s0_op.set = s0_set;
-  end
-
-  assign s0_read = s0_issue && ((s0_op.kind == OP_LOOKUP) || (s0_op.kind == OP_FILL) ||
-      (s0_op.kind == OP_SCRUB) || ((s0_op.kind == OP_INVAL) && (s0_op.scope == INV_PAGE)));
+  hep_xlate_issue u_issue (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .cfg_func_ctrl         (cfg_func_ctrl),
+    .pipe_issue_blocked    (s0_blocked),
+    .pipe_issue_raise_busy (s0_raise_busy),
+    .pipe_issue_inflight   (s0_inflight),
+    .pipe_issue_fault_count(fault_count),
+    .walk_pipe_waiters_free(walk_pipe_waiters_free),
+    .gen_issue_raised      (pipe_raised),
+    .gen_issue_raise_ok    (raise_ok),
+    .gen_issue_command_ok  (command_raise_ok),
+    .gen_issue_scrub_ready (scrub_ready),
+    .gen_issue_scrub_due   (scrub_due),
+    .gen_issue_scrub_set   (scrub_set_q),
+    .issue_gen_scrub_take  (take_scrub),
+    .walk_pipe_fill_valid  (walk_pipe_fill_valid),
+    .walk_pipe_fill        (walk_pipe_fill),
+    .pipe_walk_fill_ready  (pipe_walk_fill_ready),
+    .walk_pipe_replay_valid(walk_pipe_replay_valid),
+    .walk_pipe_replay      (walk_pipe_replay),
+    .pipe_walk_replay_ready(pipe_walk_replay_ready),
+    .inval_pipe_valid      (inval_pipe_valid),
+    .inval_pipe_cmd        (inval_pipe_cmd),
+    .pipe_inval_ready      (pipe_inval_ready),
+    .intake_pipe_valid     (held_valid),
+    .intake_pipe_req       (held_req),
+    .pipe_intake_take      (held_take),
+    .issue_pipe_valid_s0   (s0_issue),
+    .issue_pipe_op_s0      (s0_op),
+    .issue_tlb_read_s0     (s0_read)
+  );
 
   // ===========================================================================
   // S1: compare

@@ -24,6 +24,7 @@ package hep_xlate_pkg;
   localparam int XL_WAITER_W = 5;
   localparam int XL_WAITER_CNT_W = 6;
   localparam int XL_PREFETCH_DEPTH = 16;
+  localparam int XL_INFLIGHT_W = 2;
   localparam int XL_WC_W = 6;
   localparam int XL_WC_PREFIX_W = 2 * PT_INDEX_W;
   localparam int XL_CMDS = 8;

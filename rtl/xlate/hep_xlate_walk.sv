@@ -210,94 +210,53 @@ module hep_xlate_walk
   // Walk start: settings and walk-cache probe
   // ===========================================================================
 
-  // Stage A picks a starting walker, stage P probes the walk cache with its
-  // page, and stage B uses the deepest hit. A walker that leaves W_START
-  // before stage P is dropped from the probe, so a walker freed and started
-  // again never takes the probe of its earlier page.
-  logic [   XL_WALKER_W-1:0] start_ptr_q;
-  logic                      start_a_valid;
-  logic [   XL_WALKER_W-1:0] start_a_id;
-  logic                      start_p_valid_q;
-  logic [   XL_WALKER_W-1:0] start_p_id_q;
-  logic [        FUNC_W-1:0] probe_func_q;
-  logic [XL_WC_PREFIX_W-1:0] probe_region_q;
   logic                      start_b_valid_q;
   logic [   XL_WALKER_W-1:0] start_b_id_q;
-
-  always_comb begin
-    start_a_valid = 1'b0;
-    start_a_id    = '0;
-    for (int k = XL_WALKERS - 1; k >= 0; k--) begin
-      logic [XL_WALKER_W-1:0] w;
-      w = start_ptr_q + XL_WALKER_W'(k);
-      if ((walk_state_q[w] == W_START) && !(start_p_valid_q && (start_p_id_q == w)) &&
-          !(start_b_valid_q && (start_b_id_q == w))) begin
-        start_a_valid = 1'b1;
-        start_a_id    = w;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_ptr_q     <= '0;
-      start_p_valid_q <= 1'b0;
-      start_p_id_q    <= '0;
-      start_b_valid_q <= 1'b0;
-      start_b_id_q    <= '0;
-    end else begin
-      start_p_valid_q <= start_a_valid;
-      start_p_id_q    <= start_a_id;
-      start_b_valid_q <= start_p_valid_q && (walk_state_q[start_p_id_q] == W_START);
-      start_b_id_q    <= start_p_id_q;
-      if (start_a_valid) begin
-        start_ptr_q <= start_a_id + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_a_valid) begin
-      probe_func_q   <= walker_q[start_a_id].func;
-      probe_region_q <= walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W];
-    end
-  end
-
-  // Stage B picks the deepest cached entry that the walk's levels allow
-  logic [        FUNC_W-1:0] start_func;
-  logic [XL_WC_PREFIX_W-1:0] start_region;
   logic [    XL_LEVEL_W-1:0] start_levels;
+  logic [      XL_PPN_W-1:0] start_root;
+  logic                      start_disabled;
+  logic                      start_range;
   logic                      start_use2;
   logic                      start_use3;
   logic                      start_leaf;
   logic                      start_read;
   logic                      start_write;
   logic [      XL_PPN_W-1:0] start_ppn;
-  logic                      start_disabled;
-  logic                      start_range;
-
-  assign start_func   = walker_q[start_b_id_q].func;
-  assign start_region = walker_q[start_b_id_q].vpn[XL_VPN_W-1:PT_INDEX_W];
-  assign start_levels = levels_of(regs_walk_levels, start_func);
-
+  logic [    XL_WALKERS-1:0] walker_starting;
   logic                      wc_insert;
   logic [        FUNC_W-1:0] done_walker_func;
   logic [XL_WC_PREFIX_W-1:0] done_walker_region;
   logic [    XL_LEVEL_W-1:0] done_walker_level;
   logic [              63:0] done_entry;
 
-  hep_xlate_walk_cache u_cache (
+  always_comb begin
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      walker_starting[w] = walk_state_q[w] == W_START;
+    end
+  end
+
+  hep_xlate_walk_start u_start (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .walk_cache_probe_func    (probe_func_q),
-    .walk_cache_probe_region  (probe_region_q),
-    .walk_cache_levels_b      (start_levels),
-    .cache_walk_use2_b        (start_use2),
-    .cache_walk_use3_b        (start_use3),
-    .cache_walk_leaf_b        (start_leaf),
-    .cache_walk_read_b        (start_read),
-    .cache_walk_write_b       (start_write),
-    .cache_walk_ppn_b         (start_ppn),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .regs_walk_enable         (regs_walk_enable),
+    .regs_walk_levels         (regs_walk_levels),
+    .regs_walk_root           (regs_walk_root),
+    .walk_start_waiting       (walker_starting),
+    .walk_start_func          (walker_func),
+    .walk_start_vpn           (walker_vpn),
+    .start_walk_valid_b       (start_b_valid_q),
+    .start_walk_id_b          (start_b_id_q),
+    .start_walk_levels_b      (start_levels),
+    .start_walk_root_b        (start_root),
+    .start_walk_disabled_b    (start_disabled),
+    .start_walk_range_b       (start_range),
+    .start_walk_use2_b        (start_use2),
+    .start_walk_use3_b        (start_use3),
+    .start_walk_leaf_b        (start_leaf),
+    .start_walk_read_b        (start_read),
+    .start_walk_write_b       (start_write),
+    .start_walk_ppn_b         (start_ppn),
     .walk_cache_insert        (wc_insert),
     .walk_cache_insert_func   (done_walker_func),
     .walk_cache_insert_level2 (done_walker_level == 2'd2),
@@ -308,22 +267,6 @@ module hep_xlate_walk
     .walk_cache_kill_page_only(pipe_walk_kill_s2.page_only),
     .walk_cache_kill_region   (pipe_walk_kill_s2.vpn[XL_VPN_W-1:PT_INDEX_W])
   );
-
-  assign start_disabled = (start_func == '0) || (start_func > FUNC_W'(NUM_VF)) || !flag_of(
-    regs_walk_enable, start_func
-  ) || (start_levels == '0) || !flag_of(
-    cfg_func_ctrl.enable, start_func
-  ) || !flag_of(
-    cfg_func_ctrl.bus_master, start_func
-  );
-
-  always_comb begin
-    case (start_levels)
-      2'd1:    start_range = start_region != '0;
-      2'd2:    start_range = start_region[XL_WC_PREFIX_W-1:PT_INDEX_W] != '0;
-      default: start_range = 1'b0;
-    endcase
-  end
 
   // ===========================================================================
   // Tag allocation and table reads
@@ -724,7 +667,7 @@ module hep_xlate_walk
           walker_q[w].write     <= start_write;
         end else begin
           walker_q[w].level     <= start_levels;
-          walker_q[w].table_ppn <= root_of(regs_walk_root, start_func);
+          walker_q[w].table_ppn <= start_root;
         end
       end else if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
         walker_q[w].tag <= cpl_xlate_alloc_tag;

@@ -193,7 +193,7 @@ longint inval_s0_cycle;
 longint client_s0_cycle[NUM_XL_CLIENTS][NUM_CTX];
 
 always @(posedge clk) begin
-  if (rst_n && dut.u_pipe.take_inval) inval_s0_cycle <= cycle;
+  if (rst_n && dut.u_pipe.u_issue.take_inval) inval_s0_cycle <= cycle;
   for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
     if (rst_n && dut.u_pipe.held_take[c]) begin
       client_s0_cycle[c][dut.u_pipe.held_req[c].ctx] <= cycle;
