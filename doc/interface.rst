@@ -1087,10 +1087,24 @@ prefetched faster than 16 walks finish. A dropped prefetch leaves its walk to
 the pinning lookup, when the buffer is already needed. Queued prefetches
 take free walkers in the order they arrived, and only while no pinning lookup
 waits for a walker. A new prefetch that misses likewise starts a walk only
-while no pinning lookup waits, and otherwise joins the queue. A queued prefetch whose page has a running walk when it
-reaches the head of the queue joins that walk. A prefetch that finds the queue
-full is dropped, and its requester is not told. The translation port never
-waits for room in the queue.
+while no pinning lookup waits, and otherwise joins the queue. A queued
+prefetch whose page has a running walk when it reaches the head of the queue
+joins that walk. A prefetch that finds the queue full is dropped, and its
+requester is not told. The translation port never waits for room in the
+queue.
+
+A function holds at most 2 of the 16 walkers at once (the translation unit's
+``WALKER_CAP`` parameter, one eighth of the walkers by default). A function
+whose host is slow to answer its table reads, as when a VF's reads take 10 µs,
+would otherwise take every walker while its reads wait, and the lookups of
+every other function would wait with it. With the cap, four such functions
+hold at most 8 walkers and leave the other 8 to the rest. A walker counts
+against its function from the start of its walk until the cycle after it is
+free again. A pinning lookup of a function at its cap waits for one of the
+function's walks to end, and does not hold back the prefetches of other
+functions. A prefetch of a function at its cap is dropped, when it misses and
+when it reaches the head of the queue, so that it never holds the prefetches
+of other functions behind it.
 
 The start of a function's quiesce or reset discards the queued prefetches of
 that function, from the cycle in which the translation unit sees the request,

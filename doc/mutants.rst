@@ -422,7 +422,7 @@ tree only.
      - equivalent
    * - M29
      - xlate
-     - ``hep_xlate_waiters.sv:74``
+     - ``hep_xlate_waiters.sv:75``
      - control
      - bit
      - ``attach_a_valid = 1'b0;``

@@ -5,7 +5,8 @@
 module hep_xlate
   import hep_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1
+  parameter bit PAGE_1G_EN = 1,
+  parameter int WALKER_CAP = hep_xlate_pkg::XL_WALKER_CAP
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
@@ -213,7 +214,8 @@ module hep_xlate
   logic        [NUM_FUNC-1:0] walk_busy;
 
   hep_xlate_walk #(
-    .PAGE_1G_EN(PAGE_1G_EN)
+    .PAGE_1G_EN(PAGE_1G_EN),
+    .WALKER_CAP(WALKER_CAP)
   ) u_walk (
     .clk                     (clk),
     .rst_n                   (rst_n),

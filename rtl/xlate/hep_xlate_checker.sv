@@ -7,74 +7,78 @@
 module hep_xlate_checker
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
-  input logic                              clk,
-  input logic                              rst_n,
-  input func_ctrl_t                        cfg_func_ctrl,
-  input logic           [    NUM_FUNC-1:0] reset_req_q,
-  input logic           [    NUM_FUNC-1:0] xlate_cfg_quiesce_ack,
-  input logic           [    NUM_FUNC-1:0] xlate_cfg_reset_ack,
-  input logic                              xlate_tlptx_req_valid,
-  input egress_req_t                       xlate_tlptx_req,
-  input logic                              tlptx_xlate_req_ready,
-  input logic                              xlate_tlptx_data_valid,
-  input egress_data_t                      xlate_tlptx_data,
-  input logic                              tlptx_xlate_data_ready,
-  input logic                              xlate_cpl_alloc_valid,
-  input tag_alloc_req_t                    xlate_cpl_alloc,
-  input logic                              cpl_xlate_alloc_ready,
-  input logic                              cpl_xlate_done_valid,
-  input logic                              xlate_cpl_release_valid,
-  input logic                              client_xlate_req_valid    [NUM_XL_CLIENTS],
-  input xlate_req_t                        client_xlate_req          [NUM_XL_CLIENTS],
-  input logic                              xlate_client_req_ready    [NUM_XL_CLIENTS],
-  input logic                              xlate_client_rsp_valid    [NUM_XL_CLIENTS],
-  input xlate_rsp_t                        xlate_client_rsp          [NUM_XL_CLIENTS],
-  input logic                              client_xlate_release_valid[NUM_XL_CLIENTS],
-  input pin_release_t                      client_xlate_release      [NUM_XL_CLIENTS],
-  input logic                              xlate_irq_fault_valid,
-  input fault_rec_t                        xlate_irq_fault,
-  input logic                              irq_xlate_fault_ready,
-  input logic                              mmio_reg_req_valid,
-  input reg_req_t                          mmio_reg_req,
-  input logic                              reg_mmio_rsp_valid,
+#(
+  parameter int WALKER_CAP = XL_WALKER_CAP
+) (
+  input logic clk,
+  input logic rst_n,
+  input func_ctrl_t cfg_func_ctrl,
+  input logic [NUM_FUNC-1:0] reset_req_q,
+  input logic [NUM_FUNC-1:0] xlate_cfg_quiesce_ack,
+  input logic [NUM_FUNC-1:0] xlate_cfg_reset_ack,
+  input logic xlate_tlptx_req_valid,
+  input egress_req_t xlate_tlptx_req,
+  input logic tlptx_xlate_req_ready,
+  input logic xlate_tlptx_data_valid,
+  input egress_data_t xlate_tlptx_data,
+  input logic tlptx_xlate_data_ready,
+  input logic xlate_cpl_alloc_valid,
+  input tag_alloc_req_t xlate_cpl_alloc,
+  input logic cpl_xlate_alloc_ready,
+  input logic cpl_xlate_done_valid,
+  input logic xlate_cpl_release_valid,
+  input logic client_xlate_req_valid[NUM_XL_CLIENTS],
+  input xlate_req_t client_xlate_req[NUM_XL_CLIENTS],
+  input logic xlate_client_req_ready[NUM_XL_CLIENTS],
+  input logic xlate_client_rsp_valid[NUM_XL_CLIENTS],
+  input xlate_rsp_t xlate_client_rsp[NUM_XL_CLIENTS],
+  input logic client_xlate_release_valid[NUM_XL_CLIENTS],
+  input pin_release_t client_xlate_release[NUM_XL_CLIENTS],
+  input logic xlate_irq_fault_valid,
+  input fault_rec_t xlate_irq_fault,
+  input logic irq_xlate_fault_ready,
+  input logic mmio_reg_req_valid,
+  input reg_req_t mmio_reg_req,
+  input logic reg_mmio_rsp_valid,
   // Internal state
-  input logic                              pin_valid                 [NUM_XL_CLIENTS][XL_CTXS],
-  input pin_entry_t                        pin                       [NUM_XL_CLIENTS][XL_CTXS],
-  input logic                              take_pin_s2,
-  input logic           [ XL_CLIENT_W-1:0] take_client_s2,
-  input logic           [    XL_CTX_W-1:0] take_ctx_s2,
-  input pin_handle_t                       take_handle_s2,
-  input logic           [    XL_GEN_W-1:0] take_gen_s2,
-  input logic           [    XL_GEN_W-1:0] current_gen_s2,
-  input logic                              fill_write_s2,
-  input logic           [    XL_WAY_W-1:0] fill_way_s2,
-  input logic           [    XL_SET_W-1:0] fill_set_s2,
-  input logic                              fault_push_s3,
-  input logic                              fault_push_ready_s3,
-  input logic                              waiter_alloc,
-  input logic                              waiter_slot_free,
-  input logic           [    NUM_FUNC-1:0] blocked_q,
-  input logic                              attach_walk_start,
-  input logic                              prefetch_walk_start,
-  input logic                              walk_start,
-  input logic           [      FUNC_W-1:0] walk_start_func,
-  input logic                              done_valid_q,
-  input logic                              done_match,
-  input logic                              record_valid,
-  input logic                              record_ready,
-  input logic           [XL_PIN_SLOTS-1:0] record_snapshot,
-  input logic                              lookup_hit_s2,
-  input logic           [      FUNC_W-1:0] lookup_func_s2,
-  input logic           [    XL_SET_W-1:0] lookup_set_s2,
-  input logic           [    XL_WAY_W-1:0] lookup_way_s2,
-  input logic           [     XL_WAYS-1:0] kill_ways_s2,
-  input logic           [    XL_SET_W-1:0] kill_set_s2,
-  input logic                              raise_s2,
-  input logic           [      FUNC_W-1:0] raise_func_s2,
-  input logic           [    NUM_FUNC-1:0] raise_ok,
-  input logic           [    NUM_FUNC-1:0] raised,
-  input logic                              sweep_active
+  input logic pin_valid[NUM_XL_CLIENTS][XL_CTXS],
+  input pin_entry_t pin[NUM_XL_CLIENTS][XL_CTXS],
+  input logic take_pin_s2,
+  input logic [XL_CLIENT_W-1:0] take_client_s2,
+  input logic [XL_CTX_W-1:0] take_ctx_s2,
+  input pin_handle_t take_handle_s2,
+  input logic [XL_GEN_W-1:0] take_gen_s2,
+  input logic [XL_GEN_W-1:0] current_gen_s2,
+  input logic fill_write_s2,
+  input logic [XL_WAY_W-1:0] fill_way_s2,
+  input logic [XL_SET_W-1:0] fill_set_s2,
+  input logic fault_push_s3,
+  input logic fault_push_ready_s3,
+  input logic waiter_alloc,
+  input logic waiter_slot_free,
+  input logic [NUM_FUNC-1:0] blocked_q,
+  input logic attach_walk_start,
+  input logic prefetch_walk_start,
+  input logic walk_start,
+  input logic [FUNC_W-1:0] walk_start_func,
+  input logic [XL_WALKERS-1:0] walker_idle,
+  input logic [XL_WALKERS-1:0][FUNC_W-1:0] walker_func,
+  input logic done_valid_q,
+  input logic done_match,
+  input logic record_valid,
+  input logic record_ready,
+  input logic [XL_PIN_SLOTS-1:0] record_snapshot,
+  input logic lookup_hit_s2,
+  input logic [FUNC_W-1:0] lookup_func_s2,
+  input logic [XL_SET_W-1:0] lookup_set_s2,
+  input logic [XL_WAY_W-1:0] lookup_way_s2,
+  input logic [XL_WAYS-1:0] kill_ways_s2,
+  input logic [XL_SET_W-1:0] kill_set_s2,
+  input logic raise_s2,
+  input logic [FUNC_W-1:0] raise_func_s2,
+  input logic [NUM_FUNC-1:0] raise_ok,
+  input logic [NUM_FUNC-1:0] raised,
+  input logic sweep_active
 );
 
   localparam int PIN_COUNT_MAX = (1 << XL_PIN_COUNT_W) - 1;
@@ -275,6 +279,23 @@ module hep_xlate_checker
     blocked_q, walk_start_func
   ));
 
+  // A walk starts only while its function holds fewer walkers than the cap.
+  // The walker state goes in as arguments, so that the property samples it.
+  function automatic int walkers_of(
+    logic [XL_WALKERS-1:0] idle, logic [XL_WALKERS-1:0][FUNC_W-1:0] funcs, logic [FUNC_W-1:0] func);
+    int count;
+    count = 0;
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      if (!idle[w] && (funcs[w] == func)) count++;
+    end
+    return count;
+  endfunction
+
+  a_walker_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walkers_of(
+    walker_idle, walker_func, walk_start_func
+  ) < WALKER_CAP);
+
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
     record_valid && record_ready |-> record_snapshot == '0);
@@ -363,7 +384,9 @@ module hep_xlate_checker
 
 endmodule
 
-bind hep_xlate hep_xlate_checker u_checker (
+bind hep_xlate hep_xlate_checker #(
+  .WALKER_CAP(WALKER_CAP)
+) u_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),
   .cfg_func_ctrl             (cfg_func_ctrl),
@@ -414,6 +437,8 @@ bind hep_xlate hep_xlate_checker u_checker (
   .prefetch_walk_start       (u_walk.u_waiters.prefetch_start),
   .walk_start                (u_walk.attach_start),
   .walk_start_func           (u_walk.attach_func),
+  .walker_idle               (u_walk.walker_idle),
+  .walker_func               (u_walk.walker_func),
   .done_valid_q              (u_walk.done_valid_q),
   .done_match                (u_walk.done_match),
   .record_valid              (u_inval.inval_record_valid),

@@ -15,6 +15,7 @@ module hep_xlate_prefetch
   input  logic       [     FUNC_W-1:0]               waiters_prefetch_func,
   input  logic       [   XL_VPN_W-1:0]               waiters_prefetch_vpn,
   input  logic                                       waiters_prefetch_hold,
+  input  logic       [   NUM_FUNC-1:0]               waiters_prefetch_capped,
   output logic                                       prefetch_waiters_full,
   output logic                                       prefetch_waiters_busy,
   input  logic       [ XL_WALKERS-1:0]               walk_prefetch_merge_ok,
@@ -154,11 +155,13 @@ module hep_xlate_prefetch
   end
 
   logic                   head_closed;
+  logic                   head_capped;
   logic                   head_merge;
   logic                   head_idle;
   logic [XL_WALKER_W-1:0] head_idle_id;
 
   assign head_closed = head_dead_q || flag_of(func_closed, head_func_q);
+  assign head_capped = flag_of(waiters_prefetch_capped, head_func_q);
 
   always_comb begin
     head_merge   = 1'b0;
@@ -176,10 +179,13 @@ module hep_xlate_prefetch
     end
   end
 
-  // Pinning lookups that wait for a walker go first
-  assign prefetch_walk_start = head_valid_q && !head_closed && !head_merge && head_idle &&
-      !waiters_prefetch_hold;
-  assign head_leave = head_valid_q && (head_closed || head_merge || prefetch_walk_start);
+  // Pinning lookups that wait for a walker go first. A prefetch whose
+  // function is at its walker cap is dropped, so that it holds no other
+  // function's prefetches behind it.
+  assign prefetch_walk_start = head_valid_q && !head_closed && !head_merge && !head_capped &&
+      head_idle && !waiters_prefetch_hold;
+  assign head_leave = head_valid_q && (head_closed || head_merge || head_capped ||
+      prefetch_walk_start);
 
   assign prefetch_walk_start_id = head_idle_id;
   assign prefetch_walk_func = head_func_q;

@@ -23,6 +23,7 @@ module hep_xlate_waiters
   input  logic          [     XL_WALKERS-1:0][XL_VPN_W-1:0] walk_waiters_vpn,
   input  logic          [     XL_WALKERS-1:0]               walk_waiters_deliver,
   input  xlate_status_e                                     walk_waiters_status    [XL_WALKERS],
+  input  logic          [       NUM_FUNC-1:0]               walk_waiters_capped,
   output logic                                              waiters_walk_start,
   output logic          [    XL_WALKER_W-1:0]               waiters_walk_start_id,
   output logic          [         FUNC_W-1:0]               waiters_walk_func,
@@ -98,16 +99,49 @@ module hep_xlate_waiters
   end
 
   // A new waiter's request is fixed until stage B moves it on, so stage A
-  // reads it ahead and stage B compares flops with the walkers.
-  logic                attach_b_pin_q;
-  logic [  FUNC_W-1:0] attach_b_func_q;
-  logic [XL_VPN_W-1:0] attach_b_vpn_q;
+  // reads it ahead and stage B compares flops with the walkers. The request
+  // is selected by the same pick as a one-hot, found by prefix ORs from the
+  // pointer, so that no mux hangs off the end of the loop above.
+  logic [XL_WAITERS-1:0] attach_wanted;
+  logic [XL_WAITERS-1:0] attach_upper;
+  logic [XL_WAITERS-1:0] attach_first;
+  logic [XL_WAITERS-1:0] attach_onehot;
+  logic                  attach_a_pin;
+  logic [    FUNC_W-1:0] attach_a_func;
+  logic [  XL_VPN_W-1:0] attach_a_vpn;
+  logic                  attach_b_pin_q;
+  logic [    FUNC_W-1:0] attach_b_func_q;
+  logic [  XL_VPN_W-1:0] attach_b_vpn_q;
+
+  always_comb begin
+    logic [XL_WAITERS-1:0] below;
+    for (int i = 0; i < XL_WAITERS; i++) begin
+      attach_wanted[i] = (waiter_state_q[i] == WT_NEW) &&
+          !(attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i)));
+      attach_upper[i] = attach_wanted[i] && (XL_WAITER_W'(i) >= attach_ptr_q);
+    end
+    attach_first = (attach_upper != '0) ? attach_upper : attach_wanted;
+    below        = attach_first;
+    for (int shift = 1; shift < XL_WAITERS; shift = 2 * shift) begin
+      below = below | (below << shift);
+    end
+    attach_onehot = attach_first & ~(below << 1);
+    attach_a_pin  = 1'b0;
+    attach_a_func = '0;
+    attach_a_vpn  = '0;
+    for (int i = 0; i < XL_WAITERS; i++) begin
+      attach_a_pin = attach_a_pin | (attach_onehot[i] && waiter_q[i].req.pin);
+      attach_a_func = attach_a_func | (attach_onehot[i] ? waiter_q[i].req.func : '0);
+      attach_a_vpn  = attach_a_vpn |
+          (attach_onehot[i] ? waiter_q[i].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT] : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (attach_a_valid) begin
-      attach_b_pin_q  <= waiter_q[attach_a_id].req.pin;
-      attach_b_func_q <= waiter_q[attach_a_id].req.func;
-      attach_b_vpn_q  <= waiter_q[attach_a_id].req.iova[XL_IOVA_TOP-1:PAGE_SHIFT];
+      attach_b_pin_q  <= attach_a_pin;
+      attach_b_func_q <= attach_a_func;
+      attach_b_vpn_q  <= attach_a_vpn;
     end
   end
 
@@ -115,6 +149,7 @@ module hep_xlate_waiters
   logic          [     FUNC_W-1:0] attach_func;
   logic          [   XL_VPN_W-1:0] attach_vpn;
   logic                            attach_blocked;
+  logic                            attach_capped;
   logic                            attach_merge;
   logic          [XL_WALKER_W-1:0] attach_merge_id;
   logic                            attach_idle;
@@ -131,6 +166,8 @@ module hep_xlate_waiters
   ) || flag_of(
     cfg_func_ctrl.reset_req, attach_func
   );
+
+  assign attach_capped = flag_of(walk_waiters_capped, attach_func);
 
   always_comb begin
     attach_merge    = 1'b0;
@@ -150,15 +187,17 @@ module hep_xlate_waiters
     end
   end
 
-  logic attach_queue;
-  logic prefetch_full;
-  logic prefetch_busy;
+  logic                attach_queue;
+  logic                prefetch_full;
+  logic                prefetch_busy;
 
   // A prefetch may take a free walker only while no pinning lookup waits for
   // one, in stage B or at the head of the queue. The flag is registered and
   // also covers a pinning miss that arrives.
-  logic pin_waiting;
-  logic pin_waiting_q;
+  logic                pin_waiting;
+  logic                pin_waiting_q;
+  logic [NUM_FUNC-1:0] capped_q;
+  logic                cap_drop;
 
   // Outcome for the waiter in stage B
   always_comb begin
@@ -173,16 +212,17 @@ module hep_xlate_waiters
       // A walk's result reaches its waiters one cycle after it is given, so
       // a waiter that merges in that cycle still sees it
       attach_next = attach_pin ? WT_WAIT : WT_FREE;
-    end else if (attach_pin && attach_idle) begin
+    end else if (attach_pin && attach_idle && !attach_capped) begin
       attach_start = 1'b1;
       attach_next  = WT_WAIT;
     end else if (!attach_pin) begin
       // A prefetch goes behind those already queued, so prefetches start in
       // order, and it leaves a free walker to a waiting pinning lookup. One
-      // that finds the queue full is dropped.
-      attach_start = attach_idle && !prefetch_busy && !pin_waiting_q;
-      attach_queue = !attach_start && !prefetch_full;
-      attach_next  = WT_FREE;
+      // that finds the queue full, or its function at its walker cap, is
+      // dropped.
+      attach_start = attach_idle && !attach_capped && !prefetch_busy && !pin_waiting_q && !cap_drop;
+      attach_queue = !attach_start && !attach_capped && !prefetch_full;
+      attach_next = WT_FREE;
     end
   end
 
@@ -196,12 +236,28 @@ module hep_xlate_waiters
   logic [     FUNC_W-1:0] prefetch_func;
   logic [   XL_VPN_W-1:0] prefetch_vpn;
 
+  // A pinning lookup whose function is at its walker cap does not hold the
+  // prefetches back. The cap flags are registered counts, so in the cycle
+  // after a function drops below its cap the prefetches wait as well, until
+  // the registered flag below shows that function's pinning lookups again.
   always_comb begin
     pin_waiting = miss_alloc && pipe_walk_miss_s3.req.pin;
     for (int i = 0; i < XL_WAITERS; i++) begin
-      if ((waiter_state_q[i] == WT_NEW) && waiter_q[i].req.pin) begin
+      if ((waiter_state_q[i] == WT_NEW) && waiter_q[i].req.pin && !flag_of(
+          walk_waiters_capped, waiter_q[i].req.func
+        )) begin
         pin_waiting = 1'b1;
       end
+    end
+  end
+
+  assign cap_drop = (capped_q & ~walk_waiters_capped) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capped_q <= '0;
+    end else begin
+      capped_q <= walk_waiters_capped;
     end
   end
 
@@ -213,28 +269,29 @@ module hep_xlate_waiters
     end
   end
 
-  assign prefetch_hold = pin_waiting_q || (attach_b_valid_q && attach_pin);
+  assign prefetch_hold = pin_waiting_q || cap_drop || (attach_b_valid_q && attach_pin);
 
   hep_xlate_prefetch #(
     .DEPTH(PREFETCH_DEPTH)
   ) u_prefetch (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .cfg_func_ctrl         (cfg_func_ctrl),
-    .waiters_prefetch_push (attach_b_valid_q && attach_queue),
-    .waiters_prefetch_func (attach_func),
-    .waiters_prefetch_vpn  (attach_vpn),
-    .waiters_prefetch_hold (prefetch_hold),
-    .prefetch_waiters_full (prefetch_full),
-    .prefetch_waiters_busy (prefetch_busy),
-    .walk_prefetch_merge_ok(walk_waiters_merge_ok),
-    .walk_prefetch_idle    (walk_waiters_idle),
-    .walk_prefetch_func    (walk_waiters_func),
-    .walk_prefetch_vpn     (walk_waiters_vpn),
-    .prefetch_walk_start   (prefetch_start),
-    .prefetch_walk_start_id(prefetch_start_id),
-    .prefetch_walk_func    (prefetch_func),
-    .prefetch_walk_vpn     (prefetch_vpn)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .cfg_func_ctrl          (cfg_func_ctrl),
+    .waiters_prefetch_push  (attach_b_valid_q && attach_queue),
+    .waiters_prefetch_func  (attach_func),
+    .waiters_prefetch_vpn   (attach_vpn),
+    .waiters_prefetch_hold  (prefetch_hold),
+    .waiters_prefetch_capped(walk_waiters_capped),
+    .prefetch_waiters_full  (prefetch_full),
+    .prefetch_waiters_busy  (prefetch_busy),
+    .walk_prefetch_merge_ok (walk_waiters_merge_ok),
+    .walk_prefetch_idle     (walk_waiters_idle),
+    .walk_prefetch_func     (walk_waiters_func),
+    .walk_prefetch_vpn      (walk_waiters_vpn),
+    .prefetch_walk_start    (prefetch_start),
+    .prefetch_walk_start_id (prefetch_start_id),
+    .prefetch_walk_func     (prefetch_func),
+    .prefetch_walk_vpn      (prefetch_vpn)
   );
 
   // ===========================================================================

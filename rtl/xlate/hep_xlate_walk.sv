@@ -6,7 +6,8 @@ module hep_xlate_walk
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1
+  parameter bit PAGE_1G_EN = 1,
+  parameter int WALKER_CAP = XL_WALKER_CAP
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -173,6 +174,7 @@ module hep_xlate_walk
   logic [XL_WALKERS-1:0]               walker_idle;
   logic [XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
   logic [XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
+  logic [  NUM_FUNC-1:0]               func_capped;
 
   always_comb begin
     for (int w = 0; w < XL_WALKERS; w++) begin
@@ -199,6 +201,7 @@ module hep_xlate_walk
     .walk_waiters_vpn       (walker_vpn),
     .walk_waiters_deliver   (deliver_q),
     .walk_waiters_status    (deliver_status_q),
+    .walk_waiters_capped    (func_capped),
     .waiters_walk_start     (attach_start),
     .waiters_walk_start_id  (attach_idle_id),
     .waiters_walk_func      (attach_func),
@@ -307,7 +310,28 @@ module hep_xlate_walk
     end
   end
 
-  assign alloc_grant = alloc_busy_q && cpl_xlate_alloc_ready;
+  // The request is shown from the cycle after its pick, with the function
+  // of its walker registered, to keep the walker select off the port
+  logic              alloc_shown_q;
+  logic [FUNC_W-1:0] alloc_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_shown_q <= 1'b0;
+    end else if (alloc_grant) begin
+      alloc_shown_q <= 1'b0;
+    end else if (alloc_busy_q) begin
+      alloc_shown_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_busy_q && !alloc_shown_q) begin
+      alloc_func_q <= walker_q[alloc_id_q].func;
+    end
+  end
+
+  assign alloc_grant = alloc_shown_q && cpl_xlate_alloc_ready;
   assign read_accept = read_busy_q && walk_read_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,14 +343,16 @@ module hep_xlate_walk
       read_id_q    <= '0;
       read_ptr_q   <= '0;
     end else begin
+      // The pointer moves past a pick from its registered id, which keeps the
+      // same-cycle kills of the pick off the pointer
       if (!alloc_busy_q) begin
         alloc_busy_q <= alloc_pick;
         alloc_id_q   <= alloc_pick_id;
-        if (alloc_pick) begin
-          alloc_ptr_q <= alloc_pick_id + 1'b1;
+      end else begin
+        alloc_ptr_q <= alloc_id_q + 1'b1;
+        if (alloc_grant) begin
+          alloc_busy_q <= 1'b0;
         end
-      end else if (alloc_grant) begin
-        alloc_busy_q <= 1'b0;
       end
       if (!read_busy_q) begin
         read_busy_q <= read_pick;
@@ -364,14 +390,10 @@ module hep_xlate_walk
     end
   end
 
-  assign xlate_cpl_alloc_valid = alloc_busy_q;
-  assign xlate_cpl_alloc = '{
-      func: walker_q[alloc_id_q].func,
-      lines: READ_LINES_W'(1),
-      reserved: 1'b0
-    };
-  assign walk_read_valid = read_busy_q;
-  assign walk_read = read_q;
+  assign xlate_cpl_alloc_valid = alloc_shown_q;
+  assign xlate_cpl_alloc       = '{func: alloc_func_q, lines: READ_LINES_W'(1), reserved: 1'b0};
+  assign walk_read_valid       = read_busy_q;
+  assign walk_read             = read_q;
 
   // ===========================================================================
   // Completions
@@ -479,11 +501,11 @@ module hep_xlate_walk
     end else if (!fill_busy_q) begin
       fill_busy_q <= fill_pick;
       fill_id_q   <= fill_pick_id;
-      if (fill_pick) begin
-        fill_ptr_q <= fill_pick_id + 1'b1;
+    end else begin
+      fill_ptr_q <= fill_id_q + 1'b1;
+      if (fill_accept) begin
+        fill_busy_q <= 1'b0;
       end
-    end else if (fill_accept) begin
-      fill_busy_q <= 1'b0;
     end
   end
 
@@ -678,6 +700,48 @@ module hep_xlate_walk
         walker_q[w].read      <= done_entry[PTE_READ];
         walker_q[w].write     <= done_entry[PTE_WRITE];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Walkers in use by each function
+  // ===========================================================================
+
+  // A function holds at most WALKER_CAP walkers, so that functions whose
+  // table reads stall leave walkers to the others. The flags are registered
+  // from the walker states, which do not yet show the walk started in the
+  // previous cycle, so that start is added here. A walker counts until it is
+  // idle again.
+  logic [NUM_FUNC-1:0] func_at_cap_q;
+  logic [NUM_FUNC-1:0] func_near_cap_q;
+  logic                last_start_q;
+  logic [  FUNC_W-1:0] last_start_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_at_cap_q     <= '0;
+      func_near_cap_q   <= '0;
+      last_start_q      <= 1'b0;
+      last_start_func_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        logic [XL_WALKERS-1:0] uses;
+        for (int w = 0; w < XL_WALKERS; w++) begin
+          uses[w] = (walk_state_q[w] != W_IDLE) && (32'(walker_q[w].func) == f);
+        end
+        func_at_cap_q[f]   <= $countones(uses) >= WALKER_CAP;
+        func_near_cap_q[f] <= $countones(uses) + 1 >= WALKER_CAP;
+      end
+      last_start_q      <= attach_start;
+      last_start_func_q <= attach_func;
+    end
+  end
+
+  // A cap of every walker never binds, and the flags stay clear
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      func_capped[f] = (WALKER_CAP < XL_WALKERS) && (func_at_cap_q[f] ||
+          (func_near_cap_q[f] && last_start_q && (32'(last_start_func_q) == f)));
     end
   end
 

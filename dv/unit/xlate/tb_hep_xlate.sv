@@ -3,7 +3,8 @@
 // =============================================================================
 
 module tb_hep_xlate #(
-  parameter bit PAGE_1G_EN = 1
+  parameter bit PAGE_1G_EN = 1,
+  parameter int WALKER_CAP = hep_xlate_pkg::XL_WALKER_CAP
 );
 
   import hep_pkg::*;
@@ -88,7 +89,8 @@ module tb_hep_xlate #(
   end
 
   hep_xlate #(
-    .PAGE_1G_EN(PAGE_1G_EN)
+    .PAGE_1G_EN(PAGE_1G_EN),
+    .WALKER_CAP(WALKER_CAP)
   ) dut (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -146,6 +148,7 @@ module tb_hep_xlate #(
   // Random timing, set by each test
   int          latency_min = 10;
   int          latency_max = 200;
+  int          latency_of_func[NUM_FUNC];
   int          ready_pct = 80;
   bit          sample_at_issue;
 
@@ -359,6 +362,7 @@ module tb_hep_xlate #(
             "walk read after the quiesce point");
           tag_state[eg_req.tag] = TAG_ISSUED;
           entry.due             = cycle + longint'($urandom_range(latency_max, latency_min));
+          if (latency_of_func[eg_req.func] > 0) entry.due = cycle + latency_of_func[eg_req.func];
           entry.tag             = eg_req.tag;
           entry.addr            = eg_req.addr;
           entry.data            = host.read(eg_req.addr);

@@ -628,3 +628,82 @@ task automatic test_walker_order();
            raced);
   expect_true(raced > 0, "the prefetch never met a freed walker");
 endtask
+
+// ===========================================================================
+// Walker cap of functions stalled on their host
+// ===========================================================================
+
+// The table reads of functions 1 to 4 take 10 us (4,500 cycles), and each
+// sends pinning lookups and prefetches of many pages. Each may hold at most
+// WALKER_CAP walkers, so that function 5, whose reads are fast, still walks
+// while they wait.
+int walkers_max[NUM_FUNC];
+int stalled_walkers_max;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    int count[NUM_FUNC];
+    int stalled;
+    foreach (count[f]) count[f] = 0;
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      if (!dut.u_walk.walker_idle[w]) count[dut.u_walk.walker_func[w]]++;
+    end
+    stalled = 0;
+    foreach (count[f]) begin
+      if (count[f] > walkers_max[f]) walkers_max[f] = count[f];
+      if (f >= 1 && f <= 4) stalled += count[f];
+    end
+    if (stalled > stalled_walkers_max) stalled_walkers_max = stalled;
+  end
+end
+
+task automatic test_walker_cap();
+  localparam int Stall = 4500;
+  lookup_item fast[$];
+  longint     start;
+  latency_min = 100;
+  latency_max = 200;
+  for (int f = 1; f <= 5; f++) begin
+    setup_func(f, 1);
+    for (int k = 0; k < 16; k++) begin
+      host.map(f, 64'(k) * SIZE_4K, 1, PHYS_BASE + 64'(f * 16 + k) * SIZE_4K, 1'b1, 1'b1);
+    end
+  end
+  for (int f = 1; f <= 4; f++) latency_of_func[f] = Stall;
+
+  // Functions 1 to 4 ask for every page at once
+  for (int k = 0; k < 8; k++) begin
+    for (int f = 1; f <= 4; f++) begin
+      lookup_item item;
+      item = make(k % 2, f, 64'(k) * SIZE_4K + 64'h40, 1'b0, k < 4);
+      issue(item);
+    end
+  end
+  wait_cycles(300);
+
+  // Function 5 walks while they wait
+  start = cycle;
+  for (int k = 0; k < 12; k++) begin
+    lookup_item item;
+    item = make(k % NUM_XL_CLIENTS, 5, 64'(k) * SIZE_4K + 64'h80, 1'b1, 1'b1);
+    fast.push_back(item);
+    issue(item);
+  end
+  foreach (fast[k]) begin
+    wait_done(fast[k]);
+    expect_true(fast[k].rsp.status == XL_OK, $sformatf("lookup %0d of function 5", k));
+  end
+  $display("walker_cap: function 5 answered 12 lookups in %0d cycles, stalled functions held up to %0d walkers",
+           cycle - start, stalled_walkers_max);
+  expect_true(cycle - start < Stall / 2, "function 5 waited for the stalled functions' walkers");
+  for (int f = 1; f <= 5; f++) begin
+    expect_true(walkers_max[f] <= WALKER_CAP, $sformatf(
+                "function %0d held %0d walkers, cap %0d", f, walkers_max[f], WALKER_CAP));
+  end
+  for (int f = 1; f <= 4; f++) begin
+    expect_true(walkers_max[f] == WALKER_CAP, $sformatf(
+                "function %0d never reached the cap (%0d walkers)", f, walkers_max[f]));
+  end
+  expect_true(stalled_walkers_max <= XL_WALKERS / 2, $sformatf(
+              "four stalled functions held %0d of %0d walkers", stalled_walkers_max, XL_WALKERS));
+endtask

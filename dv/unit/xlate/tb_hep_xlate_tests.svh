@@ -732,6 +732,7 @@ task automatic run_test(string name);
     "join_fault": test_join_fault();
     "prefetch_other": test_prefetch_other();
     "walker_order": test_walker_order();
+    "walker_cap": test_walker_cap();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
