@@ -629,6 +629,8 @@ messages and both bits of that VF.
 Translation settings
 --------------------
 
+The translation registers of each function are listed below.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 16 8 8 54
@@ -648,8 +650,16 @@ Translation settings
      - RW
      - 0
      - Bits 1:0 number of levels (1 to 3, and 0 acts as translation disabled), bit 8 translation enable
+   * - 8h
+     - ``XL_WALKER_CAP``
+     - RW
+     - 16
+     - Bits 4:0 table walkers that one function may use at once. A value above 16 is stored as 16, and 0 is stored as 1.
 
-The entries of function 0 are reserved, because PF DMA is not translated.
+The entries of function 0 are otherwise reserved, because PF DMA is not
+translated. Their second word holds ``XL_WALKER_CAP``, which applies to every
+function alike.
+
 Software must issue a whole-function invalidation after it changes
 ``XL_ROOT`` or ``XL_CTRL`` of a function with translations in use.
 
@@ -1093,18 +1103,25 @@ joins that walk. A prefetch that finds the queue full is dropped, and its
 requester is not told. The translation port never waits for room in the
 queue.
 
-A function holds at most 2 of the 16 walkers at once (the translation unit's
-``WALKER_CAP`` parameter, one eighth of the walkers by default). A function
-whose host is slow to answer its table reads, as when a VF's reads take 10 µs,
-would otherwise take every walker while its reads wait, and the lookups of
-every other function would wait with it. With the cap, four such functions
-hold at most 8 walkers and leave the other 8 to the rest. A walker counts
-against its function from the start of its walk until the cycle after it is
-free again. A pinning lookup of a function at its cap waits for one of the
-function's walks to end, and does not hold back the prefetches of other
-functions. A prefetch of a function at its cap is dropped, when it misses and
-when it reaches the head of the queue, so that it never holds the prefetches
-of other functions behind it.
+A function holds at most ``XL_WALKER_CAP`` of the 16 walkers at once. A
+function whose host is slow to answer its table reads, as when a VF's reads
+take 10 µs, would otherwise take every walker while its reads wait, and the
+lookups of every other function would wait with it. The reset value of 16
+limits no function. A lower cap also limits a function with a fast host, since
+one VF at 256-byte line rate (45.3 Mpps) with 5% of its lookups missing and
+table reads of 1 µs needs 2.26 walkers on average. Software that runs many
+functions should therefore lower the cap. With twelve active VFs the
+recommended value is 2, so that four functions at the cap hold at most 8
+walkers and leave the other 8 to the rest.
+
+A walker counts against its function from the start of its walk until the
+cycle after it is free again. A function that holds more walkers than a newly
+lowered cap keeps them until their walks end. A pinning lookup of a function at
+its cap waits for one of the function's walks to end, and does not hold back
+the prefetches of other functions. A prefetch of a function at its cap is
+dropped, when it misses and when it reaches the head of the queue, so that it
+never holds the prefetches of other functions behind it. At a cap of 16 no
+function is at its cap, and prefetches queue as described above.
 
 The start of a function's quiesce or reset discards the queued prefetches of
 that function, from the cycle in which the translation unit sees the request,

@@ -83,8 +83,6 @@ not fail CI.
      - TX pin slots, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/top`` rx_one_ring_sustained
-     - One ring reaches 23.55 Mpps against 45.3, with 1,920 of 4,000 frames dropped under RX overflow, because the translation unit's default walker cap lets the ring's function walk only 2 pages at once. The test passed at the commit before the cap.
 
 Verification gaps
 -----------------
@@ -144,8 +142,8 @@ test in the suite.
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
    * - Held timeout report across a PF reset
      - A timeout report held behind a completion error is not cleared by a PF reset and reaches AER about 400 cycles later, naming a VF that no longer exists (design review DR-17). The specification does not cover the case.
-   * - Walks of one function at a time
-     - With the default walker cap a function has at most 2 walks in flight, where it had 16, so the pages of one VF's cold RX ring or TX burst are walked two at a time, and one ring misses its rate (``dv/top`` rx_one_ring_sustained, above). In one run of ``dv/top`` vf_hold_isolation during the change, one of 1,500 frames of VFs 1 to 3 was dropped for want of a descriptor, and the committed design delivered all 1,500. The unit tests that show 16 walks of one function (``dv/unit/xlate`` xlate_parallel, xlate_prefetch_burst, xlate_prefetch_reset, xlate_prefetch_other, xlate_walker_order) run with the cap raised to 16. Of the top-level tests, only rx_one_vf, tx_one_vf, the invalidation and walk tests, rx_one_ring_rate, rx_one_ring_sustained, rx_overflow, rx_line_rate_256, tx_line_rate_1500 and vf_hold_isolation were run with the cap. A cap that counts only walkers waiting long on their host reads would keep the isolation without this cost, and was not built.
+   * - Walker cap of 2
+     - ``XL_WALKER_CAP`` resets to 16, so no function is limited until software lowers it. At the value of 2 recommended for twelve active VFs, one VF's ring falls from 45.29 to 23.55 Mpps with 1,920 of 4,000 frames dropped under RX overflow (``dv/top`` rx_one_ring_sustained, measured with the cap built in at 2), because its function walks only 2 pages at once. A cap that counts only walkers waiting long on their host reads would keep the isolation without this cost, and was not built. No top-level test runs with the cap lowered.
    * - Prefetch queue shared by TX and RX
      - TX hand-outs may fill the queue manager's translation prefetch queue to 15 entries, while an RX line is filled only with the queue at 11 or fewer, so a slow translation port could hold RX fills back. Found by reading. Giving RX lines priority in a trial did not change the slow unit test, which was bound by throughput, and was not kept.
    * - Invalidation record order
@@ -169,7 +167,7 @@ test in the suite.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 3 ps with its worst endpoint at 22.7 ps (171,574 cells with the walker cap). The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 1 ps with its worst endpoint at -52.6 ps (173,989 cells with the walker cap register). The cap built in at 2 met by 3 ps with its worst endpoint at 22.7 ps. The failing endpoints run from the lookup pipeline's second stage into the walker states, a path that the register did not change, and a run whose only difference was the register's address met by 5 ps with that endpoint at -98.7 ps. The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files

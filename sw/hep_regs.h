@@ -77,6 +77,8 @@
 #define HEP_XL_CTRL               0x8u
 #define HEP_XL_CTRL_LEVELS(n)     ((n) & 0x3u)
 #define HEP_XL_CTRL_ENABLE        (1u << 8)
+#define HEP_XL_WALKER_CAP         0x8u
+#define HEP_XL_WALKER_CAP_RESET   16u
 
 #define HEP_INV_CMD               0x00u
 #define HEP_INV_ADDR              0x08u

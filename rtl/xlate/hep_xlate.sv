@@ -5,8 +5,7 @@
 module hep_xlate
   import hep_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1,
-  parameter int WALKER_CAP = hep_xlate_pkg::XL_WALKER_CAP
+  parameter bit PAGE_1G_EN = 1
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
@@ -74,13 +73,14 @@ module hep_xlate
   // Settings and invalidation registers
   // ===========================================================================
 
-  logic     [    NUM_FUNC-1:0]                 regs_enable;
-  logic     [    NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels;
-  logic     [    NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root;
-  logic                                        regs_inval_cmd_valid;
-  inv_cmd_t                                    regs_inval_cmd;
-  logic                                        inval_regs_discard;
-  logic     [XL_CMD_CNT_W-1:0]                 inval_regs_free;
+  logic     [       NUM_FUNC-1:0]                 regs_enable;
+  logic     [       NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels;
+  logic     [       NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root;
+  logic     [XL_WALKER_CNT_W-1:0]                 regs_walker_cap;
+  logic                                           regs_inval_cmd_valid;
+  inv_cmd_t                                       regs_inval_cmd;
+  logic                                           inval_regs_discard;
+  logic     [   XL_CMD_CNT_W-1:0]                 inval_regs_free;
 
   hep_xlate_regs u_regs (
     .clk                 (clk),
@@ -93,6 +93,7 @@ module hep_xlate
     .regs_enable         (regs_enable),
     .regs_levels         (regs_levels),
     .regs_root           (regs_root),
+    .regs_walker_cap     (regs_walker_cap),
     .regs_inval_cmd_valid(regs_inval_cmd_valid),
     .regs_inval_cmd      (regs_inval_cmd),
     .inval_regs_discard  (inval_regs_discard),
@@ -214,8 +215,7 @@ module hep_xlate
   logic        [NUM_FUNC-1:0] walk_busy;
 
   hep_xlate_walk #(
-    .PAGE_1G_EN(PAGE_1G_EN),
-    .WALKER_CAP(WALKER_CAP)
+    .PAGE_1G_EN(PAGE_1G_EN)
   ) u_walk (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -223,6 +223,7 @@ module hep_xlate
     .regs_walk_enable        (regs_enable),
     .regs_walk_levels        (regs_levels),
     .regs_walk_root          (regs_root),
+    .regs_walk_cap           (regs_walker_cap),
     .pipe_walk_miss_valid_s3 (pipe_walk_miss_valid_s3),
     .pipe_walk_miss_s3       (pipe_walk_miss_s3),
     .walk_pipe_waiters_free  (walk_pipe_waiters_free),

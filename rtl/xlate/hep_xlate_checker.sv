@@ -7,9 +7,7 @@
 module hep_xlate_checker
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-#(
-  parameter int WALKER_CAP = XL_WALKER_CAP
-) (
+(
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
@@ -63,6 +61,7 @@ module hep_xlate_checker
   input logic [FUNC_W-1:0] walk_start_func,
   input logic [XL_WALKERS-1:0] walker_idle,
   input logic [XL_WALKERS-1:0][FUNC_W-1:0] walker_func,
+  input logic [XL_WALKER_CNT_W-1:0] walker_cap,
   input logic done_valid_q,
   input logic done_match,
   input logic record_valid,
@@ -281,6 +280,7 @@ module hep_xlate_checker
 
   // A walk starts only while its function holds fewer walkers than the cap.
   // The walker state goes in as arguments, so that the property samples it.
+  // The cap register reaches the walkers' flags two cycles after a write.
   function automatic int walkers_of(
     logic [XL_WALKERS-1:0] idle, logic [XL_WALKERS-1:0][FUNC_W-1:0] funcs, logic [FUNC_W-1:0] func);
     int count;
@@ -294,7 +294,13 @@ module hep_xlate_checker
   a_walker_cap :
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> walkers_of(
     walker_idle, walker_func, walk_start_func
-  ) < WALKER_CAP);
+  ) < $past(
+    walker_cap, 2
+  ));
+
+  a_walker_cap_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS)));
 
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -384,9 +390,7 @@ module hep_xlate_checker
 
 endmodule
 
-bind hep_xlate hep_xlate_checker #(
-  .WALKER_CAP(WALKER_CAP)
-) u_checker (
+bind hep_xlate hep_xlate_checker u_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),
   .cfg_func_ctrl             (cfg_func_ctrl),
@@ -439,6 +443,7 @@ bind hep_xlate hep_xlate_checker #(
   .walk_start_func           (u_walk.attach_func),
   .walker_idle               (u_walk.walker_idle),
   .walker_func               (u_walk.walker_func),
+  .walker_cap                (regs_walker_cap),
   .done_valid_q              (u_walk.done_valid_q),
   .done_match                (u_walk.done_match),
   .record_valid              (u_inval.inval_record_valid),

@@ -20,7 +20,7 @@ package hep_xlate_pkg;
   localparam int XL_CTXS = 1 << XL_CTX_W;
   localparam int XL_PIN_SLOTS = NUM_XL_CLIENTS * XL_CTXS;
   localparam int XL_WALKER_W = 4;
-  localparam int XL_WALKER_CAP = XL_WALKERS / 8;
+  localparam int XL_WALKER_CNT_W = XL_WALKER_W + 1;
   localparam int XL_WAITERS = 32;
   localparam int XL_WAITER_W = 5;
   localparam int XL_WAITER_CNT_W = 6;

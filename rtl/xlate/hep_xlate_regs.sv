@@ -6,20 +6,21 @@ module hep_xlate_regs
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
-  input  func_ctrl_t                                    cfg_func_ctrl,
-  input  reg_req_t                                      mmio_reg_req,
-  input  logic                                          mmio_reg_req_valid,
-  output logic                                          reg_mmio_rsp_valid,
-  output reg_rsp_t                                      reg_mmio_rsp,
-  output logic       [    NUM_FUNC-1:0]                 regs_enable,
-  output logic       [    NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels,
-  output logic       [    NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root,
-  output logic                                          regs_inval_cmd_valid,
-  output inv_cmd_t                                      regs_inval_cmd,
-  input  logic                                          inval_regs_discard,
-  input  logic       [XL_CMD_CNT_W-1:0]                 inval_regs_free
+  input  logic                                             clk,
+  input  logic                                             rst_n,
+  input  func_ctrl_t                                       cfg_func_ctrl,
+  input  reg_req_t                                         mmio_reg_req,
+  input  logic                                             mmio_reg_req_valid,
+  output logic                                             reg_mmio_rsp_valid,
+  output reg_rsp_t                                         reg_mmio_rsp,
+  output logic       [       NUM_FUNC-1:0]                 regs_enable,
+  output logic       [       NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_levels,
+  output logic       [       NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_root,
+  output logic       [XL_WALKER_CNT_W-1:0]                 regs_walker_cap,
+  output logic                                             regs_inval_cmd_valid,
+  output inv_cmd_t                                         regs_inval_cmd,
+  input  logic                                             inval_regs_discard,
+  input  logic       [   XL_CMD_CNT_W-1:0]                 inval_regs_free
 );
 
   // ===========================================================================
@@ -72,6 +73,7 @@ module hep_xlate_regs
   logic [      10:0] xl_func_raw;
   logic [FUNC_W-1:0] xl_func;
   logic              xl_ctrl_sel;
+  logic              cap_hit;
   logic              inv_hit;
   logic [       2:0] inv_sel;
   logic              pf_reset;
@@ -90,6 +92,7 @@ module hep_xlate_regs
   assign xl_ctrl_sel = reg_req_q.offset[3];
   assign xl_hit      = in_region && !reg_req_q.offset[15] && (xl_func_raw != '0) &&
       (xl_func_raw <= 11'(NUM_VF));
+  assign cap_hit = in_region && (reg_req_q.offset[15:3] == 13'd1);
   assign inv_hit = in_region && (reg_req_q.offset[15:6] == INVAL_BLOCK);
   assign inv_sel = reg_req_q.offset[5:3];
 
@@ -151,6 +154,34 @@ module hep_xlate_regs
           end
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Walker cap
+  // ===========================================================================
+
+  // The cap sits in the reserved control word of function 0. A value of 0 is
+  // stored as 1, because a function without walkers would never finish a
+  // pinning lookup.
+  logic [XL_WALKER_CNT_W-1:0] cap_written;
+
+  always_comb begin
+    cap_written = reg_req_q.wdata[XL_WALKER_CNT_W-1:0];
+    if (cap_written > XL_WALKER_CNT_W'(XL_WALKERS)) begin
+      cap_written = XL_WALKER_CNT_W'(XL_WALKERS);
+    end else if (cap_written == '0) begin
+      cap_written = XL_WALKER_CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS);
+    end else if (pf_reset) begin
+      regs_walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS);
+    end else if (reg_req_valid_q && reg_req_q.write && cap_hit && reg_req_q.byte_enable[0]) begin
+      regs_walker_cap <= cap_written;
     end
   end
 
@@ -272,6 +303,8 @@ module hep_xlate_regs
     read_data = '0;
     if (xl_hit) begin
       read_data = xl_ctrl_sel ? ctrl_selected : root_selected;
+    end else if (cap_hit) begin
+      read_data = 64'(regs_walker_cap);
     end else if (inv_hit) begin
       case (inv_sel)
         REG_INV_CMD:    read_data = inv_cmd_word;

@@ -6,8 +6,7 @@ module hep_xlate_walk
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1,
-  parameter int WALKER_CAP = XL_WALKER_CAP
+  parameter bit PAGE_1G_EN = 1
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -15,6 +14,7 @@ module hep_xlate_walk
   input  logic           [       NUM_FUNC-1:0]                 regs_walk_enable,
   input  logic           [       NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_walk_levels,
   input  logic           [       NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_walk_root,
+  input  logic           [XL_WALKER_CNT_W-1:0]                 regs_walk_cap,
   input  logic                                                 pipe_walk_miss_valid_s3,
   input  replay_t                                              pipe_walk_miss_s3,
   output logic           [XL_WAITER_CNT_W-1:0]                 walk_pipe_waiters_free,
@@ -707,11 +707,31 @@ module hep_xlate_walk
   // Walkers in use by each function
   // ===========================================================================
 
-  // A function holds at most WALKER_CAP walkers, so that functions whose
-  // table reads stall leave walkers to the others. The flags are registered
-  // from the walker states, which do not yet show the walk started in the
-  // previous cycle, so that start is added here. A walker counts until it is
-  // idle again.
+  // A function holds at most the cap register's count of walkers, so that
+  // functions whose table reads stall leave walkers to the others. The flags
+  // are registered from the walker states, which do not yet show the walk
+  // started in the previous cycle, so that start is added here. A walker
+  // counts until it is idle again.
+  //
+  // The cap is copied next to the counters with the cap less one and a flag
+  // for a cap of every walker, so that the compares start from flops. A cap
+  // of every walker never binds and keeps the flags clear.
+  logic [XL_WALKER_CNT_W-1:0] cap_q;
+  logic [XL_WALKER_CNT_W-1:0] cap_less_one_q;
+  logic                       cap_all_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q          <= XL_WALKER_CNT_W'(XL_WALKERS);
+      cap_less_one_q <= XL_WALKER_CNT_W'(XL_WALKERS - 1);
+      cap_all_q      <= 1'b1;
+    end else begin
+      cap_q          <= regs_walk_cap;
+      cap_less_one_q <= regs_walk_cap - 1'b1;
+      cap_all_q      <= regs_walk_cap >= XL_WALKER_CNT_W'(XL_WALKERS);
+    end
+  end
+
   logic [NUM_FUNC-1:0] func_at_cap_q;
   logic [NUM_FUNC-1:0] func_near_cap_q;
   logic                last_start_q;
@@ -725,23 +745,24 @@ module hep_xlate_walk
       last_start_func_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        logic [XL_WALKERS-1:0] uses;
+        logic [     XL_WALKERS-1:0] uses;
+        logic [XL_WALKER_CNT_W-1:0] count;
         for (int w = 0; w < XL_WALKERS; w++) begin
           uses[w] = (walk_state_q[w] != W_IDLE) && (32'(walker_q[w].func) == f);
         end
-        func_at_cap_q[f]   <= $countones(uses) >= WALKER_CAP;
-        func_near_cap_q[f] <= $countones(uses) + 1 >= WALKER_CAP;
+        count = XL_WALKER_CNT_W'($countones(uses));
+        func_at_cap_q[f]   <= !cap_all_q && (count >= cap_q);
+        func_near_cap_q[f] <= !cap_all_q && (count >= cap_less_one_q);
       end
       last_start_q      <= attach_start;
       last_start_func_q <= attach_func;
     end
   end
 
-  // A cap of every walker never binds, and the flags stay clear
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
-      func_capped[f] = (WALKER_CAP < XL_WALKERS) && (func_at_cap_q[f] ||
-          (func_near_cap_q[f] && last_start_q && (32'(last_start_func_q) == f)));
+      func_capped[f] = func_at_cap_q[f] ||
+          (func_near_cap_q[f] && last_start_q && (32'(last_start_func_q) == f));
     end
   end
 

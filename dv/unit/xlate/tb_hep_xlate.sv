@@ -3,8 +3,7 @@
 // =============================================================================
 
 module tb_hep_xlate #(
-  parameter bit PAGE_1G_EN = 1,
-  parameter int WALKER_CAP = hep_xlate_pkg::XL_WALKER_CAP
+  parameter bit PAGE_1G_EN = 1
 );
 
   import hep_pkg::*;
@@ -89,8 +88,7 @@ module tb_hep_xlate #(
   end
 
   hep_xlate #(
-    .PAGE_1G_EN(PAGE_1G_EN),
-    .WALKER_CAP(WALKER_CAP)
+    .PAGE_1G_EN(PAGE_1G_EN)
   ) dut (
     .clk                       (clk),
     .rst_n                     (rst_n),

@@ -634,9 +634,10 @@ endtask
 // ===========================================================================
 
 // The table reads of functions 1 to 4 take 10 us (4,500 cycles), and each
-// sends pinning lookups and prefetches of many pages. Each may hold at most
-// WALKER_CAP walkers, so that function 5, whose reads are fast, still walks
-// while they wait.
+// sends pinning lookups and prefetches of many pages. With the cap register
+// at 2, each may hold at most 2 walkers, so that function 5, whose reads are
+// fast, still walks while they wait. The plusarg +walker_cap=N writes N
+// instead, and the checks stay at 2, so that a run at 16 shows them fail.
 int walkers_max[NUM_FUNC];
 int stalled_walkers_max;
 
@@ -659,8 +660,30 @@ end
 
 task automatic test_walker_cap();
   localparam int Stall = 4500;
-  lookup_item fast[$];
-  longint     start;
+  localparam int Cap = 2;
+  lookup_item  fast[$];
+  longint      start;
+  logic [63:0] value;
+  int          written;
+
+  // Reset value and stored range
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(XL_WALKERS), $sformatf("cap register reset value %0d", value));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'd0);
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'd1, $sformatf("cap of 0 read back as %0d", value));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'd31);
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(XL_WALKERS), $sformatf("cap of 31 read back as %0d", value));
+  reg_read(PF_XLATE_BASE, value);
+  expect_true(value == 64'd0, $sformatf("reserved word next to the cap reads %0h", value));
+
+  written = Cap;
+  void'($value$plusargs("walker_cap=%d", written));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'(written));
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(written), $sformatf("cap register reads %0d", value));
+
   latency_min = 100;
   latency_max = 200;
   for (int f = 1; f <= 5; f++) begin
@@ -697,11 +720,11 @@ task automatic test_walker_cap();
            cycle - start, stalled_walkers_max);
   expect_true(cycle - start < Stall / 2, "function 5 waited for the stalled functions' walkers");
   for (int f = 1; f <= 5; f++) begin
-    expect_true(walkers_max[f] <= WALKER_CAP, $sformatf(
-                "function %0d held %0d walkers, cap %0d", f, walkers_max[f], WALKER_CAP));
+    expect_true(walkers_max[f] <= Cap, $sformatf(
+                "function %0d held %0d walkers, cap %0d", f, walkers_max[f], Cap));
   end
   for (int f = 1; f <= 4; f++) begin
-    expect_true(walkers_max[f] == WALKER_CAP, $sformatf(
+    expect_true(walkers_max[f] == Cap, $sformatf(
                 "function %0d never reached the cap (%0d walkers)", f, walkers_max[f]));
   end
   expect_true(stalled_walkers_max <= XL_WALKERS / 2, $sformatf(
