@@ -167,7 +167,7 @@ test in the suite.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.77 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 1 ps with its worst endpoint at -52.6 ps (173,989 cells with the walker cap register). The cap built in at 2 met by 3 ps with its worst endpoint at 22.7 ps. The failing endpoints run from the lookup pipeline's second stage into the walker states, a path that the register did not change, and a run whose only difference was the register's address met by 5 ps with that endpoint at -98.7 ps. The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 17 ps with an endpoint at -25.4 ps in its data stage (also unchanged), and ``hep_xlate`` by 1 ps with its worst endpoint at -52.6 ps (173,989 cells with the walker cap register). The cap built in at 2 met by 3 ps with its worst endpoint at 22.7 ps. The failing endpoints run from the lookup pipeline's second stage into the walker states, a path that the register did not change, and a run whose only difference was the register's address met by 5 ps with that endpoint at -98.7 ps. In a trial that compared each function's walker count with the constant 2 again, the worst endpoint was -3.1 ps, and in one that looked the count up in 17 flags decoded from the register, -88.1 ps. The full count of each function's walkers therefore costs the walker states their margin, and a counter per function kept up by walk starts and ends was not tried. The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
    * - Long files
