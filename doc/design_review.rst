@@ -121,8 +121,7 @@ architecture and the specification were changed for each.
 Three later changes were reviewed in the same way: the queue of translation
 prefetches, the output buffer of the FIFO's RAM path, and the completion
 tracker's held timeout report and held finish. The review found no fault in the
-FIFO and the cases in the next table. DR-17 has since been fixed, and the
-others are in the known issues.
+FIFO and the cases in the next table. All three have been fixed since.
 
 .. list-table::
    :header-rows: 1
@@ -141,13 +140,13 @@ others are in the known issues.
    * - DR-18
      - The prefetch queue is emptied one cycle after any function's quiesce or reset starts, so prefetches of other functions pushed in that cycle and the next are dropped too.
      - low
-     - None. Prefetches are hints, no reset waits for them and nothing stale is cached, so the loss is an occasional walk started later.
-     - Reading only
+     - The start of a function's quiesce or reset marks only that function's queued prefetches, in the cycle it is seen, and the head of the queue drops them.
+     - ``dv/unit/xlate`` xlate_prefetch_other
    * - DR-19
      - With every walker busy and a pinning miss waiting, a walker that frees while a new prefetch of another page is in the lookup stage is taken by that prefetch, and the pinning lookup waits for the next walker.
      - low
-     - None yet. The specification gives pinning lookups priority over queued prefetches only. Queueing such a prefetch while a pinning lookup waits would close the gap.
-     - Reading only
+     - A new prefetch starts a walk only while no pinning lookup waits, and otherwise joins the queue, whose head already waits for the pinning lookups.
+     - ``dv/unit/xlate`` xlate_walker_order
 
 A review of the TX frame buffer per port and of the RX caps for stalled
 functions found the cases in the next table. The fixes are in the

@@ -178,8 +178,8 @@ test in the suite.
      - A pinning lookup that joined a failing walk finishing just before its function's reset got the fault without a record. This is fixed (the replayed fault now checks the function's state, ``dv/unit/xlate`` xlate_join_fault). The variant that first lost three records in ``rand_s3`` and ``rand_s8`` did not fail again when rebuilt, so the link between the two rests on reasoning.
    * - Translation port held by the translation unit
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
-   * - Translation prefetches around a reset and a free walker
-     - The prefetch queue is emptied one cycle after the start of any function's quiesce or reset, which also drops prefetches of other functions pushed in those cycles (DR-18). A new prefetch in the lookup stage can take a walker that frees while a pinning lookup waits (DR-19). Both were found by reading.
+   * - Walker cap of 2
+     - ``XL_WALKER_CAP`` resets to 16, so no function is limited until software lowers it. At the value of 2 recommended for twelve active VFs, one VF's ring falls from 45.29 to 23.55 Mpps with 1,920 of 4,000 frames dropped under RX overflow (``dv/top`` rx_one_ring_sustained, measured with the cap built in at 2), because its function walks only 2 pages at once. A cap that counts only walkers waiting long on their host reads would keep the isolation without this cost, and was not built. No top-level test runs with the cap lowered.
    * - Prefetch queue shared by TX and RX
      - TX hand-outs may fill the queue manager's translation prefetch queue to 15 entries, while an RX line is filled only with the queue at 11 or fewer, so a slow translation port could hold RX fills back. Found by reading. Giving RX lines priority in a trial did not change the slow unit test, which was bound by throughput, and was not kept.
    * - Invalidation record order
@@ -209,11 +209,9 @@ test in the suite.
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 19 ps with endpoints at -11.2 and -8.1 ps into its registered tag request (from the slots' functions through the issue pick), and ``hep_xlate`` by 39 ps with an endpoint at -11.0 ps into the walkers' stale flags (165,255 cells with the new prefetch queue). The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 19 ps with endpoints at -11.2 and -8.1 ps into its registered tag request (from the slots' functions through the issue pick), and ``hep_xlate`` by 1 ps with its worst endpoint at -52.6 ps (173,989 cells with the walker cap register). The cap built in at 2 met by 3 ps with its worst endpoint at 22.7 ps. The failing endpoints run from the lookup pipeline's second stage into the walker states, a path that the register did not change, and a run whose only difference was the register's address met by 5 ps with that endpoint at -98.7 ps. In a trial that compared each function's walker count with the constant 2 again, the worst endpoint was -3.1 ps, and in one that looked the count up in 17 flags decoded from the register, -88.1 ps. The full count of each function's walkers therefore costs the walker states their margin, and a counter per function kept up by walk starts and ends was not tried. The first three runs used a working tree with changes of other units in flight.
    * - TX DMA area
      - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
-   * - Long files
-     - ``hep_cpl_tracker.sv`` (647 lines of logic), ``hep_xlate_pipe.sv`` (622) and ``hep_xlate_walk.sv`` (614) are a little past the split at about 600 lines of logic of the house style.
    * - Specification gaps
      - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
    * - Flop arrays over 4,096 bits

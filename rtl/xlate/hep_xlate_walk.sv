@@ -14,6 +14,7 @@ module hep_xlate_walk
   input  logic           [       NUM_FUNC-1:0]                 regs_walk_enable,
   input  logic           [       NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_walk_levels,
   input  logic           [       NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_walk_root,
+  input  logic           [XL_WALKER_CNT_W-1:0]                 regs_walk_cap,
   input  logic                                                 pipe_walk_miss_valid_s3,
   input  replay_t                                              pipe_walk_miss_s3,
   output logic           [XL_WAITER_CNT_W-1:0]                 walk_pipe_waiters_free,
@@ -173,6 +174,7 @@ module hep_xlate_walk
   logic [XL_WALKERS-1:0]               walker_idle;
   logic [XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
   logic [XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
+  logic [  NUM_FUNC-1:0]               func_capped;
 
   always_comb begin
     for (int w = 0; w < XL_WALKERS; w++) begin
@@ -199,6 +201,7 @@ module hep_xlate_walk
     .walk_waiters_vpn       (walker_vpn),
     .walk_waiters_deliver   (deliver_q),
     .walk_waiters_status    (deliver_status_q),
+    .walk_waiters_capped    (func_capped),
     .waiters_walk_start     (attach_start),
     .waiters_walk_start_id  (attach_idle_id),
     .waiters_walk_func      (attach_func),
@@ -210,94 +213,53 @@ module hep_xlate_walk
   // Walk start: settings and walk-cache probe
   // ===========================================================================
 
-  // Stage A picks a starting walker, stage P probes the walk cache with its
-  // page, and stage B uses the deepest hit. A walker that leaves W_START
-  // before stage P is dropped from the probe, so a walker freed and started
-  // again never takes the probe of its earlier page.
-  logic [   XL_WALKER_W-1:0] start_ptr_q;
-  logic                      start_a_valid;
-  logic [   XL_WALKER_W-1:0] start_a_id;
-  logic                      start_p_valid_q;
-  logic [   XL_WALKER_W-1:0] start_p_id_q;
-  logic [        FUNC_W-1:0] probe_func_q;
-  logic [XL_WC_PREFIX_W-1:0] probe_region_q;
   logic                      start_b_valid_q;
   logic [   XL_WALKER_W-1:0] start_b_id_q;
-
-  always_comb begin
-    start_a_valid = 1'b0;
-    start_a_id    = '0;
-    for (int k = XL_WALKERS - 1; k >= 0; k--) begin
-      logic [XL_WALKER_W-1:0] w;
-      w = start_ptr_q + XL_WALKER_W'(k);
-      if ((walk_state_q[w] == W_START) && !(start_p_valid_q && (start_p_id_q == w)) &&
-          !(start_b_valid_q && (start_b_id_q == w))) begin
-        start_a_valid = 1'b1;
-        start_a_id    = w;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_ptr_q     <= '0;
-      start_p_valid_q <= 1'b0;
-      start_p_id_q    <= '0;
-      start_b_valid_q <= 1'b0;
-      start_b_id_q    <= '0;
-    end else begin
-      start_p_valid_q <= start_a_valid;
-      start_p_id_q    <= start_a_id;
-      start_b_valid_q <= start_p_valid_q && (walk_state_q[start_p_id_q] == W_START);
-      start_b_id_q    <= start_p_id_q;
-      if (start_a_valid) begin
-        start_ptr_q <= start_a_id + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_a_valid) begin
-      probe_func_q   <= walker_q[start_a_id].func;
-      probe_region_q <= walker_q[start_a_id].vpn[XL_VPN_W-1:PT_INDEX_W];
-    end
-  end
-
-  // Stage B picks the deepest cached entry that the walk's levels allow
-  logic [        FUNC_W-1:0] start_func;
-  logic [XL_WC_PREFIX_W-1:0] start_region;
   logic [    XL_LEVEL_W-1:0] start_levels;
+  logic [      XL_PPN_W-1:0] start_root;
+  logic                      start_disabled;
+  logic                      start_range;
   logic                      start_use2;
   logic                      start_use3;
   logic                      start_leaf;
   logic                      start_read;
   logic                      start_write;
   logic [      XL_PPN_W-1:0] start_ppn;
-  logic                      start_disabled;
-  logic                      start_range;
-
-  assign start_func   = walker_q[start_b_id_q].func;
-  assign start_region = walker_q[start_b_id_q].vpn[XL_VPN_W-1:PT_INDEX_W];
-  assign start_levels = levels_of(regs_walk_levels, start_func);
-
+  logic [    XL_WALKERS-1:0] walker_starting;
   logic                      wc_insert;
   logic [        FUNC_W-1:0] done_walker_func;
   logic [XL_WC_PREFIX_W-1:0] done_walker_region;
   logic [    XL_LEVEL_W-1:0] done_walker_level;
   logic [              63:0] done_entry;
 
-  hep_xlate_walk_cache u_cache (
+  always_comb begin
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      walker_starting[w] = walk_state_q[w] == W_START;
+    end
+  end
+
+  hep_xlate_walk_start u_start (
     .clk                      (clk),
     .rst_n                    (rst_n),
-    .walk_cache_probe_func    (probe_func_q),
-    .walk_cache_probe_region  (probe_region_q),
-    .walk_cache_levels_b      (start_levels),
-    .cache_walk_use2_b        (start_use2),
-    .cache_walk_use3_b        (start_use3),
-    .cache_walk_leaf_b        (start_leaf),
-    .cache_walk_read_b        (start_read),
-    .cache_walk_write_b       (start_write),
-    .cache_walk_ppn_b         (start_ppn),
+    .cfg_func_ctrl            (cfg_func_ctrl),
+    .regs_walk_enable         (regs_walk_enable),
+    .regs_walk_levels         (regs_walk_levels),
+    .regs_walk_root           (regs_walk_root),
+    .walk_start_waiting       (walker_starting),
+    .walk_start_func          (walker_func),
+    .walk_start_vpn           (walker_vpn),
+    .start_walk_valid_b       (start_b_valid_q),
+    .start_walk_id_b          (start_b_id_q),
+    .start_walk_levels_b      (start_levels),
+    .start_walk_root_b        (start_root),
+    .start_walk_disabled_b    (start_disabled),
+    .start_walk_range_b       (start_range),
+    .start_walk_use2_b        (start_use2),
+    .start_walk_use3_b        (start_use3),
+    .start_walk_leaf_b        (start_leaf),
+    .start_walk_read_b        (start_read),
+    .start_walk_write_b       (start_write),
+    .start_walk_ppn_b         (start_ppn),
     .walk_cache_insert        (wc_insert),
     .walk_cache_insert_func   (done_walker_func),
     .walk_cache_insert_level2 (done_walker_level == 2'd2),
@@ -308,22 +270,6 @@ module hep_xlate_walk
     .walk_cache_kill_page_only(pipe_walk_kill_s2.page_only),
     .walk_cache_kill_region   (pipe_walk_kill_s2.vpn[XL_VPN_W-1:PT_INDEX_W])
   );
-
-  assign start_disabled = (start_func == '0) || (start_func > FUNC_W'(NUM_VF)) || !flag_of(
-    regs_walk_enable, start_func
-  ) || (start_levels == '0) || !flag_of(
-    cfg_func_ctrl.enable, start_func
-  ) || !flag_of(
-    cfg_func_ctrl.bus_master, start_func
-  );
-
-  always_comb begin
-    case (start_levels)
-      2'd1:    start_range = start_region != '0;
-      2'd2:    start_range = start_region[XL_WC_PREFIX_W-1:PT_INDEX_W] != '0;
-      default: start_range = 1'b0;
-    endcase
-  end
 
   // ===========================================================================
   // Tag allocation and table reads
@@ -364,7 +310,28 @@ module hep_xlate_walk
     end
   end
 
-  assign alloc_grant = alloc_busy_q && cpl_xlate_alloc_ready;
+  // The request is shown from the cycle after its pick, with the function
+  // of its walker registered, to keep the walker select off the port
+  logic              alloc_shown_q;
+  logic [FUNC_W-1:0] alloc_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_shown_q <= 1'b0;
+    end else if (alloc_grant) begin
+      alloc_shown_q <= 1'b0;
+    end else if (alloc_busy_q) begin
+      alloc_shown_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_busy_q && !alloc_shown_q) begin
+      alloc_func_q <= walker_q[alloc_id_q].func;
+    end
+  end
+
+  assign alloc_grant = alloc_shown_q && cpl_xlate_alloc_ready;
   assign read_accept = read_busy_q && walk_read_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -376,14 +343,16 @@ module hep_xlate_walk
       read_id_q    <= '0;
       read_ptr_q   <= '0;
     end else begin
+      // The pointer moves past a pick from its registered id, which keeps the
+      // same-cycle kills of the pick off the pointer
       if (!alloc_busy_q) begin
         alloc_busy_q <= alloc_pick;
         alloc_id_q   <= alloc_pick_id;
-        if (alloc_pick) begin
-          alloc_ptr_q <= alloc_pick_id + 1'b1;
+      end else begin
+        alloc_ptr_q <= alloc_id_q + 1'b1;
+        if (alloc_grant) begin
+          alloc_busy_q <= 1'b0;
         end
-      end else if (alloc_grant) begin
-        alloc_busy_q <= 1'b0;
       end
       if (!read_busy_q) begin
         read_busy_q <= read_pick;
@@ -397,27 +366,34 @@ module hep_xlate_walk
     end
   end
 
-  assign xlate_cpl_alloc_valid = alloc_busy_q;
-  assign xlate_cpl_alloc = '{
-      func: walker_q[alloc_id_q].func,
-      lines: READ_LINES_W'(1),
-      reserved: 1'b0
-    };
+  // The read leaves from a register loaded at the pick, because a walker's
+  // fields do not change in W_ISSUE
+  egress_req_t read_next;
+  egress_req_t read_q;
 
   always_comb begin
-    walk_read = '0;
-    walk_read.kind = EG_MEM_RD;
-    walk_read.func = walker_q[read_id_q].func;
-    walk_read.tag = walker_q[read_id_q].tag;
-    walk_read.addr = ADDR_W'({
-      walker_q[read_id_q].table_ppn,
-      level_index(walker_q[read_id_q].vpn, walker_q[read_id_q].level),
+    read_next = '0;
+    read_next.kind = EG_MEM_RD;
+    read_next.func = walker_q[read_pick_id].func;
+    read_next.tag = walker_q[read_pick_id].tag;
+    read_next.addr = ADDR_W'({
+      walker_q[read_pick_id].table_ppn,
+      level_index(walker_q[read_pick_id].vpn, walker_q[read_pick_id].level),
       3'b000
     });
-    walk_read.byte_count = BYTE_COUNT_W'(8);
+    read_next.byte_count = BYTE_COUNT_W'(8);
   end
 
-  assign walk_read_valid = read_busy_q;
+  always_ff @(posedge clk) begin
+    if (!read_busy_q && read_pick) begin
+      read_q <= read_next;
+    end
+  end
+
+  assign xlate_cpl_alloc_valid = alloc_shown_q;
+  assign xlate_cpl_alloc       = '{func: alloc_func_q, lines: READ_LINES_W'(1), reserved: 1'b0};
+  assign walk_read_valid       = read_busy_q;
+  assign walk_read             = read_q;
 
   // ===========================================================================
   // Completions
@@ -425,6 +401,7 @@ module hep_xlate_walk
 
   logic                         done_valid_q;
   read_done_t                   done_q;
+  logic       [ XL_WALKERS-1:0] done_hit_q;
   logic                         done_match;
   logic       [XL_WALKER_W-1:0] done_id;
 
@@ -446,16 +423,28 @@ module hep_xlate_walk
   assign xlate_cpl_release_valid = done_valid_q;
   assign xlate_cpl_release_tag   = done_q.tag;
 
-  always_comb begin
-    done_match = 1'b0;
-    done_id    = '0;
-    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
-      if ((walk_state_q[w] == W_WAIT) && (walker_q[w].tag == done_q.tag)) begin
-        done_match = 1'b1;
-        done_id    = XL_WALKER_W'(w);
+  // Tags are compared as the done event arrives. The walker that waits on
+  // the tag stays in W_WAIT until this event, so the match still holds when
+  // the event is used a cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_hit_q <= '0;
+    end else begin
+      for (int w = 0; w < XL_WALKERS; w++) begin
+        done_hit_q[w] <= cpl_xlate_done_valid && (walk_state_q[w] == W_WAIT) &&
+            (walker_q[w].tag == cpl_xlate_done.tag);
       end
     end
   end
+
+  always_comb begin
+    done_id = '0;
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      done_id = done_id | (done_hit_q[w] ? XL_WALKER_W'(w) : '0);
+    end
+  end
+
+  assign done_match = done_hit_q != '0;
 
   // Table entry of the finished read
   logic done_present;
@@ -512,11 +501,11 @@ module hep_xlate_walk
     end else if (!fill_busy_q) begin
       fill_busy_q <= fill_pick;
       fill_id_q   <= fill_pick_id;
-      if (fill_pick) begin
-        fill_ptr_q <= fill_pick_id + 1'b1;
+    end else begin
+      fill_ptr_q <= fill_id_q + 1'b1;
+      if (fill_accept) begin
+        fill_busy_q <= 1'b0;
       end
-    end else if (fill_accept) begin
-      fill_busy_q <= 1'b0;
     end
   end
 
@@ -547,7 +536,7 @@ module hep_xlate_walk
                    (walk_state_q[w] == W_START) && !restart_q[w]) begin
         deliver[w]        = start_disabled || start_range;
         deliver_status[w] = start_disabled ? XL_VF_DISABLED : XL_OUT_OF_RANGE;
-      end else if (done_valid_q && done_match && (done_id == XL_WALKER_W'(w)) && !done_restart) begin
+      end else if (done_hit_q[w] && !done_restart) begin
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
         deliver_status[w] = (done_q.status != RD_OK) ? XL_READ_ERROR : XL_NOT_PRESENT;
       end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w)) &&
@@ -574,7 +563,7 @@ module hep_xlate_walk
         logic is_new;
         is_new       = attach_start && (attach_idle_id == XL_WALKER_W'(w));
         is_start     = start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w));
-        is_done      = done_valid_q && done_match && (done_id == XL_WALKER_W'(w));
+        is_done      = done_hit_q[w];
         is_fill_done = pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w));
 
         // Flags
@@ -700,17 +689,80 @@ module hep_xlate_walk
           walker_q[w].write     <= start_write;
         end else begin
           walker_q[w].level     <= start_levels;
-          walker_q[w].table_ppn <= root_of(regs_walk_root, start_func);
+          walker_q[w].table_ppn <= start_root;
         end
       end else if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
         walker_q[w].tag <= cpl_xlate_alloc_tag;
-      end else if (done_valid_q && done_match && (done_id == XL_WALKER_W'(w))) begin
+      end else if (done_hit_q[w]) begin
         walker_q[w].level     <= done_walker_level - 1'b1;
         walker_q[w].table_ppn <= done_entry[PHYS_ADDR_W-1:PAGE_SHIFT];
         walker_q[w].size      <= page_size_e'(done_walker_level - 1'b1);
         walker_q[w].read      <= done_entry[PTE_READ];
         walker_q[w].write     <= done_entry[PTE_WRITE];
       end
+    end
+  end
+
+  // ===========================================================================
+  // Walkers in use by each function
+  // ===========================================================================
+
+  // A function holds at most the cap register's count of walkers, so that
+  // functions whose table reads stall leave walkers to the others. The flags
+  // are registered from the walker states, which do not yet show the walk
+  // started in the previous cycle, so that start is added here. A walker
+  // counts until it is idle again.
+  //
+  // The cap is copied next to the counters with the cap less one and a flag
+  // for a cap of every walker, so that the compares start from flops. A cap
+  // of every walker never binds and keeps the flags clear.
+  logic [XL_WALKER_CNT_W-1:0] cap_q;
+  logic [XL_WALKER_CNT_W-1:0] cap_less_one_q;
+  logic                       cap_all_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_q          <= XL_WALKER_CNT_W'(XL_WALKERS);
+      cap_less_one_q <= XL_WALKER_CNT_W'(XL_WALKERS - 1);
+      cap_all_q      <= 1'b1;
+    end else begin
+      cap_q          <= regs_walk_cap;
+      cap_less_one_q <= regs_walk_cap - 1'b1;
+      cap_all_q      <= regs_walk_cap >= XL_WALKER_CNT_W'(XL_WALKERS);
+    end
+  end
+
+  logic [NUM_FUNC-1:0] func_at_cap_q;
+  logic [NUM_FUNC-1:0] func_near_cap_q;
+  logic                last_start_q;
+  logic [  FUNC_W-1:0] last_start_func_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_at_cap_q     <= '0;
+      func_near_cap_q   <= '0;
+      last_start_q      <= 1'b0;
+      last_start_func_q <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        logic [     XL_WALKERS-1:0] uses;
+        logic [XL_WALKER_CNT_W-1:0] count;
+        for (int w = 0; w < XL_WALKERS; w++) begin
+          uses[w] = (walk_state_q[w] != W_IDLE) && (32'(walker_q[w].func) == f);
+        end
+        count = XL_WALKER_CNT_W'($countones(uses));
+        func_at_cap_q[f]   <= !cap_all_q && (count >= cap_q);
+        func_near_cap_q[f] <= !cap_all_q && (count >= cap_less_one_q);
+      end
+      last_start_q      <= attach_start;
+      last_start_func_q <= attach_func;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < NUM_FUNC; f++) begin
+      func_capped[f] = func_at_cap_q[f] ||
+          (func_near_cap_q[f] && last_start_q && (32'(last_start_func_q) == f));
     end
   end
 

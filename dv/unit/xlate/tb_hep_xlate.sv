@@ -146,6 +146,7 @@ module tb_hep_xlate #(
   // Random timing, set by each test
   int          latency_min = 10;
   int          latency_max = 200;
+  int          latency_of_func[NUM_FUNC];
   int          ready_pct = 80;
   bit          sample_at_issue;
 
@@ -297,6 +298,7 @@ module tb_hep_xlate #(
   int            reads_total;
   int            reads_of_func                [NUM_FUNC];
   int            reads_of_addr                [bit        [63:0]];
+  longint        first_read_of                [bit        [63:0]];
   int            tags_busy;
   int            tags_busy_max;
   int            lines_limit = CPL_WALK_LINES;
@@ -358,6 +360,7 @@ module tb_hep_xlate #(
             "walk read after the quiesce point");
           tag_state[eg_req.tag] = TAG_ISSUED;
           entry.due             = cycle + longint'($urandom_range(latency_max, latency_min));
+          if (latency_of_func[eg_req.func] > 0) entry.due = cycle + latency_of_func[eg_req.func];
           entry.tag             = eg_req.tag;
           entry.addr            = eg_req.addr;
           entry.data            = host.read(eg_req.addr);
@@ -366,6 +369,7 @@ module tb_hep_xlate #(
           reads_of_func[eg_req.func]++;
           if (reads_of_addr.exists(eg_req.addr)) reads_of_addr[eg_req.addr]++;
           else reads_of_addr[eg_req.addr] = 1;
+          if (!first_read_of.exists(eg_req.addr)) first_read_of[eg_req.addr] = cycle;
         end else if (eg_req.kind == EG_MEM_WR) begin
           expect_true(!record_open, "record header before the previous payload");
           expect_true(eg_req.func == 0 && eg_req.byte_count == 8 && eg_req.addr[2:0] == 0,

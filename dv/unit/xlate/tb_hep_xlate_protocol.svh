@@ -193,7 +193,7 @@ longint inval_s0_cycle;
 longint client_s0_cycle[NUM_XL_CLIENTS][NUM_CTX];
 
 always @(posedge clk) begin
-  if (rst_n && dut.u_pipe.take_inval) inval_s0_cycle <= cycle;
+  if (rst_n && dut.u_pipe.u_issue.take_inval) inval_s0_cycle <= cycle;
   for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
     if (rst_n && dut.u_pipe.held_take[c]) begin
       client_s0_cycle[c][dut.u_pipe.held_req[c].ctx] <= cycle;
@@ -466,4 +466,267 @@ task automatic test_join_fault();
            joined, walked_again, refused);
   expect_true(joined > 0 && walked_again > 0, "the join window was not covered from both sides");
   expect_true(refused > 0 && refused < 48, "the reset was not met from both sides");
+endtask
+
+// ===========================================================================
+// Prefetch of another function pushed as a quiesce starts
+// ===========================================================================
+
+// Every walker reads for function 1 and more of its prefetches are queued.
+// A prefetch of function 2 is queued at offsets around the start of function
+// 1's quiesce, which discards the queued prefetches of function 1. The
+// prefetch of function 2 must stay queued at every offset, in particular when
+// it is pushed in the very cycle that the queue sees the quiesce, and walk
+// once a walker is free.
+longint quiesce_start_cycle;
+longint other_push_cycle;
+logic   quiesce1_seen_q;
+
+always @(posedge clk) begin
+  quiesce1_seen_q <= dut.cfg_func_ctrl_q.quiesce_req[1];
+  if (rst_n && dut.cfg_func_ctrl_q.quiesce_req[1] && !quiesce1_seen_q) begin
+    quiesce_start_cycle <= cycle;
+  end
+  if (rst_n && dut.u_walk.u_waiters.u_prefetch.waiters_prefetch_push &&
+      (dut.u_walk.u_waiters.u_prefetch.waiters_prefetch_func == 2)) begin
+    other_push_cycle <= cycle;
+  end
+end
+
+task automatic test_prefetch_other();
+  localparam int Rounds = 13;
+  localparam int Busy = XL_WALKERS + 4;
+  int same_cycle;
+  int next_cycle;
+  latency_min = 500;
+  latency_max = 500;
+  setup_func(1, 1);
+  setup_func(2, 1);
+  same_cycle = 0;
+  next_cycle = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    bit         [63:0] other_page;
+    lookup_item        other;
+    lookup_item        item;
+    int                took;
+    bit         [63:0] leaf;
+    other_page = 64'h0010_0000 + 64'(round) * SIZE_4K;
+    host.map(2, other_page, 1, PHYS_BASE + 64'h8_0000 + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+    for (int k = 0; k < Busy; k++) begin
+      bit [63:0] page;
+      page = 64'(round * Busy + k) * SIZE_4K;
+      host.map(1, page, 1, PHYS_BASE + page, 1'b1, 1'b1);
+      issue(make(XL_CLIENT_QMGR, 1, page, 1'b0, 1'b0));
+    end
+    while (queue_of[XL_CLIENT_QMGR].size() != 0) @(posedge clk);
+    wait_cycles(40);
+
+    // The prefetch of function 2 is taken, then function 1 quiesces
+    other_push_cycle = -1;
+    other = make(XL_CLIENT_QMGR, 2, other_page, 1'b0, 1'b0);
+    issue(other);
+    wait_done(other);
+    wait_cycles(round);
+    reset_funcs(NUM_FUNC'(1) << 1, took);
+    if (other_push_cycle == quiesce_start_cycle) same_cycle++;
+    if (other_push_cycle == quiesce_start_cycle + 1) next_cycle++;
+
+    // It walks once the walkers of function 1 are free
+    leaf = leaf_addr(2, other_page, 1);
+    wait_cycles(3 * latency_max);
+    expect_true(reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1, $sformatf(
+                "round %0d: prefetch of function 2 pushed %0d cycles from the quiesce start was lost",
+                round, other_push_cycle - quiesce_start_cycle));
+    for (int k = XL_WALKERS; k < Busy; k++) begin
+      expect_true(!reads_of_addr.exists(leaf_addr(1, 64'(round * Busy + k) * SIZE_4K, 1)),
+                  $sformatf("round %0d: queued prefetch %0d of function 1 walked after its quiesce",
+                            round, k));
+    end
+    lookup(0, 2, other_page + 64'h18, 1'b0, item);
+    expect_true(item.rsp.status == XL_OK && reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1,
+                "pinning lookup hits the prefetched entry");
+    settle();
+  end
+  $display("prefetch_other: pushed in the cycle the quiesce starts in %0d rounds, one cycle later in %0d",
+           same_cycle, next_cycle);
+  expect_true(same_cycle > 0 && next_cycle > 0, "the cycles of the quiesce start were not reached");
+endtask
+
+// ===========================================================================
+// Freed walker taken by a pinning lookup ahead of a new prefetch
+// ===========================================================================
+
+// Sixteen walks of function 3 hold every walker, the first of them ending
+// well before the others. A pinning lookup misses and waits for a walker.
+// A prefetch of another page is sent at offsets around the end of the first
+// walk, so that in some rounds it reaches the attach stage in the very cycle
+// that the walker frees. The pinning lookup must always walk first.
+int freed_to_prefetch;
+
+always @(posedge clk) begin
+  if (rst_n && dut.u_walk.u_waiters.attach_b_valid_q && !dut.u_walk.u_waiters.attach_b_pin_q &&
+      dut.u_walk.u_waiters.attach_idle && dut.u_walk.u_waiters.pin_waiting_q) begin
+    freed_to_prefetch <= freed_to_prefetch + 1;
+  end
+end
+
+task automatic test_walker_order();
+  localparam int Rounds = 25;
+  int raced;
+  latency_min = 400;
+  latency_max = 400;
+  setup_func(3, 1);
+  raced = 0;
+  for (int round = 0; round < Rounds; round++) begin
+    bit         [63:0] base;
+    bit         [63:0] pinned_page;
+    bit         [63:0] prefetch_page;
+    bit         [63:0] first_leaf;
+    lookup_item        first;
+    lookup_item        pinned;
+    lookup_item        prefetch;
+    longint            due;
+    int                seen_before;
+    base          = 64'(round * (XL_WALKERS + 2)) * SIZE_4K;
+    pinned_page   = base + 64'(XL_WALKERS) * SIZE_4K;
+    prefetch_page = base + 64'(XL_WALKERS + 1) * SIZE_4K;
+    for (int k = 0; k < XL_WALKERS + 2; k++) begin
+      host.map(3, base + 64'(k) * SIZE_4K, 1, PHYS_BASE + base + 64'(k) * SIZE_4K, 1'b1, 1'b1);
+    end
+
+    // The first walk, then the other fifteen
+    first_leaf = leaf_addr(3, base, 1);
+    first      = make(0, 3, base + 64'h10, 1'b0, 1'b1);
+    issue(first);
+    while (!first_read_of.exists(first_leaf)) @(posedge clk);
+    due = -1;
+    foreach (pending_reads[k]) if (pending_reads[k].addr == first_leaf) due = pending_reads[k].due;
+    wait_cycles(150);
+    for (int k = 1; k < XL_WALKERS; k++) begin
+      issue(make(k % 2, 3, base + 64'(k) * SIZE_4K + 64'h10, 1'b0, 1'b1));
+    end
+    wait_cycles(60);
+    pinned = make(1, 3, pinned_page + 64'h20, 1'b0, 1'b1);
+    issue(pinned);
+
+    // The prefetch arrives around the end of the first walk
+    while (cycle < due - 18 + round) @(posedge clk);
+    seen_before = freed_to_prefetch;
+    prefetch    = make(XL_CLIENT_QMGR, 3, prefetch_page + 64'h30, 1'b0, 1'b0);
+    issue(prefetch);
+    wait_done(pinned);
+    wait_cycles(3 * latency_max);
+    if (freed_to_prefetch != seen_before) raced++;
+    expect_true(first_read_of.exists(leaf_addr(3, pinned_page, 1)) &&
+                first_read_of.exists(leaf_addr(3, prefetch_page, 1)) &&
+                first_read_of[leaf_addr(3, pinned_page, 1)] <
+                first_read_of[leaf_addr(3, prefetch_page, 1)], $sformatf(
+                "round %0d: the prefetch walked before the waiting pinning lookup", round));
+    settle();
+  end
+  $display("walker_order: a walker freed as the prefetch reached the attach stage in %0d rounds",
+           raced);
+  expect_true(raced > 0, "the prefetch never met a freed walker");
+endtask
+
+// ===========================================================================
+// Walker cap of functions stalled on their host
+// ===========================================================================
+
+// The table reads of functions 1 to 4 take 10 us (4,500 cycles), and each
+// sends pinning lookups and prefetches of many pages. With the cap register
+// at 2, each may hold at most 2 walkers, so that function 5, whose reads are
+// fast, still walks while they wait. The plusarg +walker_cap=N writes N
+// instead, and the checks stay at 2, so that a run at 16 shows them fail.
+int walkers_max[NUM_FUNC];
+int stalled_walkers_max;
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    int count[NUM_FUNC];
+    int stalled;
+    foreach (count[f]) count[f] = 0;
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      if (!dut.u_walk.walker_idle[w]) count[dut.u_walk.walker_func[w]]++;
+    end
+    stalled = 0;
+    foreach (count[f]) begin
+      if (count[f] > walkers_max[f]) walkers_max[f] = count[f];
+      if (f >= 1 && f <= 4) stalled += count[f];
+    end
+    if (stalled > stalled_walkers_max) stalled_walkers_max = stalled;
+  end
+end
+
+task automatic test_walker_cap();
+  localparam int Stall = 4500;
+  localparam int Cap = 2;
+  lookup_item  fast[$];
+  longint      start;
+  logic [63:0] value;
+  int          written;
+
+  // Reset value and stored range
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(XL_WALKERS), $sformatf("cap register reset value %0d", value));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'd0);
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'd1, $sformatf("cap of 0 read back as %0d", value));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'd31);
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(XL_WALKERS), $sformatf("cap of 31 read back as %0d", value));
+  reg_read(PF_XLATE_BASE, value);
+  expect_true(value == 64'd0, $sformatf("reserved word next to the cap reads %0h", value));
+
+  written = Cap;
+  void'($value$plusargs("walker_cap=%d", written));
+  reg_write(PF_XLATE_BASE + 20'h8, 64'(written));
+  reg_read(PF_XLATE_BASE + 20'h8, value);
+  expect_true(value == 64'(written), $sformatf("cap register reads %0d", value));
+
+  latency_min = 100;
+  latency_max = 200;
+  for (int f = 1; f <= 5; f++) begin
+    setup_func(f, 1);
+    for (int k = 0; k < 16; k++) begin
+      host.map(f, 64'(k) * SIZE_4K, 1, PHYS_BASE + 64'(f * 16 + k) * SIZE_4K, 1'b1, 1'b1);
+    end
+  end
+  for (int f = 1; f <= 4; f++) latency_of_func[f] = Stall;
+
+  // Functions 1 to 4 ask for every page at once
+  for (int k = 0; k < 8; k++) begin
+    for (int f = 1; f <= 4; f++) begin
+      lookup_item item;
+      item = make(k % 2, f, 64'(k) * SIZE_4K + 64'h40, 1'b0, k < 4);
+      issue(item);
+    end
+  end
+  wait_cycles(300);
+
+  // Function 5 walks while they wait
+  start = cycle;
+  for (int k = 0; k < 12; k++) begin
+    lookup_item item;
+    item = make(k % NUM_XL_CLIENTS, 5, 64'(k) * SIZE_4K + 64'h80, 1'b1, 1'b1);
+    fast.push_back(item);
+    issue(item);
+  end
+  foreach (fast[k]) begin
+    wait_done(fast[k]);
+    expect_true(fast[k].rsp.status == XL_OK, $sformatf("lookup %0d of function 5", k));
+  end
+  $display("walker_cap: function 5 answered 12 lookups in %0d cycles, stalled functions held up to %0d walkers",
+           cycle - start, stalled_walkers_max);
+  expect_true(cycle - start < Stall / 2, "function 5 waited for the stalled functions' walkers");
+  for (int f = 1; f <= 5; f++) begin
+    expect_true(walkers_max[f] <= Cap, $sformatf(
+                "function %0d held %0d walkers, cap %0d", f, walkers_max[f], Cap));
+  end
+  for (int f = 1; f <= 4; f++) begin
+    expect_true(walkers_max[f] == Cap, $sformatf(
+                "function %0d never reached the cap (%0d walkers)", f, walkers_max[f]));
+  end
+  expect_true(stalled_walkers_max <= XL_WALKERS / 2, $sformatf(
+              "four stalled functions held %0d of %0d walkers", stalled_walkers_max, XL_WALKERS));
 endtask

@@ -730,6 +730,9 @@ task automatic run_test(string name);
     "timeout_tag": test_timeout_tag();
     "uncovered_fill": test_uncovered_fill();
     "join_fault": test_join_fault();
+    "prefetch_other": test_prefetch_other();
+    "walker_order": test_walker_order();
+    "walker_cap": test_walker_cap();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
