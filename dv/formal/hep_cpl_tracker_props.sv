@@ -123,12 +123,12 @@ module hep_cpl_tracker_props
   // Each group is asserted when its CHECK bit is set, otherwise assumed when
   // its ASSUME bit is set. The proofs take the groups in the order below and
   // assume only groups proved before, so that no reasoning is circular.
-  localparam int OWN        = 0;
+  localparam int OWN = 0;
   localparam int QUARANTINE = 1;
-  localparam int ACCEPT     = 2;
-  localparam int RETIRE     = 3;
-  localparam int DONE_ONCE  = 4;
-  localparam int DONE_SENT  = 5;
+  localparam int ACCEPT = 2;
+  localparam int RETIRE = 3;
+  localparam int DONE_ONCE = 4;
+  localparam int DONE_SENT = 5;
 
   logic ok_grant_free;
   logic ok_grant_pool;
@@ -143,13 +143,12 @@ module hep_cpl_tracker_props
   logic ok_done_reported;
 
   // Exclusive ownership
-  assign ok_grant_free   = !rst_n || grant == '0 || !held_q;
-  assign ok_grant_pool   = !rst_n || pf_reset || grant == '0 || watch_free;
+  assign ok_grant_free = !rst_n || grant == '0 || !held_q;
+  assign ok_grant_pool = !rst_n || pf_reset || grant == '0 || watch_free;
   assign ok_grant_single = !rst_n || (grant & (grant - 1'b1)) == '0;
 
   // The pool holds the tag exactly when no read or quarantine has it
-  assign ok_pool_exact = !rst_n || pf_reset
-    || watch_free == !(held_q || watch_quarantine);
+  assign ok_pool_exact = !rst_n || pf_reset || watch_free == !(held_q || watch_quarantine);
 
   // No reuse before one CPL_TIMEOUT after a timeout
   assign ok_quarantine_after_timeout = !rst_n || !watch_quarantine || timed_out_q;
@@ -167,8 +166,7 @@ module hep_cpl_tracker_props
   assign ok_retire_after_end = !rst_n || !retire || (held_q && finished_q);
 
   // One done event per allocation, to its owner, unless orphaned
-  assign ok_done_once = !rst_n || done_event == '0
-    || (held_q && !done_q && done_event == owner_q);
+  assign ok_done_once = !rst_n || done_event == '0 || (held_q && !done_q && done_event == owner_q);
   assign ok_done_reported = !rst_n || pf_reset || !report_q || done_event == owner_q;
 
   if (CHECK[OWN]) begin : g_own

@@ -25,18 +25,18 @@ module hep_cpl_tracker
   input  func_ctrl_t                    cfg_func_ctrl,
   output logic           [NUM_FUNC-1:0] cpl_cfg_quiesce_ack,
   output logic           [NUM_FUNC-1:0] cpl_cfg_reset_ack,
-  input  logic                          client_cpl_alloc_valid   [NUM_CPL_CLIENTS],
-  input  tag_alloc_req_t                client_cpl_alloc         [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_alloc_ready   [NUM_CPL_CLIENTS],
-  output logic           [   TAG_W-1:0] cpl_client_alloc_tag     [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_done_valid    [NUM_CPL_CLIENTS],
-  output read_done_t                    cpl_client_done          [NUM_CPL_CLIENTS],
-  input  logic                          client_cpl_rd_valid      [NUM_CPL_CLIENTS],
-  input  cpl_rd_req_t                   client_cpl_rd            [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_rd_data_valid [NUM_CPL_CLIENTS],
-  output logic           [  DATA_W-1:0] cpl_client_rd_data       [NUM_CPL_CLIENTS],
-  input  logic                          client_cpl_release_valid [NUM_CPL_CLIENTS],
-  input  logic           [   TAG_W-1:0] client_cpl_release_tag   [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_alloc_valid  [NUM_CPL_CLIENTS],
+  input  tag_alloc_req_t                client_cpl_alloc        [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_alloc_ready  [NUM_CPL_CLIENTS],
+  output logic           [   TAG_W-1:0] cpl_client_alloc_tag    [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_done_valid   [NUM_CPL_CLIENTS],
+  output read_done_t                    cpl_client_done         [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_rd_valid     [NUM_CPL_CLIENTS],
+  input  cpl_rd_req_t                   client_cpl_rd           [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_rd_data_valid[NUM_CPL_CLIENTS],
+  output logic           [  DATA_W-1:0] cpl_client_rd_data      [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_release_valid[NUM_CPL_CLIENTS],
+  input  logic           [   TAG_W-1:0] client_cpl_release_tag  [NUM_CPL_CLIENTS],
   input  reg_req_t                      mmio_reg_req,
   input  logic                          mmio_reg_req_valid,
   output logic                          reg_mmio_rsp_valid,
@@ -102,25 +102,20 @@ module hep_cpl_tracker
   // Allocation and the TX share
   // ===========================================================================
 
-  logic                    alloc_grant    [NUM_CPL_CLIENTS];
-  logic                    retire_any;
-  logic [     INDEX_W-1:0] retire_tag;
-  logic [     TX_TAGS-1:0] tx_pairs_held;
-  logic                    tx_release;
-  logic [       TAG_W-1:0] lookup_tag     [              2];
-  logic [  CPL_SLOT_W-1:0] lookup_slot    [              2];
-  logic [   TX_PAIR_W-1:0] lookup_pair    [              2];
-  logic [       TAG_W-1:0] read_tag;
-  logic [   TX_PAIR_W-1:0] read_pairs     [ CPL_PAIR_SLOTS];
-  logic [   TX_FREE_W-1:0] tx_free_lines;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cpl_tag_state_t          tx_release_state;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  alloc_grant   [NUM_CPL_CLIENTS];
+  logic [      TAGS-1:0] alloc_select  [NUM_CPL_CLIENTS];
+  logic                  retire_any;
+  logic [   INDEX_W-1:0] retire_tag;
+  logic [   TX_TAGS-1:0] tx_pairs_held;
+  logic                  tx_release;
+  logic [     TAG_W-1:0] lookup_tag    [              2];
+  logic [CPL_SLOT_W-1:0] lookup_slot   [              2];
+  logic [ TX_PAIR_W-1:0] lookup_pair   [              2];
+  logic [     TAG_W-1:0] read_tag;
+  logic [ TX_PAIR_W-1:0] read_pairs    [ CPL_PAIR_SLOTS];
+  logic [ TX_FREE_W-1:0] tx_free_lines;
 
-  // Only the first release of a TX read returns its lines
-  assign tx_release_state = tag_q[tag_index(client_cpl_release_tag[CPL_CLIENT_DMA_TX])];
-  assign tx_release = client_cpl_release_valid[CPL_CLIENT_DMA_TX] && tx_release_state.allocated
-                    && !tx_release_state.released && !pf_reset;
+  assign tx_release = client_cpl_release_valid[CPL_CLIENT_DMA_TX] && !pf_reset;
 
   hep_cpl_tracker_alloc #(
     .TX_TAGS  (TX_TAGS),
@@ -138,9 +133,9 @@ module hep_cpl_tracker
     .alloc_ready_o       (cpl_client_alloc_ready),
     .alloc_grant_o       (alloc_grant),
     .alloc_tag_o         (cpl_client_alloc_tag),
+    .alloc_select_o      (alloc_select),
     .tx_release_i        (tx_release),
     .tx_release_tag_i    (client_cpl_release_tag[CPL_CLIENT_DMA_TX]),
-    .tx_release_lines_i  (tx_release_state.lines),
     .tx_pairs_held_o     (tx_pairs_held),
     .lookup_tag_i        (lookup_tag),
     .lookup_slot_i       (lookup_slot),
@@ -160,7 +155,7 @@ module hep_cpl_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             sop;
   logic           [      TAG_W-1:0] hdr_tag;
-  logic           [    INDEX_W-1:0] hdr_index;
+  logic           [       TAGS-1:0] hdr_select;
   cpl_tag_state_t                   hdr_state;
   logic                             hdr_tag_ok;
   logic                             cpl_accept;
@@ -180,8 +175,13 @@ module hep_cpl_tracker
   logic           [      TAG_W-1:0] done_ready_tag;
   read_status_e                     done_ready_status;
 
-  assign hdr_index = tag_index(hdr_tag);
-  assign hdr_state = tag_q[hdr_index];
+  // The entry of the completion's tag, as an AND-OR over its decoded tag
+  always_comb begin
+    hdr_state = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      hdr_state = hdr_state | (hdr_select[t] ? tag_q[t] : '0);
+    end
+  end
 
   hep_cpl_tracker_intake #(
     .TAGS      (TAGS),
@@ -197,6 +197,7 @@ module hep_cpl_tracker
     .beat_o             (in_beat),
     .sop_o              (sop),
     .hdr_tag_o          (hdr_tag),
+    .hdr_select_o       (hdr_select),
     .hdr_state_i        (hdr_state),
     .hdr_tag_ok_o       (hdr_tag_ok),
     .accept_o           (cpl_accept),
@@ -296,26 +297,38 @@ module hep_cpl_tracker
     end
   end
 
+  // A grant of the sampled tag, with the offered tags compared first and
+  // the grants applied last
+  logic sweep_granted;
+
   always_comb begin
-    sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting) ||
-                    (sweep_take && !pf_reset && (sweep_tag_q == sweep_q));
+    sweep_granted = 1'b0;
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c] && (tag_index(cpl_client_alloc_tag[c]) == sweep_q)) begin
-        sweep_restamp = 1'b1;
-      end
+      sweep_granted = sweep_granted ||
+        (alloc_grant[c] && tag_index(cpl_client_alloc_tag[c]) == sweep_q);
     end
   end
+
+  assign sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
+                       || (sweep_take && !pf_reset && (sweep_tag_q == sweep_q))
+                       || sweep_granted;
+
+  // The age is taken against the time of the stamp read, from a copy of the
+  // timer next to the subtract, because the timer itself feeds every stamp.
+  // It is one cycle short, so a timeout is never taken early.
+  logic [TIMER_W-1:0] sweep_now_q;
 
   always_ff @(posedge clk) begin
     sweep_tag_q   <= sweep_q;
     sweep_stamp_q <= sweep_restamp ? now_q : tag_stamp_q[sweep_q];
-    sweep_age_q   <= now_q - sweep_stamp_q;
+    sweep_now_q   <= now_q;
+    sweep_age_q   <= sweep_now_q - sweep_stamp_q;
   end
 
   // The tag may have finished since it was sampled, so it is checked again
   assign sweep_aged = sweep_check_q && sweep_age_q >= timeout_q;
   assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
-                        && tag_q[sweep_tag_q].expecting && !(sop && hdr_index == sweep_tag_q);
+                        && tag_q[sweep_tag_q].expecting && !(sop && hdr_select[sweep_tag_q]);
   assign sweep_take = sweep_expired;
   assign quarantine_end = sweep_aged && quarantine_q[sweep_tag_q];
 
@@ -398,8 +411,49 @@ module hep_cpl_tracker
   end
 
   assign finish_index = tag_index(finish_tag);
-  assign finish_orphan = quiesce_by_func[tag_q[finish_index].func]
-                       && tag_q[finish_index].client == CPL_CLIENT_QMGR;
+
+  // The orphan check and the decode of the finished tag are made for each
+  // source from its register, and the slot order picks among them last, to
+  // keep the timeout decision off the table lookups.
+  function automatic logic orphan_of(logic [FUNC_W-1:0] func, cpl_client_e client,
+                                     logic [2**FUNC_W-1:0] quiesce);
+    return quiesce[func] && client == CPL_CLIENT_QMGR;
+  endfunction
+
+  logic [INDEX_W-1:0] hold_index;
+  logic               take_hold;
+  logic               take_ready;
+  logic [   TAGS-1:0] finish_at;
+
+  assign hold_index = tag_index(finish_hold_tag_q);
+  assign take_hold  = !sweep_take && finish_hold_q;
+  assign take_ready = !sweep_take && !finish_hold_q && !deferred_take && done_ready;
+
+  cpl_client_e finish_client;
+
+  always_comb begin
+    if (sweep_take) begin
+      finish_client = tag_q[sweep_tag_q].client;
+      finish_orphan = orphan_of(tag_q[sweep_tag_q].func, finish_client, quiesce_by_func);
+    end else if (finish_hold_q) begin
+      finish_client = tag_q[hold_index].client;
+      finish_orphan = orphan_of(tag_q[hold_index].func, finish_client, quiesce_by_func);
+    end else if (deferred_take) begin
+      finish_client = tag_q[retire_tag].client;
+      finish_orphan = orphan_of(tag_q[retire_tag].func, finish_client, quiesce_by_func);
+    end else begin
+      finish_client = tag_q[done_ready_index].client;
+      finish_orphan = orphan_of(tag_q[done_ready_index].func, finish_client, quiesce_by_func);
+    end
+  end
+
+  always_comb begin
+    finish_at = '0;
+    finish_at = finish_at | (sweep_take ? TAGS'(1) << sweep_tag_q : '0);
+    finish_at = finish_at | (take_hold ? TAGS'(1) << hold_index : '0);
+    finish_at = finish_at | (deferred_take ? TAGS'(1) << retire_tag : '0);
+    finish_at = finish_at | (take_ready ? TAGS'(1) << done_ready_index : '0);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,7 +465,7 @@ module hep_cpl_tracker
         cpl_client_done_valid[c] <= 1'b0;
       end
       if (finish_now && !finish_orphan && !pf_reset) begin
-        cpl_client_done_valid[tag_q[finish_index].client] <= 1'b1;
+        cpl_client_done_valid[finish_client] <= 1'b1;
       end
     end
   end
@@ -448,8 +502,7 @@ module hep_cpl_tracker
   // A TX tag retires once its line pairs are back in the free list
   logic retire_pairs_held;
 
-  assign retire_pairs_held = retire_tag < INDEX_W'(TX_TAGS)
-                           && tx_pairs_held[TX_TAG_W'(retire_tag)];
+  assign retire_pairs_held = retire_tag < INDEX_W'(TX_TAGS) && tx_pairs_held[TX_TAG_W'(retire_tag)];
 
   assign retire_tag = retire_scan_q;
   assign retire_any = !pf_reset && tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
@@ -462,6 +515,38 @@ module hep_cpl_tracker
   // ===========================================================================
   // Tag state updates
   // ===========================================================================
+
+  // A grant loads its tag entry in the next cycle, because the request
+  // arrives late and the entries are many. The tag leaves the pool at once,
+  // and no completion can find it before its read has been issued. A grant
+  // in a PF reset cycle loads a read that the reset has ended.
+  logic                      alloc_pending_q[NUM_CPL_CLIENTS];
+  logic                      alloc_ended_q  [NUM_CPL_CLIENTS];
+  tag_alloc_req_t            alloc_request_q[NUM_CPL_CLIENTS];
+  logic           [TAGS-1:0] alloc_target_q [NUM_CPL_CLIENTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        alloc_pending_q[c] <= 1'b0;
+        alloc_ended_q[c]   <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        alloc_pending_q[c] <= alloc_grant[c];
+        alloc_ended_q[c]   <= pf_reset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      if (alloc_grant[c]) begin
+        alloc_request_q[c] <= client_cpl_alloc[c];
+        alloc_target_q[c]  <= alloc_select[c];
+      end
+    end
+  end
 
   logic release_event[NUM_CPL_CLIENTS];
 
@@ -499,58 +584,48 @@ module hep_cpl_tracker
           tag_free_q[t] <= !quarantine_q[t];
         end
       end
-      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        if (alloc_grant[c]) begin
-          logic [INDEX_W-1:0] t;
-          t = tag_index(cpl_client_alloc_tag[c]);
-          tag_free_q[t]      <= 1'b0;
-          quarantine_q[t]    <= 1'b1;
-          tag_q[t]           <= '0;
-          tag_q[t].allocated <= 1'b1;
-          tag_q[t].released  <= 1'b1;
-          tag_q[t].client    <= cpl_client_e'(c);
-          tag_q[t].status    <= RD_OK;
+      for (int t = 0; t < TAGS; t++) begin
+        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+          if (alloc_grant[c] && alloc_select[c][t]) begin
+            tag_free_q[t]   <= 1'b0;
+            quarantine_q[t] <= 1'b1;
+          end
+          if (alloc_pending_q[c] && alloc_target_q[c][t]) begin
+            tag_free_q[t]      <= 1'b0;
+            quarantine_q[t]    <= 1'b1;
+            tag_q[t]           <= '0;
+            tag_q[t].allocated <= 1'b1;
+            tag_q[t].released  <= 1'b1;
+            tag_q[t].client    <= cpl_client_e'(c);
+            tag_q[t].status    <= RD_OK;
+          end
         end
       end
     end else begin
-      // Allocation
-      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        if (alloc_grant[c]) begin
-          logic [INDEX_W-1:0] t;
-          t = tag_index(cpl_client_alloc_tag[c]);
-          tag_free_q[t]      <= 1'b0;
-          tag_q[t]           <= '0;
-          tag_q[t].allocated <= 1'b1;
-          tag_q[t].expecting <= 1'b1;
-          tag_q[t].client    <= cpl_client_e'(c);
-          tag_q[t].func      <= client_cpl_alloc[c].func;
-          tag_q[t].lines     <= client_cpl_alloc[c].lines;
-          tag_q[t].status    <= RD_OK;
-        end
-      end
-
       // Completion accounting at the sop
-      if (sop && hdr_tag_ok) begin
-        if (hdr_error_status || hdr_malformed) begin
-          tag_q[hdr_index].expecting <= 1'b0;
-          tag_q[hdr_index].status    <= sop_error_status;
-        end else begin
-          tag_q[hdr_index].started   <= 1'b1;
-          tag_q[hdr_index].total     <= hdr_total;
-          tag_q[hdr_index].start_low <= hdr_start_low;
-          tag_q[hdr_index].received  <= hdr_received_next;
-          if (hdr_poisoned) begin
-            tag_q[hdr_index].status <= RD_POISON;
-          end
-          if (hdr_finishes) begin
-            tag_q[hdr_index].expecting <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (sop && hdr_tag_ok && hdr_select[t]) begin
+          if (hdr_error_status || hdr_malformed) begin
+            tag_q[t].expecting <= 1'b0;
+            tag_q[t].status    <= sop_error_status;
+          end else begin
+            tag_q[t].started   <= 1'b1;
+            tag_q[t].total     <= hdr_total;
+            tag_q[t].start_low <= hdr_start_low;
+            tag_q[t].received  <= hdr_received_next;
+            if (hdr_poisoned) begin
+              tag_q[t].status <= RD_POISON;
+            end
+            if (hdr_finishes) begin
+              tag_q[t].expecting <= 1'b0;
+            end
           end
         end
-      end
 
-      // A read between its last completion and its done event
-      if (sop_finish) begin
-        tag_q[hdr_index].finishing <= 1'b1;
+        // A read between its last completion and its done event
+        if (sop_finish && hdr_select[t]) begin
+          tag_q[t].finishing <= 1'b1;
+        end
       end
 
       // Timeout
@@ -574,13 +649,15 @@ module hep_cpl_tracker
       end
 
       // Done sent, or orphaned by a quiesce of the function
-      if (finish_now) begin
-        tag_q[finish_index].finishing <= 1'b0;
-        tag_q[finish_index].deferred  <= 1'b0;
-        if (finish_orphan) begin
-          tag_q[finish_index].orphan <= 1'b1;
-        end else begin
-          tag_q[finish_index].done_sent <= 1'b1;
+      for (int t = 0; t < TAGS; t++) begin
+        if (finish_at[t]) begin
+          tag_q[t].finishing <= 1'b0;
+          tag_q[t].deferred  <= 1'b0;
+          if (finish_orphan) begin
+            tag_q[t].orphan <= 1'b1;
+          end else begin
+            tag_q[t].done_sent <= 1'b1;
+          end
         end
       end
 
@@ -603,6 +680,26 @@ module hep_cpl_tracker
       if (retire_any) begin
         tag_q[retire_tag].allocated <= 1'b0;
         tag_free_q[retire_tag]      <= !retire_quarantined;
+      end
+
+      // Allocation, last because the grant comes late in the cycle. No other
+      // update touches a tag that is in the pool or loading.
+      for (int t = 0; t < TAGS; t++) begin
+        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+          if (alloc_grant[c] && alloc_select[c][t]) begin
+            tag_free_q[t] <= 1'b0;
+          end
+          if (alloc_pending_q[c] && alloc_target_q[c][t]) begin
+            tag_q[t]           <= '0;
+            tag_q[t].allocated <= 1'b1;
+            tag_q[t].expecting <= !alloc_ended_q[c];
+            tag_q[t].released  <= alloc_ended_q[c];
+            tag_q[t].client    <= cpl_client_e'(c);
+            tag_q[t].func      <= alloc_request_q[c].func;
+            tag_q[t].lines     <= alloc_request_q[c].lines;
+            tag_q[t].status    <= RD_OK;
+          end
+        end
       end
     end
   end
@@ -657,6 +754,22 @@ module hep_cpl_tracker
     end
   end
 
+  // Grants and finishes of each function, from one-hot decodes of their
+  // function numbers
+  logic [2**FUNC_W-1:0] grant_by_func  [NUM_CPL_CLIENTS];
+  logic [2**FUNC_W-1:0] finish_by_func;
+  logic [          1:0] grant_count    [          FUNCS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      grant_by_func[c] = alloc_grant[c] ? (2 ** FUNC_W)'(1) << client_cpl_alloc[c].func : '0;
+    end
+    finish_by_func = finish_count_q ? (2 ** FUNC_W)'(1) << finish_count_func_q : '0;
+    for (int f = 0; f < FUNCS; f++) begin
+      grant_count[f] = 2'(grant_by_func[0][f]) + 2'(grant_by_func[1][f]) + 2'(grant_by_func[2][f]);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int f = 0; f < FUNCS; f++) begin
@@ -668,13 +781,7 @@ module hep_cpl_tracker
       end
     end else begin
       for (int f = 0; f < FUNCS; f++) begin
-        logic [COUNT_W-1:0] next;
-        next = outstanding_q[f];
-        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-          if (alloc_grant[c] && client_cpl_alloc[c].func == FUNC_W'(f)) next = next + 1'b1;
-        end
-        if (finish_count_q && finish_count_func_q == FUNC_W'(f)) next = next - 1'b1;
-        outstanding_q[f] <= next;
+        outstanding_q[f] <= outstanding_q[f] + COUNT_W'(grant_count[f]) - COUNT_W'(finish_by_func[f]);
       end
     end
   end

@@ -15,31 +15,31 @@ module hep_cpl_tracker_alloc
   localparam int TX_PAIR_W = $clog2(TX_PAIRS),
   localparam int TX_FREE_W = $clog2(TX_LINES + 1)
 ) (
-  input  logic                              clk,
-  input  logic                              rst_n,
-  input  logic                              pf_reset,
-  input  logic           [        TAGS-1:0] tag_free_i,
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic                            pf_reset,
+  input  logic           [      TAGS-1:0] tag_free_i,
   // Client requests and grants
-  input  logic                              client_alloc_valid_i[NUM_CPL_CLIENTS],
-  input  tag_alloc_req_t                    client_alloc_i      [NUM_CPL_CLIENTS],
-  output logic                              alloc_ready_o       [NUM_CPL_CLIENTS],
-  output logic                              alloc_grant_o       [NUM_CPL_CLIENTS],
-  output logic           [       TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
+  input  logic                            client_alloc_valid_i[NUM_CPL_CLIENTS],
+  input  tag_alloc_req_t                  client_alloc_i      [NUM_CPL_CLIENTS],
+  output logic                            alloc_ready_o       [NUM_CPL_CLIENTS],
+  output logic                            alloc_grant_o       [NUM_CPL_CLIENTS],
+  output logic           [     TAG_W-1:0] alloc_tag_o         [NUM_CPL_CLIENTS],
+  output logic           [      TAGS-1:0] alloc_select_o      [NUM_CPL_CLIENTS],
   // Release of a TX read by its client
-  input  logic                              tx_release_i,
-  input  logic           [       TAG_W-1:0] tx_release_tag_i,
-  input  logic           [READ_LINES_W-1:0] tx_release_lines_i,
+  input  logic                            tx_release_i,
+  input  logic           [     TAG_W-1:0] tx_release_tag_i,
   // TX tags that still hold line pairs, which must not retire
-  output logic           [     TX_TAGS-1:0] tx_pairs_held_o,
+  output logic           [   TX_TAGS-1:0] tx_pairs_held_o,
   // Pair of a TX line, for the write and read paths
-  input  logic           [       TAG_W-1:0] lookup_tag_i        [              2],
-  input  logic           [  CPL_SLOT_W-1:0] lookup_slot_i       [              2],
-  output logic           [   TX_PAIR_W-1:0] lookup_pair_o       [              2],
+  input  logic           [     TAG_W-1:0] lookup_tag_i        [              2],
+  input  logic           [CPL_SLOT_W-1:0] lookup_slot_i       [              2],
+  output logic           [ TX_PAIR_W-1:0] lookup_pair_o       [              2],
   // Every pair of a TX tag, for a client read
-  input  logic           [       TAG_W-1:0] read_tag_i,
-  output logic           [   TX_PAIR_W-1:0] read_pairs_o        [ CPL_PAIR_SLOTS],
+  input  logic           [     TAG_W-1:0] read_tag_i,
+  output logic           [ TX_PAIR_W-1:0] read_pairs_o        [ CPL_PAIR_SLOTS],
   // Free lines of the TX share
-  output logic           [   TX_FREE_W-1:0] tx_free_lines_o
+  output logic           [ TX_FREE_W-1:0] tx_free_lines_o
 );
 
   localparam int TX_TAG_BASE = 0;
@@ -59,40 +59,81 @@ module hep_cpl_tracker_alloc
   endfunction
 
   // ===========================================================================
-  // First free tag of each client region
+  // Next free tag of each client region
   // ===========================================================================
-  // Each region also reports whether a tag is left once its first free tag
-  // is granted, for the registered ready of the next cycle.
+  // The tag a client is offered is a register, found from the pool without
+  // the tag granted in this cycle. A tag that returns to the pool is offered
+  // from the cycle after it is back.
 
-  logic [TAG_W-1:0] first_free [NUM_CPL_CLIENTS];
-  logic             second_free[NUM_CPL_CLIENTS];
-  logic             any_free   [NUM_CPL_CLIENTS];
+  logic [TAG_W-1:0] offer_q   [NUM_CPL_CLIENTS];
+  logic [TAG_W-1:0] offer_next[NUM_CPL_CLIENTS];
+  logic             offer_any [NUM_CPL_CLIENTS];
+
+  // Both candidates are found from registers, with and without the offered
+  // tag, and the grant picks between them last
+  logic [TAG_W-1:0] first_all [NUM_CPL_CLIENTS];
+  logic [TAG_W-1:0] first_rest[NUM_CPL_CLIENTS];
+  logic             any_all   [NUM_CPL_CLIENTS];
+  logic             any_rest  [NUM_CPL_CLIENTS];
+  logic [ TAGS-1:0] pool_rest [NUM_CPL_CLIENTS];
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      any_free[c]    = 1'b0;
-      second_free[c] = 1'b0;
-      first_free[c]  = '0;
+      pool_rest[c]  = tag_free_i & ~(TAGS'(1) << offer_q[c]);
+      any_all[c]    = 1'b0;
+      any_rest[c]   = 1'b0;
+      first_all[c]  = '0;
+      first_rest[c] = '0;
     end
     for (int t = TX_TAG_BASE + TX_TAGS - 1; t >= TX_TAG_BASE; t--) begin
       if (tag_free_i[t]) begin
-        second_free[CPL_CLIENT_DMA_TX] = any_free[CPL_CLIENT_DMA_TX];
-        any_free[CPL_CLIENT_DMA_TX]    = 1'b1;
-        first_free[CPL_CLIENT_DMA_TX]  = TAG_W'(t);
+        any_all[CPL_CLIENT_DMA_TX]   = 1'b1;
+        first_all[CPL_CLIENT_DMA_TX] = TAG_W'(t);
+      end
+      if (pool_rest[CPL_CLIENT_DMA_TX][t]) begin
+        any_rest[CPL_CLIENT_DMA_TX]   = 1'b1;
+        first_rest[CPL_CLIENT_DMA_TX] = TAG_W'(t);
       end
     end
     for (int t = DESC_TAG_BASE + DESC_TAGS - 1; t >= DESC_TAG_BASE; t--) begin
       if (tag_free_i[t]) begin
-        second_free[CPL_CLIENT_QMGR] = any_free[CPL_CLIENT_QMGR];
-        any_free[CPL_CLIENT_QMGR]    = 1'b1;
-        first_free[CPL_CLIENT_QMGR]  = TAG_W'(t);
+        any_all[CPL_CLIENT_QMGR]   = 1'b1;
+        first_all[CPL_CLIENT_QMGR] = TAG_W'(t);
+      end
+      if (pool_rest[CPL_CLIENT_QMGR][t]) begin
+        any_rest[CPL_CLIENT_QMGR]   = 1'b1;
+        first_rest[CPL_CLIENT_QMGR] = TAG_W'(t);
       end
     end
     for (int t = WALK_TAG_BASE + WALK_TAGS - 1; t >= WALK_TAG_BASE; t--) begin
       if (tag_free_i[t]) begin
-        second_free[CPL_CLIENT_XLATE] = any_free[CPL_CLIENT_XLATE];
-        any_free[CPL_CLIENT_XLATE]    = 1'b1;
-        first_free[CPL_CLIENT_XLATE]  = TAG_W'(t);
+        any_all[CPL_CLIENT_XLATE]   = 1'b1;
+        first_all[CPL_CLIENT_XLATE] = TAG_W'(t);
+      end
+      if (pool_rest[CPL_CLIENT_XLATE][t]) begin
+        any_rest[CPL_CLIENT_XLATE]   = 1'b1;
+        first_rest[CPL_CLIENT_XLATE] = TAG_W'(t);
+      end
+    end
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      offer_any[c]  = alloc_grant_o[c] ? any_rest[c] : any_all[c];
+      offer_next[c] = alloc_grant_o[c] ? first_rest[c] : first_all[c];
+    end
+  end
+
+  // The offered tag is also kept decoded, for the tag entries to load
+  logic [TAGS-1:0] offer_select_q[NUM_CPL_CLIENTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        offer_q[c]        <= '0;
+        offer_select_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        offer_q[c]        <= offer_next[c];
+        offer_select_q[c] <= offer_any[c] ? TAGS'(1) << offer_next[c] : '0;
       end
     end
   end
@@ -102,7 +143,9 @@ module hep_cpl_tracker_alloc
   // ===========================================================================
   // A TX read takes up to four pairs at its grant, so the pairs are popped
   // from the free list into a stage of four ahead of the requests, one a
-  // cycle, and a grant takes the oldest of them at once.
+  // cycle, and a grant takes the oldest of them at once. A pop waits for a
+  // free place in the stage before the grant, to keep the request off the
+  // free list.
 
   logic                          pair_pop;
   logic                          pair_avail;
@@ -136,10 +179,11 @@ module hep_cpl_tracker_alloc
   logic [  STAGE_W-1:0] tx_grant_pairs;
   logic                 init_done_q;
 
-  assign tx_grant_pairs   = alloc_grant_o[CPL_CLIENT_DMA_TX]
-                          ? pairs_of(client_alloc_i[CPL_CLIENT_DMA_TX].lines) : '0;
-  assign stage_kept       = stage_count_q - tx_grant_pairs;
-  assign pair_pop         = pair_avail && init_done_q && stage_kept < STAGE_W'(CPL_PAIR_SLOTS);
+  assign tx_grant_pairs = alloc_grant_o[CPL_CLIENT_DMA_TX] ? pairs_of(
+    client_alloc_i[CPL_CLIENT_DMA_TX].lines
+  ) : '0;
+  assign stage_kept = stage_count_q - tx_grant_pairs;
+  assign pair_pop = pair_avail && init_done_q && stage_count_q < STAGE_W'(CPL_PAIR_SLOTS);
   assign stage_count_next = stage_kept + STAGE_W'(pair_pop);
 
   // Pairs left after a grant move to the front, and a popped pair goes behind them
@@ -151,15 +195,34 @@ module hep_cpl_tracker_alloc
     end
   end
 
+  // The stage after each pair count a grant can take is found from
+  // registers, and the count taken picks one last
+  logic [   TX_PAIR_W-1:0] stage_after         [CPL_PAIR_SLOTS+1][CPL_PAIR_SLOTS];
+  logic [CPL_PAIR_SLOTS:0] grant_pairs_one_hot;
+
+  always_comb begin
+    for (int k = 0; k <= CPL_PAIR_SLOTS; k++) begin
+      grant_pairs_one_hot[k] = tx_grant_pairs == STAGE_W'(k);
+      for (int s = 0; s < CPL_PAIR_SLOTS; s++) begin
+        if (pair_pop && (STAGE_W + 1)'(s + k) == (STAGE_W + 1)'(stage_count_q)) begin
+          stage_after[k][s] = pair_head;
+        end else if (s + k < CPL_PAIR_SLOTS) begin
+          stage_after[k][s] = stage_q[(s+k)%CPL_PAIR_SLOTS];
+        end else begin
+          stage_after[k][s] = stage_q[s];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int s = 0; s < CPL_PAIR_SLOTS; s++) begin
-      logic [STAGE_W:0] from;
-      from = (STAGE_W + 1)'(s) + (STAGE_W + 1)'(tx_grant_pairs);
-      if (pair_pop && STAGE_W'(s) == stage_kept) begin
-        stage_q[s] <= pair_head;
-      end else if (from < (STAGE_W + 1)'(CPL_PAIR_SLOTS) && tx_grant_pairs != '0) begin
-        stage_q[s] <= stage_q[from[CPL_SLOT_W-1:0]];
+      logic [TX_PAIR_W-1:0] next;
+      next = '0;
+      for (int k = 0; k <= CPL_PAIR_SLOTS; k++) begin
+        next = next | (grant_pairs_one_hot[k] ? stage_after[k][s] : '0);
       end
+      stage_q[s] <= next;
     end
   end
 
@@ -170,42 +233,115 @@ module hep_cpl_tracker_alloc
   // same cycle. A PF reset ends every TX read, so the whole share is free
   // again from the reset, while the pairs of those reads return afterwards.
 
-  logic [TX_FREE_W-1:0] tx_free_q;
-  logic [TX_FREE_W-1:0] tx_free_next;
-  logic [TX_FREE_W-1:0] tx_taken;
-  logic [TX_FREE_W-1:0] tx_returned;
+  // Pairs held by each TX tag and marked for return, kept by the pair return below
+  logic [     TX_TAGS-1:0] held_q;
+  logic [     TX_TAGS-1:0] return_q;
+  logic                    return_busy_q;
+  logic [    TX_TAG_W-1:0] return_tag_q;
 
-  assign tx_taken     = alloc_grant_o[CPL_CLIENT_DMA_TX]
-                      ? TX_FREE_W'(client_alloc_i[CPL_CLIENT_DMA_TX].lines) : '0;
-  assign tx_returned  = tx_release_i ? TX_FREE_W'(tx_release_lines_i) : '0;
-  assign tx_free_next = tx_free_q - tx_taken + tx_returned;
+  // Only the first release of a read that still holds its pairs returns its
+  // lines, which the share keeps per TX tag for this lookup
+  logic [READ_LINES_W-1:0] tx_lines_q    [ TX_TAGS];
+  logic [   TX_FREE_W-1:0] tx_free_q;
+  logic [   TX_FREE_W-1:0] tx_returned_q;
+  logic [   TX_FREE_W-1:0] tx_taken;
+  logic [   TX_FREE_W-1:0] tx_returned;
+  logic [    TX_TAG_W-1:0] release_index;
+  logic                    release_first;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tx_free_q <= TX_FREE_W'(TX_LINES);
-    end else if (pf_reset) begin
-      tx_free_q <= TX_FREE_W'(TX_LINES);
-    end else begin
-      tx_free_q <= tx_free_next;
+  // The release lookups index arrays padded to every tag value
+  logic [    2**TAG_W-1:0] held_padded;
+  logic [    2**TAG_W-1:0] return_padded;
+  logic [READ_LINES_W-1:0] lines_padded  [2**TAG_W];
+
+  always_comb begin
+    held_padded   = (2 ** TAG_W)'(held_q);
+    return_padded = (2 ** TAG_W)'(return_q);
+    for (int t = 0; t < 2 ** TAG_W; t++) begin
+      lines_padded[t] = (t < TX_TAGS) ? tx_lines_q[t] : '0;
     end
   end
 
-  assign tx_free_lines_o = tx_free_q;
+  assign release_index = TX_TAG_W'(tx_release_tag_i);
+  assign release_first = tx_release_i && held_padded[tx_release_tag_i]
+                       && !return_padded[tx_release_tag_i]
+                       && !(return_busy_q && TAG_W'(return_tag_q) == tx_release_tag_i);
+  assign tx_taken      = alloc_grant_o[CPL_CLIENT_DMA_TX]
+                       ? TX_FREE_W'(client_alloc_i[CPL_CLIENT_DMA_TX].lines) : '0;
+  assign tx_returned = release_first ? TX_FREE_W'(lines_padded[tx_release_tag_i]) : '0;
+
+  // A release is added to the count a cycle later, and counts as free in
+  // the meantime, so the ready of the next cycle sees it either way
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_free_q     <= TX_FREE_W'(TX_LINES);
+      tx_returned_q <= '0;
+    end else if (pf_reset) begin
+      tx_free_q     <= TX_FREE_W'(TX_LINES);
+      tx_returned_q <= '0;
+    end else begin
+      tx_free_q     <= tx_free_q + tx_returned_q - tx_taken;
+      tx_returned_q <= tx_returned;
+    end
+  end
+
+  assign tx_free_lines_o = tx_free_q + tx_returned_q;
 
   // ===========================================================================
   // Grants
   // ===========================================================================
   // Every ready is a register, so that no request reaches it in the same
-  // cycle. It is computed for the request that waits, and for the largest
+  // cycle, and is set only while the offered tag is free. It is computed for the request that waits, and for the largest
   // read when none waits or the waiting one is granted now.
 
-  logic                    ready_q [NUM_CPL_CLIENTS];
-  logic [READ_LINES_W-1:0] tx_need;
+  // The TX answer is found for each case of the request (none, waiting,
+  // granted now) from the registers and the request's line count, and the
+  // request's valid picks one last. In each case the lines are compared as a
+  // signed margin against every line count that a release can return, and
+  // the count that the release returns picks the answer.
+  localparam int CASES = 3;
+  localparam int CASE_IDLE = 0;
+  localparam int CASE_WAIT = 1;
+  localparam int CASE_GRANT = 2;
+
+  logic                    ready_q             [NUM_CPL_CLIENTS];
+  logic [READ_LINES_W-1:0] request_lines;
+  logic [READ_LINES_MAX:0] tx_returned_one_hot;
+  logic [       CASES-1:0] case_fits;
   logic                    tx_fits;
 
-  assign tx_need = (client_alloc_valid_i[CPL_CLIENT_DMA_TX] && !alloc_grant_o[CPL_CLIENT_DMA_TX])
-                 ? client_alloc_i[CPL_CLIENT_DMA_TX].lines : READ_LINES_W'(READ_LINES_MAX);
-  assign tx_fits = tx_free_next >= TX_FREE_W'(tx_need) && stage_count_next >= pairs_of(tx_need);
+  assign request_lines = client_alloc_i[CPL_CLIENT_DMA_TX].lines;
+
+  always_comb begin
+    for (int r = 0; r <= READ_LINES_MAX; r++) begin
+      tx_returned_one_hot[r] = tx_returned == TX_FREE_W'(r);
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < CASES; k++) begin
+      logic [READ_LINES_W-1:0] need;
+      logic [READ_LINES_W-1:0] taken;
+      logic [     TX_FREE_W:0] margin;
+      logic [READ_LINES_MAX:0] covered;
+      logic [       STAGE_W:0] stage_margin;
+      need = (k == CASE_WAIT) ? request_lines : READ_LINES_W'(READ_LINES_MAX);
+      taken = (k == CASE_GRANT) ? request_lines : '0;
+      margin = (TX_FREE_W + 1)'(tx_free_lines_o) - (TX_FREE_W + 1)'(taken) - (TX_FREE_W + 1)'(need);
+      for (int r = 0; r <= READ_LINES_MAX; r++) begin
+        logic [TX_FREE_W:0] left;
+        left       = margin + (TX_FREE_W + 1)'(r);
+        covered[r] = !left[TX_FREE_W];
+      end
+      stage_margin = (STAGE_W + 1)'(stage_count_q) + (STAGE_W + 1)'(pair_pop)
+                   - (STAGE_W + 1)'(pairs_of(taken)) - (STAGE_W + 1)'(pairs_of(need));
+      case_fits[k] = |(covered & tx_returned_one_hot) && !stage_margin[STAGE_W];
+    end
+  end
+
+  assign tx_fits = !client_alloc_valid_i[CPL_CLIENT_DMA_TX] ? case_fits[CASE_IDLE]
+                 : !ready_q[CPL_CLIENT_DMA_TX]              ? case_fits[CASE_WAIT]
+                 : case_fits[CASE_GRANT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,8 +350,7 @@ module hep_cpl_tracker_alloc
       end
     end else begin
       for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        ready_q[c] <= init_done_q && !pf_reset
-                    && (alloc_grant_o[c] ? second_free[c] : any_free[c])
+        ready_q[c] <= init_done_q && !pf_reset && offer_any[c]
                     && (c != int'(CPL_CLIENT_DMA_TX) || tx_fits);
       end
     end
@@ -223,9 +358,10 @@ module hep_cpl_tracker_alloc
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      alloc_ready_o[c] = ready_q[c];
-      alloc_grant_o[c] = ready_q[c] && client_alloc_valid_i[c];
-      alloc_tag_o[c]   = first_free[c];
+      alloc_ready_o[c]  = ready_q[c];
+      alloc_grant_o[c]  = ready_q[c] && client_alloc_valid_i[c];
+      alloc_tag_o[c]    = offer_q[c];
+      alloc_select_o[c] = offer_select_q[c];
     end
   end
 
@@ -236,7 +372,7 @@ module hep_cpl_tracker_alloc
   // those of its lines are ever read.
 
   logic [CPL_PAIR_SLOTS-1:0][TX_PAIR_W-1:0] tx_pair_map_q[TX_TAGS];
-  logic [STAGE_W-1:0]                       tx_pairs_q   [TX_TAGS];
+  logic [       STAGE_W-1:0]                tx_pairs_q   [TX_TAGS];
 
   always_ff @(posedge clk) begin
     if (alloc_grant_o[CPL_CLIENT_DMA_TX]) begin
@@ -244,6 +380,9 @@ module hep_cpl_tracker_alloc
         tx_pair_map_q[tx_index(alloc_tag_o[CPL_CLIENT_DMA_TX])][s] <= stage_q[s];
       end
       tx_pairs_q[tx_index(alloc_tag_o[CPL_CLIENT_DMA_TX])] <= tx_grant_pairs;
+      tx_lines_q[tx_index(
+        alloc_tag_o[CPL_CLIENT_DMA_TX]
+      )] <= client_alloc_i[CPL_CLIENT_DMA_TX].lines;
     end
   end
 
@@ -267,11 +406,7 @@ module hep_cpl_tracker_alloc
   // return one a cycle. The tag stays held, and so cannot retire or be
   // granted again, until its last pair is back.
 
-  logic [  TX_PAIR_W:0] init_index_q;
-  logic [ TX_TAGS-1:0] held_q;
-  logic [ TX_TAGS-1:0] return_q;
-  logic                return_busy_q;
-  logic [TX_TAG_W-1:0] return_tag_q;
+  logic [ TX_PAIR_W:0] init_index_q;
   logic [ STAGE_W-1:0] return_left_q;
   logic [ STAGE_W-1:0] return_slot_q;
   logic                return_start;
@@ -289,10 +424,11 @@ module hep_cpl_tracker_alloc
     end
   end
 
-  assign return_last     = return_busy_q && pair_push_ready && return_left_q == STAGE_W'(1);
-  assign pair_push       = return_busy_q || !init_done_q;
-  assign pair_push_index = init_done_q ? tx_pair_map_q[return_tag_q][return_slot_q[CPL_SLOT_W-1:0]]
-                                       : init_index_q[TX_PAIR_W-1:0];
+  assign return_last = return_busy_q && pair_push_ready && return_left_q == STAGE_W'(1);
+  assign pair_push = return_busy_q || !init_done_q;
+  assign pair_push_index = init_done_q ? tx_pair_map_q[tx_index(
+    TAG_W'(return_tag_q)
+  )][return_slot_q[CPL_SLOT_W-1:0]] : init_index_q[TX_PAIR_W-1:0];
   assign tx_pairs_held_o = held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -313,7 +449,7 @@ module hep_cpl_tracker_alloc
       if (return_start) begin
         return_busy_q <= 1'b1;
         return_tag_q  <= return_first;
-        return_left_q <= tx_pairs_q[return_first];
+        return_left_q <= tx_pairs_q[tx_index(TAG_W'(return_first))];
         return_slot_q <= '0;
       end else if (return_busy_q && pair_push_ready) begin
         return_busy_q <= !return_last;
@@ -343,8 +479,7 @@ module hep_cpl_tracker_alloc
         end else if (pf_reset && (granted || (held_q[t] && !(return_busy_q
                                                              && return_tag_q == TX_TAG_W'(t))))) begin
           return_q[t] <= 1'b1;
-        end else if (tx_release_i && tx_index(tx_release_tag_i) == TX_TAG_W'(t) && held_q[t]
-                     && !(return_busy_q && return_tag_q == TX_TAG_W'(t))) begin
+        end else if (release_first && release_index == TX_TAG_W'(t)) begin
           return_q[t] <= 1'b1;
         end
       end

@@ -20,6 +20,7 @@ module hep_cpl_tracker_intake
   output tlp_beat_t                        beat_o,
   output logic                             sop_o,
   output logic           [      TAG_W-1:0] hdr_tag_o,
+  output logic           [       TAGS-1:0] hdr_select_o,
   /* verilator lint_off UNUSEDSIGNAL */
   input  cpl_tag_state_t                   hdr_state_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -67,11 +68,14 @@ module hep_cpl_tracker_intake
     end
   end
 
+  // The tag is also kept decoded, one flop for each tag entry, so that the
+  // lookup and the update of the entries do not hang on the tag flops
   always_ff @(posedge clk) begin
     if (tlprx_cpl_valid) begin
       beat_o <= tlprx_cpl_beat;
       if (tlprx_cpl_beat.sop) begin
-        in_hdr_q <= tlprx_cpl_hdr;
+        in_hdr_q     <= tlprx_cpl_hdr;
+        hdr_select_o <= (tlprx_cpl_hdr.tag < TAG_W'(TAGS)) ? TAGS'(1) << tlprx_cpl_hdr.tag : '0;
       end
     end
   end
@@ -96,20 +100,20 @@ module hep_cpl_tracker_intake
   logic                 first;
 
   always_comb begin
-    hdr_tag_ok_o   = in_hdr_q.tag < TAG_W'(TAGS) && hdr_state_i.allocated && hdr_state_i.expecting;
-    has_data       = in_hdr_q.length_dw != '0;
-    error_status_o = in_hdr_q.status != CPL_SC;
-    byte_count     = (in_hdr_q.byte_count == '0) ? 13'd4096 : {1'b0, in_hdr_q.byte_count};
-    payload_bytes  = {1'b0, in_hdr_q.length_dw, 2'b00};
-    first          = !hdr_state_i.started;
-    total_o        = first ? CPL_BYTES_W'(byte_count) : hdr_state_i.total;
-    start_low_o    = first ? in_hdr_q.lower_addr : hdr_state_i.start_low;
-    remaining      = (CPL_BYTES_W + 1)'(total_o) - (CPL_BYTES_W + 1)'(hdr_state_i.received);
+    hdr_tag_ok_o    = in_hdr_q.tag < TAG_W'(TAGS) && hdr_state_i.allocated && hdr_state_i.expecting;
+    has_data        = in_hdr_q.length_dw != '0;
+    error_status_o  = in_hdr_q.status != CPL_SC;
+    byte_count      = (in_hdr_q.byte_count == '0) ? 13'd4096 : {1'b0, in_hdr_q.byte_count};
+    payload_bytes   = {1'b0, in_hdr_q.length_dw, 2'b00};
+    first           = !hdr_state_i.started;
+    total_o         = first ? CPL_BYTES_W'(byte_count) : hdr_state_i.total;
+    start_low_o     = first ? in_hdr_q.lower_addr : hdr_state_i.start_low;
+    remaining       = (CPL_BYTES_W + 1)'(total_o) - (CPL_BYTES_W + 1)'(hdr_state_i.received);
 
     // Payload starts at the dword that holds the first valid byte
-    rel_addr       = 10'(start_low_o[5:0]) + 10'(hdr_state_i.received);
-    dw_addr_o      = {rel_addr[9:2], 2'b00};
-    valid_bytes    = payload_bytes - 13'(in_hdr_q.lower_addr[1:0]);
+    rel_addr        = 10'(start_low_o[5:0]) + 10'(hdr_state_i.received);
+    dw_addr_o       = {rel_addr[9:2], 2'b00};
+    valid_bytes     = payload_bytes - 13'(in_hdr_q.lower_addr[1:0]);
 
     // The count saturates at the total. It is added before the compare, so
     // no subtraction lies ahead of the sum on the tag state path.

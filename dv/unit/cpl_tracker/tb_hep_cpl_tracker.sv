@@ -22,18 +22,18 @@ module tb_hep_cpl_tracker;
   func_ctrl_t                    cfg_func_ctrl;
   logic           [NUM_FUNC-1:0] quiesce_ack;
   logic           [NUM_FUNC-1:0] reset_ack;
-  logic                          alloc_valid     [NUM_CPL_CLIENTS];
-  tag_alloc_req_t                alloc           [NUM_CPL_CLIENTS];
-  logic                          alloc_ready     [NUM_CPL_CLIENTS];
-  logic           [   TAG_W-1:0] alloc_tag       [NUM_CPL_CLIENTS];
-  logic                          done_valid      [NUM_CPL_CLIENTS];
-  read_done_t                    done            [NUM_CPL_CLIENTS];
-  logic                          rd_valid        [NUM_CPL_CLIENTS];
-  cpl_rd_req_t                   rd              [NUM_CPL_CLIENTS];
-  logic                          rd_data_valid   [NUM_CPL_CLIENTS];
-  logic           [  DATA_W-1:0] rd_data         [NUM_CPL_CLIENTS];
-  logic                          release_valid   [NUM_CPL_CLIENTS];
-  logic           [   TAG_W-1:0] release_tag     [NUM_CPL_CLIENTS];
+  logic                          alloc_valid   [NUM_CPL_CLIENTS];
+  tag_alloc_req_t                alloc         [NUM_CPL_CLIENTS];
+  logic                          alloc_ready   [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] alloc_tag     [NUM_CPL_CLIENTS];
+  logic                          done_valid    [NUM_CPL_CLIENTS];
+  read_done_t                    done          [NUM_CPL_CLIENTS];
+  logic                          rd_valid      [NUM_CPL_CLIENTS];
+  cpl_rd_req_t                   rd            [NUM_CPL_CLIENTS];
+  logic                          rd_data_valid [NUM_CPL_CLIENTS];
+  logic           [  DATA_W-1:0] rd_data       [NUM_CPL_CLIENTS];
+  logic                          release_valid [NUM_CPL_CLIENTS];
+  logic           [   TAG_W-1:0] release_tag   [NUM_CPL_CLIENTS];
   reg_req_t                      reg_req;
   logic                          reg_req_valid;
   logic                          reg_rsp_valid;
@@ -42,33 +42,33 @@ module tb_hep_cpl_tracker;
   always #2 clk = ~clk;
 
   hep_cpl_tracker dut (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .tlprx_cpl_valid          (cpl_valid),
-    .tlprx_cpl_beat           (cpl_beat),
-    .tlprx_cpl_hdr            (cpl_hdr),
-    .cpl_cfg_err_valid        (err_valid),
-    .cpl_cfg_err              (err),
-    .cpl_cfg_outstanding      (outstanding),
-    .cfg_func_ctrl            (cfg_func_ctrl),
-    .cpl_cfg_quiesce_ack      (quiesce_ack),
-    .cpl_cfg_reset_ack        (reset_ack),
-    .client_cpl_alloc_valid   (alloc_valid),
-    .client_cpl_alloc         (alloc),
-    .cpl_client_alloc_ready   (alloc_ready),
-    .cpl_client_alloc_tag     (alloc_tag),
-    .cpl_client_done_valid    (done_valid),
-    .cpl_client_done          (done),
-    .client_cpl_rd_valid      (rd_valid),
-    .client_cpl_rd            (rd),
-    .cpl_client_rd_data_valid (rd_data_valid),
-    .cpl_client_rd_data       (rd_data),
-    .client_cpl_release_valid (release_valid),
-    .client_cpl_release_tag   (release_tag),
-    .mmio_reg_req             (reg_req),
-    .mmio_reg_req_valid       (reg_req_valid),
-    .reg_mmio_rsp_valid       (reg_rsp_valid),
-    .reg_mmio_rsp             (reg_rsp)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .tlprx_cpl_valid         (cpl_valid),
+    .tlprx_cpl_beat          (cpl_beat),
+    .tlprx_cpl_hdr           (cpl_hdr),
+    .cpl_cfg_err_valid       (err_valid),
+    .cpl_cfg_err             (err),
+    .cpl_cfg_outstanding     (outstanding),
+    .cfg_func_ctrl           (cfg_func_ctrl),
+    .cpl_cfg_quiesce_ack     (quiesce_ack),
+    .cpl_cfg_reset_ack       (reset_ack),
+    .client_cpl_alloc_valid  (alloc_valid),
+    .client_cpl_alloc        (alloc),
+    .cpl_client_alloc_ready  (alloc_ready),
+    .cpl_client_alloc_tag    (alloc_tag),
+    .cpl_client_done_valid   (done_valid),
+    .cpl_client_done         (done),
+    .client_cpl_rd_valid     (rd_valid),
+    .client_cpl_rd           (rd),
+    .cpl_client_rd_data_valid(rd_data_valid),
+    .cpl_client_rd_data      (rd_data),
+    .client_cpl_release_valid(release_valid),
+    .client_cpl_release_tag  (release_tag),
+    .mmio_reg_req            (reg_req),
+    .mmio_reg_req_valid      (reg_req_valid),
+    .reg_mmio_rsp_valid      (reg_rsp_valid),
+    .reg_mmio_rsp            (reg_rsp)
   );
 
   // ===========================================================================
@@ -533,8 +533,8 @@ module tb_hep_cpl_tracker;
     register_read(offset, vf_bar, data);
     checks++;
     if (data !== expected) begin
-      $error("register %05h%s reads %016h, expected %016h", offset, vf_bar ? " (VF BAR)" : "", data,
-             expected);
+      $error("register %05h%s reads %016h, expected %016h", offset, vf_bar ? " (VF BAR)" : "",
+             data, expected);
       errors++;
     end
   endtask
@@ -577,13 +577,12 @@ module tb_hep_cpl_tracker;
 
     // A newer read, then the late completion of the first, with the data the
     // first read asked for, while the newer one is in flight
-    logged_before  = unexpected_seen;
-    address = 64'h0000_0067_8900_0040;
+    logged_before = unexpected_seen;
+    address       = 64'h0000_0067_8900_0040;
     start_read(CPL_CLIENT_QMGR, address, 64, FATE_OK, newer_tag);
     checks++;
     if (newer_tag == first_tag) begin
-      $error("tag %0d granted again %0d cycles after its timeout", first_tag,
-             cycle - timed_out_at);
+      $error("tag %0d granted again %0d cycles after its timeout", first_tag, cycle - timed_out_at);
       errors++;
     end
     queue_stray(first_tag, first_address, 64);
@@ -655,10 +654,10 @@ module tb_hep_cpl_tracker;
     if (late_reuse && timeout_cycles == 0) timeout_cycles = 2000;
     late_random = !late_reuse;
     foreach (reads[t]) reads[t].active = 1'b0;
-    cfg_func_ctrl   = '0;
-    reg_req         = '0;
-    reg_req_valid   = 1'b0;
-    rst_n           = 1'b0;
+    cfg_func_ctrl = '0;
+    reg_req       = '0;
+    reg_req_valid = 1'b0;
+    rst_n         = 1'b0;
     repeat (4) @(posedge clk);
     #1;
     rst_n = 1'b1;

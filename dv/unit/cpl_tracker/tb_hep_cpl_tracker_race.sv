@@ -51,33 +51,33 @@ module tb_hep_cpl_tracker_race;
   always #2 clk = ~clk;
 
   hep_cpl_tracker dut (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .tlprx_cpl_valid          (cpl_valid),
-    .tlprx_cpl_beat           (cpl_beat),
-    .tlprx_cpl_hdr            (cpl_hdr),
-    .cpl_cfg_err_valid        (err_valid),
-    .cpl_cfg_err              (err),
-    .cpl_cfg_outstanding      (outstanding),
-    .cfg_func_ctrl            (cfg_func_ctrl),
-    .cpl_cfg_quiesce_ack      (quiesce_ack),
-    .cpl_cfg_reset_ack        (reset_ack),
-    .client_cpl_alloc_valid   (alloc_valid),
-    .client_cpl_alloc         (alloc),
-    .cpl_client_alloc_ready   (alloc_ready),
-    .cpl_client_alloc_tag     (alloc_tag),
-    .cpl_client_done_valid    (done_valid),
-    .cpl_client_done          (done),
-    .client_cpl_rd_valid      (rd_valid),
-    .client_cpl_rd            (rd),
-    .cpl_client_rd_data_valid (rd_data_valid),
-    .cpl_client_rd_data       (rd_data),
-    .client_cpl_release_valid (release_valid),
-    .client_cpl_release_tag   (release_tag),
-    .mmio_reg_req             (reg_req),
-    .mmio_reg_req_valid       (reg_req_valid),
-    .reg_mmio_rsp_valid       (reg_rsp_valid),
-    .reg_mmio_rsp             (reg_rsp)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .tlprx_cpl_valid         (cpl_valid),
+    .tlprx_cpl_beat          (cpl_beat),
+    .tlprx_cpl_hdr           (cpl_hdr),
+    .cpl_cfg_err_valid       (err_valid),
+    .cpl_cfg_err             (err),
+    .cpl_cfg_outstanding     (outstanding),
+    .cfg_func_ctrl           (cfg_func_ctrl),
+    .cpl_cfg_quiesce_ack     (quiesce_ack),
+    .cpl_cfg_reset_ack       (reset_ack),
+    .client_cpl_alloc_valid  (alloc_valid),
+    .client_cpl_alloc        (alloc),
+    .cpl_client_alloc_ready  (alloc_ready),
+    .cpl_client_alloc_tag    (alloc_tag),
+    .cpl_client_done_valid   (done_valid),
+    .cpl_client_done         (done),
+    .client_cpl_rd_valid     (rd_valid),
+    .client_cpl_rd           (rd),
+    .cpl_client_rd_data_valid(rd_data_valid),
+    .cpl_client_rd_data      (rd_data),
+    .client_cpl_release_valid(release_valid),
+    .client_cpl_release_tag  (release_tag),
+    .mmio_reg_req            (reg_req),
+    .mmio_reg_req_valid      (reg_req_valid),
+    .reg_mmio_rsp_valid      (reg_rsp_valid),
+    .reg_mmio_rsp            (reg_rsp)
   );
 
   // ===========================================================================
@@ -599,7 +599,7 @@ module tb_hep_cpl_tracker_race;
     expire      = cycle + timeout_cycles;
 
     // Strays every cycle from before the timeout until after the reset
-    stray_on = 1'b1;
+    stray_on    = 1'b1;
     fork
       while (stray_on) begin
         @(posedge clk);
@@ -654,8 +654,8 @@ module tb_hep_cpl_tracker_race;
 
   localparam int SHARE_IDLE = 64;
 
-  int share_granted;
-  int share_lines;
+  int     share_granted;
+  int     share_lines;
 
   longint share_last_grant;
 
