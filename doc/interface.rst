@@ -344,10 +344,15 @@ timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
 each is taken after its period ends, never before, and at most 264 cycles
 after it whatever the completion traffic. A timeout is reported by the done
 event of the read in the next cycle, and logged in AER under the function of
-the read. A timeout that meets a completion error in the same cycle waits for
-its AER report until the retire scan reaches its tag in a cycle without a
-completion error, and the tag does not return to the pool before the report
-is sent. A completion
+the read. The tracker reports one error a cycle to AER, and a completion
+error goes first, because its header is at hand only in its own cycle. A
+timeout that meets a completion error is held, and the held timeouts are
+reported one a cycle in the cycles that carry no other error. The output is
+never left free two cycles in a row while a timeout is held, so a held
+timeout waits only about as long as completion errors and other timeouts keep
+the output busy, and a stream of erroneous completions in every cycle holds
+it back for as long as the stream lasts. The tag does not return to the pool before its
+report is sent. A completion
 for a tag in quarantine, or for a tag that is not allocated, is an unexpected
 completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion

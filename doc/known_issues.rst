@@ -149,9 +149,9 @@ test in the suite.
    * - Completion after the quarantine
      - A completion that arrives more than twice ``CPL_TIMEOUT`` after its request can be taken for a newer read of the same tag. The specification requires the host to answer within that time.
    * - Timeout report held behind a completion error
-     - A timeout that meets a completion error in the same cycle is held on its tag and reported when the retire scan next reaches the tag, up to 128 cycles later, and later still under a steady stream of completion errors. Its tag retires only after the report.
+     - A timeout that meets a completion error in the same cycle is held and reported in a later cycle that carries no other error, and the error output is never left free two cycles in a row while a timeout is held. A stream of erroneous completions in every cycle holds the report back for as long as it lasts, because each completion error must be reported in its own cycle. Its tag retires only after the report.
    * - Finish delayed behind a timeout
-     - A completion's finish pushed out by a timeout is held for one cycle. Only a finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, waits for the retire scan of up to 128 cycles. Since TX reads are granted in one cycle, the stream of ``cpl_finish_meet`` finishes a read in 88% of cycles instead of 69%, and one of its 6,614 reads reported 126 cycles after its completion against the test's bound of 24. The test is marked xfail.
+     - A completion's finish pushed out by a timeout is held for one cycle. A finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, is deferred on its tag and sent in the first cycle after that has no timeout and no held finish. Under completions that finish a read in every cycle the held finishes follow one another, so a deferred finish waits until that stream pauses. No test measures this wait beyond the 24-cycle bound of ``cpl_finish_meet``.
    * - RX contexts held by two functions
      - Two stalled functions at the 16-context cap hold all 32 RX contexts, and frames of other functions then wait. The cap limits each function but reserves nothing for the others.
    * - RX DMA intake rate

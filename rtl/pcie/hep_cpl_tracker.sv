@@ -343,31 +343,60 @@ module hep_cpl_tracker
   // Finish slot order: timeout, held finish, deferred finish, completion. A
   // completion's finish that loses the slot is held and sent in the next
   // cycle, because a timeout takes the slot at most every other cycle. One
-  // that finds the hold full is deferred, and sent when the retire scan
-  // reaches its tag, with the status kept in the tag state. It waits one
-  // scan, and one more for each timeout or held finish that takes the slot
-  // in the cycle the scan reaches it.
+  // that finds the hold full is deferred on its tag, with the status kept in
+  // the tag state. The lowest deferred tag is picked into a register a cycle
+  // ahead, and sent in the first cycle without a timeout or a held finish.
 
-  logic                       finish_now;
-  read_status_e               finish_status;
-  logic         [INDEX_W-1:0] finish_index;
-  logic                       finish_orphan;
-  logic                       finish_hold_q;
-  logic         [  TAG_W-1:0] finish_hold_tag_q;
-  read_status_e               finish_hold_status_q;
-  logic                       hold_take;
-  logic                       deferred_take;
-  logic                       done_displaced;
-  logic                       done_held;
-  logic                       done_deferred;
-  logic         [INDEX_W-1:0] done_ready_index;
+  logic                         finish_now;
+  read_status_e                 finish_status;
+  logic         [  INDEX_W-1:0] finish_index;
+  logic                         finish_orphan;
+  logic                         finish_hold_q;
+  logic         [    TAG_W-1:0] finish_hold_tag_q;
+  read_status_e                 finish_hold_status_q;
+  logic                         hold_take;
+  logic                         deferred_take;
+  logic                         done_displaced;
+  logic                         done_held;
+  logic                         done_deferred;
+  logic         [  INDEX_W-1:0] done_ready_index;
+
+  // Deferred tags, and the next to offer: the lowest other than the one on
+  // offer now, or that one again when it is the only one. The choice does
+  // not wait for the slot decision, so a tag sent now may be offered once
+  // more, and is then found no longer deferred.
+  logic         [     TAGS-1:0] deferred_tags;
+  logic         [  INDEX_W-1:0] deferred_pick_q;
+  logic                         deferred_pick_valid_q;
+  logic         [TAG_INDEX_W:0] deferred_first;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      deferred_tags[t] = tag_q[t].deferred;
+    end
+  end
+
+  assign deferred_first = next_pick(
+    NUM_TAGS'(deferred_tags), deferred_pick_valid_q, TAG_INDEX_W'(deferred_pick_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_pick_valid_q <= 1'b0;
+      deferred_pick_q       <= '0;
+    end else begin
+      deferred_pick_valid_q <= deferred_first[TAG_INDEX_W] && !pf_reset;
+      deferred_pick_q       <= INDEX_W'(deferred_first[TAG_INDEX_W-1:0]);
+    end
+  end
 
   assign done_ready_index = tag_index(done_ready_tag);
-  assign hold_take        = finish_hold_q && !sweep_take;
-  assign deferred_take    = tag_q[retire_tag].deferred && !sweep_take && !finish_hold_q;
-  assign done_displaced   = done_ready && (sweep_take || hold_take || deferred_take);
-  assign done_held        = done_displaced && (!finish_hold_q || hold_take);
-  assign done_deferred    = done_displaced && !done_held;
+  assign hold_take = finish_hold_q && !sweep_take;
+  assign deferred_take    = deferred_pick_valid_q && tag_q[deferred_pick_q].deferred && !sweep_take
+                          && !finish_hold_q;
+  assign done_displaced = done_ready && (sweep_take || hold_take || deferred_take);
+  assign done_held = done_displaced && (!finish_hold_q || hold_take);
+  assign done_deferred = done_displaced && !done_held;
 
   // A PF reset drops a held finish with the rest in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,8 +430,8 @@ module hep_cpl_tracker
       finish_status = finish_hold_status_q;
     end else if (deferred_take) begin
       finish_now    = 1'b1;
-      finish_tag    = TAG_W'(retire_tag);
-      finish_status = tag_q[retire_tag].status;
+      finish_tag    = TAG_W'(deferred_pick_q);
+      finish_status = tag_q[deferred_pick_q].status;
     end else if (done_ready) begin
       finish_now    = 1'b1;
       finish_tag    = done_ready_tag;
@@ -429,20 +458,25 @@ module hep_cpl_tracker
   assign take_hold  = !sweep_take && finish_hold_q;
   assign take_ready = !sweep_take && !finish_hold_q && !deferred_take && done_ready;
 
-  cpl_client_e finish_client;
+  cpl_client_e              finish_client;
+  logic        [FUNC_W-1:0] finish_func;
 
   always_comb begin
     if (sweep_take) begin
       finish_client = tag_q[sweep_tag_q].client;
+      finish_func   = tag_q[sweep_tag_q].func;
       finish_orphan = orphan_of(tag_q[sweep_tag_q].func, finish_client, quiesce_by_func);
     end else if (finish_hold_q) begin
       finish_client = tag_q[hold_index].client;
+      finish_func   = tag_q[hold_index].func;
       finish_orphan = orphan_of(tag_q[hold_index].func, finish_client, quiesce_by_func);
     end else if (deferred_take) begin
-      finish_client = tag_q[retire_tag].client;
-      finish_orphan = orphan_of(tag_q[retire_tag].func, finish_client, quiesce_by_func);
+      finish_client = tag_q[deferred_pick_q].client;
+      finish_func   = tag_q[deferred_pick_q].func;
+      finish_orphan = orphan_of(tag_q[deferred_pick_q].func, finish_client, quiesce_by_func);
     end else begin
       finish_client = tag_q[done_ready_index].client;
+      finish_func   = tag_q[done_ready_index].func;
       finish_orphan = orphan_of(tag_q[done_ready_index].func, finish_client, quiesce_by_func);
     end
   end
@@ -451,7 +485,7 @@ module hep_cpl_tracker
     finish_at = '0;
     finish_at = finish_at | (sweep_take ? TAGS'(1) << sweep_tag_q : '0);
     finish_at = finish_at | (take_hold ? TAGS'(1) << hold_index : '0);
-    finish_at = finish_at | (deferred_take ? TAGS'(1) << retire_tag : '0);
+    finish_at = finish_at | (deferred_take ? TAGS'(1) << deferred_pick_q : '0);
     finish_at = finish_at | (take_ready ? TAGS'(1) << done_ready_index : '0);
   end
 
@@ -728,11 +762,9 @@ module hep_cpl_tracker
   // function reset waits for the event and cannot cut it off.
 
   logic [COUNT_W-1:0] outstanding_q[FUNCS];
-  logic [ FUNC_W-1:0] finish_func;
   logic [ FUNC_W-1:0] sweep_func;
 
-  assign finish_func = tag_q[finish_index].func;
-  assign sweep_func  = tag_q[sweep_tag_q].func;
+  assign sweep_func = tag_q[sweep_tag_q].func;
 
   // A finish leaves the count one cycle after its done event, which keeps
   // the tag table lookup of its function off the counters. The read then
@@ -755,14 +787,18 @@ module hep_cpl_tracker
   end
 
   // Grants and finishes of each function, from one-hot decodes of their
-  // function numbers
+  // function numbers. A grant enters the count from its registered request,
+  // a cycle after the grant, because the request arrives late. A client
+  // acknowledges a quiesce only after its last grant, and the acknowledge is
+  // registered twice before step 3 reads the count, so no read is missed.
   logic [2**FUNC_W-1:0] grant_by_func  [NUM_CPL_CLIENTS];
   logic [2**FUNC_W-1:0] finish_by_func;
   logic [          1:0] grant_count    [          FUNCS];
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      grant_by_func[c] = alloc_grant[c] ? (2 ** FUNC_W)'(1) << client_cpl_alloc[c].func : '0;
+      grant_by_func[c] = (alloc_pending_q[c] && !alloc_ended_q[c])
+                       ? (2 ** FUNC_W)'(1) << alloc_request_q[c].func : '0;
     end
     finish_by_func = finish_count_q ? (2 ** FUNC_W)'(1) << finish_count_func_q : '0;
     for (int f = 0; f < FUNCS; f++) begin
@@ -808,19 +844,41 @@ module hep_cpl_tracker
   // Errors to AER
   // ===========================================================================
   // The error output takes one event a cycle: a completion error first, then
-  // a timeout, then a held timeout. A timeout that finds the output taken is
-  // held on its tag and sent when the retire scan next reaches the tag in a
-  // free cycle. Its tag does not retire before that, so the function it is
-  // reported under stays in the tag state. A PF reset drops every held
-  // report, because the function it names may no longer exist afterwards.
+  // a timeout, then a held timeout. A completion error goes first because its
+  // header is at hand only in its own cycle. A timeout that finds the output
+  // taken is held on its tag, and the held timeouts are offered one at a time
+  // and sent in cycles that carry no other error. Its tag does not retire
+  // before that, so the function it is reported under stays in the tag
+  // state. A PF reset drops every held report, because the function it names
+  // may no longer exist afterwards.
 
   logic              cpl_error;
   logic              held_report;
   logic [FUNC_W-1:0] held_func;
 
-  assign cpl_error   = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
-  assign held_report = report_held_q[retire_tag] && !cpl_error && !sweep_take && !pf_reset;
-  assign held_func   = tag_q[retire_tag].func;
+  assign cpl_error = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
+  // The next held report to offer is picked into a register a cycle ahead,
+  // as the deferred finishes are
+  logic [  INDEX_W-1:0] held_pick_q;
+  logic                 held_pick_valid_q;
+  logic [TAG_INDEX_W:0] held_first;
+
+  assign held_report = held_pick_valid_q && report_held_q[held_pick_q] && !cpl_error && !sweep_take
+                     && !pf_reset;
+  assign held_func = tag_q[held_pick_q].func;
+  assign held_first = next_pick(
+    NUM_TAGS'(report_held_q), held_pick_valid_q, TAG_INDEX_W'(held_pick_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_pick_valid_q <= 1'b0;
+      held_pick_q       <= '0;
+    end else begin
+      held_pick_valid_q <= held_first[TAG_INDEX_W] && !pf_reset;
+      held_pick_q       <= INDEX_W'(held_first[TAG_INDEX_W-1:0]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -832,7 +890,7 @@ module hep_cpl_tracker
         report_held_q[sweep_tag_q] <= 1'b1;
       end
       if (held_report) begin
-        report_held_q[retire_tag] <= 1'b0;
+        report_held_q[held_pick_q] <= 1'b0;
       end
     end
   end

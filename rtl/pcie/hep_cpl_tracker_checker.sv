@@ -28,6 +28,8 @@ module hep_cpl_tracker_checker
   input logic                         cpl_error,
   input logic                         err_valid,
   input logic           [   TAGS-1:0] report_held,
+  input logic                         error_event,
+  input logic                         deferred_any,
   input logic                         retire_any,
   input logic                         retire_expecting,
   input logic                         retire_held,
@@ -92,6 +94,24 @@ module hep_cpl_tracker_checker
 
   assert_held_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) pf_reset |=> report_held == '0);
+
+  // A held timeout report waits only while the error output is taken. The
+  // output is left idle with a report held for one cycle at most, the cycle
+  // in which the next held report is picked.
+  logic held_idle;
+
+  assign held_idle = report_held != '0 && !pf_reset && !error_event;
+
+  assert_held_report_served :
+  assert property (@(posedge clk) disable iff (!rst_n) held_idle |=> !held_idle);
+
+  // A deferred finish likewise waits only while the finish slot is taken
+  logic deferred_idle;
+
+  assign deferred_idle = deferred_any && !pf_reset && !finish_now;
+
+  assert_deferred_finish_served :
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_idle |=> !deferred_idle);
 
   assert_held_report_kept :
   assert property (@(posedge clk) disable iff (!rst_n) retire_any |-> !retire_held);
@@ -187,6 +207,8 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .cpl_error       (cpl_error),
   .err_valid       (cpl_cfg_err_valid),
   .report_held     (report_held_q),
+  .error_event     (cpl_error || sweep_take || held_report),
+  .deferred_any    (deferred_tags != '0),
   .retire_any      (retire_any),
   .retire_expecting(tag_q[retire_tag].expecting),
   .retire_held     (report_held_q[retire_tag]),
