@@ -62,9 +62,6 @@ module hep_cpl_tracker
   localparam int COUNT_W = 8;
   localparam int DONE_DELAY = 4;
 
-  localparam logic [7:0] REG_TIMEOUT = 8'h00;
-  localparam logic [7:0] REG_STATUS = 8'h08;
-
   // Tag number to its table entry. Only tags below TAGS are ever granted, so
   // the clamp changes nothing for them and keeps any other value inside.
   function automatic logic [INDEX_W-1:0] tag_index(logic [TAG_W-1:0] tag);
@@ -75,14 +72,11 @@ module hep_cpl_tracker
   // Tag state
   // ===========================================================================
 
-  cpl_tag_state_t                 tag_q              [TAGS];
-  logic           [  TIMER_W-1:0] tag_stamp_q        [TAGS];
+  cpl_tag_state_t                 tag_q           [TAGS];
   logic           [     TAGS-1:0] tag_free_q;
   logic           [     TAGS-1:0] quarantine_q;
-
-  logic           [  TIMER_W-1:0] now_q;
+  logic           [     TAGS-1:0] tag_expecting;
   logic           [  TIMER_W-1:0] timeout_q;
-  logic           [         15:0] unexpected_count_q;
   logic                           pf_reset;
   logic           [2**FUNC_W-1:0] quiesce_by_func;
 
@@ -90,11 +84,9 @@ module hep_cpl_tracker
   assign pf_reset        = cfg_func_ctrl.reset_req[PF_FUNC];
   assign quiesce_by_func = (2 ** FUNC_W)'(cfg_func_ctrl.quiesce_req);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      tag_expecting[t] = tag_q[t].allocated && tag_q[t].expecting;
     end
   end
 
@@ -256,77 +248,44 @@ module hep_cpl_tracker
   // ===========================================================================
   // Timeout and quarantine sweep
   // ===========================================================================
-  // One tag is looked at every other cycle. Its stamp is read in the cycle
-  // before it is sampled, and a stamp written in that cycle is taken as now.
-  // A read still expecting data times
-  // out once its age reaches CPL_TIMEOUT. A timed-out tag is stamped again
-  // and stays out of the pool until one more CPL_TIMEOUT has passed, so a
-  // late completion finds it not expecting and is dropped as unexpected.
-  // The sweep never waits for the finish slot. A timeout takes it, and a
-  // completion's finish in the same cycle is held for the next cycle.
-  // A PF reset drops a check in flight, because its age predates the reset.
+  // A read still expecting data times out once its age reaches CPL_TIMEOUT.
+  // A timed-out tag is stamped again and stays out of the pool until one
+  // more CPL_TIMEOUT has passed, so a late completion finds it not expecting
+  // and is dropped as unexpected. The sweep never waits for the finish slot.
+  // A timeout takes it, and a completion's finish in the same cycle is held
+  // for the next cycle.
 
-  logic [INDEX_W-1:0] sweep_q;
-  logic               sweep_sample_q;
   logic [INDEX_W-1:0] sweep_tag_q;
-  logic [TIMER_W-1:0] sweep_stamp_q;
-  logic               sweep_restamp;
-  logic [TIMER_W-1:0] sweep_age_q;
-  logic               sweep_check_q;
+  logic [   TAGS-1:0] granted_tags;
   logic               sweep_aged;
   logic               sweep_expired;
   logic               sweep_take;
   logic               quarantine_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_q        <= '0;
-      sweep_sample_q <= 1'b0;
-      sweep_check_q  <= 1'b0;
-    end else if (pf_reset) begin
-      sweep_sample_q <= 1'b0;
-      sweep_check_q  <= 1'b0;
-    end else begin
-      sweep_sample_q <= !sweep_sample_q;
-      sweep_check_q  <= 1'b0;
-      if (sweep_sample_q) begin
-        sweep_q <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
-        sweep_check_q <= (tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
-                       || quarantine_q[sweep_q];
-      end
-    end
-  end
-
-  // A grant of the sampled tag, with the offered tags compared first and
-  // the grants applied last
-  logic sweep_granted;
-
   always_comb begin
-    sweep_granted = 1'b0;
+    granted_tags = '0;
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      sweep_granted = sweep_granted ||
-        (alloc_grant[c] && tag_index(cpl_client_alloc_tag[c]) == sweep_q);
+      granted_tags = granted_tags | (alloc_grant[c] ? alloc_select[c] : '0);
     end
   end
 
-  assign sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
-                       || (sweep_take && !pf_reset && (sweep_tag_q == sweep_q))
-                       || sweep_granted;
-
-  // The age is taken against the time of the stamp read, from a copy of the
-  // timer next to the subtract, because the timer itself feeds every stamp.
-  // It is one cycle short, so a timeout is never taken early.
-  logic [TIMER_W-1:0] sweep_now_q;
-
-  always_ff @(posedge clk) begin
-    sweep_tag_q   <= sweep_q;
-    sweep_stamp_q <= sweep_restamp ? now_q : tag_stamp_q[sweep_q];
-    sweep_now_q   <= now_q;
-    sweep_age_q   <= sweep_now_q - sweep_stamp_q;
-  end
+  hep_cpl_tracker_sweep #(
+    .TAGS   (TAGS),
+    .TIMER_W(TIMER_W)
+  ) u_sweep (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pf_reset    (pf_reset),
+    .expecting_i (tag_expecting),
+    .quarantine_i(quarantine_q),
+    .granted_i   (granted_tags),
+    .take_i      (sweep_take),
+    .timeout_i   (timeout_q),
+    .sweep_tag_o (sweep_tag_q),
+    .aged_o      (sweep_aged)
+  );
 
   // The tag may have finished since it was sampled, so it is checked again
-  assign sweep_aged = sweep_check_q && sweep_age_q >= timeout_q;
   assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
                         && tag_q[sweep_tag_q].expecting && !(sop && hdr_select[sweep_tag_q]);
   assign sweep_take = sweep_expired;
@@ -738,245 +697,95 @@ module hep_cpl_tracker
     end
   end
 
-  // Stamped at allocation, and again at a timeout for the quarantine
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TAGS; t++) begin
-      if (pf_reset && tag_q[t].allocated && tag_q[t].expecting) begin
-        tag_stamp_q[t] <= now_q;
-      end
-    end
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c]) begin
-        tag_stamp_q[tag_index(cpl_client_alloc_tag[c])] <= now_q;
-      end
-    end
-    if (sweep_take && !pf_reset) begin
-      tag_stamp_q[sweep_tag_q] <= now_q;
-    end
-  end
-
   // ===========================================================================
   // Per-function outstanding reads
   // ===========================================================================
-  // A read counts as outstanding until its done event has been given, so a
-  // function reset waits for the event and cannot cut it off.
 
-  logic [COUNT_W-1:0] outstanding_q[FUNCS];
-  logic [ FUNC_W-1:0] sweep_func;
+  logic [COUNT_W-1:0] outstanding_q[          FUNCS];
+  logic               count_grant  [NUM_CPL_CLIENTS];
+  logic [ FUNC_W-1:0] count_func   [NUM_CPL_CLIENTS];
 
-  assign sweep_func = tag_q[sweep_tag_q].func;
-
-  // A finish leaves the count one cycle after its done event, which keeps
-  // the tag table lookup of its function off the counters. The read then
-  // counts one cycle longer, never shorter.
-  logic              finish_count_q;
-  logic [FUNC_W-1:0] finish_count_func_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_count_q <= 1'b0;
-    end else begin
-      finish_count_q <= finish_now && !pf_reset;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish_now) begin
-      finish_count_func_q <= finish_func;
-    end
-  end
-
-  // Grants and finishes of each function, from one-hot decodes of their
-  // function numbers. A grant enters the count from its registered request,
-  // a cycle after the grant, because the request arrives late. A client
-  // acknowledges a quiesce only after its last grant, and the acknowledge is
-  // registered twice before step 3 reads the count, so no read is missed.
-  logic [2**FUNC_W-1:0] grant_by_func  [NUM_CPL_CLIENTS];
-  logic [2**FUNC_W-1:0] finish_by_func;
-  logic [          1:0] grant_count    [          FUNCS];
-
+  // A grant that a PF reset ended is not counted
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      grant_by_func[c] = (alloc_pending_q[c] && !alloc_ended_q[c])
-                       ? (2 ** FUNC_W)'(1) << alloc_request_q[c].func : '0;
-    end
-    finish_by_func = finish_count_q ? (2 ** FUNC_W)'(1) << finish_count_func_q : '0;
-    for (int f = 0; f < FUNCS; f++) begin
-      grant_count[f] = 2'(grant_by_func[0][f]) + 2'(grant_by_func[1][f]) + 2'(grant_by_func[2][f]);
+      count_grant[c] = alloc_pending_q[c] && !alloc_ended_q[c];
+      count_func[c]  = alloc_request_q[c].func;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int f = 0; f < FUNCS; f++) begin
-        outstanding_q[f] <= '0;
-      end
-    end else if (pf_reset) begin
-      for (int f = 0; f < FUNCS; f++) begin
-        outstanding_q[f] <= '0;
-      end
-    end else begin
-      for (int f = 0; f < FUNCS; f++) begin
-        outstanding_q[f] <= outstanding_q[f] + COUNT_W'(grant_count[f]) - COUNT_W'(finish_by_func[f]);
-      end
-    end
-  end
-
-  always_comb begin
-    cpl_cfg_outstanding = '0;
-    for (int f = 0; f < FUNCS; f++) begin
-      cpl_cfg_outstanding[f] = outstanding_q[f] != '0;
-    end
-  end
-
-  // The tracker frees orphaned tags by itself, so it acknowledges at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_cfg_quiesce_ack <= '0;
-      cpl_cfg_reset_ack   <= '0;
-    end else begin
-      cpl_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req;
-      cpl_cfg_reset_ack   <= cfg_func_ctrl.reset_req;
-    end
-  end
+  hep_cpl_tracker_outstanding #(
+    .FUNCS  (FUNCS),
+    .COUNT_W(COUNT_W)
+  ) u_outstanding (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pf_reset           (pf_reset),
+    .cfg_func_ctrl      (cfg_func_ctrl),
+    .grant_i            (count_grant),
+    .grant_func_i       (count_func),
+    .finish_i           (finish_now),
+    .finish_func_i      (finish_func),
+    .outstanding_o      (outstanding_q),
+    .cpl_cfg_outstanding(cpl_cfg_outstanding),
+    .cpl_cfg_quiesce_ack(cpl_cfg_quiesce_ack),
+    .cpl_cfg_reset_ack  (cpl_cfg_reset_ack)
+  );
 
   // ===========================================================================
   // Errors to AER
   // ===========================================================================
-  // The error output takes one event a cycle: a completion error first, then
-  // a timeout, then a held timeout. A completion error goes first because its
-  // header is at hand only in its own cycle. A timeout that finds the output
-  // taken is held on its tag, and the held timeouts are offered one at a time
-  // and sent in cycles that carry no other error. Its tag does not retire
-  // before that, so the function it is reported under stays in the tag
-  // state. A PF reset drops every held report, because the function it names
-  // may no longer exist afterwards.
 
   logic              cpl_error;
+  logic              cpl_malformed;
   logic              held_report;
-  logic [FUNC_W-1:0] held_func;
+  logic [FUNC_W-1:0] tag_func      [TAGS];
 
-  assign cpl_error = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
-  // The next held report to offer is picked into a register a cycle ahead,
-  // as the deferred finishes are
-  logic [  INDEX_W-1:0] held_pick_q;
-  logic                 held_pick_valid_q;
-  logic [TAG_INDEX_W:0] held_first;
+  assign cpl_malformed = sop && hdr_tag_ok && hdr_malformed;
+  assign cpl_error     = cpl_unexpected || cpl_malformed;
 
-  assign held_report = held_pick_valid_q && report_held_q[held_pick_q] && !cpl_error && !sweep_take
-                     && !pf_reset;
-  assign held_func = tag_q[held_pick_q].func;
-  assign held_first = next_pick(
-    NUM_TAGS'(report_held_q), held_pick_valid_q, TAG_INDEX_W'(held_pick_q)
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      tag_func[t] = tag_q[t].func;
+    end
+  end
+
+  hep_cpl_tracker_report #(
+    .TAGS(TAGS)
+  ) u_report (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pf_reset         (pf_reset),
+    .unexpected_i     (cpl_unexpected),
+    .malformed_i      (cpl_malformed),
+    .malformed_func_i (hdr_state.func),
+    .header_i         (in_beat.data[127:0]),
+    .timeout_i        (sweep_take),
+    .timeout_tag_i    (sweep_tag_q),
+    .tag_func_i       (tag_func),
+    .report_held_o    (report_held_q),
+    .held_report_o    (held_report),
+    .cpl_cfg_err_valid(cpl_cfg_err_valid),
+    .cpl_cfg_err      (cpl_cfg_err)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_pick_valid_q <= 1'b0;
-      held_pick_q       <= '0;
-    end else begin
-      held_pick_valid_q <= held_first[TAG_INDEX_W] && !pf_reset;
-      held_pick_q       <= INDEX_W'(held_first[TAG_INDEX_W-1:0]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_held_q <= '0;
-    end else if (pf_reset) begin
-      report_held_q <= '0;
-    end else begin
-      if (sweep_take && cpl_error) begin
-        report_held_q[sweep_tag_q] <= 1'b1;
-      end
-      if (held_report) begin
-        report_held_q[held_pick_q] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_cfg_err_valid  <= 1'b0;
-      unexpected_count_q <= '0;
-    end else begin
-      cpl_cfg_err_valid <= cpl_error || sweep_take || held_report;
-      if (cpl_unexpected) begin
-        unexpected_count_q <= unexpected_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cpl_cfg_err.header <= in_beat.data[127:0];
-    cpl_cfg_err.func   <= PF_FUNC[FUNC_W-1:0];
-    if (cpl_unexpected) begin
-      cpl_cfg_err.kind <= ERR_UNEXPECTED_CPL;
-    end else if (sop && hdr_tag_ok && hdr_malformed) begin
-      cpl_cfg_err.kind <= ERR_MALFORMED;
-      cpl_cfg_err.func <= hdr_state.func;
-    end else begin
-      cpl_cfg_err.kind   <= ERR_CPL_TIMEOUT;
-      cpl_cfg_err.func   <= sweep_take ? sweep_func : held_func;
-      cpl_cfg_err.header <= '0;
-    end
-  end
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  logic       reg_write;
-  logic       reg_read;
-  logic [7:0] tags_in_use;
-
-  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write && !mmio_reg_req.vf_bar;
-  assign reg_read  = mmio_reg_req_valid && !mmio_reg_req.write;
-
-  always_comb begin
-    tags_in_use = '0;
-    for (int t = 0; t < TAGS; t++) begin
-      tags_in_use = tags_in_use + 8'(!tag_free_q[t]);
-    end
-  end
-
-  // A reduced timer keeps the low bits of the register
-  logic [31:0] timeout_write;
-
-  always_comb begin
-    timeout_write = 32'(timeout_q);
-    for (int b = 0; b < 4; b++) begin
-      if (mmio_reg_req.byte_enable[b]) timeout_write[b*8+:8] = mmio_reg_req.wdata[b*8+:8];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_q <= TIMER_W'(CPL_TIMEOUT_DEFAULT);
-    end else if (pf_reset) begin
-      timeout_q <= TIMER_W'(CPL_TIMEOUT_DEFAULT);
-    end else if (reg_write && mmio_reg_req.offset[7:0] == REG_TIMEOUT) begin
-      timeout_q <= TIMER_W'(timeout_write);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_mmio_rsp_valid <= 1'b0;
-    end else begin
-      reg_mmio_rsp_valid <= reg_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reg_mmio_rsp.rdata <= '0;
-    if (!mmio_reg_req.vf_bar) begin
-      case (mmio_reg_req.offset[7:0])
-        REG_TIMEOUT: reg_mmio_rsp.rdata <= 64'(timeout_q);
-        REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};
-        default:     reg_mmio_rsp.rdata <= '0;
-      endcase
-    end
-  end
+  hep_cpl_tracker_regs #(
+    .TAGS   (TAGS),
+    .TIMER_W(TIMER_W)
+  ) u_regs (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pf_reset          (pf_reset),
+    .tag_free_i        (tag_free_q),
+    .unexpected_i      (cpl_unexpected),
+    .timeout_o         (timeout_q),
+    .mmio_reg_req      (mmio_reg_req),
+    .mmio_reg_req_valid(mmio_reg_req_valid),
+    .reg_mmio_rsp_valid(reg_mmio_rsp_valid),
+    .reg_mmio_rsp      (reg_mmio_rsp)
+  );
 
 endmodule
