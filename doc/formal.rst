@@ -53,7 +53,8 @@ a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
 today. ``make formal-NAME`` runs one proof. ``make formal`` is one of the CI
 checks. ``make formal-ci`` runs every proof but those listed in
-``FORMAL_NOT_CI``, and no proof is listed there today. The targets are defined
+``FORMAL_NOT_CI``, which lists the full proofs ``cpl_tracker_accept`` and
+``cpl_tracker_done_once`` (see Completion tags). The targets are defined
 in ``dv/formal/formal.mk``.
 
 Results
@@ -64,12 +65,14 @@ wall-clock times on eight cores shared with other jobs, two proofs at a time.
 Those of the counter and ACL proofs were taken at a load average near 100
 and are several times those of an idle machine. The FIFO proofs were timed by
 ``make formal-fifo_flop`` and ``make formal-fifo_ram`` at a load average near
-40. The ``cpl_tracker`` and ``inval_record`` rows also give the processor time in parentheses,
+40. The ``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
-bounded tracker checks were timed by ``make formal-ci`` at a load average of
-25 to 31, the full tracker proofs by ``make formal`` with ``JOBS`` 3 at 12
-to 35 (``cpl_tracker_done_sent`` by ``make formal-cpl_tracker_done_sent``),
-``inval_record_release`` and ``inval_record_bound`` by ``make formal-NAME``
+tracker rows were timed after the tracker took TX lines at tag allocation
+and registered its grants: the bounded checks by ``make formal`` with
+``JOBS`` 1, and the full proofs by ``make formal`` with ``JOBS`` 2 and
+``HEP_FORMAL_TIMEOUT`` at 2,400 s, at a load average of 64 to 82. The full
+proofs of ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended
+undecided at that limit (see Completion tags). ``inval_record_release`` and ``inval_record_bound`` by ``make formal-NAME``
 at 30 to 40, ``inval_record_bound_bmc`` at 48 to 61. The
 whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
 of 12 to 35 and used 6 min 32 s of processor time.
@@ -120,7 +123,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 19 s (11 s)
+     - 40 s
      - Two tags per client, three TX line pairs, two functions, 1-bit timer,
        one-line reads, one-beat completions with any header, quiesce of
        functions 0 and 1, no PF reset
@@ -128,67 +131,67 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 25 s (11 s)
+     - 40 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_accept_bmc``
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 30 s (14 s)
+     - 68 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_retire_bmc``
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 23 s (11 s)
+     - 46 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_once_bmc``
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 37 s (16 s)
+     - 51 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_sent_bmc``
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 27 s (11 s)
+     - 39 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_own``
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 27 s (14 s)
+     - 170 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_quarantine``
      - ``abc pdr`` after ``scorr`` twice
      - full
      - proved
-     - 74 s (48 s)
+     - 66 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_accept``
      - ``abc pdr`` after ``scorr``
      - full
-     - proved
-     - 52 s (35 s)
+     - undecided
+     - over 2,400 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_retire``
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 45 s (33 s)
+     - 293 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_once``
      - ``abc pdr`` after ``scorr`` twice
      - full
-     - proved
-     - 58 s (48 s)
+     - undecided
+     - over 2,400 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_sent``
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 13 s (9 s)
+     - 37 s
      - As ``cpl_tracker_own_bmc``
    * - ``inval_record_release``
      - ``smtbmc`` yices
@@ -491,13 +494,24 @@ In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
 
 Each group has a bounded check of 40 cycles (``cpl_tracker_<group>_bmc``)
-and a full proof, and CI runs both. A bounded check assumes the earlier groups
+and a full proof, and ``make formal``, which CI runs, runs both. Since the grants
+were registered and the completion header decoded to one flop per tag, the
+full proofs of ``p_accept_owner`` and ``p_stray_unexpected``
+(``cpl_tracker_accept``) and of ``p_done_once``
+(``cpl_tracker_done_once``) end undecided after 2,400 s, where the design
+before that change took 145 s and 172 s at a load average of 45 to 67.
+``make formal`` therefore fails on them, and ``make formal-ci`` leaves them
+out. The full proofs of the retirement group and of
+``p_done_reported`` assume one or both of these groups, so they rest on
+properties that are now proved only to 40 cycles.
+
+A bounded check assumes the earlier groups
 only within its own 40 cycles, where the earlier bounded checks hold, so the
 bounded checks do not rest on the full proofs. The full proofs run at the
 sizes above. With ``abc pdr`` alone they took 62 s to 247 s of processor time
 and the proof of ``p_done_reported`` had not ended after 600 s. After the
-simplification described under Method they take 9 s to 48 s, as given in the
-table of results.
+simplification described under Method they took 9 s to 48 s of processor
+time, before the change above.
 
 At a 1-bit timer ``CPL_TIMEOUT`` is 0 or 1, and a tag cannot be granted again
 in the cycle after its timeout, so ``p_reuse_after_quarantine`` cannot fail at

@@ -96,7 +96,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Completion tracker proofs
-     - The six property groups have full proofs in ``make formal``, which CI runs, each in 9 to 56 s of processor time. They cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX line budget and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
+     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the ownership, quarantine, retirement and done event groups pass in 37 to 293 s at a load average of 64 to 82. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, so ``make formal``, which CI runs, fails on them. They are listed in ``FORMAL_NOT_CI``, which ``make formal-ci`` leaves out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
    * - Limits of the pool, order and record bound proofs
      - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size
@@ -152,6 +152,10 @@ test in the suite.
      - A timeout that meets a completion error in the same cycle is held and reported in a later cycle that carries no other error, and the error output is never left free two cycles in a row while a timeout is held. A stream of erroneous completions in every cycle holds the report back for as long as it lasts, because each completion error must be reported in its own cycle. Its tag retires only after the report.
    * - Finish delayed behind a timeout
      - A completion's finish pushed out by a timeout is held for one cycle. A finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, is deferred on its tag and sent in the first cycle after that has no timeout and no held finish. Under completions that finish a read in every cycle the held finishes follow one another, so a deferred finish waits until that stream pauses. No test measures this wait beyond the 24-cycle bound of ``cpl_finish_meet``.
+   * - TX grant after a grant
+     - The completion tracker's ready is a register, computed for the request that waits, or for a read of 8 lines when none waits or the waiting one is granted in that cycle. A TX request that follows a grant at once therefore waits one cycle while fewer than 8 lines of the TX share are free, and a grant that takes the last staged line pairs leaves the next TX request waiting up to four cycles while the stage refills. Found by reading, not measured.
+   * - Outstanding count after a grant
+     - A grant enters its function's outstanding count one cycle after the grant, so step 3 of a reset could miss a read granted in the cycle before it reads the count. This rests on each client acknowledging a quiesce only after its last grant, which no assertion checks.
    * - RX contexts held by two functions
      - Two stalled functions at the 16-context cap hold all 32 RX contexts, and frames of other functions then wait. The cap limits each function but reserves nothing for the others.
    * - RX DMA intake rate
