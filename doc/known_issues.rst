@@ -154,6 +154,8 @@ test in the suite.
      - A completion's finish pushed out by a timeout is held for one cycle. A finish pushed out twice in a row, as when neighbouring tags time out every other cycle while a completion finishes every cycle, is deferred on its tag and sent in the first cycle after that has no timeout and no held finish. Under completions that finish a read in every cycle the held finishes follow one another, so a deferred finish waits until that stream pauses. No test measures this wait beyond the 24-cycle bound of ``cpl_finish_meet``.
    * - TX grant after a grant
      - The completion tracker's ready is a register, computed for the request that waits, or for a read of 8 lines when none waits or the waiting one is granted in that cycle. A TX request that follows a grant at once therefore waits one cycle while fewer than 8 lines of the TX share are free, and a grant that takes the last staged line pairs leaves the next TX request waiting up to four cycles while the stage refills. Found by reading, not measured.
+   * - TX line pairs at a PF reset
+     - A PF reset marks the line pairs of every TX read for return at once, while the completion pipeline can still write the lines of a completion accepted just before the reset for up to about ten cycles. A pair returned and granted again within that time could take such a write. In the reset sequence no read is outstanding when the reset request rises, so only a bare reset pulse, as in the unit testbench, can reach this. Found by reading.
    * - Outstanding count after a grant
      - A grant enters its function's outstanding count one cycle after the grant, so step 3 of a reset could miss a read granted in the cycle before it reads the count. This rests on each client acknowledging a quiesce only after its last grant, which no assertion checks.
    * - RX contexts held by two functions
