@@ -25,18 +25,18 @@ module hep_cpl_tracker
   input  func_ctrl_t                    cfg_func_ctrl,
   output logic           [NUM_FUNC-1:0] cpl_cfg_quiesce_ack,
   output logic           [NUM_FUNC-1:0] cpl_cfg_reset_ack,
-  input  logic                          client_cpl_alloc_valid   [NUM_CPL_CLIENTS],
-  input  tag_alloc_req_t                client_cpl_alloc         [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_alloc_ready   [NUM_CPL_CLIENTS],
-  output logic           [   TAG_W-1:0] cpl_client_alloc_tag     [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_done_valid    [NUM_CPL_CLIENTS],
-  output read_done_t                    cpl_client_done          [NUM_CPL_CLIENTS],
-  input  logic                          client_cpl_rd_valid      [NUM_CPL_CLIENTS],
-  input  cpl_rd_req_t                   client_cpl_rd            [NUM_CPL_CLIENTS],
-  output logic                          cpl_client_rd_data_valid [NUM_CPL_CLIENTS],
-  output logic           [  DATA_W-1:0] cpl_client_rd_data       [NUM_CPL_CLIENTS],
-  input  logic                          client_cpl_release_valid [NUM_CPL_CLIENTS],
-  input  logic           [   TAG_W-1:0] client_cpl_release_tag   [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_alloc_valid  [NUM_CPL_CLIENTS],
+  input  tag_alloc_req_t                client_cpl_alloc        [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_alloc_ready  [NUM_CPL_CLIENTS],
+  output logic           [   TAG_W-1:0] cpl_client_alloc_tag    [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_done_valid   [NUM_CPL_CLIENTS],
+  output read_done_t                    cpl_client_done         [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_rd_valid     [NUM_CPL_CLIENTS],
+  input  cpl_rd_req_t                   client_cpl_rd           [NUM_CPL_CLIENTS],
+  output logic                          cpl_client_rd_data_valid[NUM_CPL_CLIENTS],
+  output logic           [  DATA_W-1:0] cpl_client_rd_data      [NUM_CPL_CLIENTS],
+  input  logic                          client_cpl_release_valid[NUM_CPL_CLIENTS],
+  input  logic           [   TAG_W-1:0] client_cpl_release_tag  [NUM_CPL_CLIENTS],
   input  reg_req_t                      mmio_reg_req,
   input  logic                          mmio_reg_req_valid,
   output logic                          reg_mmio_rsp_valid,
@@ -62,9 +62,6 @@ module hep_cpl_tracker
   localparam int COUNT_W = 8;
   localparam int DONE_DELAY = 4;
 
-  localparam logic [7:0] REG_TIMEOUT = 8'h00;
-  localparam logic [7:0] REG_STATUS = 8'h08;
-
   // Tag number to its table entry. Only tags below TAGS are ever granted, so
   // the clamp changes nothing for them and keeps any other value inside.
   function automatic logic [INDEX_W-1:0] tag_index(logic [TAG_W-1:0] tag);
@@ -75,14 +72,11 @@ module hep_cpl_tracker
   // Tag state
   // ===========================================================================
 
-  cpl_tag_state_t                 tag_q              [TAGS];
-  logic           [  TIMER_W-1:0] tag_stamp_q        [TAGS];
+  cpl_tag_state_t                 tag_q           [TAGS];
   logic           [     TAGS-1:0] tag_free_q;
   logic           [     TAGS-1:0] quarantine_q;
-
-  logic           [  TIMER_W-1:0] now_q;
+  logic           [     TAGS-1:0] tag_expecting;
   logic           [  TIMER_W-1:0] timeout_q;
-  logic           [         15:0] unexpected_count_q;
   logic                           pf_reset;
   logic           [2**FUNC_W-1:0] quiesce_by_func;
 
@@ -90,11 +84,9 @@ module hep_cpl_tracker
   assign pf_reset        = cfg_func_ctrl.reset_req[PF_FUNC];
   assign quiesce_by_func = (2 ** FUNC_W)'(cfg_func_ctrl.quiesce_req);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      tag_expecting[t] = tag_q[t].allocated && tag_q[t].expecting;
     end
   end
 
@@ -102,25 +94,20 @@ module hep_cpl_tracker
   // Allocation and the TX share
   // ===========================================================================
 
-  logic                    alloc_grant    [NUM_CPL_CLIENTS];
-  logic                    retire_any;
-  logic [     INDEX_W-1:0] retire_tag;
-  logic [     TX_TAGS-1:0] tx_pairs_held;
-  logic                    tx_release;
-  logic [       TAG_W-1:0] lookup_tag     [              2];
-  logic [  CPL_SLOT_W-1:0] lookup_slot    [              2];
-  logic [   TX_PAIR_W-1:0] lookup_pair    [              2];
-  logic [       TAG_W-1:0] read_tag;
-  logic [   TX_PAIR_W-1:0] read_pairs     [ CPL_PAIR_SLOTS];
-  logic [   TX_FREE_W-1:0] tx_free_lines;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cpl_tag_state_t          tx_release_state;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  alloc_grant   [NUM_CPL_CLIENTS];
+  logic [      TAGS-1:0] alloc_select  [NUM_CPL_CLIENTS];
+  logic                  retire_any;
+  logic [   INDEX_W-1:0] retire_tag;
+  logic [   TX_TAGS-1:0] tx_pairs_held;
+  logic                  tx_release;
+  logic [     TAG_W-1:0] lookup_tag    [              2];
+  logic [CPL_SLOT_W-1:0] lookup_slot   [              2];
+  logic [ TX_PAIR_W-1:0] lookup_pair   [              2];
+  logic [     TAG_W-1:0] read_tag;
+  logic [ TX_PAIR_W-1:0] read_pairs    [ CPL_PAIR_SLOTS];
+  logic [ TX_FREE_W-1:0] tx_free_lines;
 
-  // Only the first release of a TX read returns its lines
-  assign tx_release_state = tag_q[tag_index(client_cpl_release_tag[CPL_CLIENT_DMA_TX])];
-  assign tx_release = client_cpl_release_valid[CPL_CLIENT_DMA_TX] && tx_release_state.allocated
-                    && !tx_release_state.released && !pf_reset;
+  assign tx_release = client_cpl_release_valid[CPL_CLIENT_DMA_TX] && !pf_reset;
 
   hep_cpl_tracker_alloc #(
     .TX_TAGS  (TX_TAGS),
@@ -138,9 +125,9 @@ module hep_cpl_tracker
     .alloc_ready_o       (cpl_client_alloc_ready),
     .alloc_grant_o       (alloc_grant),
     .alloc_tag_o         (cpl_client_alloc_tag),
+    .alloc_select_o      (alloc_select),
     .tx_release_i        (tx_release),
     .tx_release_tag_i    (client_cpl_release_tag[CPL_CLIENT_DMA_TX]),
-    .tx_release_lines_i  (tx_release_state.lines),
     .tx_pairs_held_o     (tx_pairs_held),
     .lookup_tag_i        (lookup_tag),
     .lookup_slot_i       (lookup_slot),
@@ -160,7 +147,7 @@ module hep_cpl_tracker
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             sop;
   logic           [      TAG_W-1:0] hdr_tag;
-  logic           [    INDEX_W-1:0] hdr_index;
+  logic           [       TAGS-1:0] hdr_select;
   cpl_tag_state_t                   hdr_state;
   logic                             hdr_tag_ok;
   logic                             cpl_accept;
@@ -180,8 +167,13 @@ module hep_cpl_tracker
   logic           [      TAG_W-1:0] done_ready_tag;
   read_status_e                     done_ready_status;
 
-  assign hdr_index = tag_index(hdr_tag);
-  assign hdr_state = tag_q[hdr_index];
+  // The entry of the completion's tag, as an AND-OR over its decoded tag
+  always_comb begin
+    hdr_state = '0;
+    for (int t = 0; t < TAGS; t++) begin
+      hdr_state = hdr_state | (hdr_select[t] ? tag_q[t] : '0);
+    end
+  end
 
   hep_cpl_tracker_intake #(
     .TAGS      (TAGS),
@@ -197,6 +189,7 @@ module hep_cpl_tracker
     .beat_o             (in_beat),
     .sop_o              (sop),
     .hdr_tag_o          (hdr_tag),
+    .hdr_select_o       (hdr_select),
     .hdr_state_i        (hdr_state),
     .hdr_tag_ok_o       (hdr_tag_ok),
     .accept_o           (cpl_accept),
@@ -255,67 +248,46 @@ module hep_cpl_tracker
   // ===========================================================================
   // Timeout and quarantine sweep
   // ===========================================================================
-  // One tag is looked at every other cycle. Its stamp is read in the cycle
-  // before it is sampled, and a stamp written in that cycle is taken as now.
-  // A read still expecting data times
-  // out once its age reaches CPL_TIMEOUT. A timed-out tag is stamped again
-  // and stays out of the pool until one more CPL_TIMEOUT has passed, so a
-  // late completion finds it not expecting and is dropped as unexpected.
-  // The sweep never waits for the finish slot. A timeout takes it, and a
-  // completion's finish in the same cycle is held for the next cycle.
-  // A PF reset drops a check in flight, because its age predates the reset.
+  // A read still expecting data times out once its age reaches CPL_TIMEOUT.
+  // A timed-out tag is stamped again and stays out of the pool until one
+  // more CPL_TIMEOUT has passed, so a late completion finds it not expecting
+  // and is dropped as unexpected. The sweep never waits for the finish slot.
+  // A timeout takes it, and a completion's finish in the same cycle is held
+  // for the next cycle.
 
-  logic [INDEX_W-1:0] sweep_q;
-  logic               sweep_sample_q;
   logic [INDEX_W-1:0] sweep_tag_q;
-  logic [TIMER_W-1:0] sweep_stamp_q;
-  logic               sweep_restamp;
-  logic [TIMER_W-1:0] sweep_age_q;
-  logic               sweep_check_q;
+  logic [   TAGS-1:0] granted_tags;
   logic               sweep_aged;
   logic               sweep_expired;
   logic               sweep_take;
   logic               quarantine_end;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_q        <= '0;
-      sweep_sample_q <= 1'b0;
-      sweep_check_q  <= 1'b0;
-    end else if (pf_reset) begin
-      sweep_sample_q <= 1'b0;
-      sweep_check_q  <= 1'b0;
-    end else begin
-      sweep_sample_q <= !sweep_sample_q;
-      sweep_check_q  <= 1'b0;
-      if (sweep_sample_q) begin
-        sweep_q <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
-        sweep_check_q <= (tag_q[sweep_q].allocated && tag_q[sweep_q].expecting)
-                       || quarantine_q[sweep_q];
-      end
-    end
-  end
-
   always_comb begin
-    sweep_restamp = (pf_reset && tag_q[sweep_q].allocated && tag_q[sweep_q].expecting) ||
-                    (sweep_take && !pf_reset && (sweep_tag_q == sweep_q));
+    granted_tags = '0;
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c] && (tag_index(cpl_client_alloc_tag[c]) == sweep_q)) begin
-        sweep_restamp = 1'b1;
-      end
+      granted_tags = granted_tags | (alloc_grant[c] ? alloc_select[c] : '0);
     end
   end
 
-  always_ff @(posedge clk) begin
-    sweep_tag_q   <= sweep_q;
-    sweep_stamp_q <= sweep_restamp ? now_q : tag_stamp_q[sweep_q];
-    sweep_age_q   <= now_q - sweep_stamp_q;
-  end
+  hep_cpl_tracker_sweep #(
+    .TAGS   (TAGS),
+    .TIMER_W(TIMER_W)
+  ) u_sweep (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pf_reset    (pf_reset),
+    .expecting_i (tag_expecting),
+    .quarantine_i(quarantine_q),
+    .granted_i   (granted_tags),
+    .take_i      (sweep_take),
+    .timeout_i   (timeout_q),
+    .sweep_tag_o (sweep_tag_q),
+    .aged_o      (sweep_aged)
+  );
 
   // The tag may have finished since it was sampled, so it is checked again
-  assign sweep_aged = sweep_check_q && sweep_age_q >= timeout_q;
   assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
-                        && tag_q[sweep_tag_q].expecting && !(sop && hdr_index == sweep_tag_q);
+                        && tag_q[sweep_tag_q].expecting && !(sop && hdr_select[sweep_tag_q]);
   assign sweep_take = sweep_expired;
   assign quarantine_end = sweep_aged && quarantine_q[sweep_tag_q];
 
@@ -330,31 +302,60 @@ module hep_cpl_tracker
   // Finish slot order: timeout, held finish, deferred finish, completion. A
   // completion's finish that loses the slot is held and sent in the next
   // cycle, because a timeout takes the slot at most every other cycle. One
-  // that finds the hold full is deferred, and sent when the retire scan
-  // reaches its tag, with the status kept in the tag state. It waits one
-  // scan, and one more for each timeout or held finish that takes the slot
-  // in the cycle the scan reaches it.
+  // that finds the hold full is deferred on its tag, with the status kept in
+  // the tag state. The lowest deferred tag is picked into a register a cycle
+  // ahead, and sent in the first cycle without a timeout or a held finish.
 
-  logic                       finish_now;
-  read_status_e               finish_status;
-  logic         [INDEX_W-1:0] finish_index;
-  logic                       finish_orphan;
-  logic                       finish_hold_q;
-  logic         [  TAG_W-1:0] finish_hold_tag_q;
-  read_status_e               finish_hold_status_q;
-  logic                       hold_take;
-  logic                       deferred_take;
-  logic                       done_displaced;
-  logic                       done_held;
-  logic                       done_deferred;
-  logic         [INDEX_W-1:0] done_ready_index;
+  logic                         finish_now;
+  read_status_e                 finish_status;
+  logic         [  INDEX_W-1:0] finish_index;
+  logic                         finish_orphan;
+  logic                         finish_hold_q;
+  logic         [    TAG_W-1:0] finish_hold_tag_q;
+  read_status_e                 finish_hold_status_q;
+  logic                         hold_take;
+  logic                         deferred_take;
+  logic                         done_displaced;
+  logic                         done_held;
+  logic                         done_deferred;
+  logic         [  INDEX_W-1:0] done_ready_index;
+
+  // Deferred tags, and the next to offer: the lowest other than the one on
+  // offer now, or that one again when it is the only one. The choice does
+  // not wait for the slot decision, so a tag sent now may be offered once
+  // more, and is then found no longer deferred.
+  logic         [     TAGS-1:0] deferred_tags;
+  logic         [  INDEX_W-1:0] deferred_pick_q;
+  logic                         deferred_pick_valid_q;
+  logic         [TAG_INDEX_W:0] deferred_first;
+
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      deferred_tags[t] = tag_q[t].deferred;
+    end
+  end
+
+  assign deferred_first = next_pick(
+    NUM_TAGS'(deferred_tags), deferred_pick_valid_q, TAG_INDEX_W'(deferred_pick_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deferred_pick_valid_q <= 1'b0;
+      deferred_pick_q       <= '0;
+    end else begin
+      deferred_pick_valid_q <= deferred_first[TAG_INDEX_W] && !pf_reset;
+      deferred_pick_q       <= INDEX_W'(deferred_first[TAG_INDEX_W-1:0]);
+    end
+  end
 
   assign done_ready_index = tag_index(done_ready_tag);
-  assign hold_take        = finish_hold_q && !sweep_take;
-  assign deferred_take    = tag_q[retire_tag].deferred && !sweep_take && !finish_hold_q;
-  assign done_displaced   = done_ready && (sweep_take || hold_take || deferred_take);
-  assign done_held        = done_displaced && (!finish_hold_q || hold_take);
-  assign done_deferred    = done_displaced && !done_held;
+  assign hold_take = finish_hold_q && !sweep_take;
+  assign deferred_take    = deferred_pick_valid_q && tag_q[deferred_pick_q].deferred && !sweep_take
+                          && !finish_hold_q;
+  assign done_displaced = done_ready && (sweep_take || hold_take || deferred_take);
+  assign done_held = done_displaced && (!finish_hold_q || hold_take);
+  assign done_deferred = done_displaced && !done_held;
 
   // A PF reset drops a held finish with the rest in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -388,8 +389,8 @@ module hep_cpl_tracker
       finish_status = finish_hold_status_q;
     end else if (deferred_take) begin
       finish_now    = 1'b1;
-      finish_tag    = TAG_W'(retire_tag);
-      finish_status = tag_q[retire_tag].status;
+      finish_tag    = TAG_W'(deferred_pick_q);
+      finish_status = tag_q[deferred_pick_q].status;
     end else if (done_ready) begin
       finish_now    = 1'b1;
       finish_tag    = done_ready_tag;
@@ -398,8 +399,54 @@ module hep_cpl_tracker
   end
 
   assign finish_index = tag_index(finish_tag);
-  assign finish_orphan = quiesce_by_func[tag_q[finish_index].func]
-                       && tag_q[finish_index].client == CPL_CLIENT_QMGR;
+
+  // The orphan check and the decode of the finished tag are made for each
+  // source from its register, and the slot order picks among them last, to
+  // keep the timeout decision off the table lookups.
+  function automatic logic orphan_of(logic [FUNC_W-1:0] func, cpl_client_e client,
+                                     logic [2**FUNC_W-1:0] quiesce);
+    return quiesce[func] && client == CPL_CLIENT_QMGR;
+  endfunction
+
+  logic [INDEX_W-1:0] hold_index;
+  logic               take_hold;
+  logic               take_ready;
+  logic [   TAGS-1:0] finish_at;
+
+  assign hold_index = tag_index(finish_hold_tag_q);
+  assign take_hold  = !sweep_take && finish_hold_q;
+  assign take_ready = !sweep_take && !finish_hold_q && !deferred_take && done_ready;
+
+  cpl_client_e              finish_client;
+  logic        [FUNC_W-1:0] finish_func;
+
+  always_comb begin
+    if (sweep_take) begin
+      finish_client = tag_q[sweep_tag_q].client;
+      finish_func   = tag_q[sweep_tag_q].func;
+      finish_orphan = orphan_of(tag_q[sweep_tag_q].func, finish_client, quiesce_by_func);
+    end else if (finish_hold_q) begin
+      finish_client = tag_q[hold_index].client;
+      finish_func   = tag_q[hold_index].func;
+      finish_orphan = orphan_of(tag_q[hold_index].func, finish_client, quiesce_by_func);
+    end else if (deferred_take) begin
+      finish_client = tag_q[deferred_pick_q].client;
+      finish_func   = tag_q[deferred_pick_q].func;
+      finish_orphan = orphan_of(tag_q[deferred_pick_q].func, finish_client, quiesce_by_func);
+    end else begin
+      finish_client = tag_q[done_ready_index].client;
+      finish_func   = tag_q[done_ready_index].func;
+      finish_orphan = orphan_of(tag_q[done_ready_index].func, finish_client, quiesce_by_func);
+    end
+  end
+
+  always_comb begin
+    finish_at = '0;
+    finish_at = finish_at | (sweep_take ? TAGS'(1) << sweep_tag_q : '0);
+    finish_at = finish_at | (take_hold ? TAGS'(1) << hold_index : '0);
+    finish_at = finish_at | (deferred_take ? TAGS'(1) << deferred_pick_q : '0);
+    finish_at = finish_at | (take_ready ? TAGS'(1) << done_ready_index : '0);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,7 +458,7 @@ module hep_cpl_tracker
         cpl_client_done_valid[c] <= 1'b0;
       end
       if (finish_now && !finish_orphan && !pf_reset) begin
-        cpl_client_done_valid[tag_q[finish_index].client] <= 1'b1;
+        cpl_client_done_valid[finish_client] <= 1'b1;
       end
     end
   end
@@ -448,8 +495,7 @@ module hep_cpl_tracker
   // A TX tag retires once its line pairs are back in the free list
   logic retire_pairs_held;
 
-  assign retire_pairs_held = retire_tag < INDEX_W'(TX_TAGS)
-                           && tx_pairs_held[TX_TAG_W'(retire_tag)];
+  assign retire_pairs_held = retire_tag < INDEX_W'(TX_TAGS) && tx_pairs_held[TX_TAG_W'(retire_tag)];
 
   assign retire_tag = retire_scan_q;
   assign retire_any = !pf_reset && tag_q[retire_tag].allocated && !tag_q[retire_tag].expecting
@@ -462,6 +508,38 @@ module hep_cpl_tracker
   // ===========================================================================
   // Tag state updates
   // ===========================================================================
+
+  // A grant loads its tag entry in the next cycle, because the request
+  // arrives late and the entries are many. The tag leaves the pool at once,
+  // and no completion can find it before its read has been issued. A grant
+  // in a PF reset cycle loads a read that the reset has ended.
+  logic                      alloc_pending_q[NUM_CPL_CLIENTS];
+  logic                      alloc_ended_q  [NUM_CPL_CLIENTS];
+  tag_alloc_req_t            alloc_request_q[NUM_CPL_CLIENTS];
+  logic           [TAGS-1:0] alloc_target_q [NUM_CPL_CLIENTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        alloc_pending_q[c] <= 1'b0;
+        alloc_ended_q[c]   <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        alloc_pending_q[c] <= alloc_grant[c];
+        alloc_ended_q[c]   <= pf_reset;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      if (alloc_grant[c]) begin
+        alloc_request_q[c] <= client_cpl_alloc[c];
+        alloc_target_q[c]  <= alloc_select[c];
+      end
+    end
+  end
 
   logic release_event[NUM_CPL_CLIENTS];
 
@@ -499,58 +577,48 @@ module hep_cpl_tracker
           tag_free_q[t] <= !quarantine_q[t];
         end
       end
-      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        if (alloc_grant[c]) begin
-          logic [INDEX_W-1:0] t;
-          t = tag_index(cpl_client_alloc_tag[c]);
-          tag_free_q[t]      <= 1'b0;
-          quarantine_q[t]    <= 1'b1;
-          tag_q[t]           <= '0;
-          tag_q[t].allocated <= 1'b1;
-          tag_q[t].released  <= 1'b1;
-          tag_q[t].client    <= cpl_client_e'(c);
-          tag_q[t].status    <= RD_OK;
+      for (int t = 0; t < TAGS; t++) begin
+        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+          if (alloc_grant[c] && alloc_select[c][t]) begin
+            tag_free_q[t]   <= 1'b0;
+            quarantine_q[t] <= 1'b1;
+          end
+          if (alloc_pending_q[c] && alloc_target_q[c][t]) begin
+            tag_free_q[t]      <= 1'b0;
+            quarantine_q[t]    <= 1'b1;
+            tag_q[t]           <= '0;
+            tag_q[t].allocated <= 1'b1;
+            tag_q[t].released  <= 1'b1;
+            tag_q[t].client    <= cpl_client_e'(c);
+            tag_q[t].status    <= RD_OK;
+          end
         end
       end
     end else begin
-      // Allocation
-      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-        if (alloc_grant[c]) begin
-          logic [INDEX_W-1:0] t;
-          t = tag_index(cpl_client_alloc_tag[c]);
-          tag_free_q[t]      <= 1'b0;
-          tag_q[t]           <= '0;
-          tag_q[t].allocated <= 1'b1;
-          tag_q[t].expecting <= 1'b1;
-          tag_q[t].client    <= cpl_client_e'(c);
-          tag_q[t].func      <= client_cpl_alloc[c].func;
-          tag_q[t].lines     <= client_cpl_alloc[c].lines;
-          tag_q[t].status    <= RD_OK;
-        end
-      end
-
       // Completion accounting at the sop
-      if (sop && hdr_tag_ok) begin
-        if (hdr_error_status || hdr_malformed) begin
-          tag_q[hdr_index].expecting <= 1'b0;
-          tag_q[hdr_index].status    <= sop_error_status;
-        end else begin
-          tag_q[hdr_index].started   <= 1'b1;
-          tag_q[hdr_index].total     <= hdr_total;
-          tag_q[hdr_index].start_low <= hdr_start_low;
-          tag_q[hdr_index].received  <= hdr_received_next;
-          if (hdr_poisoned) begin
-            tag_q[hdr_index].status <= RD_POISON;
-          end
-          if (hdr_finishes) begin
-            tag_q[hdr_index].expecting <= 1'b0;
+      for (int t = 0; t < TAGS; t++) begin
+        if (sop && hdr_tag_ok && hdr_select[t]) begin
+          if (hdr_error_status || hdr_malformed) begin
+            tag_q[t].expecting <= 1'b0;
+            tag_q[t].status    <= sop_error_status;
+          end else begin
+            tag_q[t].started   <= 1'b1;
+            tag_q[t].total     <= hdr_total;
+            tag_q[t].start_low <= hdr_start_low;
+            tag_q[t].received  <= hdr_received_next;
+            if (hdr_poisoned) begin
+              tag_q[t].status <= RD_POISON;
+            end
+            if (hdr_finishes) begin
+              tag_q[t].expecting <= 1'b0;
+            end
           end
         end
-      end
 
-      // A read between its last completion and its done event
-      if (sop_finish) begin
-        tag_q[hdr_index].finishing <= 1'b1;
+        // A read between its last completion and its done event
+        if (sop_finish && hdr_select[t]) begin
+          tag_q[t].finishing <= 1'b1;
+        end
       end
 
       // Timeout
@@ -574,13 +642,15 @@ module hep_cpl_tracker
       end
 
       // Done sent, or orphaned by a quiesce of the function
-      if (finish_now) begin
-        tag_q[finish_index].finishing <= 1'b0;
-        tag_q[finish_index].deferred  <= 1'b0;
-        if (finish_orphan) begin
-          tag_q[finish_index].orphan <= 1'b1;
-        end else begin
-          tag_q[finish_index].done_sent <= 1'b1;
+      for (int t = 0; t < TAGS; t++) begin
+        if (finish_at[t]) begin
+          tag_q[t].finishing <= 1'b0;
+          tag_q[t].deferred  <= 1'b0;
+          if (finish_orphan) begin
+            tag_q[t].orphan <= 1'b1;
+          end else begin
+            tag_q[t].done_sent <= 1'b1;
+          end
         end
       end
 
@@ -604,214 +674,118 @@ module hep_cpl_tracker
         tag_q[retire_tag].allocated <= 1'b0;
         tag_free_q[retire_tag]      <= !retire_quarantined;
       end
-    end
-  end
 
-  // Stamped at allocation, and again at a timeout for the quarantine
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < TAGS; t++) begin
-      if (pf_reset && tag_q[t].allocated && tag_q[t].expecting) begin
-        tag_stamp_q[t] <= now_q;
+      // Allocation, last because the grant comes late in the cycle. No other
+      // update touches a tag that is in the pool or loading.
+      for (int t = 0; t < TAGS; t++) begin
+        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+          if (alloc_grant[c] && alloc_select[c][t]) begin
+            tag_free_q[t] <= 1'b0;
+          end
+          if (alloc_pending_q[c] && alloc_target_q[c][t]) begin
+            tag_q[t]           <= '0;
+            tag_q[t].allocated <= 1'b1;
+            tag_q[t].expecting <= !alloc_ended_q[c];
+            tag_q[t].released  <= alloc_ended_q[c];
+            tag_q[t].client    <= cpl_client_e'(c);
+            tag_q[t].func      <= alloc_request_q[c].func;
+            tag_q[t].lines     <= alloc_request_q[c].lines;
+            tag_q[t].status    <= RD_OK;
+          end
+        end
       end
-    end
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      if (alloc_grant[c]) begin
-        tag_stamp_q[tag_index(cpl_client_alloc_tag[c])] <= now_q;
-      end
-    end
-    if (sweep_take && !pf_reset) begin
-      tag_stamp_q[sweep_tag_q] <= now_q;
     end
   end
 
   // ===========================================================================
   // Per-function outstanding reads
   // ===========================================================================
-  // A read counts as outstanding until its done event has been given, so a
-  // function reset waits for the event and cannot cut it off.
 
-  logic [COUNT_W-1:0] outstanding_q[FUNCS];
-  logic [ FUNC_W-1:0] finish_func;
-  logic [ FUNC_W-1:0] sweep_func;
+  logic [COUNT_W-1:0] outstanding_q[          FUNCS];
+  logic               count_grant  [NUM_CPL_CLIENTS];
+  logic [ FUNC_W-1:0] count_func   [NUM_CPL_CLIENTS];
 
-  assign finish_func = tag_q[finish_index].func;
-  assign sweep_func  = tag_q[sweep_tag_q].func;
-
-  // A finish leaves the count one cycle after its done event, which keeps
-  // the tag table lookup of its function off the counters. The read then
-  // counts one cycle longer, never shorter.
-  logic              finish_count_q;
-  logic [FUNC_W-1:0] finish_count_func_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_count_q <= 1'b0;
-    end else begin
-      finish_count_q <= finish_now && !pf_reset;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (finish_now) begin
-      finish_count_func_q <= finish_func;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int f = 0; f < FUNCS; f++) begin
-        outstanding_q[f] <= '0;
-      end
-    end else if (pf_reset) begin
-      for (int f = 0; f < FUNCS; f++) begin
-        outstanding_q[f] <= '0;
-      end
-    end else begin
-      for (int f = 0; f < FUNCS; f++) begin
-        logic [COUNT_W-1:0] next;
-        next = outstanding_q[f];
-        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-          if (alloc_grant[c] && client_cpl_alloc[c].func == FUNC_W'(f)) next = next + 1'b1;
-        end
-        if (finish_count_q && finish_count_func_q == FUNC_W'(f)) next = next - 1'b1;
-        outstanding_q[f] <= next;
-      end
-    end
-  end
-
+  // A grant that a PF reset ended is not counted
   always_comb begin
-    cpl_cfg_outstanding = '0;
-    for (int f = 0; f < FUNCS; f++) begin
-      cpl_cfg_outstanding[f] = outstanding_q[f] != '0;
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      count_grant[c] = alloc_pending_q[c] && !alloc_ended_q[c];
+      count_func[c]  = alloc_request_q[c].func;
     end
   end
 
-  // The tracker frees orphaned tags by itself, so it acknowledges at once
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_cfg_quiesce_ack <= '0;
-      cpl_cfg_reset_ack   <= '0;
-    end else begin
-      cpl_cfg_quiesce_ack <= cfg_func_ctrl.quiesce_req;
-      cpl_cfg_reset_ack   <= cfg_func_ctrl.reset_req;
-    end
-  end
+  hep_cpl_tracker_outstanding #(
+    .FUNCS  (FUNCS),
+    .COUNT_W(COUNT_W)
+  ) u_outstanding (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .pf_reset           (pf_reset),
+    .cfg_func_ctrl      (cfg_func_ctrl),
+    .grant_i            (count_grant),
+    .grant_func_i       (count_func),
+    .finish_i           (finish_now),
+    .finish_func_i      (finish_func),
+    .outstanding_o      (outstanding_q),
+    .cpl_cfg_outstanding(cpl_cfg_outstanding),
+    .cpl_cfg_quiesce_ack(cpl_cfg_quiesce_ack),
+    .cpl_cfg_reset_ack  (cpl_cfg_reset_ack)
+  );
 
   // ===========================================================================
   // Errors to AER
   // ===========================================================================
-  // The error output takes one event a cycle: a completion error first, then
-  // a timeout, then a held timeout. A timeout that finds the output taken is
-  // held on its tag and sent when the retire scan next reaches the tag in a
-  // free cycle. Its tag does not retire before that, so the function it is
-  // reported under stays in the tag state. A PF reset drops every held
-  // report, because the function it names may no longer exist afterwards.
 
   logic              cpl_error;
+  logic              cpl_malformed;
   logic              held_report;
-  logic [FUNC_W-1:0] held_func;
+  logic [FUNC_W-1:0] tag_func      [TAGS];
 
-  assign cpl_error   = cpl_unexpected || (sop && hdr_tag_ok && hdr_malformed);
-  assign held_report = report_held_q[retire_tag] && !cpl_error && !sweep_take && !pf_reset;
-  assign held_func   = tag_q[retire_tag].func;
+  assign cpl_malformed = sop && hdr_tag_ok && hdr_malformed;
+  assign cpl_error     = cpl_unexpected || cpl_malformed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_held_q <= '0;
-    end else if (pf_reset) begin
-      report_held_q <= '0;
-    end else begin
-      if (sweep_take && cpl_error) begin
-        report_held_q[sweep_tag_q] <= 1'b1;
-      end
-      if (held_report) begin
-        report_held_q[retire_tag] <= 1'b0;
-      end
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      tag_func[t] = tag_q[t].func;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cpl_cfg_err_valid  <= 1'b0;
-      unexpected_count_q <= '0;
-    end else begin
-      cpl_cfg_err_valid <= cpl_error || sweep_take || held_report;
-      if (cpl_unexpected) begin
-        unexpected_count_q <= unexpected_count_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    cpl_cfg_err.header <= in_beat.data[127:0];
-    cpl_cfg_err.func   <= PF_FUNC[FUNC_W-1:0];
-    if (cpl_unexpected) begin
-      cpl_cfg_err.kind <= ERR_UNEXPECTED_CPL;
-    end else if (sop && hdr_tag_ok && hdr_malformed) begin
-      cpl_cfg_err.kind <= ERR_MALFORMED;
-      cpl_cfg_err.func <= hdr_state.func;
-    end else begin
-      cpl_cfg_err.kind   <= ERR_CPL_TIMEOUT;
-      cpl_cfg_err.func   <= sweep_take ? sweep_func : held_func;
-      cpl_cfg_err.header <= '0;
-    end
-  end
+  hep_cpl_tracker_report #(
+    .TAGS(TAGS)
+  ) u_report (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pf_reset         (pf_reset),
+    .unexpected_i     (cpl_unexpected),
+    .malformed_i      (cpl_malformed),
+    .malformed_func_i (hdr_state.func),
+    .header_i         (in_beat.data[127:0]),
+    .timeout_i        (sweep_take),
+    .timeout_tag_i    (sweep_tag_q),
+    .tag_func_i       (tag_func),
+    .report_held_o    (report_held_q),
+    .held_report_o    (held_report),
+    .cpl_cfg_err_valid(cpl_cfg_err_valid),
+    .cpl_cfg_err      (cpl_cfg_err)
+  );
 
   // ===========================================================================
   // Registers
   // ===========================================================================
 
-  logic       reg_write;
-  logic       reg_read;
-  logic [7:0] tags_in_use;
-
-  assign reg_write = mmio_reg_req_valid && mmio_reg_req.write && !mmio_reg_req.vf_bar;
-  assign reg_read  = mmio_reg_req_valid && !mmio_reg_req.write;
-
-  always_comb begin
-    tags_in_use = '0;
-    for (int t = 0; t < TAGS; t++) begin
-      tags_in_use = tags_in_use + 8'(!tag_free_q[t]);
-    end
-  end
-
-  // A reduced timer keeps the low bits of the register
-  logic [31:0] timeout_write;
-
-  always_comb begin
-    timeout_write = 32'(timeout_q);
-    for (int b = 0; b < 4; b++) begin
-      if (mmio_reg_req.byte_enable[b]) timeout_write[b*8+:8] = mmio_reg_req.wdata[b*8+:8];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_q <= TIMER_W'(CPL_TIMEOUT_DEFAULT);
-    end else if (pf_reset) begin
-      timeout_q <= TIMER_W'(CPL_TIMEOUT_DEFAULT);
-    end else if (reg_write && mmio_reg_req.offset[7:0] == REG_TIMEOUT) begin
-      timeout_q <= TIMER_W'(timeout_write);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_mmio_rsp_valid <= 1'b0;
-    end else begin
-      reg_mmio_rsp_valid <= reg_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    reg_mmio_rsp.rdata <= '0;
-    if (!mmio_reg_req.vf_bar) begin
-      case (mmio_reg_req.offset[7:0])
-        REG_TIMEOUT: reg_mmio_rsp.rdata <= 64'(timeout_q);
-        REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};
-        default:     reg_mmio_rsp.rdata <= '0;
-      endcase
-    end
-  end
+  hep_cpl_tracker_regs #(
+    .TAGS   (TAGS),
+    .TIMER_W(TIMER_W)
+  ) u_regs (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .pf_reset          (pf_reset),
+    .tag_free_i        (tag_free_q),
+    .unexpected_i      (cpl_unexpected),
+    .timeout_o         (timeout_q),
+    .mmio_reg_req      (mmio_reg_req),
+    .mmio_reg_req_valid(mmio_reg_req_valid),
+    .reg_mmio_rsp_valid(reg_mmio_rsp_valid),
+    .reg_mmio_rsp      (reg_mmio_rsp)
+  );
 
 endmodule
