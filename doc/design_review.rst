@@ -187,3 +187,68 @@ as committed are in the known issues.
      - low
      - Two banks of one-port RAM by line parity, with MAC reads first and a queue of 4 lines for the moves.
      - ``a_port_no_gap`` of the port checker in every unit test, and the MAC TX sink, which fails any idle cycle inside a frame in every top-level test
+
+The specification text of those changes, with the caps for stalled functions,
+the walker cap and the ends of the resets, was reviewed again by a reviewer
+with no part in it, by reading only. The next table holds the cases found and
+the state of each. Rows without a fix are in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-25
+     - A VF's frames sit in port 0's frame buffer behind another VF's frame while port 1 forwards 64-byte frames into port 0 at line rate, or while port 0's MAC holds off. The VF is reset. Its frames are dropped only at their turn in ring order, which comes only when port 0 sends a host frame, so its quiesce waits for as long as the forwarding or the hold lasts, past the 2,048-cycle bound.
+     - high
+     - None yet. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it.
+     - Not yet (a VF FLR with frames queued behind a held-off MAC and behind line-rate forwarding)
+   * - DR-26
+     - A per-function walker cap of 2, built in, limits one VF at 256-byte line rate with 5 % misses, which needs 2.26 walkers at 1 µs reads, so its ring fell from 45.29 to 23.55 Mpps.
+     - high
+     - The cap is the register ``XL_WALKER_CAP``, which resets to all 16 walkers. Software sets 2 for twelve active VFs.
+     - ``dv/top`` rx_one_ring_sustained, ``dv/unit/xlate`` xlate_walker_cap
+   * - DR-27
+     - Later frames of a ring whose frame waits for a completion timeout are still admitted from the port's queue and fill the port's frame buffer, so every ring of the port waits until the timeout, about 42,000 cycles at the reset ``CPL_TIMEOUT``.
+     - medium
+     - None yet. The specification states the limit. A cap on the chunks that one ring's frames may hold behind a frame that is not whole would close it.
+     - ``dv/unit/dma_tx`` dma_tx_lost_cpl and ``dv/top`` tx_lost_completion, both failing
+   * - DR-28
+     - 256-byte host frames whose buffers cross a page need two reads each. At 45.29 Mpps and at least 450 cycles per tag that is 90.6 tags against the 80 of the TX share, so the rate is bound near 40 Mpps.
+     - medium
+     - None yet. The 256-byte host TX target is a missed target in the known issues.
+     - ``dv/unit/dma_tx`` dma_tx_rate_256, failing
+   * - DR-29
+     - Clearing VF Enable removes the VFs at once and puts them in reset, so a configuration request to a VF in the cycles after the clear could be read as either UR (no function) or CRS (function in reset).
+     - low
+     - None yet in the text. The reset section says that a VF removed by a PF reset answers as a function that does not exist, and does not say the same for a VF Enable clear.
+     - ``dv/top`` reset_end_vf_enable covers the set again, not the cycles after a clear
+   * - DR-30
+     - A second reset of a function already in reset (a PF FLR during a VF FLR, or VF Enable cleared, set and cleared again) has no stated end.
+     - low
+     - None yet.
+     - Not yet
+   * - DR-31
+     - The chunk count of a 9,216-byte frame was given as 37 on any alignment, but an aligned buffer spans 144 lines, 36 chunks.
+     - low
+     - The text gives 36 or 37 by alignment.
+     - Reading
+   * - DR-32
+     - A frame that ends on an even line and the next frame give two reads of the even bank in a row, and one-line frames read it every cycle, so a move write can wait more than the one cycle that the text claimed, and a full write queue holds back the moves of both ports.
+     - low
+     - The text states the longer wait and its effect. The rate tests meet line rate at 1,500 and 9,216 bytes.
+     - ``dv/unit/dma_tx`` dma_tx_rate_1500 and dma_tx_rate_9216
+   * - DR-33
+     - The translation rules said a TX read waits only for tags returned within the completion timeout, but a timed-out tag is held out for a quarantine of ``CPL_TIMEOUT`` more.
+     - low
+     - The text gives twice ``CPL_TIMEOUT`` and the sweep as the bound. The invalidation bound is counted from the end of the transfer, so it is unaffected.
+     - Reading
+   * - DR-34
+     - The completion tracker's text of the held timeout report and the TX DMA text carried different bounds on when a tag returns.
+     - low
+     - The tracker's text stands: a held report is sent in the next cycle free of other errors.
+     - ``dv/unit/cpl_tracker`` cpl_held_reset and cpl_finish_meet

@@ -1017,8 +1017,8 @@ Admission
 
 A frame spans the 64-byte lines from its buffer address rounded down to 64 to
 its last byte, at most 153 lines for a frame of 9,728 bytes, and takes one
-chunk for each 4 lines of its span, rounded up (37 chunks for 9,216 bytes on
-any alignment). A descriptor at the head of its port's queue is admitted when
+chunk for each 4 lines of its span, rounded up (36 or 37 chunks for 9,216
+bytes, by alignment). A descriptor at the head of its port's queue is admitted when
 a context is free, within the port's allowance below, and when its port's
 frame buffer has free chunks for the whole span. The frame takes its chunks at
 admission, and only once it holds all of them does it take pins and issue
@@ -1060,8 +1060,12 @@ of each port is built from two banks of one-port RAM, one for even and one for
 odd lines (256 lines of 64 bytes each). In every cycle the port's MAC side reads
 one line and the move writes one line. When both need the same bank the read
 goes first and the write waits one cycle in a queue of 4 lines. The reads of a
-frame alternate between the banks, so a write waits at most one cycle and the
-buffer sustains one line written and one line read per cycle.
+frame alternate between the banks, so within a frame a write waits at most
+one cycle and the buffer sustains one line written and one line read per
+cycle. Where one frame ends on an even line and the next starts, two reads of
+the even bank follow each other, and a run of one-line frames reads the even
+bank in every cycle. A write can then wait longer, and while the queue of 4
+lines is full the moves of both ports wait for it.
 
 Free chunks of a port are kept on a free list in the order they return. A
 chunk is either on the free list or owned by exactly one frame, and the free
@@ -1076,7 +1080,10 @@ only after every earlier frame of its ring on that port has started. Among the
 ready frames that are first of their ring, the port takes the next in round
 robin over its frame records. Frames of different rings therefore pass each
 other, and a frame that waits for a slow completion or a completion timeout
-holds back only the later frames of its own ring.
+holds back the later frames of its own ring. Those later frames are still
+admitted from the port's queue, so they fill the port's frame buffer while
+they wait, and once it is full every ring of the port waits for the frame's
+completion or timeout.
 
 A frame is read from its chunks at one line per cycle, the offset of its buffer
 address is removed, and its beats enter a queue of 32 beats for its port. The
@@ -1103,7 +1110,11 @@ for TX DMA when no frame of it is held in a context or a frame buffer and no
 descriptor of it waits in a port queue, so its reset acknowledge follows the
 last of its chunks returning to the free list. A frame that has started on
 MAC TX is always sent to its end, so a function reset waits for that frame
-while its port is held off.
+while its port is held off. A dropped frame also waits for its turn in ring
+order before its chunks return, and that turn comes only when the port sends.
+While the port's MAC holds off, or forwarded frames take the port at line rate
+ahead of every host frame, the quiesce of a function with frames in that
+port's buffer therefore waits, past the 2,048 cycles of the reset bound.
 
 Descriptor flow
 ^^^^^^^^^^^^^^^
@@ -1361,8 +1372,10 @@ reference model follow them.
   of its buffer is pinned. The reads under a pin it holds need only a tag
   with its completion-buffer lines and egress, and the frame took its
   frame-buffer chunks before its first pin. A read therefore waits only for
-  tags and lines held by reads in flight, each returned within the completion
-  timeout, and never for another translation or for buffer space.
+  tags and lines held by reads in flight, and never for another translation
+  or for buffer space. A tag comes back within the completion timeout, or,
+  after a timeout, within twice ``CPL_TIMEOUT`` and the sweep, because of its
+  quarantine.
   A frame that waits for a lookup holds only pins of earlier pages, whose
   reads go on. Every pin is therefore released within the completion timeout
   of its reads, whatever lookups wait, and a set whose four ways are pinned
