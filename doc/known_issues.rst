@@ -115,8 +115,6 @@ not fail CI.
      - Frames of a waiting ring fill the frame buffer, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/top`` hot_reset, rand_s3 to rand_s8, rand_tx_odd
-     - These tests expect SC for a configuration read of a function whose reset still runs: hot_reset and the random hot reset for a CfgRd0 in the cycle after the pulse, and the random VF Enable cycle for the first read of a VF after VF Enable is set again. The specification completes such a request with CRS (Resets, requests during a function reset), and the block does. The tests' expectations must follow the specification, for example by repeating a request that completes with CRS as a root complex does. rand_s1 and rand_s2 pass.
 
 Verification gaps
 -----------------
@@ -147,6 +145,8 @@ The items below are built but not fully checked.
      - The nine seeds of ``make test`` hit all 246 plan bins together and 195 to 224 each. Their epochs with slow host reads make them run 370,000 to 540,000 cycles. Several bins are hit by one or two seeds only, so a design change that moves timing can move which of them a seed reaches. The twelve reset and traffic pairs are drawn by seed, but the flow command and invalidation crosses still depend on the draws. Most overflows come from the VF's ``PB_CAP`` share, and a full port buffer was reached in 1 of 7 bursts in an earlier measurement. A descriptor read failure is drawn on RX rings only while the ring is empty. The pinned bin of the invalidation cover point records an invalidation issued while frames of the function are sent, and does not observe a pin.
    * - Top-level reference model
      - The scoreboard settles RX overflow and no descriptor from what the design shows (see the verification plan), in the random regression and ``rx_isolation_slow`` only. The other tests, the host-driver load tests among them, compare the model's prediction, because settling reads the ring's writebacks from ring memory and a driver that reposts slots between checks overwrites them. A frame whose leaving the testbench cannot see (a drop by its verdict, or a frame not yet settled) is taken to hold its blocks until the check, so after many such drops the RX overflow bound is loose. The port's limit of 256 frames is counted on the PF row only where the block bounds do not allow the function's row.
+   * - End of a reset for CRS
+     - The end of a function reset is not visible at the pins, so the top-level tests accept a CRS for up to 20,000 cycles after the start of the reset, or until the first SC of the function. A CRS that comes too late within that bound is not caught. An SC is an error only within the shortest reset of 4 cycles after the start, which the hot reset requests, arriving 4 cycles after the start, do not reach.
    * - Coverage run
      - ``make coverage`` passes in CI (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins in the CI run below). It leaves out the lite build (``drops_lite``, ``rand_s8``), 18 unit tests with a second parameter set, ten slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The reasons of the full-load tests and of ``rand_s3`` to ``rand_s6`` come from an earlier partial run and were not measured again. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - CI run time

@@ -54,7 +54,7 @@ The models of the environment are listed below.
    * - ``hep_scoreboard``
      - Compares frames on the MAC ports, ring writebacks, RX data, ordering, MSI-X messages and fault records with the model.
    * - ``hep_env``
-     - Builds the models and holds the register helpers: configuration and MMIO access, enumeration, MSI-X, fault queue, translation, rings, instance map, default actions, flow commands, ACL commits and counter snapshots.
+     - Builds the models and holds the register helpers: configuration and MMIO access, enumeration, MSI-X, fault queue, translation, rings, instance map, default actions, flow commands, ACL commits and counter snapshots. A configuration request that completes with CRS is repeated after 16 to 64 cycles, as a root complex does, and the test checks the final completion. A CRS is accepted only for a request that arrives after the start of a reset of its function, as the specification places it, and at most 20,000 cycles later, because the end of a reset is not visible at the pins. The first SC of the function closes that window, and an SC within the shortest reset of 4 cycles after the start is an error. A function still in reset 20,000 cycles after its first CRS fails the test.
    * - ``hep_host_driver``
      - Host driver of the full-load tests (section Full-load tests). Keeps rings at a bounded number of posted descriptors and checks each writeback as it arrives.
 
@@ -258,7 +258,7 @@ except ``env_selftest``.
    * - ``vf_enable_clear``
      - Four VFs with rings, flow entries, mailbox messages and traffic. Clearing VF Enable: UR for a VF's configuration and memory reads, frames dropped as VF disabled. After VF Enable is set again, every VF has its rings disabled at 0, ``QMAP`` kept, command register, MSI-X control, MSI-X entry, mailbox and ``FC_RESULT`` at reset values, and a frame matching an old flow entry takes the default action.
    * - ``hot_reset``
-     - Eight 9,000-byte RX frames and six TX frames in DMA, then a ``pcie_hot_reset`` pulse and a CfgRd0 presented in the next cycle, which must be accepted in that cycle and completed with SC. Frames sent across the pulse are whole TX frames. Configuration reads before any CfgWr0 carry bus 0 and show command, BARs, Device Control, MSI-X, SR-IOV control and NumVFs at reset values, and VF 1 is gone. After enumeration, BAR0 registers and counter rows 0 to 2 are cleared, and traffic runs again.
+     - Eight 9,000-byte RX frames and six TX frames in DMA, then a ``pcie_hot_reset`` pulse and a CfgRd0 presented in the next cycle, which must be accepted in that cycle. It may complete with CRS while the reset runs, and is then repeated until it completes with SC and the PF's IDs. Frames sent across the pulse are whole TX frames. Configuration reads before any CfgWr0 carry bus 0 and show command, BARs, Device Control, MSI-X, SR-IOV control and NumVFs at reset values, and VF 1 is gone. After enumeration, BAR0 registers and counter rows 0 to 2 are cleared, and traffic runs again.
    * - ``invalidate_pinned``
      - A 9,000-byte frame into three warm pages of VF 1. Once its first write to page 1 is seen, page 1 is remapped and a single-page invalidation is queued. The completion record follows the last write under the old page in link order, within 512 cycles, and no write goes to the old page after it. The next frame into page 1 lands in the new page.
    * - ``invalidate_large_page``
@@ -618,7 +618,9 @@ No TLP of a VF may leave later than 1,000 cycles after the configuration
 write, and a read of a VF's BAR and a configuration read of a VF must get UR.
 The holds end 200 to 1,000 cycles later, and one frame for each VF is then
 sent while VF Enable is still clear, which must be dropped under VF disabled.
-After VF Enable is set again every VF must answer, and its rings, command
+After VF Enable is set again the first configuration read of a VF may complete
+with CRS while its reset runs, and is repeated until it completes with SC and
+the VF's IDs. Every VF must then answer, and its rings, command
 register, MSI-X control, MSI-X entry 1 and ``MBX_CTRL`` must read their reset
 values. The count of unexpected completions in ``CPL_STATUS`` must not change.
 With traffic idle, the holds, the frames, the BAR read and the ``CPL_STATUS``

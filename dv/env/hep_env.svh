@@ -75,6 +75,7 @@ class hep_env;
     monitor.on_reset();
     responder.on_reset();
     model.reset_all();
+    model.crs_clear();
     monitor.bus = 0;
     repeat (cycles) @(negedge vif.clk);
     vif.rst_n = 1;
@@ -89,15 +90,79 @@ class hep_env;
   // Configuration requests
   // ===========================================================================
 
+  localparam bit [2:0] STATUS_CRS = 3'b010;
+
+  // Arrival of the last configuration request of cfg_request
+  longint             cfg_arrival;
+
+  // Own generator of the repeat waits, so that a CRS leaves the seed's draws alone
+  int unsigned        crs_draw = 1;
+
+  function int crs_wait();
+    crs_draw = crs_draw * 1103515245 + 12345;
+    return 16 + int'((crs_draw >> 16) % 49);
+  endfunction
+
+  // Same request under a new tag
+  function hep_tlp cfg_again(hep_tlp request, int tag);
+    hep_tlp again = new();
+    again.fmt_type = request.fmt_type;
+    again.length = request.length;
+    again.first_be = request.first_be;
+    again.last_be = request.last_be;
+    again.requester_id = request.requester_id;
+    again.tag = 8'(tag);
+    again.completer_id = request.completer_id;
+    again.register_number = request.register_number;
+    again.data = request.data;
+    return again;
+  endfunction
+
+  // Waits for the completion of a configuration request already sent. A CRS
+  // is accepted only in the function's reset window, and with retry set the
+  // request is repeated after 16 to 64 cycles, as a root complex does, until
+  // it completes otherwise or the reset outlasts the model's bound.
+  task cfg_complete(hep_tlp request, int timeout, output hep_tlp completion,
+                    input bit retry = 1);
+    int f = request.completer_id[7:0];
+    longint first_crs = -1;
+    forever begin
+      rc.wait_completion(request.tag, timeout, completion);
+      cfg_arrival = request.arrival;
+      if (completion == null) return;
+      if (completion.status == 3'b000) begin
+        hep_check::ok(!model.reset_certain(f, request.arrival),
+                      $sformatf("SC for %s of function %0d arriving %0d cycles into its reset",
+                                request.name(), f, request.arrival - model.crs_from[f]));
+        model.served(f, request.arrival);
+      end
+      if (completion.status != STATUS_CRS) return;
+      hep_check::ok(completion.fmt_type == FT_CPL, "CRS completion carries data");
+      hep_check::ok(model.crs_allowed(f, request.arrival),
+                    $sformatf("CRS for %s of function %0d arriving in cycle %0d, outside its reset",
+                              request.name(), f, request.arrival));
+      if (first_crs < 0) first_crs = request.arrival;
+      if (!retry) return;
+      if (!hep_check::ok(longint'(vif.cycle) - first_crs <= model.crs_bound,
+                         $sformatf("function %0d still in reset %0d cycles after its first CRS",
+                                   f, longint'(vif.cycle) - first_crs)))
+        return;
+      wait_cycles(crs_wait());
+      request = cfg_again(request, rc.allocate_tag());
+      rc.send(request);
+    end
+  endtask
+
   task cfg_request(bit write, int f, bit [11:0] offset, bit [31:0] value, bit [3:0] be,
-                   output bit [31:0] data, output bit [2:0] status, input bit type1 = 0);
+                   output bit [31:0] data, output bit [2:0] status, input bit type1 = 0,
+                   input bit retry = 1);
     hep_tlp request;
     hep_tlp completion;
     int tag = rc.allocate_tag();
     request = hep_tlp::config_request(write, type1, {bus, 8'(f)}, offset, value, be,
                                       rc.requester_id, 8'(tag));
     rc.send(request);
-    rc.wait_completion(tag, completion_timeout, completion);
+    cfg_complete(request, completion_timeout, completion, retry);
     data = 0;
     status = 3'b111;
     if (!hep_check::ok(completion != null,
@@ -131,7 +196,7 @@ class hep_env;
     cfg_request(1, f, offset, value, be, data, status);
     if (hep_check::equal(status, 0, $sformatf("CfgWr0 of function %0d offset %03h status", f,
                                               offset))) begin
-      model.config_write(f, offset, value, be, bus);
+      model.config_write(f, offset, value, be, bus, cfg_arrival);
       monitor.bus = bus;
       monitor.mps_bytes = model.mps_bytes;
       monitor.mrrs_bytes = model.mrrs_bytes;

@@ -150,6 +150,7 @@ class hep_rc_driver;
           last_accept_cycle = vif.cycle;
           current_beat++;
           if (current_beat == beats) begin
+            current.arrival = vif.cycle;
             if (current.is_completion()) begin
               int f = current.requester_id[7:0];
               completion_done[f] = vif.cycle;

@@ -119,6 +119,14 @@ class hep_ref_model;
   bit               msix_enable[NUM_FUNC];
   bit               msix_function_mask[NUM_FUNC];
   bit               in_reset[NUM_FUNC];
+
+  // Arrivals of configuration requests that may complete with CRS. The start
+  // of a reset is exact (Resets, requests during a function reset), but its
+  // end is not visible at the pins, so CRS is accepted up to crs_bound cycles
+  // after the start, and the first SC of the function closes the window.
+  longint           crs_from[NUM_FUNC];
+  longint           crs_until[NUM_FUNC];
+  int               crs_bound = 20000;
   bit               vf_enable;
   bit               vf_memory_enable;
   int               num_vfs;
@@ -191,6 +199,7 @@ class hep_ref_model;
       tx_ring[q] = new();
     end
     reset_all();
+    crs_clear();
   endfunction
 
   // ===========================================================================
@@ -343,8 +352,9 @@ class hep_ref_model;
   // Configuration writes, dword granular with byte enables
   // ===========================================================================
 
+  // arrival is the cycle of the write's last beat, which places the reset window
   function void config_write(int f, bit [11:0] offset, bit [31:0] value, bit [3:0] be,
-                             bit [7:0] captured_bus);
+                             bit [7:0] captured_bus, longint arrival = 0);
     bit [31:0] mask;
     for (int i = 0; i < 4; i++) mask[8*i +: 8] = {8{be[i]}};
     bus = captured_bus;
@@ -360,8 +370,14 @@ class hep_ref_model;
           mps_bytes = (value[7:5] == 0) ? 128 : 256;
           mrrs_bytes = (value[14:12] == 0) ? 128 : (value[14:12] == 1) ? 256 : 512;
         end
-        if (f != 0 && be[1] && value[15]) vf_reset(f);
-        if (f == 0 && be[1] && value[15]) pf_reset();
+        if (f != 0 && be[1] && value[15]) begin
+          vf_reset(f);
+          reset_window(f, arrival + 4);
+        end
+        if (f == 0 && be[1] && value[15]) begin
+          pf_reset();
+          reset_window_all(arrival + 4, 0);
+        end
       end
       12'h080: if (be[3]) begin
         msix_enable[f] = value[31];
@@ -369,7 +385,10 @@ class hep_ref_model;
       end
       12'h158: if (f == 0 && be[0]) begin
         bit enable_now = value[0];
-        if (vf_enable && !enable_now) vf_disable();
+        if (vf_enable && !enable_now) begin
+          vf_disable();
+          reset_window_all(arrival + 4, 1);
+        end
         vf_enable = enable_now;
         vf_memory_enable = value[3];
       end
@@ -406,6 +425,45 @@ class hep_ref_model;
     foreach (flow_action[key]) if (key_function(key) == f) flow_action.delete(key);
     flow_results[f].delete();
     mailbox_clear(f);
+  endfunction
+
+  // ===========================================================================
+  // Reset windows of configuration requests
+  // ===========================================================================
+
+  // Shortest reset of one function, from the generation table
+  localparam int SHORTEST_RESET = 4;
+
+  function void crs_clear();
+    foreach (crs_from[f]) begin
+      crs_from[f] = 0;
+      crs_until[f] = -1;
+    end
+  endfunction
+
+  // Requests arriving from cycle first are treated as in reset
+  function void reset_window(int f, longint first);
+    crs_from[f] = first;
+    crs_until[f] = first + crs_bound;
+  endfunction
+
+  function void reset_window_all(longint first, bit vfs_only);
+    for (int f = vfs_only ? 1 : 0; f < NUM_FUNC; f++) reset_window(f, first);
+  endfunction
+
+  function bit crs_allowed(int f, longint arrival);
+    if (f < 0 || f >= NUM_FUNC) return 0;
+    return arrival >= crs_from[f] && arrival <= crs_until[f];
+  endfunction
+
+  // Within the shortest reset after its start the function is surely in reset
+  function bit reset_certain(int f, longint arrival);
+    return crs_allowed(f, arrival) && arrival < crs_from[f] + SHORTEST_RESET;
+  endfunction
+
+  // An SC shows the reset over from this arrival on
+  function void served(int f, longint arrival);
+    if (crs_allowed(f, arrival)) crs_until[f] = arrival - 1;
   endfunction
 
   // A PF FLR clears all state but the captured bus number

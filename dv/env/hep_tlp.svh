@@ -54,6 +54,9 @@ class hep_tlp;
   longint unsigned  link_order;
   longint unsigned  cycle;
 
+  // Cycle of the last beat of a request sent by the root complex
+  longint unsigned  arrival;
+
   // ===========================================================================
   // Kind
   // ===========================================================================

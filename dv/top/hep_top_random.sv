@@ -1406,7 +1406,10 @@
       hep_check::equal(env.rc.last_accept_cycle, pulse_cycle + 1,
                        "cycle of the request presented after the hot reset pulse");
       env.responder.hold_all = 0;
-      env.rc.wait_completion(tag, RANDOM_READY_BOUND, completion);
+      env.model.reset_window_all(pulse_cycle - 3, 0);
+      env.cfg_complete(request, RANDOM_READY_BOUND, completion);
+      random_note($sformatf("hot reset: first CfgRd0 served by its copy arriving %0d cycles after the pulse",
+                            env.cfg_arrival - longint'(pulse_cycle)));
       if (hep_check::ok(completion != null && completion.status == 0 && completion.data.size() == 4,
                         "no completion of the first request after the hot reset"))
         hep_check::equal({completion.data[3], completion.data[2], completion.data[1],
@@ -1426,13 +1429,14 @@
     task random_config_cleared(string what);
       bit [31:0] data = '1;
       longint unsigned start = env.vif.cycle;
-      // Completions before the next CfgWr0 may carry bus 0, so only status is read
+      // Completions before the next CfgWr0 may carry bus 0, so only status is
+      // read. A CRS is not repeated here and counts as not yet cleared.
       while (data[31:4] != 0 && env.vif.cycle < start + RANDOM_READY_BOUND) begin
         hep_tlp completion;
-        int tag = env.rc.allocate_tag();
-        env.rc.send(hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h010, 0, 4'hF,
-                                            env.rc.requester_id, 8'(tag)));
-        env.rc.wait_completion(tag, env.completion_timeout, completion);
+        hep_tlp request = hep_tlp::config_request(0, 0, {env.bus, 8'h00}, 12'h010, 0, 4'hF,
+                                                  env.rc.requester_id, 8'(env.rc.allocate_tag()));
+        env.rc.send(request);
+        env.cfg_complete(request, env.completion_timeout, completion, 0);
         data = '1;
         if (completion != null && completion.status == 0 && completion.data.size() == 4)
           data = {completion.data[3], completion.data[2], completion.data[1], completion.data[0]};

@@ -904,9 +904,10 @@
         bit [63:0] value;
         previous = attempt;
         attempt = env.vif.cycle;
-        env.cfg_request(1, 0, 12'h010, env.pf_bar[31:0], 4'hF, data, status);
-        env.cfg_request(1, 0, 12'h014, env.pf_bar[63:32], 4'hF, data, status);
-        env.cfg_request(1, 0, 12'h004, 32'h0000_0106, 4'hF, data, status);
+        // Without repeats, so that each poll places the end
+        env.cfg_request(1, 0, 12'h010, env.pf_bar[31:0], 4'hF, data, status, 0, 0);
+        env.cfg_request(1, 0, 12'h014, env.pf_bar[63:32], 4'hF, data, status, 0, 0);
+        env.cfg_request(1, 0, 12'h004, 32'h0000_0106, 4'hF, data, status, 0, 0);
         env.mmio_read_raw(env.bar_address(0, 20'h0), 8, value, status);
         ready = status == 3'b000 && value[31:0] == 32'h4845_5001;
       end

@@ -542,7 +542,10 @@
       join_none
       env.model.reset_all();
       env.model.forget_history();
-      env.rc.wait_completion(tag, env.completion_timeout, completion);
+      env.model.reset_window_all(pulse_cycle - 3, 0);
+      env.cfg_complete(request, env.completion_timeout, completion);
+      $display("hot_reset: CfgRd0 served by its copy arriving %0d cycles after the pulse",
+               env.cfg_arrival - longint'(pulse_cycle));
       if (hep_check::ok(completion != null && completion.status == 3'b000 &&
                         completion.data.size() == 4,
                         "CfgRd0 in the first cycle after hot reset not completed with SC"))
