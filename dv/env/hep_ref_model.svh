@@ -127,6 +127,7 @@ class hep_ref_model;
   longint           crs_from[NUM_FUNC];
   longint           crs_until[NUM_FUNC];
   int               crs_bound = 20000;
+
   bit               vf_enable;
   bit               vf_memory_enable;
   int               num_vfs;
