@@ -28,6 +28,7 @@ RANDOM_SOURCE = Path("dv/mutants/random_source.bin")
 TABLE = Path("dv/mutants/table.csv")
 TABLE_NOTE = "# Deliberate test bugs, each applied to a copy of the tree only and never to the design\n"
 RETIRED_NOTE = "# Retired ids, rows whose line is gone: "
+NOT_BUILT = Path("dv/mutants/not_built.txt")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "old", "new", "waiver"]
 
 # Test of each unit that a mutant runs against
@@ -346,6 +347,13 @@ def main():
         retired = [word for line in lines if line.startswith(RETIRED_NOTE)
                    for word in line[len(RETIRED_NOTE):].split()]
     held = {(row["file"], row["old"]) for row in rows}
+
+    # Lines whose mutant did not build are never drawn again
+    if NOT_BUILT.is_file():
+        for entry in NOT_BUILT.read_text().splitlines():
+            if entry and not entry.startswith("#"):
+                path, _, text = entry.partition("\t")
+                held.add((path, text))
 
     pool = {unit: [line for path in paths for line in candidates(path)] for unit, paths in unit_files().items()}
 
