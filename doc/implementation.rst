@@ -94,57 +94,73 @@ latest paths of the synthesis estimate and the worst endpoints of each unit
 wires estimated by fan-out, so they differ from the estimate that includes
 the layout.
 
-The default build at commit f58f440 has 2,209,092 cells (483,476 registers)
-and an area of 736,036 um\ :sup:`2`. The clock is missed by 1,170 ps by the
-estimate. The latest path runs in the translation unit from the registered
-function control (``cfg_func_ctrl_q``) to the walker's stale flags
-(``u_walk.stale_q``). The same path meets the clock when the unit is
-synthesized alone, and the cause of the difference was not found. Because the
-clock is out of reach, synthesis of the whole design no longer trades time for
-area elsewhere, and other paths can miss by up to the same amount. The worst
-endpoints of the other units in that run lie on paths between units: TX DMA's
-registered translation answers into its contexts (-754.8 ps), the egress
-grant (-573.4 ps) and the queue manager's ring base reads (-509.1 ps).
+The table below gives both shipped builds from the RTL of commit 45f92f7,
+which later commits have not changed. The estimate is the slack of
+the latest path with wires, clock tree and port buffers estimated, and a
+positive figure or zero meets the clock.
 
-``make synth-unit-NAME`` synthesizes one unit alone with the same SDC, so
-every port of the unit takes the input or output delay of 40% of the period.
-The table below gives each unit at commit d108e10, full size. The estimate
-includes the layout, and the endpoint slack is timed with ideal clocks.
+=========  =========  ==========  =================  ========  ==================================================
+Build      Cells      Registers   Area (um\ :sup:`2`)  Estimate  Latest path
+                                                     (ps)
+=========  =========  ==========  =================  ========  ==================================================
+default    2,349,622  514,347     775,651            0         TX DMA's copy of a translation answer into a context's lookup page
+lite       1,768,118  352,944     687,811            23        TX DMA's frame pick pointer into a port's ring flags
+=========  =========  ==========  =================  ========  ==================================================
 
-=================  =========  =========  ==============  ====================================================
-Unit               Cells      Estimate   Worst endpoint  Worst endpoint path
+Before the selects by index and the port budgets, the default build missed
+the clock by 1,537 ps on the 65-deep select of the translation unit, and
+synthesis then stopped trading area for time on the whole clock.
+
+Some units keep endpoints with negative slack in the whole design, timed with
+ideal clocks and wires estimated by fan-out. The estimate, which places
+buffers on the nets, meets the clock in both builds. The worst endpoint of
+each such unit is given below and in the known issues. The figures move from
+run to run, because each run shifts the netlist.
+
+=================  =========  =========  ==================================================
+Unit               Default    Lite       Path
+                   (ps)       (ps)
+=================  =========  =========  ==================================================
+hep_dma_tx         -323.0     -617.6     a port's frame pick and records into its ring flags
+hep_dma_rx         -179.1     -79.5      a context's 52-bit page increment
+hep_cpl_tracker    -88.0      -118.1     the decoded completion header into the tag entries
+                                         and held reports
+hep_xlate          40.2       -125.5     lookup stage 2 into the walker states
+hep_queue_mgr      96.2       -80.9      fill slot into the retire FIFO
+=================  =========  =========  ==================================================
+
+``make synth-unit-NAME`` synthesizes one unit alone with the same SDC, with
+the port budgets between units of the timing rules above. The table below
+gives each unit at full size, at the commit named in its row, each of which
+carries the present RTL of that unit. The estimate includes the layout, and the
+endpoint slack is timed with ideal clocks.
+
+=================  =========  =========  ==============  =======  ==========================================
+Unit               Cells      Estimate   Worst endpoint  Commit   Worst endpoint path
                               (ps)       (ps)
-=================  =========  =========  ==============  ====================================================
-hep_acl            577,684    27         97.9            register request to the rule masks
-hep_cfg_space      12,239     136        28.1
-hep_classify       60,911     112        23.2
-hep_cpl_tracker    100,819    8          -91.0           retire scan to the timeout sweep age
-hep_dma_rx         95,263     125        9.7
-hep_dma_tx         300,748    80         2.2
-hep_flow_table     216,698    2          134.4
-hep_irq            67,938     35         92.7
-hep_mmio           21,276     161        88.3
-hep_parser         13,633     28         -7.9            input ``port_parser_beat`` to ``limit_s1``
-hep_port           91,537     46         130.1
-hep_queue_mgr      389,989    39         4.4
-hep_stats          12,909     8          85.9
-hep_tlp_rx         24,084     203        106.5
-hep_tlp_tx         29,673     9          89.6
-hep_xlate          160,809    67         42.0
-=================  =========  =========  ==============  ====================================================
+=================  =========  =========  ==============  =======  ==========================================
+hep_acl            578,089    29         212.9           715493c  register request to the rule actions
+hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer state to ``cfg_func_ctrl``
+hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
+hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
+hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
+hep_dma_tx         379,382    2          -426.7          611057d  frame pick into the ring flags
+hep_flow_table     217,054    87         87.3            87d25f3  bucket valid to the way RAM address
+hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
+hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
+hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
+hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
+hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions to the registered tag request
+hep_stats          13,900     69         376.7           a23b822  forward select to the carry
+hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
+hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
+hep_xlate          173,989    1          -52.6           b35a27a  lookup stage 2 to the walker states
+=================  =========  =========  ==============  =======  ==========================================
 
-The rows of ``hep_tlp_tx`` and ``hep_dma_rx`` were measured again after
-their handshakes between units were registered, at commits e624846 and
-0fff7f4. The latest path of ``hep_tlp_tx`` by the estimate is the framer's
-``tlptx_src_data_ready`` output, and its worst endpoint the grant's view of the
-class taken. The latest path and the worst endpoint of ``hep_dma_rx`` are a
-context's increment of its prefetch page.
-
-The estimate is the slack of the latest path with wires, clock tree and port
-buffers estimated, and a positive figure meets the clock. ``hep_parser`` has
-negative endpoint slack from its input but passes its layout (see below),
-where the input delay meets real placement.
-
+``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` meet the clock alone by
+the estimate but keep negative endpoints, and ``hep_port`` meets it by 0.5 ps, on the packet
+buffer's read data that leave the unit without a register. These margins are
+in the known issues.
 
 Layout of units
 ===============

@@ -30,20 +30,19 @@ work. Each names the make target that measured it.
 
    * - Item
      - State and reason
-   * - Clock of 450 MHz in synthesis
-     - Missed by 1,170 ps by the estimate of the default build at commit f58f440 (``make synth``). Synthesized alone at commit d108e10 (``make synth-unit-NAME``), every unit meets the clock by the estimate except ``hep_dma_rx`` (missed by 4 ps on a same-cycle path from ``cfg_func_ctrl`` to ``dmarx_port0_frame_ready``), and three units keep negative endpoints: ``hep_tlp_tx`` (-157.2 ps from ``src_tlptx_req`` to the egress grant), ``hep_cpl_tracker`` (-91.0 ps into the timeout sweep age) and ``hep_parser`` (-7.9 ps from its beat input). ``hep_tlp_tx`` and ``hep_dma_rx`` have since registered their handshakes and meet the clock alone with endpoints that are not negative, at the figures of the synthesis table in the implementation notes. Of the units changed since then, ``hep_cpl_tracker``, ``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` were synthesized alone again and still meet the clock by the estimate, with the figures given under thin layout margins below. The FIFO's RAM path changed in every unit that uses it, and the others of those units were not synthesized again. In the whole design the latest path runs from the translation unit's registered function control to the walker's stale flags, which met the clock when the unit was synthesized alone, and the cause of the difference was not found. Paths between units (TX DMA's translation answers, RX DMA's issue queue into the egress grant) miss as well, and the whole design was not synthesized again after egress and RX DMA registered their sides. Synthesis of the whole design stops trading time for area once the clock is out of reach, so its endpoint figures are worse than those of the units alone. The lite build was not synthesized.
    * - Unit layouts
-     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time.
+     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
-     - ``make gate`` ran the synthesized default build at commit e9d794d: ``enum_basic`` and ``rx_one_vf`` pass on the netlist, and every control output is known after reset from x. The runs use no timing, and RTL changes made since then were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
+     - ``make gate`` ran the synthesized default build at commit e9d794d: ``enum_basic`` and ``rx_one_vf`` pass on the netlist, and every control output is known after reset from x. The runs use no timing, and RTL changes made since then, among them the timing rules and the TX frame buffer, were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
 
 Missed targets
 --------------
 
-Each row names the make target that measured the figure. The host TX and
-cold RX targets have had two rounds of work.
+Each row names the make target that measured the figure. The cold RX target
+has had two rounds of work, and host TX of 256-byte frames one round on the
+TX frame buffer.
 
 .. list-table::
    :header-rows: 1
@@ -55,30 +54,12 @@ cold RX targets have had two rounds of work.
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
-   * - Host TX at line rate for 9,216-byte frames, 1.353 Mpps
-     - 1.004 Mpps (74.22 Gb/s on the wire) over 1,752 frames with the MAC at line rate and one fresh buffer in twenty, the frames sent within the test's bound of 880,000 cycles (``make test``, ``dv/top`` tx_line_rate_9216, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 9.12 GB/s, with 18,520 bytes of reads in flight at peak and 11,524 on average.
-     - TX buffer pages are prefetched when the descriptor is handed to TX DMA, which cut the slow pinned lookups from 53 to 5 in one run, but the mean bytes in flight (11,524) stay below the 12.5 KB that 1 µs needs. Prefetching when the descriptor arrives gave no gain.
    * - Host TX at line rate for 256-byte frames, 45.29 Mpps
-     - 37.72 Mpps (83.3 Gb/s on the wire) over 2,000 frames with the MAC at line rate and one fresh buffer in twenty (``make test``, ``dv/top`` tx_line_rate_256, xfail), and 10.64 GB/s in TX DMA alone (``dv/unit/dma_tx`` dma_tx_rate_256, xfail). An earlier measurement with the MAC always ready and no fresh buffers gave 12.05 GB/s (47.1 Mpps).
-     - TX DMA has 64 contexts, and the translation unit's 64 TX pin slots bound the frames in flight. In the unit test most buffers cross a page, so a frame holds 1.55 pins on average. More TX pin slots in the translation unit would raise both figures. The fresh buffers add cold walks, and the hit ratio seen over the whole run was 79.4 %, warm-up included.
-   * - Host TX at line rate for a mix of 256 to 9,216 bytes
-     - 81.49 Gb/s on the wire (3.83 Mpps) over 2,000 frames (``make test``, ``dv/top`` tx_line_rate_mix, xfail)
-     - Measured on the design as committed, whose TX frames wait in the completion buffer. The TX frame buffer per port is the specified remedy.
-   * - Other rings of a port while one frame waits for a completion timeout (DR-23)
-     - 30.94 Gb/s on port 0 while a frame of one ring waited 9,312 cycles for its timeout, against 99 Gb/s, and 100.68 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail)
-     - The design as committed streams a port's frames in order, so every ring waits behind the frame that lost its completion. The TX frame buffer per port keeps order within a ring only.
-   * - One port at line rate while the other is held off (DR-22)
-     - 60.86 Gb/s on port 1 while port 0 was held for 50 µs, against 99 Gb/s (``make test``, ``dv/top`` tx_port_holdoff, xfail). The invalidation of the held VF's pages in the same run completed in 31 cycles.
-     - In the design as committed a port whose partner has a descriptor waiting may hold only half of the TX contexts, lines and tags, and a port held off by its MAC keeps its frames waiting. The TX frame buffer per port does not count a port that waits only for its own buffer.
-   * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
-     - 95.04 % of the frames of VFs 5 to 12 delivered against the run at 1 µs (1,493 of 1,571), 80 of them dropped under RX overflow, with the caps for twelve active VFs (``make test``, ``dv/top`` rx_isolation_slow, xfail)
-     - The design as committed has no ``RX_WAIT_CAP``, so the four slow VFs hold up to 8 contexts each, all 32 together. In a run with the reset caps the figure was 96.64 %, and with 21 blocks and 2 contexts per VF it was 100 %.
-   * - Host TX at line rate for 256-byte frames (45.29 Mpps, 11.59 GB/s)
-     - In TX DMA alone with the MAC model at line rate and 1 µs read latency, 29.76 Mpps (7.62 GB/s, 65.7 %) with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps (10.99 GB/s, 94.8 %) with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each
-     - A frame holds a pin for each page until its last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. Both runs peak at 64 pins. With random placement the 64 frame contexts, each held for the read latency plus its lookups and moves, bound the rate as well. More TX pin slots and contexts would raise both figures.
-   * - A lost completion holds back only its own ring
-     - The other three rings of the port send 9.90 GB/s (80 % of line rate) while one ring waits 4,000 cycles for a completion that then times out (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
-     - Later frames of the waiting ring are still admitted from the port's queue, and they fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it. A real completion timeout of ``CPL_TIMEOUT`` cycles fills the buffer sooner than the 4,000 cycles of the test.
+     - 38.16 Mpps (84.25 Gb/s on the wire) over 2,000 frames with the MAC at line rate, one fresh buffer in twenty and 79.6 % of page uses hitting the IOTLB, warm-up included (``make test``, ``dv/top`` tx_line_rate_256, xfail). In TX DMA alone at 1 µs read latency, 29.76 Mpps with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each.
+     - A frame holds a pin for each page until the last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. The TX share of the completion tracker has 80 tags, and a buffer across a page needs two reads, each holding its tag for at least 450 cycles, which bounds such frames near 40 Mpps (design review DR-28). With random placement the 64 frame contexts bound the rate as well. This is the first round of the TX frame buffer on this target.
+   * - Other rings of a port while one frame waits for a completion timeout (DR-23, DR-27)
+     - 62.39 Gb/s on port 0 from 1,000 cycles after the lost read until its frame was written back 9,507 cycles later, against 99.59 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail), and 9.90 GB/s on the other three rings in TX DMA alone (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
+     - Later frames of the waiting ring are still admitted from the port's queue and fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it, until the timeout. A cap on the chunks that one ring may hold behind a frame that is not whole would close it, and was not built.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -95,24 +76,12 @@ not fail CI.
 
    * - Test
      - Reason
-   * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256, tx_line_rate_mix
-     - Host TX rate, see the missed targets above.
-   * - ``dv/top`` tx_lost_completion
-     - A lost completion holds up the port, see the missed targets above.
-   * - ``dv/top`` tx_port_holdoff
-     - Port 1 below line rate while port 0 is held, see the missed targets above.
-   * - ``dv/top`` rx_isolation_slow
-     - Slow VFs take every RX context, see the missed targets above.
-   * - ``dv/unit/dma_tx`` dma_tx_rate_256
-     - TX pin slots, see the missed targets above.
-   * - ``dv/top`` tx_line_rate_9216, tx_line_rate_256
-     - Host TX rate at the top level, 11.40 GB/s at 9,216 bytes and 12.27 GB/s at 256 bytes with the TX frame buffer (1,500 bytes pass at 17.50 GB/s). These tests still measure against 12.5 GB/s with a MAC that takes a beat every cycle, not against line rate at the frame size. At 9,216 bytes a 32 KB buffer holds three frames, each from its admission through its lookups, reads, move and send, and the figure shows that this takes longer at the top level than in the unit test, where the same frames reach line rate.
-   * - ``dv/top`` vf_flr_load
-     - Fails on the branch with the TX frame buffer in two runs of its fixed seed: one RX frame of VF 4 is dropped under RX overflow, which the reference model does not predict, and stays outstanding. This is the symptom of the ``vf_flr_load`` stall listed below, now seen on the committed tree. The cause was not found, and whether the changed timing of TX reads in the completion tracker brings it on was not checked.
-   * - ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
-     - TX pin slots and contexts, see the missed targets above.
-   * - ``dv/unit/dma_tx`` dma_tx_lost_cpl
-     - Frames of a waiting ring fill the frame buffer, see the missed targets above.
+   * - ``dv/top`` tx_line_rate_256, ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
+     - Host TX of 256-byte frames, see the missed targets above.
+   * - ``dv/top`` tx_lost_completion, ``dv/unit/dma_tx`` dma_tx_lost_cpl
+     - Frames of a waiting ring fill the port's frame buffer, see the missed targets above.
+   * - ``dv/unit/queue_mgr`` qm_slow_funcs
+     - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
 
@@ -128,11 +97,11 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Quiesce acknowledge of RX DMA
-     - The configuration-space checker's ``a_quiesce_ack_hold`` fired twice in earlier runs (a PF FLR with one VF's walk and descriptor reads held, and RX DMA 5 and 10 cycles after a hot reset under traffic that followed a VF Enable clear) and was not reproduced. A likely cause was found by reading the code and is not confirmed: ``hep_func_hold`` recomputes the acknowledge every cycle and clears it while an entry of the function waits at the intake, and RX DMA takes frames of a function in quiesce into its intake to drop them there. A frame classified before the quiesce and offered afterwards can therefore lower an acknowledge that was already given. The directed test ``quiesce_offset`` (script ``dv/top/reset_offset_sweep.sh``) and the random seeds weighted by ``+RESET_WEIGHT`` did not fire it.
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff, short of the 200 planned. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
-     - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated.
+     - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
-     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the ownership, quarantine, retirement and done event groups pass in 37 to 293 s at a load average of 64 to 82. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, so ``make formal``, which CI runs, fails on them. They are listed in ``FORMAL_NOT_CI``, which ``make formal-ci`` leaves out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
+     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the ownership, quarantine, retirement and done event groups pass in 37 to 293 s at a load average of 64 to 82. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
    * - Limits of the pool, order and record bound proofs
      - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size
@@ -155,10 +124,8 @@ The items below are built but not fully checked.
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - TX prefetch under a slow translation port
      - A TX descriptor that finds the prefetch queue full is handed out without its prefetch (2,559 of 5,083 TX pages in ``qm_backpressure``, 25 % ready). The unit check of at most one page in ten missed applies only at full ready.
-   * - Configuration-space checker
-     - ``a_quiesce_ack_hold`` fired once during a PF FLR with one VF's walk and descriptor reads held, and could not be reproduced. It also fired for RX DMA five and ten cycles after a hot reset under traffic that followed a VF Enable clear with held reads (one random seed of 159 on a tree with changes in flight), and was not reproduced in a rerun of the seed or in 14 directed runs.
    * - ``vf_flr_load`` stall
-     - One run in a copy of the tree with changes in flight left two RX frames outstanding. It was not reproduced on the committed tree, where the test and four more seeds of it pass. In a probe with a held prefetch port the same symptom came from RX overflow drops that the reference model does not predict (see above), which is the likely cause.
+     - Earlier runs in trees with changes in flight left RX frames outstanding, once with one frame of VF 4 dropped under RX overflow that the reference model, which this test uses, does not predict. On the committed tree the test passes.
    * - Gate-level runs
      - Only ``enum_basic`` and ``rx_one_vf`` ran on the netlist, without timing. The routed unit netlists were not simulated.
 
@@ -196,8 +163,6 @@ test in the suite.
      - A PF reset marks the line pairs of every TX read for return at once, while the completion pipeline can still write the lines of a completion accepted just before the reset for up to about ten cycles. A pair returned and granted again within that time could take such a write. In the reset sequence no read is outstanding when the reset request rises, so only a bare reset pulse, as in the unit testbench, can reach this. Found by reading.
    * - Outstanding count after a grant
      - A grant enters its function's outstanding count one cycle after the grant, so step 3 of a reset could miss a read granted in the cycle before it reads the count. This rests on each client acknowledging a quiesce only after its last grant, which no assertion checks.
-   * - RX contexts held by two functions
-     - Two stalled functions at the 16-context cap hold all 32 RX contexts, and frames of other functions then wait. The cap limits each function but reserves nothing for the others.
    * - RX DMA intake rate
      - A port offers RX DMA at most one frame every 3 cycles. That covers 256-byte frames at line rate (45.3 Mpps) but not 64-byte frames (148.8 Mpps per port).
    * - IOTLB range-command share
@@ -215,10 +180,12 @@ test in the suite.
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone (``make synth-unit-NAME``), ``hep_flow_table`` and ``hep_stats`` meet the clock by 2 to 8 ps by the estimate of the layout, so their layouts may miss. After the changes of the last round, ``hep_cpl_tracker`` meets by 1 ps with a worst endpoint of -90.7 ps, ``hep_dma_tx`` by 61 ps with an endpoint at -92.3 ps (from the translation answer to a context's progress, a path that was not changed), ``hep_queue_mgr`` by 19 ps with endpoints at -11.2 and -8.1 ps into its registered tag request (from the slots' functions through the issue pick), and ``hep_xlate`` by 1 ps with its worst endpoint at -52.6 ps (173,989 cells with the walker cap register). The cap built in at 2 met by 3 ps with its worst endpoint at 22.7 ps. The failing endpoints run from the lookup pipeline's second stage into the walker states, a path that the register did not change, and a run whose only difference was the register's address met by 5 ps with that endpoint at -98.7 ps. In a trial that compared each function's walker count with the constant 2 again, the worst endpoint was -3.1 ps, and in one that looked the count up in 17 flags decoded from the register, -88.1 ps. The full count of each function's walkers therefore costs the walker states their margin, and a counter per function kept up by walk starts and ends was not tried. The first three runs used a working tree with changes of other units in flight.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
    * - TX DMA area
-     - The 64 TX contexts raised TX DMA from 117,167 to 300,748 cells, and the completion tracker's TX line pairs from 208 to 256.
-   * - Specification gaps
-     - The specification does not say when a PF FLR or hot reset is over for the host, or what accesses to a VF do after VF Enable is set again while the reset of every VF is still running.
+     - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
+   * - Quiesce of a function with TX frames in a held port (DR-25)
+     - A frame of a function in quiesce is dropped at its turn in ring order, and that turn comes only when its port sends. While the port's MAC holds off, or forwarded frames take the port at line rate ahead of every host frame, the quiesce waits past the 2,048 cycles of the reset bound. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it. No test drives it.
+   * - Overlapping resets and VF Enable clear (DR-29, DR-30)
+     - The specification does not say whether a configuration request to a VF in the cycles after VF Enable is cleared completes with UR, as for a function that does not exist, or with CRS, as for a function in reset, and does not give the end of a second reset of a function already in reset.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.

@@ -25,7 +25,8 @@ are drawn once by ``dv/mutants/draw.py``. The table is committed before it is
 run, and later draws only add rows. A row leaves the table only when its
 mutant does not build or its line is gone from the RTL. The ids of such rows
 are listed in a comment line of the table, and a later draw never gives them
-out again.
+out again. The line of a row whose mutant did not build is kept in
+``dv/mutants/not_built.txt``, so that a later draw does not pick it again.
 
 Candidate lines
 ===============
@@ -206,7 +207,7 @@ tree only.
      - Result
    * - M01
      - acl
-     - ``hep_acl.sv:282``
+     - ``hep_acl.sv:294``
      - control
      - index
      - ``if (group_hit_s4[g]) begin``
@@ -215,7 +216,7 @@ tree only.
      - killed
    * - M02
      - cfg_space
-     - ``hep_cfg_space.sv:335``
+     - ``hep_cfg_space.sv:317``
      - data
      - bit
      - ``cmd_serr_q       <= 1'b0;``
@@ -233,16 +234,16 @@ tree only.
      - killed
    * - M05
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:538``
+     - ``hep_cpl_tracker.sv:691``
      - data
      - index
-     - ``tag_q[t].func      <= client_cpl_alloc[c].func;``
-     - ``tag_q[t].func      <= client_cpl_alloc[c + 1].func;``
+     - ``tag_q[t].func      <= alloc_request_q[c].func;``
+     - ``tag_q[t].func      <= alloc_request_q[c + 1].func;``
      - cpl_basic
      - killed
    * - M06
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:616``
+     - ``hep_cpl_tracker.sv:667``
      - control
      - index
      - ``if (release_event[c]) begin``
@@ -251,25 +252,16 @@ tree only.
      - killed
    * - M07
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:827``
+     - ``hep_cpl_tracker_regs.sv:84``
      - data
      - const
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b0, unexpected_count_q, 24'b0, tags_in_use};``
      - ``REG_STATUS:  reg_mmio_rsp.rdata <= {16'b1, unexpected_count_q, 24'b0, tags_in_use};``
      - cpl_basic
      - killed
-   * - M08
-     - dma_rx
-     - ``hep_dma_rx_intake.sv:146``
-     - control
-     - logic
-     - ``assign dmarx_port1_frame_ready = intake_take && intake_pick;``
-     - ``assign dmarx_port1_frame_ready = intake_take || intake_pick;``
-     - dma_rx_mixed
-     - killed
    * - M09
      - dma_rx
-     - ``hep_dma_rx_read.sv:177``
+     - ``hep_dma_rx_read.sv:180``
      - data
      - bit
      - ``engine_end_boundary_q <= 1'b0;``
@@ -287,7 +279,7 @@ tree only.
      - killed
    * - M12
      - flow_table
-     - ``hep_flow_table_engine.sv:149``
+     - ``hep_flow_table_engine.sv:145``
      - control
      - eq
      - ``.key_valid_s0   (state_q == ENG_CHECK),``
@@ -296,7 +288,7 @@ tree only.
      - killed
    * - M13
      - flow_table
-     - ``hep_flow_table_regs.sv:56``
+     - ``hep_flow_table_regs.sv:57``
      - data
      - index
      - ``mask[b*8+:8] = {8{byte_enable[b]}};``
@@ -305,7 +297,7 @@ tree only.
      - killed
    * - M14
      - irq
-     - ``hep_irq.sv:575``
+     - ``hep_irq.sv:619``
      - data
      - eq
      - ``assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``
@@ -332,7 +324,7 @@ tree only.
      - killed
    * - M17
      - parser
-     - ``hep_parser.sv:461``
+     - ``hep_parser.sv:498``
      - data
      - const
      - ``assign transport_bytes = is_tcp ? 5'd20 : (is_udp || is_icmp) ? 5'd8 : 5'd0;``
@@ -368,7 +360,7 @@ tree only.
      - waived
    * - M21
      - queue_mgr
-     - ``hep_queue_mgr_ring_next.sv:61``
+     - ``hep_queue_mgr_ring.sv:719``
      - data
      - const
      - ``2'd1: begin``
@@ -386,7 +378,7 @@ tree only.
      - killed
    * - M25
      - tlp_tx
-     - ``hep_tlp_tx.sv:137``
+     - ``hep_tlp_tx.sv:142``
      - data
      - arith
      - ``src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count + BYTE_COUNT_W'(offset) +``
@@ -413,7 +405,7 @@ tree only.
      - killed
    * - M28
      - xlate
-     - ``hep_xlate_pipe.sv:465``
+     - ``hep_xlate_pipe.sv:283``
      - control
      - lt
      - ``for (int w = 0; w < XL_WAYS; w++) begin``
@@ -431,7 +423,7 @@ tree only.
      - killed
    * - M31
      - classify
-     - ``hep_classify.sv:92``
+     - ``hep_classify.sv:94``
      - control
      - bit
      - ``port: 1'b1,``
@@ -474,6 +466,15 @@ tree only.
      - ``assign func_open    = {{(FUNC_SPAN + NUM_FUNC) {1'b0}}, func_open_q};``
      - dma_tx_mixed
      - equivalent
+   * - M40
+     - dma_rx
+     - ``hep_dma_rx_intake.sv:260``
+     - control
+     - const
+     - ``for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_func``
+     - ``for (genvar f = 1; f < FUNC_SPAN; f++) begin : g_func``
+     - dma_rx_mixed
+     - killed
 
 The run gave 26 rows killed, M28 and M38 proved equivalent and M09 and M20
 waived, so every row passes. It took 2 minutes 49 seconds on eight jobs of an
