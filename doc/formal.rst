@@ -51,10 +51,11 @@ line. It fails when a proof fails, errors, ends undecided or passes the time
 limit of 600 s (``HEP_FORMAL_TIMEOUT``). A proof listed in ``FORMAL_XFAIL`` is
 a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
-today. ``make formal-NAME`` runs one proof. ``make formal`` is one of the CI
-checks. ``make formal-ci`` runs every proof but those listed in
-``FORMAL_NOT_CI``, which lists the full proofs ``cpl_tracker_accept`` and
-``cpl_tracker_done_once`` (see Completion tags). The targets are defined
+today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
+proof but those listed in ``FORMAL_NOT_CI``, which lists the full proofs
+``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags),
+and is the CI check. Both ended at the time limit in the last runs, and their
+bounded versions are in CI. The targets are defined
 in ``dv/formal/formal.mk``.
 
 Results
