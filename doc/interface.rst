@@ -1790,6 +1790,9 @@ eight keep their delivery.
    * - ``PB_CAP``
      - 16
      - Twelve shares of 16 blocks leave 64 of the 256 blocks of the port for forwarding and other functions
+   * - ``XL_WALKER_CAP``
+     - 2
+     - Four functions at the cap hold 8 of the 16 walkers and leave the other 8 to the rest
 
 At one port of 256-byte frames at line rate (45.3 Mpps, a frame every 9.9
 cycles) over twelve VFs, each VF gets a frame every 119 cycles. A slow VF

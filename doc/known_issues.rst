@@ -146,7 +146,7 @@ test in the suite.
    * - Translation port held by the translation unit
      - In a probe in which the translation unit held the queue manager's prefetches while any walk had waiters, step 4 of a VF reset took 5,449 cycles against the 2,048-cycle bound, because a function reset waits for that port to drain. The committed translation unit takes every prefetch.
    * - Walker cap of 2
-     - ``XL_WALKER_CAP`` resets to 16, so no function is limited until software lowers it. At the value of 2 recommended for twelve active VFs, one VF's ring falls from 45.29 to 23.55 Mpps with 1,920 of 4,000 frames dropped under RX overflow (``dv/top`` rx_one_ring_sustained, measured with the cap built in at 2), because its function walks only 2 pages at once. A cap that counts only walkers waiting long on their host reads would keep the isolation without this cost, and was not built. No top-level test runs with the cap lowered.
+     - ``XL_WALKER_CAP`` resets to 16, so no function is limited until software lowers it. At the value of 2 recommended for twelve active VFs, one VF's ring falls from 45.29 to 23.55 Mpps with 1,920 of 4,000 frames dropped under RX overflow (``dv/top`` rx_one_ring_sustained, measured with the cap built in at 2), because its function walks only 2 pages at once. A cap that counts only walkers waiting long on their host reads would keep the isolation without this cost, and was not built. No top-level test runs with the cap lowered, and ``rx_isolation_slow`` sets the other caps of the twelve-VF table but leaves ``XL_WALKER_CAP`` at its reset value, so the isolation it shows does not rest on the walker cap.
    * - Prefetch queue shared by TX and RX
      - TX hand-outs may fill the queue manager's translation prefetch queue to 15 entries, while an RX line is filled only with the queue at 11 or fewer, so a slow translation port could hold RX fills back. Found by reading. Giving RX lines priority in a trial did not change the slow unit test, which was bound by throughput, and was not kept.
    * - Invalidation record order
@@ -174,7 +174,7 @@ test in the suite.
    * - RX DMA quiesce acknowledge beside a new offer
      - The acknowledge waits while a port offers a frame of the function, but a port that is still announcing an offer (its function shown, valid not yet high) is not seen. Such a frame can be taken in the cycle the acknowledge rises. It is dropped at the intake head under VF disabled without a context, so no TLP follows, but its blocks are released a few cycles after the acknowledge.
    * - RX DMA wait cap and on-chip answers
-     - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value. The twelve-VF case with four VFs at 10 µs reads was run only in the unit testbench (``dv/unit/dma_rx`` dma_rx_slow_hosts), not at the top level.
+     - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
    * - Descriptor reads of stalled functions
