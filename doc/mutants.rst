@@ -476,15 +476,19 @@ tree only.
      - dma_rx_mixed
      - killed
 
-The run gave 26 rows killed, M28 and M38 proved equivalent and M09 and M20
-waived, so every row passes. It took 2 minutes 49 seconds on eight jobs of an
-eight-core machine at a load average near 15, most of it in the two
-equivalence proofs, which run eqy with as many jobs as the check. M35 left the
-table because its line was gone after the TX stream no longer counted a frame
-a cycle late, and the draw added M38 in its place. Earlier, M23, M24, M30 and
-M33 left the table after the timing changes, and M34 to M37 were drawn. M25
-runs against ``tlp_tx_tight_credits``, because the registered egress grant
-left ``tlp_tx_random`` unable to catch it.
+The last run gave 26 rows killed, M28 and M38 proved equivalent and M09 and
+M20 waived, so every row passes. In the CI run of commit efee906 the check
+took 117 s on eight jobs, and M38 failed there because its equivalence job
+still named the TX DMA files that the frame buffer replaced. With the job
+updated, ``python3 dv/mutants/run.py M38`` proved it again in 3 minutes 52
+seconds. M08 left the table because its line in the RX DMA intake was gone
+after the intake was registered, and the draw added M39 in its place. M39 did
+not build, because its index passes the end of the context array in the last
+context, so it left the table, its line went into
+``dv/mutants/not_built.txt``, and the draw added M40. Earlier, M35, M23, M24,
+M30 and M33 left the table, and M34 to M38 were drawn. M25 runs against
+``tlp_tx_tight_credits``, because the registered egress grant left
+``tlp_tx_random`` unable to catch it.
 
 Survivors
 =========
