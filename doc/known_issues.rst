@@ -117,11 +117,11 @@ The items below are built but not fully checked.
    * - End of a reset for CRS
      - The end of a function reset is not visible at the pins, so the top-level tests accept a CRS for up to 20,000 cycles after the start of the reset, or until the first SC of the function. A CRS that comes too late within that bound is not caught. An SC is an error only within the shortest reset of 4 cycles after the start, which the hot reset requests, arriving 4 cycles after the start, do not reach.
    * - Coverage run
-     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). They are now left out with their reasons, and the run was not repeated before landing, so the figures of the present tree, whose plan has 246 bins, are not measured. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
+     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three tests are now left out with their reasons, and the run was not repeated before landing. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - Tests that fail in Verilator only
      - In the coverage run of commit efee906, ``rand_s7`` failed with a counter snapshot of row 6 reading 1 where the model allowed 0, ``qm_one_ring_rate`` measured 10.00 cycles a descriptor against its check of 9.9, and ``cpl_held_reset`` reached its watchdog. All three pass in the simulator in ``make test``. They are left out of ``make coverage`` (``dv/coverage/skipped.txt``), and none was investigated, so the counter snapshot of ``rand_s7`` may be a real fault that only the Verilator draws reach.
    * - CI run time
-     - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s, and coverage, which was still running after 15 minutes. It was not measured on fewer cores.
+     - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s and coverage 1,329 s, 50 minutes in all, past the half hour that CI aims at. It was not measured on fewer cores.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - TX prefetch under a slow translation port
