@@ -43,6 +43,7 @@ module hep_irq
   localparam int GROUPS = (ENTRY_COUNT + GROUP_SIZE - 1) / GROUP_SIZE;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int IN_GROUP_W = $clog2(GROUP_SIZE);
+  localparam int ENTRY_W = $clog2(ENTRY_COUNT);
   localparam int ENCODE_STAGES = 2;
   localparam int FQ_RECORD_BYTES = 16;
 
@@ -164,12 +165,12 @@ module hep_irq
 
   logic [TABLE_DWORDS-1:0]                  ram_request;
   logic [TABLE_DWORDS-1:0]                  ram_write;
-  logic [     INDEX_W-1:0]                  ram_address;
+  logic [     ENTRY_W-1:0]                  ram_address;
   logic [TABLE_DWORDS-1:0][           31:0] ram_write_data;
   logic [TABLE_DWORDS-1:0][           31:0] ram_read_data;
 
   logic                                     engine_read;
-  logic [     INDEX_W-1:0]                  engine_index;
+  logic [     ENTRY_W-1:0]                  engine_index;
   logic                                     table_write;
   logic                                     table_read;
 
@@ -209,7 +210,7 @@ module hep_irq
     ram_address    = engine_index;
     ram_write_data = '0;
     if (table_write) begin
-      ram_address = table_index;
+      ram_address = ENTRY_W'(table_index);
       if (!table_qword) begin
         ram_request[DWORD_ADDR_LO] = |mmio_reg_req.byte_enable[3:0];
         ram_request[DWORD_ADDR_HI] = |mmio_reg_req.byte_enable[7:4];
@@ -223,7 +224,7 @@ module hep_irq
       ram_write_data[DWORD_ADDR_HI] = mmio_reg_req.wdata[63:32];
       ram_write_data[DWORD_DATA]    = mmio_reg_req.wdata[31:0];
     end else if (table_read) begin
-      ram_address = table_index;
+      ram_address = ENTRY_W'(table_index);
       ram_request = '1;
     end else if (engine_read) begin
       ram_request = '1;
@@ -485,7 +486,7 @@ module hep_irq
     found_index_s2 <= '0;
     for (int g = GROUPS - 1; g >= 0; g--) begin
       if (group_any_s1[g]) begin
-        found_index_s2 <= {GROUP_W'(g), group_first_s1[g]};
+        found_index_s2 <= INDEX_W'({GROUP_W'(g), group_first_s1[g]});
       end
     end
   end
@@ -522,7 +523,7 @@ module hep_irq
   assign engine_pick  = engine_state_q == ENGINE_IDLE && found_s2 && fresh_q[ENCODE_STAGES-1]
                       && deliverable_padded[found_index_s2];
   assign pick_index = found_index_s2;
-  assign engine_index = engine_index_q;
+  assign engine_index = ENTRY_W'(engine_index_q);
   assign engine_read = engine_state_q == ENGINE_READ && !table_write && !table_read;
   assign message_request = engine_state_q == ENGINE_SEND;
 

@@ -34,6 +34,7 @@ module hep_irq_moderation
   localparam int PADDED_COUNT = 2 ** GROUP_W * GROUP_SIZE;
   localparam int TICK_W = $clog2(MOD_TICK_CYCLES);
   localparam int COUNT_MAX = 2 ** MOD_THRESHOLD_W - 1;
+  localparam int ENTRY_W = $clog2(ENTRY_COUNT);
 
   // ===========================================================================
   // Settings RAM
@@ -43,7 +44,7 @@ module hep_irq_moderation
 
   logic                           ram_request;
   logic                           ram_write;
-  logic         [    INDEX_W-1:0] ram_address;
+  logic         [    ENTRY_W-1:0] ram_address;
   mod_setting_t                   ram_read_data;
   logic         [    INDEX_W-1:0] ram_index_q;
   logic         [ENTRY_COUNT-1:0] written_q;
@@ -52,7 +53,7 @@ module hep_irq_moderation
   assign event_ready = !setting_request;
   assign ram_request = setting_request || event_valid;
   assign ram_write   = setting_request && setting_write;
-  assign ram_address = setting_request ? setting_index : event_index;
+  assign ram_address = ENTRY_W'(setting_request ? setting_index : event_index);
 
   hep_ram_sp #(
     .DEPTH(ENTRY_COUNT),
@@ -68,7 +69,7 @@ module hep_irq_moderation
 
   always_ff @(posedge clk) begin
     if (ram_request && !ram_write) begin
-      ram_index_q <= ram_address;
+      ram_index_q <= INDEX_W'(ram_address);
     end
   end
 

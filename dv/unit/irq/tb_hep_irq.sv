@@ -2,7 +2,9 @@
 // tb_hep_irq.sv : MSI-X messages, masking, moderation and fault queue
 // =============================================================================
 
-module tb_hep_irq;
+module tb_hep_irq #(
+  parameter int VFS = hep_pkg::NUM_VF
+);
   import hep_pkg::*;
   import hep_irq_pkg::MOD_TICK_CYCLES;
 
@@ -40,7 +42,9 @@ module tb_hep_irq;
 
   always #2 clk = ~clk;
 
-  hep_irq dut (
+  hep_irq #(
+    .VFS(VFS)
+  ) dut (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cfg_func_ctrl        (cfg_func_ctrl),
@@ -619,6 +623,61 @@ module tb_hep_irq;
   endtask
 
   // ===========================================================================
+  // Function range
+  // ===========================================================================
+
+  // The last VF of the unit has its whole table and moderation settings. The
+  // function after it has none: its table reads 0, and its events are taken
+  // and dropped.
+  task automatic scenario_vf_range();
+    int          last_vf;
+    int          missing_vf;
+    logic [63:0] value;
+    last_vf    = VFS;
+    missing_vf = VFS + 1;
+    for (int v = 0; v < VF_VECTORS; v++) program_entry(last_vf, v, 1'b0);
+    program_entry(0, 5, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+
+    reg_read(7'(last_vf), 1'b1, table_offset(last_vf, 6), value);
+    check(value == entry_addr[last_vf][6], $sformatf("VF %0d entry 6 address reads %0h", last_vf,
+                                                     value));
+    set_moderation(last_vf, 7, 3, 2);
+    reg_read(7'(last_vf), 1'b1, moderation_offset(last_vf, 7), value);
+    check(value == (64'd3 | (64'd2 << 16)), $sformatf(
+          "VF %0d vector 7 moderation reads %0h", last_vf, value));
+    set_moderation(last_vf, 7, 0, 0);
+
+    reg_write(7'(missing_vf), 1'b1, table_offset(missing_vf, 1), 64'hFEE0_1000, 8'h0F);
+    reg_write(7'(missing_vf), 1'b1, table_offset(missing_vf, 1) + 20'h8, 64'h1234, 8'hFF);
+    reg_read(7'(missing_vf), 1'b1, table_offset(missing_vf, 1), value);
+    check(value == 0, $sformatf("function %0d past the last VF reads %0h", missing_vf, value));
+    reg_read(7'(missing_vf), 1'b1, 20'(VF_MSIX_PBA), value);
+    check(value == 0, $sformatf("function %0d past the last VF has PBA %0h", missing_vf, value));
+
+    for (int round = 0; round < 3; round++) begin
+      for (int v = 0; v < VF_VECTORS; v++) begin
+        raise(last_vf, v, (v + round) % 2);
+        raise(missing_vf, v, (v + round + 1) % 2);
+        wait_cycles(30);
+      end
+      raise(0, 5, round % 2);
+      wait_cycles(30);
+    end
+    wait_cycles(100);
+
+    for (int v = 0; v < VF_VECTORS; v++) begin
+      check(message_count(last_vf, v) == 3, $sformatf("VF %0d vector %0d sent %0d messages",
+                                                      last_vf, v, message_count(last_vf, v)));
+    end
+    check(message_count(0, 5) == 3, "PF vector 5 did not send each of its messages");
+    foreach (message_times[key]) begin
+      check(key.substr(0, $sformatf("%0d:", missing_vf).len() - 1) != $sformatf("%0d:", missing_vf),
+            $sformatf("message %s from a function past the last VF", key));
+    end
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -662,6 +721,7 @@ module tb_hep_irq;
         "mod_mask":      scenario_mod_mask();
         "mod_flr":       scenario_mod_flr();
         "table_dwords":  scenario_table_dwords();
+        "vf_range":      scenario_vf_range();
         default: begin
           $error("unknown scenario %s", scenario);
           errors++;
