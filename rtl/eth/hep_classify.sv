@@ -5,7 +5,8 @@
 module hep_classify
   import hep_pkg::*;
 #(
-  parameter bit ACL_EN = 1
+  parameter bit ACL_EN    = 1,
+  parameter int MAP_VLANS = 4096
 ) (
   input  logic                      clk,
   input  logic                      rst_n,
@@ -147,7 +148,9 @@ module hep_classify
   action_t [NUM_FUNC-1:0] default_action;
   logic                   map_pf_reset_done;
 
-  hep_classify_map u_map (
+  hep_classify_map #(
+    .MAP_VLANS(MAP_VLANS)
+  ) u_map (
     .clk               (clk),
     .rst_n             (rst_n),
     .cfg_func_ctrl     (cfg_func_ctrl),

@@ -4,7 +4,9 @@
 
 module hep_classify_map
   import hep_pkg::*;
-(
+#(
+  parameter int MAP_VLANS = 4096
+) (
   input  logic                      clk,
   input  logic                      rst_n,
   input  func_ctrl_t                cfg_func_ctrl,
@@ -53,25 +55,35 @@ module hep_classify_map
   // Register decode
   // ===========================================================================
 
-  localparam int ENTRIES = NUM_PORTS * 4096;
+  // Register words are numbered as in the full map (port * 4096 + VLAN). A
+  // map of fewer VLANs ignores writes above its last VLAN and reads them as
+  // empty, and lookups of those VLANs miss.
+  localparam int VLAN_W = 12;
+  localparam int REG_INDEX_W = VLAN_W + 1;
+  localparam int MAP_VLAN_W = $clog2(MAP_VLANS);
+  localparam int ENTRIES = NUM_PORTS * MAP_VLANS;
   localparam int INDEX_W = $clog2(ENTRIES);
 
-  logic               map_region;
-  logic               default_region;
-  logic [INDEX_W-1:0] reg_index;
-  logic               reg_write;
-  logic               reg_read;
-  logic               map_reg_read;
-  logic               map_reg_write;
-  logic               default_write;
+  logic                   map_region;
+  logic                   default_region;
+  logic [REG_INDEX_W-1:0] reg_index;
+  logic [    INDEX_W-1:0] map_index;
+  logic                   reg_in_map;
+  logic                   reg_write;
+  logic                   reg_read;
+  logic                   map_reg_read;
+  logic                   map_reg_write;
+  logic                   default_write;
 
   assign map_region = (reg_req_q.offset[19:16] == 4'h5);
   assign default_region = (reg_req_q.offset[19:16] == 4'h6);
   assign reg_index = reg_req_q.offset[15:3];
+  assign map_index = {reg_req_q.offset[15], reg_req_q.offset[3+:MAP_VLAN_W]};
+  assign reg_in_map = {1'b0, reg_req_q.offset[14:3]} < REG_INDEX_W'(MAP_VLANS);
   assign reg_write = reg_req_valid_q && reg_req_q.write;
   assign reg_read = reg_req_valid_q && !reg_req_q.write;
   assign map_reg_read = reg_read && map_region;
-  assign map_reg_write  = reg_write && map_region &&
+  assign map_reg_write  = reg_write && map_region && reg_in_map &&
                           (reg_req_q.byte_enable[0] || reg_req_q.byte_enable[1]);
   assign default_write = reg_write && default_region && (int'(reg_index) < NUM_FUNC);
 
@@ -83,6 +95,9 @@ module hep_classify_map
   // register writes only.
   logic               ram_read;
   logic [INDEX_W-1:0] read_index;
+  logic               read_in_map;
+  logic [INDEX_W-1:0] lookup_index;
+  logic               lookup_in_map;
   logic               func_write;
   logic               valid_write;
   logic [ FUNC_W-1:0] func_read_s1;
@@ -91,7 +106,10 @@ module hep_classify_map
 
   assign map_lookup_ready = !map_reg_read;
   assign ram_read         = map_reg_read || lookup_map_valid;
-  assign read_index       = map_reg_read ? reg_index : {lookup_map_port, lookup_map_vlan};
+  assign lookup_index     = {lookup_map_port, lookup_map_vlan[MAP_VLAN_W-1:0]};
+  assign lookup_in_map    = {1'b0, lookup_map_vlan} < REG_INDEX_W'(MAP_VLANS);
+  assign read_index       = map_reg_read ? map_index : lookup_index;
+  assign read_in_map      = map_reg_read ? reg_in_map : lookup_in_map;
 
   hep_ram_1r1w #(
     .DEPTH(ENTRIES),
@@ -102,7 +120,7 @@ module hep_classify_map
     .read_addr_i (read_index),
     .read_data_o (func_read_s1),
     .write_i     (func_write),
-    .write_addr_i(reg_index),
+    .write_addr_i(map_index),
     .write_data_i(reg_req_q.wdata[6:0])
   );
 
@@ -115,7 +133,7 @@ module hep_classify_map
     .read_addr_i (read_index),
     .read_data_o (valid_read_s1),
     .write_i     (valid_write),
-    .write_addr_i(reg_index),
+    .write_addr_i(map_index),
     .write_data_i(reg_req_q.wdata[8] && reg_req_q.byte_enable[1])
   );
 
@@ -132,7 +150,7 @@ module hep_classify_map
   logic               first_write;
 
   assign pf_reset    = cfg_func_ctrl.reset_req[PF_FUNC];
-  assign first_write = map_reg_write && !written_q[reg_index];
+  assign first_write = map_reg_write && !written_q[map_index];
   assign func_write  = map_reg_write && (reg_req_q.byte_enable[0] || first_write);
   assign valid_write = map_reg_write && (reg_req_q.byte_enable[1] || first_write);
 
@@ -142,7 +160,7 @@ module hep_classify_map
     end else if (pf_reset) begin
       written_q <= '0;
     end else if (map_reg_write) begin
-      written_q[reg_index] <= 1'b1;
+      written_q[map_index] <= 1'b1;
     end
   end
 
@@ -150,7 +168,7 @@ module hep_classify_map
   // sampled with the read so that both describe the same instant.
   always_ff @(posedge clk) begin
     if (ram_read) begin
-      written_s1 <= written_q[read_index];
+      written_s1 <= read_in_map && written_q[read_index];
     end
   end
 
@@ -180,7 +198,7 @@ module hep_classify_map
       map_default_action <= '0;
     end else if (default_write) begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        if (reg_index == INDEX_W'(f)) begin
+        if (reg_index == REG_INDEX_W'(f)) begin
           if (reg_req_q.byte_enable[0]) begin
             map_default_action[f].kind <= action_kind_e'(reg_req_q.wdata[1:0]);
           end
@@ -196,11 +214,11 @@ module hep_classify_map
   // Read response
   // ===========================================================================
 
-  logic               read_s1;
-  logic               map_read_s1;
-  logic               default_read_s1;
-  logic [INDEX_W-1:0] index_s1;
-  logic [       63:0] read_data_s1;
+  logic                   read_s1;
+  logic                   map_read_s1;
+  logic                   default_read_s1;
+  logic [REG_INDEX_W-1:0] index_s1;
+  logic [           63:0] read_data_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +243,7 @@ module hep_classify_map
   action_t                  default_read;
 
   assign default_padded = (FUNC_SLOTS * $bits(action_t))'(map_default_action);
-  assign default_read   = (index_s1 < INDEX_W'(FUNC_SLOTS)) ? default_padded[index_s1[FUNC_W-1:0]] : '0;
+  assign default_read   = (index_s1 < REG_INDEX_W'(FUNC_SLOTS)) ? default_padded[index_s1[FUNC_W-1:0]] : '0;
 
   always_comb begin
     read_data_s1 = '0;

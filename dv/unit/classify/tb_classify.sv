@@ -3,13 +3,29 @@
 // =============================================================================
 
 module tb_classify #(
-  parameter bit ACL_EN = 1
+  parameter bit ACL_EN    = 1,
+  parameter int MAP_VLANS = 4096
 );
 
   import hep_pkg::*;
 
   localparam int VLANS = 8;
   localparam int MAP_ENTRIES = NUM_PORTS * VLANS;
+
+  // Keys use eight VLAN IDs: 0 to 5, the last VLAN of the map, and one past
+  // it (4094 in a full map). A VLAN past the map is never an instance.
+  function automatic int slot_vlan(int slot);
+    if (slot < VLANS - 2) return slot;
+    if (slot == VLANS - 2) return MAP_VLANS - 1;
+    return MAP_VLANS < 4096 ? MAP_VLANS : 4094;
+  endfunction
+
+  function automatic int vlan_slot(int vlan);
+    for (int slot = 0; slot < VLANS; slot++) begin
+      if (slot_vlan(slot) == vlan) return slot;
+    end
+    return 0;
+  endfunction
 
   // ===========================================================================
   // Reference
@@ -70,7 +86,7 @@ module tb_classify #(
       logic       [FUNC_W-1:0] func;
       flow_key_t               key;
       verdict_t                v;
-      entry    = map[rec.port*VLANS+int'(rec.vlan)];
+      entry    = map[rec.port*VLANS+vlan_slot(int'(rec.vlan))];
       func     = entry.func;
       key      = rec.key;
       key.func = func;
@@ -145,7 +161,8 @@ module tb_classify #(
   reg_rsp_t                  reg_mmio_rsp;
 
   hep_classify #(
-    .ACL_EN(ACL_EN)
+    .ACL_EN   (ACL_EN),
+    .MAP_VLANS(MAP_VLANS)
   ) dut (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -263,12 +280,12 @@ module tb_classify #(
         entry.func  = FUNC_W'($urandom_range(NUM_FUNC - 1));
         if ($urandom_range(3) == 0) begin
           // Two writes by byte lane
-          reg_write(map_offset(p, v), {55'h0, entry.valid, 1'b0, entry.func}, 8'h01);
-          reg_write(map_offset(p, v), {55'h0, entry.valid, 8'h0}, 8'h02);
+          reg_write(map_offset(p, slot_vlan(v)), {55'h0, entry.valid, 1'b0, entry.func}, 8'h01);
+          reg_write(map_offset(p, slot_vlan(v)), {55'h0, entry.valid, 8'h0}, 8'h02);
         end else begin
-          reg_write(map_offset(p, v), {55'h0, entry.valid, 1'b0, entry.func});
+          reg_write(map_offset(p, slot_vlan(v)), {55'h0, entry.valid, 1'b0, entry.func});
         end
-        model.map[p*VLANS+v] = entry;
+        model.map[p*VLANS+v] = slot_vlan(v) < MAP_VLANS ? entry : '0;
       end
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
@@ -284,7 +301,7 @@ module tb_classify #(
       int f;
       p = $urandom_range(1);
       v = $urandom_range(VLANS - 1);
-      reg_read(map_offset(p, v), data);
+      reg_read(map_offset(p, slot_vlan(v)), data);
       check(data == {55'h0, model.map[p*VLANS+v].valid, 1'b0, model.map[p*VLANS+v].func}, $sformatf(
             "instance map read %h", data));
       f = $urandom_range(NUM_FUNC - 1);
@@ -330,7 +347,7 @@ module tb_classify #(
           rec.seq        = next_seq[p]++;
           rec.status     = stimulus.status;
           rec.vlan_valid = (stimulus.vlan != 0);
-          rec.vlan       = 12'(stimulus.vlan);
+          rec.vlan       = 12'(slot_vlan(int'(stimulus.vlan)));
           rec.key        = stimulus.key;
           rec.key.func   = '0;
           parser_valid[p] <= 1'b1;
