@@ -5,7 +5,9 @@
 module hep_port
   import hep_pkg::*;
 #(
-  parameter int PORT_INDEX = 0
+  parameter int PORT_INDEX = 0,
+  parameter int BLOCKS     = PKT_BLOCKS,
+  parameter int FUNCS      = NUM_FUNC
 ) (
   input  logic                             clk,
   input  logic                             rst_n,
@@ -60,8 +62,9 @@ module hep_port
 
   import hep_port_pkg::*;
 
-  localparam int BUFFER_BEATS = PKT_BLOCKS * PKT_BEATS_PER_BLOCK;
+  localparam int BUFFER_BEATS = BLOCKS * PKT_BEATS_PER_BLOCK;
   localparam int BUFFER_ADDRESS_W = PKT_BLOCK_W + 2;
+  localparam int BUFFER_SLOT_W = $clog2(BUFFER_BEATS);
   localparam int PENDING_W = 16;
 
   // ===========================================================================
@@ -79,7 +82,10 @@ module hep_port
   logic          [     PKT_BLOCK_W-1:0] rx_link_next;
   logic                                 rx_link_first;
   logic                                 rx_ram_write;
+  // Beats above the buffer never occur, so a smaller buffer leaves high bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [BUFFER_ADDRESS_W-1:0] rx_ram_address;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic          [          DATA_W-1:0] rx_ram_data;
   logic                                 rx_orphan_event;
   logic                                 rx_refused_event;
@@ -128,7 +134,9 @@ module hep_port
   logic                        dmarx_read_s1;
   logic [     PKT_BLOCK_W-1:0] dmarx_block_s1;
   logic                        ram_read_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BUFFER_ADDRESS_W-1:0] ram_read_address_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [          DATA_W-1:0] ram_read_data;
 
   assign port_dmarx_rd_ready = !forward_read;
@@ -155,10 +163,10 @@ module hep_port
   ) u_buffer (
     .clk         (clk),
     .read_i      (ram_read_q),
-    .read_addr_i (ram_read_address_q),
+    .read_addr_i (ram_read_address_q[BUFFER_SLOT_W-1:0]),
     .read_data_o (ram_read_data),
     .write_i     (rx_ram_write),
-    .write_addr_i(rx_ram_address),
+    .write_addr_i(rx_ram_address[BUFFER_SLOT_W-1:0]),
     .write_data_i(rx_ram_data)
   );
 
@@ -179,7 +187,9 @@ module hep_port
   logic [PKT_BLOCK_W-1:0] forward_lookup_next;
   logic [ PB_COUNT_W-1:0] blocks_in_use;
 
-  hep_port_blocks u_blocks (
+  hep_port_blocks #(
+    .BLOCKS(BLOCKS)
+  ) u_blocks (
     .clk                  (clk),
     .rst_n                (rst_n),
     .free_valid           (free_valid),
@@ -236,7 +246,7 @@ module hep_port
   // Dispatch
   // ===========================================================================
 
-  logic         [PB_COUNT_W-1:0] pb_cap               [NUM_FUNC];
+  logic         [PB_COUNT_W-1:0] pb_cap               [FUNCS];
   logic                          forward_job_valid;
   forward_job_t                  forward_job;
   logic                          forward_job_ready;
@@ -244,7 +254,10 @@ module hep_port
   count_event_t                  dispatch_count;
   logic                          dispatch_count_ready;
 
-  hep_port_dispatch u_dispatch (
+  hep_port_dispatch #(
+    .BLOCKS(BLOCKS),
+    .FUNCS (FUNCS)
+  ) u_dispatch (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .rx_record_valid       (rx_record_valid),
@@ -385,7 +398,9 @@ module hep_port
   // Registers and function resets
   // ===========================================================================
 
-  hep_port_regs u_regs (
+  hep_port_regs #(
+    .FUNCS(FUNCS)
+  ) u_regs (
     .clk                 (clk),
     .rst_n               (rst_n),
     .mmio_reg_req        (mmio_reg_req),

@@ -5,7 +5,9 @@
 module hep_port_blocks
   import hep_pkg::*;
   import hep_port_pkg::*;
-(
+#(
+  parameter int BLOCKS = PKT_BLOCKS
+) (
   input  logic                   clk,
   input  logic                   rst_n,
   output logic                   free_valid,
@@ -25,9 +27,12 @@ module hep_port_blocks
   output logic                   forward_release_ready,
   output logic                   uncharge_valid,
   output logic [PKT_BLOCK_W-1:0] uncharge_first_block,
+  // Block numbers stay below BLOCKS, so a smaller buffer leaves high bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic [PKT_BLOCK_W-1:0] dmarx_lookup_block,
   output logic [PKT_BLOCK_W-1:0] dmarx_lookup_next,
   input  logic [PKT_BLOCK_W-1:0] forward_lookup_block,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic [PKT_BLOCK_W-1:0] forward_lookup_next,
   output logic [ PB_COUNT_W-1:0] blocks_in_use
 );
@@ -36,17 +41,20 @@ module hep_port_blocks
   // Free list
   // ===========================================================================
 
+  localparam int SLOT_W = $clog2(BLOCKS);
+  localparam int QUEUE_COUNT_W = $clog2(BLOCKS + 1);
+
   // Every block starts free, so the list resets to the identity order
-  logic [PKT_BLOCK_W-1:0] free_list_q     [PKT_BLOCKS];
-  logic [PKT_BLOCK_W-1:0] free_head_q;
-  logic [PKT_BLOCK_W-1:0] free_tail_q;
+  logic [PKT_BLOCK_W-1:0] free_list_q     [BLOCKS];
+  logic [     SLOT_W-1:0] free_head_q;
+  logic [     SLOT_W-1:0] free_tail_q;
   logic [ PB_COUNT_W-1:0] free_count_q;
   logic                   free_push;
   logic [PKT_BLOCK_W-1:0] free_push_block;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < PKT_BLOCKS; i++) begin
+      for (int i = 0; i < BLOCKS; i++) begin
         free_list_q[i] <= PKT_BLOCK_W'(i);
       end
     end else if (free_push) begin
@@ -72,7 +80,7 @@ module hep_port_blocks
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count_q <= PB_COUNT_W'(PKT_BLOCKS);
+      free_count_q <= PB_COUNT_W'(BLOCKS);
     end else if (free_push != rx_free_pop) begin
       free_count_q <= free_push ? free_count_q + 1'b1 : free_count_q - 1'b1;
     end
@@ -80,24 +88,24 @@ module hep_port_blocks
 
   assign free_valid    = (free_count_q != '0);
   assign free_block    = free_list_q[free_head_q];
-  assign blocks_in_use = PB_COUNT_W'(PKT_BLOCKS) - free_count_q;
+  assign blocks_in_use = PB_COUNT_W'(BLOCKS) - free_count_q;
 
   // ===========================================================================
   // Chains
   // ===========================================================================
 
   // Entries are written when their block is allocated, before any read
-  logic [PKT_BLOCK_W-1:0] chain_next_q[PKT_BLOCKS];
-  logic                   chain_last_q[PKT_BLOCKS];
+  logic [PKT_BLOCK_W-1:0] chain_next_q[BLOCKS];
+  logic                   chain_last_q[BLOCKS];
 
   always_ff @(posedge clk) begin
     if (rx_link_valid && !rx_link_first) begin
-      chain_next_q[rx_link_block] <= rx_link_next;
+      chain_next_q[rx_link_block[SLOT_W-1:0]] <= rx_link_next;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < PKT_BLOCKS; i++) begin
+    for (int i = 0; i < BLOCKS; i++) begin
       if (rx_link_valid && (rx_link_next == PKT_BLOCK_W'(i))) begin
         chain_last_q[i] <= 1'b1;
       end else if (rx_link_valid && !rx_link_first && (rx_link_block == PKT_BLOCK_W'(i))) begin
@@ -106,24 +114,24 @@ module hep_port_blocks
     end
   end
 
-  assign dmarx_lookup_next   = chain_next_q[dmarx_lookup_block];
-  assign forward_lookup_next = chain_next_q[forward_lookup_block];
+  assign dmarx_lookup_next   = chain_next_q[dmarx_lookup_block[SLOT_W-1:0]];
+  assign forward_lookup_next = chain_next_q[forward_lookup_block[SLOT_W-1:0]];
 
   // ===========================================================================
   // Release requests
   // ===========================================================================
 
   // Releases from RX DMA have no ready. At most one frame per block can be
-  // outstanding, so a queue of PKT_BLOCKS entries never overflows.
-  logic                   dmarx_queue_valid;
-  logic [PKT_BLOCK_W-1:0] dmarx_queue_block;
-  logic                   dmarx_queue_pop;
-  logic                   dmarx_queue_ready;
-  logic [  PKT_BLOCK_W:0] dmarx_queue_count;
+  // outstanding, so a queue of BLOCKS entries never overflows.
+  logic                     dmarx_queue_valid;
+  logic [  PKT_BLOCK_W-1:0] dmarx_queue_block;
+  logic                     dmarx_queue_pop;
+  logic                     dmarx_queue_ready;
+  logic [QUEUE_COUNT_W-1:0] dmarx_queue_count;
 
   hep_fifo #(
     .WIDTH  (PKT_BLOCK_W),
-    .DEPTH  (PKT_BLOCKS),
+    .DEPTH  (BLOCKS),
     .USE_RAM(1'b0)
   ) u_dmarx_release_queue (
     .clk         (clk),
@@ -150,7 +158,7 @@ module hep_port_blocks
   logic [PKT_BLOCK_W-1:0] job_block;
   logic                   job_charged;
 
-  assign walk_done             = walk_busy_q && chain_last_q[walk_block_q];
+  assign walk_done             = walk_busy_q && chain_last_q[walk_block_q[SLOT_W-1:0]];
   assign job_start             = !walk_busy_q || walk_done;
 
   // RX DMA first, because its queue fills without backpressure
@@ -183,7 +191,7 @@ module hep_port_blocks
       walk_first_q   <= job_block;
       walk_charged_q <= job_charged;
     end else if (walk_busy_q) begin
-      walk_block_q <= chain_next_q[walk_block_q];
+      walk_block_q <= chain_next_q[walk_block_q[SLOT_W-1:0]];
     end
   end
 

@@ -6,7 +6,10 @@
 
 module hep_port_checker
   import hep_pkg::*;
-(
+#(
+  parameter int BLOCKS = PKT_BLOCKS,
+  parameter int FUNCS  = NUM_FUNC
+) (
   input logic                           clk,
   input logic                           rst_n,
   input logic                           mac_tx_tvalid,
@@ -19,8 +22,8 @@ module hep_port_checker
   input rx_frame_t                      port_dmarx_frame,
   input logic                           dmarx_port_frame_ready,
   input logic         [   NUM_FUNC-1:0] dmarx_port_func_ready,
-  input logic         [   NUM_FUNC-1:0] deliver_pending,
-  input logic         [PKT_BLOCK_W-1:0] deliver_head            [NUM_FUNC],
+  input logic         [      FUNCS-1:0] deliver_pending,
+  input logic         [PKT_BLOCK_W-1:0] deliver_head            [FUNCS],
   input logic                           dmarx_port_rd_valid,
   input logic                           port_dmarx_rd_ready,
   input logic                           port_dmarx_rd_data_valid,
@@ -104,7 +107,8 @@ module hep_port_checker
   // The offer is the oldest frame of a function with frames queued
   a_dmarx_frame_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-    port_dmarx_frame_valid |-> deliver_pending[port_dmarx_frame.func] &&
+    port_dmarx_frame_valid |-> (int'(port_dmarx_frame.func) < FUNCS) &&
+        deliver_pending[port_dmarx_frame.func] &&
         (deliver_head[port_dmarx_frame.func] == port_dmarx_frame.block));
 
   a_peer_fwd_hold :
@@ -174,8 +178,11 @@ module hep_port_checker
     dmarx_port_release_valid |-> release_push_ready);
 
   a_blocks_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) blocks_in_use <= (PKT_BLOCK_W + 1)'(BLOCKS));
+
+  a_offer_block_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    blocks_in_use <= (PKT_BLOCK_W + 1)'(PKT_BLOCKS));
+    port_dmarx_frame_valid |-> (int'(port_dmarx_frame.block) < BLOCKS));
 
   a_pending_counts_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -183,7 +190,10 @@ module hep_port_checker
 
 endmodule
 
-bind hep_port hep_port_checker u_checker (
+bind hep_port hep_port_checker #(
+  .BLOCKS(BLOCKS),
+  .FUNCS (FUNCS)
+) u_checker (
   .clk                     (clk),
   .rst_n                   (rst_n),
   .mac_tx_tvalid           (mac_tx_tvalid),

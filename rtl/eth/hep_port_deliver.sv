@@ -4,13 +4,19 @@
 
 module hep_port_deliver
   import hep_pkg::*;
-(
+#(
+  parameter int BLOCKS = PKT_BLOCKS,
+  parameter int FUNCS  = NUM_FUNC
+) (
   input  logic                     clk,
   input  logic                     rst_n,
   input  logic                     push_valid,
   input  rx_frame_t                push_frame,
   output logic                     push_ready,
+  // Functions past FUNCS never have a list, so their readies are not read
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic      [NUM_FUNC-1:0] dmarx_port_func_ready,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                     port_dmarx_frame_valid,
   output rx_frame_t                port_dmarx_frame,
   input  logic                     dmarx_port_frame_ready
@@ -18,6 +24,8 @@ module hep_port_deliver
 
   localparam int ENTRY_W = LOCAL_QUEUE_W + FRAME_LEN_W;
   localparam int FUNC_SPAN = 1 << FUNC_W;
+  localparam int SLOT_W = $clog2(BLOCKS);
+  localparam int PICK_W = (FUNCS > 1) ? $clog2(FUNCS) : 1;
 
   typedef enum logic [1:0] {
     OFFER_IDLE  = 2'd0,
@@ -31,10 +39,10 @@ module hep_port_deliver
 
   // A queued frame is named by its first block, which it holds until RX DMA
   // releases it, so the block index addresses both its entry and its link.
-  logic         [PKT_BLOCK_W-1:0] head_q          [  NUM_FUNC];
-  logic         [PKT_BLOCK_W-1:0] tail_q          [  NUM_FUNC];
-  logic         [   NUM_FUNC-1:0] pending_q;
-  logic         [PKT_BLOCK_W-1:0] link_q          [PKT_BLOCKS];
+  logic         [PKT_BLOCK_W-1:0] head_q          [    FUNCS];
+  logic         [PKT_BLOCK_W-1:0] tail_q          [    FUNCS];
+  logic         [      FUNCS-1:0] pending_q;
+  logic         [PKT_BLOCK_W-1:0] link_q          [   BLOCKS];
 
   offer_state_e                   state_q;
   logic         [     FUNC_W-1:0] offer_func_q;
@@ -46,14 +54,14 @@ module hep_port_deliver
   // Views padded to the whole function index range
   logic         [  FUNC_SPAN-1:0] pending_view;
   logic         [  FUNC_SPAN-1:0] func_ready_view;
-  logic         [PKT_BLOCK_W-1:0] head_view       [ FUNC_SPAN];
-  logic         [PKT_BLOCK_W-1:0] tail_view       [ FUNC_SPAN];
+  logic         [PKT_BLOCK_W-1:0] head_view       [FUNC_SPAN];
+  logic         [PKT_BLOCK_W-1:0] tail_view       [FUNC_SPAN];
 
-  assign pending_view    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, pending_q};
-  assign func_ready_view = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, dmarx_port_func_ready};
+  assign pending_view    = {{(FUNC_SPAN - FUNCS) {1'b0}}, pending_q};
+  assign func_ready_view = {{(FUNC_SPAN - FUNCS) {1'b0}}, dmarx_port_func_ready[FUNCS-1:0]};
 
   for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_view
-    if (f < NUM_FUNC) begin : g_real
+    if (f < FUNCS) begin : g_real
       assign head_view[f] = head_q[f];
       assign tail_view[f] = tail_q[f];
     end else begin : g_pad
@@ -65,15 +73,15 @@ module hep_port_deliver
   assign push_ready = rst_n;
   assign push       = push_valid && push_ready;
   assign pop        = (state_q == OFFER_VALID) && dmarx_port_frame_ready;
-  assign pop_next   = link_q[offer_block_q];
+  assign pop_next   = link_q[offer_block_q[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (push && pending_view[push_frame.func]) begin
-      link_q[tail_view[push_frame.func]] <= push_frame.block;
+      link_q[tail_view[push_frame.func][SLOT_W-1:0]] <= push_frame.block;
     end
   end
 
-  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_list
+  for (genvar f = 0; f < FUNCS; f++) begin : g_list
     logic push_here;
     logic pop_here;
     logic single;
@@ -117,15 +125,15 @@ module hep_port_deliver
   logic               withdraw;
 
   hep_ram_1r1w #(
-    .DEPTH(PKT_BLOCKS),
+    .DEPTH(BLOCKS),
     .WIDTH(ENTRY_W)
   ) u_entries (
     .clk         (clk),
     .read_i      (entry_read),
-    .read_addr_i (head_view[select_func]),
+    .read_addr_i (head_view[select_func][SLOT_W-1:0]),
     .read_data_o (entry_read_data),
     .write_i     (push),
-    .write_addr_i(push_frame.block),
+    .write_addr_i(push_frame.block[SLOT_W-1:0]),
     .write_data_i({push_frame.queue, push_frame.length})
   );
 
@@ -141,26 +149,29 @@ module hep_port_deliver
   // The pick takes RX DMA's view a cycle later still, because the view
   // arrives late and the pick drives the entry RAM's address. An offer that
   // this makes stale is withdrawn on the current view.
-  logic [NUM_FUNC-1:0] func_ready_q;
+  logic [ FUNCS-1:0] func_ready_q;
+  logic [PICK_W-1:0] pick_index;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       func_ready_q <= '0;
     end else begin
-      func_ready_q <= dmarx_port_func_ready;
+      func_ready_q <= dmarx_port_func_ready[FUNCS-1:0];
     end
   end
 
   hep_rr_arbiter #(
-    .COUNT(NUM_FUNC)
+    .COUNT(FUNCS)
   ) u_pick (
     .clk        (clk),
     .rst_n      (rst_n),
     .request    (pending_q & func_ready_q),
     .advance    (select),
     .grant_valid(select_valid),
-    .grant_index(select_func)
+    .grant_index(pick_index)
   );
+
+  assign select_func = FUNC_W'(pick_index);
 
   assign select = (state_q == OFFER_IDLE) && select_valid;
   assign entry_read = select;

@@ -5,7 +5,10 @@
 module hep_port_dispatch
   import hep_pkg::*;
   import hep_port_pkg::*;
-(
+#(
+  parameter int BLOCKS = PKT_BLOCKS,
+  parameter int FUNCS  = NUM_FUNC
+) (
   input  logic                            clk,
   input  logic                            rst_n,
   input  logic                            rx_record_valid,
@@ -13,7 +16,7 @@ module hep_port_dispatch
   output logic                            record_ready,
   input  logic                            cls_port_verdict_valid,
   input  verdict_t                        cls_port_verdict,
-  input  logic          [ PB_COUNT_W-1:0] pb_cap                [NUM_FUNC],
+  input  logic          [ PB_COUNT_W-1:0] pb_cap                [FUNCS],
   output logic                            port_dmarx_frame_valid,
   output rx_frame_t                       port_dmarx_frame,
   input  logic                            dmarx_port_frame_ready,
@@ -28,10 +31,15 @@ module hep_port_dispatch
   output count_event_t                    dispatch_count,
   input  logic                            dispatch_count_ready,
   input  logic                            uncharge_valid,
+  // Block numbers stay below BLOCKS, so a smaller buffer leaves high bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
   input  logic          [PKT_BLOCK_W-1:0] uncharge_first_block
+  /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int RECORD_COUNT_W = $clog2(FRAME_RECORDS + 1);
+  localparam int RECORDS = BLOCKS;
+  localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
+  localparam int SLOT_W = $clog2(BLOCKS);
 
   // ===========================================================================
   // Frame records and verdicts
@@ -52,7 +60,7 @@ module hep_port_dispatch
 
   hep_fifo #(
     .WIDTH  ($bits(frame_record_t)),
-    .DEPTH  (FRAME_RECORDS),
+    .DEPTH  (RECORDS),
     .USE_RAM(1'b1)
   ) u_record_queue (
     .clk         (clk),
@@ -68,7 +76,7 @@ module hep_port_dispatch
 
   hep_fifo #(
     .WIDTH  ($bits(verdict_t)),
-    .DEPTH  (FRAME_RECORDS),
+    .DEPTH  (RECORDS),
     .USE_RAM(1'b1)
   ) u_verdict_queue (
     .clk         (clk),
@@ -82,7 +90,7 @@ module hep_port_dispatch
     .count_o     (verdict_count)
   );
 
-  assign record_ready = (record_count < RECORD_COUNT_W'(FRAME_RECORDS));
+  assign record_ready = (record_count < RECORD_COUNT_W'(RECORDS));
 
   // ===========================================================================
   // Head stage
@@ -120,8 +128,8 @@ module hep_port_dispatch
     OUT_DELIVER = 2'd2
   } outcome_e;
 
-  logic     [PB_COUNT_W-1:0] held_q         [  NUM_FUNC];
-  logic     [    FUNC_W-1:0] owner_q        [PKT_BLOCKS];
+  logic     [PB_COUNT_W-1:0] held_q         [ FUNCS];
+  logic     [    FUNC_W-1:0] owner_q        [BLOCKS];
   logic     [    FUNC_W-1:0] head_func;
   logic                      over_share;
   outcome_e                  outcome;
@@ -140,13 +148,22 @@ module hep_port_dispatch
   // Each function's share test is kept in a flop beside its count, so that
   // only a one-bit select by the head's function stands in front of the
   // outcome
-  logic [ NUM_FUNC-1:0] over_q;
+  logic [    FUNCS-1:0] over_q;
   logic [FUNC_SPAN-1:0] over_view;
 
-  assign over_view  = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, over_q};
+  // A function past FUNCS has no share, so its frames count as over it
+  for (genvar f = 0; f < NUM_FUNC; f++) begin : g_over_view
+    if (f < FUNCS) begin : g_share
+      assign over_view[f] = over_q[f];
+    end else begin : g_no_share
+      assign over_view[f] = 1'b1;
+    end
+  end
 
-  assign over_share = over_view[head_func];
-  assign has_blocks = (head_record_q.blocks != '0);
+  assign over_view[FUNC_SPAN-1:NUM_FUNC] = '0;
+
+  assign over_share                      = over_view[head_func];
+  assign has_blocks                      = (head_record_q.blocks != '0);
 
   // End-of-frame errors first, then buffer overflow, then the verdict
   always_comb begin
@@ -191,22 +208,22 @@ module hep_port_dispatch
 
   logic [FUNC_W-1:0] uncharge_func;
 
-  assign uncharge_func = owner_q[uncharge_first_block];
+  assign uncharge_func = owner_q[uncharge_first_block[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (charge) begin
-      owner_q[head_record_q.first_block] <= head_func;
+      owner_q[head_record_q.first_block[SLOT_W-1:0]] <= head_func;
     end
   end
 
-  logic [  NUM_FUNC-1:0] charge_hit;
-  logic [  NUM_FUNC-1:0] uncharge_hit;
-  logic [PB_COUNT_W-1:0] held_charged [NUM_FUNC];
+  logic [     FUNCS-1:0] charge_hit;
+  logic [     FUNCS-1:0] uncharge_hit;
+  logic [PB_COUNT_W-1:0] held_charged [FUNCS];
 
   // The sums and their share tests are formed ahead of the charge decision,
   // which selects them. A new PB_CAP value takes effect a cycle after its write.
   always_comb begin
-    for (int f = 0; f < NUM_FUNC; f++) begin
+    for (int f = 0; f < FUNCS; f++) begin
       charge_hit[f] = charge && (head_func == FUNC_W'(f));
       uncharge_hit[f] = uncharge_valid && (uncharge_func == FUNC_W'(f));
       held_charged[f] = held_q[f] + PB_COUNT_W'(head_record_q.blocks) - PB_COUNT_W'(uncharge_hit[f]);
@@ -215,12 +232,12 @@ module hep_port_dispatch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int f = 0; f < FUNCS; f++) begin
         held_q[f] <= '0;
       end
       over_q <= '0;
     end else begin
-      for (int f = 0; f < NUM_FUNC; f++) begin
+      for (int f = 0; f < FUNCS; f++) begin
         if (charge_hit[f]) begin
           held_q[f] <= held_charged[f];
           over_q[f] <= (held_charged[f] > pb_cap[f]);
@@ -238,7 +255,7 @@ module hep_port_dispatch
   // Delivery and forwarding queues
   // ===========================================================================
 
-  // Every queued frame holds at least one block, so PKT_BLOCKS entries never
+  // Every queued frame holds at least one block, so BLOCKS entries never
   // fill. Delivered frames wait in one list per function.
   rx_frame_t                         deliver_entry;
   forward_job_t                      forward_entry;
@@ -252,7 +269,10 @@ module hep_port_dispatch
   assign forward_entry.first_block = head_record_q.first_block;
   assign forward_entry.length      = head_record_q.length;
 
-  hep_port_deliver u_deliver (
+  hep_port_deliver #(
+    .BLOCKS(BLOCKS),
+    .FUNCS (FUNCS)
+  ) u_deliver (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .push_valid            (head_valid_q && (outcome == OUT_DELIVER)),
@@ -266,7 +286,7 @@ module hep_port_dispatch
 
   hep_fifo #(
     .WIDTH  ($bits(forward_job_t)),
-    .DEPTH  (PKT_BLOCKS),
+    .DEPTH  (BLOCKS),
     .USE_RAM(1'b1)
   ) u_forward_queue (
     .clk         (clk),

@@ -7,7 +7,6 @@ package hep_port_pkg;
   import hep_pkg::*;
 
   localparam int FRAME_BLOCKS_W = 6;
-  localparam int FRAME_RECORDS = PKT_BLOCKS;
   localparam int PB_COUNT_W = PKT_BLOCK_W + 1;
   localparam int PB_CAP_RESET = PKT_BLOCKS;
   localparam int MAX_FRAME_BEATS = MAX_FRAME_BYTES / BEAT_BYTES;

@@ -5,7 +5,9 @@
 module tb_hep_port
   import hep_pkg::*;
 #(
-  parameter int PORT_INDEX = 0
+  parameter int PORT_INDEX = 0,
+  parameter int BLOCKS     = PKT_BLOCKS,
+  parameter int FUNCS      = NUM_FUNC
 );
 
   localparam int BLOCK_BEATS = PKT_BEATS_PER_BLOCK;
@@ -13,6 +15,11 @@ module tb_hep_port
   localparam int CAP_FUNC = 3;
   localparam int CAP_BLOCKS = 10;
   localparam int STOP_FUNC = 5;
+
+  // Longest frame that the throttles below let into the buffer
+  localparam int ROOM_BYTES = (BLOCKS - 8) * PKT_BLOCK_BYTES;
+  localparam int LONG_FRAME_BYTES = (ROOM_BYTES < MAX_FRAME_BYTES + 64) ? ROOM_BYTES :
+      MAX_FRAME_BYTES + 64;
 
   typedef enum int {
     MODE_RANDOM   = 0,
@@ -160,7 +167,9 @@ module tb_hep_port
   reg_rsp_t                         reg_rsp;
 
   hep_port #(
-    .PORT_INDEX(PORT_INDEX)
+    .PORT_INDEX(PORT_INDEX),
+    .BLOCKS    (BLOCKS),
+    .FUNCS     (FUNCS)
   ) dut (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -324,7 +333,10 @@ module tb_hep_port
       event_expected.counter = CNT_RX_FORWARDED;
       forward_expected.push_back(frame);
     end else if (frame.verdict.kind == ACT_DELIVER) begin
-      if (mode == MODE_CAP && held_model[frame.verdict.func] > CAP_BLOCKS &&
+      // A function past FUNCS has no share in a reduced port
+      if (int'(frame.verdict.func) >= FUNCS) begin
+        event_expected.counter = CNT_DROP_OVERFLOW;
+      end else if (mode == MODE_CAP && held_model[frame.verdict.func] > CAP_BLOCKS &&
           frame.verdict.func == CAP_FUNC) begin
         event_expected.counter = CNT_DROP_OVERFLOW;
         cap_drops++;
@@ -364,6 +376,7 @@ module tb_hep_port
     if (refuse_allowed) pick = 99;
     if (verdict_deliver_only != 0) begin
       choice.kind = ACT_DELIVER;
+      choice.func = FUNC_W'($urandom_range(FUNCS - 1));
       if (mode == MODE_CAP) choice.func = FUNC_W'(($urandom_range(3) == 0) ? 1 : CAP_FUNC);
       if (mode == MODE_STOP) choice.func = FUNC_W'($urandom_range(STOP_FUNC, STOP_FUNC + 3));
     end else if (mode == MODE_LINE) begin
@@ -830,7 +843,7 @@ module tb_hep_port
     host_sent.delete();
     peer_sent.delete();
     foreach (held_model[f]) held_model[f] = 0;
-    free_model = PKT_BLOCKS;
+    free_model = BLOCKS;
   endfunction
 
   // ===========================================================================
@@ -962,7 +975,7 @@ module tb_hep_port
   task automatic run_random(int frame_count);
     rx_choice choice;
     choice            = new();
-    choice.max_length = MAX_FRAME_BYTES + 64;
+    choice.max_length = LONG_FRAME_BYTES;
     for (int n = 0; n < frame_count; n++) begin
       rx_frame frame;
       if (!choice.randomize()) check(1'b0, "randomize failed");
@@ -971,7 +984,7 @@ module tb_hep_port
         choice.length = MAX_FRAME_BYTES;
       end
       frame = new_frame(choice.length, choice.error);
-      while (blocks_claimed + frame.blocks > PKT_BLOCKS - 8) @(negedge clk);
+      while (blocks_claimed + frame.blocks > BLOCKS - 8) @(negedge clk);
       blocks_claimed += frame.blocks;
       repeat (choice.gap) mac_idle();
       // Now and then a tail without a start, as after a reset
@@ -1021,12 +1034,12 @@ module tb_hep_port
       case ($urandom_range(2))
         0:       length = $urandom_range(60, 128);
         1:       length = $urandom_range(129, 1500);
-        default: length = $urandom_range(1501, 9000);
+        default: length = $urandom_range(1501, (ROOM_BYTES < 9000) ? ROOM_BYTES : 9000);
       endcase
       // Half of the run with a MAC TX that holds tready low now and then
       if (n == frame_count / 2) mac_ready_percent = 80;
       frame = new_frame(length, 1'b0);
-      while (blocks_claimed + frame.blocks > PKT_BLOCKS - 8) @(negedge clk);
+      while (blocks_claimed + frame.blocks > BLOCKS - 8) @(negedge clk);
       blocks_claimed += frame.blocks;
       slot = ((length + 20) * 36 + 999) / 1000;
       send_frame(frame, 0);
@@ -1041,7 +1054,7 @@ module tb_hep_port
   // ---------------------------------------------------------------------------
 
   // Verdicts are held back, as by a stalled classifier, and count events
-  // cannot leave. The first 256 frames take a record and a block each, and
+  // cannot leave. The first BLOCKS frames take a record and a block each, and
   // every later frame is refused until verdicts flow again.
   task automatic run_records(int frame_count);
     refuse_allowed      = 1'b1;
@@ -1060,9 +1073,9 @@ module tb_hep_port
       refused_expected++;
       refused_seen++;
     end
-    reg_read(port_offset('h400), 64'(PKT_BLOCKS), "PB_STATUS with records full");
-    check(records_accepted == PKT_BLOCKS, $sformatf(
-          "%0d frames took a record, expected %0d", records_accepted, PKT_BLOCKS));
+    reg_read(port_offset('h400), 64'(BLOCKS), "PB_STATUS with records full");
+    check(records_accepted == BLOCKS, $sformatf(
+          "%0d frames took a record, expected %0d", records_accepted, BLOCKS));
     verdict_hold        = 1'b0;
     stats_ready_percent = 80;
     dma_ready_percent   = 70;
@@ -1119,7 +1132,7 @@ module tb_hep_port
     dma_ready_percent    = 0;
     dma_release_enable   = 1'b0;
     verdict_deliver_only = 1;
-    free_model           = PKT_BLOCKS;
+    free_model           = BLOCKS;
     while (overflow_drops < 4) begin
       rx_frame frame;
       frame = new_frame($urandom_range(60, 3000), 1'b0);
@@ -1130,7 +1143,7 @@ module tb_hep_port
       end
       send_frame(frame, 0);
       wait_quiet(2000);
-      reg_read(port_offset('h400), 64'(PKT_BLOCKS - free_model), "PB_STATUS");
+      reg_read(port_offset('h400), 64'(BLOCKS - free_model), "PB_STATUS");
     end
     dma_ready_percent  = 60;
     dma_release_enable = 1'b1;
