@@ -6,7 +6,7 @@ module hep_cpl_tracker
   import hep_pkg::*;
   import hep_cpl_tracker_pkg::*;
 #(
-  parameter int TX_TAGS   = 80,
+  parameter int TX_TAGS   = CPL_TX_TAGS,
   parameter int DESC_TAGS = 32,
   parameter int WALK_TAGS = 16,
   parameter int TX_LINES  = CPL_TX_LINES,

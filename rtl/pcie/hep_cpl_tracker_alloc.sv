@@ -6,11 +6,11 @@ module hep_cpl_tracker_alloc
   import hep_pkg::*;
   import hep_cpl_tracker_pkg::*;
 #(
-  parameter  int TX_TAGS   = 80,
+  parameter  int TX_TAGS   = CPL_TX_TAGS,
   parameter  int DESC_TAGS = 32,
   parameter  int WALK_TAGS = 16,
-  parameter  int TX_PAIRS  = 232,
   parameter  int TX_LINES  = CPL_TX_LINES,
+  parameter  int TX_PAIRS  = (TX_LINES + TX_TAGS) / 2,
   localparam int TAGS      = TX_TAGS + DESC_TAGS + WALK_TAGS,
   localparam int TX_PAIR_W = $clog2(TX_PAIRS),
   localparam int TX_FREE_W = $clog2(TX_LINES + 1)

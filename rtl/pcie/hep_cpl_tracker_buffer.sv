@@ -6,10 +6,10 @@ module hep_cpl_tracker_buffer
   import hep_pkg::*;
   import hep_cpl_tracker_pkg::*;
 #(
-  parameter  int TX_TAGS   = 80,
+  parameter  int TX_TAGS   = CPL_TX_TAGS,
   parameter  int DESC_TAGS = 32,
   parameter  int WALK_TAGS = 16,
-  parameter  int TX_PAIRS  = 208,
+  parameter  int TX_PAIRS  = (CPL_TX_LINES + TX_TAGS) / 2,
   localparam int TX_PAIR_W = $clog2(TX_PAIRS)
 ) (
   input  logic                         clk,

@@ -7,7 +7,7 @@ module hep_cpl_tracker_checker
 #(
   parameter int TAGS     = NUM_TAGS,
   parameter int TX_LINES = CPL_TX_LINES,
-  parameter int TX_PAIRS = 208,
+  parameter int TX_PAIRS = (TX_LINES + CPL_TX_TAGS) / 2,
   parameter int FUNCS    = NUM_FUNC,
   parameter int COUNT_W  = 8
 ) (

@@ -2,14 +2,22 @@
 // tb_hep_cpl_tracker.sv : tags, reassembly, errors and timeouts
 // =============================================================================
 
-module tb_hep_cpl_tracker;
+module tb_hep_cpl_tracker
   import hep_pkg::*;
+#(
+  parameter int TX_TAGS   = CPL_TX_TAGS,
+  parameter int DESC_TAGS = 32,
+  parameter int WALK_TAGS = 16,
+  parameter int TX_LINES  = CPL_TX_LINES,
+  parameter int FUNCS     = NUM_FUNC
+);
 
   // ===========================================================================
   // Clock, reset, design
   // ===========================================================================
 
   localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int TAGS = TX_TAGS + DESC_TAGS + WALK_TAGS;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -41,7 +49,13 @@ module tb_hep_cpl_tracker;
 
   always #2 clk = ~clk;
 
-  hep_cpl_tracker dut (
+  hep_cpl_tracker #(
+    .TX_TAGS  (TX_TAGS),
+    .DESC_TAGS(DESC_TAGS),
+    .WALK_TAGS(WALK_TAGS),
+    .TX_LINES (TX_LINES),
+    .FUNCS    (FUNCS)
+  ) dut (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .tlprx_cpl_valid         (cpl_valid),
@@ -307,7 +321,7 @@ module tb_hep_cpl_tracker;
     @(posedge clk);
     #1;
     alloc_valid[client]    = 1'b1;
-    alloc[client].func     = FUNC_W'($urandom_range(0, NUM_FUNC - 1));
+    alloc[client].func     = FUNC_W'($urandom_range(0, FUNCS - 1));
     alloc[client].lines    = READ_LINES_W'(lines);
     alloc[client].reserved = 1'b0;
     @(posedge clk);
@@ -319,7 +333,11 @@ module tb_hep_cpl_tracker;
       $error("tag %0d granted while still in use", tag);
       errors++;
     end
-    if (client == CPL_CLIENT_DMA_TX && (tag < 0 || tag >= 80)) begin
+    if (tag >= TAGS) begin
+      $error("tag %0d past the %0d tags", tag, TAGS);
+      errors++;
+    end
+    if (client == CPL_CLIENT_DMA_TX && (tag < 0 || tag >= TX_TAGS)) begin
       $error("TX tag %0d outside the TX range", tag);
       errors++;
     end
@@ -597,7 +615,7 @@ module tb_hep_cpl_tracker;
 
     // A completion for a tag that was never granted
     logged_before = unexpected_seen;
-    queue_stray(NUM_TAGS - 1, first_address, 8);
+    queue_stray(TAGS - 1, first_address, 8);
     expect_unexpected(logged_before, "completion for a free tag");
 
     // Reads one at a time until the first tag is granted again
