@@ -30,6 +30,9 @@ endif
 unit_params_acl    = NUM_RULES 16
 unit_params_dma_rx = CONTEXTS 8
 unit_params_irq    = VFS 16
+unit_params_classify    = MAP_VLANS 512
+unit_params_port        = BLOCKS 16 FUNCS 16
+unit_params_cpl_tracker = TX_TAGS 8 DESC_TAGS 16 WALK_TAGS 8 TX_LINES 32 FUNCS 16
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 
