@@ -214,6 +214,55 @@ can be ready again in the cycle after a take. The payload beats to egress
 leave through an output register, and the packet buffer read is offered
 whatever the port's ready.
 
+``rst_n`` reaches a unit alone with the budget of an input, and the reset
+hook times it from clock tree synthesis on, so a path from ``rst_n`` through
+a FIFO's ready to an output port cannot meet the port budgets. The first
+layout of ``hep_irq`` missed setup by 88.7 ps at WC on such a path, from
+``rst_n`` to ``irq_qmgr_event_ready``. ``hep_irq`` (both event readies),
+``hep_classify`` (``cls_flow_lookup_valid``) and ``hep_port``
+(``port_peer_fwd_ready`` and ``port_dmatx_ready``) therefore take these
+outputs from the FIFO counts and a flop that reset clears, and gate their
+FIFO pushes with them. They accept their first transfer in the second cycle
+after reset. ``hep_classify`` and ``hep_port`` were changed before their
+first layout.
+
+Reduced sizes
+-------------
+
+The units below are laid out at a reduced size. Each size parameter
+defaults to the shipped size, so the top and the default build are
+unchanged, and the reduced value is the one of the unit's row in
+``syn/config.mk``. Every parameter scales one structure, and the reduced
+build keeps every structure of the full one.
+
+===================  =============  =======  ======  ==================================================
+Unit                 Parameter      Default  Layout  Structure it sets
+===================  =============  =======  ======  ==================================================
+``hep_irq``          ``VFS``        64       16      VFs with MSI-X entries, PBA bits and moderation
+                                                     windows (32 PF vectors and 8 per VF)
+``hep_classify``     ``MAP_VLANS``  4,096    512     VLAN IDs per port in the instance map
+``hep_port``         ``BLOCKS``     256      16      256-byte blocks of the packet buffer, with the
+                                                     free list, chains, owners and frame queues
+``hep_port``         ``FUNCS``      65       16      functions with a buffer share and a delivery list
+``hep_cpl_tracker``  ``TX_TAGS``    80       8       TX DMA read tags
+``hep_cpl_tracker``  ``DESC_TAGS``  32       16      descriptor read tags and their line pairs
+``hep_cpl_tracker``  ``WALK_TAGS``  16       8       page walk read tags
+``hep_cpl_tracker``  ``TX_LINES``   384      32      completion buffer lines of TX DMA
+``hep_cpl_tracker``  ``FUNCS``      65       16      functions with an outstanding read count
+===================  =============  =======  ======  ==================================================
+
+At a reduced size a unit behaves as follows where the full size would do
+more. ``hep_irq`` gives a function past ``VFS`` no vectors, so its table
+and PBA read 0 and its events are taken and dropped. ``hep_classify`` keeps
+the register numbering of the full map (``port * 4096 + vlan``), ignores
+writes above its last VLAN, reads them as 0, and misses the lookups of those
+VLANs. ``hep_port`` counts a function at or past ``FUNCS`` as over its
+share, so its delivered frames are dropped with reason overflow, and its
+``PB_CAP`` reads 0. A 16-block buffer holds at most 4 KB, and the unit
+tests at this size keep frames below 2 KB. ``hep_cpl_tracker`` counts no
+outstanding reads for a function at or past ``FUNCS``. The clients of the
+unit testbench at this size use only tags, lines and functions within it.
+
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. Cells are counted after synthesis
