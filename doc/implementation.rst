@@ -269,24 +269,35 @@ size given by its row in ``syn/config.mk``. Cells are counted after synthesis
 and after layout, hold buffers included. Slacks are the worst of each kind in
 picoseconds at the end of the flow.
 
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
-hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
-hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+Unit             Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
+===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+hep_parser       full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space    full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx       full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx       full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
+hep_stats        full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
+hep_mmio         full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
+hep_dma_rx       8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
+hep_acl          16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
+hep_irq          16 VFs      32,540     40,367  40,858/40,858  0    152.3     47.5     552.4     18.1     pass
+hep_classify     512 VLANs   36,606     48,510  49,500/49,500  0    298.3     62.0     577.5     13.4     pass
+hep_port         16 blocks   36,079     55,771  58,453/58,453  0    77.0      44.8     487.4     0.6      pass
+===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,680 cells, just under the limit of one layout.
 
-``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
-parameter that sets its size, so it is not laid out.
+``hep_irq``, ``hep_classify`` and ``hep_port`` are laid out at the reduced
+sizes given above (``hep_port`` with 16 functions as well). At full size
+``make synth-unit-NAME`` gives 66,587, 63,208 and 99,457 cells at commit
+6c29f1e, after the readies above were taken from flops. The
+``hep_irq`` row was measured at commit fa0fbad, and the ``hep_classify`` and
+``hep_port`` rows at commit 6c29f1e, each with the RTL of its unit as it
+stands at commit 6c29f1e. The first layout of ``hep_irq``, before its
+readies were taken from flops, routed every net without violations but
+missed setup by 88.7 ps at WC and 47.4 ps at BC, on the path from ``rst_n``
+to ``irq_qmgr_event_ready``.
 
 Equivalence
 ===========
@@ -310,23 +321,29 @@ was run from those of commit e2ce191 at its reduced size (``CONTEXTS`` 8).
 The wall time is that of ``make equiv-UNIT`` on a loaded machine, synthesis
 runs included. Macros are compared at their pins.
 
-=============  ============  ===================================  ==========  =============  ======
-Unit           Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
-=============  ============  ===================================  ==========  =============  ======
-hep_parser     17,642        none                                 pass        58             pass
-hep_cfg_space  17,513        an x constant and an x of an array   pass        46             pass
-                             index
-hep_tlp_rx     29,117        read data of two FIFOs               pass        78             pass
-                             (``pop_data_o``)
-hep_tlp_tx     43,060        an x of an array index               fail (WC    92             pass
-                                                                  setup)
-hep_mmio       25,721        an x constant                        fail (one   33             pass
-               (4 macros)                                         DRC)
-hep_stats      15,274        none                                 pass        15             pass
-               (12 macros)
-hep_dma_rx     52,862        an x constant                        pass        64             pass
-               (12 macros)
-=============  ============  ===================================  ==========  =============  ======
+===============  ============  ===================================  ==========  =============  ======
+Unit             Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
+===============  ============  ===================================  ==========  =============  ======
+hep_parser       17,642        none                                 pass        58             pass
+hep_cfg_space    17,513        an x constant and an x of an array   pass        46             pass
+                               index
+hep_tlp_rx       29,117        read data of two FIFOs               pass        78             pass
+                               (``pop_data_o``)
+hep_tlp_tx       43,060        an x of an array index               fail (WC    92             pass
+                                                                    setup)
+hep_mmio         25,721        an x constant                        fail (one   33             pass
+                 (4 macros)                                         DRC)
+hep_stats        15,274        none                                 pass        15             pass
+                 (12 macros)
+hep_dma_rx       52,862        an x constant                        pass        64             pass
+                 (12 macros)
+hep_irq          40,367        a read past the 160 entries of the   pass        468            pass
+                 (3 macros)    moderation settings in flops
+hep_classify     48,510        read data of the ACL response FIFO   pass        136            pass
+                 (8 macros)    (``pop_data_o``)
+hep_port         55,771        an x constant                        pass        166            pass
+                 (8 macros)
+===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
 commit e9d794d ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
@@ -339,6 +356,15 @@ commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
 passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
+
+``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs and ``hep_port`` at 16
+blocks and 16 functions were laid out and proved from the sources of commit
+fa0fbad (``hep_irq``) and 6c29f1e (the other two), with ``make pnr-UNIT``
+and ``make equiv-UNIT``, and each netlist of the layout was the same as a
+synthesis of the proved sources. At 16 VFs the moderation settings of
+``hep_irq`` have 160 entries in flops behind an 8-bit index, so the proof
+takes a read past the last entry as x. Every index that reaches that RAM
+comes from a vector that exists, so no such read occurs.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
