@@ -84,8 +84,6 @@ not fail CI.
      - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/unit/cpl_tracker`` cpl_reduced_timeout
-     - At the layout size of the completion tracker (8 TX, 16 descriptor and 8 walk tags, 32 TX lines), the timeout test with late completions ends with walk and descriptor reads that finish with the wrong status or data, and with late completions that are not reported as unexpected. The same test passes at full size (seeds 517 and 601 to 604), and at 8 TX, 32 descriptor and 8 or 16 walk tags, but fails at 16 TX, 16 descriptor and 8 walk tags and at 4 TX, 32 descriptor and 4 walk tags. The cause was not found, so it is open whether the design or the testbench's timing of late completions is at fault.
 
 Verification gaps
 -----------------

@@ -124,6 +124,7 @@ module tb_hep_cpl_tracker
   int     checks;
   int     reads_total;
   int     reads_started;
+  int     clients_running = NUM_CPL_CLIENTS;
   int     reads_done;
   int     split_pct;
   int     error_pct;
@@ -392,6 +393,7 @@ module tb_hep_cpl_tracker
         client_read(c);
         repeat ($urandom_range(0, 3)) @(posedge clk);
       end
+      clients_running--;
     end
   end
 
@@ -448,6 +450,7 @@ module tb_hep_cpl_tracker
       end else begin
         finished_t f;
         read_t     r;
+        bit        send_stray;
         f = finished.pop_front();
         r = reads[f.tag];
         if (r.expected == RD_OK && f.client != CPL_CLIENT_XLATE) begin
@@ -492,19 +495,28 @@ module tb_hep_cpl_tracker
         @(posedge clk);
         #1;
         release_valid[f.client] = 1'b0;
-        reads_done++;
         // A dropped read may still get a late completion after its timeout.
         // It comes within half a timeout, inside the quarantine of the tag,
         // with data that a newer read of the same tag would take for its own.
-        if (late_random && r.fate == FATE_DROP && $urandom_range(0, 1) == 0) begin
+        // It is counted as waiting before the read is counted done, so that
+        // the end of the test waits for it.
+        send_stray = late_random && r.fate == FATE_DROP && $urandom_range(0, 1) == 0;
+        if (send_stray) strays_waiting++;
+        reads_done++;
+        if (send_stray) begin
           int gap;
           gap = $urandom_range(0, timeout_cycles / 2);
-          strays_waiting++;
           unexpected_sent++;
+          // The thread keeps its own copies, because f, r and gap are
+          // static and the next finished read overwrites them
           fork
+            automatic int          stray_gap = gap;
+            automatic int          stray_tag = f.tag;
+            automatic logic [63:0] stray_address = r.address ^ 64'h1_0000;
+            automatic int          stray_length = r.length;
             begin
-              repeat (gap) @(posedge clk);
-              queue_stray(f.tag, r.address ^ 64'h1_0000, r.length);
+              repeat (stray_gap) @(posedge clk);
+              queue_stray(stray_tag, stray_address, stray_length);
               strays_waiting--;
             end
           join_none
@@ -698,7 +710,9 @@ module tb_hep_cpl_tracker
     end
 
     if (late_reuse) late_reuse_test();
-    wait (reads_done == reads_total);
+    // Clients may start a few reads past the total, and a late completion
+    // of one of them must still be waited for
+    wait (clients_running == 0 && reads_done == reads_started);
     wait (strays_waiting == 0 && pending.size() == 0);
     repeat (latency * 2 + 200) @(posedge clk);
     if (outstanding != '0) begin
