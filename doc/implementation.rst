@@ -283,6 +283,7 @@ hep_acl          16 rules    39,680     45,532  45,923/45,923  0    731.5     54
 hep_irq          16 VFs      32,540     40,367  40,858/40,858  0    152.3     47.5     552.4     18.1     pass
 hep_classify     512 VLANs   36,606     48,510  49,500/49,500  0    298.3     62.0     577.5     13.4     pass
 hep_port         16 blocks   36,079     55,771  58,453/58,453  0    77.0      44.8     487.4     0.6      pass
+hep_cpl_tracker  32 tags     38,456     53,615  56,705/56,705  0    184.4     49.1     449.2     12.9     pass
 ===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -298,6 +299,13 @@ stands at commit 6c29f1e. The first layout of ``hep_irq``, before its
 readies were taken from flops, routed every net without violations but
 missed setup by 88.7 ps at WC and 47.4 ps at BC, on the path from ``rst_n``
 to ``irq_qmgr_event_ready``.
+
+``hep_cpl_tracker`` is laid out with 8 TX, 16 descriptor and 8 walk tags,
+32 TX lines and 16 functions, from the sources of commit 6c29f1e. Its
+parameters already existed for the formal harness, and its default build is
+unchanged at 109,211 cells. The descriptor tags stay at 16, because the line
+pairs of 8 tags (4,096 bits in each bank) would fall to flops instead of a
+RAM macro and give more cells than 16 tags do.
 
 Equivalence
 ===========
@@ -343,6 +351,8 @@ hep_classify     48,510        read data of the ACL response FIFO   pass        
                  (8 macros)    (``pop_data_o``)
 hep_port         55,771        an x constant                        pass        166            pass
                  (8 macros)
+hep_cpl_tracker  53,615        an x constant and read data of the   pass        236            pass
+                 (48 macros)   TX pair free list (``pop_data_o``)
 ===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
@@ -357,11 +367,12 @@ passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
 
-``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs and ``hep_port`` at 16
-blocks and 16 functions were laid out and proved from the sources of commit
-fa0fbad (``hep_irq``) and 6c29f1e (the other two), with ``make pnr-UNIT``
-and ``make equiv-UNIT``, and each netlist of the layout was the same as a
-synthesis of the proved sources. At 16 VFs the moderation settings of
+``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs, ``hep_port`` at 16
+blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out and
+proved with ``make pnr-UNIT`` and ``make equiv-UNIT``, from the sources of
+commit fa0fbad (``hep_irq``), 6c29f1e (``hep_classify`` and ``hep_port``)
+and ce72a34 (``hep_cpl_tracker``, whose RTL is that of 6c29f1e). Each
+netlist of the layout was the same as a synthesis of the proved sources. At 16 VFs the moderation settings of
 ``hep_irq`` have 160 entries in flops behind an 8-bit index, so the proof
 takes a read past the last entry as x. Every index that reaches that RAM
 comes from a vector that exists, so no such read occurs.
