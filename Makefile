@@ -37,20 +37,29 @@ check-filelist:
 	@test -f $(FILELIST) || { echo "$(FILELIST) missing"; exit 1; }
 
 # -----------------------------------------------------------------------------
-# Lint of each shipped build, with its bound checkers
+# Lint of each shipped build and each reduced unit, with bound checkers
 # -----------------------------------------------------------------------------
 
 LINT_LISTS = $(addprefix -f ,$(FILELIST) $(wildcard $(SVA_LIST)))
 
-lint: $(BUILDS:%=lint-%)
+# Units laid out at a reduced size are linted alone at the parameters of their
+# unit_params_* rows in syn/config.mk (lint-unit-acl for hep_acl)
+REDUCED_UNITS := $(shell sed -n 's/^unit_params_\([a-z0-9_]*\) *[:?]*=.*/\1/p' syn/config.mk)
+unit_params    = $(shell sed -n 's/^unit_params_$(1) *[:?]*= *//p' syn/config.mk | \
+                   awk '{ for (i = 1; i < NF; i += 2) print $$i "=" $$(i + 1) }')
+lint_top       = $(if $(filter unit-%,$(1)),hep_$(1:unit-%=%),$(TOP))
+lint_params    = $(if $(filter unit-%,$(1)),$(call unit_params,$(1:unit-%=%)),$(PARAMS_$(1)))
+lint_defines   = $(if $(filter unit-%,$(1)),+define+HEP_UNIT_LINT)
+
+lint: $(BUILDS:%=lint-%) $(REDUCED_UNITS:%=lint-unit-%)
 
 lint-%: check-filelist
 	@command -v verilator >/dev/null && command -v slang >/dev/null || \
 	  { echo "lint needs verilator and slang"; exit 127; }
 	@mkdir -p $(BUILD)/lint/$*
-	verilator --lint-only -Wall --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
+	verilator --lint-only -Wall --top-module $(call lint_top,$*) $(addprefix -G,$(call lint_params,$*)) $(call lint_defines,$*) \
 	  --Mdir $(BUILD)/lint/$* rtl/lint_waivers.vlt $(LINT_LISTS)
-	slang --top $(TOP) $(addprefix -G,$(PARAMS_$*)) -Wextra -Werror --error-limit 0 \
+	slang --top $(call lint_top,$*) $(addprefix -G,$(call lint_params,$*)) -Wextra -Werror --error-limit 0 \
 	  -f rtl/lint_waivers_slang.f $(LINT_LISTS)
 
 # -----------------------------------------------------------------------------

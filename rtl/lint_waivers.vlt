@@ -15,6 +15,12 @@ lint_off -rule SYNCASYNCNET -file "*/hep_reset_sync.sv"
 // some of them.
 lint_off -rule UNUSEDPARAM -file "*/hep_pkg.sv"
 
+// A unit linted alone at its reduced size still reads every package, and the
+// constants of the other units are unused there. The full builds keep the rule.
+`ifdef HEP_UNIT_LINT
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+`endif
+
 // Function control and register requests are broadcast structs, and each unit
 // reads only the fields that concern it.
 lint_off -rule UNUSEDSIGNAL -file "*" -match "*'cfg_func_ctrl'*"
