@@ -94,7 +94,17 @@ if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$found"; then
   grep -E '^(x|undriven|full_case|parallel_case) ' "$found" | sort | uniq -c | tee -a "$work/result.txt"
   golden_x=dont_care
 fi
-grep -Ev '^(wire|memory|module|file|box|x|undriven|full_case|parallel_case) |^\/\*' "$found" || true
+
+# Other findings of a kind that gatesyn names are kept in the result; a line
+# of any other kind fails, as the proof's premises are then unknown
+grep -Ev '^(wire|memory|module|file|box|x|undriven|full_case|parallel_case) |^\/\*' "$found" \
+  | sed 's/^/  finding: /' | tee -a "$work/result.txt" || true
+kinds='wire|memory|module|file|box|x|undriven|full_case|parallel_case|init|async|case_equality|timing|checks|library|warning'
+if grep -Evq "^($kinds) |^\/\*" "$found"; then
+  grep -Ev "^($kinds) |^\/\*" "$found" | head -n 5
+  echo "equiv.sh: $unit FAILED, findings of a kind not understood" >&2
+  exit 1
+fi
 
 # -----------------------------------------------------------------------------
 # Job
