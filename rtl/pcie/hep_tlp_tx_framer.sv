@@ -31,6 +31,7 @@ module hep_tlp_tx_framer
   localparam int SRC_W = $clog2(NUM_EGRESS_SRC);
   localparam int BEATS_W = 4;
   localparam int DATA_DEPTH = 8;
+  localparam int DATA_COUNT_W = $clog2(DATA_DEPTH + 1);
   localparam int HDR_BYTES_3DW = 12;
   localparam int GATHER_COUNT_W = $clog2(JOB_DEPTH + 1);
 
@@ -207,22 +208,27 @@ module hep_tlp_tx_framer
 
   // Payload is collected whole before its TLP starts, so a slow source can
   // never put an idle beat inside a TLP on the link.
-  logic                            data_push_ready;
-  logic                            data_push;
-  logic [              DATA_W-1:0] data_push_beat;
-  logic                            data_pop_valid;
-  logic                            data_pop;
-  logic [              DATA_W-1:0] data_head;
-  logic [$clog2(DATA_DEPTH+1)-1:0] data_count;
-  logic [             BEATS_W-1:0] gather_beat_q;
-  logic                            gather_last;
-  logic [      GATHER_COUNT_W-1:0] gathered_jobs_q;
-  logic                            stream_take_gathered;
+  logic                      data_push_ready;
+  logic                      data_push;
+  logic [        DATA_W-1:0] data_push_beat;
+  logic                      data_pop_valid;
+  logic                      data_pop;
+  logic [        DATA_W-1:0] data_head;
+  logic [  DATA_COUNT_W-1:0] data_count;
+  logic                      data_space;
+  logic [       BEATS_W-1:0] gather_beat_q;
+  logic                      gather_last;
+  logic [GATHER_COUNT_W-1:0] gathered_jobs_q;
+  logic                      stream_take_gathered;
+
+  // The ready leaves the unit, so it takes the data FIFO's registered count
+  // instead of its push ready, which also passes rst_n straight to the port.
+  // The gather FIFO is empty in reset, which keeps the ready low there.
+  assign data_space = (data_count != DATA_COUNT_W'(DATA_DEPTH));
 
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      tlptx_src_data_ready[s] = gather_pop_valid && data_push_ready &&
-                                (gather_head.src == SRC_W'(s));
+      tlptx_src_data_ready[s] = gather_pop_valid && data_space && (gather_head.src == SRC_W'(s));
     end
   end
 
