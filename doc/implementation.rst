@@ -188,7 +188,7 @@ script therefore places a V4 blockage along each pin row, from 34 nm to 72 nm
 inside the macro edge. It covers that track and keeps one cut spacing (34 nm)
 from the via on the track outside the edge. With the blockage
 ``make pnr-mmio``, ``make pnr-stats`` and ``make pnr-dma_rx`` end with 0
-violations.
+violations, also in the runs of the table below.
 
 ``hep_tlp_tx`` chooses each egress grant one cycle ahead, from registered
 copies of the requests presented in the cycle before, so the request and
@@ -201,6 +201,13 @@ next request in view when no other source waits and every class has credits
 for the largest request, so one source still gets one acceptance per cycle.
 Such a blind grant is counted as taking the largest request of every class
 until the acceptance is known.
+
+A source's data ready (``tlptx_src_data_ready``) is decoded from the head of
+the gather queue and the registered count of the payload FIFO. The FIFO's push
+ready is not used there, because it also carries ``rst_n``, which would give a
+path from the ``rst_n`` port to an output port. Once the layout times the
+reset, that path missed setup by 136.1 ps at WC and 71.8 ps at BC. The gather
+queue is empty during reset, so the ready stays low there without the term.
 
 ``hep_dma_rx`` registers ``dmarx_port0_frame_ready`` and
 ``dmarx_port1_frame_ready``. Each is chosen in the cycle before, from the
@@ -216,25 +223,30 @@ whatever the port's ready.
 
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
-size given by its row in ``syn/config.mk``. Cells are counted after synthesis
-and after layout, hold buffers included. Slacks are the worst of each kind in
-picoseconds at the end of the flow.
+size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
+``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
+``hep_tlp_tx``, ``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of
+commit 3703df1. Cells are counted after synthesis and after layout, hold
+buffers included, and macros are counted apart. Slacks are the worst of each
+kind in picoseconds at the end of the flow.
 
 =============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
 =============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
-hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
-hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
+hep_parser     full        13,553     17,355  17,947/17,947  0    607.2     37.9     740.4     26.5     pass
+hep_cfg_space  full        12,472     17,756  19,760/19,760  0    423.0     30.7     645.4     23.9     pass
+hep_tlp_rx     full        23,340     30,486  31,427/31,427  0    242.6     55.2     556.3     28.5     pass
+hep_tlp_tx     full        30,101     42,134  47,867/47,867  0    202.6     34.5     544.4     24.7     pass
+hep_stats      full        13,458     16,405  17,247/17,247  0    329.2     62.7     603.6     14.3     pass
+hep_mmio       full        21,313     25,943  27,247/27,247  0    502.4     50.9     688.1     17.8     pass
+hep_dma_rx     8 contexts  48,481     62,134  65,302/65,302  0    190.2     54.0     557.0     12.5     pass
+hep_acl        16 rules    39,630     45,251  45,642/45,642  0    550.6     44.5     704.4     20.0     pass
 =============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
-39,680 cells, just under the limit of one layout.
+39,630 cells, just under the limit of one layout. ``hep_dma_rx`` at 8
+contexts has grown to 48,481 cells after synthesis, and its layout took
+16 minutes on two cores.
 
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.
@@ -254,47 +266,56 @@ any value. Only a completed proof passes. A proof that ends without an answer
 within its budget of 3,600 s fails, as does a unit without a layout.
 ``make equiv`` runs every unit of ``PNR_UNITS``.
 
-The table below gives the units that were proved. Each was laid out with
-``make pnr-UNIT`` and proved with ``make equiv-UNIT`` from the sources of
-commit e9d794d, but for ``hep_dma_rx``, which joined ``PNR_UNITS`` later and
-was run from those of commit e2ce191 at its reduced size (``CONTEXTS`` 8).
-The wall time is that of ``make equiv-UNIT`` on a loaded machine, synthesis
-runs included. Macros are compared at their pins.
+The table below gives the units that were proved. The eight units below were
+laid out with ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` on the RTL
+of commit 3703df1, ``hep_dma_rx`` and ``hep_acl`` at the sizes of their rows
+in ``syn/config.mk``. The wall time is that of ``make equiv-UNIT`` on a loaded
+machine, synthesis runs included. Macros are compared at their pins.
 
 =============  ============  ===================================  ==========  =============  ======
 Unit           Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
 =============  ============  ===================================  ==========  =============  ======
-hep_parser     17,642        none                                 pass        58             pass
-hep_cfg_space  17,513        an x constant and an x of an array   pass        46             pass
-                             index
-hep_tlp_rx     29,117        read data of two FIFOs               pass        78             pass
+hep_parser     17,355        none                                 pass        58             pass
+hep_cfg_space  17,756        x constants                          pass        73             pass
+hep_tlp_rx     30,486        read data of two FIFOs               pass        59             pass
                              (``pop_data_o``)
-hep_tlp_tx     43,060        an x of an array index               fail (WC    92             pass
-                                                                  setup)
-hep_mmio       25,721        an x constant                        fail (one   33             pass
-               (4 macros)                                         DRC)
-hep_stats      15,274        none                                 pass        15             pass
+hep_tlp_tx     42,134        none                                 pass        101            pass
+hep_mmio       25,943        x constants                          pass        57             pass
+               (4 macros)
+hep_stats      16,405        none                                 pass        34             pass
                (12 macros)
-hep_dma_rx     52,862        an x constant                        pass        64             pass
+hep_dma_rx     62,134        x constants                          pass        134            pass
                (12 macros)
+hep_acl        45,251        none                                 pass        68             pass
 =============  ============  ===================================  ==========  =============  ======
 
-The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
-commit e9d794d ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
-one violation on ``hep_mmio``, but both layouts reached a routed netlist, and
-that netlist was proved. In every unit the netlist of the layout was the same,
-byte for byte, as a synthesis of the sources that were proved.
+The layout column is the verdict of ``syn/pnr_report.py`` on the layout that
+was proved. In every unit the netlist of the layout was the same, byte for
+byte, as a synthesis of the sources that were proved.
 
-``hep_acl`` at 16 rules was laid out and proved later, from the sources of
-commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
-passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
-made after the RTL changes that followed commit e9d794d and were not proved,
-and neither were the RTL changes made since in the other units.
+Where the reference holds an unknown value, the proof lets the netlist take
+any value there. The table below gives each kind of unknown that the eight
+units hold and why no defined value is lost.
+
+=====================  =================  ==============================================
+Unknown                Units              Reason
+=====================  =================  ==============================================
+x constants            ``hep_cfg_space``  The reference fills an ``if`` and ``else if``
+                       ``hep_mmio``       chain that loads a register with x for the case
+                       ``hep_dma_rx``     where no branch is taken. The register holds in
+                                          that case, so the x is never loaded.
+FIFO read data         ``hep_tlp_rx``     Flop storage is read at an index that the
+(``pop_data_o``)                          reference cannot bound by the depth, and it
+                                          gives x past the end. ``hep_fifo`` wraps its
+                                          pointers below the depth, so that read never
+                                          happens.
+=====================  =================  ==============================================
 
 The proof was shown to find a planted fault. In a copy of the routed
-``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
-same job ended with a difference at ``parser_cls_key[317]``. This was run by
-hand on the copy, outside ``make equiv``.
+``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to
+``OR2x2``, and the same job ended with a difference at
+``parser_cls_key[254]`` and a failing exit code. This was run by hand on the
+copy, outside ``make equiv``.
 
 Gate level
 ==========
