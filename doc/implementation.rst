@@ -168,7 +168,10 @@ Layout of units
 ``make pnr`` runs the units in ``PNR_UNITS`` and ``make pnr-UNIT`` runs one.
 A unit passes when every net is routed, the router reports no DRC violation,
 and setup and hold slack are not negative at either corner.
-``syn/pnr_report.py`` prints these figures and fails on a missing report.
+``syn/pnr_report.py`` prints these figures and the cell count after layout.
+It fails on a missing report, a missing figure or path group of the clock,
+and any line of its reports, or count line of the router's log, that it
+cannot read.
 
 The RAM macros have their signal pins on one edge, on M4, 24 nm deep, and
 their own M4 supply straps end 24 nm behind the pins. Where an M5 track
