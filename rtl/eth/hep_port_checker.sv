@@ -54,6 +54,22 @@ module hep_port_checker
   input logic         [           15:0] refused_pending
 );
 
+  // Delivery lists padded to every function number
+  localparam int FUNC_SPAN = 1 << FUNC_W;
+
+  logic [  FUNC_SPAN-1:0] pending_view;
+  logic [PKT_BLOCK_W-1:0] head_view    [FUNC_SPAN];
+
+  assign pending_view = FUNC_SPAN'(deliver_pending);
+
+  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_head_view
+    if (f < FUNCS) begin : g_list
+      assign head_view[f] = deliver_head[f];
+    end else begin : g_none
+      assign head_view[f] = '0;
+    end
+  end
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -108,8 +124,8 @@ module hep_port_checker
   a_dmarx_frame_head :
   assert property (@(posedge clk) disable iff (!rst_n)
     port_dmarx_frame_valid |-> (int'(port_dmarx_frame.func) < FUNCS) &&
-        deliver_pending[port_dmarx_frame.func] &&
-        (deliver_head[port_dmarx_frame.func] == port_dmarx_frame.block));
+        pending_view[port_dmarx_frame.func] &&
+        (head_view[port_dmarx_frame.func] == port_dmarx_frame.block));
 
   a_peer_fwd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -40,6 +40,23 @@ module hep_cpl_tracker_checker
   input logic           [       15:0] stage_count
 );
 
+  // Tag flags and counts padded to every tag and function number
+  localparam int TAG_SPAN = 2 ** TAG_INDEX_W;
+  localparam int FUNC_SPAN = 2 ** FUNC_W;
+
+  logic [TAG_SPAN-1:0] free_view;
+  logic [ COUNT_W-1:0] outstanding_view[FUNC_SPAN];
+
+  assign free_view = TAG_SPAN'(tag_free_q);
+
+  for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_count_view
+    if (f < FUNCS) begin : g_count
+      assign outstanding_view[f] = outstanding[f];
+    end else begin : g_none
+      assign outstanding_view[f] = '0;
+    end
+  end
+
   // Every line pair is back in the free list or the stage while every TX
   // tag is free, and every line in the TX share
   assert_pairs_returned :
@@ -120,7 +137,8 @@ module hep_cpl_tracker_checker
   // waits for none cannot hang
   assert_outstanding_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      finish_now && !pf_reset |-> outstanding[finish_func] != '0);
+      finish_now && !pf_reset && (int'(finish_func) < FUNCS) |->
+      outstanding_view[finish_func] != '0);
 
   for (genvar f = 0; f < FUNCS; f++) begin : g_func
     assert_outstanding_bound :
@@ -171,11 +189,11 @@ module hep_cpl_tracker_checker
   // Descriptor and walk tags are granted from the free pool
   assert_desc_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_ready[CPL_CLIENT_QMGR] |-> tag_free_q[alloc_tag[CPL_CLIENT_QMGR][TAG_INDEX_W-1:0]]);
+      alloc_ready[CPL_CLIENT_QMGR] |-> free_view[alloc_tag[CPL_CLIENT_QMGR][TAG_INDEX_W-1:0]]);
 
   assert_walk_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_ready[CPL_CLIENT_XLATE] |-> tag_free_q[alloc_tag[CPL_CLIENT_XLATE][TAG_INDEX_W-1:0]]);
+      alloc_ready[CPL_CLIENT_XLATE] |-> free_view[alloc_tag[CPL_CLIENT_XLATE][TAG_INDEX_W-1:0]]);
 
   assert_desc_lines :
   assert property (@(posedge clk) disable iff (!rst_n)
