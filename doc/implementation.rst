@@ -358,13 +358,13 @@ hep_stats        16,405        none                                 pass        
 hep_dma_rx       62,134        x constants                          pass        134            pass
                  (12 macros)
 hep_acl          45,251        none                                 pass        68             pass
-hep_irq          40,367        a read past the 160 entries of the   pass        468            pass
+hep_irq          40,367        a read past the 160 entries of the   pass        272            pass
                  (3 macros)    moderation settings in flops
-hep_classify     48,510        read data of the ACL response FIFO   pass        136            pass
+hep_classify     48,510        read data of the ACL response FIFO   pass        154            pass
                  (8 macros)    (``pop_data_o``)
-hep_port         55,771        an x constant                        pass        166            pass
+hep_port         55,771        an x constant                        pass        101            pass
                  (8 macros)
-hep_cpl_tracker  53,615        an x constant and read data of the   pass        236            pass
+hep_cpl_tracker  53,615        an x constant and read data of the   pass        142            pass
                  (48 macros)   TX pair free list (``pop_data_o``)
 ===============  ============  ===================================  ==========  =============  ======
 
@@ -391,19 +391,19 @@ FIFO read data         ``hep_tlp_rx``     Flop storage is read at an index that 
 =====================  =================  ==============================================
 
 ``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs, ``hep_port`` at 16
-blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out and
-proved with ``make pnr-UNIT`` and ``make equiv-UNIT``, from the sources of
-commit fa0fbad (``hep_irq``), 6c29f1e (``hep_classify`` and ``hep_port``)
-and ce72a34 (``hep_cpl_tracker``, whose RTL is that of 6c29f1e). Each
-netlist of the layout was the same as a synthesis of the proved sources.
-These proofs ran under ``tools/equiv.sh`` as it stood before it checked the
-kinds of the reference's findings. The FIFO read data of ``hep_classify``
-(its ACL response FIFO of 18 entries) and of ``hep_cpl_tracker`` (its TX
-pair free list of 20 entries) are unknowns of the kind given in the table
-above. At 16 VFs the moderation settings of ``hep_irq`` have 160 entries in
-flops behind an 8-bit index, so the proof takes a read past the last entry
-as x. Every index that reaches that RAM comes from a vector that exists, so
-no such read occurs. The source of the x constants of ``hep_port`` and
+blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out
+with ``make pnr-UNIT`` from the sources of commit fa0fbad (``hep_irq``) and
+6c29f1e (the other three), and their reports pass ``syn/pnr_report.py`` as
+it stands at commit 2d4c493. They were proved with ``make equiv-UNIT`` on the
+sources of commit 2d4c493, in which only the bound checkers of the four
+units, which synthesis does not read, differ from the layouts, and each
+netlist of the layout was the same as a synthesis of the proved sources. The FIFO read data of ``hep_classify`` (its ACL
+response FIFO of 18 entries) and of ``hep_cpl_tracker`` (its TX pair free
+list of 20 entries) are unknowns of the kind given in the table above. At 16
+VFs the moderation settings of ``hep_irq`` have 160 entries in flops behind
+an 8-bit index, so the proof takes a read past the last entry as x. Every
+index that reaches that RAM comes from a vector that exists, so no such read
+occurs. The source of the x constants of ``hep_port`` and
 ``hep_cpl_tracker`` in the reference was not traced.
 
 The proof was shown to find a planted fault. In a copy of the routed

@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_acl`` and ``hep_dma_tx`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow, or, for ``hep_acl`` at 16 rules, for lack of time. ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions) and ``hep_cpl_tracker`` (32 tags) pass ``make pnr-UNIT`` and ``make equiv-UNIT`` at their reduced sizes, as the implementation notes give. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL.
+     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_acl`` and ``hep_dma_tx`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow, or, for ``hep_acl`` at 16 rules, for lack of time. The RTL of the units above has changed since those layouts, for the timing rules and the TX frame buffer. ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions) and ``hep_cpl_tracker`` (32 tags) pass ``make pnr-UNIT`` and ``make equiv-UNIT`` on their present RTL at their reduced sizes, as the implementation notes give.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
