@@ -27,8 +27,9 @@ endif
 # name and value as VERILOG_TOP_PARAMS takes them. HEP_UNIT_PARAMS on the
 # command line replaces the row. Units without a row are laid out at full
 # size.
-unit_params_acl    = NUM_RULES 16
-unit_params_dma_rx = CONTEXTS 8
+unit_params_acl        = NUM_RULES 16
+unit_params_dma_rx     = CONTEXTS 8
+unit_params_flow_table = BUCKETS 32
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 

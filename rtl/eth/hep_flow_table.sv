@@ -5,7 +5,11 @@
 module hep_flow_table
   import hep_pkg::*;
   import hep_flow_table_pkg::*;
-(
+#(
+  // Buckets of each sub-table, a power of two from 16 to the package's size.
+  // Smaller tables are for the unit's own layout and tests.
+  parameter int BUCKETS = FLOW_BUCKETS
+) (
   input  logic                      clk,
   input  logic                      rst_n,
   input  func_ctrl_t                cfg_func_ctrl,
@@ -23,6 +27,11 @@ module hep_flow_table
 );
 
   localparam int CMD_COUNT_W = $clog2(FLOW_CMD_DEPTH + 1);
+  localparam int BUCKET_W = $clog2(BUCKETS);
+
+  if (BUCKETS < 16 || BUCKETS > FLOW_BUCKETS || (BUCKETS & (BUCKETS - 1)) != 0) begin : g_size
+    $error("hep_flow_table: BUCKETS must be a power of two from 16 to FLOW_BUCKETS");
+  end
 
   logic             [   NUM_FUNC-1:0][   FLOW_GEN_W-1:0] func_gen;
   logic             [   NUM_FUNC-1:0]                    func_clear;
@@ -35,8 +44,8 @@ module hep_flow_table
   logic                                                  engine_busy;
   logic                                                  engine_store_req;
   logic                                                  engine_store_write;
-  logic             [            1:0][FLOW_BUCKET_W-1:0] engine_store_bucket;
-  logic             [            1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket;
+  logic             [            1:0][     BUCKET_W-1:0] engine_store_bucket;
+  logic             [            1:0][     BUCKET_W-1:0] engine_store_read_bucket;
   logic             [            7:0]                    engine_store_way_mask;
   flow_entry_t                                           engine_store_entry;
   flow_key_t                                             engine_store_key;
@@ -45,11 +54,11 @@ module hep_flow_table
   logic             [            7:0]                    store_engine_match_s5;
   logic             [            7:0]                    store_engine_stale_s5;
   logic             [            7:0]                    store_engine_occupied_s5;
-  logic             [            7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5;
+  logic             [            7:0][     BUCKET_W-1:0] store_engine_alt_s5;
   flow_entry_t                                           store_engine_entry_s5;
   logic                                                  engine_store_clear;
   logic                                                  engine_store_query;
-  logic             [            7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket;
+  logic             [            7:0][     BUCKET_W-1:0] engine_store_query_bucket;
   logic             [            7:0][    FLOW_WAYS-1:0] store_engine_query_occupied;
 
   // ===========================================================================
@@ -88,7 +97,9 @@ module hep_flow_table
     .engine_regs_result      (engine_regs_result)
   );
 
-  hep_flow_table_engine u_engine (
+  hep_flow_table_engine #(
+    .BUCKETS(BUCKETS)
+  ) u_engine (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .cfg_func_ctrl              (cfg_func_ctrl),
@@ -122,7 +133,9 @@ module hep_flow_table
     .store_engine_query_occupied(store_engine_query_occupied)
   );
 
-  hep_flow_table_store u_store (
+  hep_flow_table_store #(
+    .BUCKETS(BUCKETS)
+  ) u_store (
     .clk                        (clk),
     .rst_n                      (rst_n),
     .cls_flow_lookup_valid      (cls_flow_lookup_valid),

@@ -6,7 +6,9 @@
 
 module hep_flow_table_checker
   import hep_pkg::*;
-(
+#(
+  parameter int BUCKET_W = FLOW_BUCKET_W
+) (
   input logic                                           clk,
   input logic                                           rst_n,
   input func_ctrl_t                                     cfg_func_ctrl,
@@ -23,7 +25,7 @@ module hep_flow_table_checker
   input logic                                           store_engine_grant,
   // Engine state
   input logic                                           engine_store_write,
-  input logic       [FLOW_BUCKET_W-1:0]                 engine_write_bucket,
+  input logic       [     BUCKET_W-1:0]                 engine_write_bucket,
   input logic                                           engine_entry_valid,
   input logic       [   FLOW_GEN_W-1:0]                 engine_entry_gen,
   input logic       [       FUNC_W-1:0]                 engine_entry_func,
@@ -33,7 +35,7 @@ module hep_flow_table_checker
   input logic       [   FLOW_GEN_W-1:0]                 engine_stamp,
   input logic       [     NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
   input logic                                           sweep_active,
-  input logic       [FLOW_BUCKET_W-1:0]                 sweep_bucket,
+  input logic       [     BUCKET_W-1:0]                 sweep_bucket,
   input logic       [     NUM_FUNC-1:0]                 reset_done,
   input logic       [     NUM_FUNC-1:0]                 raise_allowed,
   input logic                                           engine_query,
@@ -184,7 +186,9 @@ module hep_flow_table_checker
 
 endmodule
 
-bind hep_flow_table hep_flow_table_checker u_checker (
+bind hep_flow_table hep_flow_table_checker #(
+  .BUCKET_W(BUCKET_W)
+) u_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg_func_ctrl        (cfg_func_ctrl),

@@ -5,7 +5,10 @@
 module hep_flow_table_engine
   import hep_pkg::*;
   import hep_flow_table_pkg::*;
-(
+#(
+  parameter  int BUCKETS  = FLOW_BUCKETS,
+  localparam int BUCKET_W = $clog2(BUCKETS)
+) (
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
@@ -21,8 +24,8 @@ module hep_flow_table_engine
   output logic engine_busy,
   output logic engine_store_req,
   output logic engine_store_write,
-  output logic [1:0][FLOW_BUCKET_W-1:0] engine_store_bucket,
-  output logic [1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket,
+  output logic [1:0][BUCKET_W-1:0] engine_store_bucket,
+  output logic [1:0][BUCKET_W-1:0] engine_store_read_bucket,
   output logic [7:0] engine_store_way_mask,
   output flow_entry_t engine_store_entry,
   output flow_key_t engine_store_key,
@@ -31,11 +34,11 @@ module hep_flow_table_engine
   input logic [7:0] store_engine_match_s5,
   input logic [7:0] store_engine_stale_s5,
   input logic [7:0] store_engine_occupied_s5,
-  input logic [7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5,
+  input logic [7:0][BUCKET_W-1:0] store_engine_alt_s5,
   input flow_entry_t store_engine_entry_s5,
   output logic engine_store_clear,
   output logic engine_store_query,
-  output logic [7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket,
+  output logic [7:0][BUCKET_W-1:0] engine_store_query_bucket,
   input logic [7:0][FLOW_WAYS-1:0] store_engine_query_occupied
 );
 
@@ -46,9 +49,9 @@ module hep_flow_table_engine
   localparam int WAY_W = $clog2(FLOW_WAYS);
   localparam int SWEEP_BURST = 8;
   localparam int SWEEP_BURST_W = $clog2(SWEEP_BURST + 1);
-  localparam logic [FLOW_BUCKET_W-1:0] LAST_BUCKET = FLOW_BUCKET_W'(FLOW_BUCKETS - 1);
+  localparam logic [BUCKET_W-1:0] LAST_BUCKET = BUCKET_W'(BUCKETS - 1);
 
-  typedef logic [FLOW_BUCKET_W-1:0] bucket_t;
+  typedef logic [BUCKET_W-1:0] bucket_t;
   typedef logic [WAY_W-1:0] way_t;
 
   typedef enum logic [3:0] {
@@ -139,7 +142,9 @@ module hep_flow_table_engine
   bucket_t hash_bucket0;
   bucket_t hash_bucket1;
 
-  hep_flow_table_hash u_hash (
+  hep_flow_table_hash #(
+    .BUCKET_W(BUCKET_W)
+  ) u_hash (
     .clk            (clk),
     .rst_n          (rst_n),
     .key_valid_s0   (state_q == ENG_CHECK),
@@ -224,7 +229,7 @@ module hep_flow_table_engine
   function automatic flow_entry_t new_entry(flow_entry_t entry, bucket_t alt);
     flow_entry_t result;
     result            = entry;
-    result.alt_bucket = alt;
+    result.alt_bucket = FLOW_BUCKET_W'(alt);
     return result;
   endfunction
 
@@ -569,7 +574,7 @@ module hep_flow_table_engine
           // could land in a bucket that the sweep has already passed
           write_entry_q            <= store_engine_entry_s5;
           write_entry_q.valid      <= !store_engine_stale_s5[capture_way_q];
-          write_entry_q.alt_bucket <= move_bucket;
+          write_entry_q.alt_bucket <= FLOW_BUCKET_W'(move_bucket);
           write_bucket_q           <= {2{next_bucket}};
           write_mask_q             <= 8'(1) << {next_side, next_way};
         end

@@ -4,14 +4,16 @@
 
 module hep_flow_table_hash
   import hep_pkg::*;
-(
+#(
+  parameter int BUCKET_W = FLOW_BUCKET_W
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  logic                          key_valid_s0,
   input  flow_key_t                     key_s0,
   output logic                          bucket_valid_s2,
-  output logic      [FLOW_BUCKET_W-1:0] bucket0_s2,
-  output logic      [FLOW_BUCKET_W-1:0] bucket1_s2
+  output logic      [     BUCKET_W-1:0] bucket0_s2,
+  output logic      [     BUCKET_W-1:0] bucket1_s2
 );
 
   // ===========================================================================
@@ -111,8 +113,8 @@ module hep_flow_table_hash
 
   always_ff @(posedge clk) begin
     if (key_valid_s1) begin
-      bucket0_s2 <= crc_s1[FLOW_BUCKET_W-1:0];
-      bucket1_s2 <= crc_s1[16+:FLOW_BUCKET_W];
+      bucket0_s2 <= crc_s1[BUCKET_W-1:0];
+      bucket1_s2 <= crc_s1[16+:BUCKET_W];
     end
   end
 

@@ -4,7 +4,10 @@
 
 module hep_flow_table_store
   import hep_pkg::*;
-(
+#(
+  parameter  int BUCKETS  = FLOW_BUCKETS,
+  localparam int BUCKET_W = $clog2(BUCKETS)
+) (
   input  logic                                          clk,
   input  logic                                          rst_n,
   input  logic                                          cls_flow_lookup_valid,
@@ -16,8 +19,8 @@ module hep_flow_table_store
   input  logic                                          engine_busy,
   input  logic                                          engine_store_req,
   input  logic                                          engine_store_write,
-  input  logic        [         1:0][FLOW_BUCKET_W-1:0] engine_store_bucket,
-  input  logic        [         1:0][FLOW_BUCKET_W-1:0] engine_store_read_bucket,
+  input  logic        [         1:0][     BUCKET_W-1:0] engine_store_bucket,
+  input  logic        [         1:0][     BUCKET_W-1:0] engine_store_read_bucket,
   input  logic        [         7:0]                    engine_store_way_mask,
   input  flow_entry_t                                   engine_store_entry,
   input  flow_key_t                                     engine_store_key,
@@ -26,11 +29,11 @@ module hep_flow_table_store
   output logic        [         7:0]                    store_engine_match_s5,
   output logic        [         7:0]                    store_engine_stale_s5,
   output logic        [         7:0]                    store_engine_occupied_s5,
-  output logic        [         7:0][FLOW_BUCKET_W-1:0] store_engine_alt_s5,
+  output logic        [         7:0][     BUCKET_W-1:0] store_engine_alt_s5,
   output flow_entry_t                                   store_engine_entry_s5,
   input  logic                                          engine_store_clear,
   input  logic                                          engine_store_query,
-  input  logic        [         7:0][FLOW_BUCKET_W-1:0] engine_store_query_bucket,
+  input  logic        [         7:0][     BUCKET_W-1:0] engine_store_query_bucket,
   output logic        [         7:0][    FLOW_WAYS-1:0] store_engine_query_occupied
 );
 
@@ -78,8 +81,8 @@ module hep_flow_table_store
   flow_key_t                     key_s1;
   flow_key_t                     key_s2;
   flow_key_t                     key_s3;
-  logic      [FLOW_BUCKET_W-1:0] bucket0_s3;
-  logic      [FLOW_BUCKET_W-1:0] bucket1_s3;
+  logic      [     BUCKET_W-1:0] bucket0_s3;
+  logic      [     BUCKET_W-1:0] bucket1_s3;
   logic                          lookup_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,7 +107,9 @@ module hep_flow_table_store
     end
   end
 
-  hep_flow_table_hash u_hash (
+  hep_flow_table_hash #(
+    .BUCKET_W(BUCKET_W)
+  ) u_hash (
     .clk            (clk),
     .rst_n          (rst_n),
     .key_valid_s0   (lookup_s1),
@@ -118,7 +123,7 @@ module hep_flow_table_store
   // RAM slot, stage 3
   // ===========================================================================
 
-  logic        [     SIDES-1:0][FLOW_BUCKET_W-1:0] ram_addr;
+  logic        [     SIDES-1:0][     BUCKET_W-1:0] ram_addr;
   logic        [WAYS_TOTAL-1:0]                    ram_req;
   logic                                            ram_write;
   flow_entry_t [WAYS_TOTAL-1:0]                    ram_read_data;
@@ -140,7 +145,7 @@ module hep_flow_table_store
     assign ram_req[i] = read_s3 || (ram_write && engine_store_way_mask[i]);
 
     hep_ram_sp #(
-      .DEPTH(FLOW_BUCKETS),
+      .DEPTH(BUCKETS),
       .WIDTH(ENTRY_W)
     ) u_ram (
       .clk         (clk),
@@ -160,7 +165,7 @@ module hep_flow_table_store
   // the engine's state decode does not reach all 16,384 enables in one cycle
   logic                                     update_write_q;
   logic                                     update_clear_q;
-  logic [     SIDES-1:0][FLOW_BUCKET_W-1:0] update_bucket_q;
+  logic [     SIDES-1:0][     BUCKET_W-1:0] update_bucket_q;
   logic [WAYS_TOTAL-1:0]                    update_mask_q;
   logic                                     update_valid_q;
 
@@ -182,18 +187,18 @@ module hep_flow_table_store
     end
   end
 
-  logic [FLOW_WAYS-1:0] occupied_q[SIDES][FLOW_BUCKETS];
+  logic [FLOW_WAYS-1:0] occupied_q[SIDES][BUCKETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int s = 0; s < SIDES; s++) begin
-        for (int b = 0; b < FLOW_BUCKETS; b++) begin
+        for (int b = 0; b < BUCKETS; b++) begin
           occupied_q[s][b] <= '0;
         end
       end
     end else if (update_clear_q) begin
       for (int s = 0; s < SIDES; s++) begin
-        for (int b = 0; b < FLOW_BUCKETS; b++) begin
+        for (int b = 0; b < BUCKETS; b++) begin
           occupied_q[s][b] <= '0;
         end
       end
@@ -220,7 +225,7 @@ module hep_flow_table_store
   logic                                          lookup_s4;
   flow_key_t                                     key_s4;
   logic      [FLOW_GEN_W-1:0]                    gen_ref_s4;
-  logic      [     SIDES-1:0][FLOW_BUCKET_W-1:0] bucket_s4;
+  logic      [     SIDES-1:0][     BUCKET_W-1:0] bucket_s4;
   logic      [WAYS_TOTAL-1:0]                    occupied_s4;
   logic      [           2:0]                    capture_way_s4;
   logic      [WAYS_TOTAL-1:0]                    key_match_s4;
@@ -297,7 +302,7 @@ module hep_flow_table_store
       store_engine_occupied_s5 <= occupied_s4;
       store_engine_entry_s5    <= ram_read_data[capture_way_s4];
       for (int i = 0; i < WAYS_TOTAL; i++) begin
-        store_engine_alt_s5[i] <= ram_read_data[i].alt_bucket;
+        store_engine_alt_s5[i] <= BUCKET_W'(ram_read_data[i].alt_bucket);
       end
     end
   end

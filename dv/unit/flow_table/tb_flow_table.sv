@@ -2,9 +2,11 @@
 // tb_flow_table.sv : flow table against a reference table model
 // =============================================================================
 
-module tb_flow_table;
-
+module tb_flow_table
   import hep_pkg::*;
+#(
+  parameter int BUCKETS = FLOW_BUCKETS
+);
 
   // ===========================================================================
   // Reference
@@ -27,7 +29,12 @@ module tb_flow_table;
   localparam int REG_GO = 6;
   localparam int REG_STATUS = 7;
   localparam int REG_RESULT = 8;
-  localparam int CAPACITY = 2 * FLOW_BUCKETS * FLOW_WAYS;
+  localparam int CAPACITY = 2 * BUCKETS * FLOW_WAYS;
+  localparam int BUCKET_W = $clog2(BUCKETS);
+
+  // Bucket numbers are written with the full table's width, and a smaller
+  // table takes their low bits
+  localparam logic [10:0] BUCKET_MASK = 11'(BUCKETS - 1);
 
   // CRC-32 over the key, most significant bit first, written bit by bit
   function automatic logic [31:0] key_crc(flow_key_t key);
@@ -47,7 +54,7 @@ module tb_flow_table;
   function automatic logic [21:0] key_buckets(flow_key_t key);
     logic [31:0] crc;
     crc = key_crc(key);
-    return {crc[26:16], crc[10:0]};
+    return {11'(crc[16+:BUCKET_W]), 11'(crc[BUCKET_W-1:0])};
   endfunction
 
   // Table contents as software sees them, with the command in flight per key
@@ -194,7 +201,7 @@ module tb_flow_table;
         end
       end
     end
-    target   = base ^ {bucket1, bucket0};
+    target   = base ^ {bucket1 & BUCKET_MASK, bucket0 & BUCKET_MASK};
     solution = '0;
     for (int b = 0; b < 22; b++) begin
       if (target[b]) begin
@@ -204,7 +211,7 @@ module tb_flow_table;
       end
     end
     {key.src_port, key.dst_port} = solution;
-    return key_buckets(key) == {bucket1, bucket0};
+    return key_buckets(key) == {bucket1 & BUCKET_MASK, bucket0 & BUCKET_MASK};
   endfunction
 
   // ===========================================================================
@@ -226,7 +233,9 @@ module tb_flow_table;
   logic                      reg_mmio_rsp_valid;
   reg_rsp_t                  reg_mmio_rsp;
 
-  hep_flow_table dut (
+  hep_flow_table #(
+    .BUCKETS(BUCKETS)
+  ) dut (
     .clk                  (clk),
     .rst_n                (rst_n),
     .cfg_func_ctrl        (cfg_func_ctrl),
@@ -630,6 +639,13 @@ module tb_flow_table;
     drain(PF_FUNC);
   endtask
 
+  function automatic int unsigned commands_in_flight();
+    int unsigned count;
+    count = 0;
+    for (int f = 0; f < NUM_FUNC; f++) count += outstanding[f].size();
+    return count;
+  endfunction
+
   // Random inserts, updates and deletes from the PF and from VFs
   task automatic churn(int unsigned commands);
     for (int unsigned n = 0; n < commands; n++) begin
@@ -644,6 +660,12 @@ module tb_flow_table;
         key = source.key();
       end
       if (model.pending(key)) continue;
+      // Commands in flight stay within the command FIFO, as software keeps
+      // them by the free count. A small table answers full only after its
+      // longest search, and the FIFO would fill.
+      if (commands_in_flight() >= FLOW_CMD_DEPTH) begin
+        for (int f = 0; f < NUM_FUNC; f++) drain(f);
+      end
       issuer = (key.func == PF_FUNC || $urandom_range(1)) ? PF_FUNC : int'(key.func);
       void'(source.randomize());
       if ((choice < 25) || (choice >= 90)) begin

@@ -55,7 +55,7 @@
     int unsigned count;
     flow_entry_t entry;
     count = 0;
-    for (int b = 0; b < FLOW_BUCKETS; b++) begin
+    for (int b = 0; b < BUCKETS; b++) begin
       for (int i = 0; i < 2 * FLOW_WAYS; i++) begin
         if (dut.u_store.occupied_q[i/FLOW_WAYS][b][i%FLOW_WAYS]) begin
           case (i)
