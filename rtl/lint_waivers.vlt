@@ -32,6 +32,10 @@ lint_off -rule SYNCASYNCNET -file "*/hep_top.sv" -match "*'pcie_rx_ready'*"
 // translation unit leaves the completion buffer's line read port unused.
 lint_off -rule UNUSEDSIGNAL -file "*/hep_xlate.sv" -match "*'cpl_xlate_rd_data*"
 
+// The walkers and the pin table compare a command's range while it is in S1,
+// so the range that the lookup pipeline carries on into S2 is not read there.
+lint_off -rule UNUSEDSIGNAL -file "*/hep_xlate_pipe.sv" -match "*'s2_q'[55:0]*"
+
 // The verdict takes the action of the ACL rule, not its index
 lint_off -rule UNUSEDSIGNAL -file "*/hep_classify.sv" -match "*'acl_cls_rsp'*"
 

@@ -157,6 +157,9 @@ module hep_xlate
   replay_t                       pipe_walk_miss_s3;
   logic                          pipe_walk_fill_done_s2;
   logic    [    XL_WALKER_W-1:0] pipe_walk_fill_walker_s2;
+  logic    [         FUNC_W-1:0] pipe_walk_kill_func_s1;
+  logic    [     XL_BOUND_W-1:0] pipe_walk_kill_first_s1;
+  logic    [     XL_BOUND_W-1:0] pipe_walk_kill_limit_s1;
   logic                          pipe_walk_kill_valid_s2;
   kill_t                         pipe_walk_kill_s2;
   logic    [       NUM_FUNC-1:0] pipe_raised;
@@ -192,6 +195,9 @@ module hep_xlate
     .pipe_walk_miss_s3         (pipe_walk_miss_s3),
     .pipe_walk_fill_done_s2    (pipe_walk_fill_done_s2),
     .pipe_walk_fill_walker_s2  (pipe_walk_fill_walker_s2),
+    .pipe_walk_kill_func_s1    (pipe_walk_kill_func_s1),
+    .pipe_walk_kill_first_s1   (pipe_walk_kill_first_s1),
+    .pipe_walk_kill_limit_s1   (pipe_walk_kill_limit_s1),
     .pipe_walk_kill_valid_s2   (pipe_walk_kill_valid_s2),
     .pipe_walk_kill_s2         (pipe_walk_kill_s2),
     .inval_pipe_valid          (inval_pipe_valid),
@@ -237,6 +243,9 @@ module hep_xlate
     .pipe_walk_fill_walker_s2(pipe_walk_fill_walker_s2),
     .walk_pipe_drop          (walk_pipe_drop),
     .walk_pipe_stale         (walk_pipe_stale),
+    .pipe_walk_kill_func_s1  (pipe_walk_kill_func_s1),
+    .pipe_walk_kill_first_s1 (pipe_walk_kill_first_s1),
+    .pipe_walk_kill_limit_s1 (pipe_walk_kill_limit_s1),
     .pipe_walk_kill_valid_s2 (pipe_walk_kill_valid_s2),
     .pipe_walk_kill_s2       (pipe_walk_kill_s2),
     .xlate_cpl_alloc_valid   (xlate_cpl_alloc_valid),

@@ -35,6 +35,9 @@ module hep_xlate_pipe
   output replay_t pipe_walk_miss_s3,
   output logic pipe_walk_fill_done_s2,
   output logic [XL_WALKER_W-1:0] pipe_walk_fill_walker_s2,
+  output logic [FUNC_W-1:0] pipe_walk_kill_func_s1,
+  output logic [XL_BOUND_W-1:0] pipe_walk_kill_first_s1,
+  output logic [XL_BOUND_W-1:0] pipe_walk_kill_limit_s1,
   output logic pipe_walk_kill_valid_s2,
   output kill_t pipe_walk_kill_s2,
   input logic inval_pipe_valid,
@@ -487,13 +490,16 @@ module hep_xlate_pipe
   ) && (s2_q.req.func <= FUNC_W'(NUM_VF));
   assign raise_func_s2 = s2_func;
 
+  // The walkers compare their pages with the range one cycle ahead
+  assign pipe_walk_kill_func_s1  = s1_q.req.func;
+  assign pipe_walk_kill_first_s1 = s1_q.first;
+  assign pipe_walk_kill_limit_s1 = s1_q.limit;
+
   assign pipe_walk_kill_valid_s2          = s2_valid_q &&
       ((s2_q.kind == OP_INVAL) || (s2_q.kind == OP_RAISE));
   assign pipe_walk_kill_s2.func = s2_q.req.func;
   assign pipe_walk_kill_s2.page_only = s2_q.scope == INV_PAGE;
   assign pipe_walk_kill_s2.vpn = s2_vpn;
-  assign pipe_walk_kill_s2.first = s2_q.first;
-  assign pipe_walk_kill_s2.limit = s2_q.limit;
 
   assign pipe_walk_fill_done_s2 = s2_valid_q && (s2_q.kind == OP_FILL);
   assign pipe_walk_fill_walker_s2 = s2_q.walker;

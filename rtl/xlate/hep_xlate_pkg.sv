@@ -89,8 +89,6 @@ package hep_xlate_pkg;
     logic [FUNC_W-1:0]     func;
     logic                  page_only;
     logic [XL_VPN_W-1:0]   vpn;
-    logic [XL_BOUND_W-1:0] first;
-    logic [XL_BOUND_W-1:0] limit;
   } kill_t;
 
   // ===========================================================================

@@ -28,6 +28,9 @@ module hep_xlate_walk
   input  logic           [    XL_WALKER_W-1:0]                 pipe_walk_fill_walker_s2,
   output logic           [     XL_WALKERS-1:0]                 walk_pipe_drop,
   output logic           [     XL_WALKERS-1:0]                 walk_pipe_stale,
+  input  logic           [         FUNC_W-1:0]                 pipe_walk_kill_func_s1,
+  input  logic           [     XL_BOUND_W-1:0]                 pipe_walk_kill_first_s1,
+  input  logic           [     XL_BOUND_W-1:0]                 pipe_walk_kill_limit_s1,
   input  logic                                                 pipe_walk_kill_valid_s2,
   input  kill_t                                                pipe_walk_kill_s2,
   output logic                                                 xlate_cpl_alloc_valid,
@@ -107,6 +110,7 @@ module hep_xlate_walk
   logic                   attach_start;
   logic [XL_WALKER_W-1:0] attach_idle_id;
   logic [     FUNC_W-1:0] attach_func;
+  logic [   XL_VPN_W-1:0] attach_vpn;
 
   assign func_blocked = cfg_func_ctrl.quiesce_req | cfg_func_ctrl.reset_req;
 
@@ -130,14 +134,47 @@ module hep_xlate_walk
 
   // A walk whose page lies in the range restarts with fresh reads. Other
   // walks of the function finish, but cache nothing more and fill 4 KB only.
+  //
+  // The function and range compares are made while the command is in S1,
+  // against each walker's page as it will stand in S2, and registered. A
+  // walker started in that edge takes the new page, compared once for all.
+  logic                  attach_page_covered;
+  logic                  attach_func_match;
+  logic [XL_WALKERS-1:0] kill_covered_q;
+  logic [XL_WALKERS-1:0] kill_func_match_q;
+
+  function automatic logic page_in_range(logic [XL_VPN_W-1:0] vpn, logic [XL_BOUND_W-1:0] first,
+                                         logic [XL_BOUND_W-1:0] limit);
+    logic [XL_BOUND_W-1:0] page;
+    page = {1'b0, vpn};
+    return (page >= first) && (page < limit);
+  endfunction
+
+  assign attach_page_covered = page_in_range(
+    attach_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+  );
+  assign attach_func_match = attach_func == pipe_walk_kill_func_s1;
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < XL_WALKERS; w++) begin
+      if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+        kill_covered_q[w]    <= attach_page_covered;
+        kill_func_match_q[w] <= attach_func_match;
+      end else begin
+        kill_covered_q[w] <= page_in_range(
+          walker_q[w].vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+        );
+        kill_func_match_q[w] <= walker_q[w].func == pipe_walk_kill_func_s1;
+      end
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < XL_WALKERS; w++) begin
-      logic [XL_BOUND_W-1:0] page;
-      logic                  active;
-      logic                  covered;
-      page            = {1'b0, walker_q[w].vpn};
-      active          = (walk_state_q[w] != W_IDLE) && (walker_q[w].func == pipe_walk_kill_s2.func);
-      covered         = (page >= pipe_walk_kill_s2.first) && (page < pipe_walk_kill_s2.limit);
+      logic active;
+      logic covered;
+      active          = (walk_state_q[w] != W_IDLE) && kill_func_match_q[w];
+      covered         = kill_covered_q[w];
       kill_restart[w] = pipe_walk_kill_valid_s2 && active && covered;
       kill_stale[w]   = pipe_walk_kill_valid_s2 && active && !covered;
       abort_now[w]    = (walk_state_q[w] != W_IDLE) && !abort_q[w] && walker_blocked_q[w];
@@ -168,7 +205,6 @@ module hep_xlate_walk
     end
   end
 
-  logic [  XL_VPN_W-1:0]               attach_vpn;
   logic [  NUM_FUNC-1:0]               waiters_busy;
   logic [XL_WALKERS-1:0]               walker_merge_ok;
   logic [XL_WALKERS-1:0]               walker_idle;
