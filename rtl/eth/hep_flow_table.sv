@@ -33,33 +33,33 @@ module hep_flow_table
     $error("hep_flow_table: BUCKETS must be a power of two from 16 to FLOW_BUCKETS");
   end
 
-  logic             [   NUM_FUNC-1:0][   FLOW_GEN_W-1:0] func_gen;
-  logic             [   NUM_FUNC-1:0]                    func_clear;
-  logic                                                  regs_engine_cmd_valid;
-  flow_cmd_t                                             regs_engine_cmd;
-  logic             [CMD_COUNT_W-1:0]                    regs_engine_cmd_count;
-  logic                                                  engine_regs_cmd_pop;
-  logic                                                  engine_regs_result_valid;
-  flow_result_rec_t                                      engine_regs_result;
-  logic                                                  engine_busy;
-  logic                                                  engine_store_req;
-  logic                                                  engine_store_write;
-  logic             [            1:0][     BUCKET_W-1:0] engine_store_bucket;
-  logic             [            1:0][     BUCKET_W-1:0] engine_store_read_bucket;
-  logic             [            7:0]                    engine_store_way_mask;
-  flow_entry_t                                           engine_store_entry;
-  flow_key_t                                             engine_store_key;
-  logic             [            2:0]                    engine_store_capture_way;
-  logic                                                  store_engine_grant;
-  logic             [            7:0]                    store_engine_match_s5;
-  logic             [            7:0]                    store_engine_stale_s5;
-  logic             [            7:0]                    store_engine_occupied_s5;
-  logic             [            7:0][     BUCKET_W-1:0] store_engine_alt_s5;
-  flow_entry_t                                           store_engine_entry_s5;
-  logic                                                  engine_store_clear;
-  logic                                                  engine_store_query;
-  logic             [            7:0][     BUCKET_W-1:0] engine_store_query_bucket;
-  logic             [            7:0][    FLOW_WAYS-1:0] store_engine_query_occupied;
+  logic             [   NUM_FUNC-1:0][FLOW_GEN_W-1:0] func_gen;
+  logic             [   NUM_FUNC-1:0]                 func_clear;
+  logic                                               regs_engine_cmd_valid;
+  flow_cmd_t                                          regs_engine_cmd;
+  logic             [CMD_COUNT_W-1:0]                 regs_engine_cmd_count;
+  logic                                               engine_regs_cmd_pop;
+  logic                                               engine_regs_result_valid;
+  flow_result_rec_t                                   engine_regs_result;
+  logic                                               engine_busy;
+  logic                                               engine_store_req;
+  logic                                               engine_store_write;
+  logic             [            1:0][  BUCKET_W-1:0] engine_store_bucket;
+  logic             [            1:0][  BUCKET_W-1:0] engine_store_read_bucket;
+  logic             [            7:0]                 engine_store_way_mask;
+  flow_entry_t                                        engine_store_entry;
+  flow_key_t                                          engine_store_key;
+  logic             [            2:0]                 engine_store_capture_way;
+  logic                                               store_engine_grant;
+  logic             [            7:0]                 store_engine_match_s5;
+  logic             [            7:0]                 store_engine_stale_s5;
+  logic             [            7:0]                 store_engine_occupied_s5;
+  logic             [            7:0][  BUCKET_W-1:0] store_engine_alt_s5;
+  flow_entry_t                                        store_engine_entry_s5;
+  logic                                               engine_store_clear;
+  logic                                               engine_store_query;
+  logic             [            7:0][  BUCKET_W-1:0] engine_store_query_bucket;
+  logic             [            7:0][ FLOW_WAYS-1:0] store_engine_query_occupied;
 
   // ===========================================================================
   // Quiesce

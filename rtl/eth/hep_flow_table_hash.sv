@@ -7,13 +7,13 @@ module hep_flow_table_hash
 #(
   parameter int BUCKET_W = FLOW_BUCKET_W
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          key_valid_s0,
-  input  flow_key_t                     key_s0,
-  output logic                          bucket_valid_s2,
-  output logic      [     BUCKET_W-1:0] bucket0_s2,
-  output logic      [     BUCKET_W-1:0] bucket1_s2
+  input  logic                     clk,
+  input  logic                     rst_n,
+  input  logic                     key_valid_s0,
+  input  flow_key_t                key_s0,
+  output logic                     bucket_valid_s2,
+  output logic      [BUCKET_W-1:0] bucket0_s2,
+  output logic      [BUCKET_W-1:0] bucket1_s2
 );
 
   // ===========================================================================

@@ -8,33 +8,33 @@ module hep_flow_table_store
   parameter  int BUCKETS  = FLOW_BUCKETS,
   localparam int BUCKET_W = $clog2(BUCKETS)
 ) (
-  input  logic                                          clk,
-  input  logic                                          rst_n,
-  input  logic                                          cls_flow_lookup_valid,
-  input  flow_key_t                                     cls_flow_lookup_key,
-  output logic                                          flow_cls_lookup_ready,
-  output logic                                          flow_cls_rsp_valid,
-  output flow_rsp_t                                     flow_cls_rsp,
-  input  logic        [NUM_FUNC-1:0][   FLOW_GEN_W-1:0] func_gen,
-  input  logic                                          engine_busy,
-  input  logic                                          engine_store_req,
-  input  logic                                          engine_store_write,
-  input  logic        [         1:0][     BUCKET_W-1:0] engine_store_bucket,
-  input  logic        [         1:0][     BUCKET_W-1:0] engine_store_read_bucket,
-  input  logic        [         7:0]                    engine_store_way_mask,
-  input  flow_entry_t                                   engine_store_entry,
-  input  flow_key_t                                     engine_store_key,
-  input  logic        [         2:0]                    engine_store_capture_way,
-  output logic                                          store_engine_grant,
-  output logic        [         7:0]                    store_engine_match_s5,
-  output logic        [         7:0]                    store_engine_stale_s5,
-  output logic        [         7:0]                    store_engine_occupied_s5,
-  output logic        [         7:0][     BUCKET_W-1:0] store_engine_alt_s5,
-  output flow_entry_t                                   store_engine_entry_s5,
-  input  logic                                          engine_store_clear,
-  input  logic                                          engine_store_query,
-  input  logic        [         7:0][     BUCKET_W-1:0] engine_store_query_bucket,
-  output logic        [         7:0][    FLOW_WAYS-1:0] store_engine_query_occupied
+  input  logic                                       clk,
+  input  logic                                       rst_n,
+  input  logic                                       cls_flow_lookup_valid,
+  input  flow_key_t                                  cls_flow_lookup_key,
+  output logic                                       flow_cls_lookup_ready,
+  output logic                                       flow_cls_rsp_valid,
+  output flow_rsp_t                                  flow_cls_rsp,
+  input  logic        [NUM_FUNC-1:0][FLOW_GEN_W-1:0] func_gen,
+  input  logic                                       engine_busy,
+  input  logic                                       engine_store_req,
+  input  logic                                       engine_store_write,
+  input  logic        [         1:0][  BUCKET_W-1:0] engine_store_bucket,
+  input  logic        [         1:0][  BUCKET_W-1:0] engine_store_read_bucket,
+  input  logic        [         7:0]                 engine_store_way_mask,
+  input  flow_entry_t                                engine_store_entry,
+  input  flow_key_t                                  engine_store_key,
+  input  logic        [         2:0]                 engine_store_capture_way,
+  output logic                                       store_engine_grant,
+  output logic        [         7:0]                 store_engine_match_s5,
+  output logic        [         7:0]                 store_engine_stale_s5,
+  output logic        [         7:0]                 store_engine_occupied_s5,
+  output logic        [         7:0][  BUCKET_W-1:0] store_engine_alt_s5,
+  output flow_entry_t                                store_engine_entry_s5,
+  input  logic                                       engine_store_clear,
+  input  logic                                       engine_store_query,
+  input  logic        [         7:0][  BUCKET_W-1:0] engine_store_query_bucket,
+  output logic        [         7:0][ FLOW_WAYS-1:0] store_engine_query_occupied
 );
 
   // Way index i = side * FLOW_WAYS + way, sides 0 and 1 are the two sub-tables
@@ -76,14 +76,14 @@ module hep_flow_table_store
   // Lookup key and hash, stages 1 to 3
   // ===========================================================================
 
-  logic                          lookup_s1;
-  logic                          lookup_s3;
-  flow_key_t                     key_s1;
-  flow_key_t                     key_s2;
-  flow_key_t                     key_s3;
-  logic      [     BUCKET_W-1:0] bucket0_s3;
-  logic      [     BUCKET_W-1:0] bucket1_s3;
-  logic                          lookup_s2;
+  logic                     lookup_s1;
+  logic                     lookup_s3;
+  flow_key_t                key_s1;
+  flow_key_t                key_s2;
+  flow_key_t                key_s3;
+  logic      [BUCKET_W-1:0] bucket0_s3;
+  logic      [BUCKET_W-1:0] bucket1_s3;
+  logic                     lookup_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,12 +123,12 @@ module hep_flow_table_store
   // RAM slot, stage 3
   // ===========================================================================
 
-  logic        [     SIDES-1:0][     BUCKET_W-1:0] ram_addr;
-  logic        [WAYS_TOTAL-1:0]                    ram_req;
-  logic                                            ram_write;
-  flow_entry_t [WAYS_TOTAL-1:0]                    ram_read_data;
-  logic        [FLOW_GEN_W-1:0]                    gen_ref_s3;
-  logic                                            read_s3;
+  logic        [     SIDES-1:0][BUCKET_W-1:0] ram_addr;
+  logic        [WAYS_TOTAL-1:0]               ram_req;
+  logic                                       ram_write;
+  flow_entry_t [WAYS_TOTAL-1:0]               ram_read_data;
+  logic        [FLOW_GEN_W-1:0]               gen_ref_s3;
+  logic                                       read_s3;
 
   assign store_engine_grant = engine_store_req && !lookup_s3;
   assign ram_write = store_engine_grant && engine_store_write;
@@ -163,11 +163,11 @@ module hep_flow_table_store
 
   // The flops take a write or a clear one cycle after the RAMs do, so that
   // the engine's state decode does not reach all 16,384 enables in one cycle
-  logic                                     update_write_q;
-  logic                                     update_clear_q;
-  logic [     SIDES-1:0][     BUCKET_W-1:0] update_bucket_q;
-  logic [WAYS_TOTAL-1:0]                    update_mask_q;
-  logic                                     update_valid_q;
+  logic                                update_write_q;
+  logic                                update_clear_q;
+  logic [     SIDES-1:0][BUCKET_W-1:0] update_bucket_q;
+  logic [WAYS_TOTAL-1:0]               update_mask_q;
+  logic                                update_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -221,15 +221,15 @@ module hep_flow_table_store
   // the update also lands a cycle late, the read sees exactly the writes made
   // before the RAM access of stage 3, with no bypass. The bucket is taken from
   // its sources rather than from the loaded RAM address net.
-  logic                                          read_s4;
-  logic                                          lookup_s4;
-  flow_key_t                                     key_s4;
-  logic      [FLOW_GEN_W-1:0]                    gen_ref_s4;
-  logic      [     SIDES-1:0][     BUCKET_W-1:0] bucket_s4;
-  logic      [WAYS_TOTAL-1:0]                    occupied_s4;
-  logic      [           2:0]                    capture_way_s4;
-  logic      [WAYS_TOTAL-1:0]                    key_match_s4;
-  logic      [WAYS_TOTAL-1:0]                    old_gen_s4;
+  logic                                     read_s4;
+  logic                                     lookup_s4;
+  flow_key_t                                key_s4;
+  logic      [FLOW_GEN_W-1:0]               gen_ref_s4;
+  logic      [     SIDES-1:0][BUCKET_W-1:0] bucket_s4;
+  logic      [WAYS_TOTAL-1:0]               occupied_s4;
+  logic      [           2:0]               capture_way_s4;
+  logic      [WAYS_TOTAL-1:0]               key_match_s4;
+  logic      [WAYS_TOTAL-1:0]               old_gen_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
