@@ -30,6 +30,7 @@ endif
 unit_params_acl        = NUM_RULES 16
 unit_params_dma_rx     = CONTEXTS 8
 unit_params_flow_table = BUCKETS 32
+unit_params_xlate      = WALKERS 4 WALK_CACHE 8 WAITERS 8 PIN_CTXS 4
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 

@@ -5,7 +5,15 @@
 module hep_xlate
   import hep_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1
+  parameter  bit PAGE_1G_EN = 1,
+  // Sizes, each a power of two up to the package's. Smaller sizes are for the
+  // unit's own layout and tests.
+  parameter  int WALKERS    = XL_WALKERS,
+  parameter  int WALK_CACHE = XL_WALK_CACHE,
+  parameter  int WAITERS    = hep_xlate_pkg::XL_WAITERS,
+  parameter  int PIN_CTXS   = 1 << XL_CTX_W,
+  localparam int WALKER_W   = $clog2(WALKERS),
+  localparam int PIN_SLOTS  = NUM_XL_CLIENTS * PIN_CTXS
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
@@ -48,6 +56,13 @@ module hep_xlate
 
   import hep_xlate_pkg::*;
 
+  if (WALKERS < 2 || WALKERS > XL_WALKERS || (WALKERS & (WALKERS - 1)) != 0 ||
+      WALK_CACHE < 2 || WALK_CACHE > XL_WALK_CACHE || (WALK_CACHE & (WALK_CACHE - 1)) != 0 ||
+      WAITERS < 2 || WAITERS > XL_WAITERS || (WAITERS & (WAITERS - 1)) != 0 ||
+      PIN_CTXS < 2 || PIN_CTXS > XL_CTXS || (PIN_CTXS & (PIN_CTXS - 1)) != 0) begin : g_size
+    $error("hep_xlate: a size parameter is outside its range");
+  end
+
   // ===========================================================================
   // Function control
   // ===========================================================================
@@ -82,7 +97,9 @@ module hep_xlate
   logic                                           inval_regs_discard;
   logic     [   XL_CMD_CNT_W-1:0]                 inval_regs_free;
 
-  hep_xlate_regs u_regs (
+  hep_xlate_regs #(
+    .WALKERS(WALKERS)
+  ) u_regs (
     .clk                 (clk),
     .rst_n               (rst_n),
     .cfg_func_ctrl       (cfg_func_ctrl_q),
@@ -104,19 +121,21 @@ module hep_xlate
   // Invalidation commands
   // ===========================================================================
 
-  logic                           inval_pipe_valid;
-  inval_t                         inval_pipe_cmd;
-  logic                           pipe_inval_ready;
-  logic                           pipe_inval_done_s2;
-  logic        [    XL_CMD_W-1:0] pipe_inval_cmd_s2;
-  logic        [XL_PIN_SLOTS-1:0] pipe_inval_snapshot_s2;
-  logic        [XL_PIN_SLOTS-1:0] pipe_inval_released;
-  logic                           inval_record_valid;
-  egress_req_t                    inval_record;
-  logic                           inval_record_ready;
-  logic                           inval_busy;
+  logic                        inval_pipe_valid;
+  inval_t                      inval_pipe_cmd;
+  logic                        pipe_inval_ready;
+  logic                        pipe_inval_done_s2;
+  logic        [ XL_CMD_W-1:0] pipe_inval_cmd_s2;
+  logic        [PIN_SLOTS-1:0] pipe_inval_snapshot_s2;
+  logic        [PIN_SLOTS-1:0] pipe_inval_released;
+  logic                        inval_record_valid;
+  egress_req_t                 inval_record;
+  logic                        inval_record_ready;
+  logic                        inval_busy;
 
-  hep_xlate_inval u_inval (
+  hep_xlate_inval #(
+    .PIN_SLOTS(PIN_SLOTS)
+  ) u_inval (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .cfg_func_ctrl         (cfg_func_ctrl_q),
@@ -151,12 +170,12 @@ module hep_xlate
   replay_t                       walk_pipe_replay;
   logic                          pipe_walk_replay_ready;
   logic    [XL_WAITER_CNT_W-1:0] walk_pipe_waiters_free;
-  logic    [     XL_WALKERS-1:0] walk_pipe_drop;
-  logic    [     XL_WALKERS-1:0] walk_pipe_stale;
+  logic    [        WALKERS-1:0] walk_pipe_drop;
+  logic    [        WALKERS-1:0] walk_pipe_stale;
   logic                          pipe_walk_miss_valid_s3;
   replay_t                       pipe_walk_miss_s3;
   logic                          pipe_walk_fill_done_s2;
-  logic    [    XL_WALKER_W-1:0] pipe_walk_fill_walker_s2;
+  logic    [       WALKER_W-1:0] pipe_walk_fill_walker_s2;
   logic    [         FUNC_W-1:0] pipe_walk_kill_func_s1;
   logic    [     XL_BOUND_W-1:0] pipe_walk_kill_first_s1;
   logic    [     XL_BOUND_W-1:0] pipe_walk_kill_limit_s1;
@@ -165,7 +184,10 @@ module hep_xlate
   logic    [       NUM_FUNC-1:0] pipe_raised;
   logic    [       NUM_FUNC-1:0] pipe_busy;
 
-  hep_xlate_pipe u_pipe (
+  hep_xlate_pipe #(
+    .WALKERS (WALKERS),
+    .PIN_CTXS(PIN_CTXS)
+  ) u_pipe (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .cfg_func_ctrl             (cfg_func_ctrl_q),
@@ -221,7 +243,10 @@ module hep_xlate
   logic        [NUM_FUNC-1:0] walk_busy;
 
   hep_xlate_walk #(
-    .PAGE_1G_EN(PAGE_1G_EN)
+    .PAGE_1G_EN(PAGE_1G_EN),
+    .WALKERS   (WALKERS),
+    .WALK_CACHE(WALK_CACHE),
+    .WAITERS   (WAITERS)
   ) u_walk (
     .clk                     (clk),
     .rst_n                   (rst_n),

@@ -7,7 +7,12 @@
 module hep_xlate_checker
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter  int WALKERS   = XL_WALKERS,
+  parameter  int PIN_CTXS  = XL_CTXS,
+  localparam int PIN_CTX_W = $clog2(PIN_CTXS),
+  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+) (
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
@@ -39,8 +44,8 @@ module hep_xlate_checker
   input reg_req_t mmio_reg_req,
   input logic reg_mmio_rsp_valid,
   // Internal state
-  input logic pin_valid[NUM_XL_CLIENTS][XL_CTXS],
-  input pin_entry_t pin[NUM_XL_CLIENTS][XL_CTXS],
+  input logic pin_valid[NUM_XL_CLIENTS][PIN_CTXS],
+  input pin_entry_t pin[NUM_XL_CLIENTS][PIN_CTXS],
   input logic take_pin_s2,
   input logic [XL_CLIENT_W-1:0] take_client_s2,
   input logic [XL_CTX_W-1:0] take_ctx_s2,
@@ -59,14 +64,14 @@ module hep_xlate_checker
   input logic prefetch_walk_start,
   input logic walk_start,
   input logic [FUNC_W-1:0] walk_start_func,
-  input logic [XL_WALKERS-1:0] walker_idle,
-  input logic [XL_WALKERS-1:0][FUNC_W-1:0] walker_func,
+  input logic [WALKERS-1:0] walker_idle,
+  input logic [WALKERS-1:0][FUNC_W-1:0] walker_func,
   input logic [XL_WALKER_CNT_W-1:0] walker_cap,
   input logic done_valid_q,
   input logic done_match,
   input logic record_valid,
   input logic record_ready,
-  input logic [XL_PIN_SLOTS-1:0] record_snapshot,
+  input logic [PIN_SLOTS-1:0] record_snapshot,
   input logic lookup_hit_s2,
   input logic [FUNC_W-1:0] lookup_func_s2,
   input logic [XL_SET_W-1:0] lookup_set_s2,
@@ -214,8 +219,8 @@ module hep_xlate_checker
     a_release_held_pin :
     assert property (@(posedge clk) disable iff (!rst_n)
       client_xlate_release_valid[c] |->
-        pin_valid[c][client_xlate_release[c].ctx] &&
-        (pin[c][client_xlate_release[c].ctx].handle == client_xlate_release[c].handle));
+        pin_valid[c][PIN_CTX_W'(client_xlate_release[c].ctx)] &&
+        (pin[c][PIN_CTX_W'(client_xlate_release[c].ctx)].handle == client_xlate_release[c].handle));
   end
 
   // ===========================================================================
@@ -225,7 +230,7 @@ module hep_xlate_checker
   // A context takes a new pin only after releasing the one it held
   a_one_pin_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_pin_s2 |-> !pin_valid[take_client_s2][take_ctx_s2] ||
+    take_pin_s2 |-> !pin_valid[take_client_s2][PIN_CTX_W'(take_ctx_s2)] ||
       (client_xlate_release_valid[take_client_s2] &&
        (client_xlate_release[take_client_s2].ctx == take_ctx_s2)));
 
@@ -234,7 +239,7 @@ module hep_xlate_checker
     int count;
     count = 0;
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < PIN_CTXS; x++) begin
         if (pin_valid[c][x] && (pin[c][x].handle == handle)) count++;
       end
     end
@@ -281,11 +286,11 @@ module hep_xlate_checker
   // A walk starts only while its function holds fewer walkers than the cap.
   // The walker state goes in as arguments, so that the property samples it.
   // The cap register reaches the walkers' flags two cycles after a write.
-  function automatic int walkers_of(
-    logic [XL_WALKERS-1:0] idle, logic [XL_WALKERS-1:0][FUNC_W-1:0] funcs, logic [FUNC_W-1:0] func);
+  function automatic int walkers_of(logic [WALKERS-1:0] idle, logic [WALKERS-1:0][FUNC_W-1:0] funcs,
+                                    logic [FUNC_W-1:0] func);
     int count;
     count = 0;
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       if (!idle[w] && (funcs[w] == func)) count++;
     end
     return count;
@@ -300,7 +305,7 @@ module hep_xlate_checker
 
   a_walker_cap_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS)));
+    (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(WALKERS)));
 
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,7 +395,10 @@ module hep_xlate_checker
 
 endmodule
 
-bind hep_xlate hep_xlate_checker u_checker (
+bind hep_xlate hep_xlate_checker #(
+  .WALKERS (WALKERS),
+  .PIN_CTXS(PIN_CTXS)
+) u_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),
   .cfg_func_ctrl             (cfg_func_ctrl),

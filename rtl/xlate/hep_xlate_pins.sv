@@ -5,41 +5,45 @@
 module hep_xlate_pins
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic                            client_xlate_release_valid[NUM_XL_CLIENTS],
-  input  pin_release_t                    client_xlate_release      [NUM_XL_CLIENTS],
-  input  logic                            pipe_pins_take_s2,
-  input  logic         [ XL_CLIENT_W-1:0] pipe_pins_client_s2,
-  input  logic         [    XL_CTX_W-1:0] pipe_pins_ctx_s2,
-  input  pin_entry_t                      pipe_pins_entry_s2,
-  input  logic         [    XL_SET_W-1:0] pipe_pins_set_s1,
-  output logic         [     XL_WAYS-1:0] pins_pipe_pinned_s1,
-  input  logic         [      FUNC_W-1:0] pipe_pins_func_s1,
-  input  logic         [  XL_BOUND_W-1:0] pipe_pins_first_s1,
-  input  logic         [  XL_BOUND_W-1:0] pipe_pins_limit_s1,
-  output logic         [XL_PIN_SLOTS-1:0] pins_inval_snapshot_s2,
-  output logic         [XL_PIN_SLOTS-1:0] pins_inval_released
+#(
+  parameter  int PIN_CTXS  = XL_CTXS,
+  localparam int PIN_CTX_W = $clog2(PIN_CTXS),
+  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+) (
+  input  logic                           clk,
+  input  logic                           rst_n,
+  input  logic                           client_xlate_release_valid[NUM_XL_CLIENTS],
+  input  pin_release_t                   client_xlate_release      [NUM_XL_CLIENTS],
+  input  logic                           pipe_pins_take_s2,
+  input  logic         [XL_CLIENT_W-1:0] pipe_pins_client_s2,
+  input  logic         [   XL_CTX_W-1:0] pipe_pins_ctx_s2,
+  input  pin_entry_t                     pipe_pins_entry_s2,
+  input  logic         [   XL_SET_W-1:0] pipe_pins_set_s1,
+  output logic         [    XL_WAYS-1:0] pins_pipe_pinned_s1,
+  input  logic         [     FUNC_W-1:0] pipe_pins_func_s1,
+  input  logic         [ XL_BOUND_W-1:0] pipe_pins_first_s1,
+  input  logic         [ XL_BOUND_W-1:0] pipe_pins_limit_s1,
+  output logic         [  PIN_SLOTS-1:0] pins_inval_snapshot_s2,
+  output logic         [  PIN_SLOTS-1:0] pins_inval_released
 );
 
   // ===========================================================================
   // Pin table
   // ===========================================================================
 
-  logic       pin_valid_q[NUM_XL_CLIENTS][XL_CTXS];
-  pin_entry_t pin_q      [NUM_XL_CLIENTS][XL_CTXS];
+  logic       pin_valid_q[NUM_XL_CLIENTS][PIN_CTXS];
+  pin_entry_t pin_q      [NUM_XL_CLIENTS][PIN_CTXS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
+        for (int x = 0; x < PIN_CTXS; x++) begin
           pin_valid_q[c][x] <= 1'b0;
         end
       end
     end else begin
       for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
+        for (int x = 0; x < PIN_CTXS; x++) begin
           if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
               (32'(pipe_pins_ctx_s2) == x)) begin
             pin_valid_q[c][x] <= 1'b1;
@@ -54,16 +58,17 @@ module hep_xlate_pins
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c)) begin
-        pin_q[c][pipe_pins_ctx_s2] <= pipe_pins_entry_s2;
+      if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
+          (32'(pipe_pins_ctx_s2) < PIN_CTXS)) begin
+        pin_q[c][PIN_CTX_W'(pipe_pins_ctx_s2)] <= pipe_pins_entry_s2;
       end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        pins_inval_released[c*XL_CTXS+x] = client_xlate_release_valid[c] &&
+      for (int x = 0; x < PIN_CTXS; x++) begin
+        pins_inval_released[c*PIN_CTXS+x] = client_xlate_release_valid[c] &&
             (32'(client_xlate_release[c].ctx) == x);
       end
     end
@@ -76,7 +81,7 @@ module hep_xlate_pins
   always_comb begin
     pins_pipe_pinned_s1 = '0;
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < PIN_CTXS; x++) begin
         if (pin_valid_q[c][x] && (pin_q[c][x].handle.set == pipe_pins_set_s1)) begin
           pins_pipe_pinned_s1[pin_q[c][x].handle.way] = 1'b1;
         end
@@ -102,16 +107,16 @@ module hep_xlate_pins
   // snapshot, to keep them off the S2 path. In between, the pin table can
   // lose pins by release and gain the one pin taken by the lookup in S2, so
   // the compare of that pin is made on the take and replaces its slot.
-  logic [XL_PIN_SLOTS-1:0] overlap_q;
-  logic                    take_q;
-  logic                    take_overlap_q;
-  logic [ XL_CLIENT_W-1:0] take_client_q;
-  logic [    XL_CTX_W-1:0] take_ctx_q;
+  logic [  PIN_SLOTS-1:0] overlap_q;
+  logic                   take_q;
+  logic                   take_overlap_q;
+  logic [XL_CLIENT_W-1:0] take_client_q;
+  logic [   XL_CTX_W-1:0] take_ctx_q;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        overlap_q[c*XL_CTXS+x] <= pin_valid_q[c][x] && overlaps(
+      for (int x = 0; x < PIN_CTXS; x++) begin
+        overlap_q[c*PIN_CTXS+x] <= pin_valid_q[c][x] && overlaps(
           pin_q[c][x].func,
           pin_q[c][x].vpn,
           pin_q[c][x].size,
@@ -143,11 +148,11 @@ module hep_xlate_pins
 
   always_comb begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < PIN_CTXS; x++) begin
         if (take_q && (32'(take_client_q) == c) && (32'(take_ctx_q) == x)) begin
-          pins_inval_snapshot_s2[c*XL_CTXS+x] = take_overlap_q;
+          pins_inval_snapshot_s2[c*PIN_CTXS+x] = take_overlap_q;
         end else begin
-          pins_inval_snapshot_s2[c*XL_CTXS+x] = overlap_q[c*XL_CTXS+x] && pin_valid_q[c][x];
+          pins_inval_snapshot_s2[c*PIN_CTXS+x] = overlap_q[c*PIN_CTXS+x] && pin_valid_q[c][x];
         end
       end
     end

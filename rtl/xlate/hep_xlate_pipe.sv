@@ -5,7 +5,12 @@
 module hep_xlate_pipe
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter  int WALKERS   = XL_WALKERS,
+  parameter  int PIN_CTXS  = XL_CTXS,
+  localparam int WALKER_W  = $clog2(WALKERS),
+  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+) (
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
@@ -29,12 +34,12 @@ module hep_xlate_pipe
   input replay_t walk_pipe_replay,
   output logic pipe_walk_replay_ready,
   input logic [XL_WAITER_CNT_W-1:0] walk_pipe_waiters_free,
-  input logic [XL_WALKERS-1:0] walk_pipe_drop,
-  input logic [XL_WALKERS-1:0] walk_pipe_stale,
+  input logic [WALKERS-1:0] walk_pipe_drop,
+  input logic [WALKERS-1:0] walk_pipe_stale,
   output logic pipe_walk_miss_valid_s3,
   output replay_t pipe_walk_miss_s3,
   output logic pipe_walk_fill_done_s2,
-  output logic [XL_WALKER_W-1:0] pipe_walk_fill_walker_s2,
+  output logic [WALKER_W-1:0] pipe_walk_fill_walker_s2,
   output logic [FUNC_W-1:0] pipe_walk_kill_func_s1,
   output logic [XL_BOUND_W-1:0] pipe_walk_kill_first_s1,
   output logic [XL_BOUND_W-1:0] pipe_walk_kill_limit_s1,
@@ -45,8 +50,8 @@ module hep_xlate_pipe
   output logic pipe_inval_ready,
   output logic pipe_inval_done_s2,
   output logic [XL_CMD_W-1:0] pipe_inval_cmd_s2,
-  output logic [XL_PIN_SLOTS-1:0] pipe_inval_snapshot_s2,
-  output logic [XL_PIN_SLOTS-1:0] pipe_inval_released,
+  output logic [PIN_SLOTS-1:0] pipe_inval_snapshot_s2,
+  output logic [PIN_SLOTS-1:0] pipe_inval_released,
   output logic [NUM_FUNC-1:0] pipe_raised,
   output logic [NUM_FUNC-1:0] pipe_busy
 );
@@ -158,7 +163,9 @@ module hep_xlate_pipe
   pin_entry_t               take_entry_s2;
   logic       [XL_WAYS-1:0] s1_pinned;
 
-  hep_xlate_pins u_pins (
+  hep_xlate_pins #(
+    .PIN_CTXS(PIN_CTXS)
+  ) u_pins (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .client_xlate_release_valid(client_xlate_release_valid),
@@ -417,8 +424,8 @@ module hep_xlate_pipe
   // Fill: a restarted or aborted walk drops its leaf, and a walk that an
   // invalidation outside its page overtook fills a 4 KB entry only, because
   // its large leaf may cover invalidated pages.
-  assign fill_drop            = walk_pipe_drop[s2_q.walker];
-  assign fill_small           = walk_pipe_stale[s2_q.walker];
+  assign fill_drop            = walk_pipe_drop[WALKER_W'(s2_q.walker)];
+  assign fill_small           = walk_pipe_stale[WALKER_W'(s2_q.walker)];
 
   always_comb begin
     page_size_e                size;
@@ -491,7 +498,7 @@ module hep_xlate_pipe
   assign raise_func_s2 = s2_func;
 
   // The walkers compare their pages with the range one cycle ahead
-  assign pipe_walk_kill_func_s1  = s1_q.req.func;
+  assign pipe_walk_kill_func_s1 = s1_q.req.func;
   assign pipe_walk_kill_first_s1 = s1_q.first;
   assign pipe_walk_kill_limit_s1 = s1_q.limit;
 
@@ -502,7 +509,7 @@ module hep_xlate_pipe
   assign pipe_walk_kill_s2.vpn = s2_vpn;
 
   assign pipe_walk_fill_done_s2 = s2_valid_q && (s2_q.kind == OP_FILL);
-  assign pipe_walk_fill_walker_s2 = s2_q.walker;
+  assign pipe_walk_fill_walker_s2 = WALKER_W'(s2_q.walker);
 
   // Snapshot of pins in the command range
   assign pipe_inval_done_s2 = s2_valid_q && (s2_q.kind == OP_INVAL);

@@ -22,11 +22,9 @@ package hep_xlate_pkg;
   localparam int XL_WALKER_W = 4;
   localparam int XL_WALKER_CNT_W = XL_WALKER_W + 1;
   localparam int XL_WAITERS = 32;
-  localparam int XL_WAITER_W = 5;
   localparam int XL_WAITER_CNT_W = 6;
   localparam int XL_PREFETCH_DEPTH = 16;
   localparam int XL_INFLIGHT_W = 2;
-  localparam int XL_WC_W = 6;
   localparam int XL_WC_PREFIX_W = 2 * PT_INDEX_W;
   localparam int XL_CMDS = 8;
   localparam int XL_CMD_W = 3;
@@ -86,9 +84,9 @@ package hep_xlate_pkg;
 
   // Effect of a command or a function reset on walkers and the walk cache
   typedef struct packed {
-    logic [FUNC_W-1:0]     func;
-    logic                  page_only;
-    logic [XL_VPN_W-1:0]   vpn;
+    logic [FUNC_W-1:0]   func;
+    logic                page_only;
+    logic [XL_VPN_W-1:0] vpn;
   } kill_t;
 
   // ===========================================================================

@@ -6,26 +6,28 @@ module hep_xlate_prefetch
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 #(
-  parameter int DEPTH = XL_PREFETCH_DEPTH
+  parameter  int DEPTH    = XL_PREFETCH_DEPTH,
+  parameter  int WALKERS  = XL_WALKERS,
+  localparam int WALKER_W = $clog2(WALKERS)
 ) (
-  input  logic                                       clk,
-  input  logic                                       rst_n,
-  input  func_ctrl_t                                 cfg_func_ctrl,
-  input  logic                                       waiters_prefetch_push,
-  input  logic       [     FUNC_W-1:0]               waiters_prefetch_func,
-  input  logic       [   XL_VPN_W-1:0]               waiters_prefetch_vpn,
-  input  logic                                       waiters_prefetch_hold,
-  input  logic       [   NUM_FUNC-1:0]               waiters_prefetch_capped,
-  output logic                                       prefetch_waiters_full,
-  output logic                                       prefetch_waiters_busy,
-  input  logic       [ XL_WALKERS-1:0]               walk_prefetch_merge_ok,
-  input  logic       [ XL_WALKERS-1:0]               walk_prefetch_idle,
-  input  logic       [ XL_WALKERS-1:0][  FUNC_W-1:0] walk_prefetch_func,
-  input  logic       [ XL_WALKERS-1:0][XL_VPN_W-1:0] walk_prefetch_vpn,
-  output logic                                       prefetch_walk_start,
-  output logic       [XL_WALKER_W-1:0]               prefetch_walk_start_id,
-  output logic       [     FUNC_W-1:0]               prefetch_walk_func,
-  output logic       [   XL_VPN_W-1:0]               prefetch_walk_vpn
+  input  logic                                    clk,
+  input  logic                                    rst_n,
+  input  func_ctrl_t                              cfg_func_ctrl,
+  input  logic                                    waiters_prefetch_push,
+  input  logic       [  FUNC_W-1:0]               waiters_prefetch_func,
+  input  logic       [XL_VPN_W-1:0]               waiters_prefetch_vpn,
+  input  logic                                    waiters_prefetch_hold,
+  input  logic       [NUM_FUNC-1:0]               waiters_prefetch_capped,
+  output logic                                    prefetch_waiters_full,
+  output logic                                    prefetch_waiters_busy,
+  input  logic       [ WALKERS-1:0]               walk_prefetch_merge_ok,
+  input  logic       [ WALKERS-1:0]               walk_prefetch_idle,
+  input  logic       [ WALKERS-1:0][  FUNC_W-1:0] walk_prefetch_func,
+  input  logic       [ WALKERS-1:0][XL_VPN_W-1:0] walk_prefetch_vpn,
+  output logic                                    prefetch_walk_start,
+  output logic       [WALKER_W-1:0]               prefetch_walk_start_id,
+  output logic       [  FUNC_W-1:0]               prefetch_walk_func,
+  output logic       [XL_VPN_W-1:0]               prefetch_walk_vpn
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -154,11 +156,11 @@ module hep_xlate_prefetch
     end
   end
 
-  logic                   head_closed;
-  logic                   head_capped;
-  logic                   head_merge;
-  logic                   head_idle;
-  logic [XL_WALKER_W-1:0] head_idle_id;
+  logic                head_closed;
+  logic                head_capped;
+  logic                head_merge;
+  logic                head_idle;
+  logic [WALKER_W-1:0] head_idle_id;
 
   assign head_closed = head_dead_q || flag_of(func_closed, head_func_q);
   assign head_capped = flag_of(waiters_prefetch_capped, head_func_q);
@@ -167,14 +169,14 @@ module hep_xlate_prefetch
     head_merge   = 1'b0;
     head_idle    = 1'b0;
     head_idle_id = '0;
-    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
+    for (int w = WALKERS - 1; w >= 0; w--) begin
       if (walk_prefetch_merge_ok[w] && (walk_prefetch_func[w] == head_func_q) &&
           (walk_prefetch_vpn[w] == head_vpn_q)) begin
         head_merge = 1'b1;
       end
       if (walk_prefetch_idle[w]) begin
         head_idle    = 1'b1;
-        head_idle_id = XL_WALKER_W'(w);
+        head_idle_id = WALKER_W'(w);
       end
     end
   end

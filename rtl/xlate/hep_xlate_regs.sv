@@ -5,7 +5,9 @@
 module hep_xlate_regs
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter int WALKERS = XL_WALKERS
+) (
   input  logic                                             clk,
   input  logic                                             rst_n,
   input  func_ctrl_t                                       cfg_func_ctrl,
@@ -168,8 +170,8 @@ module hep_xlate_regs
 
   always_comb begin
     cap_written = reg_req_q.wdata[XL_WALKER_CNT_W-1:0];
-    if (cap_written > XL_WALKER_CNT_W'(XL_WALKERS)) begin
-      cap_written = XL_WALKER_CNT_W'(XL_WALKERS);
+    if (cap_written > XL_WALKER_CNT_W'(WALKERS)) begin
+      cap_written = XL_WALKER_CNT_W'(WALKERS);
     end else if (cap_written == '0) begin
       cap_written = XL_WALKER_CNT_W'(1);
     end
@@ -177,9 +179,9 @@ module hep_xlate_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS);
+      regs_walker_cap <= XL_WALKER_CNT_W'(WALKERS);
     end else if (pf_reset) begin
-      regs_walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS);
+      regs_walker_cap <= XL_WALKER_CNT_W'(WALKERS);
     end else if (reg_req_valid_q && reg_req_q.write && cap_hit && reg_req_q.byte_enable[0]) begin
       regs_walker_cap <= cap_written;
     end

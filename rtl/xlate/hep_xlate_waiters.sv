@@ -6,7 +6,11 @@ module hep_xlate_waiters
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 #(
-  parameter int PREFETCH_DEPTH = XL_PREFETCH_DEPTH
+  parameter  int PREFETCH_DEPTH = XL_PREFETCH_DEPTH,
+  parameter  int WALKERS        = XL_WALKERS,
+  parameter  int WAITERS        = XL_WAITERS,
+  localparam int WALKER_W       = $clog2(WALKERS),
+  localparam int WAITER_W       = $clog2(WAITERS)
 ) (
   input  logic                                              clk,
   input  logic                                              rst_n,
@@ -17,15 +21,15 @@ module hep_xlate_waiters
   output logic                                              walk_pipe_replay_valid,
   output replay_t                                           walk_pipe_replay,
   input  logic                                              pipe_walk_replay_ready,
-  input  logic          [     XL_WALKERS-1:0]               walk_waiters_merge_ok,
-  input  logic          [     XL_WALKERS-1:0]               walk_waiters_idle,
-  input  logic          [     XL_WALKERS-1:0][  FUNC_W-1:0] walk_waiters_func,
-  input  logic          [     XL_WALKERS-1:0][XL_VPN_W-1:0] walk_waiters_vpn,
-  input  logic          [     XL_WALKERS-1:0]               walk_waiters_deliver,
-  input  xlate_status_e                                     walk_waiters_status    [XL_WALKERS],
+  input  logic          [        WALKERS-1:0]               walk_waiters_merge_ok,
+  input  logic          [        WALKERS-1:0]               walk_waiters_idle,
+  input  logic          [        WALKERS-1:0][  FUNC_W-1:0] walk_waiters_func,
+  input  logic          [        WALKERS-1:0][XL_VPN_W-1:0] walk_waiters_vpn,
+  input  logic          [        WALKERS-1:0]               walk_waiters_deliver,
+  input  xlate_status_e                                     walk_waiters_status    [WALKERS],
   input  logic          [       NUM_FUNC-1:0]               walk_waiters_capped,
   output logic                                              waiters_walk_start,
-  output logic          [    XL_WALKER_W-1:0]               waiters_walk_start_id,
+  output logic          [       WALKER_W-1:0]               waiters_walk_start_id,
   output logic          [         FUNC_W-1:0]               waiters_walk_func,
   output logic          [       XL_VPN_W-1:0]               waiters_walk_vpn,
   output logic          [       NUM_FUNC-1:0]               waiters_walk_busy
@@ -38,9 +42,9 @@ module hep_xlate_waiters
     WT_READY = 2'd3
   } waiter_state_e;
 
-  waiter_state_e                       waiter_state_q [XL_WAITERS];
-  replay_t                             waiter_q       [XL_WAITERS];
-  logic          [    XL_WALKER_W-1:0] waiter_walker_q[XL_WAITERS];
+  waiter_state_e                       waiter_state_q [WAITERS];
+  replay_t                             waiter_q       [WAITERS];
+  logic          [       WALKER_W-1:0] waiter_walker_q[WAITERS];
   logic          [XL_WAITER_CNT_W-1:0] waiters_free_q;
 
   // ===========================================================================
@@ -48,13 +52,13 @@ module hep_xlate_waiters
   // ===========================================================================
 
   logic                                miss_alloc;
-  logic          [    XL_WAITER_W-1:0] miss_slot;
+  logic          [       WAITER_W-1:0] miss_slot;
 
   always_comb begin
     miss_slot = '0;
-    for (int i = XL_WAITERS - 1; i >= 0; i--) begin
+    for (int i = WAITERS - 1; i >= 0; i--) begin
       if (waiter_state_q[i] == WT_FREE) begin
-        miss_slot = XL_WAITER_W'(i);
+        miss_slot = WAITER_W'(i);
       end
     end
   end
@@ -65,18 +69,18 @@ module hep_xlate_waiters
   // Attach: merge onto a walk of the same page or start a walker
   // ===========================================================================
 
-  logic [XL_WAITER_W-1:0] attach_ptr_q;
-  logic                   attach_b_valid_q;
-  logic [XL_WAITER_W-1:0] attach_b_id_q;
-  logic                   attach_a_valid;
-  logic [XL_WAITER_W-1:0] attach_a_id;
+  logic [WAITER_W-1:0] attach_ptr_q;
+  logic                attach_b_valid_q;
+  logic [WAITER_W-1:0] attach_b_id_q;
+  logic                attach_a_valid;
+  logic [WAITER_W-1:0] attach_a_id;
 
   always_comb begin
     attach_a_valid = 1'b0;
     attach_a_id    = '0;
-    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
-      logic [XL_WAITER_W-1:0] i;
-      i = attach_ptr_q + XL_WAITER_W'(k);
+    for (int k = WAITERS - 1; k >= 0; k--) begin
+      logic [WAITER_W-1:0] i;
+      i = attach_ptr_q + WAITER_W'(k);
       if ((waiter_state_q[i] == WT_NEW) && !(attach_b_valid_q && (attach_b_id_q == i))) begin
         attach_a_valid = 1'b1;
         attach_a_id    = i;
@@ -102,34 +106,34 @@ module hep_xlate_waiters
   // reads it ahead and stage B compares flops with the walkers. The request
   // is selected by the same pick as a one-hot, found by prefix ORs from the
   // pointer, so that no mux hangs off the end of the loop above.
-  logic [XL_WAITERS-1:0] attach_wanted;
-  logic [XL_WAITERS-1:0] attach_upper;
-  logic [XL_WAITERS-1:0] attach_first;
-  logic [XL_WAITERS-1:0] attach_onehot;
-  logic                  attach_a_pin;
-  logic [    FUNC_W-1:0] attach_a_func;
-  logic [  XL_VPN_W-1:0] attach_a_vpn;
-  logic                  attach_b_pin_q;
-  logic [    FUNC_W-1:0] attach_b_func_q;
-  logic [  XL_VPN_W-1:0] attach_b_vpn_q;
+  logic [ WAITERS-1:0] attach_wanted;
+  logic [ WAITERS-1:0] attach_upper;
+  logic [ WAITERS-1:0] attach_first;
+  logic [ WAITERS-1:0] attach_onehot;
+  logic                attach_a_pin;
+  logic [  FUNC_W-1:0] attach_a_func;
+  logic [XL_VPN_W-1:0] attach_a_vpn;
+  logic                attach_b_pin_q;
+  logic [  FUNC_W-1:0] attach_b_func_q;
+  logic [XL_VPN_W-1:0] attach_b_vpn_q;
 
   always_comb begin
-    logic [XL_WAITERS-1:0] below;
-    for (int i = 0; i < XL_WAITERS; i++) begin
+    logic [WAITERS-1:0] below;
+    for (int i = 0; i < WAITERS; i++) begin
       attach_wanted[i] = (waiter_state_q[i] == WT_NEW) &&
-          !(attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i)));
-      attach_upper[i] = attach_wanted[i] && (XL_WAITER_W'(i) >= attach_ptr_q);
+          !(attach_b_valid_q && (attach_b_id_q == WAITER_W'(i)));
+      attach_upper[i] = attach_wanted[i] && (WAITER_W'(i) >= attach_ptr_q);
     end
     attach_first = (attach_upper != '0) ? attach_upper : attach_wanted;
     below        = attach_first;
-    for (int shift = 1; shift < XL_WAITERS; shift = 2 * shift) begin
+    for (int shift = 1; shift < WAITERS; shift = 2 * shift) begin
       below = below | (below << shift);
     end
     attach_onehot = attach_first & ~(below << 1);
     attach_a_pin  = 1'b0;
     attach_a_func = '0;
     attach_a_vpn  = '0;
-    for (int i = 0; i < XL_WAITERS; i++) begin
+    for (int i = 0; i < WAITERS; i++) begin
       attach_a_pin = attach_a_pin | (attach_onehot[i] && waiter_q[i].req.pin);
       attach_a_func = attach_a_func | (attach_onehot[i] ? waiter_q[i].req.func : '0);
       attach_a_vpn  = attach_a_vpn |
@@ -145,18 +149,18 @@ module hep_xlate_waiters
     end
   end
 
-  logic                            attach_pin;
-  logic          [     FUNC_W-1:0] attach_func;
-  logic          [   XL_VPN_W-1:0] attach_vpn;
-  logic                            attach_blocked;
-  logic                            attach_capped;
-  logic                            attach_merge;
-  logic          [XL_WALKER_W-1:0] attach_merge_id;
-  logic                            attach_idle;
-  logic          [XL_WALKER_W-1:0] attach_idle_id;
-  logic                            attach_start;
-  waiter_state_e                   attach_next;
-  xlate_status_e                   attach_status;
+  logic                         attach_pin;
+  logic          [  FUNC_W-1:0] attach_func;
+  logic          [XL_VPN_W-1:0] attach_vpn;
+  logic                         attach_blocked;
+  logic                         attach_capped;
+  logic                         attach_merge;
+  logic          [WALKER_W-1:0] attach_merge_id;
+  logic                         attach_idle;
+  logic          [WALKER_W-1:0] attach_idle_id;
+  logic                         attach_start;
+  waiter_state_e                attach_next;
+  xlate_status_e                attach_status;
 
   assign attach_pin = attach_b_pin_q;
   assign attach_func = attach_b_func_q;
@@ -174,15 +178,15 @@ module hep_xlate_waiters
     attach_merge_id = '0;
     attach_idle     = 1'b0;
     attach_idle_id  = '0;
-    for (int w = XL_WALKERS - 1; w >= 0; w--) begin
+    for (int w = WALKERS - 1; w >= 0; w--) begin
       if (walk_waiters_merge_ok[w] && (walk_waiters_func[w] == attach_func) &&
           (walk_waiters_vpn[w] == attach_vpn)) begin
         attach_merge    = 1'b1;
-        attach_merge_id = XL_WALKER_W'(w);
+        attach_merge_id = WALKER_W'(w);
       end
       if (walk_waiters_idle[w]) begin
         attach_idle    = 1'b1;
-        attach_idle_id = XL_WALKER_W'(w);
+        attach_idle_id = WALKER_W'(w);
       end
     end
   end
@@ -230,11 +234,11 @@ module hep_xlate_waiters
   // Queued prefetches
   // ===========================================================================
 
-  logic                   prefetch_hold;
-  logic                   prefetch_start;
-  logic [XL_WALKER_W-1:0] prefetch_start_id;
-  logic [     FUNC_W-1:0] prefetch_func;
-  logic [   XL_VPN_W-1:0] prefetch_vpn;
+  logic                prefetch_hold;
+  logic                prefetch_start;
+  logic [WALKER_W-1:0] prefetch_start_id;
+  logic [  FUNC_W-1:0] prefetch_func;
+  logic [XL_VPN_W-1:0] prefetch_vpn;
 
   // A pinning lookup whose function is at its walker cap does not hold the
   // prefetches back. The cap flags are registered counts, so in the cycle
@@ -242,7 +246,7 @@ module hep_xlate_waiters
   // the registered flag below shows that function's pinning lookups again.
   always_comb begin
     pin_waiting = miss_alloc && pipe_walk_miss_s3.req.pin;
-    for (int i = 0; i < XL_WAITERS; i++) begin
+    for (int i = 0; i < WAITERS; i++) begin
       if ((waiter_state_q[i] == WT_NEW) && waiter_q[i].req.pin && !flag_of(
           walk_waiters_capped, waiter_q[i].req.func
         )) begin
@@ -272,7 +276,8 @@ module hep_xlate_waiters
   assign prefetch_hold = pin_waiting_q || cap_drop || (attach_b_valid_q && attach_pin);
 
   hep_xlate_prefetch #(
-    .DEPTH(PREFETCH_DEPTH)
+    .DEPTH  (PREFETCH_DEPTH),
+    .WALKERS(WALKERS)
   ) u_prefetch (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -298,18 +303,18 @@ module hep_xlate_waiters
   // Replay of woken waiters
   // ===========================================================================
 
-  logic                   replay_busy_q;
-  logic [XL_WAITER_W-1:0] replay_id_q;
-  logic [XL_WAITER_W-1:0] replay_ptr_q;
-  logic                   replay_pick;
-  logic [XL_WAITER_W-1:0] replay_pick_id;
+  logic                replay_busy_q;
+  logic [WAITER_W-1:0] replay_id_q;
+  logic [WAITER_W-1:0] replay_ptr_q;
+  logic                replay_pick;
+  logic [WAITER_W-1:0] replay_pick_id;
 
   always_comb begin
     replay_pick    = 1'b0;
     replay_pick_id = '0;
-    for (int k = XL_WAITERS - 1; k >= 0; k--) begin
-      logic [XL_WAITER_W-1:0] i;
-      i = replay_ptr_q + XL_WAITER_W'(k);
+    for (int k = WAITERS - 1; k >= 0; k--) begin
+      logic [WAITER_W-1:0] i;
+      i = replay_ptr_q + WAITER_W'(k);
       if (waiter_state_q[i] == WT_READY) begin
         replay_pick    = 1'b1;
         replay_pick_id = i;
@@ -348,17 +353,17 @@ module hep_xlate_waiters
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < XL_WAITERS; i++) begin
+      for (int i = 0; i < WAITERS; i++) begin
         waiter_state_q[i] <= WT_FREE;
       end
-      waiters_free_q <= XL_WAITER_CNT_W'(XL_WAITERS);
+      waiters_free_q <= XL_WAITER_CNT_W'(WAITERS);
     end else begin
-      for (int i = 0; i < XL_WAITERS; i++) begin
-        if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
+      for (int i = 0; i < WAITERS; i++) begin
+        if (miss_alloc && (miss_slot == WAITER_W'(i))) begin
           waiter_state_q[i] <= WT_NEW;
-        end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
+        end else if (attach_b_valid_q && (attach_b_id_q == WAITER_W'(i))) begin
           waiter_state_q[i] <= attach_next;
-        end else if (replay_free && (replay_id_q == XL_WAITER_W'(i))) begin
+        end else if (replay_free && (replay_id_q == WAITER_W'(i))) begin
           waiter_state_q[i] <= WT_FREE;
         end else if ((waiter_state_q[i] == WT_WAIT) && walk_waiters_deliver[waiter_walker_q[i]]) begin
           waiter_state_q[i] <= WT_READY;
@@ -370,10 +375,10 @@ module hep_xlate_waiters
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < XL_WAITERS; i++) begin
-      if (miss_alloc && (miss_slot == XL_WAITER_W'(i))) begin
+    for (int i = 0; i < WAITERS; i++) begin
+      if (miss_alloc && (miss_slot == WAITER_W'(i))) begin
         waiter_q[i] <= pipe_walk_miss_s3;
-      end else if (attach_b_valid_q && (attach_b_id_q == XL_WAITER_W'(i))) begin
+      end else if (attach_b_valid_q && (attach_b_id_q == WAITER_W'(i))) begin
         waiter_q[i].status <= attach_status;
         waiter_walker_q[i] <= attach_start ? attach_idle_id : attach_merge_id;
       end else if ((waiter_state_q[i] == WT_WAIT) && walk_waiters_deliver[waiter_walker_q[i]]) begin
@@ -402,7 +407,7 @@ module hep_xlate_waiters
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       waiters_walk_busy[f] = miss_alloc && (32'(pipe_walk_miss_s3.req.func) == f);
-      for (int i = 0; i < XL_WAITERS; i++) begin
+      for (int i = 0; i < WAITERS; i++) begin
         if ((waiter_state_q[i] != WT_FREE) && (32'(waiter_q[i].req.func) == f)) begin
           waiters_walk_busy[f] = 1'b1;
         end

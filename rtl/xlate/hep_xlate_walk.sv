@@ -6,7 +6,11 @@ module hep_xlate_walk
   import hep_pkg::*;
   import hep_xlate_pkg::*;
 #(
-  parameter bit PAGE_1G_EN = 1
+  parameter  bit PAGE_1G_EN = 1,
+  parameter  int WALKERS    = XL_WALKERS,
+  parameter  int WALK_CACHE = XL_WALK_CACHE,
+  parameter  int WAITERS    = XL_WAITERS,
+  localparam int WALKER_W   = $clog2(WALKERS)
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -25,9 +29,9 @@ module hep_xlate_walk
   output fill_t                                                walk_pipe_fill,
   input  logic                                                 pipe_walk_fill_ready,
   input  logic                                                 pipe_walk_fill_done_s2,
-  input  logic           [    XL_WALKER_W-1:0]                 pipe_walk_fill_walker_s2,
-  output logic           [     XL_WALKERS-1:0]                 walk_pipe_drop,
-  output logic           [     XL_WALKERS-1:0]                 walk_pipe_stale,
+  input  logic           [       WALKER_W-1:0]                 pipe_walk_fill_walker_s2,
+  output logic           [        WALKERS-1:0]                 walk_pipe_drop,
+  output logic           [        WALKERS-1:0]                 walk_pipe_stale,
   input  logic           [         FUNC_W-1:0]                 pipe_walk_kill_func_s1,
   input  logic           [     XL_BOUND_W-1:0]                 pipe_walk_kill_first_s1,
   input  logic           [     XL_BOUND_W-1:0]                 pipe_walk_kill_limit_s1,
@@ -81,18 +85,18 @@ module hep_xlate_walk
   // State
   // ===========================================================================
 
-  walk_state_e                    walk_state_q  [XL_WALKERS];
-  walker_t                        walker_q      [XL_WALKERS];
-  logic          [XL_WALKERS-1:0] restart_q;
-  logic          [XL_WALKERS-1:0] stale_q;
-  logic          [XL_WALKERS-1:0] abort_q;
+  walk_state_e                 walk_state_q  [WALKERS];
+  walker_t                     walker_q      [WALKERS];
+  logic          [WALKERS-1:0] restart_q;
+  logic          [WALKERS-1:0] stale_q;
+  logic          [WALKERS-1:0] abort_q;
 
   // Per-walker events of this cycle
-  logic          [XL_WALKERS-1:0] deliver;
-  xlate_status_e                  deliver_status[XL_WALKERS];
-  logic          [XL_WALKERS-1:0] kill_restart;
-  logic          [XL_WALKERS-1:0] kill_stale;
-  logic          [XL_WALKERS-1:0] abort_now;
+  logic          [WALKERS-1:0] deliver;
+  xlate_status_e               deliver_status[WALKERS];
+  logic          [WALKERS-1:0] kill_restart;
+  logic          [WALKERS-1:0] kill_stale;
+  logic          [WALKERS-1:0] abort_now;
 
   assign walk_pipe_drop  = restart_q | abort_q;
   assign walk_pipe_stale = stale_q;
@@ -105,12 +109,12 @@ module hep_xlate_walk
   // quiesce or reset one cycle after the rest of the unit. A walk starts only
   // for a function whose flag is clear, so a started walker takes a clear
   // flag in the same edge.
-  logic [   NUM_FUNC-1:0] func_blocked;
-  logic [ XL_WALKERS-1:0] walker_blocked_q;
-  logic                   attach_start;
-  logic [XL_WALKER_W-1:0] attach_idle_id;
-  logic [     FUNC_W-1:0] attach_func;
-  logic [   XL_VPN_W-1:0] attach_vpn;
+  logic [NUM_FUNC-1:0] func_blocked;
+  logic [ WALKERS-1:0] walker_blocked_q;
+  logic                attach_start;
+  logic [WALKER_W-1:0] attach_idle_id;
+  logic [  FUNC_W-1:0] attach_func;
+  logic [XL_VPN_W-1:0] attach_vpn;
 
   assign func_blocked = cfg_func_ctrl.quiesce_req | cfg_func_ctrl.reset_req;
 
@@ -118,8 +122,8 @@ module hep_xlate_walk
     if (!rst_n) begin
       walker_blocked_q <= '0;
     end else begin
-      for (int w = 0; w < XL_WALKERS; w++) begin
-        if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+      for (int w = 0; w < WALKERS; w++) begin
+        if (attach_start && (attach_idle_id == WALKER_W'(w))) begin
           walker_blocked_q[w] <= 1'b0;
         end else begin
           walker_blocked_q[w] <= flag_of(func_blocked, walker_q[w].func);
@@ -138,10 +142,10 @@ module hep_xlate_walk
   // The function and range compares are made while the command is in S1,
   // against each walker's page as it will stand in S2, and registered. A
   // walker started in that edge takes the new page, compared once for all.
-  logic                  attach_page_covered;
-  logic                  attach_func_match;
-  logic [XL_WALKERS-1:0] kill_covered_q;
-  logic [XL_WALKERS-1:0] kill_func_match_q;
+  logic               attach_page_covered;
+  logic               attach_func_match;
+  logic [WALKERS-1:0] kill_covered_q;
+  logic [WALKERS-1:0] kill_func_match_q;
 
   function automatic logic page_in_range(logic [XL_VPN_W-1:0] vpn, logic [XL_BOUND_W-1:0] first,
                                          logic [XL_BOUND_W-1:0] limit);
@@ -156,8 +160,8 @@ module hep_xlate_walk
   assign attach_func_match = attach_func == pipe_walk_kill_func_s1;
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
-      if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+    for (int w = 0; w < WALKERS; w++) begin
+      if (attach_start && (attach_idle_id == WALKER_W'(w))) begin
         kill_covered_q[w]    <= attach_page_covered;
         kill_func_match_q[w] <= attach_func_match;
       end else begin
@@ -170,7 +174,7 @@ module hep_xlate_walk
   end
 
   always_comb begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       logic active;
       logic covered;
       active          = (walk_state_q[w] != W_IDLE) && kill_func_match_q[w];
@@ -186,8 +190,8 @@ module hep_xlate_walk
   // ===========================================================================
 
   // Walk results reach the waiters through a register
-  logic          [XL_WALKERS-1:0] deliver_q;
-  xlate_status_e                  deliver_status_q[XL_WALKERS];
+  logic          [WALKERS-1:0] deliver_q;
+  xlate_status_e               deliver_status_q[WALKERS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,22 +202,22 @@ module hep_xlate_walk
   end
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       if (deliver[w]) begin
         deliver_status_q[w] <= deliver_status[w];
       end
     end
   end
 
-  logic [  NUM_FUNC-1:0]               waiters_busy;
-  logic [XL_WALKERS-1:0]               walker_merge_ok;
-  logic [XL_WALKERS-1:0]               walker_idle;
-  logic [XL_WALKERS-1:0][  FUNC_W-1:0] walker_func;
-  logic [XL_WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
-  logic [  NUM_FUNC-1:0]               func_capped;
+  logic [NUM_FUNC-1:0]               waiters_busy;
+  logic [ WALKERS-1:0]               walker_merge_ok;
+  logic [ WALKERS-1:0]               walker_idle;
+  logic [ WALKERS-1:0][  FUNC_W-1:0] walker_func;
+  logic [ WALKERS-1:0][XL_VPN_W-1:0] walker_vpn;
+  logic [NUM_FUNC-1:0]               func_capped;
 
   always_comb begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       walker_merge_ok[w] = (walk_state_q[w] != W_IDLE) && !abort_q[w];
       walker_idle[w]     = walk_state_q[w] == W_IDLE;
       walker_func[w]     = walker_q[w].func;
@@ -221,7 +225,10 @@ module hep_xlate_walk
     end
   end
 
-  hep_xlate_waiters u_waiters (
+  hep_xlate_waiters #(
+    .WALKERS(WALKERS),
+    .WAITERS(WAITERS)
+  ) u_waiters (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .cfg_func_ctrl          (cfg_func_ctrl),
@@ -250,7 +257,7 @@ module hep_xlate_walk
   // ===========================================================================
 
   logic                      start_b_valid_q;
-  logic [   XL_WALKER_W-1:0] start_b_id_q;
+  logic [      WALKER_W-1:0] start_b_id_q;
   logic [    XL_LEVEL_W-1:0] start_levels;
   logic [      XL_PPN_W-1:0] start_root;
   logic                      start_disabled;
@@ -261,7 +268,7 @@ module hep_xlate_walk
   logic                      start_read;
   logic                      start_write;
   logic [      XL_PPN_W-1:0] start_ppn;
-  logic [    XL_WALKERS-1:0] walker_starting;
+  logic [       WALKERS-1:0] walker_starting;
   logic                      wc_insert;
   logic [        FUNC_W-1:0] done_walker_func;
   logic [XL_WC_PREFIX_W-1:0] done_walker_region;
@@ -269,12 +276,15 @@ module hep_xlate_walk
   logic [              63:0] done_entry;
 
   always_comb begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       walker_starting[w] = walk_state_q[w] == W_START;
     end
   end
 
-  hep_xlate_walk_start u_start (
+  hep_xlate_walk_start #(
+    .WALKERS   (WALKERS),
+    .WALK_CACHE(WALK_CACHE)
+  ) u_start (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .cfg_func_ctrl            (cfg_func_ctrl),
@@ -311,34 +321,34 @@ module hep_xlate_walk
   // Tag allocation and table reads
   // ===========================================================================
 
-  logic                   alloc_busy_q;
-  logic [XL_WALKER_W-1:0] alloc_id_q;
-  logic [XL_WALKER_W-1:0] alloc_ptr_q;
-  logic                   alloc_pick;
-  logic [XL_WALKER_W-1:0] alloc_pick_id;
-  logic                   alloc_grant;
+  logic                alloc_busy_q;
+  logic [WALKER_W-1:0] alloc_id_q;
+  logic [WALKER_W-1:0] alloc_ptr_q;
+  logic                alloc_pick;
+  logic [WALKER_W-1:0] alloc_pick_id;
+  logic                alloc_grant;
 
-  logic                   read_busy_q;
-  logic [XL_WALKER_W-1:0] read_id_q;
-  logic [XL_WALKER_W-1:0] read_ptr_q;
-  logic                   read_pick;
-  logic [XL_WALKER_W-1:0] read_pick_id;
-  logic                   read_accept;
+  logic                read_busy_q;
+  logic [WALKER_W-1:0] read_id_q;
+  logic [WALKER_W-1:0] read_ptr_q;
+  logic                read_pick;
+  logic [WALKER_W-1:0] read_pick_id;
+  logic                read_accept;
 
   always_comb begin
     alloc_pick    = 1'b0;
     alloc_pick_id = '0;
     read_pick     = 1'b0;
     read_pick_id  = '0;
-    for (int k = XL_WALKERS - 1; k >= 0; k--) begin
-      logic [XL_WALKER_W-1:0] w;
-      w = alloc_ptr_q + XL_WALKER_W'(k);
+    for (int k = WALKERS - 1; k >= 0; k--) begin
+      logic [WALKER_W-1:0] w;
+      w = alloc_ptr_q + WALKER_W'(k);
       if ((walk_state_q[w] == W_ALLOC) && !abort_q[w] && !abort_now[w] && !restart_q[w] &&
           !kill_restart[w]) begin
         alloc_pick    = 1'b1;
         alloc_pick_id = w;
       end
-      w = read_ptr_q + XL_WALKER_W'(k);
+      w = read_ptr_q + WALKER_W'(k);
       if (walk_state_q[w] == W_ISSUE) begin
         read_pick    = 1'b1;
         read_pick_id = w;
@@ -435,11 +445,11 @@ module hep_xlate_walk
   // Completions
   // ===========================================================================
 
-  logic                         done_valid_q;
-  read_done_t                   done_q;
-  logic       [ XL_WALKERS-1:0] done_hit_q;
-  logic                         done_match;
-  logic       [XL_WALKER_W-1:0] done_id;
+  logic                      done_valid_q;
+  read_done_t                done_q;
+  logic       [ WALKERS-1:0] done_hit_q;
+  logic                      done_match;
+  logic       [WALKER_W-1:0] done_id;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,7 +476,7 @@ module hep_xlate_walk
     if (!rst_n) begin
       done_hit_q <= '0;
     end else begin
-      for (int w = 0; w < XL_WALKERS; w++) begin
+      for (int w = 0; w < WALKERS; w++) begin
         done_hit_q[w] <= cpl_xlate_done_valid && (walk_state_q[w] == W_WAIT) &&
             (walker_q[w].tag == cpl_xlate_done.tag);
       end
@@ -475,8 +485,8 @@ module hep_xlate_walk
 
   always_comb begin
     done_id = '0;
-    for (int w = 0; w < XL_WALKERS; w++) begin
-      done_id = done_id | (done_hit_q[w] ? XL_WALKER_W'(w) : '0);
+    for (int w = 0; w < WALKERS; w++) begin
+      done_id = done_id | (done_hit_q[w] ? WALKER_W'(w) : '0);
     end
   end
 
@@ -506,19 +516,19 @@ module hep_xlate_walk
   // Fill requests
   // ===========================================================================
 
-  logic                   fill_busy_q;
-  logic [XL_WALKER_W-1:0] fill_id_q;
-  logic [XL_WALKER_W-1:0] fill_ptr_q;
-  logic                   fill_pick;
-  logic [XL_WALKER_W-1:0] fill_pick_id;
-  logic                   fill_accept;
+  logic                fill_busy_q;
+  logic [WALKER_W-1:0] fill_id_q;
+  logic [WALKER_W-1:0] fill_ptr_q;
+  logic                fill_pick;
+  logic [WALKER_W-1:0] fill_pick_id;
+  logic                fill_accept;
 
   always_comb begin
     fill_pick    = 1'b0;
     fill_pick_id = '0;
-    for (int k = XL_WALKERS - 1; k >= 0; k--) begin
-      logic [XL_WALKER_W-1:0] w;
-      w = fill_ptr_q + XL_WALKER_W'(k);
+    for (int k = WALKERS - 1; k >= 0; k--) begin
+      logic [WALKER_W-1:0] w;
+      w = fill_ptr_q + WALKER_W'(k);
       if ((walk_state_q[w] == W_FILL) && !restart_q[w] && !kill_restart[w] && !abort_q[w] &&
           !abort_now[w]) begin
         fill_pick    = 1'b1;
@@ -547,7 +557,7 @@ module hep_xlate_walk
 
   assign walk_pipe_fill_valid = fill_busy_q;
   assign walk_pipe_fill = '{
-      walker: fill_id_q,
+      walker: XL_WALKER_W'(fill_id_q),
       func: walker_q[fill_id_q].func,
       vpn: walker_q[fill_id_q].vpn,
       size: walker_q[fill_id_q].size,
@@ -561,21 +571,21 @@ module hep_xlate_walk
   // ===========================================================================
 
   always_comb begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       deliver[w]        = 1'b0;
       deliver_status[w] = XL_VF_DISABLED;
       if (abort_now[w]) begin
         deliver[w] = 1'b1;
       end else if (abort_q[w]) begin
         deliver[w] = 1'b0;
-      end else if (start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w)) &&
+      end else if (start_b_valid_q && (start_b_id_q == WALKER_W'(w)) &&
                    (walk_state_q[w] == W_START) && !restart_q[w]) begin
         deliver[w]        = start_disabled || start_range;
         deliver_status[w] = start_disabled ? XL_VF_DISABLED : XL_OUT_OF_RANGE;
       end else if (done_hit_q[w] && !done_restart) begin
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
         deliver_status[w] = (done_q.status != RD_OK) ? XL_READ_ERROR : XL_NOT_PRESENT;
-      end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w)) &&
+      end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == WALKER_W'(w)) &&
                    (walk_state_q[w] == W_FILL_WAIT) && !restart_q[w]) begin
         deliver[w]        = 1'b1;
         deliver_status[w] = XL_OK;
@@ -585,22 +595,22 @@ module hep_xlate_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int w = 0; w < XL_WALKERS; w++) begin
+      for (int w = 0; w < WALKERS; w++) begin
         walk_state_q[w] <= W_IDLE;
       end
       restart_q <= '0;
       stale_q   <= '0;
       abort_q   <= '0;
     end else begin
-      for (int w = 0; w < XL_WALKERS; w++) begin
+      for (int w = 0; w < WALKERS; w++) begin
         logic is_start;
         logic is_done;
         logic is_fill_done;
         logic is_new;
-        is_new       = attach_start && (attach_idle_id == XL_WALKER_W'(w));
-        is_start     = start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w));
+        is_new       = attach_start && (attach_idle_id == WALKER_W'(w));
+        is_start     = start_b_valid_q && (start_b_id_q == WALKER_W'(w));
         is_done      = done_hit_q[w];
-        is_fill_done = pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == XL_WALKER_W'(w));
+        is_fill_done = pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == WALKER_W'(w));
 
         // Flags
         if (is_new) begin
@@ -635,9 +645,9 @@ module hep_xlate_walk
           end
 
           W_ALLOC: begin
-            if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
+            if (alloc_grant && (alloc_id_q == WALKER_W'(w))) begin
               walk_state_q[w] <= W_ISSUE;
-            end else if (!(alloc_busy_q && (alloc_id_q == XL_WALKER_W'(w)))) begin
+            end else if (!(alloc_busy_q && (alloc_id_q == WALKER_W'(w)))) begin
               if (abort_q[w] || abort_now[w]) begin
                 walk_state_q[w] <= W_IDLE;
               end else if (restart_q[w] || kill_restart[w]) begin
@@ -649,7 +659,7 @@ module hep_xlate_walk
           end
 
           W_ISSUE: begin
-            if (read_accept && (read_id_q == XL_WALKER_W'(w))) begin
+            if (read_accept && (read_id_q == WALKER_W'(w))) begin
               walk_state_q[w] <= W_WAIT;
             end
           end
@@ -673,9 +683,9 @@ module hep_xlate_walk
           end
 
           W_FILL: begin
-            if (fill_accept && (fill_id_q == XL_WALKER_W'(w))) begin
+            if (fill_accept && (fill_id_q == WALKER_W'(w))) begin
               walk_state_q[w] <= W_FILL_WAIT;
-            end else if (!(fill_busy_q && (fill_id_q == XL_WALKER_W'(w)))) begin
+            end else if (!(fill_busy_q && (fill_id_q == WALKER_W'(w)))) begin
               if (abort_q[w] || abort_now[w]) begin
                 walk_state_q[w] <= W_IDLE;
               end else if (restart_q[w] || kill_restart[w]) begin
@@ -709,14 +719,13 @@ module hep_xlate_walk
   // Walker datapath. A walker is started only from W_IDLE, so the page of a
   // new walk and the table fields below are never written in one edge.
   always_ff @(posedge clk) begin
-    for (int w = 0; w < XL_WALKERS; w++) begin
-      if (attach_start && (attach_idle_id == XL_WALKER_W'(w))) begin
+    for (int w = 0; w < WALKERS; w++) begin
+      if (attach_start && (attach_idle_id == WALKER_W'(w))) begin
         walker_q[w].func <= attach_func;
         walker_q[w].vpn  <= attach_vpn;
       end
 
-      if (start_b_valid_q && (start_b_id_q == XL_WALKER_W'(w)) &&
-          (walk_state_q[w] == W_START)) begin
+      if (start_b_valid_q && (start_b_id_q == WALKER_W'(w)) && (walk_state_q[w] == W_START)) begin
         if (start_use2 || start_use3) begin
           walker_q[w].level     <= start_use2 ? 2'd1 : 2'd2;
           walker_q[w].table_ppn <= start_ppn;
@@ -727,7 +736,7 @@ module hep_xlate_walk
           walker_q[w].level     <= start_levels;
           walker_q[w].table_ppn <= start_root;
         end
-      end else if (alloc_grant && (alloc_id_q == XL_WALKER_W'(w))) begin
+      end else if (alloc_grant && (alloc_id_q == WALKER_W'(w))) begin
         walker_q[w].tag <= cpl_xlate_alloc_tag;
       end else if (done_hit_q[w]) begin
         walker_q[w].level     <= done_walker_level - 1'b1;
@@ -758,13 +767,13 @@ module hep_xlate_walk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cap_q          <= XL_WALKER_CNT_W'(XL_WALKERS);
-      cap_less_one_q <= XL_WALKER_CNT_W'(XL_WALKERS - 1);
+      cap_q          <= XL_WALKER_CNT_W'(WALKERS);
+      cap_less_one_q <= XL_WALKER_CNT_W'(WALKERS - 1);
       cap_all_q      <= 1'b1;
     end else begin
       cap_q          <= regs_walk_cap;
       cap_less_one_q <= regs_walk_cap - 1'b1;
-      cap_all_q      <= regs_walk_cap >= XL_WALKER_CNT_W'(XL_WALKERS);
+      cap_all_q      <= regs_walk_cap >= XL_WALKER_CNT_W'(WALKERS);
     end
   end
 
@@ -781,9 +790,9 @@ module hep_xlate_walk
       last_start_func_q <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        logic [     XL_WALKERS-1:0] uses;
+        logic [        WALKERS-1:0] uses;
         logic [XL_WALKER_CNT_W-1:0] count;
-        for (int w = 0; w < XL_WALKERS; w++) begin
+        for (int w = 0; w < WALKERS; w++) begin
           uses[w] = (walk_state_q[w] != W_IDLE) && (32'(walker_q[w].func) == f);
         end
         count = XL_WALKER_CNT_W'($countones(uses));
@@ -813,7 +822,7 @@ module hep_xlate_walk
       for (int f = 0; f < NUM_FUNC; f++) begin
         logic busy;
         busy = waiters_busy[f];
-        for (int w = 0; w < XL_WALKERS; w++) begin
+        for (int w = 0; w < WALKERS; w++) begin
           if ((32'(walker_q[w].func) == f) && (walk_state_q[w] != W_IDLE) &&
               (walk_state_q[w] != W_WAIT)) begin
             busy = 1'b1;

@@ -5,7 +5,10 @@
 module hep_xlate_walk_cache
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter  int ENTRIES = XL_WALK_CACHE,
+  localparam int INDEX_W = $clog2(ENTRIES)
+) (
   input  logic                      clk,
   input  logic                      rst_n,
   input  logic [        FUNC_W-1:0] walk_cache_probe_func,
@@ -46,19 +49,19 @@ module hep_xlate_walk_cache
     return level2 ? region : {region[XL_WC_PREFIX_W-1:PT_INDEX_W], PT_INDEX_W'(0)};
   endfunction
 
-  logic        [XL_WALK_CACHE-1:0] wc_valid_q;
-  walk_entry_t                     wc_q         [XL_WALK_CACHE];
-  logic        [XL_WALK_CACHE-1:0] wc_written_q;
+  logic        [ENTRIES-1:0] wc_valid_q;
+  walk_entry_t               wc_q         [ENTRIES];
+  logic        [ENTRIES-1:0] wc_written_q;
 
   // ===========================================================================
   // Probe, stage A to stage B
   // ===========================================================================
 
-  logic        [XL_WALK_CACHE-1:0] hit2_q;
-  logic        [XL_WALK_CACHE-1:0] hit3_q;
+  logic        [ENTRIES-1:0] hit2_q;
+  logic        [ENTRIES-1:0] hit3_q;
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < XL_WALK_CACHE; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       hit2_q[e] <= wc_valid_q[e] && wc_q[e].level2 && (wc_q[e].func == walk_cache_probe_func) &&
           (wc_q[e].prefix == prefix_of(
         walk_cache_probe_region, 1'b1
@@ -73,11 +76,11 @@ module hep_xlate_walk_cache
 
   // Stage B picks the deepest cached entry that the walk's levels allow. An
   // entry killed or replaced since the probe no longer counts.
-  logic [XL_WALK_CACHE-1:0] hit2;
-  logic [XL_WALK_CACHE-1:0] hit3;
-  logic [      XL_WC_W-1:0] idx2;
-  logic [      XL_WC_W-1:0] idx3;
-  logic [      XL_WC_W-1:0] idx;
+  logic [ENTRIES-1:0] hit2;
+  logic [ENTRIES-1:0] hit3;
+  logic [INDEX_W-1:0] idx2;
+  logic [INDEX_W-1:0] idx3;
+  logic [INDEX_W-1:0] idx;
 
   assign hit2 = hit2_q & wc_valid_q & ~wc_written_q;
   assign hit3 = hit3_q & wc_valid_q & ~wc_written_q;
@@ -85,9 +88,9 @@ module hep_xlate_walk_cache
   always_comb begin
     idx2 = '0;
     idx3 = '0;
-    for (int e = XL_WALK_CACHE - 1; e >= 0; e--) begin
-      if (hit2[e]) idx2 = XL_WC_W'(e);
-      if (hit3[e]) idx3 = XL_WC_W'(e);
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (hit2[e]) idx2 = INDEX_W'(e);
+      if (hit3[e]) idx3 = INDEX_W'(e);
     end
   end
 
@@ -103,10 +106,10 @@ module hep_xlate_walk_cache
   // Insert and kill
   // ===========================================================================
 
-  walk_entry_t                     wc_new;
-  logic        [      XL_WC_W-1:0] wc_victim;
-  logic        [      XL_WC_W-1:0] wc_rr_q;
-  logic        [XL_WALK_CACHE-1:0] wc_kill;
+  walk_entry_t               wc_new;
+  logic        [INDEX_W-1:0] wc_victim;
+  logic        [INDEX_W-1:0] wc_rr_q;
+  logic        [ENTRIES-1:0] wc_kill;
 
   assign wc_new = '{
       func: walk_cache_insert_func,
@@ -120,9 +123,9 @@ module hep_xlate_walk_cache
 
   always_comb begin
     wc_victim = wc_rr_q;
-    for (int e = XL_WALK_CACHE - 1; e >= 0; e--) begin
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
       if (!wc_valid_q[e]) begin
-        wc_victim = XL_WC_W'(e);
+        wc_victim = INDEX_W'(e);
       end
     end
   end
@@ -130,7 +133,7 @@ module hep_xlate_walk_cache
   // A page command kills the entries whose region holds the page, a raise
   // every entry of the function.
   always_comb begin
-    for (int e = 0; e < XL_WALK_CACHE; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       wc_kill[e] = walk_cache_kill && (wc_q[e].func == walk_cache_kill_func) &&
           (!walk_cache_kill_page_only ||
            (wc_q[e].prefix == prefix_of(walk_cache_kill_region, wc_q[e].level2)));
@@ -143,9 +146,9 @@ module hep_xlate_walk_cache
       wc_written_q <= '0;
       wc_rr_q      <= '0;
     end else begin
-      wc_written_q <= walk_cache_insert ? (XL_WALK_CACHE'(1) << wc_victim) : '0;
-      for (int e = 0; e < XL_WALK_CACHE; e++) begin
-        if (walk_cache_insert && (wc_victim == XL_WC_W'(e))) begin
+      wc_written_q <= walk_cache_insert ? (ENTRIES'(1) << wc_victim) : '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (walk_cache_insert && (wc_victim == INDEX_W'(e))) begin
           wc_valid_q[e] <= 1'b1;
         end else if (wc_kill[e]) begin
           wc_valid_q[e] <= 1'b0;

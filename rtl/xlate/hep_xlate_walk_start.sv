@@ -5,18 +5,22 @@
 module hep_xlate_walk_start
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter  int WALKERS    = XL_WALKERS,
+  parameter  int WALK_CACHE = XL_WALK_CACHE,
+  localparam int WALKER_W   = $clog2(WALKERS)
+) (
   input  logic                                            clk,
   input  logic                                            rst_n,
   input  func_ctrl_t                                      cfg_func_ctrl,
   input  logic       [      NUM_FUNC-1:0]                 regs_walk_enable,
   input  logic       [      NUM_FUNC-1:0][XL_LEVEL_W-1:0] regs_walk_levels,
   input  logic       [      NUM_FUNC-1:0][  XL_PPN_W-1:0] regs_walk_root,
-  input  logic       [    XL_WALKERS-1:0]                 walk_start_waiting,
-  input  logic       [    XL_WALKERS-1:0][    FUNC_W-1:0] walk_start_func,
-  input  logic       [    XL_WALKERS-1:0][  XL_VPN_W-1:0] walk_start_vpn,
+  input  logic       [       WALKERS-1:0]                 walk_start_waiting,
+  input  logic       [       WALKERS-1:0][    FUNC_W-1:0] walk_start_func,
+  input  logic       [       WALKERS-1:0][  XL_VPN_W-1:0] walk_start_vpn,
   output logic                                            start_walk_valid_b,
-  output logic       [   XL_WALKER_W-1:0]                 start_walk_id_b,
+  output logic       [      WALKER_W-1:0]                 start_walk_id_b,
   output logic       [    XL_LEVEL_W-1:0]                 start_walk_levels_b,
   output logic       [      XL_PPN_W-1:0]                 start_walk_root_b,
   output logic                                            start_walk_disabled_b,
@@ -46,22 +50,22 @@ module hep_xlate_walk_start
   // page, and stage B uses the deepest hit. A walker that leaves W_START
   // before stage P is dropped from the probe, so a walker freed and started
   // again never takes the probe of its earlier page.
-  logic [   XL_WALKER_W-1:0] start_ptr_q;
+  logic [      WALKER_W-1:0] start_ptr_q;
   logic                      start_a_valid;
-  logic [   XL_WALKER_W-1:0] start_a_id;
+  logic [      WALKER_W-1:0] start_a_id;
   logic                      start_p_valid_q;
-  logic [   XL_WALKER_W-1:0] start_p_id_q;
+  logic [      WALKER_W-1:0] start_p_id_q;
   logic [        FUNC_W-1:0] probe_func_q;
   logic [XL_WC_PREFIX_W-1:0] probe_region_q;
   logic                      start_b_valid_q;
-  logic [   XL_WALKER_W-1:0] start_b_id_q;
+  logic [      WALKER_W-1:0] start_b_id_q;
 
   always_comb begin
     start_a_valid = 1'b0;
     start_a_id    = '0;
-    for (int k = XL_WALKERS - 1; k >= 0; k--) begin
-      logic [XL_WALKER_W-1:0] w;
-      w = start_ptr_q + XL_WALKER_W'(k);
+    for (int k = WALKERS - 1; k >= 0; k--) begin
+      logic [WALKER_W-1:0] w;
+      w = start_ptr_q + WALKER_W'(k);
       if (walk_start_waiting[w] && !(start_p_valid_q && (start_p_id_q == w)) &&
           !(start_b_valid_q && (start_b_id_q == w))) begin
         start_a_valid = 1'b1;
@@ -116,7 +120,9 @@ module hep_xlate_walk_start
   assign start_region = walk_start_vpn[start_b_id_q][XL_VPN_W-1:PT_INDEX_W];
   assign start_levels = levels_of(regs_walk_levels, start_func);
 
-  hep_xlate_walk_cache u_cache (
+  hep_xlate_walk_cache #(
+    .ENTRIES(WALK_CACHE)
+  ) u_cache (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .walk_cache_probe_func    (probe_func_q),

@@ -2,14 +2,20 @@
 // tb_hep_xlate.sv : translation unit tests against a reference walk
 // =============================================================================
 
-module tb_hep_xlate #(
-  parameter bit PAGE_1G_EN = 1
+module tb_hep_xlate
+  import hep_pkg::*;
+#(
+  parameter bit PAGE_1G_EN = 1,
+  parameter int WALKERS    = XL_WALKERS,
+  parameter int WALK_CACHE = XL_WALK_CACHE,
+  parameter int WAITERS    = hep_xlate_pkg::XL_WAITERS,
+  parameter int PIN_CTXS   = 1 << XL_CTX_W
 );
 
-  import hep_pkg::*;
   import tb_hep_xlate_model::*;
 
-  localparam int NUM_CTX = 64;
+  // Each client uses the contexts that have a pin slot
+  localparam int NUM_CTX = PIN_CTXS;
   localparam int INVAL_LIMIT = 512;
   localparam longint WATCHDOG_CYCLES = 400000;
 
@@ -88,7 +94,11 @@ module tb_hep_xlate #(
   end
 
   hep_xlate #(
-    .PAGE_1G_EN(PAGE_1G_EN)
+    .PAGE_1G_EN(PAGE_1G_EN),
+    .WALKERS   (WALKERS),
+    .WALK_CACHE(WALK_CACHE),
+    .WAITERS   (WAITERS),
+    .PIN_CTXS  (PIN_CTXS)
   ) dut (
     .clk                       (clk),
     .rst_n                     (rst_n),

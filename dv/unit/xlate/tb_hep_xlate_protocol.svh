@@ -495,7 +495,7 @@ end
 
 task automatic test_prefetch_other();
   localparam int Rounds = 13;
-  localparam int Busy = XL_WALKERS + 4;
+  localparam int Busy = WALKERS + 4;
   int same_cycle;
   int next_cycle;
   latency_min = 500;
@@ -537,7 +537,7 @@ task automatic test_prefetch_other();
     expect_true(reads_of_addr.exists(leaf) && reads_of_addr[leaf] == 1, $sformatf(
                 "round %0d: prefetch of function 2 pushed %0d cycles from the quiesce start was lost",
                 round, other_push_cycle - quiesce_start_cycle));
-    for (int k = XL_WALKERS; k < Busy; k++) begin
+    for (int k = WALKERS; k < Busy; k++) begin
       expect_true(!reads_of_addr.exists(leaf_addr(1, 64'(round * Busy + k) * SIZE_4K, 1)),
                   $sformatf("round %0d: queued prefetch %0d of function 1 walked after its quiesce",
                             round, k));
@@ -587,10 +587,10 @@ task automatic test_walker_order();
     lookup_item        prefetch;
     longint            due;
     int                seen_before;
-    base          = 64'(round * (XL_WALKERS + 2)) * SIZE_4K;
-    pinned_page   = base + 64'(XL_WALKERS) * SIZE_4K;
-    prefetch_page = base + 64'(XL_WALKERS + 1) * SIZE_4K;
-    for (int k = 0; k < XL_WALKERS + 2; k++) begin
+    base          = 64'(round * (WALKERS + 2)) * SIZE_4K;
+    pinned_page   = base + 64'(WALKERS) * SIZE_4K;
+    prefetch_page = base + 64'(WALKERS + 1) * SIZE_4K;
+    for (int k = 0; k < WALKERS + 2; k++) begin
       host.map(3, base + 64'(k) * SIZE_4K, 1, PHYS_BASE + base + 64'(k) * SIZE_4K, 1'b1, 1'b1);
     end
 
@@ -602,7 +602,7 @@ task automatic test_walker_order();
     due = -1;
     foreach (pending_reads[k]) if (pending_reads[k].addr == first_leaf) due = pending_reads[k].due;
     wait_cycles(150);
-    for (int k = 1; k < XL_WALKERS; k++) begin
+    for (int k = 1; k < WALKERS; k++) begin
       issue(make(k % 2, 3, base + 64'(k) * SIZE_4K + 64'h10, 1'b0, 1'b1));
     end
     wait_cycles(60);
@@ -646,7 +646,7 @@ always @(posedge clk) begin
     int count[NUM_FUNC];
     int stalled;
     foreach (count[f]) count[f] = 0;
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       if (!dut.u_walk.walker_idle[w]) count[dut.u_walk.walker_func[w]]++;
     end
     stalled = 0;
@@ -668,13 +668,13 @@ task automatic test_walker_cap();
 
   // Reset value and stored range
   reg_read(PF_XLATE_BASE + 20'h8, value);
-  expect_true(value == 64'(XL_WALKERS), $sformatf("cap register reset value %0d", value));
+  expect_true(value == 64'(WALKERS), $sformatf("cap register reset value %0d", value));
   reg_write(PF_XLATE_BASE + 20'h8, 64'd0);
   reg_read(PF_XLATE_BASE + 20'h8, value);
   expect_true(value == 64'd1, $sformatf("cap of 0 read back as %0d", value));
   reg_write(PF_XLATE_BASE + 20'h8, 64'd31);
   reg_read(PF_XLATE_BASE + 20'h8, value);
-  expect_true(value == 64'(XL_WALKERS), $sformatf("cap of 31 read back as %0d", value));
+  expect_true(value == 64'(WALKERS), $sformatf("cap of 31 read back as %0d", value));
   reg_read(PF_XLATE_BASE, value);
   expect_true(value == 64'd0, $sformatf("reserved word next to the cap reads %0h", value));
 
@@ -727,6 +727,6 @@ task automatic test_walker_cap();
     expect_true(walkers_max[f] == Cap, $sformatf(
                 "function %0d never reached the cap (%0d walkers)", f, walkers_max[f]));
   end
-  expect_true(stalled_walkers_max <= XL_WALKERS / 2, $sformatf(
-              "four stalled functions held %0d of %0d walkers", stalled_walkers_max, XL_WALKERS));
+  expect_true(stalled_walkers_max <= WALKERS / 2, $sformatf(
+              "four stalled functions held %0d of %0d walkers", stalled_walkers_max, WALKERS));
 endtask

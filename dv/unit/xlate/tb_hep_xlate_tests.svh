@@ -223,7 +223,7 @@ task automatic test_parallel();
   end
   foreach (items[k]) issue(items[k]);
   foreach (items[k]) wait_done(items[k]);
-  expect_true(tags_busy_max == XL_WALKERS, $sformatf("%0d walks at once", tags_busy_max));
+  expect_true(tags_busy_max == WALKERS, $sformatf("%0d walks at once", tags_busy_max));
   expect_true(reads_of_addr[leaf_addr(3, shared, 1)] == 1, "misses on one page merge");
 endtask
 
@@ -289,7 +289,7 @@ task automatic issue_prefetches(int first, int count);
 endtask
 
 task automatic test_prefetch_burst();
-  localparam int Pages = 2 * XL_WALKERS;
+  localparam int Pages = 2 * WALKERS;
   lookup_item item;
   lookup_item pinned[$];
   int         reads_start;
@@ -346,7 +346,7 @@ task automatic test_prefetch_burst();
 endtask
 
 task automatic test_prefetch_reset();
-  localparam int Pages = 2 * XL_WALKERS;
+  localparam int Pages = 2 * WALKERS;
   lookup_item item;
   int         waited;
   latency_min = 300;
@@ -392,7 +392,7 @@ task automatic test_prefetch_reset();
 
   // No queued prefetch walks after the reset
   wait_cycles(8 * latency_max);
-  for (int k = XL_WALKERS; k < Pages; k++) begin
+  for (int k = WALKERS; k < Pages; k++) begin
     expect_true(!reads_of_addr.exists(leaf_addr(1, burst_page(k), 1)),
                 $sformatf("queued prefetch %0d discarded by the reset", k));
   end
