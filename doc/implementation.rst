@@ -145,7 +145,7 @@ hep_classify       62,953     6          188.0           88475f4  key FIFO count
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
 hep_dma_tx         379,382    2          -426.7          611057d  frame pick into the ring flags
-hep_flow_table     217,054    87         87.3            87d25f3  bucket valid to the way RAM address
+hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
@@ -154,13 +154,19 @@ hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
-hep_xlate          173,989    1          -52.6           b35a27a  lookup stage 2 to the walker states
+hep_xlate          172,872    16         15.0            b933699  invalidation queue head into lookup stage 1
 =================  =========  =========  ==============  =======  ==========================================
 
-``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` meet the clock alone by
+``hep_dma_tx`` and ``hep_queue_mgr`` meet the clock alone by
 the estimate but keep negative endpoints, and ``hep_port`` meets it by 0.5 ps, on the packet
 buffer's read data that leave the unit without a register. These margins are
 in the known issues.
+
+``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
+ae59e8a. The path ran from the command in lookup stage 2 through the compare
+of its page range with each walker's page. Each walker now compares its page
+and function with the command while the command is in stage 1, and registers
+the results, so stage 2 only combines them with the walker state.
 
 Layout of units
 ===============
@@ -220,24 +226,71 @@ size given by its row in ``syn/config.mk``. Cells are counted after synthesis
 and after layout, hold buffers included. Slacks are the worst of each kind in
 picoseconds at the end of the flow.
 
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
-hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
-hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+==============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+Unit            Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
+==============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+hep_parser      full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space   full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx      full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx      full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
+hep_stats       full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
+hep_mmio        full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
+hep_dma_rx      8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
+hep_acl         16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
+hep_flow_table  32 buckets  57,452     80,265  84,426/84,426  0    125.8     20.1     521.2     14.5     pass
+hep_xlate       4 walkers   68,696     82,033  83,503/83,503  0    201.8     53.5     529.1     15.9     pass
+==============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,680 cells, just under the limit of one layout.
 
+``hep_flow_table`` is laid out with 32 buckets in each sub-table, from the
+sources of commit f25f5ba (``make pnr-flow_table``). ``hep_xlate`` is laid
+out with 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots for each
+client, from the sources of commit b933699 (``make pnr-xlate``). Both stay
+above 40,000 cells, as the size parameters below explain, and both layouts
+pass.
+
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.
+
+``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
+below. Each default is the package size, which the top keeps, so the default
+build is the same design. The reduced values are the rows of
+``syn/config.mk``, and the unit tests named run the unit at those values.
+Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
+default, and a value outside that range stops elaboration.
+
+==============  ==========  ==================================  =======  =======  ===========================
+Unit            Parameter   Sets                                Default  Reduced  Unit tests at reduced size
+==============  ==========  ==================================  =======  =======  ===========================
+hep_flow_table  BUCKETS     buckets of each sub-table, so the   2,048    32       ``flow_reduced``,
+                            depth of the way RAMs and the                         ``flow_reduced_displace``
+                            occupancy flops
+hep_xlate       WALKERS     table walkers                       16       4        ``xlate_reduced``,
+                                                                                  ``xlate_reduced_parallel``,
+                                                                                  ``xlate_reduced_pin``,
+                                                                                  ``xlate_reduced_cache``
+hep_xlate       WALK_CACHE  walk cache entries                  64       8
+hep_xlate       WAITERS     waiter table entries                32       8
+hep_xlate       PIN_CTXS    pin slots of each client, one per   64       4
+                            context
+==============  ==========  ==================================  =======  =======  ===========================
+
+A reduced flow table keeps the full alternate-bucket field in each entry,
+with its upper bits zero. A reduced translation unit stores no pin for a
+context above its pin slots, so its clients use only the contexts that have
+one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
+
+Neither unit comes under 40,000 cells at these sizes. The flow table gives
+57,452 cells at 32 buckets, and the translation unit 68,696 at the
+reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
+what remains is the state of each of the 65 functions and the selects that
+read it, which no size parameter reaches. In the flow table these are the
+generations, result queues and discard counts, and in the translation unit
+the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
+functions at a cap of two walkers each and needs more walkers than the
+reduced size has, so it runs at full size only.
 
 Equivalence
 ===========
@@ -261,23 +314,27 @@ was run from those of commit e2ce191 at its reduced size (``CONTEXTS`` 8).
 The wall time is that of ``make equiv-UNIT`` on a loaded machine, synthesis
 runs included. Macros are compared at their pins.
 
-=============  ============  ===================================  ==========  =============  ======
-Unit           Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
-=============  ============  ===================================  ==========  =============  ======
-hep_parser     17,642        none                                 pass        58             pass
-hep_cfg_space  17,513        an x constant and an x of an array   pass        46             pass
-                             index
-hep_tlp_rx     29,117        read data of two FIFOs               pass        78             pass
-                             (``pop_data_o``)
-hep_tlp_tx     43,060        an x of an array index               fail (WC    92             pass
-                                                                  setup)
-hep_mmio       25,721        an x constant                        fail (one   33             pass
-               (4 macros)                                         DRC)
-hep_stats      15,274        none                                 pass        15             pass
-               (12 macros)
-hep_dma_rx     52,862        an x constant                        pass        64             pass
-               (12 macros)
-=============  ============  ===================================  ==========  =============  ======
+==============  ============  ===================================  ==========  =============  ======
+Unit            Routed cells  Unknowns in the RTL                  Layout      Wall time (s)  Result
+==============  ============  ===================================  ==========  =============  ======
+hep_parser      17,642        none                                 pass        58             pass
+hep_cfg_space   17,513        an x constant and an x of an array   pass        46             pass
+                              index
+hep_tlp_rx      29,117        read data of two FIFOs               pass        78             pass
+                              (``pop_data_o``)
+hep_tlp_tx      43,060        an x of an array index               fail (WC    92             pass
+                                                                   setup)
+hep_mmio        25,721        an x constant                        fail (one   33             pass
+                (4 macros)                                         DRC)
+hep_stats       15,274        none                                 pass        15             pass
+                (12 macros)
+hep_dma_rx      52,862        an x constant                        pass        64             pass
+                (12 macros)
+hep_flow_table  80,265        an x constant and an x of an array   pass        637            pass
+                (83 macros)   index
+hep_xlate       82,033        an x constant and an x of an array   pass        283            pass
+                (12 macros)   index
+==============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
 commit e9d794d ``hep_tlp_tx`` missed setup at WC by 234.9 ps and the router left
@@ -290,6 +347,16 @@ commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
 passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
+
+``hep_flow_table`` at 32 buckets was laid out from the sources of commit
+f25f5ba and proved from those of commit b933699, whose flow table sources
+differ from them only in the layout of the text. ``hep_xlate`` at its
+reduced sizes was laid out and proved from the sources of commit b933699
+(``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of the
+layout was the same, byte for byte, as a synthesis of the proved sources.
+For each unit the reference reported one kind of x constant and one x of an
+array index, which the proof takes as free values. Their source lines were
+not traced.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist one ``AND2x2`` cell was changed to ``OR2x2``, and the
