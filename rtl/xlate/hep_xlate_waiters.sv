@@ -32,6 +32,11 @@ module hep_xlate_waiters
   output logic          [       WALKER_W-1:0]               waiters_walk_start_id,
   output logic          [         FUNC_W-1:0]               waiters_walk_func,
   output logic          [       XL_VPN_W-1:0]               waiters_walk_vpn,
+  output logic                                              waiters_walk_attach,
+  output logic          [         FUNC_W-1:0]               waiters_attach_func,
+  output logic          [       XL_VPN_W-1:0]               waiters_attach_vpn,
+  output logic          [         FUNC_W-1:0]               waiters_queue_func,
+  output logic          [       XL_VPN_W-1:0]               waiters_queue_vpn,
   output logic          [       NUM_FUNC-1:0]               waiters_walk_busy
 );
 
@@ -403,6 +408,13 @@ module hep_xlate_waiters
   assign waiters_walk_start_id = attach_walk_start ? attach_idle_id : prefetch_start_id;
   assign waiters_walk_func     = attach_walk_start ? attach_func : prefetch_func;
   assign waiters_walk_vpn      = attach_walk_start ? attach_vpn : prefetch_vpn;
+
+  // Both candidates of a start, for compares made ahead of the choice
+  assign waiters_walk_attach   = attach_walk_start;
+  assign waiters_attach_func   = attach_func;
+  assign waiters_attach_vpn    = attach_vpn;
+  assign waiters_queue_func    = prefetch_func;
+  assign waiters_queue_vpn     = prefetch_vpn;
 
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin

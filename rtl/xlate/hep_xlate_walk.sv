@@ -141,11 +141,18 @@ module hep_xlate_walk
   //
   // The function and range compares are made while the command is in S1,
   // against each walker's page as it will stand in S2, and registered. A
-  // walker started in that edge takes the new page, compared once for all.
-  logic               attach_page_covered;
-  logic               attach_func_match;
-  logic [WALKERS-1:0] kill_covered_q;
-  logic [WALKERS-1:0] kill_func_match_q;
+  // walker started in that edge takes the new page. Both pages that a start
+  // can take are compared, and the start's choice picks a result, so that
+  // the compares stay off the start decision.
+  logic                attach_from_stage;
+  logic [  FUNC_W-1:0] attach_stage_func;
+  logic [XL_VPN_W-1:0] attach_stage_vpn;
+  logic [  FUNC_W-1:0] attach_queue_func;
+  logic [XL_VPN_W-1:0] attach_queue_vpn;
+  logic                attach_page_covered;
+  logic                attach_func_match;
+  logic [ WALKERS-1:0] kill_covered_q;
+  logic [ WALKERS-1:0] kill_func_match_q;
 
   function automatic logic page_in_range(logic [XL_VPN_W-1:0] vpn, logic [XL_BOUND_W-1:0] first,
                                          logic [XL_BOUND_W-1:0] limit);
@@ -154,10 +161,13 @@ module hep_xlate_walk
     return (page >= first) && (page < limit);
   endfunction
 
-  assign attach_page_covered = page_in_range(
-    attach_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+  assign attach_page_covered = attach_from_stage ? page_in_range(
+    attach_stage_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+  ) : page_in_range(
+    attach_queue_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
   );
-  assign attach_func_match = attach_func == pipe_walk_kill_func_s1;
+  assign attach_func_match = attach_from_stage ? (attach_stage_func == pipe_walk_kill_func_s1) :
+      (attach_queue_func == pipe_walk_kill_func_s1);
 
   always_ff @(posedge clk) begin
     for (int w = 0; w < WALKERS; w++) begin
@@ -249,6 +259,11 @@ module hep_xlate_walk
     .waiters_walk_start_id  (attach_idle_id),
     .waiters_walk_func      (attach_func),
     .waiters_walk_vpn       (attach_vpn),
+    .waiters_walk_attach    (attach_from_stage),
+    .waiters_attach_func    (attach_stage_func),
+    .waiters_attach_vpn     (attach_stage_vpn),
+    .waiters_queue_func     (attach_queue_func),
+    .waiters_queue_vpn      (attach_queue_vpn),
     .waiters_walk_busy      (waiters_busy)
   );
 
