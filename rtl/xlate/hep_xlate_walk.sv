@@ -140,19 +140,24 @@ module hep_xlate_walk
   // walks of the function finish, but cache nothing more and fill 4 KB only.
   //
   // The function and range compares are made while the command is in S1,
-  // against each walker's page as it will stand in S2, and registered. A
-  // walker started in that edge takes the new page. Both pages that a start
-  // can take are compared, and the start's choice picks a result, so that
-  // the compares stay off the start decision.
+  // and registered: one for each walker's page, and one for each of the two
+  // pages that a walk started in that edge can take, from the attach stage
+  // or from the prefetch queue. In S2 a walker that has just left idle takes
+  // the result of its start's page. The start decision reaches one flop
+  // only, so that the compares stay off it.
   logic                attach_from_stage;
   logic [  FUNC_W-1:0] attach_stage_func;
   logic [XL_VPN_W-1:0] attach_stage_vpn;
   logic [  FUNC_W-1:0] attach_queue_func;
   logic [XL_VPN_W-1:0] attach_queue_vpn;
-  logic                attach_page_covered;
-  logic                attach_func_match;
+  logic [ WALKERS-1:0] kill_idle_q;
   logic [ WALKERS-1:0] kill_covered_q;
   logic [ WALKERS-1:0] kill_func_match_q;
+  logic                kill_from_stage_q;
+  logic                kill_stage_covered_q;
+  logic                kill_stage_func_match_q;
+  logic                kill_queue_covered_q;
+  logic                kill_queue_func_match_q;
 
   function automatic logic page_in_range(logic [XL_VPN_W-1:0] vpn, logic [XL_BOUND_W-1:0] first,
                                          logic [XL_BOUND_W-1:0] limit);
@@ -161,34 +166,49 @@ module hep_xlate_walk
     return (page >= first) && (page < limit);
   endfunction
 
-  assign attach_page_covered = attach_from_stage ? page_in_range(
-    attach_stage_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
-  ) : page_in_range(
-    attach_queue_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
-  );
-  assign attach_func_match = attach_from_stage ? (attach_stage_func == pipe_walk_kill_func_s1) :
-      (attach_queue_func == pipe_walk_kill_func_s1);
-
-  always_ff @(posedge clk) begin
-    for (int w = 0; w < WALKERS; w++) begin
-      if (attach_start && (attach_idle_id == WALKER_W'(w))) begin
-        kill_covered_q[w]    <= attach_page_covered;
-        kill_func_match_q[w] <= attach_func_match;
-      end else begin
-        kill_covered_q[w] <= page_in_range(
-          walker_q[w].vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
-        );
-        kill_func_match_q[w] <= walker_q[w].func == pipe_walk_kill_func_s1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_idle_q <= '1;
+    end else begin
+      for (int w = 0; w < WALKERS; w++) begin
+        kill_idle_q[w] <= walk_state_q[w] == W_IDLE;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WALKERS; w++) begin
+      kill_covered_q[w] <= page_in_range(
+        walker_q[w].vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+      );
+      kill_func_match_q[w] <= walker_q[w].func == pipe_walk_kill_func_s1;
+    end
+    kill_from_stage_q <= attach_from_stage;
+    kill_stage_covered_q <= page_in_range(
+      attach_stage_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+    );
+    kill_stage_func_match_q <= attach_stage_func == pipe_walk_kill_func_s1;
+    kill_queue_covered_q <= page_in_range(
+      attach_queue_vpn, pipe_walk_kill_first_s1, pipe_walk_kill_limit_s1
+    );
+    kill_queue_func_match_q <= attach_queue_func == pipe_walk_kill_func_s1;
+  end
+
   always_comb begin
     for (int w = 0; w < WALKERS; w++) begin
+      logic started;
+      logic func_match;
       logic active;
       logic covered;
-      active          = (walk_state_q[w] != W_IDLE) && kill_func_match_q[w];
-      covered         = kill_covered_q[w];
+      started = kill_idle_q[w] && (walk_state_q[w] != W_IDLE);
+      if (started) begin
+        func_match = kill_from_stage_q ? kill_stage_func_match_q : kill_queue_func_match_q;
+        covered    = kill_from_stage_q ? kill_stage_covered_q : kill_queue_covered_q;
+      end else begin
+        func_match = kill_func_match_q[w];
+        covered    = kill_covered_q[w];
+      end
+      active          = (walk_state_q[w] != W_IDLE) && func_match;
       kill_restart[w] = pipe_walk_kill_valid_s2 && active && covered;
       kill_stale[w]   = pipe_walk_kill_valid_s2 && active && !covered;
       abort_now[w]    = (walk_state_q[w] != W_IDLE) && !abort_q[w] && walker_blocked_q[w];
