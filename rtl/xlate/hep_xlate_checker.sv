@@ -82,7 +82,14 @@ module hep_xlate_checker
   input logic [FUNC_W-1:0] raise_func_s2,
   input logic [NUM_FUNC-1:0] raise_ok,
   input logic [NUM_FUNC-1:0] raised,
-  input logic sweep_active
+  input logic sweep_active,
+  input logic kill_valid_s2,
+  input logic [FUNC_W-1:0] kill_func_s2,
+  input logic [XL_BOUND_W-1:0] kill_first_s2,
+  input logic [XL_BOUND_W-1:0] kill_limit_s2,
+  input logic [WALKERS-1:0][XL_VPN_W-1:0] walker_vpn,
+  input logic [WALKERS-1:0] kill_restart,
+  input logic [WALKERS-1:0] kill_stale
 );
 
   localparam int PIN_COUNT_MAX = (1 << XL_PIN_COUNT_W) - 1;
@@ -307,6 +314,25 @@ module hep_xlate_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(WALKERS)));
 
+  // A command in S2 restarts the active walks of its function whose page it
+  // covers and marks the function's other walks. The walkers compare in S1,
+  // so the result is checked here against each walker's page as it stands.
+  for (genvar w = 0; w < WALKERS; w++) begin : g_walker
+    logic [XL_BOUND_W-1:0] page;
+    logic                  active;
+    logic                  covered;
+
+    assign page    = {1'b0, walker_vpn[w]};
+    assign active  = kill_valid_s2 && !walker_idle[w] && (walker_func[w] == kill_func_s2);
+    assign covered = (page >= kill_first_s2) && (page < kill_limit_s2);
+
+    a_kill_restart :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_restart[w] == (active && covered));
+
+    a_kill_stale :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_stale[w] == (active && !covered));
+  end
+
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
     record_valid && record_ready |-> record_snapshot == '0);
@@ -467,7 +493,14 @@ bind hep_xlate hep_xlate_checker #(
   .raise_func_s2             (u_pipe.s2_q.req.func),
   .raise_ok                  (u_pipe.raise_ok),
   .raised                    (u_pipe.pipe_raised),
-  .sweep_active              (u_pipe.u_gen.sweep_q)
+  .sweep_active              (u_pipe.u_gen.sweep_q),
+  .kill_valid_s2             (pipe_walk_kill_valid_s2),
+  .kill_func_s2              (u_pipe.s2_q.req.func),
+  .kill_first_s2             (u_pipe.s2_q.first),
+  .kill_limit_s2             (u_pipe.s2_q.limit),
+  .walker_vpn                (u_walk.walker_vpn),
+  .kill_restart              (u_walk.kill_restart),
+  .kill_stale                (u_walk.kill_stale)
 );
 
 `endif
