@@ -154,7 +154,7 @@ hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
-hep_xlate          172,872    16         15.0            b933699  invalidation queue head into lookup stage 1
+hep_xlate          173,384    1          130.1           e8e7d24  invalidation address to the registered command
 =================  =========  =========  ==============  =======  ==========================================
 
 ``hep_dma_tx`` and ``hep_queue_mgr`` meet the clock alone by
@@ -163,10 +163,13 @@ buffer's read data that leave the unit without a register. These margins are
 in the known issues.
 
 ``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
-ae59e8a. The path ran from the command in lookup stage 2 through the compare
-of its page range with each walker's page. Each walker now compares its page
-and function with the command while the command is in stage 1, and registers
-the results, so stage 2 only combines them with the walker state.
+ae59e8a. The path ran from an invalidation in lookup stage 2 through the
+compare of its page range with each walker's page. The walkers now compare
+the range while the command is in stage 1 and register the results, one for
+each walker's page and one for each of the two pages that a walk started in
+that edge can take. In stage 2 a walker that has just left idle takes the
+result of its start's page, so that neither the command nor the start
+decision passes through a compare on its way to the walker states.
 
 Layout of units
 ===============
@@ -238,7 +241,7 @@ hep_mmio        full        21,305     26,058  27,362/27,362  0    579.3     43.
 hep_dma_rx      8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
 hep_acl         16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
 hep_flow_table  32 buckets  57,452     80,265  84,426/84,426  0    125.8     20.1     521.2     14.5     pass
-hep_xlate       4 walkers   68,696     82,033  83,503/83,503  0    201.8     53.5     529.1     15.9     pass
+hep_xlate       4 walkers   68,917     82,289  83,755/83,755  0    176.7     51.0     513.2     13.6     pass
 ==============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -247,7 +250,7 @@ hep_xlate       4 walkers   68,696     82,033  83,503/83,503  0    201.8     53.
 ``hep_flow_table`` is laid out with 32 buckets in each sub-table, from the
 sources of commit f25f5ba (``make pnr-flow_table``). ``hep_xlate`` is laid
 out with 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots for each
-client, from the sources of commit b933699 (``make pnr-xlate``). Both stay
+client, from the sources of commit e8e7d24 (``make pnr-xlate``). Both stay
 above 40,000 cells, as the size parameters below explain, and both layouts
 pass.
 
@@ -283,7 +286,7 @@ context above its pin slots, so its clients use only the contexts that have
 one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
 
 Neither unit comes under 40,000 cells at these sizes. The flow table gives
-57,452 cells at 32 buckets, and the translation unit 68,696 at the
+57,452 cells at 32 buckets, and the translation unit 68,917 at the
 reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
 what remains is the state of each of the 65 functions and the selects that
 read it, which no size parameter reaches. In the flow table these are the
@@ -332,7 +335,7 @@ hep_dma_rx      52,862        an x constant                        pass        6
                 (12 macros)
 hep_flow_table  80,265        an x constant and an x of an array   pass        637            pass
                 (83 macros)   index
-hep_xlate       82,033        an x constant and an x of an array   pass        283            pass
+hep_xlate       82,289        an x constant and an x of an array   pass        179            pass
                 (12 macros)   index
 ==============  ============  ===================================  ==========  =============  ======
 
@@ -351,9 +354,11 @@ and neither were the RTL changes made since in the other units.
 ``hep_flow_table`` at 32 buckets was laid out from the sources of commit
 f25f5ba and proved from those of commit b933699, whose flow table sources
 differ from them only in the layout of the text. ``hep_xlate`` at its
-reduced sizes was laid out and proved from the sources of commit b933699
-(``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of the
-layout was the same, byte for byte, as a synthesis of the proved sources.
+reduced sizes was laid out from the sources of commit e8e7d24 and proved
+from those of commit dec3c6c, which adds a property to the bound checker
+only (``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of
+the layout was the same, byte for byte, as a synthesis of the proved
+sources.
 For each unit the reference reported one kind of x constant and one x of an
 array index, which the proof takes as free values. Their source lines were
 not traced.

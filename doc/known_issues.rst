@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_queue_mgr``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL. ``hep_flow_table`` at 32 buckets and ``hep_xlate`` at 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots per client pass ``make pnr-flow_table`` and ``make pnr-xlate`` with 57,452 and 68,696 cells after synthesis, above the 40,000 cells of one layout, because the state of each of the 65 functions has no size parameter.
+     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_queue_mgr``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL. ``hep_flow_table`` at 32 buckets and ``hep_xlate`` at 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots per client pass ``make pnr-flow_table`` and ``make pnr-xlate`` with 57,452 and 68,917 cells after synthesis, above the 40,000 cells of one layout, because the state of each of the 65 functions has no size parameter.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
@@ -182,7 +182,7 @@ test in the suite.
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 16 ps, so their layouts may miss. ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
    * - TX DMA area
      - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
    * - Quiesce of a function with TX frames in a held port (DR-25)
