@@ -333,7 +333,7 @@ hep_stats       15,274        none                                 pass        1
                 (12 macros)
 hep_dma_rx      52,862        an x constant                        pass        64             pass
                 (12 macros)
-hep_flow_table  80,265        an x constant and an x of an array   pass        637            pass
+hep_flow_table  80,265        an x constant and an x of an array   pass        211            pass
                 (83 macros)   index
 hep_xlate       82,289        an x constant and an x of an array   pass        179            pass
                 (12 macros)   index
@@ -352,7 +352,7 @@ made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
 
 ``hep_flow_table`` at 32 buckets was laid out from the sources of commit
-f25f5ba and proved from those of commit b933699, whose flow table sources
+f25f5ba and proved from those of commit dec3c6c, whose flow table sources
 differ from them only in the layout of the text. ``hep_xlate`` at its
 reduced sizes was laid out from the sources of commit e8e7d24 and proved
 from those of commit dec3c6c, which adds a property to the bound checker
