@@ -145,7 +145,7 @@ hep_classify       62,953     6          188.0           88475f4  key FIFO count
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
 hep_dma_tx         379,382    2          -426.7          611057d  frame pick into the ring flags
-hep_flow_table     217,054    87         87.3            87d25f3  bucket valid to the way RAM address
+hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
@@ -154,13 +154,22 @@ hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
-hep_xlate          173,989    1          -52.6           b35a27a  lookup stage 2 to the walker states
+hep_xlate          173,384    1          130.1           e8e7d24  invalidation address to the registered command
 =================  =========  =========  ==============  =======  ==========================================
 
-``hep_dma_tx``, ``hep_queue_mgr`` and ``hep_xlate`` meet the clock alone by
+``hep_dma_tx`` and ``hep_queue_mgr`` meet the clock alone by
 the estimate but keep negative endpoints, and ``hep_port`` meets it by 0.5 ps, on the packet
 buffer's read data that leave the unit without a register. These margins are
 in the known issues.
+
+``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
+ae59e8a. The path ran from an invalidation in lookup stage 2 through the
+compare of its page range with each walker's page. The walkers now compare
+the range while the command is in stage 1 and register the results, one for
+each walker's page and one for each of the two pages that a walk started in
+that edge can take. In stage 2 a walker that has just left idle takes the
+result of its start's page, so that neither the command nor the start
+decision passes through a compare on its way to the walker states.
 
 Layout of units
 ===============
@@ -297,6 +306,8 @@ hep_irq          16 VFs      32,540     40,367  40,858/40,858  0    152.3     47
 hep_classify     512 VLANs   36,606     48,510  49,500/49,500  0    298.3     62.0     577.5     13.4     pass
 hep_port         16 blocks   36,079     55,771  58,453/58,453  0    77.0      44.8     487.4     0.6      pass
 hep_cpl_tracker  32 tags     38,456     53,615  56,705/56,705  0    184.4     49.1     449.2     12.9     pass
+hep_flow_table   32 buckets  57,452     80,265  84,426/84,426  0    125.8     20.1     521.2     14.5     pass
+hep_xlate        4 walkers   68,917     82,289  83,755/83,755  0    176.7     51.0     513.2     13.6     pass
 ===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -321,6 +332,51 @@ parameters already existed for the formal harness, and its default build is
 unchanged at 109,211 cells. The descriptor tags stay at 16, because the line
 pairs of 8 tags (4,096 bits in each bank) would fall to flops instead of a
 RAM macro and give more cells than 16 tags do.
+
+``hep_flow_table`` is laid out with 32 buckets in each sub-table, from the
+sources of commit f25f5ba (``make pnr-flow_table``). ``hep_xlate`` is laid
+out with 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots for each
+client, from the sources of commit e8e7d24 (``make pnr-xlate``). Both stay
+above 40,000 cells, as the size parameters below explain, and both layouts
+pass.
+
+``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
+below. Each default is the package size, which the top keeps, so the default
+build is the same design. The reduced values are the rows of
+``syn/config.mk``, and the unit tests named run the unit at those values.
+Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
+default, and a value outside that range stops elaboration.
+
+==============  ==========  ==================================  =======  =======  ===========================
+Unit            Parameter   Sets                                Default  Reduced  Unit tests at reduced size
+==============  ==========  ==================================  =======  =======  ===========================
+hep_flow_table  BUCKETS     buckets of each sub-table, so the   2,048    32       ``flow_reduced``,
+                            depth of the way RAMs and the                         ``flow_reduced_displace``
+                            occupancy flops
+hep_xlate       WALKERS     table walkers                       16       4        ``xlate_reduced``,
+                                                                                  ``xlate_reduced_parallel``,
+                                                                                  ``xlate_reduced_pin``,
+                                                                                  ``xlate_reduced_cache``
+hep_xlate       WALK_CACHE  walk cache entries                  64       8
+hep_xlate       WAITERS     waiter table entries                32       8
+hep_xlate       PIN_CTXS    pin slots of each client, one per   64       4
+                            context
+==============  ==========  ==================================  =======  =======  ===========================
+
+A reduced flow table keeps the full alternate-bucket field in each entry,
+with its upper bits zero. A reduced translation unit stores no pin for a
+context above its pin slots, so its clients use only the contexts that have
+one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
+
+Neither unit comes under 40,000 cells at these sizes. The flow table gives
+57,452 cells at 32 buckets, and the translation unit 68,917 at the
+reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
+what remains is the state of each of the 65 functions and the selects that
+read it, which no size parameter reaches. In the flow table these are the
+generations, result queues and discard counts, and in the translation unit
+the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
+functions at a cap of two walkers each and needs more walkers than the
+reduced size has, so it runs at full size only.
 
 Equivalence
 ===========
@@ -366,6 +422,10 @@ hep_port         55,771        an x constant                        pass        
                  (8 macros)
 hep_cpl_tracker  53,615        an x constant and read data of the   pass        142            pass
                  (48 macros)   TX pair free list (``pop_data_o``)
+hep_flow_table   80,265        an x constant and an x of an array   pass        211            pass
+                 (83 macros)   index
+hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
+                 (12 macros)   index
 ===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` on the layout that
@@ -405,6 +465,18 @@ an 8-bit index, so the proof takes a read past the last entry as x. Every
 index that reaches that RAM comes from a vector that exists, so no such read
 occurs. The source of the x constants of ``hep_port`` and
 ``hep_cpl_tracker`` in the reference was not traced.
+
+``hep_flow_table`` at 32 buckets was laid out from the sources of commit
+f25f5ba and proved from those of commit dec3c6c, whose flow table sources
+differ from them only in the layout of the text. ``hep_xlate`` at its
+reduced sizes was laid out from the sources of commit e8e7d24 and proved
+from those of commit dec3c6c, which adds a property to the bound checker
+only (``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of
+the layout was the same, byte for byte, as a synthesis of the proved
+sources.
+For each unit the reference reported one kind of x constant and one x of an
+array index, which the proof takes as free values. Their source lines were
+not traced.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to

@@ -27,12 +27,14 @@ endif
 # name and value as VERILOG_TOP_PARAMS takes them. HEP_UNIT_PARAMS on the
 # command line replaces the row. Units without a row are laid out at full
 # size.
-unit_params_acl    = NUM_RULES 16
-unit_params_dma_rx = CONTEXTS 8
-unit_params_irq    = VFS 16
+unit_params_acl         = NUM_RULES 16
+unit_params_dma_rx      = CONTEXTS 8
+unit_params_irq         = VFS 16
 unit_params_classify    = MAP_VLANS 512
 unit_params_port        = BLOCKS 16 FUNCS 16
 unit_params_cpl_tracker = TX_TAGS 8 DESC_TAGS 16 WALK_TAGS 8 TX_LINES 32 FUNCS 16
+unit_params_flow_table  = BUCKETS 32
+unit_params_xlate       = WALKERS 4 WALK_CACHE 8 WAITERS 8 PIN_CTXS 4
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 

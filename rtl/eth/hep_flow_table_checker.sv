@@ -6,38 +6,40 @@
 
 module hep_flow_table_checker
   import hep_pkg::*;
-(
-  input logic                                           clk,
-  input logic                                           rst_n,
-  input func_ctrl_t                                     cfg_func_ctrl,
-  input logic       [     NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
-  input logic       [     NUM_FUNC-1:0]                 flow_cfg_reset_ack,
-  input logic                                           cls_flow_lookup_valid,
-  input logic                                           flow_cls_lookup_ready,
-  input logic                                           flow_cls_rsp_valid,
-  input logic                                           mmio_reg_req_valid,
-  input logic                                           mmio_reg_req_write,
-  input logic                                           reg_mmio_rsp_valid,
-  input logic                                           engine_busy,
-  input logic                                           engine_store_req,
-  input logic                                           store_engine_grant,
+#(
+  parameter int BUCKET_W = FLOW_BUCKET_W
+) (
+  input logic                                        clk,
+  input logic                                        rst_n,
+  input func_ctrl_t                                  cfg_func_ctrl,
+  input logic       [  NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
+  input logic       [  NUM_FUNC-1:0]                 flow_cfg_reset_ack,
+  input logic                                        cls_flow_lookup_valid,
+  input logic                                        flow_cls_lookup_ready,
+  input logic                                        flow_cls_rsp_valid,
+  input logic                                        mmio_reg_req_valid,
+  input logic                                        mmio_reg_req_write,
+  input logic                                        reg_mmio_rsp_valid,
+  input logic                                        engine_busy,
+  input logic                                        engine_store_req,
+  input logic                                        store_engine_grant,
   // Engine state
-  input logic                                           engine_store_write,
-  input logic       [FLOW_BUCKET_W-1:0]                 engine_write_bucket,
-  input logic                                           engine_entry_valid,
-  input logic       [   FLOW_GEN_W-1:0]                 engine_entry_gen,
-  input logic       [       FUNC_W-1:0]                 engine_entry_func,
-  input logic       [              2:0]                 engine_phase,
-  input logic                                           engine_eval,
-  input logic       [              7:0]                 engine_stale_s5,
-  input logic       [   FLOW_GEN_W-1:0]                 engine_stamp,
-  input logic       [     NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
-  input logic                                           sweep_active,
-  input logic       [FLOW_BUCKET_W-1:0]                 sweep_bucket,
-  input logic       [     NUM_FUNC-1:0]                 reset_done,
-  input logic       [     NUM_FUNC-1:0]                 raise_allowed,
-  input logic                                           engine_query,
-  input logic                                           update_pending
+  input logic                                        engine_store_write,
+  input logic       [  BUCKET_W-1:0]                 engine_write_bucket,
+  input logic                                        engine_entry_valid,
+  input logic       [FLOW_GEN_W-1:0]                 engine_entry_gen,
+  input logic       [    FUNC_W-1:0]                 engine_entry_func,
+  input logic       [           2:0]                 engine_phase,
+  input logic                                        engine_eval,
+  input logic       [           7:0]                 engine_stale_s5,
+  input logic       [FLOW_GEN_W-1:0]                 engine_stamp,
+  input logic       [  NUM_FUNC-1:0][FLOW_GEN_W-1:0] engine_gen,
+  input logic                                        sweep_active,
+  input logic       [  BUCKET_W-1:0]                 sweep_bucket,
+  input logic       [  NUM_FUNC-1:0]                 reset_done,
+  input logic       [  NUM_FUNC-1:0]                 raise_allowed,
+  input logic                                        engine_query,
+  input logic                                        update_pending
 );
 
   // Engine phase encoding, as in hep_flow_table_engine
@@ -184,7 +186,9 @@ module hep_flow_table_checker
 
 endmodule
 
-bind hep_flow_table hep_flow_table_checker u_checker (
+bind hep_flow_table hep_flow_table_checker #(
+  .BUCKET_W(BUCKET_W)
+) u_checker (
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg_func_ctrl        (cfg_func_ctrl),

@@ -7,7 +7,12 @@
 module hep_xlate_checker
   import hep_pkg::*;
   import hep_xlate_pkg::*;
-(
+#(
+  parameter  int WALKERS   = XL_WALKERS,
+  parameter  int PIN_CTXS  = XL_CTXS,
+  localparam int PIN_CTX_W = $clog2(PIN_CTXS),
+  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+) (
   input logic clk,
   input logic rst_n,
   input func_ctrl_t cfg_func_ctrl,
@@ -39,8 +44,8 @@ module hep_xlate_checker
   input reg_req_t mmio_reg_req,
   input logic reg_mmio_rsp_valid,
   // Internal state
-  input logic pin_valid[NUM_XL_CLIENTS][XL_CTXS],
-  input pin_entry_t pin[NUM_XL_CLIENTS][XL_CTXS],
+  input logic pin_valid[NUM_XL_CLIENTS][PIN_CTXS],
+  input pin_entry_t pin[NUM_XL_CLIENTS][PIN_CTXS],
   input logic take_pin_s2,
   input logic [XL_CLIENT_W-1:0] take_client_s2,
   input logic [XL_CTX_W-1:0] take_ctx_s2,
@@ -59,14 +64,14 @@ module hep_xlate_checker
   input logic prefetch_walk_start,
   input logic walk_start,
   input logic [FUNC_W-1:0] walk_start_func,
-  input logic [XL_WALKERS-1:0] walker_idle,
-  input logic [XL_WALKERS-1:0][FUNC_W-1:0] walker_func,
+  input logic [WALKERS-1:0] walker_idle,
+  input logic [WALKERS-1:0][FUNC_W-1:0] walker_func,
   input logic [XL_WALKER_CNT_W-1:0] walker_cap,
   input logic done_valid_q,
   input logic done_match,
   input logic record_valid,
   input logic record_ready,
-  input logic [XL_PIN_SLOTS-1:0] record_snapshot,
+  input logic [PIN_SLOTS-1:0] record_snapshot,
   input logic lookup_hit_s2,
   input logic [FUNC_W-1:0] lookup_func_s2,
   input logic [XL_SET_W-1:0] lookup_set_s2,
@@ -77,7 +82,14 @@ module hep_xlate_checker
   input logic [FUNC_W-1:0] raise_func_s2,
   input logic [NUM_FUNC-1:0] raise_ok,
   input logic [NUM_FUNC-1:0] raised,
-  input logic sweep_active
+  input logic sweep_active,
+  input logic kill_valid_s2,
+  input logic [FUNC_W-1:0] kill_func_s2,
+  input logic [XL_BOUND_W-1:0] kill_first_s2,
+  input logic [XL_BOUND_W-1:0] kill_limit_s2,
+  input logic [WALKERS-1:0][XL_VPN_W-1:0] walker_vpn,
+  input logic [WALKERS-1:0] kill_restart,
+  input logic [WALKERS-1:0] kill_stale
 );
 
   localparam int PIN_COUNT_MAX = (1 << XL_PIN_COUNT_W) - 1;
@@ -214,8 +226,8 @@ module hep_xlate_checker
     a_release_held_pin :
     assert property (@(posedge clk) disable iff (!rst_n)
       client_xlate_release_valid[c] |->
-        pin_valid[c][client_xlate_release[c].ctx] &&
-        (pin[c][client_xlate_release[c].ctx].handle == client_xlate_release[c].handle));
+        pin_valid[c][PIN_CTX_W'(client_xlate_release[c].ctx)] &&
+        (pin[c][PIN_CTX_W'(client_xlate_release[c].ctx)].handle == client_xlate_release[c].handle));
   end
 
   // ===========================================================================
@@ -225,7 +237,7 @@ module hep_xlate_checker
   // A context takes a new pin only after releasing the one it held
   a_one_pin_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_pin_s2 |-> !pin_valid[take_client_s2][take_ctx_s2] ||
+    take_pin_s2 |-> !pin_valid[take_client_s2][PIN_CTX_W'(take_ctx_s2)] ||
       (client_xlate_release_valid[take_client_s2] &&
        (client_xlate_release[take_client_s2].ctx == take_ctx_s2)));
 
@@ -234,7 +246,7 @@ module hep_xlate_checker
     int count;
     count = 0;
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < PIN_CTXS; x++) begin
         if (pin_valid[c][x] && (pin[c][x].handle == handle)) count++;
       end
     end
@@ -281,11 +293,11 @@ module hep_xlate_checker
   // A walk starts only while its function holds fewer walkers than the cap.
   // The walker state goes in as arguments, so that the property samples it.
   // The cap register reaches the walkers' flags two cycles after a write.
-  function automatic int walkers_of(
-    logic [XL_WALKERS-1:0] idle, logic [XL_WALKERS-1:0][FUNC_W-1:0] funcs, logic [FUNC_W-1:0] func);
+  function automatic int walkers_of(logic [WALKERS-1:0] idle, logic [WALKERS-1:0][FUNC_W-1:0] funcs,
+                                    logic [FUNC_W-1:0] func);
     int count;
     count = 0;
-    for (int w = 0; w < XL_WALKERS; w++) begin
+    for (int w = 0; w < WALKERS; w++) begin
       if (!idle[w] && (funcs[w] == func)) count++;
     end
     return count;
@@ -300,7 +312,26 @@ module hep_xlate_checker
 
   a_walker_cap_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(XL_WALKERS)));
+    (walker_cap != '0) && (walker_cap <= XL_WALKER_CNT_W'(WALKERS)));
+
+  // A command in S2 restarts the active walks of its function whose page it
+  // covers and marks the function's other walks. The walkers compare in S1,
+  // so the result is checked here against each walker's page as it stands.
+  for (genvar w = 0; w < WALKERS; w++) begin : g_walker
+    logic [XL_BOUND_W-1:0] page;
+    logic                  active;
+    logic                  covered;
+
+    assign page    = {1'b0, walker_vpn[w]};
+    assign active  = kill_valid_s2 && !walker_idle[w] && (walker_func[w] == kill_func_s2);
+    assign covered = (page >= kill_first_s2) && (page < kill_limit_s2);
+
+    a_kill_restart :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_restart[w] == (active && covered));
+
+    a_kill_stale :
+    assert property (@(posedge clk) disable iff (!rst_n) kill_stale[w] == (active && !covered));
+  end
 
   a_record_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,7 +421,10 @@ module hep_xlate_checker
 
 endmodule
 
-bind hep_xlate hep_xlate_checker u_checker (
+bind hep_xlate hep_xlate_checker #(
+  .WALKERS (WALKERS),
+  .PIN_CTXS(PIN_CTXS)
+) u_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),
   .cfg_func_ctrl             (cfg_func_ctrl),
@@ -459,7 +493,14 @@ bind hep_xlate hep_xlate_checker u_checker (
   .raise_func_s2             (u_pipe.s2_q.req.func),
   .raise_ok                  (u_pipe.raise_ok),
   .raised                    (u_pipe.pipe_raised),
-  .sweep_active              (u_pipe.u_gen.sweep_q)
+  .sweep_active              (u_pipe.u_gen.sweep_q),
+  .kill_valid_s2             (pipe_walk_kill_valid_s2),
+  .kill_func_s2              (u_pipe.s2_q.req.func),
+  .kill_first_s2             (u_pipe.s2_q.first),
+  .kill_limit_s2             (u_pipe.s2_q.limit),
+  .walker_vpn                (u_walk.walker_vpn),
+  .kill_restart              (u_walk.kill_restart),
+  .kill_stale                (u_walk.kill_stale)
 );
 
 `endif
