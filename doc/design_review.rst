@@ -205,8 +205,8 @@ the state of each. Rows without a fix are in the known issues.
    * - DR-25
      - A VF's frames sit in port 0's frame buffer behind another VF's frame while port 1 forwards 64-byte frames into port 0 at line rate, or while port 0's MAC holds off. The VF is reset. Its frames are dropped only at their turn in ring order, which comes only when port 0 sends a host frame, so its quiesce waits for as long as the forwarding or the hold lasts, past the 2,048-cycle bound.
      - high
-     - None yet. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it.
-     - Not yet (a VF FLR with frames queued behind a held-off MAC and behind line-rate forwarding)
+     - A quiescing function's frames that the port has not begun to read out are dropped outside the send order as soon as each is first of its ring, and its descriptors leave the port queue from any entry. A scan of the frame records finds them, their chunks return to the free list in cycles the sender leaves free, and other functions' frames keep their ring order and data. A frame already being read out is sent to its end, and its outcome is reported at once, so the quiesce never waits for the port.
+     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_quiesce_hold_2 (port 0 held off, the function quiesced with 7 frames in the held port, acknowledge 165 and 152 cycles after the request), and the port checker's ``a_ring_order``, ``a_give_drop`` and ``a_take_once`` in every unit test. The top-level test of a VF FLR behind a held-off MAC and behind line-rate forwarding is not yet written.
    * - DR-26
      - A per-function walker cap of 2, built in, limits one VF at 256-byte line rate with 5 % misses, which needs 2.26 walkers at 1 µs reads, so its ring fell from 45.29 to 23.55 Mpps.
      - high

@@ -1100,21 +1100,49 @@ A frame whose read fails, or whose translation faults, issues no further read,
 waits for its reads in flight, and then takes its turn in ring order like a
 ready frame. It is not sent. Its chunks return to the free list one per cycle,
 its descriptor completes with status 3 (read error) or 2 (translation fault),
-and it is counted as TX error. A descriptor whose function is disabled, in
-reset or quiescing when it reaches the head of its queue completes with status
-2 and sends nothing, and one with a bad length completes with status 4.
+and it is counted as TX error. A descriptor whose function is disabled or in
+reset when it reaches the head of its queue completes with status 2 and sends
+nothing, and one with a bad length completes with status 4.
 
-A frame of a function that starts to quiesce issues no further read, and is
-dropped like a failed frame without being counted. The function is quiesced
-for TX DMA when no frame of it is held in a context or a frame buffer and no
-descriptor of it waits in a port queue, so its reset acknowledge follows the
-last of its chunks returning to the free list. A frame that has started on
-MAC TX is always sent to its end, so a function reset waits for that frame
-while its port is held off. A dropped frame also waits for its turn in ring
-order before its chunks return, and that turn comes only when the port sends.
-While the port's MAC holds off, or forwarded frames take the port at line rate
-ahead of every host frame, the quiesce of a function with frames in that
-port's buffer therefore waits, past the 2,048 cycles of the reset bound.
+When a function starts to quiesce, TX DMA releases what it holds of the
+function without waiting for its port:
+
+* A descriptor of the function leaves its port queue from any entry, or the
+  intake stage in front of the queues, and completes with status 2. It does
+  not wait behind another function's descriptor at the head.
+* A frame in a context issues no further read and waits for its reads in
+  flight.
+* A frame whose reads have all moved or failed is dropped as soon as it is
+  the first waiting frame of its ring on the port, whether or not the port
+  sends. A scan visits the port's frame records one per cycle to find such
+  frames, and after each drop it takes the next frame of the same ring. The
+  chunks of a dropped frame return to the free list one per cycle, in cycles
+  in which the sender returns none, and its descriptor completes with status
+  2 (or the status of its failure) and is not counted.
+
+Frames of other functions keep their order within their rings and their data.
+The queue manager sends no descriptor writeback of a function in quiesce, so
+none of these outcomes leads to a TLP after the quiesce point.
+
+A frame that the port has begun to read out of its buffer is sent to its end,
+and there is at most one per port. Its outcome is reported as soon as its
+function starts to quiesce, so the quiesce does not wait for it. Once MAC TX
+takes its beats it leaves within one frame at line rate, 351 cycles for 9,728
+bytes. While the MAC holds off in the middle of it, or forwarded frames go
+ahead of it, it stays in the port and keeps its chunks until the port takes
+host frames again, after the end of the function's reset if need be. It is
+not dropped, because its first beats may already be in the port's beat queue
+or on MAC TX, and MAC TX has no abort.
+
+The function is quiesced for TX DMA when no frame of it is held in a context
+or waits in a frame buffer and no descriptor of it waits at the intake. After
+the function's last read has completed or timed out, this takes one scan pass
+of 128 cycles and at most 5 cycles for each dropped frame and 1 for each of
+its chunks, under 1,000 cycles, whatever the port does. A frame of a quiescing
+function that waits in its ring behind a frame of another function is dropped
+only once that frame has started. This happens only when ``QMAP`` gives a
+queue pair to another function while its TX ring still has frames in TX DMA,
+and software should change ``QMAP`` only after busy has cleared.
 
 Descriptor flow
 ^^^^^^^^^^^^^^^

@@ -340,6 +340,10 @@ counts as met only when the test that measures it passes.
      - Frame data of the other three rings of port 0 while one ring waits 4,000 cycles for a read that then times out, MAC at line rate, 1,500-byte frames (``dma_tx_lost_cpl``)
      - At least 90% of line rate
      - Not met, 9.90 GB/s against 12.34 GB/s (``make test TESTS=dma_tx_lost_cpl``, marked xfail)
+   * - TX quiesce in a held port
+     - Cycles from the quiesce request, or the function's last read end if later, to TX DMA's quiesce acknowledge, with port 0 held off and frames of the function waiting in its buffer and queue, in the TX DMA testbench (``dma_tx_quiesce_hold``, ``dma_tx_quiesce_hold_2``)
+     - 2,048 cycles
+     - Met, 165 and 152 cycles with 7 frames of the function in the held port (``make test TESTS=dma_tx_quiesce_hold``)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles

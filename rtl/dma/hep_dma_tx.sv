@@ -187,6 +187,7 @@ module hep_dma_tx
     .clk            (clk),
     .rst_n          (rst_n),
     .func_open      (func_open),
+    .func_quiesce   (func_quiesce),
     .port_view      (port_view),
     .mrrs           (cfg_func_ctrl.mrrs),
     .desc_valid     (qmgr_dmatx_desc_valid),

@@ -17,6 +17,7 @@ module hep_dma_tx_admit
 
   // Function state, padded to the whole index range
   input logic  [FUNC_SPAN-1:0] func_open,
+  input logic  [FUNC_SPAN-1:0] func_quiesce,
   input logic  [FUNC_SPAN-1:0] port_view,
   input mrrs_e                 mrrs,
 
@@ -91,8 +92,14 @@ module hep_dma_tx_admit
   assign desc_span = (FRAME_LEN_W + 3)'(desc.buffer[5:0]) + (FRAME_LEN_W + 3)'(desc.length) +
                      (FRAME_LEN_W + 3)'(CHUNK_BYTES - 1);
 
-  assign stage_push = stage_valid_q && queue_room[stage_port_q];
-  assign desc_ready = !stage_valid_q || stage_push;
+  // A descriptor of a quiescing function leaves the stage as refused, so it
+  // never waits for room in a port queue that its MAC holds off
+  logic stage_stop;
+  logic stage_reject;
+
+  assign stage_stop = stage_valid_q && func_quiesce[stage_q.desc.func];
+  assign stage_push = stage_valid_q && !stage_stop && queue_room[stage_port_q];
+  assign desc_ready = !stage_valid_q || stage_push || stage_reject;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,47 +123,52 @@ module hep_dma_tx_admit
   // Port queues
   // ===========================================================================
 
-  intake_t                    entry_q      [TX_PORTS] [INTAKE_DEPTH];
-  logic    [INTAKE_DEPTH-1:0] entry_valid_q[TX_PORTS];
-  logic    [      SLOT_W-1:0] head_q       [TX_PORTS];
-  logic    [      SLOT_W-1:0] tail_q       [TX_PORTS];
-  logic    [     COUNT_W-1:0] count_q      [TX_PORTS];
-  logic    [    TX_PORTS-1:0] head_valid;
-  intake_t                    head         [TX_PORTS];
-  logic    [    TX_PORTS-1:0] pop;
+  // Entry 0 is the head. A descriptor leaves from the head when admitted or
+  // refused, or from any entry when its function quiesces, and the entries
+  // behind it move up.
+  intake_t                entry_q    [TX_PORTS] [INTAKE_DEPTH];
+  logic    [ COUNT_W-1:0] count_q    [TX_PORTS];
+  logic    [TX_PORTS-1:0] head_valid;
+  intake_t                head       [TX_PORTS];
+  logic    [TX_PORTS-1:0] remove;
+  logic    [  SLOT_W-1:0] remove_slot[TX_PORTS];
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_queue
-    logic push_here;
+    logic               push_here;
+    logic [COUNT_W-1:0] push_slot;
 
     assign push_here     = stage_push && (stage_port_q == 1'(q));
+    assign push_slot     = count_q[q] - COUNT_W'(remove[q]);
     assign queue_room[q] = (count_q[q] != COUNT_W'(INTAKE_DEPTH));
     assign head_valid[q] = (count_q[q] != '0);
-    assign head[q]       = entry_q[q][head_q[q]];
+    assign head[q]       = entry_q[q][0];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        head_q[q]        <= '0;
-        tail_q[q]        <= '0;
-        count_q[q]       <= '0;
-        entry_valid_q[q] <= '0;
+        count_q[q] <= '0;
       end else begin
-        if (push_here) begin
-          tail_q[q]                   <= tail_q[q] + 1'b1;
-          entry_valid_q[q][tail_q[q]] <= 1'b1;
-        end
-        if (pop[q]) begin
-          head_q[q] <= head_q[q] + 1'b1;
-          if (!(push_here && tail_q[q] == head_q[q])) begin
-            entry_valid_q[q][head_q[q]] <= 1'b0;
-          end
-        end
-        count_q[q] <= count_q[q] + COUNT_W'(push_here) - COUNT_W'(pop[q]);
+        count_q[q] <= count_q[q] + COUNT_W'(push_here) - COUNT_W'(remove[q]);
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (push_here) begin
-        entry_q[q][tail_q[q]] <= stage_q;
+    for (genvar e = 0; e < INTAKE_DEPTH; e++) begin : g_entry
+      logic shift;
+
+      // The last entry is left behind the count when it moves up
+      if (e == 0) begin : g_head
+        assign shift = remove[q] && (remove_slot[q] == '0);
+      end else if (e + 1 < INTAKE_DEPTH) begin : g_behind
+        assign shift = remove[q] && (SLOT_W'(e) >= remove_slot[q]);
+      end else begin : g_last
+        assign shift = 1'b0;
+      end
+
+      always_ff @(posedge clk) begin
+        if (push_here && push_slot == COUNT_W'(e)) begin
+          entry_q[q][e] <= stage_q;
+        end else if (shift) begin
+          entry_q[q][e] <= entry_q[q][(e+1)%INTAKE_DEPTH];
+        end
       end
     end
   end
@@ -171,7 +183,7 @@ module hep_dma_tx_admit
     end
     for (int q = 0; q < TX_PORTS; q++) begin
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        if (entry_valid_q[q][e] && (32'(entry_q[q][e].desc.func) < NUM_FUNC)) begin
+        if (32'(e) < 32'(count_q[q]) && (32'(entry_q[q][e].desc.func) < NUM_FUNC)) begin
           func_waiting[entry_q[q][e].desc.func] = 1'b1;
         end
       end
@@ -340,32 +352,68 @@ module hep_dma_tx_admit
   // Refused descriptors
   // ===========================================================================
 
-  logic                reject_port;
-  logic                reject_prefer_q;
-  logic [TX_PORTS-1:0] reject_ok;
+  // A head is refused for a bad length or a closed function. A descriptor of
+  // a quiescing function is refused from any entry, while the head of its
+  // port is not being admitted, or from the stage.
+  logic                   reject_port;
+  logic                   reject_prefer_q;
+  logic    [TX_PORTS-1:0] reject_ok;
+  intake_t                reject_entry    [TX_PORTS];
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_reject
-    assign reject_ok[q] = refuse[q];
+    logic [INTAKE_DEPTH-1:0] refused;
+    logic [INTAKE_DEPTH-1:0] first;
+
+    always_comb begin
+      for (int e = 0; e < INTAKE_DEPTH; e++) begin
+        refused[e] = (32'(e) < 32'(count_q[q])) && func_quiesce[entry_q[q][e].desc.func];
+      end
+      refused[0] = refused[0] || refuse[q];
+      if (eligible[q]) refused = '0;
+    end
+
+    // First refused entry, as a one-hot select
+    always_comb begin
+      logic seen;
+      seen = 1'b0;
+      for (int e = 0; e < INTAKE_DEPTH; e++) begin
+        first[e] = refused[e] && !seen;
+        seen     = seen || refused[e];
+      end
+    end
+
+    always_comb begin
+      reject_entry[q] = '0;
+      remove_slot[q]  = '0;
+      for (int e = 0; e < INTAKE_DEPTH; e++) begin
+        reject_entry[q] = reject_entry[q] | (first[e] ? entry_q[q][e] : '0);
+        remove_slot[q]  = remove_slot[q] | (first[e] ? SLOT_W'(e) : '0);
+      end
+      if (alloc_valid && pick_port == 1'(q)) remove_slot[q] = '0;
+    end
+
+    assign reject_ok[q] = (refused != '0);
   end
 
   assign reject_port  = reject_ok[reject_prefer_q] ? reject_prefer_q : !reject_prefer_q;
-  assign reject_valid = (reject_ok != '0);
-  assign reject_func  = head[reject_port].desc.func;
-  assign reject_ring  = head[reject_port].desc.ring;
-  assign reject_index = head[reject_port].desc.index;
-  assign reject_bad   = head[reject_port].bad;
+  assign reject_valid = stage_stop || (reject_ok != '0);
+  assign reject_func  = stage_stop ? stage_q.desc.func : reject_entry[reject_port].desc.func;
+  assign reject_ring  = stage_stop ? stage_q.desc.ring : reject_entry[reject_port].desc.ring;
+  assign reject_index = stage_stop ? stage_q.desc.index : reject_entry[reject_port].desc.index;
+  assign reject_bad   = stage_stop ? 1'b0 : reject_entry[reject_port].bad;
+  assign stage_reject = stage_stop && reject_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_prefer_q <= 1'b0;
-    end else if (reject_valid && reject_take) begin
+    end else if (reject_take && !stage_stop) begin
       reject_prefer_q <= !reject_port;
     end
   end
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_pop
-    assign pop[q] = (alloc_valid && pick_port == 1'(q)) ||
-                    (reject_valid && reject_take && reject_port == 1'(q));
+    assign remove[q] = (alloc_valid && pick_port == 1'(q)) ||
+                       (reject_take && !stage_stop && reject_port == 1'(q));
   end
 
 endmodule

@@ -5,9 +5,13 @@
 module hep_dma_tx_frames
   import hep_pkg::*;
   import hep_dma_tx_pkg::*;
-(
+#(
+  localparam int unsigned FUNC_SPAN = 1 << FUNC_W
+) (
   input logic clk,
   input logic rst_n,
+
+  input logic [FUNC_SPAN-1:0] func_quiesce,
 
   // Frame admitted, named by its first chunk
   input logic                     admit_valid,
@@ -25,15 +29,23 @@ module hep_dma_tx_frames
   input desc_status_e               ready_status,
   input logic                       ready_count,
 
-  // Next frame to send or drop
+  // Next frame to send, or to drop in its turn
   output logic                     pick_valid,
   output logic       [CHUNK_W-1:0] pick_record,
   output frame_rec_t               pick_rec,
   input  logic                     pick_take,
 
-  // Chunk chain
+  // Frame of a quiescing function to free outside the send order
+  output logic       [CHUNK_W-1:0] drop_record,
+  output frame_rec_t               drop_rec,
+  input  logic                     drop_ready,
+  output logic                     drop_take,
+
+  // Chunk chains
   input  logic [CHUNK_W-1:0] walk_chunk,
-  output logic [CHUNK_W-1:0] walk_next
+  output logic [CHUNK_W-1:0] walk_next,
+  input  logic [CHUNK_W-1:0] drop_walk_chunk,
+  output logic [CHUNK_W-1:0] drop_walk_next
 );
 
   localparam int unsigned RINGS = 1 << RING_W;
@@ -42,44 +54,72 @@ module hep_dma_tx_frames
   // Records
   // ===========================================================================
 
-  frame_rec_t                   rec_q        [FBUF_CHUNKS];
+  frame_rec_t                   rec_q         [FBUF_CHUNKS];
   logic       [FBUF_CHUNKS-1:0] rec_valid_q;
   logic       [FBUF_CHUNKS-1:0] rec_ready_q;
   logic       [FBUF_CHUNKS-1:0] rec_head_q;
   logic       [FBUF_CHUNKS-1:0] rec_more_q;
-  logic       [    CHUNK_W-1:0] rec_next_q   [FBUF_CHUNKS];
-  logic       [    CHUNK_W-1:0] chunk_next_q [FBUF_CHUNKS];
+  logic       [    CHUNK_W-1:0] rec_next_q    [FBUF_CHUNKS];
+  logic       [    CHUNK_W-1:0] chunk_next_q  [FBUF_CHUNKS];
+
+  // ===========================================================================
+  // Take
+  // ===========================================================================
+
+  // A frame leaves its records and its ring one cycle after the sender or the
+  // drop takes it. The pick then reaches the 128 records and 256 ring flags
+  // from a register.
+  logic                         take_valid_q;
+  logic       [    CHUNK_W-1:0] take_record_q;
+  logic       [     RING_W-1:0] take_ring_q;
+  logic                         take_more;
+  logic       [    CHUNK_W-1:0] take_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+    end else begin
+      take_valid_q <= pick_take || drop_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      take_record_q <= pick_record;
+      take_ring_q   <= pick_rec.ring;
+    end else if (drop_take) begin
+      take_record_q <= drop_record;
+      take_ring_q   <= drop_rec.ring;
+    end
+  end
+
+  assign take_more = rec_more_q[take_record_q];
+  assign take_next = rec_next_q[take_record_q];
 
   // ===========================================================================
   // Ring order
   // ===========================================================================
 
-  // Each ring keeps its last frame on this port. A frame may leave once the
-  // frame before it in its ring has started.
-  logic       [      RINGS-1:0] ring_live_q;
-  logic       [    CHUNK_W-1:0] ring_tail_q  [      RINGS];
-  logic       [     RING_W-1:0] admit_ring;
-  logic       [     RING_W-1:0] pick_ring;
-  logic       [    CHUNK_W-1:0] admit_tail;
-  logic                         tail_leaving;
-  logic                         behind;
-  logic                         pick_more;
-  logic       [    CHUNK_W-1:0] pick_next;
+  // Each ring keeps its last frame on this port. A frame may leave
+  // once the frame before it in its ring has started.
+  logic [  RINGS-1:0] ring_live_q;
+  logic [CHUNK_W-1:0] ring_tail_q  [RINGS];
+  logic [ RING_W-1:0] admit_ring;
+  logic [CHUNK_W-1:0] admit_tail;
+  logic               tail_leaving;
+  logic               behind;
 
   assign admit_ring   = admit_rec.ring;
-  assign pick_ring    = pick_rec.ring;
   assign admit_tail   = ring_tail_q[admit_ring];
-  assign tail_leaving = pick_take && (pick_record == admit_tail);
+  assign tail_leaving = take_valid_q && (take_record_q == admit_tail);
   assign behind       = ring_live_q[admit_ring] && !tail_leaving;
-  assign pick_more    = rec_more_q[pick_record];
-  assign pick_next    = rec_next_q[pick_record];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_live_q <= '0;
     end else begin
-      if (pick_take && !pick_more && ring_tail_q[pick_ring] == pick_record) begin
-        ring_live_q[pick_ring] <= 1'b0;
+      if (take_valid_q && !take_more && ring_tail_q[take_ring_q] == take_record_q) begin
+        ring_live_q[take_ring_q] <= 1'b0;
       end
       if (admit_valid) begin
         ring_live_q[admit_ring] <= 1'b1;
@@ -104,9 +144,9 @@ module hep_dma_tx_frames
     logic follow_here;
 
     assign admit_here  = admit_valid && (admit_record == CHUNK_W'(r));
-    assign take_here   = pick_take && (pick_record == CHUNK_W'(r));
+    assign take_here   = take_valid_q && (take_record_q == CHUNK_W'(r));
     assign link_here   = admit_valid && behind && (admit_tail == CHUNK_W'(r));
-    assign follow_here = pick_take && pick_more && (pick_next == CHUNK_W'(r));
+    assign follow_here = take_valid_q && take_more && (take_next == CHUNK_W'(r));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -158,13 +198,16 @@ module hep_dma_tx_frames
     end
   end
 
-  assign walk_next = chunk_next_q[walk_chunk];
+  assign walk_next      = chunk_next_q[walk_chunk];
+  assign drop_walk_next = chunk_next_q[drop_walk_chunk];
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
   logic [FBUF_CHUNKS-1:0] sendable;
+  logic                   grant_valid;
+  logic                   grant_leaving;
 
   assign sendable = rec_valid_q & rec_ready_q & rec_head_q;
   assign pick_rec = rec_q[pick_record];
@@ -176,8 +219,65 @@ module hep_dma_tx_frames
     .rst_n      (rst_n),
     .request    (sendable),
     .advance    (pick_take),
-    .grant_valid(pick_valid),
+    .grant_valid(grant_valid),
     .grant_index(pick_record)
   );
+
+  // A frame taken by the drop in the last cycle still shows its flags
+  assign grant_leaving = take_valid_q && (take_record_q == pick_record);
+  assign pick_valid    = grant_valid && !grant_leaving;
+
+  // ===========================================================================
+  // Drop of quiescing frames
+  // ===========================================================================
+
+  // A scan visits one record a cycle and offers the first frame of a ring
+  // whose function quiesces. After a drop it looks at the next frame of the
+  // same ring, so a ring's frames go one after another.
+  logic               scan_valid_q;
+  logic [CHUNK_W-1:0] scan_q;
+  logic [CHUNK_W-1:0] scan_next_q;
+  logic               scan_follow_q;
+  logic               drop_leaving;
+  logic               drop_valid;
+  logic               take_more_seen_q;
+  logic [CHUNK_W-1:0] take_next_seen_q;
+
+  assign drop_record = scan_q;
+  assign drop_rec = rec_q[scan_q];
+  assign drop_leaving = take_valid_q && (take_record_q == scan_q);
+  assign drop_valid   = scan_valid_q && rec_valid_q[scan_q] && rec_ready_q[scan_q] &&
+                        rec_head_q[scan_q] && func_quiesce[drop_rec.func] && !drop_leaving;
+  assign drop_take = drop_valid && drop_ready && !pick_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_q  <= 1'b0;
+      scan_q        <= '0;
+      scan_next_q   <= '0;
+      scan_follow_q <= 1'b0;
+    end else begin
+      scan_valid_q <= 1'b1;
+      if (drop_take) begin
+        scan_follow_q <= 1'b1;
+        scan_next_q   <= scan_q + 1'b1;
+      end else if (scan_follow_q) begin
+        // The followed frame's head flag is set one cycle after the take
+        if (!drop_leaving) begin
+          scan_follow_q <= 1'b0;
+          scan_q        <= take_more_seen_q ? take_next_seen_q : scan_next_q;
+        end
+      end else if (!drop_valid) begin
+        scan_q <= scan_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid_q && take_record_q == scan_q) begin
+      take_more_seen_q <= take_more;
+      take_next_seen_q <= take_next;
+    end
+  end
 
 endmodule

@@ -57,17 +57,37 @@ module hep_dma_tx_port
   input  logic       port_ready
 );
 
-  logic                         pick_valid;
-  logic       [    CHUNK_W-1:0] pick_record;
-  frame_rec_t                   pick_rec;
-  logic                         pick_take;
-  logic       [    CHUNK_W-1:0] walk_chunk;
-  logic       [    CHUNK_W-1:0] walk_next;
-  logic                         give_valid;
-  logic       [    CHUNK_W-1:0] give_chunk;
-  logic                         read_valid;
-  logic       [FBUF_LINE_W-1:0] read_line;
-  logic       [     DATA_W-1:0] read_data;
+  logic                      pick_valid;
+  logic        [CHUNK_W-1:0] pick_record;
+  frame_rec_t                pick_rec;
+  logic                      pick_take;
+  logic        [CHUNK_W-1:0] walk_chunk;
+  logic        [CHUNK_W-1:0] walk_next;
+  logic                      give_valid;
+  logic        [CHUNK_W-1:0] give_chunk;
+  logic                      send_give_valid;
+  logic        [CHUNK_W-1:0] send_give_chunk;
+  logic        [CHUNK_W-1:0] drop_record;
+  frame_rec_t                drop_rec;
+  logic                      drop_ready;
+  logic                      drop_take;
+  logic        [CHUNK_W-1:0] drop_walk_chunk;
+  logic        [CHUNK_W-1:0] drop_walk_next;
+  logic                      drop_give_valid;
+  logic        [CHUNK_W-1:0] drop_give_chunk;
+  logic                      send_finish_valid;
+  finish_rec_t               send_finish_rec;
+  logic                      send_finish_ready;
+  logic                      drop_finish_valid;
+  finish_rec_t               drop_finish_rec;
+  logic                      drop_finish_ready;
+
+  // The sender's returns go first, the drop's wait for a free cycle
+  assign give_valid = send_give_valid || drop_give_valid;
+  assign give_chunk = send_give_valid ? send_give_chunk : drop_give_chunk;
+  logic                   read_valid;
+  logic [FBUF_LINE_W-1:0] read_line;
+  logic [     DATA_W-1:0] read_data;
 
   hep_dma_tx_chunk_pool #(
     .CHUNKS(FBUF_CHUNKS)
@@ -103,24 +123,48 @@ module hep_dma_tx_port
   );
 
   hep_dma_tx_frames u_frames (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .func_quiesce   (func_quiesce),
+    .admit_valid    (admit_valid),
+    .admit_record   (admit_record),
+    .admit_rec      (admit_rec),
+    .link_valid     (link_valid),
+    .link_from      (link_from),
+    .link_to        (link_to),
+    .ready_valid    (ready_valid),
+    .ready_record   (ready_record),
+    .ready_status   (ready_status),
+    .ready_count    (ready_count),
+    .pick_valid     (pick_valid),
+    .pick_record    (pick_record),
+    .pick_rec       (pick_rec),
+    .pick_take      (pick_take),
+    .drop_record    (drop_record),
+    .drop_rec       (drop_rec),
+    .drop_ready     (drop_ready),
+    .drop_take      (drop_take),
+    .walk_chunk     (walk_chunk),
+    .walk_next      (walk_next),
+    .drop_walk_chunk(drop_walk_chunk),
+    .drop_walk_next (drop_walk_next)
+  );
+
+  hep_dma_tx_drop u_drop (
     .clk         (clk),
     .rst_n       (rst_n),
-    .admit_valid (admit_valid),
-    .admit_record(admit_record),
-    .admit_rec   (admit_rec),
-    .link_valid  (link_valid),
-    .link_from   (link_from),
-    .link_to     (link_to),
-    .ready_valid (ready_valid),
-    .ready_record(ready_record),
-    .ready_status(ready_status),
-    .ready_count (ready_count),
-    .pick_valid  (pick_valid),
-    .pick_record (pick_record),
-    .pick_rec    (pick_rec),
-    .pick_take   (pick_take),
-    .walk_chunk  (walk_chunk),
-    .walk_next   (walk_next)
+    .drop_record (drop_record),
+    .drop_rec    (drop_rec),
+    .drop_ready  (drop_ready),
+    .drop_take   (drop_take),
+    .walk_chunk  (drop_walk_chunk),
+    .walk_next   (drop_walk_next),
+    .send_give   (send_give_valid),
+    .give_valid  (drop_give_valid),
+    .give_chunk  (drop_give_chunk),
+    .finish_valid(drop_finish_valid),
+    .finish_rec  (drop_finish_rec),
+    .finish_ready(drop_finish_ready)
   );
 
   hep_dma_tx_send u_send (
@@ -133,17 +177,39 @@ module hep_dma_tx_port
     .pick_take      (pick_take),
     .walk_chunk     (walk_chunk),
     .walk_next      (walk_next),
-    .give_valid     (give_valid),
-    .give_chunk     (give_chunk),
+    .give_valid     (send_give_valid),
+    .give_chunk     (send_give_chunk),
     .fbuf_read_valid(read_valid),
     .fbuf_read_line (read_line),
     .fbuf_read_data (read_data),
-    .finish_valid   (finish_valid),
-    .finish_rec     (finish_rec),
-    .finish_ready   (finish_ready),
+    .finish_valid   (send_finish_valid),
+    .finish_rec     (send_finish_rec),
+    .finish_ready   (send_finish_ready),
     .port_valid     (port_valid),
     .port_beat      (port_beat),
     .port_ready     (port_ready)
   );
+
+  // ===========================================================================
+  // Outcomes
+  // ===========================================================================
+
+  // Sent and dropped frames take turns
+  logic finish_prefer_drop_q;
+  logic finish_from_drop;
+
+  assign finish_from_drop  = drop_finish_valid && (finish_prefer_drop_q || !send_finish_valid);
+  assign finish_valid      = send_finish_valid || drop_finish_valid;
+  assign finish_rec        = finish_from_drop ? drop_finish_rec : send_finish_rec;
+  assign drop_finish_ready = finish_ready && finish_from_drop;
+  assign send_finish_ready = finish_ready && !finish_from_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_prefer_drop_q <= 1'b0;
+    end else if (finish_valid && finish_ready) begin
+      finish_prefer_drop_q <= !finish_from_drop;
+    end
+  end
 
 endmodule

@@ -19,6 +19,7 @@ module hep_dma_tx_port_checker
   input logic [      CHUNK_W-1:0] take_chunk,
   input logic                     give_valid,
   input logic [      CHUNK_W-1:0] give_chunk,
+  input logic                     send_give,
 
   // Frames and their chains
   input logic               admit_valid,
@@ -29,8 +30,12 @@ module hep_dma_tx_port_checker
   input logic [CHUNK_W-1:0] link_to,
   input logic               pick_take,
   input logic [CHUNK_W-1:0] pick_record,
-  input logic [ RING_W-1:0] pick_ring,
-  input logic               pick_ready,
+  input logic               drop_take,
+  input logic [CHUNK_W-1:0] drop_record,
+  input logic               leave_valid,
+  input logic [CHUNK_W-1:0] leave_record,
+  input logic [ RING_W-1:0] leave_ring,
+  input logic               leave_ready,
 
   // Frame buffer and MAC TX
   input logic       write_valid,
@@ -51,11 +56,13 @@ module hep_dma_tx_port_checker
 
   // A chunk outside the list belongs to the frame named by its first chunk
   logic [FBUF_CHUNKS-1:0] owned_q;
-  logic [    CHUNK_W-1:0] owner_q          [FBUF_CHUNKS];
+  logic [    CHUNK_W-1:0] owner_q           [FBUF_CHUNKS];
   logic [CHUNK_COUNT_W:0] promised_q;
   logic [    OWNED_W-1:0] owned_count;
   logic                   sending_q;
   logic [    CHUNK_W-1:0] sending_q_record;
+  logic                   dropping_q;
+  logic [    CHUNK_W-1:0] dropping_q_record;
 
   always_comb begin
     owned_count = '0;
@@ -80,14 +87,17 @@ module hep_dma_tx_port_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sending_q <= 1'b0;
-    end else if (pick_take) begin
-      sending_q <= 1'b1;
+      sending_q  <= 1'b0;
+      dropping_q <= 1'b0;
+    end else begin
+      if (pick_take) sending_q <= 1'b1;
+      if (drop_take) dropping_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pick_take) sending_q_record <= pick_record;
+    if (drop_take) dropping_q_record <= drop_record;
   end
 
   // A chunk is taken from the list only when promised and free, and comes back
@@ -106,7 +116,19 @@ module hep_dma_tx_port_checker
 
   a_give_sender :
   assert property (@(posedge clk) disable iff (!rst_n)
-    give_valid |-> sending_q && owner_q[give_chunk] == sending_q_record);
+    give_valid && send_give |-> sending_q && owner_q[give_chunk] == sending_q_record);
+
+  a_give_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    give_valid && !send_give |-> dropping_q && owner_q[give_chunk] == dropping_q_record);
+
+  // The sender and the drop never take a frame at once, nor one taken in the
+  // cycle before
+  a_take_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(pick_take && drop_take) &&
+    !(leave_valid && (pick_take && pick_record == leave_record ||
+                     drop_take && drop_record == leave_record)));
 
   // Free, promised and owned chunks add up to the buffer
   a_counts_exact :
@@ -135,7 +157,7 @@ module hep_dma_tx_port_checker
       end
     end else begin
       if (admit_valid) ring_admitted_q[admit_ring] <= ring_admitted_q[admit_ring] + 1'b1;
-      if (pick_take) ring_taken_q[pick_ring] <= ring_taken_q[pick_ring] + 1'b1;
+      if (leave_valid) ring_taken_q[leave_ring] <= ring_taken_q[leave_ring] + 1'b1;
     end
   end
 
@@ -143,13 +165,14 @@ module hep_dma_tx_port_checker
     if (admit_valid) record_place_q[admit_record] <= ring_admitted_q[admit_ring];
   end
 
+  // Sent and dropped frames alike leave in ring order
   a_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_take |-> record_place_q[pick_record] == ring_taken_q[pick_ring]);
+    leave_valid |-> record_place_q[leave_record] == ring_taken_q[leave_ring]);
 
-  // Only a frame whose reads have all moved is sent
+  // Only a frame whose reads have all moved is sent or dropped
   a_pick_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> leave_ready);
 
   // ===========================================================================
   // Queues and MAC TX
@@ -175,32 +198,39 @@ module hep_dma_tx_port_checker
 endmodule
 
 bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
-  .clk          (clk),
-  .rst_n        (rst_n),
+  .clk(clk),
+  .rst_n(rst_n),
   .reserve_valid(reserve_valid),
   .reserve_count(reserve_count),
-  .free_count   (free_count),
-  .take_valid   (take_valid),
-  .take_chunk   (take_chunk),
-  .give_valid   (give_valid),
-  .give_chunk   (give_chunk),
-  .admit_valid  (admit_valid),
-  .admit_record (admit_record),
-  .admit_ring   (admit_rec.ring),
-  .link_valid   (link_valid),
-  .link_from    (link_from),
-  .link_to      (link_to),
-  .pick_take    (pick_take),
-  .pick_record  (pick_record),
-  .pick_ring    (pick_rec.ring),
-  .pick_ready   (u_frames.rec_ready_q[pick_record] && u_frames.rec_head_q[pick_record]),
-  .write_valid  (write_valid),
-  .write_room   (u_fbuf.write_push_ready),
-  .beat_push    (u_send.push),
-  .beat_room    (u_send.queue_push_ready),
-  .port_valid   (port_valid),
-  .port_ready   (port_ready),
-  .port_beat    (port_beat)
+  .free_count(free_count),
+  .take_valid(take_valid),
+  .take_chunk(take_chunk),
+  .give_valid(give_valid),
+  .give_chunk(give_chunk),
+  .send_give(send_give_valid),
+  .admit_valid(admit_valid),
+  .admit_record(admit_record),
+  .admit_ring(admit_rec.ring),
+  .link_valid(link_valid),
+  .link_from(link_from),
+  .link_to(link_to),
+  .pick_take(pick_take),
+  .pick_record(pick_record),
+  .drop_take(drop_take),
+  .drop_record(drop_record),
+  .leave_valid(u_frames.take_valid_q),
+  .leave_record(u_frames.take_record_q),
+  .leave_ring(u_frames.take_ring_q),
+  .leave_ready  (u_frames.rec_valid_q[u_frames.take_record_q] &&
+                 u_frames.rec_ready_q[u_frames.take_record_q] &&
+                 u_frames.rec_head_q[u_frames.take_record_q]),
+  .write_valid(write_valid),
+  .write_room(u_fbuf.write_push_ready),
+  .beat_push(u_send.push),
+  .beat_room(u_send.queue_push_ready),
+  .port_valid(port_valid),
+  .port_ready(port_ready),
+  .port_beat(port_beat)
 );
 
 `endif

@@ -75,7 +75,9 @@ module hep_dma_tx_send
   logic                           frame_last;
   logic                           chunk_done;
   logic                           drop_fire;
+  logic                           finish_push;
   logic                           finish_push_ready;
+  logic                           reported_q;
   logic        [BEAT_COUNT_W-1:0] beat_count;
 
   assign span_end = (FRAME_LEN_W + 1)'(pick_rec.line_offset) + (FRAME_LEN_W + 1)'(pick_rec.length);
@@ -141,7 +143,7 @@ module hep_dma_tx_send
         end
 
         SEND_END: begin
-          if (finish_push_ready) state_q <= SEND_IDLE;
+          if (reported_q || finish_push_ready) state_q <= SEND_IDLE;
         end
 
         default: state_q <= SEND_IDLE;
@@ -163,7 +165,24 @@ module hep_dma_tx_send
   // Outcomes
   // ===========================================================================
 
+  // A frame on its way out is sent to its end even if its function begins to
+  // quiesce. Its outcome is reported at once, so the quiesce does not wait
+  // for a port that is held off or busy with forwarded frames.
   finish_rec_t finish_push_rec;
+  logic        early_report;
+
+  assign early_report = (state_q == SEND_LINES) && func_quiesce[rec_q.func];
+  assign finish_push  = !reported_q && ((state_q == SEND_END) || early_report);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported_q <= 1'b0;
+    end else if (pick_take) begin
+      reported_q <= 1'b0;
+    end else if (finish_push && finish_push_ready) begin
+      reported_q <= 1'b1;
+    end
+  end
 
   assign finish_push_rec = '{
       func: rec_q.func,
@@ -181,7 +200,7 @@ module hep_dma_tx_send
   ) u_finish_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(state_q == SEND_END),
+    .push_valid_i(finish_push),
     .push_ready_o(finish_push_ready),
     .push_data_i (finish_push_rec),
     .pop_valid_o (finish_valid),

@@ -17,6 +17,8 @@ module tb_dma_tx;
   localparam int unsigned LOST_INDEX = 200;
   localparam longint unsigned LOST_CYCLES = 4000;
   localparam longint unsigned LOST_SETTLE = 1000;
+  localparam int unsigned QUIESCE_HOLD_FILL = 6000;
+  localparam int unsigned QUIESCE_HOLD_AFTER = 3000;
 
   int unsigned                    desc_target;
   int unsigned                    ready_percent;
@@ -25,6 +27,11 @@ module tb_dma_tx;
   int unsigned                    watchdog_cycles;
   int unsigned                    mrrs_bytes;
   bit                             quiesce_test;
+  bit                             quiesce_hold_test;
+  bit                             quiesce_hold_active;
+  longint unsigned                quiesce_start;
+  longint unsigned                quiesce_acked;
+  longint unsigned                last_read_end   [NUM_FUNC];
   bit                             perf_test;
   bit                             line_test;
   bit                             cross_test;
@@ -532,6 +539,7 @@ module tb_dma_tx;
             }
           };
           tags[t].done   = 1'b1;
+          last_read_end[tags[t].func] = cycle;
           if (tags[t].f != null && tags[t].f == lost_frame && done_due[i].status == RD_TIMEOUT) begin
             lost_released = 1'b1;
           end
@@ -920,7 +928,8 @@ module tb_dma_tx;
         end
         port_ready[p] <= (perf_test || ring_test || lost_test || ($urandom_range(
           99
-        ) < ready_percent)) && !(holdoff_active && p == 0) && (!line_test || line_credit[p] > 0);
+        ) < ready_percent)) && !(holdoff_active && p == 0) && !(quiesce_hold_active && p == 0) &&
+            (!line_test || line_credit[p] > 0);
       end
     end
   end
@@ -1094,11 +1103,13 @@ module tb_dma_tx;
       end
     end
     cfg_func_ctrl.quiesce_req[func] = 1'b1;
+    quiesce_start = cycle;
     while (!quiesce_ack[func] && waited < 50000) begin
       @(negedge clk);
       waited++;
     end
     check(quiesce_ack[func], "no quiesce acknowledge");
+    quiesce_acked = cycle;
     foreach (all_frames[i]) begin
       if (all_frames[i].func == func) begin
         check(all_frames[i].pins_held == 0, $sformatf(
@@ -1156,6 +1167,9 @@ module tb_dma_tx;
     odd_test     = $test$plusargs("odd");
     short_test   = $test$plusargs("short");
     quiesce_test = $test$plusargs("quiesce");
+    quiesce_hold_test = $test$plusargs("quiesce_hold");
+    quiesce_hold_active = 1'b0;
+    foreach (last_read_end[f]) last_read_end[f] = 0;
     perf_test    = $test$plusargs("perf");
     line_test    = $test$plusargs("line");
     cross_test   = $test$plusargs("cross");
@@ -1211,7 +1225,35 @@ module tb_dma_tx;
       begin
         if (quiesce_test) begin
           wait (descs_made > desc_target / 3);
+          // Port 0 held off until its buffer and queue are full, and the
+          // function quiesced while its frames wait there
+          if (quiesce_hold_test) begin
+            automatic int unsigned queued = 0;
+            quiesce_hold_active = 1'b1;
+            repeat (QUIESCE_HOLD_FILL) @(negedge clk);
+            foreach (all_frames[i]) begin
+              if (all_frames[i].func == QUIESCE_FUNC && all_frames[i].admitted &&
+                  !all_frames[i].done_seen) begin
+                queued++;
+              end
+            end
+            $display("quiesce in a held port: %0d frames of function %0d admitted and waiting, %0d chunks free on port 0",
+                     queued, QUIESCE_FUNC, dut.free_count[0]);
+            check(queued >= 2, "fewer than two frames of the function wait in the held port");
+            check(dut.free_count[0] < 40, "port 0 buffer not filled by the hold");
+          end
           quiesce_function(QUIESCE_FUNC);
+          if (quiesce_hold_test) begin
+            automatic longint unsigned from = (last_read_end[QUIESCE_FUNC] > quiesce_start) ?
+                                              last_read_end[QUIESCE_FUNC] : quiesce_start;
+            $display("quiesce in a held port: acknowledge %0d cycles after the request, %0d after the later of the request and the function's last read end",
+                     quiesce_acked - quiesce_start, quiesce_acked - from);
+            check(quiesce_acked - from <= 2048, $sformatf(
+                  "quiesce acknowledged %0d cycles after the function's last read end, over the reset bound",
+                  quiesce_acked - from));
+            repeat (QUIESCE_HOLD_AFTER) @(negedge clk);
+            quiesce_hold_active = 1'b0;
+          end
         end
       end
       begin
