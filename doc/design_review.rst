@@ -180,7 +180,7 @@ as committed are in the known issues.
    * - DR-23
      - A circular frame buffer sent in order stalls every ring of the port for up to ``CPL_TIMEOUT`` behind one frame that lost a completion.
      - medium
-     - Chunks on a free list, frame records linked per ring, and order kept within a ring only. The later frames of the waiting ring can still fill the port's buffer, see the known issues.
+     - Chunks on a free list, frame records linked per ring, and order kept within a ring only. The later frames of the waiting ring are capped by the ring cap of DR-27.
      - ``dv/unit/dma_tx`` dma_tx_lost_cpl and ``dv/top`` tx_lost_completion
    * - DR-24
      - A frame buffer time-shared on a one-port macro yields a line every other cycle, so a frame sent at one beat per cycle underruns.
@@ -206,7 +206,7 @@ the state of each. Rows without a fix are in the known issues.
      - A VF's frames sit in port 0's frame buffer behind another VF's frame while port 1 forwards 64-byte frames into port 0 at line rate, or while port 0's MAC holds off. The VF is reset. Its frames are dropped only at their turn in ring order, which comes only when port 0 sends a host frame, so its quiesce waits for as long as the forwarding or the hold lasts, past the 2,048-cycle bound.
      - high
      - A quiescing function's frames that the port has not begun to read out are dropped outside the send order as soon as each is first of its ring, and its descriptors leave the port queue from any entry. A scan of the frame records finds them, their chunks return to the free list in cycles the sender leaves free, and other functions' frames keep their ring order and data. A frame already being read out is sent to its end, and its outcome is reported at once, so the quiesce never waits for the port.
-     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_quiesce_hold_2 (port 0 held off, the function quiesced with 7 frames in the held port, acknowledge 165 and 152 cycles after the request), and the port checker's ``a_ring_order``, ``a_give_drop`` and ``a_take_once`` in every unit test. The top-level test of a VF FLR behind a held-off MAC and behind line-rate forwarding is not yet written.
+     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_quiesce_hold_2 (port 0 held off, the function quiesced with 8 and 4 frames in the held port, acknowledge 337 and 114 cycles after the request), and the port checker's ``a_ring_order``, ``a_give_drop`` and ``a_take_once`` in every unit test. The top-level test of a VF FLR behind a held-off MAC and behind line-rate forwarding is not yet written.
    * - DR-26
      - A per-function walker cap of 2, built in, limits one VF at 256-byte line rate with 5 % misses, which needs 2.26 walkers at 1 µs reads, so its ring fell from 45.29 to 23.55 Mpps.
      - high
@@ -215,8 +215,8 @@ the state of each. Rows without a fix are in the known issues.
    * - DR-27
      - Later frames of a ring whose frame waits for a completion timeout are still admitted from the port's queue and fill the port's frame buffer, so every ring of the port waits until the timeout, about 42,000 cycles at the reset ``CPL_TIMEOUT``.
      - medium
-     - None yet. The specification states the limit. A cap on the chunks that one ring's frames may hold behind a frame that is not whole would close it.
-     - ``dv/unit/dma_tx`` dma_tx_lost_cpl and ``dv/top`` tx_lost_completion, both failing
+     - While a ring's first waiting frame is not whole, the frames behind it may hold at most 48 chunks, with two frames always allowed so that one ring alone keeps line rate for 9,216-byte frames. A head at its ring's cap, and every later descriptor of its ring, moves to a parking queue of 16 descriptors per port, so the port queue goes on. The other rings of the waiting ring's function stop once 11 of its descriptors are parked, because the queue manager holds TX descriptors per function.
+     - ``dv/unit/dma_tx`` dma_tx_lost_cpl, ``dv/top`` tx_lost_completion, one ring alone at line rate in ``dv/unit/dma_tx`` dma_tx_one_ring_1500 and dma_tx_one_ring_9216, and the port checker's ``a_ring_held``, ``a_ring_first``, ``a_ring_few`` and ``a_ring_cap`` in every unit test
    * - DR-28
      - 256-byte host frames whose buffers cross a page need two reads each. At 45.29 Mpps and at least 450 cycles per tag that is 90.6 tags against the 80 of the TX share, so the rate is bound near 40 Mpps.
      - medium

@@ -1024,8 +1024,27 @@ frame buffer has free chunks for the whole span. The frame takes its chunks at
 admission, and only once it holds all of them does it take pins and issue
 reads. A frame never waits for buffer space while it holds a pin, so an
 invalidation is never held up by a port that its MAC holds off. A frame that
-waits keeps its place at the head, so later frames of that port do not pass
-it, and the two ports take turns for admission.
+waits for chunks or a context keeps its place at the head, so later frames of
+that port do not pass it, and the two ports take turns for admission.
+
+While the first waiting frame of a ring in a port's buffer is not whole, the
+ring's frames behind it may hold at most 48 chunks (12 KB), and two frames
+behind it are always allowed. A frame that waits for a slow completion or a
+completion timeout therefore never fills the buffer. For 1,500-byte frames the
+other rings of the port keep at least 74 chunks, more than the 60 or so that
+their line rate needs at 1 µs read latency. A ring alone whose first frame is
+not whole still has 13.5 KB in flight with 1,500-byte frames, which covers
+its line rate at that latency, and the two frames let it keep three
+9,216-byte frames in flight, as its line rate needs. A ring whose first frame
+is whole has no cap, so one ring alone can use the whole buffer.
+
+A head whose ring is at its cap moves to the port's parking queue of 16
+descriptors, and so does every later descriptor of a ring that has a
+descriptor parked, so ring order is kept and the port queue goes on. The
+parked head is admitted ahead of the port queue's head once its ring is below
+the cap. A head that finds the parking queue full waits at the head of the
+port queue. A new head of either queue waits one cycle before it can be
+admitted, while its ring's count is read.
 
 While the other port has a descriptor waiting at the head of its queue for a
 context, a port may hold at most 32 of the 64 contexts. A port alone may use
@@ -1080,10 +1099,11 @@ only after every earlier frame of its ring on that port has started. Among the
 ready frames that are first of their ring, the port takes the next in round
 robin over its frame records. Frames of different rings therefore pass each
 other, and a frame that waits for a slow completion or a completion timeout
-holds back the later frames of its own ring. Those later frames are still
-admitted from the port's queue, so they fill the port's frame buffer while
-they wait, and once it is full every ring of the port waits for the frame's
-completion or timeout.
+holds back the later frames of its own ring. The ring cap of admission keeps
+those later frames from filling the port's frame buffer, so the other rings of
+the port keep sending until the completion or the timeout. The other rings of
+the waiting ring's own function stop once 11 of its descriptors are parked,
+because the queue manager then holds the function (see Descriptor flow).
 
 A frame is read from its chunks at one line per cycle, the offset of its buffer
 address is removed, and its beats enter a queue of 32 beats for its port. The
@@ -1107,9 +1127,10 @@ nothing, and one with a bad length completes with status 4.
 When a function starts to quiesce, TX DMA releases what it holds of the
 function without waiting for its port:
 
-* A descriptor of the function leaves its port queue from any entry, or the
-  intake stage in front of the queues, and completes with status 2. It does
-  not wait behind another function's descriptor at the head.
+* A descriptor of the function leaves its port queue or parking queue from
+  any entry, or the intake stage in front of the queues once it waits there,
+  and completes with status 2. It does not wait behind another function's
+  descriptor at the head.
 * A frame in a context issues no further read and waits for its reads in
   flight.
 * A frame whose reads have all moved or failed is dropped as soon as it is
@@ -1149,7 +1170,8 @@ Descriptor flow
 
 The queue manager hands out the TX descriptors of a port's rings in round
 robin. TX DMA raises ``dmatx_qmgr_func_hold`` for every function whose port
-queue holds 3 or more descriptors, and the queue manager hands out no TX
+queue holds 3 or more descriptors, and for every function with a descriptor in
+a parking queue that holds 11 or more, and the queue manager hands out no TX
 descriptor of a held function, so the descriptor stream that both ports share
 never waits on a held-off port. A held ring keeps its place in the round robin
 and is served again, from the descriptor it would have handed out, once the

@@ -57,9 +57,6 @@ TX frame buffer.
    * - Host TX at line rate for 256-byte frames, 45.29 Mpps
      - 38.16 Mpps (84.25 Gb/s on the wire) over 2,000 frames with the MAC at line rate, one fresh buffer in twenty and 79.6 % of page uses hitting the IOTLB, warm-up included (``make test``, ``dv/top`` tx_line_rate_256, xfail). In TX DMA alone at 1 µs read latency, 29.76 Mpps with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each.
      - A frame holds a pin for each page until the last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. The TX share of the completion tracker has 80 tags, and a buffer across a page needs two reads, each holding its tag for at least 450 cycles, which bounds such frames near 40 Mpps (design review DR-28). With random placement the 64 frame contexts bound the rate as well. This is the first round of the TX frame buffer on this target.
-   * - Other rings of a port while one frame waits for a completion timeout (DR-23, DR-27)
-     - 62.39 Gb/s on port 0 from 1,000 cycles after the lost read until its frame was written back 9,507 cycles later, against 99.59 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail), and 9.90 GB/s on the other three rings in TX DMA alone (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
-     - Later frames of the waiting ring are still admitted from the port's queue and fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it, until the timeout. A cap on the chunks that one ring may hold behind a frame that is not whole would close it, and was not built.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -78,8 +75,6 @@ not fail CI.
      - Reason
    * - ``dv/top`` tx_line_rate_256, ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
      - Host TX of 256-byte frames, see the missed targets above.
-   * - ``dv/top`` tx_lost_completion, ``dv/unit/dma_tx`` dma_tx_lost_cpl
-     - Frames of a waiting ring fill the port's frame buffer, see the missed targets above.
    * - ``dv/unit/queue_mgr`` qm_slow_funcs
      - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
@@ -185,6 +180,8 @@ test in the suite.
      - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
    * - TX DMA area
      - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
+   * - TX rings of a function with one ring behind a completion timeout (DR-27)
+     - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring
      - A quiescing function's frame is dropped outside the send order only when it is the first waiting frame of its ring on the port. If ``QMAP`` gives a queue pair to another function while its TX ring still has frames in TX DMA, a frame of one function can wait behind a frame of the other in that ring, and its quiesce then waits until the port sends that frame. The specification asks software to change ``QMAP`` only after busy has cleared. No test drives it.
    * - Overlapping resets and VF Enable clear (DR-29, DR-30)

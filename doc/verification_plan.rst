@@ -339,11 +339,15 @@ counts as met only when the test that measures it passes.
    * - TX rings behind a lost completion
      - Frame data of the other three rings of port 0 while one ring waits 4,000 cycles for a read that then times out, MAC at line rate, 1,500-byte frames (``dma_tx_lost_cpl``)
      - At least 90% of line rate
-     - Not met, 9.90 GB/s against 12.34 GB/s (``make test TESTS=dma_tx_lost_cpl``, marked xfail)
+     - Met, 12.38 GB/s against 12.34 GB/s, with at most 11 descriptors parked (``make test TESTS=dma_tx_lost_cpl``)
+   * - TX DMA line rate of one ring
+     - Frames per second of one ring of one VF alone on port 0, otherwise as the frame-rate rows above (``dma_tx_one_ring_1500``, ``dma_tx_one_ring_9216``)
+     - 8.22 Mpps for 1,500-byte and 1.353 Mpps for 9,216-byte frames, within 1%
+     - Met, 8.224 Mpps and 1.353 Mpps (``make test TESTS=dma_tx_one_ring``)
    * - TX quiesce in a held port
      - Cycles from the quiesce request, or the function's last read end if later, to TX DMA's quiesce acknowledge, with port 0 held off and frames of the function waiting in its buffer and queue, in the TX DMA testbench (``dma_tx_quiesce_hold``, ``dma_tx_quiesce_hold_2``)
      - 2,048 cycles
-     - Met, 165 and 152 cycles with 7 frames of the function in the held port (``make test TESTS=dma_tx_quiesce_hold``)
+     - Met, 337 and 114 cycles with 8 and 4 frames of the function in the held port (``make test TESTS=dma_tx_quiesce_hold``)
    * - Invalidation latency
      - Cycles from the last write under the invalidated page to the completion record in ``invalidate_pinned`` and ``invalidate_range_unrelated``
      - 512 cycles
@@ -516,7 +520,7 @@ only when its test passes.
      - Not met for the rate: port 1 sent 60.86 Gb/s on the wire while port 0 was held, against 54.72 Gb/s before with both ports sending. Met for the invalidation: the record of every page of VF 1, whose frames waited on port 0, came 31 cycles after the command.
    * - Other rings while one frame waits for a completion timeout (DR-23)
      - ``tx_lost_completion``
-     - Not met. Port 0 sent 100.68 Gb/s on the wire in the 5,000 cycles before the lost read, and 30.94 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,312 cycles after the read (timeout 9,000).
+     - Met. Port 0 sent 99.59 Gb/s on the wire in the 5,000 cycles before the lost read, and 99.79 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,664 cycles after the read (timeout 9,000).
    * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
      - ``rx_isolation_slow``
      - Not met. VFs 5 to 12 delivered 1,493 frames against 1,571 with every read at 1 µs (95.04%), 80 dropped under RX overflow. VFs 1 to 4 delivered 734 of 827.

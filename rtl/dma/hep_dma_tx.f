@@ -8,5 +8,6 @@ rtl/dma/hep_dma_tx_port.sv
 rtl/dma/hep_dma_tx_move.sv
 rtl/dma/hep_dma_tx_ctx.sv
 rtl/dma/hep_dma_tx_read.sv
+rtl/dma/hep_dma_tx_queue.sv
 rtl/dma/hep_dma_tx_admit.sv
 rtl/dma/hep_dma_tx.sv

@@ -181,6 +181,12 @@ module hep_dma_tx
   logic          [        TX_PORTS-1:0] handover_valid;
   logic          [           CTX_W-1:0] handover_ctx       [TX_PORTS];
 
+  // Ring counts for the ring cap
+  logic [1:0][       RING_W-1:0] query_ring [TX_PORTS];
+  logic [1:0][CHUNK_COUNT_W-1:0] query_held [TX_PORTS];
+  logic [1:0]                    query_whole[TX_PORTS];
+  logic [1:0]                    query_few  [TX_PORTS];
+
   hep_dma_tx_admit #(
     .CONTEXTS(CONTEXTS)
   ) u_admit (
@@ -208,6 +214,10 @@ module hep_dma_tx
     .link_to        (link_to),
     .build_done     (build_done),
     .build_ctx      (build_ctx),
+    .query_ring     (query_ring),
+    .query_held     (query_held),
+    .query_whole    (query_whole),
+    .query_few      (query_few),
     .ctx_free       (ctx_free),
     .alloc_valid    (admit_alloc),
     .alloc_ctx      (alloc_ctx),
@@ -615,6 +625,10 @@ module hep_dma_tx
       .link_valid   (link_valid[q]),
       .link_from    (link_from),
       .link_to      (link_to),
+      .query_ring   (query_ring[q]),
+      .query_held   (query_held[q]),
+      .query_whole  (query_whole[q]),
+      .query_few    (query_few[q]),
       .ready_valid  (grant_valid),
       .ready_record (desc_q[handover_ctx[q]].record),
       .ready_status (progress_q[handover_ctx[q]].status),

@@ -9,6 +9,8 @@ module hep_dma_tx_admit
   parameter  int unsigned CONTEXTS     = DMA_TX_CTX,
   parameter  int unsigned INTAKE_DEPTH = 8,
   parameter  int unsigned HOLD_LEVEL   = 3,
+  parameter  int unsigned PARK_DEPTH   = 16,
+  parameter  int unsigned PARK_HOLD    = 11,
   localparam int unsigned CTX_W        = $clog2(CONTEXTS),
   localparam int unsigned FUNC_SPAN    = 1 << FUNC_W
 ) (
@@ -43,6 +45,12 @@ module hep_dma_tx_admit
   output logic                             build_done,
   output logic      [           CTX_W-1:0] build_ctx,
 
+  // Chunks behind the first frame of the rings of each port's two heads
+  output logic [1:0][       RING_W-1:0] query_ring [TX_PORTS],
+  input  logic [1:0][CHUNK_COUNT_W-1:0] query_held [TX_PORTS],
+  input  logic [1:0]                    query_whole[TX_PORTS],
+  input  logic [1:0]                    query_few  [TX_PORTS],
+
   // Contexts
   input  logic     [CONTEXTS-1:0] ctx_free,
   output logic                    alloc_valid,
@@ -66,6 +74,8 @@ module hep_dma_tx_admit
 
   localparam int unsigned SLOT_W = $clog2(INTAKE_DEPTH);
   localparam int unsigned COUNT_W = $clog2(INTAKE_DEPTH + 1);
+  localparam int unsigned PARK_SLOT_W = $clog2(PARK_DEPTH);
+  localparam int unsigned PARK_COUNT_W = $clog2(PARK_DEPTH + 1);
   localparam int unsigned CTX_USED_W = $clog2(CONTEXTS + 1);
 
   // ===========================================================================
@@ -92,20 +102,30 @@ module hep_dma_tx_admit
   assign desc_span = (FRAME_LEN_W + 3)'(desc.buffer[5:0]) + (FRAME_LEN_W + 3)'(desc.length) +
                      (FRAME_LEN_W + 3)'(CHUNK_BYTES - 1);
 
-  // A descriptor of a quiescing function leaves the stage as refused, so it
-  // never waits for room in a port queue that its MAC holds off
+  // A descriptor of a quiescing function that waits in the stage leaves it
+  // as refused, so it never waits for room in a port queue that its MAC
+  // holds off. The stop flag is registered for the descriptor held, and the
+  // stage takes no new descriptor in the cycle of the refusal, which keeps
+  // the ready to the queue manager off the refusal path.
+  logic stage_stop_q;
   logic stage_stop;
   logic stage_reject;
 
-  assign stage_stop = stage_valid_q && func_quiesce[stage_q.desc.func];
+  assign stage_stop = stage_valid_q && stage_stop_q;
   assign stage_push = stage_valid_q && !stage_stop && queue_room[stage_port_q];
-  assign desc_ready = !stage_valid_q || stage_push || stage_reject;
+  assign desc_ready = !stage_valid_q || stage_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-    end else if (desc_ready) begin
-      stage_valid_q <= desc_valid;
+      stage_stop_q  <= 1'b0;
+    end else begin
+      if (desc_ready) begin
+        stage_valid_q <= desc_valid;
+      end else if (stage_reject) begin
+        stage_valid_q <= 1'b0;
+      end
+      stage_stop_q <= !desc_ready && func_quiesce[stage_q.desc.func];
     end
   end
 
@@ -120,77 +140,106 @@ module hep_dma_tx_admit
   end
 
   // ===========================================================================
-  // Port queues
+  // Port queues and parking
   // ===========================================================================
 
-  // Entry 0 is the head. A descriptor leaves from the head when admitted or
-  // refused, or from any entry when its function quiesces, and the entries
-  // behind it move up.
-  intake_t                entry_q    [TX_PORTS] [INTAKE_DEPTH];
-  logic    [ COUNT_W-1:0] count_q    [TX_PORTS];
-  logic    [TX_PORTS-1:0] head_valid;
-  intake_t                head       [TX_PORTS];
-  logic    [TX_PORTS-1:0] remove;
-  logic    [  SLOT_W-1:0] remove_slot[TX_PORTS];
+  // Each port has a queue and a parking queue, both with entry 0 at the head.
+  // A head whose ring may not take more chunks moves to the parking queue, and
+  // so does every later descriptor of a ring with a parked descriptor, so the
+  // port queue never waits for one ring. A descriptor also leaves from any
+  // entry when its function quiesces.
+  intake_t                    main_entry    [TX_PORTS] [INTAKE_DEPTH];
+  intake_t                    park_entry    [TX_PORTS] [  PARK_DEPTH];
+  logic    [     COUNT_W-1:0] main_count    [TX_PORTS];
+  logic    [PARK_COUNT_W-1:0] park_count    [TX_PORTS];
+  logic    [    TX_PORTS-1:0] main_fresh;
+  logic    [    TX_PORTS-1:0] park_fresh;
+  logic    [    TX_PORTS-1:0] park_room;
+  logic    [    TX_PORTS-1:0] main_remove;
+  logic    [    TX_PORTS-1:0] park_remove;
+  logic    [      SLOT_W-1:0] main_slot     [TX_PORTS];
+  logic    [ PARK_SLOT_W-1:0] park_slot     [TX_PORTS];
+  logic    [    TX_PORTS-1:0] park_move;
+  logic    [    TX_PORTS-1:0] main_valid;
+  logic    [    TX_PORTS-1:0] park_valid;
+  intake_t                    main_head     [TX_PORTS];
+  intake_t                    park_head     [TX_PORTS];
+  logic    [    TX_PORTS-1:0] park_has_ring;
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_queue
-    logic               push_here;
-    logic [COUNT_W-1:0] push_slot;
+    hep_dma_tx_queue #(
+      .DEPTH(INTAKE_DEPTH)
+    ) u_main (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (stage_push && (stage_port_q == 1'(q))),
+      .push_entry  (stage_q),
+      .remove_valid(main_remove[q]),
+      .remove_slot (main_slot[q]),
+      .entries     (main_entry[q]),
+      .count       (main_count[q]),
+      .room        (queue_room[q]),
+      .head_fresh  (main_fresh[q])
+    );
 
-    assign push_here     = stage_push && (stage_port_q == 1'(q));
-    assign push_slot     = count_q[q] - COUNT_W'(remove[q]);
-    assign queue_room[q] = (count_q[q] != COUNT_W'(INTAKE_DEPTH));
-    assign head_valid[q] = (count_q[q] != '0);
-    assign head[q]       = entry_q[q][0];
+    hep_dma_tx_queue #(
+      .DEPTH(PARK_DEPTH)
+    ) u_park (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push_valid  (park_move[q]),
+      .push_entry  (main_head[q]),
+      .remove_valid(park_remove[q]),
+      .remove_slot (park_slot[q]),
+      .entries     (park_entry[q]),
+      .count       (park_count[q]),
+      .room        (park_room[q]),
+      .head_fresh  (park_fresh[q])
+    );
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        count_q[q] <= '0;
-      end else begin
-        count_q[q] <= count_q[q] + COUNT_W'(push_here) - COUNT_W'(remove[q]);
-      end
-    end
+    assign main_valid[q] = (main_count[q] != '0);
+    assign park_valid[q] = (park_count[q] != '0);
+    assign main_head[q]  = main_entry[q][0];
+    assign park_head[q]  = park_entry[q][0];
 
-    for (genvar e = 0; e < INTAKE_DEPTH; e++) begin : g_entry
-      logic shift;
-
-      // The last entry is left behind the count when it moves up
-      if (e == 0) begin : g_head
-        assign shift = remove[q] && (remove_slot[q] == '0);
-      end else if (e + 1 < INTAKE_DEPTH) begin : g_behind
-        assign shift = remove[q] && (SLOT_W'(e) >= remove_slot[q]);
-      end else begin : g_last
-        assign shift = 1'b0;
-      end
-
-      always_ff @(posedge clk) begin
-        if (push_here && push_slot == COUNT_W'(e)) begin
-          entry_q[q][e] <= stage_q;
-        end else if (shift) begin
-          entry_q[q][e] <= entry_q[q][(e+1)%INTAKE_DEPTH];
+    always_comb begin
+      park_has_ring[q] = 1'b0;
+      for (int e = 0; e < PARK_DEPTH; e++) begin
+        if (32'(e) < 32'(park_count[q]) &&
+            park_entry[q][e].desc.ring == main_head[q].desc.ring) begin
+          park_has_ring[q] = 1'b1;
         end
       end
     end
   end
 
   // Functions with a descriptor at the intake, for the quiesce acknowledge,
-  // and functions whose port queue is nearly full, for the queue manager
+  // and functions whose port queue is nearly full or whose parked descriptors
+  // fill their parking queue, for the queue manager
   always_comb begin
     logic [TX_PORTS-1:0] full;
+    logic [NUM_FUNC-1:0] parked;
     func_waiting = '0;
+    parked       = '0;
     if (stage_valid_q && (32'(stage_q.desc.func) < NUM_FUNC)) begin
       func_waiting[stage_q.desc.func] = 1'b1;
     end
     for (int q = 0; q < TX_PORTS; q++) begin
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        if (32'(e) < 32'(count_q[q]) && (32'(entry_q[q][e].desc.func) < NUM_FUNC)) begin
-          func_waiting[entry_q[q][e].desc.func] = 1'b1;
+        if (32'(e) < 32'(main_count[q]) && (32'(main_entry[q][e].desc.func) < NUM_FUNC)) begin
+          func_waiting[main_entry[q][e].desc.func] = 1'b1;
         end
       end
-      full[q] = (32'(count_q[q]) + 32'(stage_valid_q && stage_port_q == 1'(q)) >= HOLD_LEVEL);
+      for (int e = 0; e < PARK_DEPTH; e++) begin
+        if (32'(e) < 32'(park_count[q]) && (32'(park_entry[q][e].desc.func) < NUM_FUNC)) begin
+          func_waiting[park_entry[q][e].desc.func] = 1'b1;
+          if (32'(park_count[q]) >= PARK_HOLD) parked[park_entry[q][e].desc.func] = 1'b1;
+        end
+      end
+      full[q] = (32'(main_count[q]) + 32'(stage_valid_q && stage_port_q == 1'(q)) >= HOLD_LEVEL);
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
-      func_hold[f] = full[port_view[f]];
+      func_hold[f] = full[port_view[f]] || parked[f];
     end
   end
 
@@ -202,16 +251,20 @@ module hep_dma_tx_admit
   // most half of them, so frames stuck on one port never hold what the other
   // port is owed. A head that lacks chunks of its own buffer is bounded by its
   // MAC, so it does not count as waiting.
-  logic [CTX_USED_W-1:0] ctx_used_q   [TX_PORTS];
-  logic                  free_any;
-  logic [     CTX_W-1:0] free_index;
-  logic [  TX_PORTS-1:0] eligible;
-  logic [  TX_PORTS-1:0] refuse;
-  logic [  TX_PORTS-1:0] waiting;
-  logic [  TX_PORTS-1:0] chunks_fit;
-  logic                  build_busy_q;
-  logic                  prefer_q;
-  logic                  pick_port;
+  logic    [CTX_USED_W-1:0] ctx_used_q   [TX_PORTS];
+  logic                     free_any;
+  logic    [     CTX_W-1:0] free_index;
+  logic    [  TX_PORTS-1:0] eligible;
+  logic    [  TX_PORTS-1:0] waiting;
+  logic    [  TX_PORTS-1:0] main_wait;
+  logic    [  TX_PORTS-1:0] park_wait;
+  logic    [  TX_PORTS-1:0] main_refuse;
+  logic    [  TX_PORTS-1:0] park_refuse;
+  logic    [           1:0] ring_fit_q   [TX_PORTS];
+  intake_t                  cand         [TX_PORTS];
+  logic                     build_busy_q;
+  logic                     prefer_q;
+  logic                     pick_port;
 
   always_comb begin
     free_any   = 1'b0;
@@ -238,12 +291,78 @@ module hep_dma_tx_admit
       end
     end
 
-    assign chunks_fit[q] = (head[q].chunks <= free_count[q]);
-    assign ctx_fit       = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < PORT_CTX);
+    assign ctx_fit = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < PORT_CTX);
 
-    assign refuse[q]     = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
-    assign waiting[q]    = head_valid[q] && !refuse[q] && chunks_fit[q];
-    assign eligible[q]   = waiting[q] && ctx_fit;
+    // A head that waits for chunks or for its ring's cap is bounded by its
+    // own port, so it does not count as waiting. The parked head goes first.
+    assign main_refuse[q] = main_valid[q] &&
+                            (main_head[q].bad || !func_open[main_head[q].desc.func]);
+    assign park_refuse[q] = park_valid[q] && !func_open[park_head[q].desc.func];
+    assign main_wait[q]   = main_valid[q] && !main_refuse[q] && !park_has_ring[q] &&
+                            !main_fresh[q] && ring_fit_q[q][0] &&
+                            (main_head[q].chunks <= free_count[q]);
+    assign park_wait[q]   = park_valid[q] && !park_refuse[q] && !park_fresh[q] &&
+                            ring_fit_q[q][1] && (park_head[q].chunks <= free_count[q]);
+    assign park_move[q]   = main_valid[q] && !main_refuse[q] && park_room[q] &&
+                            (park_has_ring[q] || (!main_fresh[q] && !ring_fit_q[q][0]));
+    assign waiting[q] = main_wait[q] || park_wait[q];
+    assign eligible[q] = waiting[q] && ctx_fit;
+    assign cand[q] = park_wait[q] ? park_head[q] : main_head[q];
+  end
+
+  // ===========================================================================
+  // Ring cap
+  // ===========================================================================
+
+  // While the first waiting frame of a ring is not whole, the frames behind
+  // it may hold at most RING_CAP chunks, but two frames are always allowed,
+  // so that one ring alone keeps three jumbo frames in flight. The answer is
+  // registered for the head that was asked, so a new head waits one cycle.
+  // A frame admitted in the last cycle is not yet in the port's counts, so
+  // its chunks are added and the two frames are not allowed.
+  logic                     last_valid_q  [TX_PORTS];
+  logic [       RING_W-1:0] last_ring_q;
+  logic [CHUNK_COUNT_W-1:0] last_chunks_q;
+
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_ring_cap
+    for (genvar h = 0; h < 2; h++) begin : g_head
+      logic [       RING_W-1:0] asked_ring;
+      logic [CHUNK_COUNT_W-1:0] asked_chunks;
+      logic [CHUNK_COUNT_W+1:0] ring_total;
+      logic                     last_same;
+
+      assign asked_ring = (h == 0) ? main_head[q].desc.ring : park_head[q].desc.ring;
+      assign asked_chunks = (h == 0) ? main_head[q].chunks : park_head[q].chunks;
+      assign query_ring[q][h] = asked_ring;
+      assign last_same = last_valid_q[q] && (last_ring_q == asked_ring);
+      assign ring_total       = (CHUNK_COUNT_W + 2)'(query_held[q][h]) +
+                                (CHUNK_COUNT_W + 2)'(asked_chunks) +
+                                (last_same ? (CHUNK_COUNT_W + 2)'(last_chunks_q) : '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_fit_q[q][h] <= 1'b0;
+        end else begin
+          ring_fit_q[q][h] <= query_whole[q][h] || (query_few[q][h] && !last_same) ||
+                              (ring_total <= (CHUNK_COUNT_W + 2)'(RING_CAP));
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_valid_q[q] <= 1'b0;
+      end else begin
+        last_valid_q[q] <= alloc_valid && (pick_port == 1'(q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      last_ring_q   <= alloc_desc.ring;
+      last_chunks_q <= reserve_count;
+    end
   end
 
   // ===========================================================================
@@ -267,8 +386,8 @@ module hep_dma_tx_admit
   assign alloc_valid  = !build_busy_q && (eligible != '0);
   assign alloc_ctx    = free_index;
   assign alloc_port   = pick_port;
-  assign alloc_desc   = head[pick_port].desc;
-  assign alloc_mrrs   = head[pick_port].mrrs;
+  assign alloc_desc   = cand[pick_port].desc;
+  assign alloc_mrrs   = cand[pick_port].mrrs;
   assign alloc_record = take_chunk[pick_port];
   assign build_step   = build_busy_q;
 
@@ -279,7 +398,7 @@ module hep_dma_tx_admit
     assign link_valid[q]     = build_step && build_port_hit[q];
   end
 
-  assign reserve_count = head[pick_port].chunks;
+  assign reserve_count = cand[pick_port].chunks;
   // Chunk numbers gather in a word of the map, written when full or when the
   // frame has taken its last chunk
   map_word_t                    map_word_q;
@@ -292,7 +411,7 @@ module hep_dma_tx_admit
   assign map_index = build_step ? build_index_q : '0;
   assign map_chunk = build_step ? take_chunk[build_port_q] : take_chunk[pick_port];
   assign map_last  = build_step ? (build_left_q == CHUNK_COUNT_W'(1)) :
-                                  (head[pick_port].chunks == CHUNK_COUNT_W'(1));
+                                  (cand[pick_port].chunks == CHUNK_COUNT_W'(1));
 
   always_comb begin
     map_write_word                 = map_word_q;
@@ -322,9 +441,9 @@ module hep_dma_tx_admit
       build_done_q <= 1'b0;
       if (alloc_valid) begin
         prefer_q     <= !pick_port;
-        build_left_q <= head[pick_port].chunks - 1'b1;
-        build_busy_q <= (head[pick_port].chunks != CHUNK_COUNT_W'(1));
-        build_done_q <= (head[pick_port].chunks == CHUNK_COUNT_W'(1));
+        build_left_q <= cand[pick_port].chunks - 1'b1;
+        build_busy_q <= (cand[pick_port].chunks != CHUNK_COUNT_W'(1));
+        build_done_q <= (cand[pick_port].chunks == CHUNK_COUNT_W'(1));
       end else if (build_step) begin
         build_left_q <= build_left_q - 1'b1;
         if (build_left_q == CHUNK_COUNT_W'(1)) begin
@@ -353,46 +472,70 @@ module hep_dma_tx_admit
   // ===========================================================================
 
   // A head is refused for a bad length or a closed function. A descriptor of
-  // a quiescing function is refused from any entry, while the head of its
-  // port is not being admitted, or from the stage.
+  // a quiescing function is refused from any entry of either queue, while
+  // that queue's head is not leaving, or from the stage.
   logic                   reject_port;
   logic                   reject_prefer_q;
   logic    [TX_PORTS-1:0] reject_ok;
+  logic    [TX_PORTS-1:0] reject_parked;
   intake_t                reject_entry    [TX_PORTS];
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_reject
-    logic [INTAKE_DEPTH-1:0] refused;
-    logic [INTAKE_DEPTH-1:0] first;
+    logic    [INTAKE_DEPTH-1:0] main_refused;
+    logic    [  PARK_DEPTH-1:0] park_refused;
+    logic    [INTAKE_DEPTH-1:0] main_first;
+    logic    [  PARK_DEPTH-1:0] park_first;
+    intake_t                    main_pick;
+    intake_t                    park_pick;
 
     always_comb begin
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        refused[e] = (32'(e) < 32'(count_q[q])) && func_quiesce[entry_q[q][e].desc.func];
+        main_refused[e] = (32'(e) < 32'(main_count[q])) && func_quiesce[main_entry[q][e].desc.func];
       end
-      refused[0] = refused[0] || refuse[q];
-      if (eligible[q]) refused = '0;
+      main_refused[0] = main_refused[0] || main_refuse[q];
+      if (main_wait[q] || park_move[q]) main_refused = '0;
+      for (int e = 0; e < PARK_DEPTH; e++) begin
+        park_refused[e] = (32'(e) < 32'(park_count[q])) && func_quiesce[park_entry[q][e].desc.func];
+      end
+      park_refused[0] = park_refused[0] || park_refuse[q];
+      if (park_wait[q]) park_refused = '0;
     end
 
-    // First refused entry, as a one-hot select
+    // First refused entry of each queue, as a one-hot select
     always_comb begin
       logic seen;
       seen = 1'b0;
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        first[e] = refused[e] && !seen;
-        seen     = seen || refused[e];
+        main_first[e] = main_refused[e] && !seen;
+        seen          = seen || main_refused[e];
+      end
+      seen = 1'b0;
+      for (int e = 0; e < PARK_DEPTH; e++) begin
+        park_first[e] = park_refused[e] && !seen;
+        seen          = seen || park_refused[e];
       end
     end
 
     always_comb begin
-      reject_entry[q] = '0;
-      remove_slot[q]  = '0;
+      main_pick    = '0;
+      park_pick    = '0;
+      main_slot[q] = '0;
+      park_slot[q] = '0;
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        reject_entry[q] = reject_entry[q] | (first[e] ? entry_q[q][e] : '0);
-        remove_slot[q]  = remove_slot[q] | (first[e] ? SLOT_W'(e) : '0);
+        main_pick    = main_pick | (main_first[e] ? main_entry[q][e] : '0);
+        main_slot[q] = main_slot[q] | (main_first[e] ? SLOT_W'(e) : '0);
       end
-      if (alloc_valid && pick_port == 1'(q)) remove_slot[q] = '0;
+      for (int e = 0; e < PARK_DEPTH; e++) begin
+        park_pick    = park_pick | (park_first[e] ? park_entry[q][e] : '0);
+        park_slot[q] = park_slot[q] | (park_first[e] ? PARK_SLOT_W'(e) : '0);
+      end
+      if (main_wait[q] || park_move[q]) main_slot[q] = '0;
+      if (park_wait[q]) park_slot[q] = '0;
     end
 
-    assign reject_ok[q] = (refused != '0);
+    assign reject_parked[q] = (main_refused == '0);
+    assign reject_entry[q]  = reject_parked[q] ? park_pick : main_pick;
+    assign reject_ok[q]     = (main_refused != '0) || (park_refused != '0);
   end
 
   assign reject_port  = reject_ok[reject_prefer_q] ? reject_prefer_q : !reject_prefer_q;
@@ -412,8 +555,14 @@ module hep_dma_tx_admit
   end
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_pop
-    assign remove[q] = (alloc_valid && pick_port == 1'(q)) ||
-                       (reject_take && !stage_stop && reject_port == 1'(q));
+    logic admit_here;
+    logic reject_here;
+
+    assign admit_here = alloc_valid && (pick_port == 1'(q));
+    assign reject_here = reject_take && !stage_stop && (reject_port == 1'(q));
+    assign main_remove[q] = (admit_here && !park_wait[q]) || park_move[q] ||
+                            (reject_here && !reject_parked[q]);
+    assign park_remove[q] = (admit_here && park_wait[q]) || (reject_here && reject_parked[q]);
   end
 
 endmodule

@@ -14,9 +14,10 @@ module hep_dma_tx_frames
   input logic [FUNC_SPAN-1:0] func_quiesce,
 
   // Frame admitted, named by its first chunk
-  input logic                     admit_valid,
-  input logic       [CHUNK_W-1:0] admit_record,
-  input frame_rec_t               admit_rec,
+  input logic                           admit_valid,
+  input logic       [      CHUNK_W-1:0] admit_record,
+  input frame_rec_t                     admit_rec,
+  input logic       [CHUNK_COUNT_W-1:0] admit_chunks,
 
   // Later chunks linked as the frame takes them
   input logic               link_valid,
@@ -45,7 +46,13 @@ module hep_dma_tx_frames
   input  logic [CHUNK_W-1:0] walk_chunk,
   output logic [CHUNK_W-1:0] walk_next,
   input  logic [CHUNK_W-1:0] drop_walk_chunk,
-  output logic [CHUNK_W-1:0] drop_walk_next
+  output logic [CHUNK_W-1:0] drop_walk_next,
+
+  // Chunks held by the frames behind the first of two rings, for admission
+  input  logic [1:0][       RING_W-1:0] query_ring,
+  output logic [1:0][CHUNK_COUNT_W-1:0] query_held,
+  output logic [1:0]                    query_whole,
+  output logic [1:0]                    query_few
 );
 
   localparam int unsigned RINGS = 1 << RING_W;
@@ -100,10 +107,11 @@ module hep_dma_tx_frames
   // Ring order
   // ===========================================================================
 
-  // Each ring keeps its last frame on this port. A frame may leave
-  // once the frame before it in its ring has started.
+  // Each ring keeps its first and last frame on this port. A frame may
+  // leave once the frame before it in its ring has started.
   logic [  RINGS-1:0] ring_live_q;
   logic [CHUNK_W-1:0] ring_tail_q  [RINGS];
+  logic [CHUNK_W-1:0] ring_first_q [RINGS];
   logic [ RING_W-1:0] admit_ring;
   logic [CHUNK_W-1:0] admit_tail;
   logic               tail_leaving;
@@ -128,9 +136,53 @@ module hep_dma_tx_frames
   end
 
   always_ff @(posedge clk) begin
+    if (take_valid_q && take_more) begin
+      ring_first_q[take_ring_q] <= take_next;
+    end
     if (admit_valid) begin
       ring_tail_q[admit_ring] <= admit_record;
+      if (!behind) ring_first_q[admit_ring] <= admit_record;
     end
+  end
+
+  // ===========================================================================
+  // Chunks held per ring
+  // ===========================================================================
+
+  // Each ring counts the chunks of its frames admitted, modulo 256, and each
+  // record keeps that count after its own chunks. The chunks of the frames
+  // behind a ring's first frame are then the ring's count less the first
+  // frame's, without an adder per ring.
+  logic [CHUNK_COUNT_W-1:0] ring_admitted_q[      RINGS];
+  logic [CHUNK_COUNT_W-1:0] rec_mark_q     [FBUF_CHUNKS];
+  logic [CHUNK_COUNT_W-1:0] admit_mark;
+
+  assign admit_mark = ring_admitted_q[admit_ring] + admit_chunks;
+
+  for (genvar g = 0; g < RINGS; g++) begin : g_ring_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_admitted_q[g] <= '0;
+      end else if (admit_valid && admit_ring == RING_W'(g)) begin
+        ring_admitted_q[g] <= admit_mark;
+      end
+    end
+  end
+
+  // While a take of the ring is under way the first frame is about to move,
+  // so it counts as not whole and the count still includes the next frame
+  for (genvar h = 0; h < 2; h++) begin : g_query
+    logic [CHUNK_W-1:0] first;
+    logic               live;
+
+    assign first = ring_first_q[query_ring[h]];
+    assign live = ring_live_q[query_ring[h]];
+    assign query_held[h] = live ? ring_admitted_q[query_ring[h]] - rec_mark_q[first] : '0;
+    assign query_whole[h] = live && rec_ready_q[first] &&
+                                  !(take_valid_q && take_ring_q == query_ring[h]);
+
+    // At most one frame behind the first
+    assign query_few[h] = !(live && rec_more_q[first] && rec_more_q[rec_next_q[first]]);
   end
 
   // ===========================================================================
@@ -181,7 +233,8 @@ module hep_dma_tx_frames
 
     always_ff @(posedge clk) begin
       if (admit_here) begin
-        rec_q[r] <= admit_rec;
+        rec_q[r]      <= admit_rec;
+        rec_mark_q[r] <= admit_mark;
       end else if (ready_valid && ready_record == CHUNK_W'(r)) begin
         rec_q[r].status <= ready_status;
         rec_q[r].count  <= ready_count;

@@ -30,6 +30,9 @@ package hep_dma_tx_pkg;
   localparam int SPAN_LINE_W = 8;
   localparam int SPAN_CHUNK_W = 6;
 
+  // Chunks that a ring's frames may hold behind a first frame not yet whole
+  localparam int RING_CAP = 48;
+
   // Chunk map of a context, eight chunk numbers a word
   localparam int MAP_WORD_CHUNKS = 8;
   localparam int MAP_WORD_W = SPAN_CHUNK_W - $clog2(MAP_WORD_CHUNKS);

@@ -30,6 +30,12 @@ module hep_dma_tx_port
   input  logic       [      CHUNK_W-1:0] link_from,
   input  logic       [      CHUNK_W-1:0] link_to,
 
+  // Chunks held behind the first frame of two rings
+  input  logic [1:0][       RING_W-1:0] query_ring,
+  output logic [1:0][CHUNK_COUNT_W-1:0] query_held,
+  output logic [1:0]                    query_whole,
+  output logic [1:0]                    query_few,
+
   // Frames whose reads have all moved
   input logic                       ready_valid,
   input logic         [CHUNK_W-1:0] ready_record,
@@ -57,30 +63,37 @@ module hep_dma_tx_port
   input  logic       port_ready
 );
 
-  logic                      pick_valid;
-  logic        [CHUNK_W-1:0] pick_record;
-  frame_rec_t                pick_rec;
-  logic                      pick_take;
-  logic        [CHUNK_W-1:0] walk_chunk;
-  logic        [CHUNK_W-1:0] walk_next;
-  logic                      give_valid;
-  logic        [CHUNK_W-1:0] give_chunk;
-  logic                      send_give_valid;
-  logic        [CHUNK_W-1:0] send_give_chunk;
-  logic        [CHUNK_W-1:0] drop_record;
-  frame_rec_t                drop_rec;
-  logic                      drop_ready;
-  logic                      drop_take;
-  logic        [CHUNK_W-1:0] drop_walk_chunk;
-  logic        [CHUNK_W-1:0] drop_walk_next;
-  logic                      drop_give_valid;
-  logic        [CHUNK_W-1:0] drop_give_chunk;
-  logic                      send_finish_valid;
-  finish_rec_t               send_finish_rec;
-  logic                      send_finish_ready;
-  logic                      drop_finish_valid;
-  finish_rec_t               drop_finish_rec;
-  logic                      drop_finish_ready;
+  logic                            pick_valid;
+  logic        [      CHUNK_W-1:0] pick_record;
+  frame_rec_t                      pick_rec;
+  logic                            pick_take;
+  logic        [      CHUNK_W-1:0] walk_chunk;
+  logic        [      CHUNK_W-1:0] walk_next;
+  logic                            give_valid;
+  logic        [      CHUNK_W-1:0] give_chunk;
+  logic                            send_give_valid;
+  logic        [      CHUNK_W-1:0] send_give_chunk;
+  logic        [      CHUNK_W-1:0] drop_record;
+  frame_rec_t                      drop_rec;
+  logic                            drop_ready;
+  logic                            drop_take;
+  logic        [      CHUNK_W-1:0] drop_walk_chunk;
+  logic        [      CHUNK_W-1:0] drop_walk_next;
+  logic                            drop_give_valid;
+  logic        [      CHUNK_W-1:0] drop_give_chunk;
+  logic                            send_finish_valid;
+  finish_rec_t                     send_finish_rec;
+  logic                            send_finish_ready;
+  logic                            drop_finish_valid;
+  finish_rec_t                     drop_finish_rec;
+  logic                            drop_finish_ready;
+
+  // Chunk count of the frame admitted in the next cycle
+  logic        [CHUNK_COUNT_W-1:0] admit_chunks_q;
+
+  always_ff @(posedge clk) begin
+    if (reserve_valid) admit_chunks_q <= reserve_count;
+  end
 
   // The sender's returns go first, the drop's wait for a free cycle
   assign give_valid = send_give_valid || drop_give_valid;
@@ -129,6 +142,7 @@ module hep_dma_tx_port
     .admit_valid    (admit_valid),
     .admit_record   (admit_record),
     .admit_rec      (admit_rec),
+    .admit_chunks   (admit_chunks_q),
     .link_valid     (link_valid),
     .link_from      (link_from),
     .link_to        (link_to),
@@ -147,7 +161,11 @@ module hep_dma_tx_port
     .walk_chunk     (walk_chunk),
     .walk_next      (walk_next),
     .drop_walk_chunk(drop_walk_chunk),
-    .drop_walk_next (drop_walk_next)
+    .drop_walk_next (drop_walk_next),
+    .query_ring     (query_ring),
+    .query_held     (query_held),
+    .query_whole    (query_whole),
+    .query_few      (query_few)
   );
 
   hep_dma_tx_drop u_drop (

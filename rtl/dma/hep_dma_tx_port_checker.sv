@@ -36,6 +36,14 @@ module hep_dma_tx_port_checker
   input logic [CHUNK_W-1:0] leave_record,
   input logic [ RING_W-1:0] leave_ring,
   input logic               leave_ready,
+  input logic               ready_valid,
+  input logic [CHUNK_W-1:0] ready_record,
+
+  // Ring cap
+  input logic [1:0][       RING_W-1:0] query_ring,
+  input logic [1:0][CHUNK_COUNT_W-1:0] query_held,
+  input logic [1:0]                    query_whole,
+  input logic [1:0]                    query_few,
 
   // Frame buffer and MAC TX
   input logic       write_valid,
@@ -175,6 +183,123 @@ module hep_dma_tx_port_checker
   assert property (@(posedge clk) disable iff (!rst_n) leave_valid |-> leave_ready);
 
   // ===========================================================================
+  // Ring cap
+  // ===========================================================================
+
+  // Chunks of each ring's waiting frames, from the chunk counts at admission,
+  // and the first waiting frame of each ring found by its place
+  logic [CHUNK_COUNT_W-1:0] admit_chunks_q;
+  logic [             15:0] held_model_q      [      RINGS];
+  logic [CHUNK_COUNT_W-1:0] record_chunks_q   [FBUF_CHUNKS];
+  logic [       RING_W-1:0] record_ring_q     [FBUF_CHUNKS];
+  logic [  FBUF_CHUNKS-1:0] waiting_q;
+  logic [  FBUF_CHUNKS-1:0] whole_q;
+  logic [              1:0] first_whole_model;
+  logic [             15:0] query_model       [          2];
+  logic [              1:0] few_model;
+
+  always_ff @(posedge clk) begin
+    if (reserve_valid) admit_chunks_q <= reserve_count;
+    if (admit_valid) begin
+      record_chunks_q[admit_record] <= admit_chunks_q;
+      record_ring_q[admit_record]   <= admit_ring;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int r = 0; r < RINGS; r++) held_model_q[r] <= '0;
+      waiting_q <= '0;
+      whole_q   <= '0;
+    end else begin
+      if (leave_valid) begin
+        held_model_q[leave_ring] <= held_model_q[leave_ring] - 16'(record_chunks_q[leave_record]);
+        waiting_q[leave_record]  <= 1'b0;
+        whole_q[leave_record]    <= 1'b0;
+      end
+      if (admit_valid) begin
+        held_model_q[admit_ring] <= held_model_q[admit_ring] + 16'(admit_chunks_q) -
+          ((leave_valid && leave_ring == admit_ring) ? 16'(record_chunks_q[leave_record]) : 16'd0);
+        waiting_q[admit_record] <= 1'b1;
+        whole_q[admit_record] <= 1'b0;
+      end
+      if (ready_valid) whole_q[ready_record] <= 1'b1;
+    end
+  end
+
+  // Chunks behind the first waiting frame of the ring
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      first_whole_model[h] = 1'b0;
+      query_model[h] = held_model_q[query_ring[h]];
+      few_model[h] = (ring_admitted_q[query_ring[h]] - ring_taken_q[query_ring[h]]) <= 16'd2;
+      for (int c = 0; c < FBUF_CHUNKS; c++) begin
+        if (waiting_q[c] && record_ring_q[c] == query_ring[h] &&
+            record_place_q[c] == ring_taken_q[query_ring[h]]) begin
+          first_whole_model[h] = whole_q[c];
+          query_model[h]       = held_model_q[query_ring[h]] - 16'(record_chunks_q[c]);
+        end
+      end
+    end
+  end
+
+  // The counts that the admission reads match the model
+  for (genvar h = 0; h < 2; h++) begin : g_query
+    a_ring_held :
+    assert property (@(posedge clk) disable iff (!rst_n) 16'(query_held[h]) == query_model[h]);
+
+    a_ring_first :
+    assert property (@(posedge clk) disable iff (!rst_n) query_whole[h] |-> first_whole_model[h]);
+
+    a_ring_few :
+    assert property (@(posedge clk) disable iff (!rst_n) query_few[h] |-> few_model[h]);
+  end
+
+  // A frame is admitted only if the model allowed it when the admission read
+  // its ring two cycles before, counting a frame admitted just before then
+  logic [1:0][RING_W-1:0] sample_ring_q [2];
+  logic [1:0][      15:0] sample_held_q [2];
+  logic [1:0]             sample_first_q[2];
+  logic [1:0]             sample_few_q  [2];
+  logic                   sample_valid_q[2];
+  logic [1:0]             cap_met;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_valid_q[0] <= 1'b0;
+      sample_valid_q[1] <= 1'b0;
+    end else begin
+      sample_valid_q[0] <= 1'b1;
+      sample_valid_q[1] <= sample_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int h = 0; h < 2; h++) begin
+      sample_ring_q[0][h] <= query_ring[h];
+      sample_held_q[0][h]  <= query_model[h] +
+        ((admit_valid && admit_ring == query_ring[h]) ? 16'(admit_chunks_q) : 16'd0);
+      sample_first_q[0][h] <= first_whole_model[h];
+      sample_few_q[0][h] <= few_model[h] && !(admit_valid && admit_ring == query_ring[h]);
+    end
+    sample_ring_q[1]  <= sample_ring_q[0];
+    sample_held_q[1]  <= sample_held_q[0];
+    sample_first_q[1] <= sample_first_q[0];
+    sample_few_q[1]   <= sample_few_q[0];
+  end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      cap_met[h] = sample_ring_q[1][h] == admit_ring &&
+                   (sample_first_q[1][h] || sample_few_q[1][h] || 32'(sample_held_q[1][h]) + 32'(admit_chunks_q) <= RING_CAP);
+    end
+  end
+
+  a_ring_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admit_valid && sample_valid_q[1] |-> cap_met != '0);
+
+  // ===========================================================================
   // Queues and MAC TX
   // ===========================================================================
 
@@ -221,6 +346,12 @@ bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
   .leave_valid(u_frames.take_valid_q),
   .leave_record(u_frames.take_record_q),
   .leave_ring(u_frames.take_ring_q),
+  .ready_valid(ready_valid),
+  .ready_record(ready_record),
+  .query_ring(query_ring),
+  .query_held(query_held),
+  .query_whole(query_whole),
+  .query_few(query_few),
   .leave_ready  (u_frames.rec_valid_q[u_frames.take_record_q] &&
                  u_frames.rec_ready_q[u_frames.take_record_q] &&
                  u_frames.rec_head_q[u_frames.take_record_q]),

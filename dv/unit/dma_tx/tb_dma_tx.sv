@@ -28,6 +28,8 @@ module tb_dma_tx;
   int unsigned                    mrrs_bytes;
   bit                             quiesce_test;
   bit                             quiesce_hold_test;
+  bit                             one_ring_test;
+  int unsigned                    peak_parked     [2];
   bit                             quiesce_hold_active;
   longint unsigned                quiesce_start;
   longint unsigned                quiesce_acked;
@@ -280,7 +282,7 @@ module tb_dma_tx;
       perf_turn = perf_turn + 1;
     end
     if (ring_test) func = (ring_turn < 4) ? 2 : 4;
-    if (lost_test) func = 2;
+    if (lost_test || one_ring_test) func = 2;
     if (quiesce_active && func == QUIESCE_FUNC) func = QUIESCE_FUNC + 1;
     return func;
   endfunction
@@ -296,6 +298,7 @@ module tb_dma_tx;
       f.ring    = 128 + f.func * 4 + ring_turn % 4;
       ring_turn = (ring_turn + 1) % 8;
     end
+    if (one_ring_test) f.ring = 128 + f.func * 4;
     f.index                 = ring_next_index[f.ring];
     ring_next_index[f.ring] = (f.index + 1) % 4096;
     f.port                  = func_port[f.func];
@@ -469,24 +472,32 @@ module tb_dma_tx;
   // held at the last edge
   assign alloc_ready = tag_offer && (pool_shown >= int'(alloc.lines));
 
-  // Admissions, in queue order on each port, take the chunks of their span
+  // Admissions take the chunks of their span, in ring order on each port. A
+  // ring whose frames hold their cap lets later descriptors of other rings
+  // go first.
   always @(posedge clk) begin
     if (rst_n && dut.admit_alloc) begin
       automatic int unsigned port = dut.alloc_port;
-      // Frames aborted by a quiesce may have been refused at the head
-      while (admit_order[port].size() > 1 && admit_order[port][0].may_abort &&
-             admit_order[port][0].id != 0 &&
-             !(admit_order[port][0].buffer == dut.alloc_desc.buffer &&
-               admit_order[port][0].length == int'(dut.alloc_desc.length))) begin
-        void'(admit_order[port].pop_front());
+      automatic int          found = -1;
+      foreach (admit_order[port][k]) begin
+        if (admit_order[port][k].buffer == dut.alloc_desc.buffer &&
+            admit_order[port][k].length == int'(dut.alloc_desc.length)) begin
+          found = k;
+          break;
+        end
       end
-      check(admit_order[port].size() != 0, "admission without a descriptor");
-      if (admit_order[port].size() != 0) begin
-        automatic tx_frame f = admit_order[port].pop_front();
-        check(
-          f.buffer == dut.alloc_desc.buffer && f.length == int'(dut.alloc_desc.length), $sformatf(
-          "port %0d admits buffer %h, frame %0d expected first", port, dut.alloc_desc.buffer, f.id
-          ));
+      check(found >= 0, $sformatf(
+            "port %0d admits buffer %h, which matches no waiting frame", port,
+            dut.alloc_desc.buffer));
+      if (found >= 0) begin
+        automatic tx_frame f = admit_order[port][found];
+        for (int k = 0; k < found; k++) begin
+          // Frames aborted by a quiesce may have been refused
+          check(admit_order[port][k].ring != f.ring || admit_order[port][k].may_abort,
+                $sformatf("port %0d admits frame %0d of ring %0d before frame %0d", port, f.id,
+                          f.ring, admit_order[port][k].id));
+        end
+        admit_order[port].delete(found);
         check(int'(dut.reserve_count) == (f.lines_spanned() + 3) / 4, $sformatf(
               "frame %0d spanning %0d lines takes %0d chunks",
               f.id,
@@ -1143,6 +1154,15 @@ module tb_dma_tx;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Descriptors parked behind a ring that holds its cap
+  always @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      if (rst_n && int'(dut.u_admit.park_count[q]) > peak_parked[q]) begin
+        peak_parked[q] = dut.u_admit.park_count[q];
+      end
+    end
+  end
+
   initial begin
     errors          = 0;
     checks          = 0;
@@ -1168,6 +1188,8 @@ module tb_dma_tx;
     short_test   = $test$plusargs("short");
     quiesce_test = $test$plusargs("quiesce");
     quiesce_hold_test = $test$plusargs("quiesce_hold");
+    one_ring_test = $test$plusargs("one_ring");
+    peak_parked = '{0, 0};
     quiesce_hold_active = 1'b0;
     foreach (last_read_end[f]) last_read_end[f] = 0;
     perf_test    = $test$plusargs("perf");
@@ -1355,6 +1377,7 @@ module tb_dma_tx;
       automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
       $display("lost read: other rings %0.2f GB/s while ring %0d waited, line rate %0.2f GB/s",
                other, LOST_RING, target);
+      $display("lost read: at most %0d descriptors parked on port 0", peak_parked[0]);
       check(lost_frame != null && lost_start != 0 && lost_released, "lost read never issued");
       check(lost_frame != null && lost_frame.done_seen &&
             lost_frame.done_status == DESC_ST_READ_ERROR, "lost frame not written back as failed");
