@@ -177,9 +177,9 @@ test in the suite.
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` meets by 60 ps and keeps an endpoint at -54.1 ps from its frame pick into the sender, and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, and the whole design has not been synthesized since.
    * - TX DMA area
-     - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
+     - The 64 TX contexts, the two 32 KB frame buffers, and the ring counts and parking queues of the ring cap bring TX DMA to 468,213 cells (97,825 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring
