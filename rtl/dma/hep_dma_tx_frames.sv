@@ -5,14 +5,19 @@
 module hep_dma_tx_frames
   import hep_pkg::*;
   import hep_dma_tx_pkg::*;
-(
+#(
+  localparam int unsigned FUNC_SPAN = 1 << FUNC_W
+) (
   input logic clk,
   input logic rst_n,
 
+  input logic [FUNC_SPAN-1:0] func_quiesce,
+
   // Frame admitted, named by its first chunk
-  input logic                     admit_valid,
-  input logic       [CHUNK_W-1:0] admit_record,
-  input frame_rec_t               admit_rec,
+  input logic                           admit_valid,
+  input logic       [      CHUNK_W-1:0] admit_record,
+  input frame_rec_t                     admit_rec,
+  input logic       [CHUNK_COUNT_W-1:0] admit_chunks,
 
   // Later chunks linked as the frame takes them
   input logic               link_valid,
@@ -25,15 +30,29 @@ module hep_dma_tx_frames
   input desc_status_e               ready_status,
   input logic                       ready_count,
 
-  // Next frame to send or drop
+  // Next frame to send, or to drop in its turn
   output logic                     pick_valid,
   output logic       [CHUNK_W-1:0] pick_record,
   output frame_rec_t               pick_rec,
   input  logic                     pick_take,
 
-  // Chunk chain
+  // Frame of a quiescing function to free outside the send order
+  output logic       [CHUNK_W-1:0] drop_record,
+  output frame_rec_t               drop_rec,
+  input  logic                     drop_ready,
+  output logic                     drop_take,
+
+  // Chunk chains
   input  logic [CHUNK_W-1:0] walk_chunk,
-  output logic [CHUNK_W-1:0] walk_next
+  output logic [CHUNK_W-1:0] walk_next,
+  input  logic [CHUNK_W-1:0] drop_walk_chunk,
+  output logic [CHUNK_W-1:0] drop_walk_next,
+
+  // Chunks held by the frames behind the first of two rings, for admission
+  input  logic [1:0][       RING_W-1:0] query_ring,
+  output logic [1:0][CHUNK_COUNT_W-1:0] query_held,
+  output logic [1:0]                    query_whole,
+  output logic [1:0]                    query_few
 );
 
   localparam int unsigned RINGS = 1 << RING_W;
@@ -42,44 +61,73 @@ module hep_dma_tx_frames
   // Records
   // ===========================================================================
 
-  frame_rec_t                   rec_q        [FBUF_CHUNKS];
+  frame_rec_t                   rec_q         [FBUF_CHUNKS];
   logic       [FBUF_CHUNKS-1:0] rec_valid_q;
   logic       [FBUF_CHUNKS-1:0] rec_ready_q;
   logic       [FBUF_CHUNKS-1:0] rec_head_q;
   logic       [FBUF_CHUNKS-1:0] rec_more_q;
-  logic       [    CHUNK_W-1:0] rec_next_q   [FBUF_CHUNKS];
-  logic       [    CHUNK_W-1:0] chunk_next_q [FBUF_CHUNKS];
+  logic       [    CHUNK_W-1:0] rec_next_q    [FBUF_CHUNKS];
+  logic       [    CHUNK_W-1:0] chunk_next_q  [FBUF_CHUNKS];
+
+  // ===========================================================================
+  // Take
+  // ===========================================================================
+
+  // A frame leaves its records and its ring one cycle after the sender or the
+  // drop takes it. The pick then reaches the 128 records and 256 ring flags
+  // from a register.
+  logic                         take_valid_q;
+  logic       [    CHUNK_W-1:0] take_record_q;
+  logic       [     RING_W-1:0] take_ring_q;
+  logic                         take_more;
+  logic       [    CHUNK_W-1:0] take_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_valid_q <= 1'b0;
+    end else begin
+      take_valid_q <= pick_take || drop_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      take_record_q <= pick_record;
+      take_ring_q   <= pick_rec.ring;
+    end else if (drop_take) begin
+      take_record_q <= drop_record;
+      take_ring_q   <= drop_rec.ring;
+    end
+  end
+
+  assign take_more = rec_more_q[take_record_q];
+  assign take_next = rec_next_q[take_record_q];
 
   // ===========================================================================
   // Ring order
   // ===========================================================================
 
-  // Each ring keeps its last frame on this port. A frame may leave once the
-  // frame before it in its ring has started.
-  logic       [      RINGS-1:0] ring_live_q;
-  logic       [    CHUNK_W-1:0] ring_tail_q  [      RINGS];
-  logic       [     RING_W-1:0] admit_ring;
-  logic       [     RING_W-1:0] pick_ring;
-  logic       [    CHUNK_W-1:0] admit_tail;
-  logic                         tail_leaving;
-  logic                         behind;
-  logic                         pick_more;
-  logic       [    CHUNK_W-1:0] pick_next;
+  // Each ring keeps its first and last frame on this port. A frame may
+  // leave once the frame before it in its ring has started.
+  logic [  RINGS-1:0] ring_live_q;
+  logic [CHUNK_W-1:0] ring_tail_q  [RINGS];
+  logic [CHUNK_W-1:0] ring_first_q [RINGS];
+  logic [ RING_W-1:0] admit_ring;
+  logic [CHUNK_W-1:0] admit_tail;
+  logic               tail_leaving;
+  logic               behind;
 
   assign admit_ring   = admit_rec.ring;
-  assign pick_ring    = pick_rec.ring;
   assign admit_tail   = ring_tail_q[admit_ring];
-  assign tail_leaving = pick_take && (pick_record == admit_tail);
+  assign tail_leaving = take_valid_q && (take_record_q == admit_tail);
   assign behind       = ring_live_q[admit_ring] && !tail_leaving;
-  assign pick_more    = rec_more_q[pick_record];
-  assign pick_next    = rec_next_q[pick_record];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_live_q <= '0;
     end else begin
-      if (pick_take && !pick_more && ring_tail_q[pick_ring] == pick_record) begin
-        ring_live_q[pick_ring] <= 1'b0;
+      if (take_valid_q && !take_more && ring_tail_q[take_ring_q] == take_record_q) begin
+        ring_live_q[take_ring_q] <= 1'b0;
       end
       if (admit_valid) begin
         ring_live_q[admit_ring] <= 1'b1;
@@ -88,9 +136,53 @@ module hep_dma_tx_frames
   end
 
   always_ff @(posedge clk) begin
+    if (take_valid_q && take_more) begin
+      ring_first_q[take_ring_q] <= take_next;
+    end
     if (admit_valid) begin
       ring_tail_q[admit_ring] <= admit_record;
+      if (!behind) ring_first_q[admit_ring] <= admit_record;
     end
+  end
+
+  // ===========================================================================
+  // Chunks held per ring
+  // ===========================================================================
+
+  // Each ring counts the chunks of its frames admitted, modulo 256, and each
+  // record keeps that count after its own chunks. The chunks of the frames
+  // behind a ring's first frame are then the ring's count less the first
+  // frame's, without an adder per ring.
+  logic [CHUNK_COUNT_W-1:0] ring_admitted_q[      RINGS];
+  logic [CHUNK_COUNT_W-1:0] rec_mark_q     [FBUF_CHUNKS];
+  logic [CHUNK_COUNT_W-1:0] admit_mark;
+
+  assign admit_mark = ring_admitted_q[admit_ring] + admit_chunks;
+
+  for (genvar g = 0; g < RINGS; g++) begin : g_ring_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ring_admitted_q[g] <= '0;
+      end else if (admit_valid && admit_ring == RING_W'(g)) begin
+        ring_admitted_q[g] <= admit_mark;
+      end
+    end
+  end
+
+  // While a take of the ring is under way the first frame is about to move,
+  // so it counts as not whole and the count still includes the next frame
+  for (genvar h = 0; h < 2; h++) begin : g_query
+    logic [CHUNK_W-1:0] first;
+    logic               live;
+
+    assign first = ring_first_q[query_ring[h]];
+    assign live = ring_live_q[query_ring[h]];
+    assign query_held[h] = live ? ring_admitted_q[query_ring[h]] - rec_mark_q[first] : '0;
+    assign query_whole[h] = live && rec_ready_q[first] &&
+                                  !(take_valid_q && take_ring_q == query_ring[h]);
+
+    // At most one frame behind the first
+    assign query_few[h] = !(live && rec_more_q[first] && rec_more_q[rec_next_q[first]]);
   end
 
   // ===========================================================================
@@ -104,9 +196,9 @@ module hep_dma_tx_frames
     logic follow_here;
 
     assign admit_here  = admit_valid && (admit_record == CHUNK_W'(r));
-    assign take_here   = pick_take && (pick_record == CHUNK_W'(r));
+    assign take_here   = take_valid_q && (take_record_q == CHUNK_W'(r));
     assign link_here   = admit_valid && behind && (admit_tail == CHUNK_W'(r));
-    assign follow_here = pick_take && pick_more && (pick_next == CHUNK_W'(r));
+    assign follow_here = take_valid_q && take_more && (take_next == CHUNK_W'(r));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -141,7 +233,8 @@ module hep_dma_tx_frames
 
     always_ff @(posedge clk) begin
       if (admit_here) begin
-        rec_q[r] <= admit_rec;
+        rec_q[r]      <= admit_rec;
+        rec_mark_q[r] <= admit_mark;
       end else if (ready_valid && ready_record == CHUNK_W'(r)) begin
         rec_q[r].status <= ready_status;
         rec_q[r].count  <= ready_count;
@@ -158,13 +251,16 @@ module hep_dma_tx_frames
     end
   end
 
-  assign walk_next = chunk_next_q[walk_chunk];
+  assign walk_next      = chunk_next_q[walk_chunk];
+  assign drop_walk_next = chunk_next_q[drop_walk_chunk];
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
   logic [FBUF_CHUNKS-1:0] sendable;
+  logic                   grant_valid;
+  logic                   grant_leaving;
 
   assign sendable = rec_valid_q & rec_ready_q & rec_head_q;
   assign pick_rec = rec_q[pick_record];
@@ -176,8 +272,65 @@ module hep_dma_tx_frames
     .rst_n      (rst_n),
     .request    (sendable),
     .advance    (pick_take),
-    .grant_valid(pick_valid),
+    .grant_valid(grant_valid),
     .grant_index(pick_record)
   );
+
+  // A frame taken by the drop in the last cycle still shows its flags
+  assign grant_leaving = take_valid_q && (take_record_q == pick_record);
+  assign pick_valid    = grant_valid && !grant_leaving;
+
+  // ===========================================================================
+  // Drop of quiescing frames
+  // ===========================================================================
+
+  // A scan visits one record a cycle and offers the first frame of a ring
+  // whose function quiesces. After a drop it looks at the next frame of the
+  // same ring, so a ring's frames go one after another.
+  logic               scan_valid_q;
+  logic [CHUNK_W-1:0] scan_q;
+  logic [CHUNK_W-1:0] scan_next_q;
+  logic               scan_follow_q;
+  logic               drop_leaving;
+  logic               drop_valid;
+  logic               take_more_seen_q;
+  logic [CHUNK_W-1:0] take_next_seen_q;
+
+  assign drop_record = scan_q;
+  assign drop_rec = rec_q[scan_q];
+  assign drop_leaving = take_valid_q && (take_record_q == scan_q);
+  assign drop_valid   = scan_valid_q && rec_valid_q[scan_q] && rec_ready_q[scan_q] &&
+                        rec_head_q[scan_q] && func_quiesce[drop_rec.func] && !drop_leaving;
+  assign drop_take = drop_valid && drop_ready && !pick_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid_q  <= 1'b0;
+      scan_q        <= '0;
+      scan_next_q   <= '0;
+      scan_follow_q <= 1'b0;
+    end else begin
+      scan_valid_q <= 1'b1;
+      if (drop_take) begin
+        scan_follow_q <= 1'b1;
+        scan_next_q   <= scan_q + 1'b1;
+      end else if (scan_follow_q) begin
+        // The followed frame's head flag is set one cycle after the take
+        if (!drop_leaving) begin
+          scan_follow_q <= 1'b0;
+          scan_q        <= take_more_seen_q ? take_next_seen_q : scan_next_q;
+        end
+      end else if (!drop_valid) begin
+        scan_q <= scan_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_valid_q && take_record_q == scan_q) begin
+      take_more_seen_q <= take_more;
+      take_next_seen_q <= take_next;
+    end
+  end
 
 endmodule
