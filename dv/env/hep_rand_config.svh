@@ -257,11 +257,17 @@ class hep_rand_phase;
   bit           paced = 1;
 
   // Slow reads take 1 to 10 us at 450 MHz, and half of the slow epochs send
-  // at line rate without waiting for room in the packet buffer
+  // at line rate without waiting for room in the packet buffer.
+  // +NORMAL_HOST keeps every epoch at the run's own latency, after the same
+  // draws, so that a seed runs short and its other choices stay as they are.
   function void post_randomize();
     kind = phase_kind_e'(hep_rand_pick::weighted(kind_draw, '{3, 1, 1, 1}));
     latency = hep_rand_pick::uniform(latency_draw, 450, 4500);
     paced = kind == PHASE_NORMAL || hep_rand_pick::chance(pace_draw, 1, 1);
+    if ($test$plusargs("NORMAL_HOST")) begin
+      kind = PHASE_NORMAL;
+      paced = 1;
+    end
   endfunction
 
   function bit slow_function(int slot);
