@@ -47,6 +47,10 @@
       int event_cell = -1;
       rand_config = new();
       if (!hep_check::ok(rand_config.randomize(), "run settings do not randomize")) return;
+      // +EPOCHS cuts a run short after the same draws. With fewer epochs than
+      // drawn, the table preload and the forced reset of the whole block can
+      // be left out.
+      void'($value$plusargs("EPOCHS=%d", rand_config.epochs));
       random_note(rand_config.describe());
       env.model.tx_read_faults = 1;
       rand_tx_odd_offsets = $test$plusargs("TX_ODD_OFFSETS");
