@@ -206,7 +206,7 @@ the state of each. Rows without a fix are in the known issues.
      - A VF's frames sit in port 0's frame buffer behind another VF's frame while port 1 forwards 64-byte frames into port 0 at line rate, or while port 0's MAC holds off. The VF is reset. Its frames are dropped only at their turn in ring order, which comes only when port 0 sends a host frame, so its quiesce waits for as long as the forwarding or the hold lasts, past the 2,048-cycle bound.
      - high
      - None yet. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it.
-     - Not yet (a VF FLR with frames queued behind a held-off MAC and behind line-rate forwarding)
+     - ``dv/top`` vf_flr_tx_held and vf_flr_tx_forwarding, both failing
    * - DR-26
      - A per-function walker cap of 2, built in, limits one VF at 256-byte line rate with 5 % misses, which needs 2.26 walkers at 1 µs reads, so its ring fell from 45.29 to 23.55 Mpps.
      - high

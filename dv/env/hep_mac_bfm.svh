@@ -138,6 +138,10 @@ class hep_mac_tx_sink;
   bit                line_rate = 0;
   int                budget = 0;
 
+  // Preamble and gap counted a frame at line rate. Frames leave without FCS,
+  // so 24 gives the wire rate of a MAC that adds it.
+  int                gap_bytes = 20;
+
   // A MAC underruns on an idle cycle inside a frame, so every one is an error
   bit                check_gaps = 1;
   longint unsigned   gap_cycles_total = 0;
@@ -190,7 +194,7 @@ class hep_mac_tx_sink;
     hep_check::ok(last ? (count > 0 && (keep >> count) == 0) : (keep == '1),
                   $sformatf("mac%0d_tx_tkeep %h not contiguous from bit 0", port, keep));
     for (int i = 0; i < count; i++) bytes.push_back(vif.mac_tx_tdata[port][8*i +: 8]);
-    budget -= 9 * (count + (last ? 20 : 0));
+    budget -= 9 * (count + (last ? gap_bytes : 0));
     if (last) begin
       hep_frame frame = new();
       frame.bytes = bytes;

@@ -39,6 +39,7 @@ package hep_top_tests_pkg;
           if (!known) run_rate(name, known);
           if (!known) run_random(name, known);
           if (!known) run_reset(name, known);
+          if (!known) run_flr(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -943,6 +944,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_rate.sv"
 `include "hep_top_random.sv"
 `include "hep_top_tests_reset.sv"
+`include "hep_top_tests_flr.sv"
 
   endclass
 
