@@ -225,13 +225,13 @@ the state of each. Rows without a fix are in the known issues.
    * - DR-29
      - Clearing VF Enable removes the VFs at once and puts them in reset, so a configuration request to a VF in the cycles after the clear could be read as either UR (no function) or CRS (function in reset).
      - low
-     - None yet in the text. The reset section says that a VF removed by a PF reset answers as a function that does not exist, and does not say the same for a VF Enable clear.
-     - ``dv/top`` reset_end_vf_enable covers the set again, not the cycles after a clear
+     - The reset section says that the VFs cease to exist at a VF Enable clear, as at the clear in step 4 of a PF reset, so a request to a VF from W + 4 of the clearing write completes with UR while the VFs' resets run on.
+     - ``dv/top`` reset_vf_enable_clear_ur (UR from W + 4, served as before in W + 1 to W + 3), reset_end_vf_enable and reset_overlap_end_vf_en
    * - DR-30
      - A second reset of a function already in reset (a PF FLR during a VF FLR, or VF Enable cleared, set and cleared again) has no stated end.
      - low
-     - None yet.
-     - Not yet
+     - A reset that starts while its function is in reset extends it, and the function leaves reset after the last of its resets has reached the end that the specification gives for it.
+     - ``dv/top`` reset_overlap_end_vf_en, and reset_overlap_end_pf_flr, which fails (see the known issues)
    * - DR-31
      - The chunk count of a 9,216-byte frame was given as 37 on any alignment, but an aligned buffer spans 144 lines, 36 chunks.
      - low

@@ -291,11 +291,12 @@ memory space is closed until its state has been cleared. A PF FLR and a hot
 reset leave Memory Space Enable and the BAR clear, so memory requests to the
 PF keep that answer after the reset until the host enables them again.
 
-A PF FLR or hot reset clears VF Enable in step 4, and from then on requests
-to a VF get the answer to a function that does not exist. Setting VF Enable
-while the resets of the VFs that followed an earlier clear are still running
-makes the VFs exist at once. Each VF stays in reset until
-its own reset ends, and its requests get the answers above until then.
+Clearing VF Enable removes the VFs at once, and a PF FLR or hot reset clears
+VF Enable in step 4. From then on requests to a VF get the answer to a
+function that does not exist (UR for a configuration request), although the
+resets of the VFs still run inside the block. Setting VF Enable while those
+resets are still running makes the VFs exist at once. Each VF stays in reset
+until its own reset ends, and its requests get the answers above until then.
 
 Every request is judged by its function's state at one instant, so
 configuration and memory requests see the start and the end of a reset in the
@@ -322,7 +323,17 @@ arriving in cycle E or later is served as by a function out of reset, with
 every register at its reset value. The function leaves reset in the second
 cycle after the acknowledges of every unit for it are low again, and E is 4
 cycles before that cycle, because a request is judged on the state 4 cycles
-after its arrival.
+after its arrival. For a write that clears VF Enable, requests to a VF arriving
+from W + 4 get the answer to a function that does not exist.
+
+A reset that starts while its function is already in reset extends that
+reset. The function stays in reset until each of its resets has reached the
+end that this section gives for it, and leaves reset after the last of them,
+so E follows the last end. A PF FLR during a VF FLR keeps the VF in reset
+until the later of the two ends, and the PF FLR removes the VF in its step 4.
+After VF Enable is cleared, set and cleared again, each VF stays in reset
+until the resets of both clears have ended, and it answers as a function in
+reset only while VF Enable is set.
 
 PCI Express transactions
 ========================

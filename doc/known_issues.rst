@@ -84,6 +84,8 @@ not fail CI.
      - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
+   * - ``dv/top`` reset_overlap_end_pf_flr
+     - A PF FLR 100 cycles after an FLR of VF 1, whose TX descriptor read the host holds, ended 4,490 cycles after the PF FLR, 488 cycles after the host answered the read 4,000 cycles after the PF FLR (``make test``). A PF reset ends every read in flight, so the PF should be out of reset within 2,048 cycles after its step 3 (the test allows 1,000 cycles more for the quiesce). In an earlier run of the test in which the host never answered the read, the PF stayed in reset until 45,187 cycles after the PF FLR, about 490 cycles after the read's completion timeout (``CPL_TIMEOUT`` at its reset value of 45,000). The PF reset therefore waits for the VF's read (DR-30). VF 1 answers with CRS and then, once the PF reset has cleared VF Enable, with UR, never with SC, as the specification requires.
    * - ``dv/top`` vf_flr_tx_held, vf_flr_tx_forwarding
      - A VF FLR with the VF's frames in port 0's frame buffer behind another VF's frame, while port 0's MAC holds off or port 1 forwards 64-byte frames (60 bytes without FCS) into port 0 at line rate, ended 12,709 and 12,744 cycles after the VF's last read against the bound of 2,048 (``make test``, DR-25, see the weaknesses below). The port stayed busy for 12,000 cycles after the FLR, and each reset ended about 700 cycles after the port was free again. The other checks of both tests pass: no TLP of the VF after the FLR, the other VF's frames sent whole and in ring order with their writebacks, the counters, and in the forwarding test a forwarded rate in the 3,000 cycles after the FLR within 1 % of that in the 3,000 cycles before it.
 
@@ -189,7 +191,5 @@ test in the suite.
      - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
    * - Quiesce of a function with TX frames in a held port (DR-25)
      - A frame of a function in quiesce is dropped at its turn in ring order, and that turn comes only when its port sends. While the port's MAC holds off, or forwarded frames take the port at line rate ahead of every host frame, the quiesce waits past the 2,048 cycles of the reset bound. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it. The tests ``vf_flr_tx_held`` and ``vf_flr_tx_forwarding`` now drive it and fail, see the failing tests.
-   * - Overlapping resets and VF Enable clear (DR-29, DR-30)
-     - The specification does not say whether a configuration request to a VF in the cycles after VF Enable is cleared completes with UR, as for a function that does not exist, or with CRS, as for a function in reset, and does not give the end of a second reset of a function already in reset.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.

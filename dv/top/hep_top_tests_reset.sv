@@ -43,6 +43,8 @@
       case (name)
         "reset_end_access": reset_end_access();
         "quiesce_offset":   quiesce_offset();
+        "reset_vf_enable_clear_ur": reset_vf_enable_clear_ur();
+        "reset_overlap_end":        reset_overlap_end();
         default:            known = 0;
       endcase
     endtask
@@ -523,4 +525,421 @@
         hep_check::equal(status, STATUS_SC, "PF configuration read after both resets");
         hep_check::equal(data, 32'h0100_ABCD, "PF vendor and device ID after both resets");
       end
+    endtask
+
+    // =========================================================================
+    // reset_vf_enable_clear_ur
+    // =========================================================================
+
+    function hep_tlp end_cfg_write(int f, bit [11:0] offset, bit [31:0] value, bit [3:0] be);
+      int tag = env.rc.allocate_tag();
+      return hep_tlp::config_request(1, 0, {env.bus, 8'(f)}, offset, value, be,
+                                     env.rc.requester_id, 8'(tag));
+    endfunction
+
+    function hep_tlp vf_enable_write(bit enable);
+      return end_cfg_write(0, 12'h158, enable ? 32'h0000_0019 : 32'h0000_0000, 4'b0001);
+    endfunction
+
+    // Statuses of the non-posted requests of a train, in order
+    task train_statuses(hep_tlp train[$], output bit [2:0] status[$], output bit [31:0] data[$]);
+      status.delete();
+      data.delete();
+      foreach (train[i]) begin
+        bit [2:0] one_status;
+        bit [31:0] one_data;
+        end_status(train[i], one_status, one_data);
+        status.push_back(one_status);
+        data.push_back(one_data);
+      end
+    endtask
+
+    // Configuration reads and writes to VF 1 in the cycles after the write that
+    // clears VF Enable, then further requests while the VFs' resets run on
+    task reset_vf_enable_clear_ur();
+      bring_up(2);
+      vf_up(1);
+      env.wait_cycles(2000);
+      for (int round = 0; round < 2; round++) begin
+        hep_tlp train[$];
+        bit [2:0] status[$];
+        bit [31:0] data[$];
+        bit on_time = 0;
+        int attempts = 0;
+
+        // The clear in cycle W and seven requests to VF 1 in W + 1 to W + 7
+        while (!on_time && attempts < 4) begin
+          train.delete();
+          train.push_back(vf_enable_write(0));
+          for (int i = 1; i < 8; i++)
+            train.push_back(((i + round) % 2) ? end_cfg_read(1, 12'h000) :
+                                                end_cfg_write(1, 12'h004, 32'h0000_0004, 4'h3));
+          while (env.rc.send_queue.size() > 0 || env.rc.current != null) env.wait_cycles(1);
+          end_send_train(train, env.vif.cycle + 4, on_time);
+          train_statuses(train, status, data);
+          attempts++;
+          if (!on_time) begin
+            $display("reset_vf_enable_clear_ur: train missed its cycles, repeated");
+            restore_vf_enable();
+          end
+        end
+        if (!hep_check::ok(on_time, "train after the VF Enable clear never placed")) return;
+        end_start = train[0].cycle;
+        hep_check::equal(status[0], STATUS_SC, "write that clears VF Enable");
+        for (int i = 1; i < 8; i++) begin
+          bit [2:0] expected = (i < 4) ? STATUS_SC : STATUS_UR;
+          hep_check::equal(status[i], expected,
+                           $sformatf("%s to VF 1 arriving %0d cycles after the VF Enable clear",
+                                     train[i].name(), i));
+          if (i < 4 && train[i].fmt_type == FT_CFGRD0 && status[i] == STATUS_SC)
+            hep_check::equal(data[i], 32'hFFFF_FFFF, "VF 1 IDs before the clear takes effect");
+        end
+        $display("reset_vf_enable_clear_ur: round %0d, statuses W+1 to W+7: %0d %0d %0d %0d %0d %0d %0d",
+                 round, status[1], status[2], status[3], status[4], status[5], status[6], status[7]);
+
+        // Later requests, while the resets may still run and after they end
+        foreach (after_clear[i]) begin
+          hep_tlp request;
+          bit [2:0] one_status;
+          bit [31:0] one_data;
+          while (env.vif.cycle < end_start + after_clear[i]) env.wait_cycles(1);
+          request = (i % 2) ? end_cfg_write(1, 12'h004, 32'h0000_0006, 4'h3) : end_cfg_read(1, 12'h004);
+          env.rc.send(request);
+          end_status(request, one_status, one_data);
+          hep_check::equal(one_status, STATUS_UR,
+                           $sformatf("%s to VF 1 %0d cycles after the VF Enable clear",
+                                     request.name(), request.cycle - end_start));
+        end
+        begin
+          bit [63:0] value;
+          bit [2:0] one_status;
+          env.mmio_read_raw(env.bar_address(1, 20'h0), 8, value, one_status);
+          hep_check::equal(one_status, STATUS_UR, "VF 1 BAR read after the VF Enable clear");
+        end
+        restore_vf_enable();
+
+        // The writes refused with UR left no trace
+        begin
+          bit [31:0] command;
+          env.cfg_read(1, 12'h004, command);
+          hep_check::equal(command & 32'h0000_0006, 0,
+                           "VF 1 Command after writes refused while VF Enable was clear");
+        end
+        vf_up(1);
+      end
+    endtask
+
+    int after_clear[6] = '{12, 40, 200, 1000, 3000, 6000};
+
+    // VF Enable set again once the VFs' resets are surely over
+    task restore_vf_enable();
+      hep_tlp request;
+      bit [2:0] status;
+      bit [31:0] data;
+      env.wait_cycles(4000);
+      request = vf_enable_write(1);
+      env.rc.send(request);
+      end_status(request, status, data);
+      hep_check::equal(status, STATUS_SC, "write that sets VF Enable again");
+      env.model.vf_disable();
+      env.wait_cycles(4000);
+    endtask
+
+    // =========================================================================
+    // reset_overlap_end
+    // =========================================================================
+
+    localparam int OVERLAP_GAP     = 100;
+    localparam int OVERLAP_HOLD    = 1500;
+    localparam int OVERLAP_RELEASE = 4000;
+    localparam int OVERLAP_TRAIN   = 8;
+    localparam int OVERLAP_POLL    = 60000;
+
+    // VF 1 with a TX descriptor read held by the host
+    task overlap_setup(bit full);
+      bit [63:0] base;
+      if (full) begin
+        bring_up(2);
+        env.fault_queue_setup();
+      end
+      vf_up(1);
+      base = env.ring_memory(1, ring_iova, 4);
+      env.queue_assign(2, 1, 0);
+      env.ring_setup(2, 1, base, 4, 1, 0);
+      env.write_descriptor(1, base, 0, buffer_iova, 1000);
+      env.responder.hold_function[1] = 1;
+      env.ring_tail(2, 1, 1);
+      for (int i = 0; i < 4000 && env.responder.held_count() == 0; i += 4) env.wait_cycles(4);
+      hep_check::ok(env.responder.held_count() > 0, "no read of VF 1 held before the resets");
+      overlap_read_cycle = 0;
+      foreach (env.responder.pending[tag])
+        if (env.responder.pending[tag].request.cycle > overlap_read_cycle)
+          overlap_read_cycle = env.responder.pending[tag].request.cycle;
+    endtask
+
+    // Cycle of the held read, so that each run of a scenario starts at the
+    // same distance from it and the end of a reset that waits for the read's
+    // timeout falls in the same cycle
+    longint unsigned overlap_read_cycle;
+    localparam int OVERLAP_AFTER_READ = 200;
+
+    // The held read of VF 1 is answered OVERLAP_RELEASE cycles after the PF
+    // FLR, past the bound, so that a PF reset that waited for it shows
+    longint unsigned overlap_released;
+
+    task overlap_release(longint unsigned at);
+      while (env.vif.cycle < at) env.wait_cycles(1);
+      env.rc.completion_done.delete(1);
+      env.responder.release_holds();
+      while (env.responder.pending_for(1) > 0 || env.rc.queued_completions() > 0 ||
+             env.rc.current != null)
+        env.wait_cycles(1);
+      overlap_released = env.rc.completion_done.exists(1) ? env.rc.completion_done[1] : env.vif.cycle;
+    endtask
+
+    // Case 0: VF FLR of VF 1 in W1 and PF FLR in W1 + OVERLAP_GAP, reference
+    // W2 of the PF FLR, and VF 1's answers checked until after the PF's end.
+    // Case 1: VF Enable cleared, set, cleared and set in W to W + 3 with VF 1's
+    // read held, then the hold released, reference the last completion.
+    task overlap_scenario(int overlap_case, output longint unsigned reference);
+      hep_tlp writes[$];
+      bit [2:0] status[$];
+      bit [31:0] data[$];
+      bit on_time;
+      reference = 0;
+      if (overlap_case == 0) begin
+        hep_tlp flr;
+        writes.push_back(end_cfg_write(1, 12'h048, 32'h0000_8000, 4'b0010));
+        end_send_train(writes, overlap_read_cycle + OVERLAP_AFTER_READ, on_time);
+        hep_check::ok(on_time, "VF FLR not placed after the held read");
+        end_start = writes[0].cycle;
+        while (env.vif.cycle + 1 < end_start + OVERLAP_GAP) @(negedge env.vif.clk);
+        flr = end_cfg_write(0, 12'h048, 32'h0000_8000, 4'b0010);
+        writes.push_back(flr);
+        #1;
+        env.rc.send(flr);
+        while (env.rc.send_queue.size() > 0 || env.rc.current != null) env.wait_cycles(1);
+        reference = flr.cycle;
+        overlap_released = 0;
+        fork
+          overlap_release(reference + OVERLAP_RELEASE);
+        join_none
+        train_statuses(writes, status, data);
+        foreach (status[i]) hep_check::equal(status[i], STATUS_SC, "status of an FLR write");
+        $display("reset_overlap_end: VF FLR of VF 1 in cycle %0d, PF FLR in cycle %0d",
+                 end_start, reference);
+      end else begin
+        hep_tlp train[$];
+        string seen = "";
+        train.push_back(vf_enable_write(0));
+        train.push_back(vf_enable_write(1));
+        train.push_back(vf_enable_write(0));
+        train.push_back(vf_enable_write(1));
+        for (int i = 0; i < 4; i++) train.push_back(end_cfg_read(1, 12'h000));
+        end_send_train(train, env.vif.cycle + 4, on_time);
+        hep_check::ok(on_time, "VF Enable writes and reads not in consecutive cycles");
+        end_start = train[0].cycle;
+        train_statuses(train, status, data);
+        for (int i = 0; i < 4; i++)
+          hep_check::equal(status[i], STATUS_SC, "status of a VF Enable write");
+        // Each request is judged by the writes that arrived 4 or more cycles earlier
+        for (int i = 4; i < 8; i++) begin
+          bit [2:0] expected = (i % 2 == 0) ? STATUS_UR : STATUS_CRS;
+          hep_check::equal(status[i], expected,
+                           $sformatf("CfgRd0 to VF 1 in W + %0d of the VF Enable writes", i));
+          seen = {seen, $sformatf(" %0d", status[i])};
+        end
+        $display("reset_overlap_end: VF Enable writes in cycles %0d to %0d, VF 1 read statuses in W + 4 to W + 7:%s",
+                 end_start, end_start + 3, seen);
+        env.wait_cycles(OVERLAP_HOLD);
+        begin
+          hep_tlp request = end_cfg_read(1, 12'h000);
+          bit [2:0] one_status;
+          bit [31:0] one_data;
+          env.rc.send(request);
+          end_status(request, one_status, one_data);
+          hep_check::equal(one_status, STATUS_CRS, "VF 1 read while its read is held");
+        end
+        env.rc.completion_done.delete(1);
+        env.responder.release_holds();
+        while (env.responder.pending_for(1) > 0 || env.rc.queued_completions() > 0 ||
+               env.rc.current != null)
+          env.wait_cycles(1);
+        hep_check::ok(env.rc.completion_done.exists(1), "no completion of VF 1 after the release");
+        reference = env.rc.completion_done.exists(1) ? env.rc.completion_done[1] : env.vif.cycle;
+      end
+    endtask
+
+    // VF 1 after the PF FLR started: in reset, then gone, never served
+    bit overlap_stop;
+
+    task overlap_vf_answers();
+      bit gone = 0;
+      int crs = 0;
+      int ur = 0;
+      while (!overlap_stop) begin
+        hep_tlp request = end_cfg_read(1, 12'h000);
+        bit [2:0] status;
+        bit [31:0] data;
+        env.rc.send(request);
+        end_status(request, status, data);
+        if (status == STATUS_UR) begin
+          gone = 1;
+          ur++;
+        end else begin
+          hep_check::ok(status == STATUS_CRS && !gone,
+                        $sformatf("VF 1 read status %0d %0d cycles after the PF FLR, %s", status,
+                                  request.cycle - end_start, gone ? "after a UR" : "before a UR"));
+          crs++;
+        end
+      end
+      hep_check::ok(gone, "VF 1 still answers after the PF FLR");
+      $display("reset_overlap_end: VF 1 answered %0d reads with CRS, then %0d with UR", crs, ur);
+    endtask
+
+    // A train of reads of Command and Status of function f around cycle
+    // reference + guess. Returns the first SC in cycles from the reference, or
+    // a guess to try next.
+    task overlap_train(int f, longint unsigned reference, int guess, output int found,
+                       output bit hit);
+      hep_tlp train[$];
+      bit [2:0] status[$];
+      bit [31:0] data[$];
+      bit on_time;
+      int first_sc = -1;
+      int last_crs = -1;
+      string seen = "";
+      hit = 0;
+      found = guess;
+      for (int i = 0; i < OVERLAP_TRAIN; i++) train.push_back(end_cfg_read(f, 12'h004));
+      end_send_train(train, reference + longint'(guess - OVERLAP_TRAIN / 2), on_time);
+      foreach (train[i]) begin
+        bit [2:0] one_status = STATUS_SC;
+        bit [31:0] one_data = 0;
+        if (train[i].cycle > 0) end_status(train[i], one_status, one_data);
+        status.push_back(one_status);
+        data.push_back(one_data);
+      end
+      if (!on_time) begin
+        $display("reset_overlap_end: train missed its cycles, attempt repeated later");
+        found = guess + OVERLAP_TRAIN;
+        return;
+      end
+      foreach (status[i]) begin
+        seen = {seen, $sformatf(" %0d", status[i])};
+        if (status[i] == STATUS_SC && first_sc < 0) first_sc = i;
+        if (status[i] == STATUS_CRS) last_crs = i;
+        hep_check::ok(status[i] inside {STATUS_CRS, STATUS_SC},
+                      $sformatf("function %0d read status %0d around the end of its reset", f,
+                                status[i]));
+      end
+      hep_check::ok(first_sc < 0 || last_crs < first_sc,
+                    $sformatf("CRS after SC around the end of the reset of function %0d:%s", f, seen));
+      if (first_sc < 0) begin
+        found = guess + OVERLAP_TRAIN;
+      end else if (last_crs < 0) begin
+        found = guess - OVERLAP_TRAIN;
+      end else begin
+        found = guess - OVERLAP_TRAIN / 2 + first_sc;
+        hit = 1;
+        hep_check::equal(data[first_sc], COMMAND_RESET,
+                         $sformatf("Command and Status of function %0d in the first cycle after its reset", f));
+      end
+      $display("reset_overlap_end: reads of function %0d from %0d cycles after the reference:%s",
+               f, guess - OVERLAP_TRAIN / 2, seen);
+    endtask
+
+    // Back to the state of the set-up
+    task overlap_restore(int overlap_case);
+      env.wait_cycles(4000);
+      if (overlap_case == 0) begin
+        env.model.reset_all();
+        env.enumerate(2);
+        env.enable_function(0);
+        env.fault_queue_setup();
+      end else begin
+        env.model.vf_disable();
+      end
+      overlap_setup(0);
+    endtask
+
+    // +OVERLAP_CASE=0: PF FLR during a VF FLR. +OVERLAP_CASE=1: VF Enable
+    // cleared, set and cleared again. The end is found by trains of reads and
+    // compared with the end that the second reset gives.
+    task reset_overlap_end();
+      int overlap_case = 0;
+      int f;
+      int guess = -1;
+      bit hit = 0;
+      int attempts = 0;
+      longint unsigned reference;
+      longint unsigned coarse_start;
+      bit after_release;
+      void'($value$plusargs("OVERLAP_CASE=%d", overlap_case));
+      f = (overlap_case == 0) ? 0 : 1;
+      overlap_setup(1);
+
+      // Coarse end, one read at a time, with VF 1 polled beside the PF in case 0
+      overlap_scenario(overlap_case, reference);
+      coarse_start = env.vif.cycle;
+      overlap_stop = 0;
+      if (overlap_case == 0)
+        fork
+          overlap_vf_answers();
+        join_none
+      while (guess < 0 && env.vif.cycle < coarse_start + OVERLAP_POLL) begin
+        hep_tlp request = end_cfg_read(f, 12'h004);
+        bit [2:0] status;
+        bit [31:0] data;
+        env.rc.send(request);
+        end_status(request, status, data);
+        if (status == STATUS_SC) guess = int'(request.cycle - reference);
+        else hep_check::equal(status, STATUS_CRS, $sformatf("function %0d read during its reset", f));
+      end
+      env.wait_cycles(200);
+      overlap_stop = 1;
+      env.wait_cycles(200);
+      if (!hep_check::ok(guess >= 0, $sformatf("function %0d still in reset after %0d cycles", f,
+                                               OVERLAP_POLL)))
+        return;
+      $display("reset_overlap_end: case %0d, first SC read of function %0d %0d cycles after the reference",
+               overlap_case, f, guess);
+      while (overlap_case == 0 && overlap_released == 0) env.wait_cycles(1);
+
+      // A PF reset that ended only after the held read was answered is placed
+      // from that completion, whose time does not vary from run to run
+      after_release = overlap_case == 0 && reference + longint'(guess) > overlap_released;
+      if (after_release) begin
+        $display("reset_overlap_end: the PF answered %0d cycles after the held read of VF 1 was answered",
+                 reference + longint'(guess) - overlap_released);
+        guess = int'(reference + longint'(guess) - overlap_released);
+      end
+      overlap_restore(overlap_case);
+
+      // Trains around the end until one holds it
+      while (!hit && attempts < END_ATTEMPTS) begin
+        int found;
+        longint unsigned start;
+        overlap_scenario(overlap_case, reference);
+        start = reference;
+        if (after_release) begin
+          while (overlap_released == 0) env.wait_cycles(1);
+          reference = overlap_released;
+        end
+        overlap_train(f, reference, guess, found, hit);
+        attempts++;
+        if (hit) begin
+          longint signed after = longint'(reference) + found - longint'(start);
+          $display("measure: reset_overlap_end_case%0d %0d cycles from the %s to the first cycle served, target %0d",
+                   overlap_case, after, (overlap_case == 0) ? "PF FLR" : "last completion of VF 1",
+                   FLR_BOUND);
+          hep_check::ok(after <= FLR_BOUND + QUIESCE_BOUND,
+                        $sformatf("reset of function %0d ended %0d cycles after the %s", f, after,
+                                  (overlap_case == 0) ? "PF FLR" : "last completion of VF 1"));
+        end
+        guess = found;
+        overlap_restore(overlap_case);
+      end
+      hep_check::ok(hit, $sformatf("end of the reset of function %0d not placed in %0d attempts",
+                                   f, attempts));
     endtask
