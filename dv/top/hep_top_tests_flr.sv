@@ -107,10 +107,10 @@
       load_ring(2, 0, 1, 4, TXQ_FRAMES, TXQ_LENGTH, 2048, 0, reset);
       env.wait_cycles(2000);
 
-      // Port 0 busy before any host frame is posted
+      // Port 0 busy before any host frame is posted. When forwarding, port 0
+      // drains no faster than port 1 forwards, so that once a host frame has
+      // gone the forwarded frames waiting take every turn.
       feed_stop = 0;
-      // Port 0 drains no faster than port 1 forwards, so that once a host
-      // frame has gone the forwarded frames waiting take every turn
       if (forwarding) begin
         env.mac_tx[0].gap_bytes = 24;
         forward_vf(3);
