@@ -462,7 +462,7 @@ its cycle watchdog fails.
      - VF 2's messages within their windows, no message of VF 1 for the frame before its reset, VF 1's ``IRQ_MOD`` read as 0 and VF 2's kept, VF 1's next message at once
    * - ``vf_flr_tx_held``, ``vf_flr_tx_forwarding``
      - VFs 1 and 2 each post eight 1,500-byte frames on port 0, VF 1's first, with port 0 already busy: its MAC accepts nothing (held), or port 1 forwards 64-byte frames into it at line rate with the port 0 sink counting 24 bytes a frame, so that once a host frame has gone the forwarded frames take every turn (forwarding). With VF 2's frames whole in the frame buffer, VF 2 gets an FLR, and the port stays busy for 12,000 cycles more.
-     - Reset over within 2,048 cycles after VF 2's last read, no request of VF 2 after 1,000 cycles from the FLR, VF 1's frames sent whole and in ring order once the port is free with their writebacks and counters equal to the model, and in the forwarding test the forwarded frames in the 3,000 cycles after the FLR within 1% of those in the 3,000 cycles before it
+     - Reset over within 2,048 cycles after VF 2's last read, no request of VF 2 after 1,000 cycles from the FLR, VF 1's frames sent whole and in ring order once the port is free with their writebacks and counters equal to the model. The same run without the FLR follows, and VF 1's last frame and the forwarded frames in the 3,000 cycles from the FLR's cycle must be within 1% of it.
 
 The moderation tests take an event to lie within 64 cycles of its writeback
 on the link, and a message to reach the link within 80 cycles of its window's
@@ -536,7 +536,7 @@ only when its test passes.
      - Met. 1,500 frames delivered, start of frame to writeback 291 cycles on average and 1,884 at worst.
    * - FLR quiesce with frames queued on a busy port (DR-25)
      - ``vf_flr_tx_held``, ``vf_flr_tx_forwarding``
-     - Not met. Reset over 12,709 (held) and 12,744 (forwarding) cycles after the last read, about 700 cycles after the port was free. VF 1's eight frames sent in ring order afterwards, and 992 forwarded frames in the 3,000 cycles on each side of the FLR.
+     - Not met. Reset over 12,709 (held) and 12,744 (forwarding) cycles after the last read, about 700 cycles after the port was free. VF 1's last frame 437 and 478 cycles after the port was free, against 437 and 476 without the FLR, and 992 forwarded frames in the 3,000 cycles from the FLR in both runs.
 
 Random regression
 =================
