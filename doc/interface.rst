@@ -254,7 +254,7 @@ The table below lists each reset and its effect.
    * - VF FLR
      - The VF is reset by the four steps. Its state is cleared: the rings assigned to it are disabled with head and tail set to 0, its prefetched descriptors are discarded, its MSI-X table, PBA and moderation registers are reset and its moderation windows discarded, both directions of its mailbox are cleared, its IOTLB entries and walk-cache entries are killed by a generation raise, its flow-table entries are retired by a generation raise, and its queued flow commands and flow results are discarded. Its VF configuration registers return to reset values. PF state survives: ring assignment, translation root and levels, instance map entries, default action, ACL rules and counters.
    * - Clearing VF Enable
-     - Every VF is reset as by a VF FLR, at the same time. Afterwards the VFs do not respond to configuration or memory requests.
+     - Every VF is reset as by a VF FLR, at the same time. The VFs cease to exist at once, and requests to them are answered as to a function that does not exist.
 
 A VF FLR is started by writing 1 to Initiate Function Level Reset in the VF's
 Device Control register, and a PF FLR by the same bit of the PF. The
