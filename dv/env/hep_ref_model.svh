@@ -956,10 +956,10 @@ class hep_ref_model;
     outcome.counter = CNT_DROP_NO_DESC;
     outcome.deliver_verdict = 1;
     outcome.target_pair = q;
+    outcome.cap_blocks = pb_cap[f][outcome.port];
     if (q < 0) return;
     ring = rx_ring[q];
     outcome.ring_clears = ring.clears;
-    outcome.cap_blocks = pb_cap[f][outcome.port];
     outcome.posted_mark = ring.can_take() ? ring.posted_count : -1;
     if (!ring.can_take() || ring.next == ring.tail) return;
 
