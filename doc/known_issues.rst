@@ -101,7 +101,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Quiesce acknowledge of RX DMA
-     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff, short of the 200 planned. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed.
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
