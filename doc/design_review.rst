@@ -206,7 +206,7 @@ the state of each. Rows without a fix are in the known issues.
      - A VF's frames sit in port 0's frame buffer behind another VF's frame while port 1 forwards 64-byte frames into port 0 at line rate, or while port 0's MAC holds off. The VF is reset. Its frames are dropped only at their turn in ring order, which comes only when port 0 sends a host frame, so its quiesce waits for as long as the forwarding or the hold lasts, past the 2,048-cycle bound.
      - high
      - A quiescing function's frames that the port has not begun to read out are dropped outside the send order as soon as each is first of its ring, and its descriptors leave the port queue from any entry. A scan of the frame records finds them, their chunks return to the free list in cycles the sender leaves free, and other functions' frames keep their ring order and data. A frame already being read out is sent to its end, and its outcome is reported at once, so the quiesce never waits for the port.
-     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_quiesce_hold_2 (port 0 held off, the function quiesced with 8 and 4 frames in the held port, acknowledge 337 and 114 cycles after the request), and the port checker's ``a_ring_order``, ``a_give_drop`` and ``a_take_once`` in every unit test. The top-level test of a VF FLR behind a held-off MAC and behind line-rate forwarding is not yet written.
+     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_quiesce_hold_2 (port 0 held off, the function quiesced with 8 and 4 frames in the held port, acknowledge 337 and 114 cycles after the request), and the port checker's ``a_ring_order``, ``a_give_drop`` and ``a_take_once`` in every unit test., and ``dv/top`` vf_flr_tx_held and vf_flr_tx_forwarding (a VF FLR with frames queued behind a held-off MAC and behind line-rate forwarding).
    * - DR-26
      - A per-function walker cap of 2, built in, limits one VF at 256-byte line rate with 5 % misses, which needs 2.26 walkers at 1 µs reads, so its ring fell from 45.29 to 23.55 Mpps.
      - high
@@ -225,13 +225,13 @@ the state of each. Rows without a fix are in the known issues.
    * - DR-29
      - Clearing VF Enable removes the VFs at once and puts them in reset, so a configuration request to a VF in the cycles after the clear could be read as either UR (no function) or CRS (function in reset).
      - low
-     - None yet in the text. The reset section says that a VF removed by a PF reset answers as a function that does not exist, and does not say the same for a VF Enable clear.
-     - ``dv/top`` reset_end_vf_enable covers the set again, not the cycles after a clear
+     - The reset section says that the VFs cease to exist at a VF Enable clear, as at the clear in step 4 of a PF reset, so a request to a VF from W + 4 of the clearing write completes with UR while the VFs' resets run on.
+     - ``dv/top`` reset_vf_enable_clear_ur (UR from W + 4, served as before in W + 1 to W + 3), reset_end_vf_enable and reset_overlap_end_vf_en
    * - DR-30
      - A second reset of a function already in reset (a PF FLR during a VF FLR, or VF Enable cleared, set and cleared again) has no stated end.
      - low
-     - None yet.
-     - Not yet
+     - A reset that starts while its function is in reset extends it, and the function leaves reset after the last of its resets has reached the end that the specification gives for it.
+     - ``dv/top`` reset_overlap_end_vf_en, and reset_overlap_end_pf_flr, which fails (see the known issues)
    * - DR-31
      - The chunk count of a 9,216-byte frame was given as 37 on any alignment, but an aligned buffer spans 144 lines, 36 chunks.
      - low

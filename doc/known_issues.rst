@@ -79,6 +79,10 @@ not fail CI.
      - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
+   * - ``dv/top`` reset_overlap_end_pf_flr
+     - A PF FLR 100 cycles after an FLR of VF 1, whose TX descriptor read the host holds, ended 4,490 cycles after the PF FLR, 488 cycles after the host answered the read 4,000 cycles after the PF FLR (``make test``). A PF reset ends every read in flight, so the PF should be out of reset within 2,048 cycles after its step 3 (the test allows 1,000 cycles more for the quiesce). In an earlier run of the test in which the host never answered the read, the PF stayed in reset until 45,187 cycles after the PF FLR, about 490 cycles after the read's completion timeout (``CPL_TIMEOUT`` at its reset value of 45,000). The PF reset therefore waits for the VF's read (DR-30). VF 1 answers with CRS and then, once the PF reset has cleared VF Enable, with UR, never with SC, as the specification requires.
+   * - ``dv/top`` vf_flr_tx_held, vf_flr_tx_forwarding
+     - A VF FLR with the VF's frames in port 0's frame buffer behind another VF's frame, while port 0's MAC holds off or port 1 forwards 64-byte frames (60 bytes without FCS) into port 0 at line rate, ended 12,709 and 12,744 cycles after the VF's last read against the bound of 2,048 (``make test``, DR-25, see the weaknesses below). The port stayed busy for 12,000 cycles after the FLR, and each reset ended about 700 cycles after the port was free again. The other checks of both tests pass: no TLP of the VF from 1,000 cycles after the FLR (a test bound, because the quiesce point is not seen at the pins), the other VF's frames sent whole and in ring order with their writebacks, the counters, and against the same run without the FLR the other VF's last frame (437 and 478 cycles after the port was free, against 437 and 476) and the forwarded frames in the 3,000 cycles from the FLR (992 in both runs).
 
 Verification gaps
 -----------------
@@ -92,7 +96,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Quiesce acknowledge of RX DMA
-     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff, short of the 200 planned. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed.
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
@@ -184,7 +188,5 @@ test in the suite.
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring
      - A quiescing function's frame is dropped outside the send order only when it is the first waiting frame of its ring on the port. If ``QMAP`` gives a queue pair to another function while its TX ring still has frames in TX DMA, a frame of one function can wait behind a frame of the other in that ring, and its quiesce then waits until the port sends that frame. The specification asks software to change ``QMAP`` only after busy has cleared. No test drives it.
-   * - Overlapping resets and VF Enable clear (DR-29, DR-30)
-     - The specification does not say whether a configuration request to a VF in the cycles after VF Enable is cleared completes with UR, as for a function that does not exist, or with CRS, as for a function in reset, and does not give the end of a second reset of a function already in reset.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.
