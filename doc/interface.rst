@@ -186,9 +186,10 @@ Function resets run in four steps:
 3. The block waits until no read of the function is outstanding. Completions
    for its tags are discarded as they arrive, and a tag is freed only at its
    last completion or at the end of the quarantine that follows its timeout.
-   A PF reset ends every read in flight, and a finish of such a read that is
-   still in the completion pipeline at the reset is dropped, so it never
-   counts against a later reset.
+   For a PF reset this step waits for the reads of every function. Step 4 of
+   a PF reset then ends every read that the completion tracker still holds,
+   and a finish of such a read that is still in the completion pipeline at
+   the reset is dropped, so it never counts against a later reset.
 4. Every unit clears the state of the function, listed below, and
    acknowledges.
 
@@ -329,8 +330,12 @@ from W + 4 get the answer to a function that does not exist.
 A reset that starts while its function is already in reset extends that
 reset. The function stays in reset until each of its resets has reached the
 end that this section gives for it, and leaves reset after the last of them,
-so E follows the last end. A PF FLR during a VF FLR keeps the VF in reset
-until the later of the two ends, and the PF FLR removes the VF in its step 4.
+so E follows the last end. A PF FLR or hot reset that arrives during a VF
+reset starts its step 1 when that reset has ended, so a read that the host
+holds delays both, and the PF reset ends within the bound of step 4 after the
+last read of every function has completed or timed out. A PF FLR during a VF
+FLR keeps the VF in reset until the later of the two ends, and the PF FLR
+removes the VF in its step 4.
 After VF Enable is cleared, set and cleared again, each VF stays in reset
 until the resets of both clears have ended, and it answers as a function in
 reset only while VF Enable is set.

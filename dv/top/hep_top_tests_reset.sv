@@ -930,12 +930,20 @@
         attempts++;
         if (hit) begin
           longint signed after = longint'(reference) + found - longint'(start);
+          string event_name;
+          // A PF reset waits for every read of every function in its step 3,
+          // so its bound counts from the held read's completion when that
+          // comes after the PF FLR
+          if (overlap_case == 1) event_name = "last completion of VF 1";
+          else if (after_release) event_name = "completion of the held read of VF 1";
+          else event_name = "PF FLR";
           $display("measure: reset_overlap_end_case%0d %0d cycles from the %s to the first cycle served, target %0d",
-                   overlap_case, after, (overlap_case == 0) ? "PF FLR" : "last completion of VF 1",
-                   FLR_BOUND);
-          hep_check::ok(after <= FLR_BOUND + QUIESCE_BOUND,
-                        $sformatf("reset of function %0d ended %0d cycles after the %s", f, after,
-                                  (overlap_case == 0) ? "PF FLR" : "last completion of VF 1"));
+                   overlap_case, found, event_name, FLR_BOUND);
+          if (overlap_case == 0)
+            $display("reset_overlap_end: first cycle served %0d cycles after the PF FLR", after);
+          hep_check::ok(found <= FLR_BOUND + QUIESCE_BOUND,
+                        $sformatf("reset of function %0d ended %0d cycles after the %s", f, found,
+                                  event_name));
         end
         guess = found;
         overlap_restore(overlap_case);
