@@ -580,6 +580,11 @@ module tb_hep_cpl_tracker_race;
   int     late_timeouts;
   longint held_reset_at;
 
+  // Stops the stray stream. It lives in the module because Verilator hands a
+  // task's automatic variable to a join_none branch as a copy taken at the
+  // fork, so a flag of the task would never reach the branch.
+  bit     strays_on;
+
   always @(posedge clk) begin
     if (rst_n && held_reset_at != 0 && cycle > held_reset_at && err_valid
         && err.kind == ERR_CPL_TIMEOUT) begin
@@ -592,16 +597,15 @@ module tb_hep_cpl_tracker_race;
   task automatic held_reset();
     longint expire;
     int     tag;
-    bit     stray_on;
     write_timeout(timeout_cycles);
     grant(CPL_CLIENT_QMGR, VF_FUNC, 1, tag);
     silent[tag] = 1'b1;
     expire      = cycle + timeout_cycles;
 
     // Strays every cycle from before the timeout until after the reset
-    stray_on    = 1'b1;
+    strays_on   = 1'b1;
     fork
-      while (stray_on) begin
+      while (strays_on) begin
         @(posedge clk);
         if (cpl_queue.size() < 4) cpl_queue.push_back(STRAY_TAG);
       end
@@ -622,7 +626,7 @@ module tb_hep_cpl_tracker_race;
     pf_reset_pulse();
     held_reset_at = cycle;
     repeat (8) @(posedge clk);
-    stray_on = 1'b0;
+    strays_on = 1'b0;
     while (cpl_queue.size() != 0) @(posedge clk);
 
     // The reset sets CPL_TIMEOUT back to its default, so the quarantine is
@@ -779,6 +783,7 @@ module tb_hep_cpl_tracker_race;
     other_reports      = 0;
     late_timeouts      = 0;
     held_reset_at      = 0;
+    strays_on          = 1'b0;
     timeout_cycles     = 400;
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     foreach (held[t]) begin
