@@ -1448,6 +1448,10 @@ module tb_queue_mgr;
   // One RX ring at 100 GbE line rate for 256-byte frames needs a hand-out
   // every 9.9 cycles. The host reposts buffers as they are written back, and
   // the rate is taken over the hand-outs after the first RATE_WARM.
+  // The window is 19,500 hand-outs because the ring's writebacks each wait
+  // for a pinned lookup of random latency, which moves the figure of a
+  // 5,500 hand-out window by up to 0.3 cycles between draws, as much as the
+  // margin to the target.
   localparam real LINE_RATE_INTERVAL = 9.9;
 
   task automatic scenario_rate();
@@ -1457,7 +1461,7 @@ module tb_queue_mgr;
     longint last;
     longint stop_at;
     real    interval;
-    if (!$value$plusargs("RATE_COUNT=%d", count)) count = 6000;
+    if (!$value$plusargs("RATE_COUNT=%d", count)) count = 20000;
     if (!$value$plusargs("RATE_WARM=%d", warm)) warm = 500;
     setup_pairs(1, 1, 1, 12, 0);
     post(0, rings[0].free_slots());
