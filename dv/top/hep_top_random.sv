@@ -770,17 +770,48 @@
       coverage.sample_credit_stall(kind);
     endtask
 
-    // Snapshot of a row between the counts checked last and the model's counts
+    // Received frames not yet settled that settling may still count on row f
+    // under counter c. Any of them may be dropped under RX overflow on its
+    // verdict's row, or on the PF row at the port's frame limit, and a frame
+    // with a deliver verdict may take another descriptor's outcome.
+    function longint unsigned random_open_allowance(int f, int c);
+      longint unsigned count = 0;
+      foreach (env.model.outcomes[i]) begin
+        hep_outcome outcome = env.model.outcomes[i];
+        if (!outcome.rx || !outcome.open || outcome.kind == OUT_ABORTED ||
+            outcome.counter == CNT_DROP_MAC_ERROR)
+          continue;
+        if (outcome.func == f && int'(outcome.counter) == c) continue;
+        if (c == CNT_DROP_OVERFLOW) begin
+          if (outcome.func == f || f == 0) count++;
+        end else if (outcome.func == f && outcome.deliver_verdict &&
+                     c inside {CNT_RX_DELIVERED, CNT_DROP_NO_DESC, CNT_DROP_NOT_PRESENT,
+                               CNT_DROP_PERMISSION, CNT_DROP_OUT_OF_RANGE, CNT_DROP_READ_ERROR,
+                               CNT_DROP_VF_DISABLED}) begin
+          count++;
+        end
+      end
+      return count;
+    endfunction
+
+    // Snapshot of a row between the counts checked last and the model's
+    // counts, with the frames still open to settling on top
     task random_snapshot();
       int f = ($urandom_range(3) == 0) ? 0 : rand_slots[$urandom_range(rand_slots.size() - 1)].func;
       longint unsigned values[NUM_COUNTERS];
       bit done;
       env.snapshot(f, values, done);
       if (!done) return;
-      for (int c = 0; c < NUM_COUNTERS; c++)
-        hep_check::ok(values[c] >= rand_checked_counts[f][c] && values[c] <= env.model.counters[f][c],
-                      $sformatf("snapshot of row %0d counter %0d reads %0d, outside %0d to %0d", f,
-                                c, values[c], rand_checked_counts[f][c], env.model.counters[f][c]));
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        longint unsigned unsettled = random_open_allowance(f, c);
+        longint unsigned high = env.model.counters[f][c] + unsettled;
+        hep_check::ok(values[c] >= rand_checked_counts[f][c] && values[c] <= high,
+                      $sformatf("snapshot of row %0d counter %0d reads %0d, outside %0d to %0d with %0d frames open",
+                                f, c, values[c], rand_checked_counts[f][c], high, unsettled));
+        if (values[c] > env.model.counters[f][c] && values[c] <= high)
+          random_note($sformatf("snapshot of row %0d counter %0d reads %0d, %0d above the model, within %0d open frames",
+                                f, c, values[c], values[c] - env.model.counters[f][c], unsettled));
+      end
     endtask
 
     task random_mailbox(hep_rand_slot avoid);
