@@ -16,6 +16,11 @@ package hep_top_tests_pkg;
     bit [63:0]    ring_iova = 64'h0000_0000_0010_0000;
     bit [63:0]    buffer_iova = 64'h0000_0000_0020_0000;
 
+    // Stops a join_none loop of a test. It is a member because Verilator
+    // hands a task's automatic variable to a join_none branch as a copy taken
+    // at the fork, so a flag of the task would never stop the loop.
+    bit           background_stop;
+
     function new(hep_env env);
       this.env = env;
       coverage = new();
@@ -871,7 +876,6 @@ package hep_top_tests_pkg;
       longint unsigned last_sof;
       longint unsigned total = 0;
       int inserts = 0;
-      bit stop_inserts = 0;
       real rate;
 
       void'($value$plusargs("FRAMES=%d", frames));
@@ -907,8 +911,9 @@ package hep_top_tests_pkg;
         end
 
       // One flow insert every 256 cycles through the PF window during the burst
+      background_stop = 0;
       fork
-        while (!stop_inserts) begin
+        while (!background_stop) begin
           longint unsigned tick = env.vif.cycle;
           env.flow_command(0, udp_key(2, 32'hC000_0000 + inserts, 32'h0B00_0000, 7, 7),
                            ACT_DROP, 0, FLOW_OP_INSERT, 16'(16'h1000 + inserts));
@@ -917,7 +922,7 @@ package hep_top_tests_pkg;
         end
       join_none
       while (env.mac_rx[0].busy() || env.mac_rx[1].busy()) env.wait_cycles(16);
-      stop_inserts = 1;
+      background_stop = 1;
       env.wait_quiet(60000, 2000);
 
       first_sof = env.mac_rx[0].sent[0].sof_cycle;

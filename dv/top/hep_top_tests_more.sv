@@ -1467,7 +1467,6 @@
       longint unsigned command_stop;
       longint unsigned overflow = 0;
       int commands = 0;
-      bit stop_commands = 0;
       real offered;
 
       void'($value$plusargs("FRAMES=%d", frames));
@@ -1495,8 +1494,9 @@
 
       // An insert or a delete every 256 cycles, keys that no frame carries
       command_start = env.vif.cycle;
+      background_stop = 0;
       fork
-        while (!stop_commands) begin
+        while (!background_stop) begin
           longint unsigned tick = env.vif.cycle;
           env.flow_command(0, udp_key(1, 32'hC000_0000 + commands / 2, 32'h0B00_0000, 7, 7),
                            ACT_FORWARD, 0, (commands % 2 == 0) ? FLOW_OP_INSERT : FLOW_OP_DELETE,
@@ -1506,7 +1506,7 @@
         end
       join_none
       while (env.mac_rx[0].busy() || env.mac_rx[1].busy()) env.wait_cycles(16);
-      stop_commands = 1;
+      background_stop = 1;
       command_stop = env.vif.cycle;
       env.wait_quiet(60000, 2000);
 
