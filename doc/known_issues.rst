@@ -117,9 +117,9 @@ The items below are built but not fully checked.
    * - End of a reset for CRS
      - The end of a function reset is not visible at the pins, so the top-level tests accept a CRS for up to 20,000 cycles after the start of the reset, or until the first SC of the function. A CRS that comes too late within that bound is not caught. An SC is an error only within the shortest reset of 4 cycles after the start, which the hot reset requests, arriving 4 cycles after the start, do not reach.
    * - Coverage run
-     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three tests are now left out with their reasons, and the run was not repeated before landing. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
+     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three were left out of the run until their causes were found, which lay in the testbenches (see below), and they are counted again. The whole run was not repeated. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - Tests that fail in Verilator only
-     - In the coverage run of commit efee906, ``rand_s7`` failed with a counter snapshot of row 6 reading 1 where the model allowed 0, ``qm_one_ring_rate`` measured 10.00 cycles a descriptor against its check of 9.9, and ``cpl_held_reset`` reached its watchdog. All three pass in the simulator in ``make test``. They are left out of ``make coverage`` (``dv/coverage/skipped.txt``), and none was investigated, so the counter snapshot of ``rand_s7`` may be a real fault that only the Verilator draws reach.
+     - In the coverage run of commit efee906, ``rand_s7``, ``qm_one_ring_rate`` and ``cpl_held_reset`` failed in Verilator only. The causes were in the testbenches, none of them is a design fault, and each test now passes in both simulators (``make test``, and a Verilator model built with the flags of ``make coverage``, run one test at a time). ``cpl_held_reset`` stopped its stream of unexpected completions with a flag of its task, read in a ``join_none`` branch. Verilator hands such a variable to the branch as a copy taken at the fork, so the stream never stopped and the watchdog ended the run. The flag is now a module variable. The flow command loops of ``burst_min_frames`` and ``classify_rate_acl_drop`` had the same pattern and in Verilator went on through the tests' checks, and now stop there too. In ``rand_s7`` the two simulators draw different runs from the first ``randomize()`` on. In the Verilator run a frame of VF 6 was dropped under RX overflow during unpaced traffic, and a counter snapshot read it before the scoreboard settled the frame, while the check bounded each count by the model's prediction. The check now also allows the received frames not yet settled that settling may count there. The run notes this case (row 6, counter 8, 1 above the model with 7 frames open), and the later settling and exact counter checks accept the count. The figure of ``qm_one_ring_rate`` depends on the draws, not on the simulator. Over a window of 5,500 hand-outs it was 10.00 cycles in Verilator, and 9.43 to 9.92 in the simulator when the test was run with its own seed and seeds 1 to 11 (seed 10 fails). The window is now 19,500 hand-outs, which gave 9.48 to 9.75 with its own seed and seeds 1 to 15 in the simulator and 9.52 to 9.80 with its own seed and seeds 1 to 6 in Verilator, against the unchanged check of 9.9.
    * - CI run time
      - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s and coverage 1,329 s, 50 minutes in all, past the half hour that CI aims at. It was not measured on fewer cores.
    * - Translation model and the tag quarantine
@@ -178,7 +178,7 @@ test in the suite.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+     - One ring hands out a descriptor every 9.60 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
    * - Thin layout margins
