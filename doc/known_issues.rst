@@ -121,7 +121,7 @@ The items below are built but not fully checked.
    * - Tests that fail in Verilator only
      - In the coverage run of commit efee906, ``rand_s7``, ``qm_one_ring_rate`` and ``cpl_held_reset`` failed in Verilator only. The causes were in the testbenches, none of them is a design fault, and each test now passes in both simulators (``make test``, and a Verilator model built with the flags of ``make coverage``, run one test at a time). ``cpl_held_reset`` stopped its stream of unexpected completions with a flag of its task, read in a ``join_none`` branch. Verilator hands such a variable to the branch as a copy taken at the fork, so the stream never stopped and the watchdog ended the run. The flag is now a module variable. The flow command loops of ``burst_min_frames`` and ``classify_rate_acl_drop`` had the same pattern and in Verilator went on through the tests' checks, and now stop there too. In ``rand_s7`` the two simulators draw different runs from the first ``randomize()`` on. In the Verilator run a frame of VF 6 was dropped under RX overflow during unpaced traffic, and a counter snapshot read it before the scoreboard settled the frame, while the check bounded each count by the model's prediction. The check now also allows the received frames not yet settled that settling may count there. The run notes this case (row 6, counter 8, 1 above the model with 7 frames open), and the later settling and exact counter checks accept the count. The figure of ``qm_one_ring_rate`` depends on the draws, not on the simulator. Over a window of 5,500 hand-outs it was 10.00 cycles in Verilator, and 9.43 to 9.92 in the simulator when the test was run with its own seed and seeds 1 to 11 (seed 10 fails). The window is now 19,500 hand-outs, which gave 9.48 to 9.75 with its own seed and seeds 1 to 15 in the simulator and 9.52 to 9.80 with its own seed and seeds 1 to 6 in Verilator, against the unchanged check of 9.9.
    * - ``rand_s3`` in Verilator
-     - ``rand_s1``, ``rand_s2`` and ``rand_tx_odd`` pass in Verilator, but ``rand_s3`` (seed 303, not in the coverage run) fails there while it passes in ``make test``. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, row 2 counted 29 frames under RX overflow and 6 under no descriptor, where the scoreboard requires at least 7 under no descriptor, because the frames ahead of the seventh could not have filled the buffer or the share. One frame is therefore counted under overflow that the model takes for a frame without a descriptor. It was not investigated, so the cause may be the scoreboard's overflow bound or the design's count. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
+     - ``rand_s1``, ``rand_s2`` and ``rand_tx_odd`` pass in Verilator, but ``rand_s3`` (seed 303, not in the coverage run) fails there while it passes in ``make test``. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allows 28 and 7 to 10, since for 7 of the open frames the frames ahead could not have filled the buffer or the share. One frame is therefore counted under overflow that the model takes for a frame without a descriptor. It was not investigated, so the cause may be the scoreboard's overflow bound or the design's count. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
    * - CI run time
      - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s and coverage 1,329 s, 50 minutes in all, past the half hour that CI aims at. It was not measured on fewer cores.
    * - Translation model and the tag quarantine
