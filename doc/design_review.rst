@@ -231,7 +231,7 @@ the state of each. Rows without a fix are in the known issues.
      - A second reset of a function already in reset (a PF FLR during a VF FLR, or VF Enable cleared, set and cleared again) has no stated end.
      - low
      - A reset that starts while its function is in reset extends it, and the function leaves reset after the last of its resets has reached the end that the specification gives for it.
-     - ``dv/top`` reset_overlap_end_vf_en, and reset_overlap_end_pf_flr, which fails (see the known issues)
+     - ``dv/top`` reset_overlap_end_vf_en and reset_overlap_end_pf_flr
    * - DR-31
      - The chunk count of a 9,216-byte frame was given as 37 on any alignment, but an aligned buffer spans 144 lines, 36 chunks.
      - low

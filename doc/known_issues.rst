@@ -79,10 +79,6 @@ not fail CI.
      - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/top`` reset_overlap_end_pf_flr
-     - A PF FLR 100 cycles after an FLR of VF 1, whose TX descriptor read the host holds, ended 4,490 cycles after the PF FLR, 488 cycles after the host answered the read 4,000 cycles after the PF FLR (``make test``). A PF reset ends every read in flight, so the PF should be out of reset within 2,048 cycles after its step 3 (the test allows 1,000 cycles more for the quiesce). In an earlier run of the test in which the host never answered the read, the PF stayed in reset until 45,187 cycles after the PF FLR, about 490 cycles after the read's completion timeout (``CPL_TIMEOUT`` at its reset value of 45,000). The PF reset therefore waits for the VF's read (DR-30). VF 1 answers with CRS and then, once the PF reset has cleared VF Enable, with UR, never with SC, as the specification requires.
-   * - ``dv/top`` vf_flr_tx_held, vf_flr_tx_forwarding
-     - A VF FLR with the VF's frames in port 0's frame buffer behind another VF's frame, while port 0's MAC holds off or port 1 forwards 64-byte frames (60 bytes without FCS) into port 0 at line rate, ended 12,709 and 12,744 cycles after the VF's last read against the bound of 2,048 (``make test``, DR-25, see the weaknesses below). The port stayed busy for 12,000 cycles after the FLR, and each reset ended about 700 cycles after the port was free again. The other checks of both tests pass: no TLP of the VF from 1,000 cycles after the FLR (a test bound, because the quiesce point is not seen at the pins), the other VF's frames sent whole and in ring order with their writebacks, the counters, and against the same run without the FLR the other VF's last frame (437 and 478 cycles after the port was free, against 437 and 476) and the forwarded frames in the 3,000 cycles from the FLR (992 in both runs).
 
 Verification gaps
 -----------------

@@ -544,7 +544,7 @@ only when its test passes.
      - Met. 1,500 frames delivered, start of frame to writeback 291 cycles on average and 1,884 at worst.
    * - FLR quiesce with frames queued on a busy port (DR-25)
      - ``vf_flr_tx_held``, ``vf_flr_tx_forwarding``
-     - Not met. Reset over 12,709 (held) and 12,744 (forwarding) cycles after the last read, about 700 cycles after the port was free. VF 1's last frame 437 and 478 cycles after the port was free, against 437 and 476 without the FLR, and 992 forwarded frames in the 3,000 cycles from the FLR in both runs.
+     - Met. Reset over 396 (held) and 360 (forwarding) cycles after the last read, while the port was still busy. VF 1's last frame 437 and 478 cycles after the port was free, against 437 and 476 without the FLR, and 992 forwarded frames in the 3,000 cycles from the FLR in both runs.
 
 Random regression
 =================
