@@ -850,7 +850,8 @@ is disabled.
 
 A descriptor read that fails stops the ring. The error bit is set, no further
 descriptor of the ring is fetched or handed out, and an interrupt is raised on
-the ring's vector if interrupts are enabled.
+the ring's vector if interrupts are enabled. Reads of the ring that have not
+been sent when the error is set are dropped.
 
 Queue assignment and queue manager settings
 -------------------------------------------
@@ -913,6 +914,8 @@ The limits are listed below.
      - 256
    * - Descriptor reads in flight per ring
      - 16
+   * - Descriptor reads in flight per function held low after a late read or its reset
+     - 2
 
 The per-ring limit is set by one ring at 100 GbE line rate for 256-byte
 frames, 45.3 Mpps or one descriptor every 9.9 cycles, at 1 µs host read
@@ -924,6 +927,31 @@ descriptors. Chunks are taken and freed 8 descriptors at a time, which adds up
 to 16 more, so a limit of 128 is short and the limit is the next power of two.
 With 16 reads of 8 in flight a ring is supplied 128 descriptors per 1.3 µs
 round trip, against the 59 that line rate uses.
+
+The 32 descriptor reads in flight, with their tags and the descriptor share
+of the completion buffer, are shared by every function, so a function whose
+reads are late is held low. A read counts against its function from the fetch
+decision until its descriptors are in the store and the read is retired in
+ring order. A function held low starts no read while it holds 2 or more. It is
+held low from reset, PF reset and the start of its quiesce, and whenever one
+of its reads is still waiting for its done event 2,048 cycles after its tag
+grant. A done event that arrives before its read is late releases the
+function, which then has only the per-ring limit. The age of a read is kept in
+steps of 32 cycles, so a read can be taken as late from 2,017 cycles after
+its grant. A fetch that would pass the limit is refused at the ring stage, and
+the ring is passed over by fetches until the next 32-cycle mark.
+
+A VF whose descriptor reads take 10 µs would otherwise hold up to 16 reads
+per ring for that long, and two such VFs all 32, so every other function's
+rings run dry. Held low, four such VFs hold 8 reads and leave 24 to the
+others. A function whose reads return within about 1 µs is released by its
+first read and keeps the full rate of its rings. The threshold of 2,048 cycles
+(4.6 µs) is well above the 1 µs read latency of the design point, so a working
+function is held low only by a read that is slow itself, and is released again
+by its next read that returns in time. Functions whose reads return in time
+are not limited below the per-ring limit, because their reads are short-lived
+and a split of the 32 reads between them would slow a function whose reads
+wait for room in the translation prefetch queue.
 
 The buffers of VF rings are looked up in the translation unit without a pin,
 so that a walk that misses starts before the buffer is used. An RX buffer is

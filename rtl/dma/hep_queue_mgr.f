@@ -14,6 +14,7 @@ rtl/dma/hep_queue_mgr_prefetch.sv
 rtl/dma/hep_queue_mgr_fill.sv
 rtl/dma/hep_queue_mgr_fill_order.sv
 rtl/dma/hep_queue_mgr_retire.sv
+rtl/dma/hep_queue_mgr_func_limit.sv
 rtl/dma/hep_queue_mgr_fetch.sv
 rtl/dma/hep_queue_mgr_wb.sv
 rtl/dma/hep_queue_mgr_requests.sv

@@ -163,6 +163,7 @@ module hep_queue_mgr
   logic       [   READ_SLOT_W-1:0] slot_event_id;
   logic                            kill_valid;
   logic       [        RING_W-1:0] kill_ring;
+  logic                            halt_valid;
   logic                            record_avail;
   logic       [   WB_RECORD_W-1:0] record_id;
   logic                            record_take;
@@ -197,6 +198,7 @@ module hep_queue_mgr
   logic                            irq_push_valid;
   irq_event_t                      irq_push;
   logic       [      NUM_FUNC-1:0] pipe_func_busy;
+  logic                            fetch_limit;
   logic       [      NUM_FUNC-1:0] reset_ack;
   logic                            commit_in_range;
   logic                            done_clear_check;
@@ -250,6 +252,7 @@ module hep_queue_mgr
     .slot_event_id         (slot_event_id),
     .kill_valid            (kill_valid),
     .kill_ring             (kill_ring),
+    .halt_valid            (halt_valid),
     .record_avail          (record_avail),
     .record_id             (record_id),
     .record_take           (record_take),
@@ -257,6 +260,7 @@ module hep_queue_mgr
     .record_release_id     (record_release_id),
     .tx_pop                (tx_pop),
     .irq_room              (irq_room),
+    .fetch_limit           (fetch_limit),
     .done_arm_valid        (done_arm_valid),
     .done_arm_ring         (done_arm_ring),
     .done_check_valid      (done_check_valid),
@@ -457,6 +461,7 @@ module hep_queue_mgr
     .slot_event_id     (slot_event_id),
     .kill_valid        (kill_valid),
     .kill_ring         (kill_ring),
+    .halt_valid        (halt_valid),
     .fetch_rec_valid   (fetch_rec_valid),
     .fetch_rec         (fetch_rec),
     .wake_valid        (wake_valid),
@@ -499,6 +504,7 @@ module hep_queue_mgr
     .fill_chunk        (fill_chunk),
     .fill_lanes        (fill_lanes),
     .fill_entry        (fill_entry),
+    .limit_reached     (fetch_limit),
     .func_busy         (fetch_func_busy)
   );
 

@@ -25,6 +25,7 @@ module hep_queue_mgr_fetch
   input  logic       [ READ_SLOT_W-1:0] slot_event_id,
   input  logic                          kill_valid,
   input  logic       [      RING_W-1:0] kill_ring,
+  input  logic                          halt_valid,
   input  logic                          fetch_rec_valid,
   input  fetch_rec_t                    fetch_rec,
   input  logic                          wake_valid,
@@ -76,6 +77,9 @@ module hep_queue_mgr_fetch
   output logic [  DESC_BATCH-1:0] fill_lanes,
   output logic [DESC_ENTRY_W-1:0] fill_entry[DESC_BATCH],
 
+  // Read limit of the function of the fetch in the ring read step
+  output logic limit_reached,
+
   output logic [NUM_FUNC-1:0] func_busy
 );
 
@@ -112,6 +116,7 @@ module hep_queue_mgr_fetch
   logic        [  READ_SLOTS-1:0] unpin_q;
   logic        [  READ_SLOTS-1:0] failed_q;
   logic        [  READ_SLOTS-1:0] tagged_q;
+  logic        [  READ_SLOTS-1:0] halt_q;
 
   assign slot_stale = stale_q;
 
@@ -176,7 +181,7 @@ module hep_queue_mgr_fetch
     xreq_found = 1'b0;
     xreq_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == S_XREQ && !stale_q[s] && !quiesce_padded[func_q[s]]) begin
+      if (state_q[s] == S_XREQ && !stale_q[s] && !halt_q[s] && !quiesce_padded[func_q[s]]) begin
         xreq_found = 1'b1;
         xreq_pick  = READ_SLOT_W'(s);
       end
@@ -253,7 +258,7 @@ module hep_queue_mgr_fetch
     issue_found = 1'b0;
     issue_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == S_ISSUE && !stale_q[s] && !quiesce_padded[func_q[s]]) begin
+      if (state_q[s] == S_ISSUE && !stale_q[s] && !halt_q[s] && !quiesce_padded[func_q[s]]) begin
         issue_found = 1'b1;
         issue_pick  = READ_SLOT_W'(s);
       end
@@ -556,6 +561,7 @@ module hep_queue_mgr_fetch
       unpin_q  <= '0;
       failed_q <= '0;
       tagged_q <= '0;
+      halt_q   <= '0;
       for (int s = 0; s < READ_SLOTS; s++) begin
         state_q[s] <= S_FREE;
         ring_q[s]  <= '0;
@@ -567,6 +573,7 @@ module hep_queue_mgr_fetch
       unpin_q  <= '0;
       failed_q <= '0;
       tagged_q <= '0;
+      halt_q   <= '0;
       for (int s = 0; s < READ_SLOTS; s++) state_q[s] <= S_FREE;
     end else begin
       if (unpin_valid && unpin_take) unpin_q[unpin_pick] <= 1'b0;
@@ -585,6 +592,13 @@ module hep_queue_mgr_fetch
           stale_q[s] <= 1'b1;
         end
 
+        // Ring stopped on an error. Reads not yet sent take the failed path,
+        // so that they still retire in ring order.
+        if (halt_valid && ring_q[s] == kill_ring && (state_q[s] == S_RESERVED
+            || state_q[s] == S_XREQ || state_q[s] == S_XWAIT || state_q[s] == S_ISSUE)) begin
+          halt_q[s] <= 1'b1;
+        end
+
         case (state_q[s])
           S_RESERVED: begin
             if (slot_release && slot_release_id == READ_SLOT_W'(s)) begin
@@ -592,6 +606,9 @@ module hep_queue_mgr_fetch
             end else if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
               if (stale_q[s]) begin
                 state_q[s] <= S_FREE;
+              end else if (halt_q[s]) begin
+                failed_q[s] <= 1'b1;
+                state_q[s]  <= S_FAULT;
               end else begin
                 state_q[s] <= (fetch_rec.func != FUNC_W'(PF_FUNC)) ? S_XREQ : S_ISSUE;
               end
@@ -602,6 +619,9 @@ module hep_queue_mgr_fetch
               state_q[s] <= S_XWAIT;
             end else if (stop && !(xreq_valid_q && xreq_slot_q == READ_SLOT_W'(s))) begin
               state_q[s] <= S_FREE;
+            end else if (halt_q[s] && !(xreq_valid_q && xreq_slot_q == READ_SLOT_W'(s))) begin
+              failed_q[s] <= 1'b1;
+              state_q[s]  <= S_FAULT;
             end
           end
           S_XWAIT: begin
@@ -614,6 +634,11 @@ module hep_queue_mgr_fetch
                   unpin_q[s]  <= 1'b1;
                   pinned_q[s] <= 1'b0;
                   state_q[s]  <= S_FREE;
+                end else if (halt_q[s]) begin
+                  unpin_q[s]  <= 1'b1;
+                  pinned_q[s] <= 1'b0;
+                  failed_q[s] <= 1'b1;
+                  state_q[s]  <= S_FAULT;
                 end else begin
                   state_q[s] <= S_ISSUE;
                 end
@@ -634,6 +659,11 @@ module hep_queue_mgr_fetch
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               state_q[s]  <= S_FREE;
+            end else if (halt_q[s] && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
+              unpin_q[s]  <= pinned_q[s];
+              pinned_q[s] <= 1'b0;
+              failed_q[s] <= 1'b1;
+              state_q[s]  <= S_FAULT;
             end
           end
           S_FAULT: begin
@@ -683,6 +713,7 @@ module hep_queue_mgr_fetch
               tagged_q[s] <= 1'b0;
               failed_q[s] <= 1'b0;
               pinned_q[s] <= 1'b0;
+              halt_q[s]   <= 1'b0;
             end
           end
         endcase
@@ -699,6 +730,41 @@ module hep_queue_mgr_fetch
       end
     end
   end
+
+  // ===========================================================================
+  // Read limit of each function
+  // ===========================================================================
+
+  logic [READ_SLOTS-1:0] slot_busy;
+  logic [READ_SLOTS-1:0] slot_started;
+  logic [READ_SLOTS-1:0] slot_waiting;
+  logic [ 2**FUNC_W-1:0] func_fast;
+
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      slot_busy[s]    = state_q[s] != S_FREE;
+      slot_started[s] = state_q[s] != S_FREE && state_q[s] != S_RESERVED;
+      slot_waiting[s] = state_q[s] == S_ALLOC || state_q[s] == S_ISSUED;
+    end
+  end
+
+  hep_queue_mgr_func_limit u_func_limit (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear_all      (clear_all),
+    .quiesce_req    (quiesce_req),
+    .slot_busy      (slot_busy),
+    .slot_waiting   (slot_waiting),
+    .slot_func      (func_q),
+    .take_valid     (take_valid_q),
+    .take_func      (take_func_q),
+    .grant_valid    (alloc_granted),
+    .grant_slot     (alloc_slot_q),
+    .done_valid     (done_push),
+    .done_slot      (done_slot),
+    .limit_reached_q(limit_reached),
+    .func_fast      (func_fast)
+  );
 
   // ===========================================================================
   // Activity for the quiesce acknowledge

@@ -20,6 +20,8 @@ package hep_queue_mgr_pkg;
   localparam int READ_SLOTS = 32;
   localparam int READ_SLOT_W = 5;
   localparam int READS_PER_RING = 16;
+  localparam int FUNC_READS_SLOW = 2;
+  localparam int READ_LATE_CYCLES = 2048;
   localparam int WB_RECORDS = 8;
   localparam int WB_RECORD_W = 3;
   localparam int WAIT_ENTRIES = DMA_RX_CTX;

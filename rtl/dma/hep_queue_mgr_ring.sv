@@ -61,6 +61,7 @@ module hep_queue_mgr_ring
   output logic    [READ_SLOT_W-1:0] slot_event_id,
   output logic                      kill_valid,
   output logic    [     RING_W-1:0] kill_ring,
+  output logic                      halt_valid,
   input  logic                      record_avail,
   input  logic    [WB_RECORD_W-1:0] record_id,
   output logic                      record_take,
@@ -68,6 +69,7 @@ module hep_queue_mgr_ring
   output logic    [WB_RECORD_W-1:0] record_release_id,
   input  logic                      tx_pop,
   input  logic                      irq_room,
+  input  logic                      fetch_limit,
 
   // Done intake
   input  logic                    done_arm_valid,
@@ -151,8 +153,9 @@ module hep_queue_mgr_ring
   // ===========================================================================
 
   logic [  RINGS-1:0] blocked;
-  logic [ FUNC_W-1:0] owner       [RINGS];
+  logic [ FUNC_W-1:0] owner        [RINGS];
   logic [  RINGS-1:0] fetch_ready;
+  logic [  RINGS-1:0] limit_hold_q;
   logic [  RINGS-1:0] push_ready;
   logic [  RINGS-1:0] wb_ready;
   logic               pool_avail;
@@ -224,7 +227,7 @@ module hep_queue_mgr_ring
     .reset_req       (reset_req),
     .reset_ack       (reset_ack),
     .qmap            (qmap),
-    .fetch_ready     (fetch_ready),
+    .fetch_ready     (fetch_ready & ~limit_hold_q),
     .push_ready      (push_ready),
     .wb_ready        (wb_ready),
     .idle_request    (idle_req_q),
@@ -379,6 +382,7 @@ module hep_queue_mgr_ring
     .wb_timer              (wb_timer),
     .idle_timer            (idle_timer),
     .slot_stale            (slot_stale),
+    .fetch_limit           (fetch_limit),
     .pool_avail            (pool_avail),
     .pool_id               (pool_id),
     .borrowed              (borrowed_q),
@@ -413,6 +417,7 @@ module hep_queue_mgr_ring
     .slot_event_id         (slot_event_id),
     .kill_valid            (kill_valid),
     .kill_ring             (kill_ring),
+    .halt_valid            (halt_valid),
     .record_release        (record_release),
     .record_release_id     (record_release_id),
     .map_write_valid       (map_write_valid),
@@ -678,6 +683,23 @@ module hep_queue_mgr_ring
 
   assign slot_take_ring = fetch_ring;
   assign slot_take_func = owner[fetch_ring];
+
+  // ===========================================================================
+  // Read limit of the ring's function
+  // ===========================================================================
+  // A ring refused for its function's limit is passed over by fetches until
+  // the next 32-cycle mark, which spares select turns without waiting for any
+  // event.
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_hold_q <= '0;
+    end else if (clear_all || now_q[4:0] == '1) begin
+      limit_hold_q <= '0;
+    end else if (op2_valid_q && op2_q.kind == OP_FETCH && fetch_limit) begin
+      limit_hold_q[r] <= 1'b1;
+    end
+  end
 
   assign pipe_reset_busy = (op_valid_q && (op_q.kind == OP_RESET || op_q.kind == OP_FREE))
                         || (op2_valid_q && (op2_q.kind == OP_RESET || op2_q.kind == OP_FREE));

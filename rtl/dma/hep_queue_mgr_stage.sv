@@ -18,10 +18,11 @@ module hep_queue_mgr_stage
   input op_t                           op_q,
   input ring_view_t                    view,
   input logic                          pair_idle,
-  input qmap_t                         qmap      [PAIRS],
+  input qmap_t                         qmap       [PAIRS],
   input logic       [  WB_TIMER_W-1:0] wb_timer,
   input logic       [IDLE_TIMER_W-1:0] idle_timer,
   input logic       [  READ_SLOTS-1:0] slot_stale,
+  input logic                          fetch_limit,
   input logic                          pool_avail,
   input logic       [     CHUNK_W-1:0] pool_id,
   input logic       [     CHUNK_W-1:0] borrowed,
@@ -60,6 +61,7 @@ module hep_queue_mgr_stage
   output logic       [   READ_SLOT_W-1:0] slot_event_id,
   output logic                            kill_valid,
   output logic       [        RING_W-1:0] kill_ring,
+  output logic                            halt_valid,
   output logic                            record_release,
   output logic       [   WB_RECORD_W-1:0] record_release_id,
   output logic                            map_write_valid,
@@ -125,7 +127,7 @@ module hep_queue_mgr_stage
   end
   assign fetch_next = (view.fetch + RING_INDEX_W'(fetch_count)) & mask;
   assign fetch_alloc = !fetch_chunk_valid;
-  assign fetch_go    = serving && tail_distance != '0
+  assign fetch_go    = serving && tail_distance != '0 && !fetch_limit
                     && view.read_count < COUNT_W'(READS_PER_RING)
                     && (fetch_chunk_valid
                         ? (view.fetch[2:0] != '0 || view.size_log <= 4'(RING_CAP_LOG))
@@ -270,6 +272,10 @@ module hep_queue_mgr_stage
   assign record_release_id = op_q.record;
   assign kill_valid = do_enable || do_reset;
   assign kill_ring = r;
+
+  // A ring that stops on an error sends none of the reads it has not yet sent
+  assign halt_valid = !view.error && op_valid_q && op_q.error
+                   && (do_retire || op_q.kind == OP_WBCOMMIT);
 
   assign map_write_valid = pool_take;
   assign map_write_addr = {r, fetch_wslot};
