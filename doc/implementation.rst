@@ -239,6 +239,27 @@ hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.
 
+``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
+two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
+them shared). Their defaults are the package constants (128 pairs and 512
+chunks), so the default build is the same design, and
+``make synth-unit-queue_mgr`` gave the same netlist, byte for byte, before and
+after the parameters were added. Inside the unit the TX ring of pair *p* is
+ring ``PAIRS`` + *p*, while at the ports it keeps its number 128 + *p*, so the
+unit testbench runs at any size. The unit tests ``qm_reduced`` (8 pairs, 256
+chunks) and ``qm_reduced_pool`` (8 pairs, 64 chunks) run the traffic scenario
+at reduced size.
+
+At 8 pairs and 256 chunks, the row of ``syn/config.mk``, synthesis gives
+132,478 cells, 24,655 of them registers (synthesis step of
+``make pnr-queue_mgr``), against 393,838 at full size
+(``make synth-unit-queue_mgr``). The remainder is set by structures that no
+parameter sizes: the 32 read slots with their fill order and retire queue,
+the reverse queue map of 65 functions with 8 local queues each, the prefetch
+queue of 16 buffers, the waiting descriptor requests of 32 RX contexts and
+the writeback records. The unit therefore stays above the 40,000 cells of one
+layout.
+
 Equivalence
 ===========
 

@@ -5,7 +5,12 @@
 module hep_queue_mgr
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter  int PAIRS       = NUM_QUEUE_PAIRS,
+  parameter  int POOL_CHUNKS = CHUNKS,
+  localparam int RINGS       = 2 * PAIRS,
+  localparam int SHARED      = POOL_CHUNKS * SHARED_CHUNKS / CHUNKS
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  func_ctrl_t                    cfg_func_ctrl,
@@ -100,7 +105,7 @@ module hep_queue_mgr
   logic    [   WB_TIMER_W-1:0] wb_timer_write_value;
   logic                        idle_timer_write_valid;
   logic    [ IDLE_TIMER_W-1:0] idle_timer_write_value;
-  qmap_t                       qmap                   [NUM_QUEUE_PAIRS];
+  qmap_t                       qmap                   [PAIRS];
   logic    [   WB_TIMER_W-1:0] wb_timer;
   logic    [ IDLE_TIMER_W-1:0] idle_timer;
   logic    [       FUNC_W-1:0] lookup_func;
@@ -108,7 +113,9 @@ module hep_queue_mgr
   logic    [      QUEUE_W-1:0] lookup_pair;
   logic                        lookup_hit;
 
-  hep_queue_mgr_regs u_regs (
+  hep_queue_mgr_regs #(
+    .PAIRS(PAIRS)
+  ) u_regs (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .clear_all             (clear_all),
@@ -142,7 +149,7 @@ module hep_queue_mgr
   logic       [        WAIT_W-1:0] handout_entry;
   logic                            handout_refuse;
   logic                            handout_take;
-  logic       [     NUM_RINGS-1:0] handout_ready;
+  logic       [         RINGS-1:0] handout_ready;
   logic                            retire_valid;
   retire_t                         retire;
   logic                            retire_take;
@@ -177,10 +184,10 @@ module hep_queue_mgr
   logic       [        RING_W-1:0] done_check_ring;
   logic                            wb_idle_valid;
   logic       [        RING_W-1:0] wb_idle_ring;
-  logic       [  RING_INDEX_W-1:0] ring_head         [NUM_RINGS];
-  logic       [  RING_INDEX_W-1:0] ring_handout      [NUM_RINGS];
-  logic       [               3:0] ring_size_log     [NUM_RINGS];
-  logic       [     NUM_RINGS-1:0] ring_expired;
+  logic       [  RING_INDEX_W-1:0] ring_head         [RINGS];
+  logic       [  RING_INDEX_W-1:0] ring_handout      [RINGS];
+  logic       [               3:0] ring_size_log     [RINGS];
+  logic       [         RINGS-1:0] ring_expired;
   logic                            stage2_valid;
   stage_t                          stage2;
   logic                            map_write_valid;
@@ -205,7 +212,10 @@ module hep_queue_mgr
   logic       [       CHUNK_W-1:0] borrowed;
 
   hep_queue_mgr_ring #(
-    .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
+    .TX_FIFO_DEPTH(TX_FIFO_DEPTH),
+    .PAIRS        (PAIRS),
+    .POOL_CHUNKS  (POOL_CHUNKS),
+    .SHARED       (SHARED)
   ) u_ring (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -321,7 +331,10 @@ module hep_queue_mgr
   logic       [               NUM_FUNC-1:0] stage_func_busy;
   logic                                     commit_done_ok;
 
-  hep_queue_mgr_data u_data (
+  hep_queue_mgr_data #(
+    .PAIRS      (PAIRS),
+    .POOL_CHUNKS(POOL_CHUNKS)
+  ) u_data (
     .clk                 (clk),
     .rst_n               (rst_n),
     .clear_all           (clear_all),
@@ -401,7 +414,9 @@ module hep_queue_mgr
 
   logic [NUM_FUNC-1:0] handout_func_busy;
 
-  hep_queue_mgr_handout u_handout (
+  hep_queue_mgr_handout #(
+    .RINGS(RINGS)
+  ) u_handout (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear_all     (clear_all),
@@ -443,7 +458,9 @@ module hep_queue_mgr
   logic                           mrd_ready;
   logic            [NUM_FUNC-1:0] fetch_func_busy;
 
-  hep_queue_mgr_fetch u_fetch (
+  hep_queue_mgr_fetch #(
+    .PAIRS(PAIRS)
+  ) u_fetch (
     .clk               (clk),
     .rst_n             (rst_n),
     .clear_all         (clear_all),

@@ -5,7 +5,9 @@
 module hep_queue_mgr_checker
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int SHARED = SHARED_CHUNKS
+) (
   input logic                         clk,
   input logic                         rst_n,
   input func_ctrl_t                   cfg_func_ctrl,
@@ -101,7 +103,7 @@ module hep_queue_mgr_checker
   assert property (@(posedge clk) disable iff (!rst_n) commit_in_range);
 
   a_borrowed_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) borrowed <= CHUNK_W'(SHARED_CHUNKS));
+  assert property (@(posedge clk) disable iff (!rst_n) borrowed <= CHUNK_W'(SHARED));
 
   // ===========================================================================
   // Descriptor responses
@@ -178,7 +180,9 @@ module hep_queue_mgr_checker
 
 endmodule
 
-bind hep_queue_mgr hep_queue_mgr_checker u_checker (
+bind hep_queue_mgr hep_queue_mgr_checker #(
+  .SHARED(SHARED)
+) u_checker (
   .clk                      (clk),
   .rst_n                    (rst_n),
   .cfg_func_ctrl            (cfg_func_ctrl),

@@ -5,7 +5,11 @@
 module hep_queue_mgr_data
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter  int PAIRS       = NUM_QUEUE_PAIRS,
+  parameter  int POOL_CHUNKS = CHUNKS,
+  localparam int RINGS       = 2 * PAIRS
+) (
   input logic clk,
   input logic rst_n,
   input logic clear_all,
@@ -24,10 +28,10 @@ module hep_queue_mgr_data
   input logic   [        RING_W-1:0] base_write_ring,
   input logic   [               1:0] base_write_dw,
   input logic   [              63:7] base_write_value,
-  input logic   [  RING_INDEX_W-1:0] ring_head       [NUM_RINGS],
-  input logic   [  RING_INDEX_W-1:0] ring_handout    [NUM_RINGS],
-  input logic   [               3:0] ring_size_log   [NUM_RINGS],
-  input logic   [     NUM_RINGS-1:0] ring_expired,
+  input logic   [  RING_INDEX_W-1:0] ring_head       [RINGS],
+  input logic   [  RING_INDEX_W-1:0] ring_handout    [RINGS],
+  input logic   [               3:0] ring_size_log   [RINGS],
+  input logic   [         RINGS-1:0] ring_expired,
 
   // Descriptor fill
   input logic                    fill_valid,
@@ -84,7 +88,22 @@ module hep_queue_mgr_data
 
   localparam int BASE_LOW_W = 25;
   localparam int BASE_HIGH_W = 32;
-  localparam int MAP_DEPTH = NUM_RINGS * CHUNKS_PER_RING;
+  localparam int MAP_DEPTH = RINGS * CHUNKS_PER_RING;
+  localparam int RING_PICK_W = $clog2(RINGS);
+  localparam int PAIR_W = $clog2(PAIRS);
+  localparam int MAP_ADDR_W = RING_PICK_W + WSLOT_W;
+  localparam int POOL_W = $clog2(POOL_CHUNKS);
+
+  // Rings are numbered from 0 to RINGS - 1 inside the unit, TX rings after RX
+  // rings. At the ports a TX ring keeps its full number (128 + pair), so
+  // that a build with fewer pairs shows the same ring numbers.
+  function automatic logic [RING_W-1:0] port_ring(logic [RING_W-1:0] ring);
+    return RING_W'({ring[PAIR_W], QUEUE_W'(ring[PAIR_W-1:0])});
+  endfunction
+
+  function automatic logic [RING_W-1:0] unit_ring(logic [RING_W-1:0] ring);
+    return RING_W'({ring[RING_W-1], ring[PAIR_W-1:0]});
+  endfunction
 
   logic                  done_set_valid;
   logic [   CHUNK_W-1:0] done_set_chunk;
@@ -94,16 +113,16 @@ module hep_queue_mgr_data
   // Done flags
   // ===========================================================================
 
-  logic [DESC_BATCH-1:0] done_q         [CHUNKS];
+  logic [DESC_BATCH-1:0] done_q         [POOL_CHUNKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CHUNKS; c++) done_q[c] <= '0;
+      for (int c = 0; c < POOL_CHUNKS; c++) done_q[c] <= '0;
     end else if (clear_all) begin
-      for (int c = 0; c < CHUNKS; c++) done_q[c] <= '0;
+      for (int c = 0; c < POOL_CHUNKS; c++) done_q[c] <= '0;
     end else begin
       // Each chunk updates from its own flags, with no read through the array
-      for (int c = 0; c < CHUNKS; c++) begin
+      for (int c = 0; c < POOL_CHUNKS; c++) begin
         logic [DESC_BATCH-1:0] flags;
         flags = done_q[c];
         if (done_clear_valid && done_clear_chunk == CHUNK_W'(c)) flags = flags & ~done_clear_mask;
@@ -116,30 +135,31 @@ module hep_queue_mgr_data
   end
 
   assign commit_done_ok = !done_clear_check
-                       || (done_q[done_clear_chunk] & done_clear_mask) == done_clear_mask;
+                       || (done_q[POOL_W'(done_clear_chunk)] & done_clear_mask) == done_clear_mask;
 
   // ===========================================================================
   // RAMs
   // ===========================================================================
 
-  logic                      map_b_read;
-  logic [RING_W+WSLOT_W-1:0] map_b_addr;
-  logic [       CHUNK_W-1:0] map_b_data;
-  logic                      map_a_read;
-  logic [RING_W+WSLOT_W-1:0] map_a_addr;
-  logic [       CHUNK_W-1:0] map_a_data;
-  logic                      base_read;
-  logic [    BASE_LOW_W-1:0] base_low_data;
-  logic [   BASE_HIGH_W-1:0] base_high_data;
-  logic                      desc_read;
-  logic [       CHUNK_W-1:0] desc_read_chunk;
-  logic [  DESC_ENTRY_W-1:0] desc_data       [DESC_BATCH];
-  logic                      done_ram_read;
-  logic [  DONE_ENTRY_W-1:0] done_ram_data   [DESC_BATCH];
-  logic                      done_ram_write;
-  logic [       CHUNK_W-1:0] done_ram_chunk  [DESC_BATCH];
-  logic [        SLOT_W-1:0] done_ram_slot;
-  logic [  DONE_ENTRY_W-1:0] done_ram_entry;
+  logic                    map_b_read;
+  logic [  MAP_ADDR_W-1:0] map_b_addr;
+  logic [     CHUNK_W-1:0] map_b_data;
+  logic                    map_a_read;
+  logic [  MAP_ADDR_W-1:0] map_a_addr;
+  logic [  MAP_ADDR_W-1:0] map_write_unit_addr;
+  logic [     CHUNK_W-1:0] map_a_data;
+  logic                    base_read;
+  logic [  BASE_LOW_W-1:0] base_low_data;
+  logic [ BASE_HIGH_W-1:0] base_high_data;
+  logic                    desc_read;
+  logic [     CHUNK_W-1:0] desc_read_chunk;
+  logic [DESC_ENTRY_W-1:0] desc_data           [DESC_BATCH];
+  logic                    done_ram_read;
+  logic [DONE_ENTRY_W-1:0] done_ram_data       [DESC_BATCH];
+  logic                    done_ram_write;
+  logic [     CHUNK_W-1:0] done_ram_chunk      [DESC_BATCH];
+  logic [      SLOT_W-1:0] done_ram_slot;
+  logic [DONE_ENTRY_W-1:0] done_ram_entry;
 
   hep_ram_1r1w #(
     .DEPTH(MAP_DEPTH),
@@ -150,7 +170,7 @@ module hep_queue_mgr_data
     .read_addr_i (map_a_addr),
     .read_data_o (map_a_data),
     .write_i     (map_write_valid),
-    .write_addr_i(map_write_addr),
+    .write_addr_i(map_write_unit_addr),
     .write_data_i(map_write_chunk)
   );
 
@@ -163,60 +183,60 @@ module hep_queue_mgr_data
     .read_addr_i (map_b_addr),
     .read_data_o (map_b_data),
     .write_i     (map_write_valid),
-    .write_addr_i(map_write_addr),
+    .write_addr_i(map_write_unit_addr),
     .write_data_i(map_write_chunk)
   );
 
   hep_ram_1r1w #(
-    .DEPTH(NUM_RINGS),
+    .DEPTH(RINGS),
     .WIDTH(BASE_LOW_W)
   ) u_base_low (
     .clk         (clk),
     .read_i      (base_read),
-    .read_addr_i (stage2.ring),
+    .read_addr_i (RING_PICK_W'(stage2.ring)),
     .read_data_o (base_low_data),
     .write_i     (base_write_valid && base_write_dw[0]),
-    .write_addr_i(base_write_ring),
+    .write_addr_i(RING_PICK_W'(base_write_ring)),
     .write_data_i(base_write_value[31:7])
   );
 
   hep_ram_1r1w #(
-    .DEPTH(NUM_RINGS),
+    .DEPTH(RINGS),
     .WIDTH(BASE_HIGH_W)
   ) u_base_high (
     .clk         (clk),
     .read_i      (base_read),
-    .read_addr_i (stage2.ring),
+    .read_addr_i (RING_PICK_W'(stage2.ring)),
     .read_data_o (base_high_data),
     .write_i     (base_write_valid && base_write_dw[1]),
-    .write_addr_i(base_write_ring),
+    .write_addr_i(RING_PICK_W'(base_write_ring)),
     .write_data_i(base_write_value[63:32])
   );
 
   for (genvar lane = 0; lane < DESC_BATCH; lane++) begin : g_lane
     hep_ram_1r1w #(
-      .DEPTH(CHUNKS),
+      .DEPTH(POOL_CHUNKS),
       .WIDTH(DESC_ENTRY_W)
     ) u_desc (
       .clk         (clk),
       .read_i      (desc_read),
-      .read_addr_i (desc_read_chunk),
+      .read_addr_i (POOL_W'(desc_read_chunk)),
       .read_data_o (desc_data[lane]),
       .write_i     (fill_valid && fill_lanes[lane]),
-      .write_addr_i(fill_chunk[lane]),
+      .write_addr_i(POOL_W'(fill_chunk[lane])),
       .write_data_i(fill_entry[lane])
     );
 
     hep_ram_1r1w #(
-      .DEPTH(CHUNKS),
+      .DEPTH(POOL_CHUNKS),
       .WIDTH(DONE_ENTRY_W)
     ) u_done (
       .clk         (clk),
       .read_i      (done_ram_read),
-      .read_addr_i (desc_read_chunk),
+      .read_addr_i (POOL_W'(desc_read_chunk)),
       .read_data_o (done_ram_data[lane]),
       .write_i     (done_ram_write && done_ram_slot == SLOT_W'(lane)),
-      .write_addr_i(done_ram_chunk[lane]),
+      .write_addr_i(POOL_W'(done_ram_chunk[lane])),
       .write_data_i(done_ram_entry)
     );
   end
@@ -232,7 +252,8 @@ module hep_queue_mgr_data
 
   assign map_b_read = stage2_valid && stage2.act && !stage2.chunk_known && stage2.kind != OP_REG
                    && !(stage2.kind == OP_HANDOUT && stage2.result != HO_OK);
-  assign map_b_addr = {stage2.ring, wslot(stage2.index)};
+  assign map_b_addr = {RING_PICK_W'(stage2.ring), wslot(stage2.index)};
+  assign map_write_unit_addr = {map_write_addr[WSLOT_W+:RING_PICK_W], map_write_addr[WSLOT_W-1:0]};
   assign base_read = stage2_valid && stage2.need_base;
 
   assign wake_valid = stage2_valid && stage2.kind == OP_RETIRE && stage2.act;
@@ -278,7 +299,7 @@ module hep_queue_mgr_data
                         && ((stage3_q.kind == OP_HANDOUT && stage3_q.result == HO_OK)
                             || stage3_q.kind == OP_TXPUSH || stage3_q.kind == OP_WBCHECK);
   assign done_ram_read = valid3_q && stage3_q.act && stage3_q.kind == OP_WBCHECK;
-  assign done_bits3 = done_q[chunk3];
+  assign done_bits3 = done_q[POOL_W'(chunk3)];
 
   assign chunk_free_valid = valid3_q && stage3_q.free_chunk;
   assign chunk_free_id = chunk3;
@@ -389,7 +410,7 @@ module hep_queue_mgr_data
     answer_valid = is_handout4 && stage4_q.result != HO_RETRY;
     answer       = '0;
     answer.ctx   = stage4_q.ctx;
-    answer.ring  = stage4_q.ring;
+    answer.ring  = port_ring(stage4_q.ring);
     case (stage4_q.result)
       HO_OK: begin
         answer.status = DQ_OK;
@@ -421,7 +442,7 @@ module hep_queue_mgr_data
   assign desc_rsp         = desc_rsp_q;
 
   assign tx_push_valid    = is_push4;
-  assign tx_push.ring     = stage4_q.ring;
+  assign tx_push.ring     = port_ring(stage4_q.ring);
   assign tx_push.func     = stage4_q.func;
   assign tx_push.index    = stage4_q.index;
   assign tx_push.buffer   = entry4[DESC_ENTRY_W-1:16];
@@ -522,6 +543,7 @@ module hep_queue_mgr_data
       if (take_rx || take_tx) begin
         intake_tx_first_q <= take_rx;
         intake_q          <= take_tx ? tx_head : rx_head;
+        intake_q.ring     <= unit_ring(take_tx ? tx_head.ring : rx_head.ring);
       end
     end
   end
@@ -529,16 +551,16 @@ module hep_queue_mgr_data
   always_comb begin
     logic [RING_INDEX_W-1:0] mask;
     logic [RING_INDEX_W-1:0] head;
-    head = ring_head[intake_q.ring];
-    mask = RING_INDEX_W'((13'd1 << ring_size_log[intake_q.ring]) - 13'd1);
+    head = ring_head[RING_PICK_W'(intake_q.ring)];
+    mask = RING_INDEX_W'((13'd1 << ring_size_log[RING_PICK_W'(intake_q.ring)]) - 13'd1);
     intake_in_range = ((intake_q.index - head) & mask)
-                    < ((ring_handout[intake_q.ring] - head) & mask);
+                    < ((ring_handout[RING_PICK_W'(intake_q.ring)] - head) & mask);
   end
 
   // The chunk map is read in every cycle, so that its read enable, which
   // reaches every macro, has no logic in front of it
   assign map_a_read = 1'b1;
-  assign map_a_addr = {intake_q.ring, wslot(intake_q.index)};
+  assign map_a_addr = {RING_PICK_W'(intake_q.ring), wslot(intake_q.index)};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,7 +629,7 @@ module hep_queue_mgr_data
     if (mark_valid_q) begin
       check_ring_q  <= mark_q.ring;
       check_index_q <= mark_q.index;
-      check_bits_q  <= done_q[mark_chunk_q] | (DESC_BATCH'(1) << mark_q.index[2:0]);
+      check_bits_q  <= done_q[POOL_W'(mark_chunk_q)] | (DESC_BATCH'(1) << mark_q.index[2:0]);
     end
   end
 
@@ -616,11 +638,11 @@ module hep_queue_mgr_data
   always_comb begin
     logic [RING_INDEX_W-1:0] head;
     logic [  DESC_BATCH-1:0] below_head;
-    head = ring_head[check_ring_q];
+    head = ring_head[RING_PICK_W'(check_ring_q)];
     below_head = DESC_BATCH'((9'd1 << head[2:0]) - 9'd1);
     done_check_valid = check_valid_q &&
       ((wslot(check_index_q) == wslot(head) && (check_bits_q | below_head) == '1) ||
-       ring_expired[check_ring_q]);
+       ring_expired[RING_PICK_W'(check_ring_q)]);
   end
 
   assign done_check_ring = check_ring_q;

@@ -5,7 +5,9 @@
 module hep_queue_mgr_fetch
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int PAIRS = NUM_QUEUE_PAIRS
+) (
   input logic                clk,
   input logic                rst_n,
   input logic                clear_all,
@@ -467,7 +469,7 @@ module hep_queue_mgr_fetch
       slot_prefetch_q <= '0;
     end else begin
       for (int s = 0; s < READ_SLOTS; s++) begin
-        slot_prefetch_q[s] <= func_q[s] != FUNC_W'(PF_FUNC) && ring_q[s] < RING_W'(NUM_QUEUE_PAIRS);
+        slot_prefetch_q[s] <= func_q[s] != FUNC_W'(PF_FUNC) && ring_q[s] < RING_W'(PAIRS);
       end
     end
   end

@@ -5,7 +5,9 @@
 module hep_queue_mgr_handout
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int RINGS = NUM_RINGS
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  logic                          clear_all,
@@ -16,7 +18,7 @@ module hep_queue_mgr_handout
   output logic      [LOCAL_QUEUE_W-1:0] lookup_queue,
   input  logic      [      QUEUE_W-1:0] lookup_pair,
   input  logic                          lookup_hit,
-  input  logic      [    NUM_RINGS-1:0] handout_ready,
+  input  logic      [        RINGS-1:0] handout_ready,
   output logic                          handout_valid,
   output logic      [       RING_W-1:0] handout_ring,
   output logic      [     XL_CTX_W-1:0] handout_ctx,
@@ -30,6 +32,7 @@ module hep_queue_mgr_handout
 );
 
   localparam int COUNT_W = $clog2(WAIT_ENTRIES + 1);
+  localparam int RING_PICK_W = $clog2(RINGS);
 
   // ===========================================================================
   // Intake
@@ -82,7 +85,7 @@ module hep_queue_mgr_handout
   logic [    XL_CTX_W-1:0] ctx_q           [WAIT_ENTRIES];
   logic [      FUNC_W-1:0] func_q          [WAIT_ENTRIES];
   logic [WAIT_ENTRIES-1:0] older_q         [WAIT_ENTRIES];
-  logic [   NUM_RINGS-1:0] ring_inflight_q;
+  logic [       RINGS-1:0] ring_inflight_q;
 
   // Free entry for the intake
   logic                    free_found;
@@ -179,19 +182,19 @@ module hep_queue_mgr_handout
   assign handout_ctx    = offer_ctx_q;
   assign handout_refuse = offer_refuse_q;
 
-  logic                 insert;
-  logic                 remove;
+  logic              insert;
+  logic              remove;
 
-  logic [NUM_RINGS-1:0] ring_inflight_next;
-  logic [   RING_W-1:0] ring_next          [WAIT_ENTRIES];
+  logic [ RINGS-1:0] ring_inflight_next;
+  logic [RING_W-1:0] ring_next          [WAIT_ENTRIES];
 
   assign insert = lookup_valid_q && free_found;
   assign remove = result_valid && !result_retry;
 
   always_comb begin
     ring_inflight_next = ring_inflight_q;
-    if (taken_valid_q) ring_inflight_next[taken_ring_q] = 1'b1;
-    if (result_valid) ring_inflight_next[ring_q[result_entry]] = 1'b0;
+    if (taken_valid_q) ring_inflight_next[RING_PICK_W'(taken_ring_q)] = 1'b1;
+    if (result_valid) ring_inflight_next[RING_PICK_W'(ring_q[result_entry])] = 1'b0;
     for (int i = 0; i < WAIT_ENTRIES; i++) begin
       ring_next[i] = (insert && free_entry == WAIT_W'(i)) ? {1'b0, lookup_pair_q} : ring_q[i];
     end
@@ -203,8 +206,8 @@ module hep_queue_mgr_handout
       entry_busy_q  <= '0;
     end else begin
       for (int i = 0; i < WAIT_ENTRIES; i++) begin
-        entry_ready_q[i] <= handout_ready[ring_next[i]];
-        entry_busy_q[i]  <= !clear_all && ring_inflight_next[ring_next[i]];
+        entry_ready_q[i] <= handout_ready[RING_PICK_W'(ring_next[i])];
+        entry_busy_q[i]  <= !clear_all && ring_inflight_next[RING_PICK_W'(ring_next[i])];
       end
     end
   end

@@ -5,7 +5,9 @@
 module hep_queue_mgr_regs
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int PAIRS = NUM_QUEUE_PAIRS
+) (
   input  logic                         clk,
   input  logic                         rst_n,
   input  logic                         clear_all,
@@ -20,7 +22,7 @@ module hep_queue_mgr_regs
   input  logic     [   WB_TIMER_W-1:0] wb_timer_write_value,
   input  logic                         idle_timer_write_valid,
   input  logic     [ IDLE_TIMER_W-1:0] idle_timer_write_value,
-  output qmap_t                        qmap                  [NUM_QUEUE_PAIRS],
+  output qmap_t                        qmap                  [PAIRS],
   output logic     [   WB_TIMER_W-1:0] wb_timer,
   output logic     [ IDLE_TIMER_W-1:0] idle_timer,
   input  logic     [       FUNC_W-1:0] lookup_func,
@@ -31,13 +33,14 @@ module hep_queue_mgr_regs
 
   localparam int MAP_ENTRIES = NUM_FUNC * LOCAL_QUEUES;
   localparam int MAP_W = $clog2(MAP_ENTRIES);
+  localparam int PAIR_W = $clog2(PAIRS);
 
   // ===========================================================================
   // Queue map and its reverse map
   // ===========================================================================
 
-  qmap_t               qmap_q   [NUM_QUEUE_PAIRS];
-  logic  [QUEUE_W-1:0] reverse_q[    MAP_ENTRIES];
+  qmap_t               qmap_q   [      PAIRS];
+  logic  [QUEUE_W-1:0] reverse_q[MAP_ENTRIES];
 
   function automatic logic [MAP_W-1:0] map_index(logic [FUNC_W-1:0] func,
                                                  logic [LOCAL_QUEUE_W-1:0] local_queue);
@@ -45,21 +48,22 @@ module hep_queue_mgr_regs
   endfunction
 
   // A reverse entry may be stale after a remap, so every use confirms it
-  // against the queue map.
+  // against the queue map. With fewer pairs than a pair number can name, the
+  // high bits of a pair number are ignored.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int q = 0; q < NUM_QUEUE_PAIRS; q++) qmap_q[q] <= '0;
+      for (int q = 0; q < PAIRS; q++) qmap_q[q] <= '0;
       for (int e = 0; e < MAP_ENTRIES; e++) reverse_q[e] <= '0;
     end else if (clear_all) begin
-      for (int q = 0; q < NUM_QUEUE_PAIRS; q++) qmap_q[q] <= '0;
+      for (int q = 0; q < PAIRS; q++) qmap_q[q] <= '0;
       for (int e = 0; e < MAP_ENTRIES; e++) reverse_q[e] <= '0;
     end else if (qmap_write_valid) begin
-      qmap_q[qmap_write_pair] <= qmap_write_value;
+      qmap_q[PAIR_W'(qmap_write_pair)] <= qmap_write_value;
       if (qmap_write_value.valid && 32'(map_index(
           qmap_write_value.func, qmap_write_value.local_queue
         )) < MAP_ENTRIES) begin
         reverse_q[map_index(qmap_write_value.func, qmap_write_value.local_queue)] <=
-          qmap_write_pair;
+          QUEUE_W'(PAIR_W'(qmap_write_pair));
       end
     end
   end
@@ -77,9 +81,9 @@ module hep_queue_mgr_regs
   end
 
   assign lookup_pair = lookup_candidate;
-  assign lookup_hit  = qmap_q[lookup_candidate].valid
-                    && qmap_q[lookup_candidate].func == lookup_func
-                    && qmap_q[lookup_candidate].local_queue == lookup_queue;
+  assign lookup_hit  = qmap_q[PAIR_W'(lookup_candidate)].valid
+                    && qmap_q[PAIR_W'(lookup_candidate)].func == lookup_func
+                    && qmap_q[PAIR_W'(lookup_candidate)].local_queue == lookup_queue;
 
   // ===========================================================================
   // Timers
@@ -147,9 +151,9 @@ module hep_queue_mgr_regs
   logic    pf_access;
 
   assign pf_access = !decode_req_q.vf_bar && decode_req_q.func == FUNC_W'(PF_FUNC);
-  assign vf_owned  = qmap_q[decode_pair_q].valid
-                  && qmap_q[decode_pair_q].func == decode_req_q.func
-                  && qmap_q[decode_pair_q].local_queue == decode_local_q;
+  assign vf_owned  = qmap_q[PAIR_W'(decode_pair_q)].valid
+                  && qmap_q[PAIR_W'(decode_pair_q)].func == decode_req_q.func
+                  && qmap_q[PAIR_W'(decode_pair_q)].local_queue == decode_local_q;
 
   always_comb begin
     next_op           = '0;

@@ -5,29 +5,31 @@
 module hep_queue_mgr_ring_checker
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter int RINGS = NUM_RINGS
+) (
   input logic                             clk,
   input logic                             rst_n,
   input logic                             op2_valid_q,
   input logic       [         RING_W-1:0] stage_ring,
   input ring_view_t                       view_q,
-  input logic       [      NUM_RINGS-1:0] enable_q,
-  input logic       [      NUM_RINGS-1:0] error_q,
-  input logic       [      NUM_RINGS-1:0] irq_enable_q,
-  input logic       [      NUM_RINGS-1:0] drain_q,
-  input logic       [      NUM_RINGS-1:0] base_low_set_q,
-  input logic       [      NUM_RINGS-1:0] base_high_set_q,
-  input logic       [      NUM_RINGS-1:0] idle_hold_q,
-  input logic       [       VECTOR_W-1:0] vector_q           [NUM_RINGS],
-  input logic       [                3:0] size_log_q         [NUM_RINGS],
-  input logic       [   RING_INDEX_W-1:0] tail_q             [NUM_RINGS],
-  input logic       [   RING_INDEX_W-1:0] fetch_q            [NUM_RINGS],
-  input logic       [   RING_INDEX_W-1:0] ready_q            [NUM_RINGS],
-  input logic       [   RING_INDEX_W-1:0] handout_q          [NUM_RINGS],
-  input logic       [   RING_INDEX_W-1:0] head_q             [NUM_RINGS],
-  input logic       [CHUNKS_PER_RING-1:0] chunk_valid_q      [NUM_RINGS],
-  input logic       [   RING_COUNT_W-1:0] chunk_count_q      [NUM_RINGS],
-  input logic       [   RING_COUNT_W-1:0] read_count_q       [NUM_RINGS],
+  input logic       [          RINGS-1:0] enable_q,
+  input logic       [          RINGS-1:0] error_q,
+  input logic       [          RINGS-1:0] irq_enable_q,
+  input logic       [          RINGS-1:0] drain_q,
+  input logic       [          RINGS-1:0] base_low_set_q,
+  input logic       [          RINGS-1:0] base_high_set_q,
+  input logic       [          RINGS-1:0] idle_hold_q,
+  input logic       [       VECTOR_W-1:0] vector_q           [RINGS],
+  input logic       [                3:0] size_log_q         [RINGS],
+  input logic       [   RING_INDEX_W-1:0] tail_q             [RINGS],
+  input logic       [   RING_INDEX_W-1:0] fetch_q            [RINGS],
+  input logic       [   RING_INDEX_W-1:0] ready_q            [RINGS],
+  input logic       [   RING_INDEX_W-1:0] handout_q          [RINGS],
+  input logic       [   RING_INDEX_W-1:0] head_q             [RINGS],
+  input logic       [CHUNKS_PER_RING-1:0] chunk_valid_q      [RINGS],
+  input logic       [   RING_COUNT_W-1:0] chunk_count_q      [RINGS],
+  input logic       [   RING_COUNT_W-1:0] read_count_q       [RINGS],
   input logic                             chunk_write_valid_q,
   input logic       [         RING_W-1:0] chunk_write_ring_q,
   input logic       [        WSLOT_W-1:0] chunk_write_wslot_q,
@@ -83,7 +85,9 @@ module hep_queue_mgr_ring_checker
 
 endmodule
 
-bind hep_queue_mgr_ring hep_queue_mgr_ring_checker u_ring_checker (
+bind hep_queue_mgr_ring hep_queue_mgr_ring_checker #(
+  .RINGS(RINGS)
+) u_ring_checker (
   .clk                (clk),
   .rst_n              (rst_n),
   .op2_valid_q        (op2_valid_q),

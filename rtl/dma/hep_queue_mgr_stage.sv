@@ -90,6 +90,7 @@ module hep_queue_mgr_stage
 );
 
   localparam int COUNT_W = RING_COUNT_W;
+  localparam int PAIR_W = $clog2(PAIRS);
 
   // ===========================================================================
   // Ring stage
@@ -380,9 +381,10 @@ module hep_queue_mgr_stage
             endcase
           end
           REG_QMAP: begin
-            stage_next.rdata[FUNC_W-1:0]                    = qmap[op_q.reg_op.pair].func;
-            stage_next.rdata[QMAP_LOCAL_LSB+:LOCAL_QUEUE_W] = qmap[op_q.reg_op.pair].local_queue;
-            stage_next.rdata[QMAP_VALID]                    = qmap[op_q.reg_op.pair].valid;
+            stage_next.rdata[FUNC_W-1:0] = qmap[PAIR_W'(op_q.reg_op.pair)].func;
+            stage_next.rdata[QMAP_LOCAL_LSB+:LOCAL_QUEUE_W] =
+              qmap[PAIR_W'(op_q.reg_op.pair)].local_queue;
+            stage_next.rdata[QMAP_VALID] = qmap[PAIR_W'(op_q.reg_op.pair)].valid;
           end
           REG_WBT:   stage_next.rdata = 64'(wb_timer);
           REG_IDLET: stage_next.rdata = 64'(idle_timer);

@@ -101,9 +101,13 @@ package tb_queue_mgr_pkg;
 
 endpackage
 
-module tb_queue_mgr;
+module tb_queue_mgr
   import hep_pkg::*;
   import tb_queue_mgr_pkg::*;
+#(
+  parameter int PAIRS       = NUM_QUEUE_PAIRS,
+  parameter int POOL_CHUNKS = hep_queue_mgr_pkg::CHUNKS
+);
 
   // ===========================================================================
   // Clock, reset, design
@@ -169,7 +173,10 @@ module tb_queue_mgr;
 
   always #2 clk = ~clk;
 
-  hep_queue_mgr dut (
+  hep_queue_mgr #(
+    .PAIRS      (PAIRS),
+    .POOL_CHUNKS(POOL_CHUNKS)
+  ) dut (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .cfg_func_ctrl            (cfg_func_ctrl),
@@ -756,7 +763,9 @@ module tb_queue_mgr;
                 check(wb_wait_limit == 0 || waited <= wb_wait_limit, $sformatf(
                       "ring %0d index %0d written back %0d cycles after its report",
                       wr.ring,
-                      m.mask(m.wb_next + j),
+                      m.mask(
+                        m.wb_next + j
+                      ),
                       waited
                       ));
               end
@@ -1739,6 +1748,7 @@ module tb_queue_mgr;
     xlate_hold_left = 0;
     xlate_holds     = 0;
     if (!$value$plusargs("SCENARIO=%s", scenario)) scenario = "traffic";
+    $display("queue manager of %0d pairs and %0d chunks, scenario %s", PAIRS, POOL_CHUNKS, scenario);
     for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
     read_error_ring          = -1;
     fault_ring               = -1;
