@@ -220,21 +220,33 @@ size given by its row in ``syn/config.mk``. Cells are counted after synthesis
 and after layout, hold buffers included. Slacks are the worst of each kind in
 picoseconds at the end of the flow.
 
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
-hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
-hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+=============  ==========  =========  =======  =============  ===  ========  =======  ========  =======  ======
+Unit           Size        Synthesis  Layout   Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
+=============  ==========  =========  =======  =============  ===  ========  =======  ========  =======  ======
+hep_parser     full        13,615     17,642   18,293/18,293  0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space  full        12,240     17,513   19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx     full        23,206     29,117   30,054/30,054  0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx     full        30,933     42,987   48,578/48,578  0    164.9     22.5     314.3     12.6     pass
+hep_stats      full        12,495     15,274   16,116/16,116  0    154.8     66.6     301.4     9.3      pass
+hep_mmio       full        21,305     26,058   27,362/27,362  0    579.3     43.5     981.8     14.0     pass
+hep_dma_rx     8 contexts  39,992     52,862   55,561/55,561  0    61.9      64.3     258.4     7.1      pass
+hep_acl        16 rules    39,680     45,532   45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
+hep_queue_mgr  8 pairs,    132,478    191,328  195,299/       0    -478.2    33.4     -250.7    7.5      fail
+               256 chunks                      195,299
+=============  ==========  =========  =======  =============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,680 cells, just under the limit of one layout.
+
+``hep_queue_mgr`` was laid out once at its row of ``syn/config.mk`` (8 pairs,
+256 chunks, 79 macros), from the sources of commit e743fc8, although it
+stays above the 40,000 cells of one layout (see below). Every net was routed
+with no violation and hold was met, but setup missed at both corners. The
+worst endpoints are output ports against their 889 ps budget
+(``qmgr_dmatx_done_ready`` and ``qmgr_dmarx_done_ready`` at -478.2 ps WC, then
+the line read and tag release of the fill), and the completion line data into
+the prefetch intake registers (-274.0 ps WC), across a die sized for 191,328
+cells.
 
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.

@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_queue_mgr``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter, and ``hep_queue_mgr`` has 132,478 cells at 8 pairs and 256 chunks, its row in ``syn/config.mk``, see the implementation notes), or, for ``hep_acl`` at 16 rules, for lack of time. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL.
+     - ``make pnr`` passes for ``hep_parser``, ``hep_cfg_space``, ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_stats`` and ``hep_dma_rx`` (at 8 contexts). ``hep_mmio`` ends with 3 router violations on M4 at one pin of a mailbox macro. ``hep_xlate``, ``hep_flow_table``, ``hep_port``, ``hep_classify``, ``hep_irq``, ``hep_acl``, ``hep_dma_tx`` and ``hep_cpl_tracker`` were not laid out, because they stay above 40,000 cells at the sizes their parameters allow (``hep_irq`` has 67,938 cells and no size parameter), or, for ``hep_acl`` at 16 rules, for lack of time. ``hep_queue_mgr`` also stays above 40,000 cells at its smallest row (132,478 at 8 pairs and 256 chunks, ``syn/config.mk``), because its read slots, reverse queue map, prefetch queue, waiting requests and writeback records have no size parameter. One round of ``make pnr-queue_mgr`` at that row (commit e743fc8) routed every net with no violation and met hold, but missed setup by 478.2 ps at WC and 250.7 ps at BC, on output ports against their 889 ps budget (``qmgr_dmatx_done_ready``, ``qmgr_dmarx_done_ready``, the fill's line read and tag release) and on the completion line data into the prefetch intake. No second round was made, so these paths are not mended. The RTL of every unit has changed since those layouts, for the timing rules and the TX frame buffer, and no layout was made of the present RTL.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
