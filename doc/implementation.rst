@@ -310,6 +310,8 @@ hep_stats      15,274        none                                 pass        15
                (12 macros)
 hep_dma_rx     52,862        an x constant                        pass        64             pass
                (12 macros)
+hep_queue_mgr  191,328       an x constant and an x of an array   fail (WC    280            pass
+               (79 macros)   index                                setup)
 =============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
@@ -319,7 +321,10 @@ that netlist was proved. In every unit the netlist of the layout was the same,
 byte for byte, as a synthesis of the sources that were proved.
 
 ``hep_acl`` at 16 rules was laid out and proved later, from the sources of
-commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
+commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. ``hep_queue_mgr`` at 8 pairs and
+256 chunks was laid out and proved from the sources of commit e743fc8
+(``make pnr-queue_mgr`` and ``make equiv-queue_mgr``). Its layout missed setup,
+but the routed netlist was proved. The
 passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
