@@ -291,24 +291,25 @@ commit 3703df1. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit             Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser       full        13,553     17,355  17,947/17,947  0    607.2     37.9     740.4     26.5     pass
-hep_cfg_space    full        12,472     17,756  19,760/19,760  0    423.0     30.7     645.4     23.9     pass
-hep_tlp_rx       full        23,340     30,486  31,427/31,427  0    242.6     55.2     556.3     28.5     pass
-hep_tlp_tx       full        30,101     42,134  47,867/47,867  0    202.6     34.5     544.4     24.7     pass
-hep_stats        full        13,458     16,405  17,247/17,247  0    329.2     62.7     603.6     14.3     pass
-hep_mmio         full        21,313     25,943  27,247/27,247  0    502.4     50.9     688.1     17.8     pass
-hep_dma_rx       8 contexts  48,481     62,134  65,302/65,302  0    190.2     54.0     557.0     12.5     pass
-hep_acl          16 rules    39,630     45,251  45,642/45,642  0    550.6     44.5     704.4     20.0     pass
-hep_irq          16 VFs      32,540     40,367  40,858/40,858  0    152.3     47.5     552.4     18.1     pass
-hep_classify     512 VLANs   36,606     48,510  49,500/49,500  0    298.3     62.0     577.5     13.4     pass
-hep_port         16 blocks   36,079     55,771  58,453/58,453  0    77.0      44.8     487.4     0.6      pass
-hep_cpl_tracker  32 tags     38,456     53,615  56,705/56,705  0    184.4     49.1     449.2     12.9     pass
-hep_flow_table   32 buckets  57,452     80,265  84,426/84,426  0    125.8     20.1     521.2     14.5     pass
-hep_xlate        4 walkers   68,917     82,289  83,755/83,755  0    176.7     51.0     513.2     13.6     pass
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+hep_parser       full        13,553     17,355   17,947/17,947    0    607.2     37.9     740.4     26.5     pass
+hep_cfg_space    full        12,472     17,756   19,760/19,760    0    423.0     30.7     645.4     23.9     pass
+hep_tlp_rx       full        23,340     30,486   31,427/31,427    0    242.6     55.2     556.3     28.5     pass
+hep_tlp_tx       full        30,101     42,134   47,867/47,867    0    202.6     34.5     544.4     24.7     pass
+hep_stats        full        13,458     16,405   17,247/17,247    0    329.2     62.7     603.6     14.3     pass
+hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
+hep_dma_rx       8 contexts  48,481     62,134   65,302/65,302    0    190.2     54.0     557.0     12.5     pass
+hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6     44.5     704.4     20.0     pass
+hep_irq          16 VFs      32,540     40,367   40,858/40,858    0    152.3     47.5     552.4     18.1     pass
+hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
+hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
+hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
+hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
+hep_xlate        4 walkers   68,917     82,289   83,755/83,755    0    176.7     51.0     513.2     13.6     pass
+hep_queue_mgr    8 pairs     132,478    191,328  195,299/195,299  0    -478.2    33.4     -250.7    7.5      fail
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,630 cells, just under the limit of one layout. ``hep_dma_rx`` at 8
@@ -347,36 +348,37 @@ build is the same design. The reduced values are the rows of
 Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
 default, and a value outside that range stops elaboration.
 
-==============  ==========  ==================================  =======  =======  ===========================
-Unit            Parameter   Sets                                Default  Reduced  Unit tests at reduced size
-==============  ==========  ==================================  =======  =======  ===========================
-hep_flow_table  BUCKETS     buckets of each sub-table, so the   2,048    32       ``flow_reduced``,
-                            depth of the way RAMs and the                         ``flow_reduced_displace``
-                            occupancy flops
-hep_xlate       WALKERS     table walkers                       16       4        ``xlate_reduced``,
-                                                                                  ``xlate_reduced_parallel``,
-                                                                                  ``xlate_reduced_pin``,
-                                                                                  ``xlate_reduced_cache``
-hep_xlate       WALK_CACHE  walk cache entries                  64       8
-hep_xlate       WAITERS     waiter table entries                32       8
-hep_xlate       PIN_CTXS    pin slots of each client, one per   64       4
-                            context
-==============  ==========  ==================================  =======  =======  ===========================
+==============  ==========  ==================================  =======  =======  ====================
+``hep_queue_mgr`` was laid out once at its row of ``syn/config.mk`` (8 pairs,
+256 chunks, 79 macros), from the sources of commit e743fc8, although it
+stays above the 40,000 cells of one layout. Every net was routed with no
+violation and hold was met, but setup missed at both corners. The worst
+endpoints are output ports against their 889 ps budget
+(``qmgr_dmatx_done_ready`` and ``qmgr_dmarx_done_ready`` at -478.2 ps WC,
+then the line read and tag release of the fill), and the completion line
+data into the prefetch intake registers (-274.0 ps WC).
 
-A reduced flow table keeps the full alternate-bucket field in each entry,
-with its upper bits zero. A reduced translation unit stores no pin for a
-context above its pin slots, so its clients use only the contexts that have
-one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
 
-Neither unit comes under 40,000 cells at these sizes. The flow table gives
-57,452 cells at 32 buckets, and the translation unit 68,917 at the
-reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
-what remains is the state of each of the 65 functions and the selects that
-read it, which no size parameter reaches. In the flow table these are the
-generations, result queues and discard counts, and in the translation unit
-the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
-functions at a cap of two walkers each and needs more walkers than the
-reduced size has, so it runs at full size only.
+``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
+two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
+them shared). Their defaults are the package constants (128 pairs and 512
+chunks), so the default build is the same design, and
+``make synth-unit-queue_mgr`` gave the same netlist, byte for byte, before and
+after the parameters were added. Inside the unit the TX ring of pair *p* is
+ring ``PAIRS`` + *p*, while at the ports it keeps its number 128 + *p*, so the
+unit testbench runs at any size. The unit tests ``qm_reduced`` (8 pairs, 256
+chunks) and ``qm_reduced_pool`` (8 pairs, 64 chunks) run the traffic scenario
+at reduced size.
+
+At 8 pairs and 256 chunks, the row of ``syn/config.mk``, synthesis gives
+132,478 cells, 24,655 of them registers (synthesis step of
+``make pnr-queue_mgr``), against 393,838 at full size
+(``make synth-unit-queue_mgr``). The remainder is set by structures that no
+parameter sizes: the 32 read slots with their fill order and retire queue,
+the reverse queue map of 65 functions with 8 local queues each, the prefetch
+queue of 16 buffers, the waiting descriptor requests of 32 RX contexts and
+the writeback records. The unit therefore stays above the 40,000 cells of one
+layout.
 
 Equivalence
 ===========
@@ -426,6 +428,8 @@ hep_flow_table   80,265        an x constant and an x of an array   pass        
                  (83 macros)   index
 hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
                  (12 macros)   index
+hep_queue_mgr    191,328       an x constant and an x of an array   fail (WC    280            pass
+                 (79 macros)   index                                setup)
 ===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` on the layout that
@@ -436,47 +440,11 @@ Where the reference holds an unknown value, the proof lets the netlist take
 any value there. The table below gives each kind of unknown that the eight
 units hold and why no defined value is lost.
 
-=====================  =================  ==============================================
-Unknown                Units              Reason
-=====================  =================  ==============================================
-x constants            ``hep_cfg_space``  The reference fills an ``if`` and ``else if``
-                       ``hep_mmio``       chain that loads a register with x for the case
-                       ``hep_dma_rx``     where no branch is taken. The register holds in
-                                          that case, so the x is never loaded.
-FIFO read data         ``hep_tlp_rx``     Flop storage is read at an index that the
-(``pop_data_o``)                          reference cannot bound by the depth, and it
-                                          gives x past the end. ``hep_fifo`` wraps its
-                                          pointers below the depth, so that read never
-                                          happens.
-=====================  =================  ==============================================
-
-``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs, ``hep_port`` at 16
-blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out
-with ``make pnr-UNIT`` from the sources of commit fa0fbad (``hep_irq``) and
-6c29f1e (the other three), and their reports pass ``syn/pnr_report.py`` as
-it stands at commit 2d4c493. They were proved with ``make equiv-UNIT`` on the
-sources of commit 2d4c493, in which only the bound checkers of the four
-units, which synthesis does not read, differ from the layouts, and each
-netlist of the layout was the same as a synthesis of the proved sources. The FIFO read data of ``hep_classify`` (its ACL
-response FIFO of 18 entries) and of ``hep_cpl_tracker`` (its TX pair free
-list of 20 entries) are unknowns of the kind given in the table above. At 16
-VFs the moderation settings of ``hep_irq`` have 160 entries in flops behind
-an 8-bit index, so the proof takes a read past the last entry as x. Every
-index that reaches that RAM comes from a vector that exists, so no such read
-occurs. The source of the x constants of ``hep_port`` and
-``hep_cpl_tracker`` in the reference was not traced.
-
-``hep_flow_table`` at 32 buckets was laid out from the sources of commit
-f25f5ba and proved from those of commit dec3c6c, whose flow table sources
-differ from them only in the layout of the text. ``hep_xlate`` at its
-reduced sizes was laid out from the sources of commit e8e7d24 and proved
-from those of commit dec3c6c, which adds a property to the bound checker
-only (``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of
-the layout was the same, byte for byte, as a synthesis of the proved
-sources.
-For each unit the reference reported one kind of x constant and one x of an
-array index, which the proof takes as free values. Their source lines were
-not traced.
+=====================  =================  =======================================
+``hep_queue_mgr`` at 8 pairs and 256 chunks was laid out and proved from the
+sources of commit e743fc8 (``make pnr-queue_mgr`` and
+``make equiv-queue_mgr``). Its layout missed setup, and the routed netlist
+was proved all the same.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to

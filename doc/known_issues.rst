@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` and ``hep_dma_tx`` are not yet laid out on the present RTL.
+     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks (132,478 cells after synthesis) routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets, after one round (``make pnr-queue_mgr``). ``hep_dma_tx`` is not yet laid out on the present RTL.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
@@ -75,8 +75,6 @@ not fail CI.
      - Reason
    * - ``dv/top`` tx_line_rate_256, ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
      - Host TX of 256-byte frames, see the missed targets above.
-   * - ``dv/unit/queue_mgr`` qm_slow_funcs
-     - No per-function limit on descriptor reads, see the weaknesses below.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
 
@@ -175,11 +173,11 @@ test in the suite.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.60 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
-   * - Descriptor reads of stalled functions
-     - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
+     - One ring hands out a descriptor every 9.60 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+   * - Read limit of a function that slows down
+     - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_dma_tx`` meets by 60 ps and keeps an endpoint at -54.1 ps from its frame pick into the sender, and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, and the translation unit's walker compares are registered in stage 1.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_dma_tx`` meets by 60 ps and keeps an endpoint at -54.1 ps from its frame pick into the sender, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, and the translation unit's walker compares are registered in stage 1.
    * - TX DMA area
      - The 64 TX contexts, the two 32 KB frame buffers, and the ring counts and parking queues of the ring cap bring TX DMA to 468,213 cells (97,825 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)

@@ -35,6 +35,7 @@ unit_params_port        = BLOCKS 16 FUNCS 16
 unit_params_cpl_tracker = TX_TAGS 8 DESC_TAGS 16 WALK_TAGS 8 TX_LINES 32 FUNCS 16
 unit_params_flow_table  = BUCKETS 32
 unit_params_xlate       = WALKERS 4 WALK_CACHE 8 WAITERS 8 PIN_CTXS 4
+unit_params_queue_mgr   = PAIRS 8 POOL_CHUNKS 256
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 

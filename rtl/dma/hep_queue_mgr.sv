@@ -5,7 +5,12 @@
 module hep_queue_mgr
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
-(
+#(
+  parameter  int PAIRS       = NUM_QUEUE_PAIRS,
+  parameter  int POOL_CHUNKS = CHUNKS,
+  localparam int RINGS       = 2 * PAIRS,
+  localparam int SHARED      = POOL_CHUNKS * SHARED_CHUNKS / CHUNKS
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  func_ctrl_t                    cfg_func_ctrl,
@@ -100,7 +105,7 @@ module hep_queue_mgr
   logic    [   WB_TIMER_W-1:0] wb_timer_write_value;
   logic                        idle_timer_write_valid;
   logic    [ IDLE_TIMER_W-1:0] idle_timer_write_value;
-  qmap_t                       qmap                   [NUM_QUEUE_PAIRS];
+  qmap_t                       qmap                   [PAIRS];
   logic    [   WB_TIMER_W-1:0] wb_timer;
   logic    [ IDLE_TIMER_W-1:0] idle_timer;
   logic    [       FUNC_W-1:0] lookup_func;
@@ -108,7 +113,9 @@ module hep_queue_mgr
   logic    [      QUEUE_W-1:0] lookup_pair;
   logic                        lookup_hit;
 
-  hep_queue_mgr_regs u_regs (
+  hep_queue_mgr_regs #(
+    .PAIRS(PAIRS)
+  ) u_regs (
     .clk                   (clk),
     .rst_n                 (rst_n),
     .clear_all             (clear_all),
@@ -142,7 +149,7 @@ module hep_queue_mgr
   logic       [        WAIT_W-1:0] handout_entry;
   logic                            handout_refuse;
   logic                            handout_take;
-  logic       [     NUM_RINGS-1:0] handout_ready;
+  logic       [         RINGS-1:0] handout_ready;
   logic                            retire_valid;
   retire_t                         retire;
   logic                            retire_take;
@@ -163,6 +170,7 @@ module hep_queue_mgr
   logic       [   READ_SLOT_W-1:0] slot_event_id;
   logic                            kill_valid;
   logic       [        RING_W-1:0] kill_ring;
+  logic                            halt_valid;
   logic                            record_avail;
   logic       [   WB_RECORD_W-1:0] record_id;
   logic                            record_take;
@@ -176,10 +184,10 @@ module hep_queue_mgr
   logic       [        RING_W-1:0] done_check_ring;
   logic                            wb_idle_valid;
   logic       [        RING_W-1:0] wb_idle_ring;
-  logic       [  RING_INDEX_W-1:0] ring_head         [NUM_RINGS];
-  logic       [  RING_INDEX_W-1:0] ring_handout      [NUM_RINGS];
-  logic       [               3:0] ring_size_log     [NUM_RINGS];
-  logic       [     NUM_RINGS-1:0] ring_expired;
+  logic       [  RING_INDEX_W-1:0] ring_head         [RINGS];
+  logic       [  RING_INDEX_W-1:0] ring_handout      [RINGS];
+  logic       [               3:0] ring_size_log     [RINGS];
+  logic       [         RINGS-1:0] ring_expired;
   logic                            stage2_valid;
   stage_t                          stage2;
   logic                            map_write_valid;
@@ -197,13 +205,17 @@ module hep_queue_mgr
   logic                            irq_push_valid;
   irq_event_t                      irq_push;
   logic       [      NUM_FUNC-1:0] pipe_func_busy;
+  logic                            fetch_limit;
   logic       [      NUM_FUNC-1:0] reset_ack;
   logic                            commit_in_range;
   logic                            done_clear_check;
   logic       [       CHUNK_W-1:0] borrowed;
 
   hep_queue_mgr_ring #(
-    .TX_FIFO_DEPTH(TX_FIFO_DEPTH)
+    .TX_FIFO_DEPTH(TX_FIFO_DEPTH),
+    .PAIRS        (PAIRS),
+    .POOL_CHUNKS  (POOL_CHUNKS),
+    .SHARED       (SHARED)
   ) u_ring (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -250,6 +262,7 @@ module hep_queue_mgr
     .slot_event_id         (slot_event_id),
     .kill_valid            (kill_valid),
     .kill_ring             (kill_ring),
+    .halt_valid            (halt_valid),
     .record_avail          (record_avail),
     .record_id             (record_id),
     .record_take           (record_take),
@@ -257,6 +270,7 @@ module hep_queue_mgr
     .record_release_id     (record_release_id),
     .tx_pop                (tx_pop),
     .irq_room              (irq_room),
+    .fetch_limit           (fetch_limit),
     .done_arm_valid        (done_arm_valid),
     .done_arm_ring         (done_arm_ring),
     .done_check_valid      (done_check_valid),
@@ -317,7 +331,10 @@ module hep_queue_mgr
   logic       [               NUM_FUNC-1:0] stage_func_busy;
   logic                                     commit_done_ok;
 
-  hep_queue_mgr_data u_data (
+  hep_queue_mgr_data #(
+    .PAIRS      (PAIRS),
+    .POOL_CHUNKS(POOL_CHUNKS)
+  ) u_data (
     .clk                 (clk),
     .rst_n               (rst_n),
     .clear_all           (clear_all),
@@ -397,7 +414,9 @@ module hep_queue_mgr
 
   logic [NUM_FUNC-1:0] handout_func_busy;
 
-  hep_queue_mgr_handout u_handout (
+  hep_queue_mgr_handout #(
+    .RINGS(RINGS)
+  ) u_handout (
     .clk           (clk),
     .rst_n         (rst_n),
     .clear_all     (clear_all),
@@ -439,7 +458,9 @@ module hep_queue_mgr
   logic                           mrd_ready;
   logic            [NUM_FUNC-1:0] fetch_func_busy;
 
-  hep_queue_mgr_fetch u_fetch (
+  hep_queue_mgr_fetch #(
+    .PAIRS(PAIRS)
+  ) u_fetch (
     .clk               (clk),
     .rst_n             (rst_n),
     .clear_all         (clear_all),
@@ -457,6 +478,7 @@ module hep_queue_mgr
     .slot_event_id     (slot_event_id),
     .kill_valid        (kill_valid),
     .kill_ring         (kill_ring),
+    .halt_valid        (halt_valid),
     .fetch_rec_valid   (fetch_rec_valid),
     .fetch_rec         (fetch_rec),
     .wake_valid        (wake_valid),
@@ -499,6 +521,7 @@ module hep_queue_mgr
     .fill_chunk        (fill_chunk),
     .fill_lanes        (fill_lanes),
     .fill_entry        (fill_entry),
+    .limit_reached     (fetch_limit),
     .func_busy         (fetch_func_busy)
   );
 
