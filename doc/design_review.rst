@@ -220,8 +220,8 @@ the state of each. Rows without a fix are in the known issues.
    * - DR-28
      - 256-byte host frames whose buffers cross a page need two reads each. At 45.29 Mpps and at least 450 cycles per tag that is 90.6 tags against the 80 of the TX share, so the rate is bound near 40 Mpps.
      - medium
-     - None yet. The 256-byte host TX target is a missed target in the known issues.
-     - ``dv/unit/dma_tx`` dma_tx_rate_256, failing
+     - The TX client has 128 pin slots in the translation unit instead of 64, so pins no longer bind. The 80 TX tags stay, because the other shares cannot give any up: a split of 96, 24 and 8 tags reached line rate in TX DMA alone but lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256, and the queue manager left rings undrained with 20 or fewer descriptor tags in its unit testbench. The specification states the limit of about 39 Mpps when every buffer crosses a page, and the case stays a missed target in the known issues.
+     - ``dv/unit/dma_tx`` dma_tx_rate_256_page and ``dv/top`` tx_line_rate_256, passing, and dma_tx_rate_256, failing
    * - DR-29
      - Clearing VF Enable removes the VFs at once and puts them in reset, so a configuration request to a VF in the cycles after the clear could be read as either UR (no function) or CRS (function in reset).
      - low

@@ -1009,7 +1009,7 @@ The table below lists the TX resources and who holds them.
      - 80 tags, 384 lines, shared
      - By one read from its tag allocation until its data have moved into the frame buffer
    * - Pins
-     - 64 pin slots, shared
+     - 128 pin slots, shared
      - By a frame for one page, as described under translation
 
 Admission
@@ -1049,6 +1049,12 @@ in the order their done events arrive. A read that fails (UR, CA, poisoned
 data or timeout) is released without being read. A pin is released after the
 last completion of the last read under its page has arrived or timed out, as
 for every read transfer.
+
+A buffer that crosses a 4 KB boundary takes at least one read on each side of
+it. Each read holds its tag for about 460 cycles at 1 µs read latency, so the
+80 tags of the TX share carry about 78 million reads per second, and 256-byte
+frames whose buffers all cross a page are limited to about 39 Mpps, below
+their line rate of 45.29 Mpps.
 
 Frame buffer
 ^^^^^^^^^^^^
@@ -1322,12 +1328,15 @@ It may therefore hold the pins of every page its buffer spans at once, which is
 at most four because a buffer of up to 9,728 bytes spans at most four 4 KB
 pages. The reads of one page issue while those of the page before are still in
 flight. When a VF frame is admitted it also looks up each later page of its
-buffer without a pin, so that a walk for it starts early. The TX client has 64
-pin slots in the translation unit, fewer than its contexts can hold, so a slot
-is lent to a frame for each pinning lookup and returned when the lookup fails
-or the pin is released. A frame whose next page finds every slot lent waits,
-while the reads under its earlier pins go on. Every held pin takes part in
-invalidation snapshots.
+buffer without a pin, so that a walk for it starts early. The TX client has
+128 pin slots in the translation unit, and the RX and descriptor clients 64
+each. TX needs more because a frame holds each pin for about 480 cycles at
+1 µs read latency, so 256-byte frames at line rate hold up to 97 pins when
+every buffer crosses a page. The slots are still fewer than the TX contexts
+can hold, so a slot is lent to a frame for each pinning lookup and returned
+when the lookup fails or the pin is released. A frame whose next page finds
+every slot lent waits, while the reads under its earlier pins go on. Every
+held pin takes part in invalidation snapshots.
 
 An invalidation command completes when every transfer that was using a
 translation in the command's range when the command took effect has finished

@@ -41,8 +41,7 @@ Missed targets
 --------------
 
 Each row names the make target that measured the figure. The cold RX target
-has had two rounds of work, and host TX of 256-byte frames one round on the
-TX frame buffer.
+and host TX of 256-byte frames across pages have each had two rounds of work.
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +53,9 @@ TX frame buffer.
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
-   * - Host TX at line rate for 256-byte frames, 45.29 Mpps
-     - 38.16 Mpps (84.25 Gb/s on the wire) over 2,000 frames with the MAC at line rate, one fresh buffer in twenty and 79.6 % of page uses hitting the IOTLB, warm-up included (``make test``, ``dv/top`` tx_line_rate_256, xfail). In TX DMA alone at 1 µs read latency, 29.76 Mpps with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each.
-     - A frame holds a pin for each page until the last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. The TX share of the completion tracker has 80 tags, and a buffer across a page needs two reads, each holding its tag for at least 450 cycles, which bounds such frames near 40 Mpps (design review DR-28). With random placement the 64 frame contexts bound the rate as well. This is the first round of the TX frame buffer on this target.
+   * - Host TX at line rate for 256-byte frames whose buffers all cross a page, 45.29 Mpps
+     - 39.02 Mpps after two rounds, over 2,080 frames in TX DMA alone at 1 µs read latency, with all 80 TX tags taken in 82.7 % of the cycles (``make test``, ``dv/unit/dma_tx`` dma_tx_rate_256, xfail). The same frames reached 45.29 Mpps with 96 TX tags, a split that the other tests did not allow.
+     - Each such frame takes two reads, each holding its tag for about 460 cycles, so line rate needs about 93 tags against the 80 of the TX share (design review DR-28). The descriptor and walk shares cannot give tags up: a split of 96, 24 and 8 lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256, and the queue manager left rings undrained with 20 or fewer descriptor tags in its unit testbench. With buffers placed at random (dma_tx_rate_256_page) and in the top-level test (tx_line_rate_256) the target is met. The specification states the limit.
    * - Other rings of a port while one frame waits for a completion timeout (DR-23, DR-27)
      - 62.39 Gb/s on port 0 from 1,000 cycles after the lost read until its frame was written back 9,507 cycles later, against 99.59 Gb/s before it (``make test``, ``dv/top`` tx_lost_completion, xfail), and 9.90 GB/s on the other three rings in TX DMA alone (``dv/unit/dma_tx`` dma_tx_lost_cpl, xfail)
      - Later frames of the waiting ring are still admitted from the port's queue and fill the port's frame buffer while they wait for their turn. Once it is full, the frame at the head of the port's queue waits for chunks and every ring of the port waits with it, until the timeout. A cap on the chunks that one ring may hold behind a frame that is not whole would close it, and was not built.
@@ -76,8 +75,8 @@ not fail CI.
 
    * - Test
      - Reason
-   * - ``dv/top`` tx_line_rate_256, ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
-     - Host TX of 256-byte frames, see the missed targets above.
+   * - ``dv/unit/dma_tx`` dma_tx_rate_256
+     - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` tx_lost_completion, ``dv/unit/dma_tx`` dma_tx_lost_cpl
      - Frames of a waiting ring fill the port's frame buffer, see the missed targets above.
    * - ``dv/unit/queue_mgr`` qm_slow_funcs
@@ -181,6 +180,8 @@ test in the suite.
      - One ring hands out a descriptor every 9.58 cycles against the 9.9 that 256-byte line rate needs (``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
    * - Descriptor reads of stalled functions
      - The 32 descriptor reads in flight, with their tags and the 4 KB descriptor share of the completion buffer, are shared by all functions with no limit per function below the per-ring limit of 16. In ``dv/unit/queue_mgr`` qm_slow_funcs, four functions whose reads take 4,500 cycles (10 µs) each held up to 8 tags, and at times all 32 between them. The test expects at most 2 each and is marked xfail. A limit of 16 reads per function, lowered to 2 after a read completed more than 2,048 cycles after its tag grant, held them to 2 each in that test, but the traffic tests with a held translation port (qm_xlate_hold_busy, and event_qm_xlate_hold_busy of the proof simulations) then ended with rings not drained, and the cause was not found in the time left, so the limit is not in the design.
+   * - Queue manager with fewer descriptor tags
+     - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
      - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
    * - TX DMA area

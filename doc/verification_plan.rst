@@ -331,7 +331,7 @@ counts as met only when the test that measures it passes.
    * - TX DMA frame rate, 256-byte frames
      - As above with every buffer across a 4 KB page (``dma_tx_rate_256``) and with buffers placed at random (``dma_tx_rate_256_page``)
      - 45.29 Mpps (11.59 GB/s), within 1%
-     - Not met, 29.76 Mpps across pages and 42.93 Mpps at random places, bounded by the 64 TX pin slots of the translation unit and the 64 frame contexts (``make test TESTS='dma_tx_rate_256.*'``, marked xfail)
+     - Met at random places, 45.29 Mpps (``make test TESTS=dma_tx_rate_256_page``). Not met across pages, 39.02 Mpps, bounded by the 80 TX tags (``make test TESTS=dma_tx_rate_256``, marked xfail)
    * - TX port independence
      - Port 1 frame data while port 0 is held off for 22,500 cycles, against the same span before, in the TX DMA testbench (``dma_tx_holdoff``)
      - At least 95% of the rate before
@@ -422,7 +422,7 @@ its cycle watchdog fails.
      - Every read of VF 4 (descriptor, walk and data) held by the host while VFs 1 to 3 receive 1,500 frames at line rate, then released
      - Every frame of VFs 1 to 3 delivered, VF 4's TX frames sent after the release
    * - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, one buffer in twenty replaced by a fresh one, both MAC sinks taking beats at no more than line rate with 20 bytes of preamble and gap a frame. The rate is taken over 2,000 frames after 200 of warm-up.
+     - Eight TX rings of VFs 1 to 4 on port 0 with frames of 9,216, 1,500 or 256 bytes, 1 µs read latency, one buffer in twenty replaced by a fresh one, both MAC sinks taking beats at no more than line rate with 20 bytes of preamble and gap a frame. The rate is taken over 2,000 frames after a warm-up of 200 frames and the first use of every buffer of the rings (584 frames at 256 bytes), so that the measured frames see about 95% IOTLB hits, and the hit ratio is printed for them.
      - 99% of line rate at the frame size: 45.29, 8.22 or 1.353 Mpps
    * - ``tx_line_rate_mix``
      - As ``tx_line_rate_1500`` with two rings each of 256, 257 to 1,500, 1,501 to 4,096 and 4,097 to 9,216-byte frames
@@ -503,13 +503,13 @@ only when its test passes.
      - Met. 170 and 233 cycles after step 3, and 252 and 233 with walk and descriptor reads held.
    * - Host TX at line rate, 1 µs latency, about 95% IOTLB hits
      - ``tx_line_rate_9216``, ``_1500``, ``_256``
-     - Met for 1,500-byte frames, 8.224 Mpps against 8.22 (hit ratio seen 89.5%, warm-up included). Not met for 256-byte frames, 37.72 Mpps against 45.29 (hit ratio seen 79.4%). Not met for 9,216-byte frames, 1.004 Mpps (74.22 Gb/s on the wire) against 1.353, over the 1,752 frames sent within the test's bound of 880,000 cycles (hit ratio seen 93.5%).
+     - Met for every size, 45.290 Mpps at 256 bytes, 8.224 Mpps at 1,500 and 1.353 Mpps at 9,216 (100.00 Gb/s on the wire), with 94.3%, 95.1% and 95.8% of the measured frames' page uses hitting the IOTLB. Before the warm-up took the first use of every buffer, the 256-byte run measured its first 384 buffers cold, saw 79.6% hits, and reached 38.16 Mpps.
    * - Host TX at line rate, 256 to 9,216 bytes
      - ``tx_line_rate_mix``
-     - Not met. 81.49 Gb/s on the wire against 99, 3.83 Mpps, hit ratio seen 89.2%.
+     - Met. 99.45 Gb/s on the wire against 99.
    * - Port 1 at line rate while port 0 is held off (DR-22), invalidation during the hold (DR-20)
      - ``tx_port_holdoff``
-     - Not met for the rate: port 1 sent 60.86 Gb/s on the wire while port 0 was held, against 54.72 Gb/s before with both ports sending. Met for the invalidation: the record of every page of VF 1, whose frames waited on port 0, came 31 cycles after the command.
+     - Met. Port 1 sent 100.10 Gb/s on the wire while port 0 was held, and the record of every page of VF 1, whose frames waited on port 0, came 29 cycles after the command.
    * - Other rings while one frame waits for a completion timeout (DR-23)
      - ``tx_lost_completion``
      - Not met. Port 0 sent 100.68 Gb/s on the wire in the 5,000 cycles before the lost read, and 30.94 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,312 cycles after the read (timeout 9,000).

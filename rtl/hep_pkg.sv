@@ -419,8 +419,15 @@ package hep_pkg;
   localparam int XL_GEN_W        = 11;
   localparam int XL_WALK_CACHE   = 64;
   localparam int XL_WALKERS      = 16;
-  localparam int XL_CTX_W        = 6;
   localparam int XL_PIN_COUNT_W  = 7;
+
+  // Pin slots of each client. A TX frame holds a pin for each page of its
+  // buffer for about 480 cycles at 1 us latency, so 256-byte frames at line
+  // rate need up to 97 when their buffers cross a page. The request's context
+  // field covers the largest client.
+  localparam int XL_CTX_W        = 7;
+  localparam int XL_PIN_IDS      = 64;
+  localparam int XL_TX_PIN_IDS   = 128;
   localparam int IOVA_W          = 64;
   localparam int PT_LEVELS_MAX   = 3;
   localparam int PT_INDEX_W      = 9;

@@ -344,6 +344,8 @@
       longint unsigned wire_bytes = 0;
       longint unsigned walks;
       longint unsigned uses = 0;
+      longint unsigned warm_walks;
+      longint unsigned warm_uses;
       longint unsigned cycles;
       real mpps;
       real gbps;
@@ -371,6 +373,8 @@
           ring.length_min = low[r];
           ring.length_max = high[r];
           rings.push_back(ring);
+          // Warm-up also takes the first, cold use of every buffer of the ring
+          warm += window;
         end
       end
       foreach (rings[r]) driver.fill(rings[r]);
@@ -378,7 +382,14 @@
         driver.run();
       join_none
 
+      // Walks and page uses up to the end of warm-up, so that the hit ratio
+      // is that of the measured frames
       start = env.vif.cycle;
+      while (env.mac_tx[0].received.size() < warm && env.vif.cycle < start + 400 * warm)
+        env.wait_cycles(8);
+      driver.hit_ratio(warm_walks, warm_uses);
+      foreach (env.model.outcomes[i])
+        if (env.model.outcomes[i].kind == OUT_TX_SENT) warm_uses += env.model.outcomes[i].phys.size();
       while (env.mac_tx[0].received.size() < warm + frames &&
              env.vif.cycle < start + 400 * (warm + frames))
         env.wait_cycles(64);
@@ -406,6 +417,9 @@
                frames, warm, env.mac_tx[0].received.size(), env.mac_tx[1].received.size());
       $display("tx_line_rate: %0.3f Mpps, %0.2f Gb/s with 20 bytes a frame, IOTLB hit ratio seen %0.2f%% (%0d buffer-page walk reads for %0d page uses), drops by reason:%s",
                mpps, gbps, 100.0 * (1.0 - real'(walks) / real'(uses)), walks, uses, drop_text(drops));
+      $display("tx_line_rate: after warm-up, IOTLB hit ratio seen %0.2f%% (%0d buffer-page walk reads for %0d page uses)",
+               100.0 * (1.0 - real'(walks - warm_walks) / real'(uses - warm_uses)),
+               walks - warm_walks, uses - warm_uses);
       if (mix)
         target("tx_line_rate_mix", gbps, "Gb/s", 100.0, gbps >= 99.0 && env.mac_tx[1].received.size() == 0);
       else

@@ -27,44 +27,38 @@ module hep_xlate_pins
   // Pin table
   // ===========================================================================
 
+  // Clients have slots below their own pin count only. The rest of each row
+  // reads as never pinned and is left out of the flat slot vectors.
   logic       pin_valid_q[NUM_XL_CLIENTS][XL_CTXS];
   pin_entry_t pin_q      [NUM_XL_CLIENTS][XL_CTXS];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
-          pin_valid_q[c][x] <= 1'b0;
-        end
-      end
-    end else begin
-      for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-        for (int x = 0; x < XL_CTXS; x++) begin
-          if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
-              (32'(pipe_pins_ctx_s2) == x)) begin
+  for (genvar c = 0; c < NUM_XL_CLIENTS; c++) begin : g_pin_client
+    for (genvar x = 0; x < XL_CTXS; x++) begin : g_pin_slot
+      if (x < client_pins(c)) begin : g_slot
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            pin_valid_q[c][x] <= 1'b0;
+          end else if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
+                       (32'(pipe_pins_ctx_s2) == x)) begin
             pin_valid_q[c][x] <= 1'b1;
           end else if (client_xlate_release_valid[c] &&
                        (32'(client_xlate_release[c].ctx) == x)) begin
             pin_valid_q[c][x] <= 1'b0;
           end
         end
-      end
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c)) begin
-        pin_q[c][pipe_pins_ctx_s2] <= pipe_pins_entry_s2;
-      end
-    end
-  end
+        always_ff @(posedge clk) begin
+          if (pipe_pins_take_s2 && (32'(pipe_pins_client_s2) == c) &&
+              (32'(pipe_pins_ctx_s2) == x)) begin
+            pin_q[c][x] <= pipe_pins_entry_s2;
+          end
+        end
 
-  always_comb begin
-    for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        pins_inval_released[c*XL_CTXS+x] = client_xlate_release_valid[c] &&
+        assign pins_inval_released[pin_base(c)+x] = client_xlate_release_valid[c] &&
             (32'(client_xlate_release[c].ctx) == x);
+      end else begin : g_none
+        assign pin_valid_q[c][x] = 1'b0;
+        assign pin_q[c][x]       = '0;
       end
     end
   end
@@ -76,7 +70,7 @@ module hep_xlate_pins
   always_comb begin
     pins_pipe_pinned_s1 = '0;
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < client_pins(c); x++) begin
         if (pin_valid_q[c][x] && (pin_q[c][x].handle.set == pipe_pins_set_s1)) begin
           pins_pipe_pinned_s1[pin_q[c][x].handle.way] = 1'b1;
         end
@@ -110,8 +104,8 @@ module hep_xlate_pins
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
-        overlap_q[c*XL_CTXS+x] <= pin_valid_q[c][x] && overlaps(
+      for (int x = 0; x < client_pins(c); x++) begin
+        overlap_q[pin_base(c)+x] <= pin_valid_q[c][x] && overlaps(
           pin_q[c][x].func,
           pin_q[c][x].vpn,
           pin_q[c][x].size,
@@ -143,11 +137,11 @@ module hep_xlate_pins
 
   always_comb begin
     for (int c = 0; c < NUM_XL_CLIENTS; c++) begin
-      for (int x = 0; x < XL_CTXS; x++) begin
+      for (int x = 0; x < client_pins(c); x++) begin
         if (take_q && (32'(take_client_q) == c) && (32'(take_ctx_q) == x)) begin
-          pins_inval_snapshot_s2[c*XL_CTXS+x] = take_overlap_q;
+          pins_inval_snapshot_s2[pin_base(c)+x] = take_overlap_q;
         end else begin
-          pins_inval_snapshot_s2[c*XL_CTXS+x] = overlap_q[c*XL_CTXS+x] && pin_valid_q[c][x];
+          pins_inval_snapshot_s2[pin_base(c)+x] = overlap_q[pin_base(c)+x] && pin_valid_q[c][x];
         end
       end
     end

@@ -18,7 +18,19 @@ package hep_xlate_pkg;
   localparam int XL_LEVEL_W = 2;
   localparam int XL_CLIENT_W = 2;
   localparam int XL_CTXS = 1 << XL_CTX_W;
-  localparam int XL_PIN_SLOTS = NUM_XL_CLIENTS * XL_CTXS;
+
+  // Pin slots of a client, and where they start in the flat slot vectors
+  function automatic int client_pins(int client);
+    return (client == int'(XL_CLIENT_DMA_TX)) ? XL_TX_PIN_IDS : XL_PIN_IDS;
+  endfunction
+
+  function automatic int pin_base(int client);
+    int base = 0;
+    for (int c = 0; c < client; c++) base += client_pins(c);
+    return base;
+  endfunction
+
+  localparam int XL_PIN_SLOTS = pin_base(NUM_XL_CLIENTS);
   localparam int XL_WALKER_W = 4;
   localparam int XL_WALKER_CNT_W = XL_WALKER_W + 1;
   localparam int XL_WAITERS = 32;

@@ -11,6 +11,7 @@ module tb_dma_tx;
   // ===========================================================================
 
   localparam int unsigned FUNCS = 6;
+  localparam int unsigned PIN_IDS = 1 << XL_CTX_W;
   localparam int unsigned QUIESCE_FUNC = 2;
   localparam longint unsigned XL_KEY = 64'h0000_3000_0000_0000;
   localparam int unsigned LOST_RING = 136;
@@ -234,12 +235,12 @@ module tb_dma_tx;
   tx_frame         all_frames     [        $];
   tx_frame         admit_order    [        2] [           $];
   tx_frame         ring_queue     [NUM_RINGS] [           $];
-  tx_frame         slot_frame     [       64];
-  bit              slot_active    [       64];
-  longint unsigned slot_start     [       64];
-  longint unsigned slot_end       [       64];
-  pin_handle_t     slot_handle    [       64];
-  int unsigned     slot_reads_open[       64];
+  tx_frame         slot_frame     [  PIN_IDS];
+  bit              slot_active    [  PIN_IDS];
+  longint unsigned slot_start     [  PIN_IDS];
+  longint unsigned slot_end       [  PIN_IDS];
+  pin_handle_t     slot_handle    [  PIN_IDS];
+  int unsigned     slot_reads_open[  PIN_IDS];
   int unsigned     peak_pins;
   int unsigned     warm_lookups;
   int unsigned     ring_next_index[NUM_RINGS];
@@ -669,7 +670,7 @@ module tb_dma_tx;
           check(tags[t].func == f.func, "tag granted for another function");
           tags[t].pin_slot = -1;
           if (f.func != 0) begin
-            for (int k = 0; k < 64; k++) begin
+            for (int k = 0; k < PIN_IDS; k++) begin
               if (slot_active[k] && slot_frame[k] == f && iova >= slot_start[k] &&
                   iova + n <= slot_end[k]) begin
                 tags[t].pin_slot = k;
@@ -773,7 +774,7 @@ module tb_dma_tx;
             if (f.look_offset > f.length) f.look_offset = f.length;
             begin
               automatic int unsigned held = 0;
-              for (int k = 0; k < 64; k++) held += slot_active[k];
+              for (int k = 0; k < PIN_IDS; k++) held += slot_active[k];
               if (held > peak_pins) peak_pins = held;
             end
           end
@@ -949,6 +950,30 @@ module tb_dma_tx;
   int unsigned     ring_windows;
   bit              window_open;
   bit              window_done;
+
+  // Occupancy of the shared TX resources over the rate window, to tell which
+  // of them runs out
+  longint unsigned use_sum [4];
+  longint unsigned use_full[4];
+
+  always @(posedge clk) begin
+    if (rst_n && window_open) begin
+      automatic int unsigned used[4];
+      automatic bit          full[4];
+      used[0] = $bits(dut.ctx_free) - $countones(dut.ctx_free);
+      used[1] = $countones(dut.u_read.pin_busy_q);
+      used[2] = dut.u_read.tags_used_q;
+      used[3] = dut.u_read.lines_used_q;
+      full[0] = (dut.ctx_free == '0);
+      full[1] = (dut.u_read.pin_busy_q == '1);
+      full[2] = (used[2] >= CPL_TX_TAGS);
+      full[3] = (used[3] + READ_LINES_MAX > CPL_TX_LINES);
+      for (int r = 0; r < 4; r++) begin
+        use_sum[r] += used[r];
+        use_full[r] += full[r];
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && configured) begin
@@ -1295,6 +1320,14 @@ module tb_dma_tx;
         "frames of %0d bytes: %0.2f GB/s over %0d cycles, reads in flight peak %0d mean %0.0f bytes",
         frame_size, rate, cycles, peak_in_flight, mean);
       $display("frames of %0d bytes: %0d frames measured, %0.3f Mpps", frame_size, frames, mpps);
+      $display(
+        "occupancy: contexts %0.1f of %0d (all taken %0.1f%%), pins %0.1f of %0d (%0.1f%%), tags %0.1f of %0d (%0.1f%%), lines %0.1f of %0d (short %0.1f%%)",
+        real'(use_sum[0]) / real'(cycles), $bits(dut.ctx_free),
+        100.0 * real'(use_full[0]) / real'(cycles), real'(use_sum[1]) / real'(cycles),
+        $bits(dut.u_read.pin_busy_q), 100.0 * real'(use_full[1]) / real'(cycles),
+        real'(use_sum[2]) / real'(cycles), CPL_TX_TAGS, 100.0 * real'(use_full[2]) / real'(cycles),
+        real'(use_sum[3]) / real'(cycles), CPL_TX_LINES,
+        100.0 * real'(use_full[3]) / real'(cycles));
       if (line_test && !lost_test) begin
         // Line rate of 100 GbE with 20 bytes of preamble and gap per frame
         automatic real target = 12.5 * real'(frame_size) / real'(frame_size + 20);
