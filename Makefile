@@ -21,7 +21,7 @@ SYNTH_PATHS := python3 syn/synth_paths.py
 PNR_REPORT  := python3 syn/pnr_report.py
 
 # Units laid out one at a time (syn/config.mk gives their sizes)
-PNR_UNITS   := parser cfg_space mmio stats tlp_rx tlp_tx dma_rx acl
+PNR_UNITS   := parser cfg_space mmio stats tlp_rx tlp_tx dma_rx acl dma_tx
 
 include tools/tools.mk
 include dv/mutants/mutants.mk

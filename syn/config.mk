@@ -29,6 +29,7 @@ endif
 # size.
 unit_params_acl    = NUM_RULES 16
 unit_params_dma_rx = CONTEXTS 8
+unit_params_dma_tx = CONTEXTS 4 CHUNKS 64 RINGS 4 PIN_IDS 16
 
 HEP_UNIT_PARAMS ?= $(unit_params_$(HEP_UNIT))
 

@@ -7,6 +7,9 @@ module hep_dma_tx
   import hep_dma_tx_pkg::*;
 #(
   parameter int unsigned CONTEXTS     = DMA_TX_CTX,
+  parameter int unsigned CHUNKS       = FBUF_CHUNKS,
+  parameter int unsigned RINGS        = 1 << RING_W,
+  parameter int unsigned PIN_IDS      = XL_TX_PIN_IDS,
   parameter int unsigned ISSUE_DEPTH  = 8,
   parameter int unsigned FINISH_DEPTH = 4
 ) (
@@ -63,7 +66,7 @@ module hep_dma_tx
 );
 
   localparam int unsigned CTX_W = $clog2(CONTEXTS);
-  localparam int unsigned HELD_W = $clog2(TX_PORTS * FBUF_CHUNKS + 1);
+  localparam int unsigned HELD_W = $clog2(TX_PORTS * CHUNKS + 1);
   localparam int unsigned FUNC_SPAN = 1 << FUNC_W;
   localparam logic [9:0] PORT_REGION = PF_DMA_TX_BASE[19:10];
 
@@ -298,7 +301,7 @@ module hep_dma_tx
   // The answer is registered once more in a copy for each group of eight
   // contexts, loaded only for its group, so that no single flop drives the
   // lookup state of all 64 contexts
-  localparam int unsigned RSP_GROUP = 8;
+  localparam int unsigned RSP_GROUP = (CONTEXTS < 8) ? CONTEXTS : 8;
   localparam int unsigned RSP_GROUPS = CONTEXTS / RSP_GROUP;
 
   typedef struct packed {
@@ -424,6 +427,7 @@ module hep_dma_tx
 
   hep_dma_tx_read #(
     .CONTEXTS   (CONTEXTS),
+    .PIN_IDS    (PIN_IDS),
     .ISSUE_DEPTH(ISSUE_DEPTH)
   ) u_read (
     .clk                (clk),
@@ -598,7 +602,9 @@ module hep_dma_tx
       };
 
     hep_dma_tx_port #(
-      .CONTEXTS(CONTEXTS)
+      .CONTEXTS(CONTEXTS),
+      .CHUNKS  (CHUNKS),
+      .RINGS   (RINGS)
     ) u_port (
       .clk          (clk),
       .rst_n        (rst_n),

@@ -227,7 +227,7 @@ module hep_dma_tx_admit
     end
 
     assign chunks_fit[q] = (head[q].chunks <= free_count[q]);
-    assign ctx_fit       = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < PORT_CTX);
+    assign ctx_fit       = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < CONTEXTS / TX_PORTS);
 
     assign refuse[q]     = head_valid[q] && (head[q].bad || !func_open[head[q].desc.func]);
     assign waiting[q]    = head_valid[q] && !refuse[q] && chunks_fit[q];

@@ -7,6 +7,7 @@ module hep_dma_tx_fbuf
   import hep_dma_tx_pkg::*;
 #(
   parameter  int unsigned CONTEXTS    = DMA_TX_CTX,
+  parameter  int unsigned CHUNKS      = FBUF_CHUNKS,
   parameter  int unsigned WRITE_DEPTH = 4,
   localparam int unsigned CTX_W       = $clog2(CONTEXTS),
   localparam int unsigned WRITE_W     = $clog2(WRITE_DEPTH + 1)
@@ -32,8 +33,8 @@ module hep_dma_tx_fbuf
   output logic [CTX_W-1:0] stored_ctx
 );
 
-  localparam int unsigned BANK_LINES = FBUF_CHUNKS * CHUNK_LINES / 2;
-  localparam int unsigned BANK_W = FBUF_LINE_W - 1;
+  localparam int unsigned BANK_LINES = CHUNKS * CHUNK_LINES / 2;
+  localparam int unsigned BANK_W = $clog2(BANK_LINES);
 
   typedef struct packed {
     logic [FBUF_LINE_W-1:0] line;
@@ -99,7 +100,7 @@ module hep_dma_tx_fbuf
 
     assign read_here  = read_valid && (read_line[0] == 1'(b));
     assign write_here = pending_go && (pending.line[0] == 1'(b));
-    assign address    = read_here ? read_line[FBUF_LINE_W-1:1] : pending.line[FBUF_LINE_W-1:1];
+    assign address    = read_here ? read_line[BANK_W:1] : pending.line[BANK_W:1];
 
     hep_ram_sp #(
       .DEPTH(BANK_LINES),

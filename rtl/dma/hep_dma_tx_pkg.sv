@@ -16,7 +16,6 @@ package hep_dma_tx_pkg;
   localparam int PIN_SLOT_W = 2;
   localparam int SLOT_COUNT_W = 3;
   localparam int TX_PORTS = 2;
-  localparam int PORT_CTX = DMA_TX_CTX / TX_PORTS;
   localparam int OPEN_W = 7;
 
   // Frame buffer of each port, in chunks of four lines

@@ -7,6 +7,8 @@ module hep_dma_tx_port
   import hep_dma_tx_pkg::*;
 #(
   parameter  int unsigned CONTEXTS    = DMA_TX_CTX,
+  parameter  int unsigned CHUNKS      = FBUF_CHUNKS,
+  parameter  int unsigned RINGS       = 1 << RING_W,
   parameter  int unsigned WRITE_DEPTH = 4,
   localparam int unsigned CTX_W       = $clog2(CONTEXTS),
   localparam int unsigned WRITE_W     = $clog2(WRITE_DEPTH + 1),
@@ -69,22 +71,33 @@ module hep_dma_tx_port
   logic       [FBUF_LINE_W-1:0] read_line;
   logic       [     DATA_W-1:0] read_data;
 
+  // A buffer of fewer chunks keeps the full width of chunk numbers
+  localparam int unsigned POOL_W = $clog2(CHUNKS);
+  localparam int unsigned POOL_COUNT_W = $clog2(CHUNKS + 1);
+
+  logic [POOL_COUNT_W-1:0] pool_free;
+  logic [      POOL_W-1:0] pool_take;
+
+  assign free_count = CHUNK_COUNT_W'(pool_free);
+  assign take_chunk = CHUNK_W'(pool_take);
+
   hep_dma_tx_chunk_pool #(
-    .CHUNKS(FBUF_CHUNKS)
+    .CHUNKS(CHUNKS)
   ) u_pool (
     .clk          (clk),
     .rst_n        (rst_n),
     .reserve_valid(reserve_valid),
-    .reserve_count(reserve_count),
-    .free_count   (free_count),
+    .reserve_count(POOL_COUNT_W'(reserve_count)),
+    .free_count   (pool_free),
     .take_valid   (take_valid),
-    .take_chunk   (take_chunk),
+    .take_chunk   (pool_take),
     .give_valid   (give_valid),
-    .give_chunk   (give_chunk)
+    .give_chunk   (give_chunk[POOL_W-1:0])
   );
 
   hep_dma_tx_fbuf #(
     .CONTEXTS   (CONTEXTS),
+    .CHUNKS     (CHUNKS),
     .WRITE_DEPTH(WRITE_DEPTH)
   ) u_fbuf (
     .clk         (clk),
@@ -102,7 +115,10 @@ module hep_dma_tx_port
     .stored_ctx  (stored_ctx)
   );
 
-  hep_dma_tx_frames u_frames (
+  hep_dma_tx_frames #(
+    .CHUNKS(CHUNKS),
+    .RINGS (RINGS)
+  ) u_frames (
     .clk         (clk),
     .rst_n       (rst_n),
     .admit_valid (admit_valid),

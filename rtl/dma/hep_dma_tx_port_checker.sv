@@ -7,7 +7,9 @@
 module hep_dma_tx_port_checker
   import hep_pkg::*;
   import hep_dma_tx_pkg::*;
-(
+#(
+  parameter int unsigned CHUNKS = FBUF_CHUNKS
+) (
   input logic clk,
   input logic rst_n,
 
@@ -111,7 +113,7 @@ module hep_dma_tx_port_checker
   // Free, promised and owned chunks add up to the buffer
   a_counts_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) + 32'(promised_q) + 32'(owned_count) == FBUF_CHUNKS);
+    32'(free_count) + 32'(promised_q) + 32'(owned_count) == CHUNKS);
 
   a_link_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -174,7 +176,9 @@ module hep_dma_tx_port_checker
 
 endmodule
 
-bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
+bind hep_dma_tx_port hep_dma_tx_port_checker #(
+  .CHUNKS(CHUNKS)
+) u_checker (
   .clk          (clk),
   .rst_n        (rst_n),
   .reserve_valid(reserve_valid),
@@ -193,7 +197,8 @@ bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
   .pick_take    (pick_take),
   .pick_record  (pick_record),
   .pick_ring    (pick_rec.ring),
-  .pick_ready   (u_frames.rec_ready_q[pick_record] && u_frames.rec_head_q[pick_record]),
+  .pick_ready   (u_frames.rec_ready_q[u_frames.pick_index] &&
+                 u_frames.rec_head_q[u_frames.pick_index]),
   .write_valid  (write_valid),
   .write_room   (u_fbuf.write_push_ready),
   .beat_push    (u_send.push),

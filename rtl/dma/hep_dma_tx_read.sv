@@ -7,8 +7,10 @@ module hep_dma_tx_read
   import hep_dma_tx_pkg::*;
 #(
   parameter  int unsigned CONTEXTS    = DMA_TX_CTX,
+  parameter  int unsigned PIN_IDS     = XL_TX_PIN_IDS,
   parameter  int unsigned ISSUE_DEPTH = 8,
-  localparam int unsigned CTX_W       = $clog2(CONTEXTS)
+  localparam int unsigned CTX_W       = $clog2(CONTEXTS),
+  localparam int unsigned PIN_W       = $clog2(PIN_IDS)
 ) (
   input logic clk,
   input logic rst_n,
@@ -85,7 +87,6 @@ module hep_dma_tx_read
   localparam int unsigned ISSUE_W = $clog2(ISSUE_DEPTH + 1);
   localparam int unsigned TX_LINES_USED_W = $clog2(CPL_TX_LINES + 1);
   localparam int unsigned TX_TAGS_USED_W = $clog2(CPL_TX_TAGS + 1);
-  localparam int unsigned PIN_IDS = 1 << XL_CTX_W;
 
   // ===========================================================================
   // Requests of the contexts
@@ -115,7 +116,7 @@ module hep_dma_tx_read
   logic [ PIN_IDS-1:0] pin_busy_q;
   logic [   CTX_W-1:0] pin_ctx_q           [PIN_IDS];
   logic                pin_free_any;
-  logic [XL_CTX_W-1:0] pin_free_id;
+  logic [   PIN_W-1:0] pin_free_id;
   logic                pin_grant_valid;
   logic                release_grant_valid;
   logic [XL_CTX_W-1:0] release_id;
@@ -126,7 +127,7 @@ module hep_dma_tx_read
     for (int i = PIN_IDS - 1; i >= 0; i--) begin
       if (!pin_busy_q[i]) begin
         pin_free_any = 1'b1;
-        pin_free_id  = XL_CTX_W'(i);
+        pin_free_id  = PIN_W'(i);
       end
     end
   end
@@ -140,7 +141,7 @@ module hep_dma_tx_read
       pin_busy_q <= '0;
     end else begin
       for (int i = 0; i < PIN_IDS; i++) begin
-        if (pin_load && pin_free_id == XL_CTX_W'(i)) begin
+        if (pin_load && pin_free_id == PIN_W'(i)) begin
           pin_busy_q[i] <= 1'b1;
         end else if ((pin_failed && xlate_rsp_in_ctx == XL_CTX_W'(i)) ||
                      (release_grant_valid && release_id == XL_CTX_W'(i))) begin
@@ -193,7 +194,7 @@ module hep_dma_tx_read
     end else if (pin_load) begin
       xlate_req_valid <= 1'b1;
       xlate_req <= '{
-        ctx: pin_free_id,
+        ctx: XL_CTX_W'(pin_free_id),
         func: desc_q[pin_grant_ctx].func,
         iova: look_iova[pin_grant_ctx],
         access : ACCESS_READ,
@@ -213,7 +214,7 @@ module hep_dma_tx_read
     end
   end
 
-  assign xlate_rsp_ctx = pin_ctx_q[xlate_rsp_in_ctx];
+  assign xlate_rsp_ctx = pin_ctx_q[xlate_rsp_in_ctx[PIN_W-1:0]];
   assign xlate_rsp_valid = xlate_rsp_in_valid &&
                            progress_q[xlate_rsp_ctx].look_busy &&
                            (progress_q[xlate_rsp_ctx].state == CTX_ACTIVE);

@@ -2,9 +2,15 @@
 // tb_dma_tx.sv : TX DMA against queue, tracker, translation and port models
 // =============================================================================
 
-module tb_dma_tx;
+module tb_dma_tx
   import hep_pkg::*;
   import hep_dma_tx_pkg::FBUF_CHUNKS;
+#(
+  parameter int unsigned CONTEXTS = DMA_TX_CTX,
+  parameter int unsigned CHUNKS   = FBUF_CHUNKS,
+  parameter int unsigned RINGS    = 1 << RING_W,
+  parameter int unsigned TX_PINS  = XL_TX_PIN_IDS
+);
 
   // ===========================================================================
   // Settings
@@ -93,7 +99,12 @@ module tb_dma_tx;
   logic                           reg_rsp_valid;
   reg_rsp_t                       reg_rsp;
 
-  hep_dma_tx dut (
+  hep_dma_tx #(
+    .CONTEXTS(CONTEXTS),
+    .CHUNKS  (CHUNKS),
+    .RINGS   (RINGS),
+    .PIN_IDS (TX_PINS)
+  ) dut (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .cfg_func_ctrl            (cfg_func_ctrl),
@@ -1287,8 +1298,8 @@ module tb_dma_tx;
     check(pool_free == CPL_TX_LINES, $sformatf(
           "%0d of %0d TX lines free at the end", pool_free, CPL_TX_LINES));
     for (int q = 0; q < 2; q++) begin
-      check(dut.free_count[q] == FBUF_CHUNKS, $sformatf(
-            "port %0d: %0d of %0d chunks free at the end", q, dut.free_count[q], FBUF_CHUNKS));
+      check(dut.free_count[q] == CHUNKS, $sformatf(
+            "port %0d: %0d of %0d chunks free at the end", q, dut.free_count[q], CHUNKS));
     end
     for (int q = 0; q < 2; q++) begin
       for (int i = 0; i < admit_order[q].size(); i++) begin
