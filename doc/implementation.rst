@@ -144,7 +144,7 @@ hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer stat
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
-hep_dma_tx         379,382    2          -426.7          611057d  frame pick into the ring flags
+hep_dma_tx         380,348    53         -203.4          d33b096  frame pick to the sender's line count
 hep_flow_table     217,054    87         87.3            87d25f3  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
@@ -235,6 +235,28 @@ hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,680 cells, just under the limit of one layout.
+
+``hep_dma_tx`` has four size parameters, given in the table below with their
+full sizes and the reduced size of its row in ``syn/config.mk``.
+
+============  ====================================  =========  =======
+Parameter     Sets                                  Full size  Reduced
+============  ====================================  =========  =======
+``CONTEXTS``  frame contexts                        64         4
+``CHUNKS``    frame-buffer chunks of 256 bytes,     128        64
+              each port
+``RINGS``     ring-order slots, each port           256        4
+``PIN_IDS``   translation pin slots lent to frames  128        16
+============  ====================================  =========  =======
+
+The reduced buffer of 16 KB a port still holds the largest frame (39 chunks),
+so every descriptor is served at that size. Rings that share a slot leave in
+one order, which is stricter than ring order. ``dv/unit/dma_tx``
+dma_tx_reduced runs the mixed traffic test at the reduced size. Synthesis
+gives 135,143 cells at that size, far above the limit of one layout, because
+the data path does not shrink with these parameters: the write queues of the
+two frame buffers, the senders' rotation and packing of 64-byte lines, and
+the queues around them. The unit is laid out at that size all the same.
 
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.

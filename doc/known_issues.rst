@@ -183,9 +183,9 @@ test in the suite.
    * - Queue manager with fewer descriptor tags
      - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_dma_tx`` by 2 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx`` keeps endpoints at -426.7 ps (frame pick into the ring flags), -172.9 ps (the per-group copies of the translation answer into the contexts' lookup page) and -77.1 ps (open reads into the pin numbers in use), and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). The frame pick is a broadcast into 256 flags, and registering it once more near the flags, or replicating it per group, would remove it. This was not done.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_xlate`` keeps an endpoint at -52.6 ps from the lookup pipeline's second stage into the walker states, which the full count of each function's walkers against the walker cap register costs (the cap built in at 2 gave 22.7 ps, and a counter per function kept up by walk starts and ends was not tried). ``hep_dma_tx``, which meets by 53 ps, keeps an endpoint at -203.4 ps from a port's frame pick to its sender's count of lines, through the 128-way select of the picked record, and ``hep_queue_mgr``, which meets by 19 ps, endpoints at -11.2 and -8.1 ps from the slots' functions into its registered tag request. In the whole design (``make synth``) the estimate with buffers meets the clock in both builds, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stay negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). In ``hep_dma_tx`` a ring's end now reaches the ring flags one cycle after the pick, from registers, which removed the frame pick's path into the 256 flags from the unit alone (``make synth-unit-dma_tx`` at commit d33b096). The whole design was not synthesized again.
    * - TX DMA area
-     - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 379,382 cells (84,163 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
+     - The 64 TX contexts and the two 32 KB frame buffers bring TX DMA to 380,348 cells (84,894 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit d33b096), against 117,167 cells before the contexts were added. Its size parameters do not bring it under the 40,000 cells of one layout, see the implementation notes.
    * - Quiesce of a function with TX frames in a held port (DR-25)
      - A frame of a function in quiesce is dropped at its turn in ring order, and that turn comes only when its port sends. While the port's MAC holds off, or forwarded frames take the port at line rate ahead of every host frame, the quiesce waits past the 2,048 cycles of the reset bound. The specification states the wait. Freeing the chunks of a quiescing function's frames that have not started, outside the send order, would close it. No test drives it.
    * - Overlapping resets and VF Enable clear (DR-29, DR-30)
