@@ -220,18 +220,19 @@ size given by its row in ``syn/config.mk``. Cells are counted after synthesis
 and after layout, hold buffers included. Slacks are the worst of each kind in
 picoseconds at the end of the flow.
 
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit           Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser     full        13,615     17,642  18,293/18,293  0    293.6     34.5     846.0     23.9     pass
-hep_cfg_space  full        12,240     17,513  19,517/19,517  0    650.7     31.9     1,001.2   24.5     pass
-hep_tlp_rx     full        23,206     29,117  30,054/30,054  0    82.6      47.8     414.1     24.4     pass
-hep_tlp_tx     full        30,933     42,987  48,578/48,578  0    164.9     22.5     314.3     12.6     pass
-hep_stats      full        12,495     15,274  16,116/16,116  0    154.8     66.6     301.4     9.3      pass
-hep_mmio       full        21,305     26,058  27,362/27,362  0    579.3     43.5     981.8     14.0     pass
-hep_dma_rx     8 contexts  39,992     52,862  55,561/55,561  0    61.9      64.3     258.4     7.1      pass
-hep_acl        16 rules    39,680     45,532  45,923/45,923  0    731.5     54.7     1,066.1   24.7     pass
-=============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+=============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+Unit           Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result
+=============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+hep_parser     full        13,615     17,642   18,293/18,293    0    293.6     34.5     846.0     23.9     pass
+hep_cfg_space  full        12,240     17,513   19,517/19,517    0    650.7     31.9     1,001.2   24.5     pass
+hep_tlp_rx     full        23,206     29,117   30,054/30,054    0    82.6      47.8     414.1     24.4     pass
+hep_tlp_tx     full        30,933     42,987   48,578/48,578    0    164.9     22.5     314.3     12.6     pass
+hep_stats      full        12,495     15,274   16,116/16,116    0    154.8     66.6     301.4     9.3      pass
+hep_mmio       full        21,305     26,058   27,362/27,362    0    579.3     43.5     981.8     14.0     pass
+hep_dma_rx     8 contexts  39,992     52,862   55,561/55,561    0    61.9      64.3     258.4     7.1      pass
+hep_acl        16 rules    39,680     45,532   45,923/45,923    0    731.5     54.7     1,066.1   24.7     pass
+hep_dma_tx     reduced     135,143    163,809  168,814/168,814  0    127.6     76.0     496.9     13.4     pass
+=============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,680 cells, just under the limit of one layout.
@@ -256,7 +257,9 @@ dma_tx_reduced runs the mixed traffic test at the reduced size. Synthesis
 gives 135,143 cells at that size, far above the limit of one layout, because
 the data path does not shrink with these parameters: the write queues of the
 two frame buffers, the senders' rotation and packing of 64-byte lines, and
-the queues around them. The unit is laid out at that size all the same.
+the queues around them. The unit is laid out at that size all the same, from
+the sources of commit d33b096. ``make pnr-dma_tx JOBS=2`` took 29 minutes on
+a loaded machine, and the layout holds 58 RAM macros.
 
 ``hep_irq`` synthesizes to 67,938 cells (``make synth-unit-irq``) and has no
 parameter that sets its size, so it is not laid out.
@@ -299,6 +302,8 @@ hep_stats      15,274        none                                 pass        15
                (12 macros)
 hep_dma_rx     52,862        an x constant                        pass        64             pass
                (12 macros)
+hep_dma_tx     163,809       an x constant                        pass        313            pass
+               (58 macros)
 =============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` in the same run. At
@@ -308,7 +313,10 @@ that netlist was proved. In every unit the netlist of the layout was the same,
 byte for byte, as a synthesis of the sources that were proved.
 
 ``hep_acl`` at 16 rules was laid out and proved later, from the sources of
-commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed. The
+commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed.
+``hep_dma_tx`` at its reduced size was laid out and proved later still, from
+the RTL of commit d33b096 (``make pnr-dma_tx`` and ``make equiv-dma_tx``, the
+proof at commit a40da53, which changed only documents), and both passed. The
 passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
