@@ -121,6 +121,12 @@ module hep_dma_tx_fbuf
     end
   end
 
+  // A smaller buffer never reads above its own lines
+  if (BANK_W + 1 < FBUF_LINE_W) begin : g_unused
+    logic unused_read_line;
+    assign unused_read_line = ^read_line[FBUF_LINE_W-1:BANK_W+1];
+  end
+
   assign read_data = bank_data[read_bank_q];
 
 endmodule

@@ -190,6 +190,12 @@ module hep_dma_tx_frames
 
   assign walk_next = chunk_next_q[walk_chunk[REC_W-1:0]];
 
+  // A smaller buffer never names a chunk above its own
+  if (REC_W < CHUNK_W) begin : g_unused
+    logic unused_walk_chunk;
+    assign unused_walk_chunk = ^walk_chunk[CHUNK_W-1:REC_W];
+  end
+
   // ===========================================================================
   // Pick
   // ===========================================================================
