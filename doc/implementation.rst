@@ -315,8 +315,9 @@ byte for byte, as a synthesis of the sources that were proved.
 ``hep_acl`` at 16 rules was laid out and proved later, from the sources of
 commit 65f1466 (``make pnr-acl`` and ``make equiv-acl``), and both passed.
 ``hep_dma_tx`` at its reduced size was laid out and proved later still, from
-the RTL of commit d33b096 (``make pnr-dma_tx`` and ``make equiv-dma_tx``, the
-proof at commit a40da53, which changed only documents), and both passed. The
+the RTL of commit d33b096 (``make pnr-dma_tx`` and ``make equiv-dma_tx``), and
+both passed. The same layout was proved again, and passed, against the RTL of
+commit 3c40612, which only collects unused high bits at the reduced size. The
 passing layouts of ``hep_tlp_tx`` and ``hep_mmio`` in the layout table were
 made after the RTL changes that followed commit e9d794d and were not proved,
 and neither were the RTL changes made since in the other units.
