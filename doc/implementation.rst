@@ -291,24 +291,25 @@ commit 3703df1. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-Unit             Size        Synthesis  Layout  Nets routed    DRC  WC setup  WC hold  BC setup  BC hold  Result
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
-hep_parser       full        13,553     17,355  17,947/17,947  0    607.2     37.9     740.4     26.5     pass
-hep_cfg_space    full        12,472     17,756  19,760/19,760  0    423.0     30.7     645.4     23.9     pass
-hep_tlp_rx       full        23,340     30,486  31,427/31,427  0    242.6     55.2     556.3     28.5     pass
-hep_tlp_tx       full        30,101     42,134  47,867/47,867  0    202.6     34.5     544.4     24.7     pass
-hep_stats        full        13,458     16,405  17,247/17,247  0    329.2     62.7     603.6     14.3     pass
-hep_mmio         full        21,313     25,943  27,247/27,247  0    502.4     50.9     688.1     17.8     pass
-hep_dma_rx       8 contexts  48,481     62,134  65,302/65,302  0    190.2     54.0     557.0     12.5     pass
-hep_acl          16 rules    39,630     45,251  45,642/45,642  0    550.6     44.5     704.4     20.0     pass
-hep_irq          16 VFs      32,540     40,367  40,858/40,858  0    152.3     47.5     552.4     18.1     pass
-hep_classify     512 VLANs   36,606     48,510  49,500/49,500  0    298.3     62.0     577.5     13.4     pass
-hep_port         16 blocks   36,079     55,771  58,453/58,453  0    77.0      44.8     487.4     0.6      pass
-hep_cpl_tracker  32 tags     38,456     53,615  56,705/56,705  0    184.4     49.1     449.2     12.9     pass
-hep_flow_table   32 buckets  57,452     80,265  84,426/84,426  0    125.8     20.1     521.2     14.5     pass
-hep_xlate        4 walkers   68,917     82,289  83,755/83,755  0    176.7     51.0     513.2     13.6     pass
-===============  ==========  =========  ======  =============  ===  ========  =======  ========  =======  ======
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
+hep_parser       full        13,553     17,355   17,947/17,947    0    607.2     37.9     740.4     26.5     pass
+hep_cfg_space    full        12,472     17,756   19,760/19,760    0    423.0     30.7     645.4     23.9     pass
+hep_tlp_rx       full        23,340     30,486   31,427/31,427    0    242.6     55.2     556.3     28.5     pass
+hep_tlp_tx       full        30,101     42,134   47,867/47,867    0    202.6     34.5     544.4     24.7     pass
+hep_stats        full        13,458     16,405   17,247/17,247    0    329.2     62.7     603.6     14.3     pass
+hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
+hep_dma_rx       8 contexts  48,481     62,134   65,302/65,302    0    190.2     54.0     557.0     12.5     pass
+hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6     44.5     704.4     20.0     pass
+hep_irq          16 VFs      32,540     40,367   40,858/40,858    0    152.3     47.5     552.4     18.1     pass
+hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
+hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
+hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
+hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
+hep_xlate        4 walkers   68,917     82,289   83,755/83,755    0    176.7     51.0     513.2     13.6     pass
+hep_dma_tx       reduced     135,143    163,809  168,814/168,814  0    127.6     76.0     496.9     13.4     pass
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,630 cells, just under the limit of one layout. ``hep_dma_rx`` at 8
@@ -359,8 +360,10 @@ hep_xlate       WALKERS     table walkers                       16       4      
                                                                                   ``xlate_reduced_cache``
 hep_xlate       WALK_CACHE  walk cache entries                  64       8
 hep_xlate       WAITERS     waiter table entries                32       8
-hep_xlate       PIN_CTXS    pin slots of each client, one per   64       4
-                            context
+hep_xlate       PIN_CTXS    pin slots of each client, one per   128      4
+                            context, and at most the client's
+                            own count (128 for TX DMA, 64 for
+                            the others)
 ==============  ==========  ==================================  =======  =======  ===========================
 
 A reduced flow table keeps the full alternate-bucket field in each entry,
@@ -377,6 +380,30 @@ generations, result queues and discard counts, and in the translation unit
 the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
 functions at a cap of two walkers each and needs more walkers than the
 reduced size has, so it runs at full size only.
+
+``hep_dma_tx`` has four size parameters, given in the table below with their
+full sizes and the reduced size of its row in ``syn/config.mk``.
+
+============  ====================================  =========  =======
+Parameter     Sets                                  Full size  Reduced
+============  ====================================  =========  =======
+``CONTEXTS``  frame contexts                        64         4
+``CHUNKS``    frame-buffer chunks of 256 bytes,     128        64
+              each port
+``RINGS``     ring-order slots, each port           256        4
+``PIN_IDS``   translation pin slots lent to frames  128        16
+============  ====================================  =========  =======
+
+The reduced buffer of 16 KB a port still holds the largest frame (39 chunks),
+so every descriptor is served at that size. Rings that share a slot leave in
+one order, which is stricter than ring order. ``dv/unit/dma_tx``
+dma_tx_reduced runs the mixed traffic test at the reduced size. Synthesis
+gives 135,143 cells at that size, far above the limit of one layout, because
+the data path does not shrink with these parameters: the write queues of the
+two frame buffers, the senders' rotation and packing of 64-byte lines, and
+the queues around them. The unit is laid out at that size all the same, from
+the sources of commit d33b096. ``make pnr-dma_tx JOBS=2`` took 29 minutes on
+a loaded machine, and the layout holds 58 RAM macros.
 
 Equivalence
 ===========
@@ -426,6 +453,8 @@ hep_flow_table   80,265        an x constant and an x of an array   pass        
                  (83 macros)   index
 hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
                  (12 macros)   index
+hep_dma_tx       163,809       an x constant                        pass        313            pass
+                 (58 macros)
 ===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` on the layout that
@@ -477,6 +506,10 @@ sources.
 For each unit the reference reported one kind of x constant and one x of an
 array index, which the proof takes as free values. Their source lines were
 not traced.
+``hep_dma_tx`` at its reduced size was laid out and proved later still, from
+the RTL of commit d33b096 (``make pnr-dma_tx`` and ``make equiv-dma_tx``), and
+both passed. The same layout was proved again, and passed, against the RTL of
+commit 3c40612, which only collects unused high bits at the reduced size.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to

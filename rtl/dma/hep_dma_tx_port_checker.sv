@@ -7,7 +7,10 @@
 module hep_dma_tx_port_checker
   import hep_pkg::*;
   import hep_dma_tx_pkg::*;
-(
+#(
+  parameter int unsigned CHUNKS = FBUF_CHUNKS,
+  parameter int unsigned RINGS  = 1 << RING_W
+) (
   input logic clk,
   input logic rst_n,
 
@@ -55,8 +58,21 @@ module hep_dma_tx_port_checker
   input axis_beat_t port_beat
 );
 
-  localparam int unsigned RINGS = 1 << RING_W;
+  localparam int unsigned RING_SPAN = 1 << RING_W;
   localparam int unsigned OWNED_W = CHUNK_COUNT_W + 1;
+
+  // Rings that share a slot of a smaller port are kept in one order and
+  // counted together, so the model works on slots
+  localparam logic [RING_W-1:0] SLOT_MASK = RING_W'(RINGS - 1);
+
+  logic [     RING_W-1:0] admit_slot;
+  logic [     RING_W-1:0] leave_slot;
+  logic [1:0][RING_W-1:0] query_slot;
+
+  assign admit_slot    = admit_ring & SLOT_MASK;
+  assign leave_slot    = leave_ring & SLOT_MASK;
+  assign query_slot[0] = query_ring[0] & SLOT_MASK;
+  assign query_slot[1] = query_ring[1] & SLOT_MASK;
 
   // ===========================================================================
   // Free list and owners
@@ -141,7 +157,7 @@ module hep_dma_tx_port_checker
   // Free, promised and owned chunks add up to the buffer
   a_counts_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    32'(free_count) + 32'(promised_q) + 32'(owned_count) == FBUF_CHUNKS);
+    32'(free_count) + 32'(promised_q) + 32'(owned_count) == CHUNKS);
 
   a_link_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -153,30 +169,30 @@ module hep_dma_tx_port_checker
 
   // Each record carries its place in its ring on this port, and frames start
   // in that order
-  logic [15:0] ring_admitted_q[      RINGS];
-  logic [15:0] ring_taken_q   [      RINGS];
+  logic [15:0] ring_admitted_q[      RING_SPAN];
+  logic [15:0] ring_taken_q   [      RING_SPAN];
   logic [15:0] record_place_q [FBUF_CHUNKS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int r = 0; r < RINGS; r++) begin
+      for (int r = 0; r < RING_SPAN; r++) begin
         ring_admitted_q[r] <= '0;
         ring_taken_q[r]    <= '0;
       end
     end else begin
-      if (admit_valid) ring_admitted_q[admit_ring] <= ring_admitted_q[admit_ring] + 1'b1;
-      if (leave_valid) ring_taken_q[leave_ring] <= ring_taken_q[leave_ring] + 1'b1;
+      if (admit_valid) ring_admitted_q[admit_slot] <= ring_admitted_q[admit_slot] + 1'b1;
+      if (leave_valid) ring_taken_q[leave_slot] <= ring_taken_q[leave_slot] + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (admit_valid) record_place_q[admit_record] <= ring_admitted_q[admit_ring];
+    if (admit_valid) record_place_q[admit_record] <= ring_admitted_q[admit_slot];
   end
 
   // Sent and dropped frames alike leave in ring order
   a_ring_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    leave_valid |-> record_place_q[leave_record] == ring_taken_q[leave_ring]);
+    leave_valid |-> record_place_q[leave_record] == ring_taken_q[leave_slot]);
 
   // Only a frame whose reads have all moved is sent or dropped
   a_pick_whole :
@@ -189,7 +205,7 @@ module hep_dma_tx_port_checker
   // Chunks of each ring's waiting frames, from the chunk counts at admission,
   // and the first waiting frame of each ring found by its place
   logic [CHUNK_COUNT_W-1:0] admit_chunks_q;
-  logic [             15:0] held_model_q      [      RINGS];
+  logic [             15:0] held_model_q      [      RING_SPAN];
   logic [CHUNK_COUNT_W-1:0] record_chunks_q   [FBUF_CHUNKS];
   logic [       RING_W-1:0] record_ring_q     [FBUF_CHUNKS];
   logic [  FBUF_CHUNKS-1:0] waiting_q;
@@ -202,24 +218,24 @@ module hep_dma_tx_port_checker
     if (reserve_valid) admit_chunks_q <= reserve_count;
     if (admit_valid) begin
       record_chunks_q[admit_record] <= admit_chunks_q;
-      record_ring_q[admit_record]   <= admit_ring;
+      record_ring_q[admit_record]   <= admit_slot;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int r = 0; r < RINGS; r++) held_model_q[r] <= '0;
+      for (int r = 0; r < RING_SPAN; r++) held_model_q[r] <= '0;
       waiting_q <= '0;
       whole_q   <= '0;
     end else begin
       if (leave_valid) begin
-        held_model_q[leave_ring] <= held_model_q[leave_ring] - 16'(record_chunks_q[leave_record]);
+        held_model_q[leave_slot] <= held_model_q[leave_slot] - 16'(record_chunks_q[leave_record]);
         waiting_q[leave_record]  <= 1'b0;
         whole_q[leave_record]    <= 1'b0;
       end
       if (admit_valid) begin
-        held_model_q[admit_ring] <= held_model_q[admit_ring] + 16'(admit_chunks_q) -
-          ((leave_valid && leave_ring == admit_ring) ? 16'(record_chunks_q[leave_record]) : 16'd0);
+        held_model_q[admit_slot] <= held_model_q[admit_slot] + 16'(admit_chunks_q) -
+          ((leave_valid && leave_slot == admit_slot) ? 16'(record_chunks_q[leave_record]) : 16'd0);
         waiting_q[admit_record] <= 1'b1;
         whole_q[admit_record] <= 1'b0;
       end
@@ -231,13 +247,13 @@ module hep_dma_tx_port_checker
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       first_whole_model[h] = 1'b0;
-      query_model[h] = held_model_q[query_ring[h]];
-      few_model[h] = (ring_admitted_q[query_ring[h]] - ring_taken_q[query_ring[h]]) <= 16'd2;
+      query_model[h] = held_model_q[query_slot[h]];
+      few_model[h] = (ring_admitted_q[query_slot[h]] - ring_taken_q[query_slot[h]]) <= 16'd2;
       for (int c = 0; c < FBUF_CHUNKS; c++) begin
-        if (waiting_q[c] && record_ring_q[c] == query_ring[h] &&
-            record_place_q[c] == ring_taken_q[query_ring[h]]) begin
+        if (waiting_q[c] && record_ring_q[c] == query_slot[h] &&
+            record_place_q[c] == ring_taken_q[query_slot[h]]) begin
           first_whole_model[h] = whole_q[c];
-          query_model[h]       = held_model_q[query_ring[h]] - 16'(record_chunks_q[c]);
+          query_model[h]       = held_model_q[query_slot[h]] - 16'(record_chunks_q[c]);
         end
       end
     end
@@ -276,11 +292,11 @@ module hep_dma_tx_port_checker
 
   always_ff @(posedge clk) begin
     for (int h = 0; h < 2; h++) begin
-      sample_ring_q[0][h] <= query_ring[h];
+      sample_ring_q[0][h] <= query_slot[h];
       sample_held_q[0][h]  <= query_model[h] +
-        ((admit_valid && admit_ring == query_ring[h]) ? 16'(admit_chunks_q) : 16'd0);
+        ((admit_valid && admit_slot == query_slot[h]) ? 16'(admit_chunks_q) : 16'd0);
       sample_first_q[0][h] <= first_whole_model[h];
-      sample_few_q[0][h] <= few_model[h] && !(admit_valid && admit_ring == query_ring[h]);
+      sample_few_q[0][h] <= few_model[h] && !(admit_valid && admit_slot == query_slot[h]);
     end
     sample_ring_q[1]  <= sample_ring_q[0];
     sample_held_q[1]  <= sample_held_q[0];
@@ -290,7 +306,7 @@ module hep_dma_tx_port_checker
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      cap_met[h] = sample_ring_q[1][h] == admit_ring &&
+      cap_met[h] = sample_ring_q[1][h] == admit_slot &&
                    (sample_first_q[1][h] || sample_few_q[1][h] || 32'(sample_held_q[1][h]) + 32'(admit_chunks_q) <= RING_CAP);
     end
   end
@@ -322,7 +338,10 @@ module hep_dma_tx_port_checker
 
 endmodule
 
-bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
+bind hep_dma_tx_port hep_dma_tx_port_checker #(
+  .CHUNKS(CHUNKS),
+  .RINGS (RINGS)
+) u_checker (
   .clk(clk),
   .rst_n(rst_n),
   .reserve_valid(reserve_valid),
@@ -345,16 +364,16 @@ bind hep_dma_tx_port hep_dma_tx_port_checker u_checker (
   .drop_record(drop_record),
   .leave_valid(u_frames.take_valid_q),
   .leave_record(u_frames.take_record_q),
-  .leave_ring(u_frames.take_ring_q),
+  .leave_ring(RING_W'(u_frames.take_ring_q)),
   .ready_valid(ready_valid),
   .ready_record(ready_record),
   .query_ring(query_ring),
   .query_held(query_held),
   .query_whole(query_whole),
   .query_few(query_few),
-  .leave_ready  (u_frames.rec_valid_q[u_frames.take_record_q] &&
-                 u_frames.rec_ready_q[u_frames.take_record_q] &&
-                 u_frames.rec_head_q[u_frames.take_record_q]),
+  .leave_ready(u_frames.rec_valid_q[u_frames.take_index] &&
+               u_frames.rec_ready_q[u_frames.take_index] &&
+               u_frames.rec_head_q[u_frames.take_index]),
   .write_valid(write_valid),
   .write_room(u_fbuf.write_push_ready),
   .beat_push(u_send.push),

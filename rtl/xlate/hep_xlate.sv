@@ -13,7 +13,7 @@ module hep_xlate
   parameter  int WAITERS    = hep_xlate_pkg::XL_WAITERS,
   parameter  int PIN_CTXS   = 1 << XL_CTX_W,
   localparam int WALKER_W   = $clog2(WALKERS),
-  localparam int PIN_SLOTS  = NUM_XL_CLIENTS * PIN_CTXS
+  localparam int PIN_SLOTS  = hep_xlate_pkg::pin_base(NUM_XL_CLIENTS, PIN_CTXS)
 ) (
   input  logic                          clk,
   input  logic                          rst_n,

@@ -9,7 +9,7 @@ module hep_xlate_pipe
   parameter  int WALKERS   = XL_WALKERS,
   parameter  int PIN_CTXS  = XL_CTXS,
   localparam int WALKER_W  = $clog2(WALKERS),
-  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+  localparam int PIN_SLOTS = pin_base(NUM_XL_CLIENTS, PIN_CTXS)
 ) (
   input logic clk,
   input logic rst_n,

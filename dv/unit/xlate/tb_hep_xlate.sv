@@ -14,8 +14,8 @@ module tb_hep_xlate
 
   import tb_hep_xlate_model::*;
 
-  // Each client uses the contexts that have a pin slot
-  localparam int NUM_CTX = PIN_CTXS;
+  // Each client uses the contexts that have a pin slot in every client
+  localparam int NUM_CTX = (PIN_CTXS < XL_PIN_IDS) ? PIN_CTXS : XL_PIN_IDS;
   localparam int INVAL_LIMIT = 512;
   localparam longint WATCHDOG_CYCLES = 400000;
 
