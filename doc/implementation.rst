@@ -144,7 +144,7 @@ hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer stat
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
-hep_dma_tx         468,213    60         -54.1           52d8300  frame pick into the sender's record
+hep_dma_tx         468,407    38         -142.6          10aca53  a context's pin request to the pin flags
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
