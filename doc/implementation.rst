@@ -308,7 +308,7 @@ hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0     
 hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,917     82,289   83,755/83,755    0    176.7     51.0     513.2     13.6     pass
-hep_dma_tx       reduced     135,143    163,809  168,814/168,814  0    127.6     76.0     496.9     13.4     pass
+hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -396,14 +396,20 @@ Parameter     Sets                                  Full size  Reduced
 
 The reduced buffer of 16 KB a port still holds the largest frame (39 chunks),
 so every descriptor is served at that size. Rings that share a slot leave in
-one order, which is stricter than ring order. ``dv/unit/dma_tx``
-dma_tx_reduced runs the mixed traffic test at the reduced size. Synthesis
-gives 135,143 cells at that size, far above the limit of one layout, because
-the data path does not shrink with these parameters: the write queues of the
-two frame buffers, the senders' rotation and packing of 64-byte lines, and
+one order, which is stricter than ring order, and share one chunk count for
+the ring cap. The port checker models the slots in the same way.
+``dv/unit/dma_tx`` dma_tx_reduced runs the mixed traffic test at the reduced
+size. Synthesis gives 172,165 cells (37,704 registers) at that size, far
+above the limit of one layout, because the data path does not shrink with
+these parameters: the write queues of the two frame buffers, the senders'
+rotation and packing of 64-byte lines, the parking queues of admission and
 the queues around them. The unit is laid out at that size all the same, from
-the sources of commit d33b096. ``make pnr-dma_tx JOBS=2`` took 29 minutes on
-a loaded machine, and the layout holds 58 RAM macros.
+the sources of commit 10aca53, where the synthesis estimate missed the clock
+by 7 ps and the layout met it. ``make pnr-dma_tx JOBS=2`` took 22 minutes on
+a loaded machine, and the layout holds 58 RAM macros. An earlier layout at
+this size, before the drop of quiescing frames and the ring cap were merged
+(commit d33b096), gave 135,143 cells after synthesis and 163,809 after
+layout.
 
 Equivalence
 ===========
@@ -453,7 +459,7 @@ hep_flow_table   80,265        an x constant and an x of an array   pass        
                  (83 macros)   index
 hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
                  (12 macros)   index
-hep_dma_tx       163,809       an x constant                        pass        313            pass
+hep_dma_tx       210,760       an x constant                        pass        327            pass
                  (58 macros)
 ===============  ============  ===================================  ==========  =============  ======
 
@@ -506,10 +512,11 @@ sources.
 For each unit the reference reported one kind of x constant and one x of an
 array index, which the proof takes as free values. Their source lines were
 not traced.
-``hep_dma_tx`` at its reduced size was laid out and proved later still, from
-the RTL of commit d33b096 (``make pnr-dma_tx`` and ``make equiv-dma_tx``), and
-both passed. The same layout was proved again, and passed, against the RTL of
-commit 3c40612, which only collects unused high bits at the reduced size.
+``hep_dma_tx`` at its reduced size was laid out from the RTL of commit
+10aca53 and proved from the sources of commit 88d14f4, whose RTL is the same
+(``make pnr-dma_tx`` and ``make equiv-dma_tx``), and both passed. The netlist
+of the layout was the same as a synthesis of the proved sources. The source
+of the x constant in the reference was not traced.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to

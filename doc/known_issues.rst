@@ -31,9 +31,9 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` is not yet laid out on the present RTL, and ``hep_dma_tx`` was laid out at its reduced size (135,143 cells, commit d33b096) before the drop of quiescing frames and the ring cap were merged into it.
+     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter. ``hep_queue_mgr`` is not yet laid out on the present RTL.
    * - Equivalence
-     - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191), and that of ``hep_dma_tx`` at its reduced size at commit 3c40612. Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
+     - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191), and that of ``hep_dma_tx`` at its reduced size at commit 10aca53. Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
      - ``make gate`` ran the synthesized default build at commit e9d794d: ``enum_basic`` and ``rx_one_vf`` pass on the netlist, and every control output is known after reset from x. The runs use no timing, and RTL changes made since then, among them the timing rules and the TX frame buffer, were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
 
