@@ -154,7 +154,7 @@ hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
-hep_xlate          173,384    1          130.1           e8e7d24  invalidation address to the registered command
+hep_xlate          189,832    13         95.5            10aca53  invalidation length to the registered command
 =================  =========  =========  ==============  =======  ==========================================
 
 ``hep_dma_tx`` and ``hep_queue_mgr`` meet the clock alone by
@@ -307,7 +307,7 @@ hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3    
 hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
 hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
-hep_xlate        4 walkers   68,917     82,289   83,755/83,755    0    176.7     51.0     513.2     13.6     pass
+hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
 hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
@@ -337,7 +337,7 @@ RAM macro and give more cells than 16 tags do.
 ``hep_flow_table`` is laid out with 32 buckets in each sub-table, from the
 sources of commit f25f5ba (``make pnr-flow_table``). ``hep_xlate`` is laid
 out with 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots for each
-client, from the sources of commit e8e7d24 (``make pnr-xlate``). Both stay
+client, from the sources of commit 10aca53 (``make pnr-xlate``). Both stay
 above 40,000 cells, as the size parameters below explain, and both layouts
 pass.
 
@@ -372,7 +372,7 @@ context above its pin slots, so its clients use only the contexts that have
 one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
 
 Neither unit comes under 40,000 cells at these sizes. The flow table gives
-57,452 cells at 32 buckets, and the translation unit 68,917 at the
+57,452 cells at 32 buckets, and the translation unit 68,839 at the
 reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
 what remains is the state of each of the 65 functions and the selects that
 read it, which no size parameter reaches. In the flow table these are the
@@ -457,7 +457,7 @@ hep_cpl_tracker  53,615        an x constant and read data of the   pass        
                  (48 macros)   TX pair free list (``pop_data_o``)
 hep_flow_table   80,265        an x constant and an x of an array   pass        211            pass
                  (83 macros)   index
-hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
+hep_xlate        82,391        an x constant and an x of an array   pass        134            pass
                  (12 macros)   index
 hep_dma_tx       210,760       an x constant                        pass        327            pass
                  (58 macros)
@@ -504,11 +504,10 @@ occurs. The source of the x constants of ``hep_port`` and
 ``hep_flow_table`` at 32 buckets was laid out from the sources of commit
 f25f5ba and proved from those of commit dec3c6c, whose flow table sources
 differ from them only in the layout of the text. ``hep_xlate`` at its
-reduced sizes was laid out from the sources of commit e8e7d24 and proved
-from those of commit dec3c6c, which adds a property to the bound checker
-only (``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of
-the layout was the same, byte for byte, as a synthesis of the proved
-sources.
+reduced sizes was laid out from the RTL of commit 10aca53, which gives TX
+DMA 128 pin slots, and proved from the sources of commit 2dc2ea4, whose RTL
+is the same (``make pnr-xlate`` and ``make equiv-xlate``). In both the
+netlist of the layout was the same as a synthesis of the proved sources.
 For each unit the reference reported one kind of x constant and one x of an
 array index, which the proof takes as free values. Their source lines were
 not traced.
