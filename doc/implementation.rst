@@ -100,7 +100,7 @@ the latest path with wires, clock tree and port buffers estimated, and a
 positive figure or zero meets the clock.
 
 =========  =========  ==========  =================  ========  ==================================================
-Build      Cells      Registers   Area (um\ :sup:`2`)  Estimate  Latest path
+Build      Cells      Registers   Area (µm²)         Estimate  Latest path
                                                      (ps)
 =========  =========  ==========  =================  ========  ==================================================
 default    2,349,622  514,347     775,651            0         TX DMA's copy of a translation answer into a context's lookup page
@@ -144,7 +144,7 @@ hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer stat
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
-hep_dma_tx         468,213    60         -54.1           52d8300  frame pick into the sender's record
+hep_dma_tx         468,407    38         -142.6          10aca53  a context's pin request to the pin flags
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
@@ -154,7 +154,7 @@ hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
-hep_xlate          173,384    1          130.1           e8e7d24  invalidation address to the registered command
+hep_xlate          189,832    13         95.5            10aca53  invalidation length to the registered command
 =================  =========  =========  ==============  =======  ==========================================
 
 ``hep_dma_tx`` and ``hep_queue_mgr`` meet the clock alone by
@@ -307,7 +307,8 @@ hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3    
 hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
 hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
-hep_xlate        4 walkers   68,917     82,289   83,755/83,755    0    176.7     51.0     513.2     13.6     pass
+hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
+hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
 hep_queue_mgr    8 pairs     132,478    191,328  195,299/195,299  0    -478.2    33.4     -250.7    7.5      fail
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
@@ -337,18 +338,10 @@ RAM macro and give more cells than 16 tags do.
 ``hep_flow_table`` is laid out with 32 buckets in each sub-table, from the
 sources of commit f25f5ba (``make pnr-flow_table``). ``hep_xlate`` is laid
 out with 4 walkers, 8 walk cache entries, 8 waiters and 4 pin slots for each
-client, from the sources of commit e8e7d24 (``make pnr-xlate``). Both stay
+client, from the sources of commit 10aca53 (``make pnr-xlate``). Both stay
 above 40,000 cells, as the size parameters below explain, and both layouts
 pass.
 
-``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
-below. Each default is the package size, which the top keeps, so the default
-build is the same design. The reduced values are the rows of
-``syn/config.mk``, and the unit tests named run the unit at those values.
-Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
-default, and a value outside that range stops elaboration.
-
-==============  ==========  ==================================  =======  =======  ====================
 ``hep_queue_mgr`` was laid out once at its row of ``syn/config.mk`` (8 pairs,
 256 chunks, 79 macros), from the sources of commit e743fc8, although it
 stays above the 40,000 cells of one layout. Every net was routed with no
@@ -357,6 +350,31 @@ endpoints are output ports against their 889 ps budget
 (``qmgr_dmatx_done_ready`` and ``qmgr_dmarx_done_ready`` at -478.2 ps WC,
 then the line read and tag release of the fill), and the completion line
 data into the prefetch intake registers (-274.0 ps WC).
+
+``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
+below. Each default is the package size, which the top keeps, so the default
+build is the same design. The reduced values are the rows of
+``syn/config.mk``, and the unit tests named run the unit at those values.
+Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
+default, and a value outside that range stops elaboration.
+
+==============  ==========  ==================================  =======  =======  ===========================
+Unit            Parameter   Sets                                Default  Reduced  Unit tests at reduced size
+==============  ==========  ==================================  =======  =======  ===========================
+hep_flow_table  BUCKETS     buckets of each sub-table, so the   2,048    32       ``flow_reduced``,
+                            depth of the way RAMs and the                         ``flow_reduced_displace``
+                            occupancy flops
+hep_xlate       WALKERS     table walkers                       16       4        ``xlate_reduced``,
+                                                                                  ``xlate_reduced_parallel``,
+                                                                                  ``xlate_reduced_pin``,
+                                                                                  ``xlate_reduced_cache``
+hep_xlate       WALK_CACHE  walk cache entries                  64       8
+hep_xlate       WAITERS     waiter table entries                32       8
+hep_xlate       PIN_CTXS    pin slots of each client, one per   128      4
+                            context, and at most the client's
+                            own count (128 for TX DMA, 64 for
+                            the others)
+==============  ==========  ==================================  =======  =======  ===========================
 
 
 ``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
@@ -378,6 +396,46 @@ parameter sizes: the 32 read slots with their fill order and retire queue,
 the reverse queue map of 65 functions with 8 local queues each, the prefetch
 queue of 16 buffers, the waiting descriptor requests of 32 RX contexts and
 the writeback records. The unit therefore stays above the 40,000 cells of one
+layout.
+
+Neither unit comes under 40,000 cells at these sizes. The flow table gives
+57,452 cells at 32 buckets, and the translation unit 68,839 at the
+reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
+what remains is the state of each of the 65 functions and the selects that
+read it, which no size parameter reaches. In the flow table these are the
+generations, result queues and discard counts, and in the translation unit
+the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
+functions at a cap of two walkers each and needs more walkers than the
+reduced size has, so it runs at full size only.
+
+``hep_dma_tx`` has four size parameters, given in the table below with their
+full sizes and the reduced size of its row in ``syn/config.mk``.
+
+============  ====================================  =========  =======
+Parameter     Sets                                  Full size  Reduced
+============  ====================================  =========  =======
+``CONTEXTS``  frame contexts                        64         4
+``CHUNKS``    frame-buffer chunks of 256 bytes,     128        64
+              each port
+``RINGS``     ring-order slots, each port           256        4
+``PIN_IDS``   translation pin slots lent to frames  128        16
+============  ====================================  =========  =======
+
+The reduced buffer of 16 KB a port still holds the largest frame (39 chunks),
+so every descriptor is served at that size. Rings that share a slot leave in
+one order, which is stricter than ring order, and share one chunk count for
+the ring cap. The port checker models the slots in the same way.
+``dv/unit/dma_tx`` dma_tx_reduced runs the mixed traffic test at the reduced
+size. Synthesis gives 172,165 cells (37,704 registers) at that size, far
+above the limit of one layout, because the data path does not shrink with
+these parameters: the write queues of the two frame buffers, the senders'
+rotation and packing of 64-byte lines, the parking queues of admission and
+the queues around them. The unit is laid out at that size all the same, from
+the sources of commit 10aca53, where the synthesis estimate missed the clock
+by 7 ps and the layout met it. ``make pnr-dma_tx JOBS=2`` took 22 minutes on
+a loaded machine, and the layout holds 58 RAM macros. An earlier layout at
+this size, before the drop of quiescing frames and the ring cap were merged
+(commit d33b096), gave 135,143 cells after synthesis and 163,809 after
 layout.
 
 Equivalence
@@ -426,25 +484,72 @@ hep_cpl_tracker  53,615        an x constant and read data of the   pass        
                  (48 macros)   TX pair free list (``pop_data_o``)
 hep_flow_table   80,265        an x constant and an x of an array   pass        211            pass
                  (83 macros)   index
-hep_xlate        82,289        an x constant and an x of an array   pass        179            pass
+hep_xlate        82,391        an x constant and an x of an array   pass        134            pass
                  (12 macros)   index
 hep_queue_mgr    191,328       an x constant and an x of an array   fail (WC    280            pass
                  (79 macros)   index                                setup)
+hep_dma_tx       210,760       an x constant                        pass        327            pass
+                 (58 macros)
 ===============  ============  ===================================  ==========  =============  ======
 
 The layout column is the verdict of ``syn/pnr_report.py`` on the layout that
 was proved. In every unit the netlist of the layout was the same, byte for
 byte, as a synthesis of the sources that were proved.
 
-Where the reference holds an unknown value, the proof lets the netlist take
-any value there. The table below gives each kind of unknown that the eight
-units hold and why no defined value is lost.
-
-=====================  =================  =======================================
 ``hep_queue_mgr`` at 8 pairs and 256 chunks was laid out and proved from the
 sources of commit e743fc8 (``make pnr-queue_mgr`` and
 ``make equiv-queue_mgr``). Its layout missed setup, and the routed netlist
 was proved all the same.
+
+Where the reference holds an unknown value, the proof lets the netlist take
+any value there. The table below gives each kind of unknown that the eight
+units hold and why no defined value is lost.
+
+=====================  =================  ==============================================
+Unknown                Units              Reason
+=====================  =================  ==============================================
+x constants            ``hep_cfg_space``  The reference fills an ``if`` and ``else if``
+                       ``hep_mmio``       chain that loads a register with x for the case
+                       ``hep_dma_rx``     where no branch is taken. The register holds in
+                                          that case, so the x is never loaded.
+FIFO read data         ``hep_tlp_rx``     Flop storage is read at an index that the
+(``pop_data_o``)                          reference cannot bound by the depth, and it
+                                          gives x past the end. ``hep_fifo`` wraps its
+                                          pointers below the depth, so that read never
+                                          happens.
+=====================  =================  ==============================================
+
+``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs, ``hep_port`` at 16
+blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out
+with ``make pnr-UNIT`` from the sources of commit fa0fbad (``hep_irq``) and
+6c29f1e (the other three), and their reports pass ``syn/pnr_report.py`` as
+it stands at commit 2d4c493. They were proved with ``make equiv-UNIT`` on the
+sources of commit 2d4c493, in which only the bound checkers of the four
+units, which synthesis does not read, differ from the layouts, and each
+netlist of the layout was the same as a synthesis of the proved sources. The FIFO read data of ``hep_classify`` (its ACL
+response FIFO of 18 entries) and of ``hep_cpl_tracker`` (its TX pair free
+list of 20 entries) are unknowns of the kind given in the table above. At 16
+VFs the moderation settings of ``hep_irq`` have 160 entries in flops behind
+an 8-bit index, so the proof takes a read past the last entry as x. Every
+index that reaches that RAM comes from a vector that exists, so no such read
+occurs. The source of the x constants of ``hep_port`` and
+``hep_cpl_tracker`` in the reference was not traced.
+
+``hep_flow_table`` at 32 buckets was laid out from the sources of commit
+f25f5ba and proved from those of commit dec3c6c, whose flow table sources
+differ from them only in the layout of the text. ``hep_xlate`` at its
+reduced sizes was laid out from the RTL of commit 10aca53, which gives TX
+DMA 128 pin slots, and proved from the sources of commit 2dc2ea4, whose RTL
+is the same (``make pnr-xlate`` and ``make equiv-xlate``). In both the
+netlist of the layout was the same as a synthesis of the proved sources.
+For each unit the reference reported one kind of x constant and one x of an
+array index, which the proof takes as free values. Their source lines were
+not traced.
+``hep_dma_tx`` at its reduced size was laid out from the RTL of commit
+10aca53 and proved from the sources of commit 88d14f4, whose RTL is the same
+(``make pnr-dma_tx`` and ``make equiv-dma_tx``), and both passed. The netlist
+of the layout was the same as a synthesis of the proved sources. The source
+of the x constant in the reference was not traced.
 
 The proof was shown to find a planted fault. In a copy of the routed
 ``hep_parser`` netlist of the table above, one ``AND2x2`` cell was changed to

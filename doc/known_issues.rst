@@ -31,9 +31,9 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks (132,478 cells after synthesis) routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets, after one round (``make pnr-queue_mgr``). ``hep_dma_tx`` is not yet laid out on the present RTL.
+     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter. ``hep_queue_mgr`` at 8 pairs and 256 chunks (132,478 cells after synthesis) routed every net without violations and met hold in its first round, but missed setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``).
    * - Equivalence
-     - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
+     - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191), and that of ``hep_dma_tx`` at its reduced size at commit 10aca53. Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
      - ``make gate`` ran the synthesized default build at commit e9d794d: ``enum_basic`` and ``rx_one_vf`` pass on the netlist, and every control output is known after reset from x. The runs use no timing, and RTL changes made since then, among them the timing rules and the TX frame buffer, were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
 
@@ -41,8 +41,7 @@ Missed targets
 --------------
 
 Each row names the make target that measured the figure. The cold RX target
-has had two rounds of work, and host TX of 256-byte frames one round on the
-TX frame buffer.
+and host TX of 256-byte frames across pages have each had two rounds of work.
 
 .. list-table::
    :header-rows: 1
@@ -54,9 +53,9 @@ TX frame buffer.
    * - 9 KB RX frames on cold translations without overflow (DR-07)
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
-   * - Host TX at line rate for 256-byte frames, 45.29 Mpps
-     - 38.16 Mpps (84.25 Gb/s on the wire) over 2,000 frames with the MAC at line rate, one fresh buffer in twenty and 79.6 % of page uses hitting the IOTLB, warm-up included (``make test``, ``dv/top`` tx_line_rate_256, xfail). In TX DMA alone at 1 µs read latency, 29.76 Mpps with every buffer across a page (``dv/unit/dma_tx`` dma_tx_rate_256, xfail) and 42.93 Mpps with buffers placed at random (dma_tx_rate_256_page, xfail), over 2,080 frames each.
-     - A frame holds a pin for each page until the last completion under it, and the translation unit lends TX DMA 64 pin slots, so with two pins per frame at most 32 frames are in flight against the 45 that 1 µs needs. The TX share of the completion tracker has 80 tags, and a buffer across a page needs two reads, each holding its tag for at least 450 cycles, which bounds such frames near 40 Mpps (design review DR-28). With random placement the 64 frame contexts bound the rate as well. This is the first round of the TX frame buffer on this target.
+   * - Host TX at line rate for 256-byte frames whose buffers all cross a page, 45.29 Mpps
+     - 39.02 Mpps after two rounds, over 2,080 frames in TX DMA alone at 1 µs read latency, with all 80 TX tags taken in 82.7 % of the cycles (``make test``, ``dv/unit/dma_tx`` dma_tx_rate_256, xfail). The same frames reached 45.29 Mpps with 96 TX tags, a split that the other tests did not allow.
+     - Each such frame takes two reads, each holding its tag for about 460 cycles, so line rate needs about 93 tags against the 80 of the TX share (design review DR-28). The descriptor and walk shares cannot give tags up: a split of 96, 24 and 8 lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256, and the queue manager left rings undrained with 20 or fewer descriptor tags in its unit testbench. With buffers placed at random (dma_tx_rate_256_page) and in the top-level test (tx_line_rate_256) the target is met. The specification states the limit.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -73,8 +72,8 @@ not fail CI.
 
    * - Test
      - Reason
-   * - ``dv/top`` tx_line_rate_256, ``dv/unit/dma_tx`` dma_tx_rate_256, dma_tx_rate_256_page
-     - Host TX of 256-byte frames, see the missed targets above.
+   * - ``dv/unit/dma_tx`` dma_tx_rate_256
+     - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
 
@@ -176,10 +175,12 @@ test in the suite.
      - One ring hands out a descriptor every 9.60 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
+   * - Queue manager with fewer descriptor tags
+     - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_xlate`` by 1 ps, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps and ``hep_cpl_tracker`` by 12 ps, so their layouts may miss. ``hep_dma_tx`` meets by 60 ps and keeps an endpoint at -54.1 ps from its frame pick into the sender, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, and the translation unit's walker compares are registered in stage 1.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
    * - TX DMA area
-     - The 64 TX contexts, the two 32 KB frame buffers, and the ring counts and parking queues of the ring cap bring TX DMA to 468,213 cells (97,825 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx``), against 117,167 cells before the contexts were added.
+     - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 468,407 cells (98,540 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit 10aca53), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring

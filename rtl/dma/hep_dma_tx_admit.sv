@@ -7,11 +7,13 @@ module hep_dma_tx_admit
   import hep_dma_tx_pkg::*;
 #(
   parameter  int unsigned CONTEXTS     = DMA_TX_CTX,
+  parameter  int unsigned RINGS        = 1 << RING_W,
   parameter  int unsigned INTAKE_DEPTH = 8,
   parameter  int unsigned HOLD_LEVEL   = 3,
   parameter  int unsigned PARK_DEPTH   = 16,
   parameter  int unsigned PARK_HOLD    = 11,
   localparam int unsigned CTX_W        = $clog2(CONTEXTS),
+  localparam int unsigned RING_SLOT_W  = $clog2(RINGS),
   localparam int unsigned FUNC_SPAN    = 1 << FUNC_W
 ) (
   input logic clk,
@@ -291,7 +293,7 @@ module hep_dma_tx_admit
       end
     end
 
-    assign ctx_fit = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < PORT_CTX);
+    assign ctx_fit = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < CONTEXTS / TX_PORTS);
 
     // A head that waits for chunks or for its ring's cap is bounded by its
     // own port, so it does not count as waiting. The parked head goes first.
@@ -319,9 +321,10 @@ module hep_dma_tx_admit
   // so that one ring alone keeps three jumbo frames in flight. The answer is
   // registered for the head that was asked, so a new head waits one cycle.
   // A frame admitted in the last cycle is not yet in the port's counts, so
-  // its chunks are added and the two frames are not allowed.
+  // its chunks are added and the two frames are not allowed. Rings that
+  // share a slot of the port's counts are compared by slot.
   logic                     last_valid_q  [TX_PORTS];
-  logic [       RING_W-1:0] last_ring_q;
+  logic [  RING_SLOT_W-1:0] last_ring_q;
   logic [CHUNK_COUNT_W-1:0] last_chunks_q;
 
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_ring_cap
@@ -334,7 +337,7 @@ module hep_dma_tx_admit
       assign asked_ring = (h == 0) ? main_head[q].desc.ring : park_head[q].desc.ring;
       assign asked_chunks = (h == 0) ? main_head[q].chunks : park_head[q].chunks;
       assign query_ring[q][h] = asked_ring;
-      assign last_same = last_valid_q[q] && (last_ring_q == asked_ring);
+      assign last_same = last_valid_q[q] && (last_ring_q == asked_ring[RING_SLOT_W-1:0]);
       assign ring_total       = (CHUNK_COUNT_W + 2)'(query_held[q][h]) +
                                 (CHUNK_COUNT_W + 2)'(asked_chunks) +
                                 (last_same ? (CHUNK_COUNT_W + 2)'(last_chunks_q) : '0);
@@ -360,7 +363,7 @@ module hep_dma_tx_admit
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      last_ring_q   <= alloc_desc.ring;
+      last_ring_q   <= alloc_desc.ring[RING_SLOT_W-1:0];
       last_chunks_q <= reserve_count;
     end
   end

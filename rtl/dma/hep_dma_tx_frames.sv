@@ -6,6 +6,10 @@ module hep_dma_tx_frames
   import hep_pkg::*;
   import hep_dma_tx_pkg::*;
 #(
+  parameter  int unsigned CHUNKS    = FBUF_CHUNKS,
+  parameter  int unsigned RINGS     = 1 << RING_W,
+  localparam int unsigned REC_W     = $clog2(CHUNKS),
+  localparam int unsigned SLOT_W    = $clog2(RINGS),
   localparam int unsigned FUNC_SPAN = 1 << FUNC_W
 ) (
   input logic clk,
@@ -55,32 +59,31 @@ module hep_dma_tx_frames
   output logic [1:0]                    query_few
 );
 
-  localparam int unsigned RINGS = 1 << RING_W;
-
   // ===========================================================================
   // Records
   // ===========================================================================
 
-  frame_rec_t                   rec_q         [FBUF_CHUNKS];
-  logic       [FBUF_CHUNKS-1:0] rec_valid_q;
-  logic       [FBUF_CHUNKS-1:0] rec_ready_q;
-  logic       [FBUF_CHUNKS-1:0] rec_head_q;
-  logic       [FBUF_CHUNKS-1:0] rec_more_q;
-  logic       [    CHUNK_W-1:0] rec_next_q    [FBUF_CHUNKS];
-  logic       [    CHUNK_W-1:0] chunk_next_q  [FBUF_CHUNKS];
+  frame_rec_t               rec_q         [CHUNKS];
+  logic       [ CHUNKS-1:0] rec_valid_q;
+  logic       [ CHUNKS-1:0] rec_ready_q;
+  logic       [ CHUNKS-1:0] rec_head_q;
+  logic       [ CHUNKS-1:0] rec_more_q;
+  logic       [CHUNK_W-1:0] rec_next_q    [CHUNKS];
+  logic       [CHUNK_W-1:0] chunk_next_q  [CHUNKS];
 
   // ===========================================================================
   // Take
   // ===========================================================================
 
   // A frame leaves its records and its ring one cycle after the sender or the
-  // drop takes it. The pick then reaches the 128 records and 256 ring flags
-  // from a register.
-  logic                         take_valid_q;
-  logic       [    CHUNK_W-1:0] take_record_q;
-  logic       [     RING_W-1:0] take_ring_q;
-  logic                         take_more;
-  logic       [    CHUNK_W-1:0] take_next;
+  // drop takes it. The pick then reaches the records and the ring flags from
+  // a register.
+  logic               take_valid_q;
+  logic [CHUNK_W-1:0] take_record_q;
+  logic [  REC_W-1:0] take_index;
+  logic [ SLOT_W-1:0] take_ring_q;
+  logic               take_more;
+  logic [CHUNK_W-1:0] take_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,31 +96,34 @@ module hep_dma_tx_frames
   always_ff @(posedge clk) begin
     if (pick_take) begin
       take_record_q <= pick_record;
-      take_ring_q   <= pick_rec.ring;
+      take_ring_q   <= pick_rec.ring[SLOT_W-1:0];
     end else if (drop_take) begin
       take_record_q <= drop_record;
-      take_ring_q   <= drop_rec.ring;
+      take_ring_q   <= drop_rec.ring[SLOT_W-1:0];
     end
   end
 
-  assign take_more = rec_more_q[take_record_q];
-  assign take_next = rec_next_q[take_record_q];
+  assign take_index = take_record_q[REC_W-1:0];
+  assign take_more  = rec_more_q[take_index];
+  assign take_next  = rec_next_q[take_index];
 
   // ===========================================================================
   // Ring order
   // ===========================================================================
 
   // Each ring keeps its first and last frame on this port. A frame may
-  // leave once the frame before it in its ring has started.
+  // leave once the frame before it in its ring has started. With fewer slots
+  // than rings, rings that share a slot are kept in one order, which is
+  // stricter.
   logic [  RINGS-1:0] ring_live_q;
   logic [CHUNK_W-1:0] ring_tail_q  [RINGS];
-  logic [CHUNK_W-1:0] ring_first_q [RINGS];
-  logic [ RING_W-1:0] admit_ring;
+  logic [  REC_W-1:0] ring_first_q [RINGS];
+  logic [ SLOT_W-1:0] admit_ring;
   logic [CHUNK_W-1:0] admit_tail;
   logic               tail_leaving;
   logic               behind;
 
-  assign admit_ring   = admit_rec.ring;
+  assign admit_ring   = admit_rec.ring[SLOT_W-1:0];
   assign admit_tail   = ring_tail_q[admit_ring];
   assign tail_leaving = take_valid_q && (take_record_q == admit_tail);
   assign behind       = ring_live_q[admit_ring] && !tail_leaving;
@@ -137,11 +143,11 @@ module hep_dma_tx_frames
 
   always_ff @(posedge clk) begin
     if (take_valid_q && take_more) begin
-      ring_first_q[take_ring_q] <= take_next;
+      ring_first_q[take_ring_q] <= take_next[REC_W-1:0];
     end
     if (admit_valid) begin
       ring_tail_q[admit_ring] <= admit_record;
-      if (!behind) ring_first_q[admit_ring] <= admit_record;
+      if (!behind) ring_first_q[admit_ring] <= admit_record[REC_W-1:0];
     end
   end
 
@@ -154,7 +160,7 @@ module hep_dma_tx_frames
   // behind a ring's first frame are then the ring's count less the first
   // frame's, without an adder per ring.
   logic [CHUNK_COUNT_W-1:0] ring_admitted_q[      RINGS];
-  logic [CHUNK_COUNT_W-1:0] rec_mark_q     [FBUF_CHUNKS];
+  logic [CHUNK_COUNT_W-1:0] rec_mark_q     [     CHUNKS];
   logic [CHUNK_COUNT_W-1:0] admit_mark;
 
   assign admit_mark = ring_admitted_q[admit_ring] + admit_chunks;
@@ -163,7 +169,7 @@ module hep_dma_tx_frames
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         ring_admitted_q[g] <= '0;
-      end else if (admit_valid && admit_ring == RING_W'(g)) begin
+      end else if (admit_valid && admit_ring == SLOT_W'(g)) begin
         ring_admitted_q[g] <= admit_mark;
       end
     end
@@ -172,24 +178,33 @@ module hep_dma_tx_frames
   // While a take of the ring is under way the first frame is about to move,
   // so it counts as not whole and the count still includes the next frame
   for (genvar h = 0; h < 2; h++) begin : g_query
-    logic [CHUNK_W-1:0] first;
+    logic [ SLOT_W-1:0] slot;
+    logic [  REC_W-1:0] first;
+    logic [  REC_W-1:0] second;
     logic               live;
 
-    assign first = ring_first_q[query_ring[h]];
-    assign live = ring_live_q[query_ring[h]];
-    assign query_held[h] = live ? ring_admitted_q[query_ring[h]] - rec_mark_q[first] : '0;
-    assign query_whole[h] = live && rec_ready_q[first] &&
-                                  !(take_valid_q && take_ring_q == query_ring[h]);
+    assign slot           = query_ring[h][SLOT_W-1:0];
+    assign first          = ring_first_q[slot];
+    assign second         = rec_next_q[first][REC_W-1:0];
+    assign live           = ring_live_q[slot];
+    assign query_held[h]  = live ? ring_admitted_q[slot] - rec_mark_q[first] : '0;
+    assign query_whole[h] = live && rec_ready_q[first] && !(take_valid_q && take_ring_q == slot);
 
     // At most one frame behind the first
-    assign query_few[h] = !(live && rec_more_q[first] && rec_more_q[rec_next_q[first]]);
+    assign query_few[h] = !(live && rec_more_q[first] && rec_more_q[second]);
+
+    // Rings that share a slot share its counts
+    if (SLOT_W < RING_W) begin : g_unused_ring
+      logic unused_query_ring;
+      assign unused_query_ring = ^query_ring[h][RING_W-1:SLOT_W];
+    end
   end
 
   // ===========================================================================
   // Record flags
   // ===========================================================================
 
-  for (genvar r = 0; r < FBUF_CHUNKS; r++) begin : g_rec
+  for (genvar r = 0; r < CHUNKS; r++) begin : g_rec
     logic admit_here;
     logic take_here;
     logic link_here;
@@ -251,29 +266,37 @@ module hep_dma_tx_frames
     end
   end
 
-  assign walk_next      = chunk_next_q[walk_chunk];
-  assign drop_walk_next = chunk_next_q[drop_walk_chunk];
+  assign walk_next      = chunk_next_q[walk_chunk[REC_W-1:0]];
+  assign drop_walk_next = chunk_next_q[drop_walk_chunk[REC_W-1:0]];
+
+  // A smaller buffer never names a chunk above its own
+  if (REC_W < CHUNK_W) begin : g_unused_chunk
+    logic unused_walk_chunk;
+    assign unused_walk_chunk = ^{walk_chunk[CHUNK_W-1:REC_W], drop_walk_chunk[CHUNK_W-1:REC_W]};
+  end
 
   // ===========================================================================
   // Pick
   // ===========================================================================
 
-  logic [FBUF_CHUNKS-1:0] sendable;
-  logic                   grant_valid;
-  logic                   grant_leaving;
+  logic [CHUNKS-1:0] sendable;
+  logic [ REC_W-1:0] pick_index;
+  logic              grant_valid;
+  logic              grant_leaving;
 
-  assign sendable = rec_valid_q & rec_ready_q & rec_head_q;
-  assign pick_rec = rec_q[pick_record];
+  assign sendable    = rec_valid_q & rec_ready_q & rec_head_q;
+  assign pick_record = CHUNK_W'(pick_index);
+  assign pick_rec    = rec_q[pick_index];
 
   hep_rr_arbiter #(
-    .COUNT(FBUF_CHUNKS)
+    .COUNT(CHUNKS)
   ) u_pick_arb (
     .clk        (clk),
     .rst_n      (rst_n),
     .request    (sendable),
     .advance    (pick_take),
     .grant_valid(grant_valid),
-    .grant_index(pick_record)
+    .grant_index(pick_index)
   );
 
   // A frame taken by the drop in the last cycle still shows its flags
@@ -287,18 +310,18 @@ module hep_dma_tx_frames
   // A scan visits one record a cycle and offers the first frame of a ring
   // whose function quiesces. After a drop it looks at the next frame of the
   // same ring, so a ring's frames go one after another.
-  logic               scan_valid_q;
-  logic [CHUNK_W-1:0] scan_q;
-  logic [CHUNK_W-1:0] scan_next_q;
-  logic               scan_follow_q;
-  logic               drop_leaving;
-  logic               drop_valid;
-  logic               take_more_seen_q;
-  logic [CHUNK_W-1:0] take_next_seen_q;
+  logic             scan_valid_q;
+  logic [REC_W-1:0] scan_q;
+  logic [REC_W-1:0] scan_next_q;
+  logic             scan_follow_q;
+  logic             drop_leaving;
+  logic             drop_valid;
+  logic             take_more_seen_q;
+  logic [REC_W-1:0] take_next_seen_q;
 
-  assign drop_record = scan_q;
-  assign drop_rec = rec_q[scan_q];
-  assign drop_leaving = take_valid_q && (take_record_q == scan_q);
+  assign drop_record  = CHUNK_W'(scan_q);
+  assign drop_rec     = rec_q[scan_q];
+  assign drop_leaving = take_valid_q && (take_index == scan_q);
   assign drop_valid   = scan_valid_q && rec_valid_q[scan_q] && rec_ready_q[scan_q] &&
                         rec_head_q[scan_q] && func_quiesce[drop_rec.func] && !drop_leaving;
   assign drop_take = drop_valid && drop_ready && !pick_take;
@@ -327,9 +350,9 @@ module hep_dma_tx_frames
   end
 
   always_ff @(posedge clk) begin
-    if (take_valid_q && take_record_q == scan_q) begin
+    if (take_valid_q && take_index == scan_q) begin
       take_more_seen_q <= take_more;
-      take_next_seen_q <= take_next;
+      take_next_seen_q <= take_next[REC_W-1:0];
     end
   end
 

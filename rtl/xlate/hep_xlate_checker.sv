@@ -11,7 +11,7 @@ module hep_xlate_checker
   parameter  int WALKERS   = XL_WALKERS,
   parameter  int PIN_CTXS  = XL_CTXS,
   localparam int PIN_CTX_W = $clog2(PIN_CTXS),
-  localparam int PIN_SLOTS = NUM_XL_CLIENTS * PIN_CTXS
+  localparam int PIN_SLOTS = pin_base(NUM_XL_CLIENTS, PIN_CTXS)
 ) (
   input logic clk,
   input logic rst_n,
