@@ -19,6 +19,19 @@ lint_off -rule UNUSEDPARAM -file "*/hep_pkg.sv"
 // constants of the other units are unused there. The full builds keep the rule.
 `ifdef HEP_UNIT_LINT
 lint_off -rule UNUSEDPARAM -file "*_pkg.sv"
+
+// The queue manager carries ring, pair and chunk numbers at their full width
+// between its blocks. With fewer pairs or chunks the high bits of these
+// numbers are always 0, and the arrays they index are read with the low bits
+// alone. The full size reads every bit, and only the partly unused bits are
+// waived here.
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_regs.sv" -match "Bits of signal are not used: 'qmap_write_pair'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_ring.sv" -match "Bits of signal are not used: 'done_check_ring'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_ring.sv" -match "Bits of signal are not used: 'wb_idle_ring'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_data.sv" -match "Bits of signal are not used: 'map_write_addr'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_data.sv" -match "Bits of signal are not used: 'base_write_ring'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_data.sv" -match "Bits of signal are not used: 'desc_read_chunk'*"
+lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_select.sv" -match "Bits of signal are not used: 'chunk_free_id'*"
 `endif
 
 // Function control and register requests are broadcast structs, and each unit

@@ -107,6 +107,8 @@ module hep_queue_mgr_ring
 );
 
   localparam int COUNT_W = RING_COUNT_W;
+  localparam int RING_PICK_W = $clog2(RINGS);
+  localparam int PAIR_W = $clog2(PAIRS);
 
   // ===========================================================================
   // Ring state
@@ -279,15 +281,15 @@ module hep_queue_mgr_ring
 
   // A ring's chunk flags are written a cycle after its stage, and a read in
   // that cycle takes the pending write.
-  logic                     chunk_write_valid_q;
-  logic       [ RING_W-1:0] chunk_write_ring_q;
-  logic       [WSLOT_W-1:0] chunk_write_wslot_q;
-  logic                     chunk_write_set_q;
+  logic                         chunk_write_valid_q;
+  logic       [RING_PICK_W-1:0] chunk_write_ring_q;
+  logic       [    WSLOT_W-1:0] chunk_write_wslot_q;
+  logic                         chunk_write_set_q;
 
-  ring_view_t               view_q;
-  ring_view_t               view_next;
-  logic                     op2_valid_q;
-  op_t                      op2_q;
+  ring_view_t                   view_q;
+  ring_view_t                   view_next;
+  logic                         op2_valid_q;
+  op_t                          op2_q;
 
   hep_queue_mgr_ring_read #(
     .RINGS(RINGS)
@@ -329,7 +331,8 @@ module hep_queue_mgr_ring
   // Ring stage
   // ===========================================================================
 
-  logic       [      RING_W-1:0] r;
+  logic       [      RING_W-1:0] stage_ring;
+  logic       [ RING_PICK_W-1:0] r;
   ring_view_t                    view;
   logic                          pair_idle;
   logic                          do_reg_ring;
@@ -355,9 +358,12 @@ module hep_queue_mgr_ring
   logic                          chunk_dec;
   logic       [     WSLOT_W-1:0] chunk_dec_wslot;
 
-  assign r = op2_q.ring;
-  assign pair_idle = !enable_q[RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)]
-                  && !enable_q[(RING_W'(op2_q.reg_op.pair) & RING_W'(PAIRS - 1)) | RING_W'(PAIRS)];
+  // Rings are numbered below RINGS inside the unit, so the low bits of a ring
+  // number index the ring arrays, and the high bits are 0 at a reduced size.
+  assign stage_ring = op2_q.ring;
+  assign r          = stage_ring[RING_PICK_W-1:0];
+  assign pair_idle  = !enable_q[{1'b0, op2_q.reg_op.pair[PAIR_W-1:0]}]
+                   && !enable_q[{1'b1, op2_q.reg_op.pair[PAIR_W-1:0]}];
 
   always_comb begin
     view            = view_q;
@@ -458,6 +464,14 @@ module hep_queue_mgr_ring
   // State update
   // ===========================================================================
 
+  logic [RING_PICK_W-1:0] done_arm_index;
+  logic [RING_PICK_W-1:0] done_check_index;
+  logic [RING_PICK_W-1:0] wb_idle_index;
+
+  assign done_arm_index   = done_arm_ring[RING_PICK_W-1:0];
+  assign done_check_index = done_check_ring[RING_PICK_W-1:0];
+  assign wb_idle_index    = wb_idle_ring[RING_PICK_W-1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q        <= '0;
@@ -522,15 +536,15 @@ module hep_queue_mgr_ring
       wb_expired_q <= wb_expired_q | scan_expire;
       wb_armed_q   <= wb_armed_q & ~scan_expire;
       wb_check_q   <= (wb_check_q | scan_expire) & ~(wb_take ? (RINGS'(1) << wb_pick) : '0);
-      if (done_check_valid) wb_check_q[done_check_ring] <= 1'b1;
-      if (done_arm_valid && !wb_armed_q[done_arm_ring]) begin
-        wb_armed_q[done_arm_ring] <= 1'b1;
-        wb_stamp_q[done_arm_ring] <= now_q[15:0];
+      if (done_check_valid) wb_check_q[done_check_index] <= 1'b1;
+      if (done_arm_valid && !wb_armed_q[done_arm_index]) begin
+        wb_armed_q[done_arm_index] <= 1'b1;
+        wb_stamp_q[done_arm_index] <= now_q[15:0];
       end
-      if (done_arm_valid && !(do_commit && done_arm_ring == r)) begin
-        done_count_q[done_arm_ring] <= done_count_q[done_arm_ring] + 1'b1;
+      if (done_arm_valid && !(do_commit && done_arm_ring == stage_ring)) begin
+        done_count_q[done_arm_index] <= done_count_q[done_arm_index] + 1'b1;
       end
-      if (wb_idle_valid) wb_busy_q[wb_idle_ring] <= 1'b0;
+      if (wb_idle_valid) wb_busy_q[wb_idle_index] <= 1'b0;
 
       if (chunk_write_valid_q) begin
         chunk_valid_q[chunk_write_ring_q][chunk_write_wslot_q] <= chunk_write_set_q;
@@ -580,8 +594,9 @@ module hep_queue_mgr_ring
         wb_expired_q[r] <= 1'b0;
         // Completions left over restart the timer now, which is never early
         done_count_q[r] <= done_count_q[r] - DONE_COUNT_W'(op2_q.count)
-                         + DONE_COUNT_W'(done_arm_valid && done_arm_ring == r);
-        if (done_count_q[r] != DONE_COUNT_W'(op2_q.count) || (done_arm_valid && done_arm_ring == r)) begin
+                         + DONE_COUNT_W'(done_arm_valid && done_arm_ring == stage_ring);
+        if (done_count_q[r] != DONE_COUNT_W'(op2_q.count)
+            || (done_arm_valid && done_arm_ring == stage_ring)) begin
           wb_check_q[r] <= 1'b1;
           wb_armed_q[r] <= 1'b1;
           wb_stamp_q[r] <= now_q[15:0];
@@ -662,7 +677,7 @@ module hep_queue_mgr_ring
     .read_count_q      (read_count_q),
     .idle_stamp_write  (idle_stamp_write),
     .commit_stamp_write(do_commit),
-    .stage_ring        (r),
+    .stage_ring        (stage_ring),
     .done_arm_valid    (done_arm_valid),
     .done_arm_ring     (done_arm_ring),
     .scan_idle         (scan_idle),
@@ -677,12 +692,12 @@ module hep_queue_mgr_ring
   // rings of a quiescing function are no longer picked by then.
   always_comb begin
     pipe_func_busy = '0;
-    if (op_valid_q) pipe_func_busy[owner[op_q.ring]] = 1'b1;
+    if (op_valid_q) pipe_func_busy[owner[op_q.ring[RING_PICK_W-1:0]]] = 1'b1;
     if (op2_valid_q) pipe_func_busy[owner[r]] = 1'b1;
   end
 
   assign slot_take_ring = fetch_ring;
-  assign slot_take_func = owner[fetch_ring];
+  assign slot_take_func = owner[fetch_ring[RING_PICK_W-1:0]];
 
   // ===========================================================================
   // Read limit of the ring's function

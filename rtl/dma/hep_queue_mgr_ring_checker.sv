@@ -6,12 +6,13 @@ module hep_queue_mgr_ring_checker
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
 #(
-  parameter int RINGS = NUM_RINGS
+  parameter  int RINGS       = NUM_RINGS,
+  localparam int RING_PICK_W = $clog2(RINGS)
 ) (
   input logic                             clk,
   input logic                             rst_n,
   input logic                             op2_valid_q,
-  input logic       [         RING_W-1:0] stage_ring,
+  input logic       [    RING_PICK_W-1:0] stage_ring,
   input ring_view_t                       view_q,
   input logic       [          RINGS-1:0] enable_q,
   input logic       [          RINGS-1:0] error_q,
@@ -31,7 +32,7 @@ module hep_queue_mgr_ring_checker
   input logic       [   RING_COUNT_W-1:0] chunk_count_q      [RINGS],
   input logic       [   RING_COUNT_W-1:0] read_count_q       [RINGS],
   input logic                             chunk_write_valid_q,
-  input logic       [         RING_W-1:0] chunk_write_ring_q,
+  input logic       [    RING_PICK_W-1:0] chunk_write_ring_q,
   input logic       [        WSLOT_W-1:0] chunk_write_wslot_q,
   input logic                             chunk_write_set_q
 );
@@ -91,7 +92,7 @@ bind hep_queue_mgr_ring hep_queue_mgr_ring_checker #(
   .clk                (clk),
   .rst_n              (rst_n),
   .op2_valid_q        (op2_valid_q),
-  .stage_ring         (op2_q.ring),
+  .stage_ring         (r),
   .view_q             (view_q),
   .enable_q           (enable_q),
   .error_q            (error_q),

@@ -6,7 +6,8 @@ module hep_queue_mgr_ring_read
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
 #(
-  parameter int RINGS = NUM_RINGS
+  parameter  int RINGS       = NUM_RINGS,
+  localparam int RING_PICK_W = $clog2(RINGS)
 ) (
   input  logic                             clk,
   input  logic                             rst_n,
@@ -32,7 +33,7 @@ module hep_queue_mgr_ring_read
   input  logic       [   RING_COUNT_W-1:0] chunk_count_q      [RINGS],
   input  logic       [   RING_COUNT_W-1:0] read_count_q       [RINGS],
   input  logic                             chunk_write_valid_q,
-  input  logic       [         RING_W-1:0] chunk_write_ring_q,
+  input  logic       [    RING_PICK_W-1:0] chunk_write_ring_q,
   input  logic       [        WSLOT_W-1:0] chunk_write_wslot_q,
   input  logic                             chunk_write_set_q,
   output logic                             op2_valid_q,
@@ -40,10 +41,11 @@ module hep_queue_mgr_ring_read
   output ring_view_t                       view_q
 );
 
-  logic       [RING_W-1:0] rd;
-  ring_view_t              view_read;
+  logic       [RING_PICK_W-1:0] rd;
+  ring_view_t                   view_read;
 
-  assign rd = op_q.ring;
+  // Ring numbers inside the unit stay below RINGS
+  assign rd = op_q.ring[RING_PICK_W-1:0];
 
   always_comb begin
     view_read               = '0;
@@ -79,7 +81,7 @@ module hep_queue_mgr_ring_read
 
   always_ff @(posedge clk) begin
     op2_q  <= op_q;
-    view_q <= (op2_valid_q && op2_q.ring == rd) ? view_next : view_read;
+    view_q <= (op2_valid_q && op2_q.ring == op_q.ring) ? view_next : view_read;
   end
 
 endmodule

@@ -6,7 +6,8 @@ module hep_queue_mgr_ring_scan
   import hep_pkg::*;
   import hep_queue_mgr_pkg::*;
 #(
-  parameter int RINGS = NUM_RINGS
+  parameter  int RINGS       = NUM_RINGS,
+  localparam int RING_PICK_W = $clog2(RINGS)
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -77,13 +78,13 @@ module hep_queue_mgr_ring_scan
     scan_idle   = '0;
     scan_expire = '0;
     for (int i = 0; i < SCAN_RINGS; i++) begin
-      logic [RING_W-1:0] n;
-      logic              fresh_idle;
-      logic              fresh_wb;
-      n = RING_W'({scan_group_q, SCAN_W'(i)});
-      fresh_idle = idle_stamped_q && idle_stamped_ring_q == n;
-      fresh_wb = (arm_stamped_q && arm_stamped_ring_q == n)
-              || (commit_stamped_q && commit_stamped_ring_q == n);
+      logic [RING_PICK_W-1:0] n;
+      logic                   fresh_idle;
+      logic                   fresh_wb;
+      n = {scan_group_q, SCAN_W'(i)};
+      fresh_idle = idle_stamped_q && idle_stamped_ring_q == RING_W'(n);
+      fresh_wb = (arm_stamped_q && arm_stamped_ring_q == RING_W'(n))
+              || (commit_stamped_q && commit_stamped_ring_q == RING_W'(n));
       scan_idle[n] = (STAMP_W'(scan_now_q[19:4] - scan_idle_stamp_q[i])
                       >= idle_period)
                   && chunk_count_q[n] >= COUNT_W'(2) && read_count_q[n] == '0

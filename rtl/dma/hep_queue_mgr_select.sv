@@ -73,6 +73,7 @@ module hep_queue_mgr_select
   localparam int POOL_GROUP = (POOL_CHUNKS >= 64) ? 32 : POOL_CHUNKS / 2;
   localparam int RING_PICK_W = $clog2(RINGS);
   localparam int POOL_PICK_W = $clog2(POOL_CHUNKS);
+  localparam int PAIR_W = $clog2(PAIRS);
 
   op_t               op_next;
   logic              op_next_valid;
@@ -185,8 +186,8 @@ module hep_queue_mgr_select
     end else if (clear_all) begin
       pool_free_q <= '1;
     end else begin
-      if (chunk_free_valid) pool_free_q[chunk_free_id] <= 1'b1;
-      if (pool_take) pool_free_q[pool_id] <= 1'b0;
+      if (chunk_free_valid) pool_free_q[chunk_free_id[POOL_PICK_W-1:0]] <= 1'b1;
+      if (pool_take) pool_free_q[pool_index] <= 1'b0;
     end
   end
 
@@ -219,11 +220,11 @@ module hep_queue_mgr_select
   logic                 sweep_hit;
   logic                 reset_take;
   logic [2**FUNC_W-1:0] sweep_mask_padded;
-  logic [  QUEUE_W-1:0] sweep_pair;
+  logic [   PAIR_W-1:0] sweep_pair;
 
   assign reset_pending = reset_req & ~reset_ack_q;
   assign sweep_mask_padded = (2 ** FUNC_W)'(sweep_mask_q);
-  assign sweep_pair        = QUEUE_W'(sweep_ring_q) & QUEUE_W'(PAIRS - 1);
+  assign sweep_pair        = sweep_ring_q[PAIR_W-1:0];
   assign sweep_hit         = sweep_active_q && !sweep_wait_q
                           && qmap[sweep_pair].valid
                           && sweep_mask_padded[qmap[sweep_pair].func];
