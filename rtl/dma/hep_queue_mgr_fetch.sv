@@ -369,6 +369,7 @@ module hep_queue_mgr_fetch
   logic [READ_SLOT_W-1:0] wake_slot;
   logic                   line_rd_q1;
   logic                   line_rd_q2;
+  logic                   line_rd_q3;
   logic                   prefetch_room;
 
   // A failed translation takes the fill path without line reads, after
@@ -444,6 +445,7 @@ module hep_queue_mgr_fetch
     .line_data        (line_data),
     .line_rd_q1       (line_rd_q1),
     .line_rd_q2       (line_rd_q2),
+    .line_rd_q3       (line_rd_q3),
     .tag_release_valid(tag_release_valid),
     .tag_release      (tag_release),
     .fill_valid       (fill_valid),
@@ -492,6 +494,7 @@ module hep_queue_mgr_fetch
     .fill_entry    (fill_entry),
     .line_rd_q1    (line_rd_q1),
     .line_rd_q2    (line_rd_q2),
+    .line_rd_q3    (line_rd_q3),
     .prefetch_room (prefetch_room),
     .prefetch_valid(prefetch_valid),
     .prefetch      (prefetch),

@@ -33,6 +33,7 @@ module hep_queue_mgr_fill
   input  logic        [DATA_W-1:0] line_data,
   output logic                     line_rd_q1,
   output logic                     line_rd_q2,
+  output logic                     line_rd_q3,
   output logic                     tag_release_valid,
   output logic        [ TAG_W-1:0] tag_release,
 
@@ -82,8 +83,10 @@ module hep_queue_mgr_fill
   logic        [        1:0] fill_line_q;
   logic        [        1:0] fill_lines_q;
   logic        [        1:0] fill_back_q;
+  logic                      line_issue;
   logic                      line_index_q1;
   logic                      line_index_q2;
+  logic                      line_index_q3;
 
   assign fill_pop = fill_state_q == F_IDLE && fill_found;
 
@@ -163,31 +166,43 @@ module hep_queue_mgr_fill
 
   assign fill_chunk    = fill_chunk_q;
 
-  assign line_rd_valid = fill_state_q == F_READ && prefetch_room;
-  assign line_rd.tag   = slot_tag[fill_slot_q];
-  assign line_rd.line  = (READ_LINES_W - 1)'(fill_line_q);
+  // Line reads leave from registers, so the room check behind them stays
+  // inside the unit. Each line returns two cycles after its read leaves,
+  // three after it is issued.
+  assign line_issue = fill_state_q == F_READ && prefetch_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_rd_q1    <= 1'b0;
       line_rd_q2    <= 1'b0;
+      line_rd_q3    <= 1'b0;
       line_index_q1 <= '0;
       line_index_q2 <= '0;
+      line_index_q3 <= '0;
+      line_rd       <= '0;
     end else begin
-      line_rd_q1    <= line_rd_valid;
+      line_rd_q1    <= line_issue;
       line_rd_q2    <= line_rd_q1;
+      line_rd_q3    <= line_rd_q2;
       line_index_q1 <= fill_line_q[0];
       line_index_q2 <= line_index_q1;
+      line_index_q3 <= line_index_q2;
+      if (line_issue) begin
+        line_rd.tag  <= slot_tag[fill_slot_q];
+        line_rd.line <= (READ_LINES_W - 1)'(fill_line_q);
+      end
     end
   end
+
+  assign line_rd_valid = line_rd_q1;
 
   // Descriptors of the returning line
   logic [2:0] line_first_slot;
 
-  assign line_first_slot = {fill_first_q[2] | line_index_q2, 2'b00};
+  assign line_first_slot = {fill_first_q[2] | line_index_q3, 2'b00};
 
   always_comb begin
-    fill_valid = line_rd_q2 && line_data_valid;
+    fill_valid = line_rd_q3 && line_data_valid;
     fill_lanes = '0;
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
       fill_entry[lane] = '0;
@@ -204,10 +219,19 @@ module hep_queue_mgr_fill
 
   // Closing: release the tag, queue the retire unless the ring dropped it
 
-  assign fill_closing      = fill_state_q == F_CLOSE && !wake_push;
-  assign fill_keep         = !slot_stale[fill_slot_q] && !quiesce_padded[slot_func[fill_slot_q]];
-  assign tag_release_valid = fill_closing && slot_tagged[fill_slot_q];
-  assign tag_release       = slot_tag[fill_slot_q];
+  assign fill_closing = fill_state_q == F_CLOSE && !wake_push;
+  assign fill_keep    = !slot_stale[fill_slot_q] && !quiesce_padded[slot_func[fill_slot_q]];
+
+  // The tag is released from registers a cycle after the slot closes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_release_valid <= 1'b0;
+      tag_release       <= '0;
+    end else begin
+      tag_release_valid <= fill_closing && slot_tagged[fill_slot_q];
+      if (fill_closing) tag_release <= slot_tag[fill_slot_q];
+    end
+  end
 
   // ===========================================================================
 
