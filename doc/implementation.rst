@@ -348,7 +348,37 @@ build is the same design. The reduced values are the rows of
 Every value is a power of two from 2 (16 for ``BUCKETS``) up to the
 default, and a value outside that range stops elaboration.
 
-==============  ==========  ==================================  =======  =======  ====================
+==============  ==========  ==================================  =======  =======  ===========================
+Unit            Parameter   Sets                                Default  Reduced  Unit tests at reduced size
+==============  ==========  ==================================  =======  =======  ===========================
+hep_flow_table  BUCKETS     buckets of each sub-table, so the   2,048    32       ``flow_reduced``,
+                            depth of the way RAMs and the                         ``flow_reduced_displace``
+                            occupancy flops
+hep_xlate       WALKERS     table walkers                       16       4        ``xlate_reduced``,
+                                                                                  ``xlate_reduced_parallel``,
+                                                                                  ``xlate_reduced_pin``,
+                                                                                  ``xlate_reduced_cache``
+hep_xlate       WALK_CACHE  walk cache entries                  64       8
+hep_xlate       WAITERS     waiter table entries                32       8
+hep_xlate       PIN_CTXS    pin slots of each client, one per   64       4
+                            context
+==============  ==========  ==================================  =======  =======  ===========================
+
+A reduced flow table keeps the full alternate-bucket field in each entry,
+with its upper bits zero. A reduced translation unit stores no pin for a
+context above its pin slots, so its clients use only the contexts that have
+one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
+
+Neither unit comes under 40,000 cells at these sizes. The flow table gives
+57,452 cells at 32 buckets, and the translation unit 68,917 at the
+reduced sizes above (both by the synthesis of ``make pnr-UNIT``). Much of
+what remains is the state of each of the 65 functions and the selects that
+read it, which no size parameter reaches. In the flow table these are the
+generations, result queues and discard counts, and in the translation unit
+the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
+functions at a cap of two walkers each and needs more walkers than the
+reduced size has, so it runs at full size only.
+
 ``hep_queue_mgr`` was laid out once at its row of ``syn/config.mk`` (8 pairs,
 256 chunks, 79 macros), from the sources of commit e743fc8, although it
 stays above the 40,000 cells of one layout. Every net was routed with no
@@ -357,7 +387,6 @@ endpoints are output ports against their 889 ps budget
 (``qmgr_dmatx_done_ready`` and ``qmgr_dmarx_done_ready`` at -478.2 ps WC,
 then the line read and tag release of the fill), and the completion line
 data into the prefetch intake registers (-274.0 ps WC).
-
 
 ``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
 two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
@@ -440,7 +469,48 @@ Where the reference holds an unknown value, the proof lets the netlist take
 any value there. The table below gives each kind of unknown that the eight
 units hold and why no defined value is lost.
 
-=====================  =================  =======================================
+=====================  =================  ==============================================
+Unknown                Units              Reason
+=====================  =================  ==============================================
+x constants            ``hep_cfg_space``  The reference fills an ``if`` and ``else if``
+                       ``hep_mmio``       chain that loads a register with x for the case
+                       ``hep_dma_rx``     where no branch is taken. The register holds in
+                                          that case, so the x is never loaded.
+FIFO read data         ``hep_tlp_rx``     Flop storage is read at an index that the
+(``pop_data_o``)                          reference cannot bound by the depth, and it
+                                          gives x past the end. ``hep_fifo`` wraps its
+                                          pointers below the depth, so that read never
+                                          happens.
+=====================  =================  ==============================================
+
+``hep_irq`` at 16 VFs, ``hep_classify`` at 512 VLANs, ``hep_port`` at 16
+blocks and 16 functions and ``hep_cpl_tracker`` at 32 tags were laid out
+with ``make pnr-UNIT`` from the sources of commit fa0fbad (``hep_irq``) and
+6c29f1e (the other three), and their reports pass ``syn/pnr_report.py`` as
+it stands at commit 2d4c493. They were proved with ``make equiv-UNIT`` on the
+sources of commit 2d4c493, in which only the bound checkers of the four
+units, which synthesis does not read, differ from the layouts, and each
+netlist of the layout was the same as a synthesis of the proved sources. The FIFO read data of ``hep_classify`` (its ACL
+response FIFO of 18 entries) and of ``hep_cpl_tracker`` (its TX pair free
+list of 20 entries) are unknowns of the kind given in the table above. At 16
+VFs the moderation settings of ``hep_irq`` have 160 entries in flops behind
+an 8-bit index, so the proof takes a read past the last entry as x. Every
+index that reaches that RAM comes from a vector that exists, so no such read
+occurs. The source of the x constants of ``hep_port`` and
+``hep_cpl_tracker`` in the reference was not traced.
+
+``hep_flow_table`` at 32 buckets was laid out from the sources of commit
+f25f5ba and proved from those of commit dec3c6c, whose flow table sources
+differ from them only in the layout of the text. ``hep_xlate`` at its
+reduced sizes was laid out from the sources of commit e8e7d24 and proved
+from those of commit dec3c6c, which adds a property to the bound checker
+only (``make pnr-xlate`` and ``make equiv-xlate``). In both the netlist of
+the layout was the same, byte for byte, as a synthesis of the proved
+sources.
+For each unit the reference reported one kind of x constant and one x of an
+array index, which the proof takes as free values. Their source lines were
+not traced.
+
 ``hep_queue_mgr`` at 8 pairs and 256 chunks was laid out and proved from the
 sources of commit e743fc8 (``make pnr-queue_mgr`` and
 ``make equiv-queue_mgr``). Its layout missed setup, and the routed netlist
