@@ -47,8 +47,19 @@ module hep_queue_mgr_handout
   logic                     lookup_hit_q;
   logic      [ QUEUE_W-1:0] lookup_pair_q;
   logic      [ COUNT_W-1:0] count_q;
+  logic                     intake_open_q;
 
-  assign desc_req_ready = rst_n
+  // The ready leaves from this flop rather than from rst_n, which arrives with
+  // an input's budget. Requests are taken from the second cycle after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_open_q <= 1'b0;
+    end else begin
+      intake_open_q <= 1'b1;
+    end
+  end
+
+  assign desc_req_ready = intake_open_q
                        && (32'(count_q) + 32'(intake_valid_q) + 32'(lookup_valid_q) < WAIT_ENTRIES);
 
   always_ff @(posedge clk or negedge rst_n) begin
