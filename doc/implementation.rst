@@ -150,7 +150,7 @@ hep_irq            66,448     21         133.8           f3ba75e  settings RAM t
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
-hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions to the registered tag request
+hep_queue_mgr      389,592    4          -136.9          23a6563  fill slot into the retire FIFO
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
@@ -388,6 +388,44 @@ endpoints are output ports against their 889 ps budget
 then the line read and tag release of the fill), and the completion line
 data into the prefetch intake registers (-274.0 ps WC).
 
+For the second round these paths were registered. The done readies
+(``qmgr_dmarx_done_ready`` and ``qmgr_dmatx_done_ready``) now come from a
+flop that reset clears, the PF clear and the counts of the two done queues,
+and the queue pushes are gated by the same readies, as in ``hep_irq``. Done
+reports are taken from the second cycle after reset. The fill issues each
+line read into an output register (``qmgr_cpl_rd_valid`` and
+``qmgr_cpl_rd``), so a line returns three cycles after the fill issues it
+and still two after the read leaves the unit. The tag of a closed slot is
+released from a register (``qmgr_cpl_release_valid`` and
+``qmgr_cpl_release_tag``) one cycle after the slot closes. The prefetch
+counts the extra read stage as a line in flight when it grants room for a
+line read.
+
+The layout of this round was run on commit 3eba6d8, which also registered
+each returning line in the prefetch before the buffers of its descriptors
+were formed, to split the path from the line data into the intake
+registers. With that split, the seed of ``event_qm_xlate_hold_busy``
+(``dv/formal/sim/queue_mgr_event``) left every ring with posted descriptors
+that were never handed out, and the cause was not found. The split was
+therefore taken back, and the intake path is as it was in the first round.
+Without the split one ring hands out a descriptor every 9.65 cycles in
+``qm_one_ring_rate``, against 9.60 before this round and 9.85 with the
+split.
+
+After clock tree synthesis the layout of commit 3eba6d8 showed one more such
+path, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready`` (-245.8 ps WC). The
+descriptor request ready now leaves from a flop that reset clears and the
+waiting entry count, and requests are taken from the second cycle after
+reset. This change has not been laid out.
+
+The second layout (``make pnr-queue_mgr`` on commit 3eba6d8) synthesized to
+135,175 cells, 25,334 of them registers. After clock tree synthesis and
+repair its worst setup slack at WC was -245.8 ps, on the path above, with a
+total of -34,788.5 ps. Global routing then still had 190 gcell edges short
+of tracks, and the run had not reached detailed routing when work on this
+round stopped, so the table above keeps the first layout. No second proof
+of equivalence was run.
+
 ``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
 two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
 them shared). Their defaults are the package constants (128 pairs and 512
@@ -397,7 +435,12 @@ after the parameters were added. Inside the unit the TX ring of pair *p* is
 ring ``PAIRS`` + *p*, while at the ports it keeps its number 128 + *p*, so the
 unit testbench runs at any size. The unit tests ``qm_reduced`` (8 pairs, 256
 chunks) and ``qm_reduced_pool`` (8 pairs, 64 chunks) run the traffic scenario
-at reduced size.
+at reduced size. Ring, pair and chunk numbers keep their full width between
+the blocks of the unit, and the arrays they index are read with their low
+bits, which take every bit at full size. ``make lint-unit-queue_mgr`` lints
+the unit alone at 8 pairs and 256 chunks, where the high bits that stay 0
+carry waivers of that lint only. ``make synth-unit-queue_mgr`` gave the same
+netlist, byte for byte, before and after this change.
 
 At 8 pairs and 256 chunks, the row of ``syn/config.mk``, synthesis gives
 132,478 cells, 24,655 of them registers (synthesis step of
