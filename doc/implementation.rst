@@ -421,10 +421,11 @@ reset. This change has not been laid out.
 The second layout (``make pnr-queue_mgr`` on commit 3eba6d8) synthesized to
 135,175 cells, 25,334 of them registers. After clock tree synthesis and
 repair its worst setup slack at WC was -245.8 ps, on the path above, with a
-total of -34,788.5 ps. Global routing then still had 190 gcell edges short
-of tracks, and the run had not reached detailed routing when work on this
-round stopped, so the table above keeps the first layout. No second proof
-of equivalence was run.
+total of -34,788.5 ps. Global routing then ended with congestion
+(GRT-0116), worst in the strip beside the descriptor store macros at the
+left edge of the die, where 3,902 nets cross an edge of 3,948 tracks. The
+flow stopped there, before detailed routing, so the table above keeps the
+first layout. No second proof of equivalence was run.
 
 ``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
 two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of

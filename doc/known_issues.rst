@@ -31,7 +31,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and did not finish routing in the time of the round. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` is not yet laid out on the present RTL.
+     - On the present RTL, ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fourteen units: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets) and ``hep_xlate`` (4 walkers) at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` is not yet laid out on the present RTL.
    * - Equivalence
      - ``make equiv`` proved the routed netlists of seven units equal to their RTL at commit e9d794d (``hep_dma_rx`` at e2ce191). Five of them allow any netlist value where the RTL gives x (FIFO read data, x constants and x array indexes). The layouts of ``hep_tlp_tx`` and ``hep_mmio`` in those runs had failed their own checks. RTL changes made since then are not proved.
    * - Gate level
