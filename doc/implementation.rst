@@ -150,7 +150,7 @@ hep_irq            66,448     21         133.8           f3ba75e  settings RAM t
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
-hep_queue_mgr      389,382    19         -11.2           0bbd8d7  slot functions to the registered tag request
+hep_queue_mgr      389,592    4          -136.9          23a6563  fill slot into the retire FIFO
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
@@ -351,6 +351,45 @@ endpoints are output ports against their 889 ps budget
 then the line read and tag release of the fill), and the completion line
 data into the prefetch intake registers (-274.0 ps WC).
 
+For the second round these paths were registered. The done readies
+(``qmgr_dmarx_done_ready`` and ``qmgr_dmatx_done_ready``) now come from a
+flop that reset clears, the PF clear and the counts of the two done queues,
+and the queue pushes are gated by the same readies, as in ``hep_irq``. Done
+reports are taken from the second cycle after reset. The fill issues each
+line read into an output register (``qmgr_cpl_rd_valid`` and
+``qmgr_cpl_rd``), so a line returns three cycles after the fill issues it
+and still two after the read leaves the unit. The tag of a closed slot is
+released from a register (``qmgr_cpl_release_valid`` and
+``qmgr_cpl_release_tag``) one cycle after the slot closes. The prefetch
+counts the extra read stage as a line in flight when it grants room for a
+line read.
+
+The layout of this round was run on commit 3eba6d8, which also registered
+each returning line in the prefetch before the buffers of its descriptors
+were formed, to split the path from the line data into the intake
+registers. With that split, the seed of ``event_qm_xlate_hold_busy``
+(``dv/formal/sim/queue_mgr_event``) left every ring with posted descriptors
+that were never handed out, and the cause was not found. The split was
+therefore taken back, and the intake path is as it was in the first round.
+Without the split one ring hands out a descriptor every 9.65 cycles in
+``qm_one_ring_rate``, against 9.60 before this round and 9.85 with the
+split.
+
+After clock tree synthesis the layout of commit 3eba6d8 showed one more such
+path, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready`` (-245.8 ps WC). The
+descriptor request ready now leaves from a flop that reset clears and the
+waiting entry count, and requests are taken from the second cycle after
+reset. This change has not been laid out.
+
+The second layout (``make pnr-queue_mgr`` on commit 3eba6d8) synthesized to
+135,175 cells, 25,334 of them registers. After clock tree synthesis and
+repair its worst setup slack at WC was -245.8 ps, on the path above, with a
+total of -34,788.5 ps. Global routing then ended with congestion
+(GRT-0116), worst in the strip beside the descriptor store macros at the
+left edge of the die, where 3,902 nets cross an edge of 3,948 tracks. The
+flow stopped there, before detailed routing, so the table above keeps the
+first layout. No second proof of equivalence was run.
+
 ``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
 below. Each default is the package size, which the top keeps, so the default
 build is the same design. The reduced values are the rows of
@@ -376,27 +415,10 @@ hep_xlate       PIN_CTXS    pin slots of each client, one per   128      4
                             the others)
 ==============  ==========  ==================================  =======  =======  ===========================
 
-
-``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
-two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
-them shared). Their defaults are the package constants (128 pairs and 512
-chunks), so the default build is the same design, and
-``make synth-unit-queue_mgr`` gave the same netlist, byte for byte, before and
-after the parameters were added. Inside the unit the TX ring of pair *p* is
-ring ``PAIRS`` + *p*, while at the ports it keeps its number 128 + *p*, so the
-unit testbench runs at any size. The unit tests ``qm_reduced`` (8 pairs, 256
-chunks) and ``qm_reduced_pool`` (8 pairs, 64 chunks) run the traffic scenario
-at reduced size.
-
-At 8 pairs and 256 chunks, the row of ``syn/config.mk``, synthesis gives
-132,478 cells, 24,655 of them registers (synthesis step of
-``make pnr-queue_mgr``), against 393,838 at full size
-(``make synth-unit-queue_mgr``). The remainder is set by structures that no
-parameter sizes: the 32 read slots with their fill order and retire queue,
-the reverse queue map of 65 functions with 8 local queues each, the prefetch
-queue of 16 buffers, the waiting descriptor requests of 32 RX contexts and
-the writeback records. The unit therefore stays above the 40,000 cells of one
-layout.
+A reduced flow table keeps the full alternate-bucket field in each entry,
+with its upper bits zero. A reduced translation unit stores no pin for a
+context above its pin slots, so its clients use only the contexts that have
+one. The IOTLB keeps its 256 sets of 4 ways in RAM macros at every size.
 
 Neither unit comes under 40,000 cells at these sizes. The flow table gives
 57,452 cells at 32 buckets, and the translation unit 68,839 at the
@@ -407,6 +429,32 @@ generations, result queues and discard counts, and in the translation unit
 the settings, generations, walker counts and busy flags. The walker cap test (``xlate_walker_cap``) stalls four
 functions at a cap of two walkers each and needs more walkers than the
 reduced size has, so it runs at full size only.
+
+``hep_queue_mgr`` takes its size from two parameters, ``PAIRS`` (queue pairs,
+two rings each) and ``POOL_CHUNKS`` (chunks of the descriptor store, half of
+them shared). Their defaults are the package constants (128 pairs and 512
+chunks), so the default build is the same design, and
+``make synth-unit-queue_mgr`` gave the same netlist, byte for byte, before and
+after the parameters were added. Inside the unit the TX ring of pair *p* is
+ring ``PAIRS`` + *p*, while at the ports it keeps its number 128 + *p*, so the
+unit testbench runs at any size. The unit tests ``qm_reduced`` (8 pairs, 256
+chunks) and ``qm_reduced_pool`` (8 pairs, 64 chunks) run the traffic scenario
+at reduced size. Ring, pair and chunk numbers keep their full width between
+the blocks of the unit, and the arrays they index are read with their low
+bits, which take every bit at full size. ``make lint-unit-queue_mgr`` lints
+the unit alone at 8 pairs and 256 chunks, where the high bits that stay 0
+carry waivers of that lint only. ``make synth-unit-queue_mgr`` gave the same
+netlist, byte for byte, before and after this change.
+
+At 8 pairs and 256 chunks, the row of ``syn/config.mk``, synthesis gives
+132,478 cells, 24,655 of them registers (synthesis step of
+``make pnr-queue_mgr``), against 393,838 at full size
+(``make synth-unit-queue_mgr``). The remainder is set by structures that no
+parameter sizes: the 32 read slots with their fill order and retire queue,
+the reverse queue map of 65 functions with 8 local queues each, the prefetch
+queue of 16 buffers, the waiting descriptor requests of 32 RX contexts and
+the writeback records. The unit therefore stays above the 40,000 cells of one
+layout.
 
 ``hep_dma_tx`` has four size parameters, given in the table below with their
 full sizes and the reduced size of its row in ``syn/config.mk``.

@@ -21,6 +21,7 @@ module hep_queue_mgr_prefetch
   input  logic            [DESC_ENTRY_W-1:0] fill_entry    [DESC_BATCH],
   input  logic                               line_rd_q1,
   input  logic                               line_rd_q2,
+  input  logic                               line_rd_q3,
   output logic                               prefetch_room,
   output logic                               prefetch_valid,
   output xlate_prefetch_t                    prefetch,
@@ -58,7 +59,7 @@ module hep_queue_mgr_prefetch
   logic    [DEPTH_W-1:0] tail_q;
   logic    [  DEPTH_W:0] count_q;
   logic    [  DEPTH_W:0] pushes;
-  logic    [  DEPTH_W:0] inflight;
+  logic    [DEPTH_W+1:0] inflight;
   logic                  room;
   logic                  tx_room;
   buffer_t               incoming         [LANES];
@@ -68,12 +69,14 @@ module hep_queue_mgr_prefetch
   logic                  pop;
   logic                  drop;
 
-  assign inflight = (DEPTH_W + 1)'(line_rd_q1 ? LINE_DESCS : 0)
-                  + (DEPTH_W + 1)'(line_rd_q2 ? LINE_DESCS : 0)
-                  + (DEPTH_W + 1)'(incoming_valid_q[DESC_BATCH-1:0] != '0 ? LINE_DESCS : 0)
-                  + (DEPTH_W + 1)'(incoming_valid_q[TX_LANE]);
-  assign room = count_q + inflight <= (DEPTH_W + 1)'(DEPTH - LINE_DESCS - 1);
-  assign tx_room = count_q + inflight <= (DEPTH_W + 1)'(DEPTH - 1);
+  // Four lines can be in flight, so the sums take one more bit than the count
+  assign inflight = (DEPTH_W + 2)'(line_rd_q1 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 2)'(line_rd_q2 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 2)'(line_rd_q3 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 2)'(incoming_valid_q[DESC_BATCH-1:0] != '0 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 2)'(incoming_valid_q[TX_LANE]);
+  assign room = (DEPTH_W + 2)'(count_q) + inflight <= (DEPTH_W + 2)'(DEPTH - LINE_DESCS - 1);
+  assign tx_room = (DEPTH_W + 2)'(count_q) + inflight <= (DEPTH_W + 2)'(DEPTH - 1);
   assign prefetch_room = !fill_prefetch || room;
 
   // The page count needs only the low page bits because a span covers at
