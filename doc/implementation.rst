@@ -94,18 +94,21 @@ latest paths of the synthesis estimate and the worst endpoints of each unit
 wires estimated by fan-out, so they differ from the estimate that includes
 the layout.
 
-The table below gives both shipped builds from the RTL of commit 45f92f7,
-which later commits have not changed. The estimate is the slack of
-the latest path with wires, clock tree and port buffers estimated, and a
-positive figure or zero meets the clock.
+The table below gives the default build from the RTL of commit 682ca49 and
+the lite build from that of commit 45f92f7, which is older. The estimate is
+the slack of the latest path with wires, clock tree and port buffers
+estimated, and a positive figure or zero meets the clock. The TX DMA,
+translation and queue manager changes after commit 682ca49 were not
+synthesized whole.
 
-=========  =========  ==========  =================  ========  ==================================================
-Build      Cells      Registers   Area (µm²)         Estimate  Latest path
-                                                     (ps)
-=========  =========  ==========  =================  ========  ==================================================
-default    2,349,622  514,347     775,651            0         TX DMA's copy of a translation answer into a context's lookup page
-lite       1,768,118  352,944     687,811            23        TX DMA's frame pick pointer into a port's ring flags
-=========  =========  ==========  =================  ========  ==================================================
+=========  =========  ==========  ==========  ========  ==================================================
+Build      Cells      Registers   Area (µm²)  Estimate  Latest path
+                                              (ps)
+=========  =========  ==========  ==========  ========  ==================================================
+default    2,433,322  528,608     787,375     77        a function's control bits in the translation unit
+                                                        into the queue manager's read allocation
+lite       1,768,118  352,944     687,811     23        TX DMA's frame pick pointer into a port's ring flags
+=========  =========  ==========  ==========  ========  ==================================================
 
 Before the selects by index and the port budgets, the default build missed
 the clock by 1,537 ps on the 65-deep select of the translation unit, and
@@ -115,24 +118,27 @@ Some units keep endpoints with negative slack in the whole design, timed with
 ideal clocks and wires estimated by fan-out. The estimate, which places
 buffers on the nets, meets the clock in both builds. The worst endpoint of
 each such unit is given below and in the known issues. The figures move from
-run to run, because each run shifts the netlist.
+run to run, because each run shifts the netlist. The default column is of
+commit 682ca49 and the lite column of commit 45f92f7.
 
 =================  =========  =========  ==================================================
 Unit               Default    Lite       Path
                    (ps)       (ps)
 =================  =========  =========  ==================================================
-hep_dma_tx         -323.0     -617.6     a port's frame pick and records into its ring flags
-hep_dma_rx         -179.1     -79.5      a context's 52-bit page increment
-hep_cpl_tracker    -88.0      -118.1     the decoded completion header into the tag entries
-                                         and held reports
-hep_xlate          40.2       -125.5     lookup stage 2 into the walker states
-hep_queue_mgr      96.2       -80.9      fill slot into the retire FIFO
+hep_dma_tx         -299.5     -617.6     a port's hand-over pointer into its frame records
+                                         (lite: the frame pick into the ring flags)
+hep_dma_rx         -110.0     -79.5      a context's progress into the prefetch pages of
+                                         other contexts (lite: the page increment)
+hep_cpl_tracker    47.3       -118.1     the decoded completion header into the tag entries
+hep_xlate          54.2       -125.5     the walk start pointer into the probe region
+                                         (lite: lookup stage 2 into the walker states)
+hep_queue_mgr      37.5       -80.9      fill slot into the retire FIFO
 =================  =========  =========  ==================================================
 
 ``make synth-unit-NAME`` synthesizes one unit alone with the same SDC, with
 the port budgets between units of the timing rules above. The table below
-gives each unit at full size, at the commit named in its row, each of which
-carries the present RTL of that unit. The estimate includes the layout, and the
+gives each unit at full size, at the commit named in its row. Units changed
+after that commit were not synthesized alone again. The estimate includes the layout, and the
 endpoint slack is timed with ideal clocks.
 
 =================  =========  =========  ==============  =======  ==========================================
