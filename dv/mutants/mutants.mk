@@ -4,9 +4,14 @@
 
 .PHONY: mutants mutants-draw
 
+# A mutant that stalls TX DMA is caught by the unit bench's cycle watchdog of
+# 3,000,000 cycles, which takes longer than the simulator's default 300 s of
+# wall time, so mutant runs get more
+MUTANT_SIM_TIMEOUT ?= 1200
+
 mutants:
 	@command -v slang >/dev/null && command -v eqy >/dev/null || { echo "mutants need slang and eqy"; exit 127; }
-	python3 dv/mutants/run.py -j $(JOBS)
+	HEP_SIM_TIMEOUT=$(MUTANT_SIM_TIMEOUT) python3 dv/mutants/run.py -j $(JOBS)
 
 mutants-draw:
 	python3 dv/mutants/draw.py
