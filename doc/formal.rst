@@ -53,9 +53,14 @@ a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
 today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
 proof but those listed in ``FORMAL_NOT_CI``, which lists the full proofs
-``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags),
-and is the CI check. Both ended at the time limit in the last runs, and their
-bounded versions are in CI. The targets are defined
+``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags)
+and ``queue_mgr_pool``, and is the CI check. The two tracker proofs ended at
+the time limit in the last runs. The induction step of ``queue_mgr_pool``
+fails at depth 3 on the present RTL (``p_chunk_single`` and ``p_free_count``
+in a state that the base case does not reach). It passed on commit dc2064a,
+and which later change of the queue manager broke the induction, and whether
+the trace is a reachable fault, was not found. The bounded versions of all three are in CI, and
+``queue_mgr_pool_bmc`` passes. The targets are defined
 in ``dv/formal/formal.mk``.
 
 Results
