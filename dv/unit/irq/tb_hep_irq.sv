@@ -632,6 +632,7 @@ module tb_hep_irq #(
   task automatic scenario_vf_range();
     int          last_vf;
     int          missing_vf;
+    string       missing_key;
     logic [63:0] value;
     last_vf    = VFS;
     missing_vf = VFS + 1;
@@ -671,8 +672,9 @@ module tb_hep_irq #(
                                                       last_vf, v, message_count(last_vf, v)));
     end
     check(message_count(0, 5) == 3, "PF vector 5 did not send each of its messages");
+    missing_key = $sformatf("%0d:", missing_vf);
     foreach (message_times[key]) begin
-      check(key.substr(0, $sformatf("%0d:", missing_vf).len() - 1) != $sformatf("%0d:", missing_vf),
+      check(key.substr(0, missing_key.len() - 1) != missing_key,
             $sformatf("message %s from a function past the last VF", key));
     end
   endtask
