@@ -53,15 +53,10 @@ a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
 today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
 proof but those listed in ``FORMAL_NOT_CI``, which lists the full proofs
-``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags)
-and ``queue_mgr_pool``, and is the CI check. The two tracker proofs ended at
-the time limit in the last runs. The induction step of ``queue_mgr_pool``
-fails at depth 3 on the present RTL (``p_chunk_single`` and ``p_free_count``
-in a state that the base case does not reach). It passed on commit dc2064a,
-and which later change of the queue manager broke the induction, and whether
-the trace is a reachable fault, was not found. The bounded versions of all three are in CI, and
-``queue_mgr_pool_bmc`` passes. The targets are defined
-in ``dv/formal/formal.mk``.
+``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags),
+and is the CI check. The two tracker proofs ended at the time limit in the
+last runs, and their bounded versions are in CI. The targets are defined in
+``dv/formal/formal.mk``.
 
 Results
 =======
@@ -83,8 +78,8 @@ at 30 to 40, ``inval_record_bound_bmc`` at 48 to 61. The
 whole of ``make formal`` ran in 3 min 33 s with ``JOBS`` 3 at a load average
 of 12 to 35 and used 6 min 32 s of processor time.
 The two writeback record proofs were timed by ``make formal-NAME`` at a
-load average near 70, and the two descriptor pool proofs by
-``make formal-NAME`` at a load average near 28. The ring stage event proofs
+load average near 70, and the two descriptor pool proofs by ``make formal``
+with ``JOBS`` 2 at a load average of 66 to 100. The ring stage event proofs
 and the RX DMA order check were timed by ``make formal-NAME`` at a load
 average near 60, the MSI-X order proofs at a load average near 54, and the two record pick checks at 41 to 57.
 
@@ -258,7 +253,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``smtbmc`` bitwuzla
      - full (k-induction, 3)
      - proved
-     - 9 s (7 s)
+     - 50 s (17 s)
      - ``hep_queue_mgr_ring`` with two pairs (four rings), eight chunks of
        which four are shared, rings of up to 32 descriptors, ring pickers
        and timer scan cut, every input and the PF reset free in every cycle
@@ -266,7 +261,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``smtbmc`` bitwuzla
      - bounded, 12
      - no failure
-     - 19 s (17 s)
+     - 72 s (24 s)
      - As ``queue_mgr_pool``
    * - ``queue_mgr_event``
      - ``smtbmc`` bitwuzla
@@ -1089,6 +1084,9 @@ ring and group whose map entry took it last.
    * - ``p_slots_in_map``
      - No flag is set, or pending, for a group beyond those sizes.
      - new, ``hep_queue_mgr_pool_props``
+   * - ``p_free_in_pool``
+     - A free in stage 2 or 3 names a chunk of the pool.
+     - new, ``hep_queue_mgr_pool_props``
    * - ``p_free_path``
      - A chunk named for freeing in stage 2 is freed in the next cycle, with
        the number of its commit or of its map entry as stage 2 read it.
@@ -1102,6 +1100,15 @@ A chunk that a ring drops is in flight for two cycles, so ``p_chunk_single``
 with ``p_free_count`` states that no chunk is lost on its way back, for every
 way of leaving a ring. A function reset drains its rings through the same
 free, and the PF reset returns every chunk at once.
+
+The free set is written with the low bits of the chunk number. In the proof
+eight chunks carry 9-bit numbers, and a free of a number beyond the pool
+would mark a held chunk free. ``p_free_in_pool`` excludes such a free and is
+needed for the induction step of ``p_chunk_single`` and ``p_free_count``.
+Without it the step fails at depth 3 from an unreachable state, in which
+stage 2 frees chunk 511, read from the map entry of its group, and chunk 7
+is then both free and held. At full size the 512 chunks use every 9-bit
+number, so the property cannot fail in the simulation tests.
 
 ``queue_mgr_pool`` proves all properties but the two assumed ones, and the
 facts, in full, by k-induction of depth 3. Its base case of 3 cycles ends

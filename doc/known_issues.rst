@@ -99,8 +99,6 @@ The items below are built but not fully checked.
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
      - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the ownership, quarantine, retirement and done event groups pass in 37 to 293 s at a load average of 64 to 82. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption.
-   * - Descriptor pool proof
-     - The full proof ``queue_mgr_pool`` fails in its induction step at depth 3 on the present RTL, with ``p_chunk_single`` and ``p_free_count`` violated in a state that the base case does not reach (``make formal-queue_mgr_pool``). It passed on commit dc2064a, before the queue manager's arrays were read with the low bits of their numbers and its outputs to other units were registered. Its trace was not examined, so a fault of the design is not ruled out. CI leaves it out (``FORMAL_NOT_CI``) and runs ``queue_mgr_pool_bmc``, which passes.
    * - Limits of the pool, order and record bound proofs
      - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size

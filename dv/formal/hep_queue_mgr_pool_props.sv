@@ -243,4 +243,10 @@ module hep_queue_mgr_pool_props
   p_idle_keeps_first :
   assert property (@(posedge clk) !rst_n || !idle_free || stage_count >= RING_COUNT_W'(2));
 
+  // The free set is written with the low bits of a chunk number, so a number
+  // beyond the pool would free a held chunk. Frees in flight stay in range.
+  p_free_in_pool :
+  assert property (@(posedge clk) !rst_n
+    || ((!free2 || 32'(free2_id) < POOL_CHUNKS) && (!free3_q || 32'(free3_id_q) < POOL_CHUNKS)));
+
 endmodule
