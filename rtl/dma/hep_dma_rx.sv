@@ -103,6 +103,7 @@ module hep_dma_rx
     assign want_desc[c] = (state == CTX_DESC_REQ) && !aborting;
     assign want_pin[c] = (state == CTX_PIN_REQ) && !aborting;
     assign want_prefetch[c] = (progress_q[c].prefetch_count != '0) && !aborting &&
+                              !progress_q[c].prefetch_step &&
                               (state != CTX_FREE) && (state != CTX_FINISH);
     assign want_release[c] = (state == CTX_RELEASE);
     assign want_sched[c]    = (state == CTX_ISSUE) && !aborting && !progress_q[c].sched_busy &&
@@ -397,11 +398,31 @@ module hep_dma_rx
   // Context state machines
   // ===========================================================================
 
+  // Responses reach the contexts from registers, because their decode
+  // and compares would otherwise follow the port budget
+  logic       desc_rsp_valid;
   desc_rsp_t  desc_rsp;
+  logic       xlate_rsp_valid;
   xlate_rsp_t xlate_rsp;
 
-  assign desc_rsp  = qmgr_dmarx_desc_rsp;
-  assign xlate_rsp = xlate_dmarx_rsp;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_rsp_valid  <= 1'b0;
+      xlate_rsp_valid <= 1'b0;
+    end else begin
+      desc_rsp_valid  <= qmgr_dmarx_desc_rsp_valid;
+      xlate_rsp_valid <= xlate_dmarx_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (qmgr_dmarx_desc_rsp_valid) begin
+      desc_rsp <= qmgr_dmarx_desc_rsp;
+    end
+    if (xlate_dmarx_rsp_valid) begin
+      xlate_rsp <= xlate_dmarx_rsp;
+    end
+  end
 
   logic [CONTEXTS-1:0] desc_rsp_taken;
   logic [CONTEXTS-1:0] xlate_rsp_taken;
@@ -419,17 +440,17 @@ module hep_dma_rx
     logic       accept_here;
     logic       sent_here;
     logic       finish_here;
-    logic       quiesce;
+    logic       quiesce_q;
     ctx_state_e state;
 
     assign state = progress_q[c].state;
     assign alloc_here = alloc && (alloc_ctx == CTX_W'(c));
     assign desc_grant_here = desc_load && (desc_grant_ctx == CTX_W'(c));
-    assign desc_rsp_here       = qmgr_dmarx_desc_rsp_valid && (desc_rsp.ctx == XL_CTX_W'(c)) &&
+    assign desc_rsp_here       = desc_rsp_valid && (desc_rsp.ctx == XL_CTX_W'(c)) &&
                                  (state == CTX_DESC_WAIT);
     assign pin_grant_here = pin_load && (pin_grant_ctx == CTX_W'(c));
     assign prefetch_grant_here = prefetch_load && (prefetch_grant_ctx == CTX_W'(c));
-    assign xlate_rsp_here      = xlate_dmarx_rsp_valid && (xlate_rsp.ctx == XL_CTX_W'(c)) &&
+    assign xlate_rsp_here      = xlate_rsp_valid && (xlate_rsp.ctx == XL_CTX_W'(c)) &&
                                  (state == CTX_PIN_WAIT);
     assign release_here = release_grant_valid && (release_grant_ctx == CTX_W'(c));
     assign sched_pick_here = sched_pick && (sched_grant_ctx == CTX_W'(c));
@@ -437,9 +458,18 @@ module hep_dma_rx
     assign accept_here = req_accept && (issue_head_ctx == CTX_W'(c));
     assign sent_here = sent_valid && (sent_ctx == CTX_W'(c));
     assign finish_here = finish_from_ctx && (finish_grant_ctx == CTX_W'(c));
-    assign quiesce = func_quiesce[frame_q[c].func];
     assign desc_rsp_taken[c] = desc_rsp_here;
     assign xlate_rsp_taken[c] = xlate_rsp_here;
+
+    // The quiesce of the context's function, a cycle late. A new context
+    // starts clear, because the register still holds the function before it.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quiesce_q <= 1'b0;
+      end else begin
+        quiesce_q <= !alloc_here && func_quiesce[frame_q[c].func];
+      end
+    end
 
     // Frame and descriptor fields
     always_ff @(posedge clk) begin
@@ -464,7 +494,7 @@ module hep_dma_rx
       .rst_n              (rst_n),
       .func               (frame_q[c].func),
       .frame_length       (frame_q[c].length),
-      .quiesce            (quiesce),
+      .quiesce            (quiesce_q),
       .alloc_here         (alloc_here),
       .desc_grant_here    (desc_grant_here),
       .desc_rsp_here      (desc_rsp_here),

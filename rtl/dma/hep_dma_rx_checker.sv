@@ -58,7 +58,11 @@ module hep_dma_rx_checker
   input logic         [         5:0]      ctx_cap                  [NUM_FUNC],
   input logic         [         5:0]      wait_cap                 [NUM_FUNC],
   input logic                             beat_push,
-  input logic                             beat_push_ready
+  input logic                             beat_push_ready,
+  input logic                             page_read,
+  input logic                             page_read_stepping,
+  input logic                             prefetch_read,
+  input logic                             prefetch_read_stepping
 );
 
   // The read engine leaves room for every beat in its pipeline
@@ -171,6 +175,13 @@ module hep_dma_rx_checker
     dmarx_port1_rd_valid && port1_dmarx_rd_ready, 2
   ));
 
+  // No page number is read while its step is pending
+  a_page_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) page_read |-> !page_read_stepping);
+
+  a_prefetch_read_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) prefetch_read |-> !prefetch_read_stepping);
+
   // Queues sized by credit never refuse
   a_issue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -262,7 +273,12 @@ bind hep_dma_rx hep_dma_rx_checker u_checker (
   .ctx_cap                  (u_intake.ctx_cap_q),
   .wait_cap                 (u_intake.wait_cap_q),
   .beat_push                (u_issue.u_read.push),
-  .beat_push_ready          (u_issue.u_read.beat_push_ready)
+  .beat_push_ready          (u_issue.u_read.beat_push_ready),
+  .page_read                (u_issue.sched_valid_s1 || pin_load),
+  .page_read_stepping       (u_issue.sched_valid_s1 && progress_q[u_issue.sched_ctx_s1].page_step ||
+                             pin_load && progress_q[pin_grant_ctx].page_step),
+  .prefetch_read            (prefetch_load),
+  .prefetch_read_stepping   (progress_q[prefetch_grant_ctx].prefetch_step)
 );
 
 `endif

@@ -47,6 +47,20 @@ module hep_dma_rx_ctx
     endcase
   endfunction
 
+  localparam int unsigned PAGE_HI_W   = ADDR_W - PAGE_SHIFT;
+  localparam int unsigned PAGE_LOW_W  = PAGE_HI_W / 2;
+
+  // The upper half increments beside the lower half and is chosen by the
+  // lower half's carry, which halves the carry chain of the page step
+  function automatic logic [PAGE_HI_W-1:0] page_after(logic [PAGE_HI_W-1:0] page);
+    logic [PAGE_LOW_W-1:0]           low;
+    logic [PAGE_HI_W-PAGE_LOW_W-1:0] high;
+
+    low  = page[PAGE_LOW_W-1:0];
+    high = page[PAGE_HI_W-1:PAGE_LOW_W];
+    return {(&low) ? high + 1'b1 : high, low + 1'b1};
+  endfunction
+
   logic          [   PAGE_SHIFT:0] offset_next;
   logic          [FRAME_LEN_W+1:0] prefetch_span;
   ctx_progress_t                   p;
@@ -68,6 +82,10 @@ module hep_dma_rx_ctx
     if (p.state != CTX_FREE && quiesce) begin
       p_next.aborting = 1'b1;
     end
+
+    // Page steps of the next cycle
+    p_next.prefetch_step = prefetch_grant_here || desc_rsp_here;
+    p_next.page_step     = sched_write_here && offset_next[PAGE_SHIFT];
 
     if (prefetch_grant_here) begin
       p_next.prefetch_count = p.prefetch_count - 2'd1;
@@ -212,23 +230,26 @@ module hep_dma_rx_ctx
     end
   end
 
-  // Page numbers move on when a write ends on a 4 KB boundary
+  // Page numbers step in the cycle after the write that ends a page or after
+  // the prefetch grant, so that the grant and the offset carry load one flag
+  // instead of the 52-bit registers. The scheduler reads the physical page
+  // no earlier, and a context with a step pending asks for no prefetch.
   always_ff @(posedge clk) begin
     if (desc_rsp_here) begin
       iova_page_q     <= desc_buffer[ADDR_W-1:PAGE_SHIFT];
       phys_page_q     <= desc_buffer[ADDR_W-1:PAGE_SHIFT];
-      prefetch_page_q <= desc_buffer[ADDR_W-1:PAGE_SHIFT] + 1'b1;
+      prefetch_page_q <= desc_buffer[ADDR_W-1:PAGE_SHIFT];
     end else begin
       if (xlate_rsp_here) begin
         phys_page_q <= xlate_phys_page;
-      end else if (sched_write_here && offset_next[PAGE_SHIFT]) begin
-        phys_page_q <= phys_page_q + 1'b1;
+      end else if (p.page_step) begin
+        phys_page_q <= page_after(phys_page_q);
       end
-      if (sched_write_here && offset_next[PAGE_SHIFT]) begin
-        iova_page_q <= iova_page_q + 1'b1;
+      if (p.page_step) begin
+        iova_page_q <= page_after(iova_page_q);
       end
-      if (prefetch_grant_here) begin
-        prefetch_page_q <= prefetch_page_q + 1'b1;
+      if (p.prefetch_step) begin
+        prefetch_page_q <= page_after(prefetch_page_q);
       end
     end
   end

@@ -41,6 +41,8 @@ package hep_dma_rx_pkg;
     logic [FRAME_LEN_W-1:0] page_left;
     logic [FRAME_LEN_W-1:0] written;
     logic [1:0]             prefetch_count;
+    logic                   prefetch_step;
+    logic                   page_step;
     pin_handle_t            handle;
     logic [TLP_COUNT_W-1:0] accept_pending;
     logic [TLP_COUNT_W-1:0] send_pending;

@@ -394,6 +394,7 @@ module hep_dma_rx_read
   logic                    beat_pop;
   logic [BEAT_ENTRY_W-1:0] beat_pop_entry;
   logic [     AHEAD_W-1:0] accepted_ahead_q;
+  logic                    ahead_open;
   logic                    beat_last;
   logic                    out_load;
   logic                    out_valid_q;
@@ -418,10 +419,12 @@ module hep_dma_rx_read
   );
 
   // Beats leave through an output register, so egress sees flops alone. A
-  // payload's beats load only once its request has been accepted.
-  assign beat_last = beat_pop_entry[CTX_W];
-  assign out_load  = beat_pop_valid && (accepted_ahead_q != '0) && (!out_valid_q || data_ready);
-  assign beat_pop  = out_load;
+  // payload's beats load only once its request has been accepted. A last
+  // beat in the output register still counts as ahead, so it is taken off.
+  assign beat_last  = beat_pop_entry[CTX_W];
+  assign ahead_open = (accepted_ahead_q > AHEAD_W'(out_valid_q && out_last_q));
+  assign out_load   = beat_pop_valid && ahead_open && (!out_valid_q || data_ready);
+  assign beat_pop   = out_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,13 +449,15 @@ module hep_dma_rx_read
   assign sent_valid = out_valid_q && data_ready && out_last_q;
   assign sent_ctx   = out_ctx_q;
 
-  // Accepted requests whose payload has not yet loaded whole into the output
-  // register. Egress may accept every scheduled write before its payload is
-  // read, so the count covers all writes that the contexts may have in flight.
+  // Accepted requests whose payload has not yet left the output register
+  // whole. It counts down on the send rather than on the load, to keep the
+  // egress ready off the wide load enable. Egress may accept every scheduled
+  // write before its payload is read, so the count covers all writes that
+  // the contexts may have in flight.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accepted_ahead_q <= '0;
-    end else if (req_accept != (out_load && beat_last)) begin
+    end else if (req_accept != sent_valid) begin
       accepted_ahead_q <= req_accept ? accepted_ahead_q + 1'b1 : accepted_ahead_q - 1'b1;
     end
   end
