@@ -149,7 +149,8 @@ hep_acl            578,089    29         212.9           715493c  register reque
 hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer state to ``cfg_func_ctrl``
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
-hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
+hep_dma_rx         97,035     3          6.7             17ac292  a function's quiesce through the intake head
+                                                                  into a new context
 hep_dma_tx         468,407    38         -142.6          10aca53  a context's pin request to the pin flags
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
@@ -176,6 +177,24 @@ each walker's page and one for each of the two pages that a walk started in
 that edge can take. In stage 2 a walker that has just left idle takes the
 result of its start's page, so that neither the command nor the start
 decision passes through a compare on its way to the walker states.
+
+``hep_dma_rx`` kept its worst endpoints on the 52-bit page numbers of its
+contexts until commit 17ac292. A context's physical, I/O virtual and prefetch
+pages now step in the cycle after the write that ends a page or after the
+prefetch grant, from a flag of the context, so the prefetch grant and the
+offset carry reach one flag instead of the page registers. Each step
+increments the two 26-bit halves of the page side by side, and the carry of
+the lower half selects the upper. The scheduler and the translation request
+read a page no earlier than the cycle after its step, and a context with a
+prefetch step pending asks for no prefetch. Descriptor and translation
+responses reach the contexts through an input register, and each context
+takes the quiesce of its function one cycle late. The count of accepted
+writes whose payload is still ahead counts down when the last beat leaves the
+output register, not when it loads, so that the egress data ready no longer
+passes through the load enable of the 256-bit register. At commit 17ac292 the
+page registers keep at least 646 ps of slack in ``make synth-unit-dma_rx``.
+The whole design was not synthesized after the change, so the figures of
+``hep_dma_rx`` in the table of endpoints above are those of the earlier RTL.
 
 Layout of units
 ===============
@@ -292,8 +311,8 @@ The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
 ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
-``hep_tlp_tx``, ``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of
-commit 3703df1. Cells are counted after synthesis and after layout, hold
+``hep_tlp_tx`` and ``hep_acl`` were measured on the RTL of commit 3703df1,
+and the row of ``hep_dma_rx`` on that of commit 17ac292. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -306,7 +325,7 @@ hep_tlp_rx       full        23,340     30,486   31,427/31,427    0    242.6    
 hep_tlp_tx       full        30,101     42,134   47,867/47,867    0    202.6     34.5     544.4     24.7     pass
 hep_stats        full        13,458     16,405   17,247/17,247    0    329.2     62.7     603.6     14.3     pass
 hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
-hep_dma_rx       8 contexts  48,481     62,134   65,302/65,302    0    190.2     54.0     557.0     12.5     pass
+hep_dma_rx       8 contexts  50,530     64,463   67,671/67,671    0    235.9     58.3     559.8     13.6     pass
 hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6     44.5     704.4     20.0     pass
 hep_irq          16 VFs      32,540     40,367   40,858/40,858    0    152.3     47.5     552.4     18.1     pass
 hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
@@ -320,8 +339,11 @@ hep_queue_mgr    8 pairs     132,478    191,328  195,299/195,299  0    -478.2   
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
 39,630 cells, just under the limit of one layout. ``hep_dma_rx`` at 8
-contexts has grown to 48,481 cells after synthesis, and its layout took
-16 minutes on two cores.
+contexts has grown to 50,530 cells after synthesis, and its layout took
+10 minutes on two cores of a loaded machine. Its layout before the
+translation context field of the package grew from 6 to 7 bits (commit
+3703df1) gave 48,481 cells after synthesis and 62,134 after layout, and
+passed as well.
 
 ``hep_irq``, ``hep_classify`` and ``hep_port`` are laid out at the reduced
 sizes given above (``hep_port`` with 16 functions as well). At full size
@@ -507,10 +529,12 @@ any value. Only a completed proof passes. A proof that ends without an answer
 within its budget of 3,600 s fails, as does a unit without a layout.
 ``make equiv`` runs every unit of ``PNR_UNITS``.
 
-The table below gives the units that were proved. The eight units below were
-laid out with ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` on the RTL
-of commit 3703df1, ``hep_dma_rx`` and ``hep_acl`` at the sizes of their rows
-in ``syn/config.mk``. The wall time is that of ``make equiv-UNIT`` on a loaded
+The table below gives the units that were proved. The first eight units
+below were laid out with ``make pnr-UNIT`` and proved with
+``make equiv-UNIT`` on the RTL of commit 3703df1, ``hep_dma_rx`` and
+``hep_acl`` at the sizes of their rows in ``syn/config.mk``. ``hep_dma_rx``
+was laid out and proved again on the RTL of commit 17ac292, and its row gives
+that run. The wall time is that of ``make equiv-UNIT`` on a loaded
 machine, synthesis runs included. Macros are compared at their pins.
 
 ===============  ============  ===================================  ==========  =============  ======
@@ -525,7 +549,7 @@ hep_mmio         25,943        x constants                          pass        
                  (4 macros)
 hep_stats        16,405        none                                 pass        34             pass
                  (12 macros)
-hep_dma_rx       62,134        x constants                          pass        134            pass
+hep_dma_rx       64,463        x constants                          pass        179            pass
                  (12 macros)
 hep_acl          45,251        none                                 pass        68             pass
 hep_irq          40,367        a read past the 160 entries of the   pass        272            pass
