@@ -4,3 +4,4 @@ rtl/hep_pkg.sv
 -f rtl/dma/hep_dma_tx.f
 -f rtl/dma/hep_dma_tx_sva.f
 dv/unit/dma_tx/tb_dma_tx.sv
+dv/unit/dma_tx/tb_dma_tx_probe.sv

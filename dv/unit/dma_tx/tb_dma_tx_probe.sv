@@ -1,0 +1,221 @@
+// =============================================================================
+// tb_dma_tx_probe.sv : TX DMA bench with fault probes on function state
+// =============================================================================
+
+module tb_dma_tx_probe;
+
+  import hep_pkg::*;
+  import hep_dma_tx_pkg::*;
+
+  localparam int unsigned PROBE_FUNC = 2;
+  localparam int unsigned BME_GRACE = 16;
+  localparam int unsigned BME_CLEAR_CYCLES = 3000;
+
+  // The bench is named dut so that the random start state of the simulator
+  // reaches the design under test, which is then dut.dut
+  tb_dma_tx dut ();
+
+  bit              bme_test;
+  bit              ack_test;
+  bit              count_test;
+  int unsigned     violations;
+  string           first_violation;
+  longint unsigned bme_cleared_at;
+  bit              bme_clear_active;
+  int unsigned     bme_reads;
+  int unsigned     bme_grants;
+  longint unsigned bme_last_read;
+
+  initial begin
+    bme_test         = $test$plusargs("probe_bme");
+    ack_test         = $test$plusargs("probe_ack");
+    count_test       = $test$plusargs("probe_count");
+    violations       = 0;
+    first_violation  = "";
+    bme_clear_active = 1'b0;
+    bme_reads        = 0;
+    bme_grants       = 0;
+    bme_last_read    = 0;
+  end
+
+  function automatic void violation(string message);
+    if (violations == 0) first_violation = message;
+    violations++;
+    $display("probe: cycle %0d: %s", dut.cycle, message);
+  endfunction
+
+  // ===========================================================================
+  // Frames of the probed function taken out of the bench's expectations
+  // ===========================================================================
+
+  // Same bookkeeping as the bench's own quiesce. Each open frame of the
+  // function may then end sent or refused, counted once either way.
+  task automatic release_expectations(int unsigned func);
+    dut.quiesce_active = 1'b1;
+    foreach (dut.all_frames[i]) begin
+      if (dut.all_frames[i].func == func && !dut.all_frames[i].done_seen &&
+          !dut.all_frames[i].may_abort) begin
+        if (dut.all_frames[i].expect_status == DESC_ST_OK) begin
+          dut.expected_counts[func][CNT_TX_SENT]--;
+        end else begin
+          dut.expected_counts[func][CNT_TX_ERROR]--;
+        end
+        dut.all_frames[i].may_abort = 1'b1;
+        dut.flex_counts[func]++;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Bus Master Enable cleared with frames in contexts
+  // ===========================================================================
+
+  // A function without Bus Master Enable issues no request. Reads already
+  // granted may still leave within a short grace, any later one is a fault.
+  initial begin
+    if (bme_test) begin
+      wait (dut.configured && dut.descs_made > dut.desc_target / 3);
+      @(negedge dut.clk);
+      release_expectations(PROBE_FUNC);
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b0;
+      bme_cleared_at   = dut.cycle;
+      bme_clear_active = 1'b1;
+      $display("probe: Bus Master Enable of function %0d cleared in cycle %0d", PROBE_FUNC,
+               bme_cleared_at);
+      repeat (BME_CLEAR_CYCLES) @(negedge dut.clk);
+      bme_clear_active = 1'b0;
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b1;
+      $display("probe: %0d tags granted and %0d reads of function %0d left from %0d cycles after the clear, the last in cycle %0d",
+               bme_grants, bme_reads, PROBE_FUNC, BME_GRACE, bme_last_read);
+      repeat (4) @(negedge dut.clk);
+      dut.quiesce_active = 1'b0;
+    end
+  end
+
+  always @(posedge dut.clk) begin
+    if (bme_clear_active && dut.alloc_valid && dut.alloc_ready &&
+        dut.alloc.func == FUNC_W'(PROBE_FUNC) && dut.cycle > bme_cleared_at + BME_GRACE) begin
+      bme_grants++;
+    end
+    if (bme_clear_active && dut.eg_req_valid && dut.eg_req_ready &&
+        dut.eg_req.func == FUNC_W'(PROBE_FUNC) && dut.cycle > bme_cleared_at + BME_GRACE) begin
+      bme_reads++;
+      bme_last_read = dut.cycle;
+      if (bme_reads == 1) begin
+        violation($sformatf("read of function %0d at %h, %0d cycles after its Bus Master Enable cleared",
+                            PROBE_FUNC, dut.eg_req.addr, dut.cycle - bme_cleared_at));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Quiesce acknowledge beside a descriptor on its way in
+  // ===========================================================================
+
+  // The function's quiesce starts while its first descriptor is offered and
+  // it holds nothing yet. Once raised under the request, the acknowledge
+  // must stay up until the request falls.
+  bit              ack_seen;
+  bit              ack_probe_active;
+  longint unsigned ack_rose_at;
+
+  initial begin
+    ack_seen         = 1'b0;
+    ack_probe_active = 1'b0;
+    if (ack_test) begin
+      int unsigned waited;
+      wait (dut.configured);
+      forever begin
+        @(negedge dut.clk);
+        if (dut.desc_valid && dut.desc.func == FUNC_W'(PROBE_FUNC) &&
+            dut.dut.u_hold.held_q[PROBE_FUNC] == '0 && !dut.dut.func_waiting[PROBE_FUNC]) begin
+          break;
+        end
+      end
+      release_expectations(PROBE_FUNC);
+      dut.cfg_func_ctrl.quiesce_req[PROBE_FUNC] = 1'b1;
+      ack_probe_active = 1'b1;
+      $display("probe: quiesce of function %0d in cycle %0d with its descriptor %0d offered",
+               PROBE_FUNC, dut.cycle, dut.desc.index);
+      waited = 0;
+      while (waited < 64 || !dut.quiesce_ack[PROBE_FUNC]) begin
+        @(negedge dut.clk);
+        waited++;
+      end
+      dut.cfg_func_ctrl.quiesced[PROBE_FUNC] = 1'b1;
+      repeat (64) @(negedge dut.clk);
+      dut.cfg_func_ctrl.reset_req[PROBE_FUNC] = 1'b1;
+      while (!dut.reset_ack[PROBE_FUNC]) @(negedge dut.clk);
+      ack_probe_active = 1'b0;
+      dut.cfg_func_ctrl.quiesce_req[PROBE_FUNC] = 1'b0;
+      dut.cfg_func_ctrl.quiesced[PROBE_FUNC]    = 1'b0;
+      dut.cfg_func_ctrl.reset_req[PROBE_FUNC]   = 1'b0;
+      repeat (4) @(negedge dut.clk);
+      dut.quiesce_active = 1'b0;
+    end
+  end
+
+  always @(posedge dut.clk) begin
+    if (ack_probe_active) begin
+      if (dut.quiesce_ack[PROBE_FUNC]) begin
+        if (!ack_seen) ack_rose_at <= dut.cycle;
+        ack_seen <= 1'b1;
+      end else if (ack_seen) begin
+        violation($sformatf("quiesce acknowledge of function %0d, raised in cycle %0d, fell under its request",
+                            PROBE_FUNC, ack_rose_at));
+        ack_seen <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outcome of a failed frame dropped by the quiesce
+  // ===========================================================================
+
+  // A frame dropped because its function quiesces is not counted, whether or
+  // not its reads failed. Both places that drop such frames are watched when
+  // they take one.
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_count
+    always @(posedge dut.clk) begin
+      if (count_test && dut.rst_n) begin
+        if (dut.dut.g_port[q].u_port.drop_take &&
+            dut.dut.g_port[q].u_port.drop_rec.count &&
+            dut.dut.g_port[q].u_port.drop_rec.status != DESC_ST_OK) begin
+          violation($sformatf("port %0d drops frame ring %0d index %0d of function %0d with status %0d, counted",
+                              q, dut.dut.g_port[q].u_port.drop_rec.ring,
+                              dut.dut.g_port[q].u_port.drop_rec.index,
+                              dut.dut.g_port[q].u_port.drop_rec.func,
+                              dut.dut.g_port[q].u_port.drop_rec.status));
+        end
+        if (dut.dut.g_port[q].u_port.pick_take &&
+            dut.dut.func_quiesce[dut.dut.g_port[q].u_port.pick_rec.func] &&
+            dut.dut.g_port[q].u_port.pick_rec.count &&
+            dut.dut.g_port[q].u_port.pick_rec.status != DESC_ST_OK) begin
+          violation($sformatf("port %0d drops frame ring %0d index %0d of quiescing function %0d in its turn with status %0d, counted",
+                              q, dut.dut.g_port[q].u_port.pick_rec.ring,
+                              dut.dut.g_port[q].u_port.pick_rec.index,
+                              dut.dut.g_port[q].u_port.pick_rec.func,
+                              dut.dut.g_port[q].u_port.pick_rec.status));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+
+  // The bench prints its own verdict first. A probe fault fails the run.
+  final begin
+    if (bme_test && bme_cleared_at == 0) begin
+      $display("TEST FAILED (probe: Bus Master Enable was never cleared)");
+    end else if (ack_test && !ack_seen && violations == 0) begin
+      $display("TEST FAILED (probe: no quiesce acknowledge seen)");
+    end else if (violations != 0) begin
+      $display("TEST FAILED (probe: %0d faults, first: %s)", violations, first_violation);
+    end else begin
+      $display("probe: no fault seen");
+    end
+  end
+
+endmodule
