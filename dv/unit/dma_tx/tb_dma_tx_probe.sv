@@ -18,6 +18,8 @@ module tb_dma_tx_probe;
   bit              bme_test;
   bit              ack_test;
   bit              count_test;
+  bit              park_test;
+  int unsigned     park_passed;
   int unsigned     violations;
   string           first_violation;
   longint unsigned bme_cleared_at;
@@ -30,6 +32,8 @@ module tb_dma_tx_probe;
     bme_test         = $test$plusargs("probe_bme");
     ack_test         = $test$plusargs("probe_ack");
     count_test       = $test$plusargs("probe_count");
+    park_test        = $test$plusargs("probe_park");
+    park_passed      = 0;
     violations       = 0;
     first_violation  = "";
     bme_clear_active = 1'b0;
@@ -199,6 +203,34 @@ module tb_dma_tx_probe;
         end
       end
     end
+  end
+
+  // ===========================================================================
+  // Parked head passed by the port queue
+  // ===========================================================================
+
+  // A parked head whose ring is below its cap goes ahead of the port queue's
+  // head. One that waits only for chunks must not be passed by a frame of
+  // the port queue, or frames of other rings can keep it waiting.
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_park
+    always @(posedge dut.clk) begin
+      if (park_test && dut.rst_n && dut.dut.u_admit.alloc_valid &&
+          dut.dut.u_admit.pick_port == 1'(q) && !dut.dut.u_admit.park_wait[q] &&
+          dut.dut.u_admit.park_valid[q] && !dut.dut.u_admit.park_refuse[q] &&
+          !dut.dut.u_admit.park_fresh[q] && dut.dut.u_admit.ring_fit_q[q][1]) begin
+        park_passed++;
+        if (park_passed == 1) begin
+          violation($sformatf("port %0d admits ring %0d from its queue while parked ring %0d, below its cap, waits for %0d chunks with %0d free",
+                              q, dut.dut.u_admit.main_head[q].desc.ring,
+                              dut.dut.u_admit.park_head[q].desc.ring,
+                              dut.dut.u_admit.park_head[q].chunks, dut.dut.free_count[q]));
+        end
+      end
+    end
+  end
+
+  final begin
+    if (park_test) $display("probe: %0d admissions passed a parked head below its cap", park_passed);
   end
 
   // ===========================================================================
