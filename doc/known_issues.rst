@@ -81,6 +81,14 @@ not fail CI.
      - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
+   * - ``dv/unit/dma_tx`` dma_tx_probe_bme
+     - TX contexts of a function whose Bus Master Enable is cleared without a reset go on taking tags and issuing reads (design review DR-35). The probe saw 9 reads of 9,216-byte frames leave up to 244 cycles after the clear (``make test``).
+   * - ``dv/unit/dma_tx`` dma_tx_probe_ack
+     - TX DMA's quiesce acknowledge rises in the cycle after the request when the function holds nothing, and falls again when a descriptor of the function that was handed out before the quiesce reaches the intake stage (DR-36). In the probe it rose in cycle 29 and fell in cycle 30 (``make test``).
+   * - ``dv/unit/dma_tx`` dma_tx_probe_count
+     - A failed frame whose context ended before its function's quiesce is counted as TX error when the quiesce drops it, where the specification counts no frame dropped by the quiesce (DR-37).
+   * - ``dv/unit/dma_tx`` dma_tx_probe_park
+     - A parked head below its ring's cap that lacks chunks is passed by the port queue's head, 16 times in the lost-completion load (DR-38, ``make test``).
 
 Verification gaps
 -----------------
@@ -192,5 +200,9 @@ test in the suite.
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring
      - A quiescing function's frame is dropped outside the send order only when it is the first waiting frame of its ring on the port. If ``QMAP`` gives a queue pair to another function while its TX ring still has frames in TX DMA, a frame of one function can wait behind a frame of the other in that ring, and its quiesce then waits until the port sends that frame. The specification asks software to change ``QMAP`` only after busy has cleared. No test drives it.
+   * - Parked 9,216-byte frame behind smaller frames (DR-38)
+     - A parked head that lacks chunks waits while the port queue admits frames that fit, so a parked 9,216-byte frame can wait for as long as frames of other functions' rings of fewer chunks keep the buffer short. Found by reading. The unit testbench drives the bypass (dma_tx_probe_park) but not a long wait, because its lost-completion load uses the rings of one function, which the queue manager holds once 11 of its descriptors are parked.
+   * - Ring cap after a parked one-chunk frame (DR-39)
+     - With the parking queue full, a one-chunk frame of a ring can be admitted from the port queue in the cycle after the parked frame of the same ring, on a cap answer formed before the parked frame was counted, so the ring passes its cap or its two frames by one frame. Found by reading.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.
