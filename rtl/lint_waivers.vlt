@@ -89,6 +89,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_move.sv" -match "*'done_push_rea
 lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_send.sv" -match "*'count_o'*"
 lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_move.sv" -match "*'count_o'*"
 
+// Arbiters whose grant is used by index leave the one-hot grant open, and
+// the hand-over arbiters, whose grant is used one-hot, leave the index open
+lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx_read.sv" -match "*'grant_onehot'*"
+lint_off -rule PINCONNECTEMPTY -file "*/hep_dma_tx.sv" -match "*'grant_index'*"
+
 // Line data follow each line read by a fixed two cycles, so the move keeps its
 // own pipeline and the data valid is read only by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_move.sv" -match "*'cpl_rd_data_valid'"

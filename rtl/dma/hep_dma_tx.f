@@ -1,4 +1,5 @@
 rtl/dma/hep_dma_tx_pkg.sv
+rtl/dma/hep_dma_tx_arbiter.sv
 rtl/dma/hep_dma_tx_chunk_pool.sv
 rtl/dma/hep_dma_tx_fbuf.sv
 rtl/dma/hep_dma_tx_frames.sv

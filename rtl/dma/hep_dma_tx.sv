@@ -182,7 +182,7 @@ module hep_dma_tx
   logic                                 build_done;
   logic          [           CTX_W-1:0] build_ctx;
   logic          [        TX_PORTS-1:0] handover_valid;
-  logic          [           CTX_W-1:0] handover_ctx       [TX_PORTS];
+  logic          [        CONTEXTS-1:0] handover_onehot    [TX_PORTS];
 
   // Ring counts for the ring cap
   logic [1:0][       RING_W-1:0] query_ring [TX_PORTS];
@@ -364,8 +364,7 @@ module hep_dma_tx
     assign alloc_here = alloc_pending_q && (alloc_ctx_q == CTX_W'(c));
     assign stored_here    = (stored_valid[0] && stored_ctx[0] == CTX_W'(c)) ||
                             (stored_valid[1] && stored_ctx[1] == CTX_W'(c));
-    assign handover_here  = (handover_valid[0] && handover_ctx[0] == CTX_W'(c)) ||
-                            (handover_valid[1] && handover_ctx[1] == CTX_W'(c));
+    assign handover_here  = handover_onehot[0][c] || handover_onehot[1][c];
 
     // Descriptor fields
     always_ff @(posedge clk) begin
@@ -590,18 +589,59 @@ module hep_dma_tx
     // Contexts whose reads have all moved hand their frame to the port
     assign request = ctx_ready & ((q == 0) ? ~ctx_port : ctx_port);
 
-    hep_rr_arbiter #(
+    hep_dma_tx_arbiter #(
       .COUNT(CONTEXTS)
     ) u_handover_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (request),
-      .advance    (1'b1),
-      .grant_valid(grant_valid),
-      .grant_index(handover_ctx[q])
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (request),
+      .advance     (1'b1),
+      .grant_valid (grant_valid),
+      .grant_onehot(handover_onehot[q]),
+      .grant_index ()
     );
 
     assign handover_valid[q] = grant_valid;
+
+    // The granted context's record, status and count reach the port's frame
+    // records from a register, so the hand-over select does not drive the
+    // record flags. The frame stays unsendable until then.
+    logic                       ready_valid_q;
+    logic         [CHUNK_W-1:0] ready_record_q;
+    desc_status_e               ready_status_q;
+    logic                       ready_count_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ready_valid_q <= 1'b0;
+      end else begin
+        ready_valid_q <= grant_valid;
+      end
+    end
+
+    // Selected by an AND-OR on the one-hot grant
+    logic         [CHUNK_W-1:0] grant_record;
+    desc_status_e               grant_status;
+    logic                       grant_aborting;
+
+    always_comb begin
+      grant_record   = '0;
+      grant_status   = desc_status_e'(0);
+      grant_aborting = 1'b0;
+      for (int c = 0; c < CONTEXTS; c++) begin
+        grant_record   = grant_record | (handover_onehot[q][c] ? desc_q[c].record : '0);
+        grant_status   = desc_status_e'(grant_status | (handover_onehot[q][c] ? progress_q[c].status : '0));
+        grant_aborting = grant_aborting | (handover_onehot[q][c] && progress_q[c].aborting);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (grant_valid) begin
+        ready_record_q <= grant_record;
+        ready_status_q <= grant_status;
+        ready_count_q  <= !grant_aborting;
+      end
+    end
 
     assign admit_rec = '{
         func: alloc_desc_q.func,
@@ -636,10 +676,10 @@ module hep_dma_tx
       .query_held   (query_held[q]),
       .query_whole  (query_whole[q]),
       .query_few    (query_few[q]),
-      .ready_valid  (grant_valid),
-      .ready_record (desc_q[handover_ctx[q]].record),
-      .ready_status (progress_q[handover_ctx[q]].status),
-      .ready_count  (!progress_q[handover_ctx[q]].aborting),
+      .ready_valid  (ready_valid_q),
+      .ready_record (ready_record_q),
+      .ready_status (ready_status_q),
+      .ready_count  (ready_count_q),
       .write_valid  (fbuf_write_valid[q]),
       .write_line   (fbuf_write_line),
       .write_data   (fbuf_write_data),

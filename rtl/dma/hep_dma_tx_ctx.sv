@@ -64,6 +64,19 @@ module hep_dma_tx_ctx
   logic                            opens_clear;
 
   assign p = progress_q;
+
+  // Page plus a step of up to 7. The upper bits take their increment, built
+  // from flops alone, when the low bits carry, so a late step or enable does
+  // not meet the whole carry chain.
+  localparam int unsigned PAGE_LOW_W = 16;
+
+  function automatic logic [PAGE_HI_W-1:0] page_plus(logic [PAGE_HI_W-1:0] page, logic [2:0] step);
+    logic [PAGE_LOW_W:0] low;
+    low = {1'b0, page[PAGE_LOW_W-1:0]} + (PAGE_LOW_W + 1)'(step);
+    return {low[PAGE_LOW_W] ? page[PAGE_HI_W-1:PAGE_LOW_W] + 1'b1 : page[PAGE_HI_W-1:PAGE_LOW_W],
+            low[PAGE_LOW_W-1:0]};
+  endfunction
+
   assign offset_next = {1'b0, p.offset} + (PAGE_SHIFT + 1)'(read_length);
   assign look_index = p.look_slot[PIN_SLOT_W-1:0];
   assign read_index = p.read_slot[PIN_SLOT_W-1:0];
@@ -75,8 +88,21 @@ module hep_dma_tx_ctx
   // Bytes of the frame under the pin being taken
   assign covered  = (xlate_bytes_to_end < 31'(p.look_left)) ? FRAME_LEN_W'(xlate_bytes_to_end) :
                                                               p.look_left;
-  assign look_pages = 3'(((PAGE_SHIFT + 3)'(look_iova[PAGE_SHIFT-1:0]) +
-                          (PAGE_SHIFT + 3)'(covered)) >> PAGE_SHIFT);
+
+  // Pages that the lookup moves on by. The offset plus the smaller of two
+  // counts, shifted down, is the smaller of the two sums shifted down, so the
+  // sum for the frame's bytes left is formed from flops and the answer's sum
+  // meets it only in a 3-bit compare.
+  logic [            2:0] pages_left;
+  logic [31-PAGE_SHIFT:0] rsp_pages;
+  logic [            2:0] pages_rsp;
+
+  assign pages_left = 3'(((PAGE_SHIFT + 3)'(look_iova[PAGE_SHIFT-1:0]) +
+                          (PAGE_SHIFT + 3)'(p.look_left)) >> PAGE_SHIFT);
+  assign rsp_pages  = (32 - PAGE_SHIFT)'((32'(look_iova[PAGE_SHIFT-1:0]) +
+                                          32'(xlate_bytes_to_end)) >> PAGE_SHIFT);
+  assign pages_rsp  = (rsp_pages[31-PAGE_SHIFT:3] != '0) ? 3'd7 : rsp_pages[2:0];
+  assign look_pages = (pages_rsp < pages_left) ? pages_rsp : pages_left;
 
   assign arm = (p.state == CTX_ACTIVE) && !p.building && !p.armed && !stop && (p.remaining != '0) &&
                (p.read_slot < SLOT_COUNT_W'(PIN_SLOTS)) && pinned_q[read_index];
@@ -115,7 +141,7 @@ module hep_dma_tx_ctx
     if (alloc_here) begin
       prefetch_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT] + 1'b1;
     end else if (prefetch_here) begin
-      prefetch_page_q <= prefetch_page_q + 1'b1;
+      prefetch_page_q <= page_plus(prefetch_page_q, 3'd1);
     end
   end
 
@@ -290,7 +316,7 @@ module hep_dma_tx_ctx
     if (alloc_here) begin
       look_page_q <= admit_buffer[ADDR_W-1:PAGE_SHIFT];
     end else if (xlate_rsp_here && xlate_status == XL_OK) begin
-      look_page_q <= look_page_q + PAGE_HI_W'(look_pages);
+      look_page_q <= page_plus(look_page_q, look_pages);
     end
   end
 
@@ -301,7 +327,7 @@ module hep_dma_tx_ctx
     end else if (arm) begin
       phys_page_q <= slot_phys_q[read_index];
     end else if (load_here && offset_next[PAGE_SHIFT]) begin
-      phys_page_q <= phys_page_q + 1'b1;
+      phys_page_q <= page_plus(phys_page_q, 3'd1);
     end
   end
 

@@ -35,10 +35,11 @@ module hep_dma_tx_frames
   input logic                       ready_count,
 
   // Next frame to send, or to drop in its turn
-  output logic                     pick_valid,
-  output logic       [CHUNK_W-1:0] pick_record,
-  output frame_rec_t               pick_rec,
-  input  logic                     pick_take,
+  output logic                         pick_valid,
+  output logic       [    CHUNK_W-1:0] pick_record,
+  output frame_rec_t                   pick_rec,
+  output logic       [SPAN_LINE_W-1:0] pick_lines,
+  input  logic                         pick_take,
 
   // Frame of a quiescing function to free outside the send order
   output logic       [CHUNK_W-1:0] drop_record,
@@ -70,6 +71,16 @@ module hep_dma_tx_frames
   logic       [ CHUNKS-1:0] rec_more_q;
   logic       [CHUNK_W-1:0] rec_next_q    [CHUNKS];
   logic       [CHUNK_W-1:0] chunk_next_q  [CHUNKS];
+
+  // Lines of each frame's span in the buffer, counted at admission so that
+  // the sender's pick carries no adder
+  logic [SPAN_LINE_W-1:0] rec_lines_q[CHUNKS];
+  logic [  FRAME_LEN_W:0] admit_span_end;
+  logic [SPAN_LINE_W-1:0] admit_lines;
+
+  assign admit_span_end = (FRAME_LEN_W + 1)'(admit_rec.line_offset) +
+                          (FRAME_LEN_W + 1)'(admit_rec.length);
+  assign admit_lines    = SPAN_LINE_W'((admit_span_end + (FRAME_LEN_W + 1)'(63)) >> 6);
 
   // ===========================================================================
   // Take
@@ -248,8 +259,9 @@ module hep_dma_tx_frames
 
     always_ff @(posedge clk) begin
       if (admit_here) begin
-        rec_q[r]      <= admit_rec;
-        rec_mark_q[r] <= admit_mark;
+        rec_q[r]       <= admit_rec;
+        rec_mark_q[r]  <= admit_mark;
+        rec_lines_q[r] <= admit_lines;
       end else if (ready_valid && ready_record == CHUNK_W'(r)) begin
         rec_q[r].status <= ready_status;
         rec_q[r].count  <= ready_count;
@@ -274,34 +286,6 @@ module hep_dma_tx_frames
     logic unused_walk_chunk;
     assign unused_walk_chunk = ^{walk_chunk[CHUNK_W-1:REC_W], drop_walk_chunk[CHUNK_W-1:REC_W]};
   end
-
-  // ===========================================================================
-  // Pick
-  // ===========================================================================
-
-  logic [CHUNKS-1:0] sendable;
-  logic [ REC_W-1:0] pick_index;
-  logic              grant_valid;
-  logic              grant_leaving;
-
-  assign sendable    = rec_valid_q & rec_ready_q & rec_head_q;
-  assign pick_record = CHUNK_W'(pick_index);
-  assign pick_rec    = rec_q[pick_index];
-
-  hep_rr_arbiter #(
-    .COUNT(CHUNKS)
-  ) u_pick_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (sendable),
-    .advance    (pick_take),
-    .grant_valid(grant_valid),
-    .grant_index(pick_index)
-  );
-
-  // A frame taken by the drop in the last cycle still shows its flags
-  assign grant_leaving = take_valid_q && (take_record_q == pick_record);
-  assign pick_valid    = grant_valid && !grant_leaving;
 
   // ===========================================================================
   // Drop of quiescing frames
@@ -355,5 +339,94 @@ module hep_dma_tx_frames
       take_next_seen_q <= take_next[REC_W-1:0];
     end
   end
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+
+  // The next frame to send waits in a register, so that the sender starts
+  // from flops and the arbiter's grant reaches only this register. It is
+  // left out of the arbitration while it waits there, and so is a frame
+  // taken in the last cycle, whose flags are still set.
+  logic                   next_valid_q;
+  logic [     CHUNKS-1:0] next_onehot_q;
+  logic [      REC_W-1:0] next_index_q;
+  frame_rec_t             next_rec_q;
+  logic [SPAN_LINE_W-1:0] next_lines_q;
+  logic [     CHUNKS-1:0] take_onehot_q;
+  logic [     CHUNKS-1:0] sendable;
+  logic [     CHUNKS-1:0] grant_onehot;
+  logic [      REC_W-1:0] grant_index;
+  logic                   grant_valid;
+  logic                   next_load;
+  logic                   next_dropped;
+
+  assign sendable = rec_valid_q & rec_ready_q & rec_head_q & ~next_onehot_q &
+                    ~(take_valid_q ? take_onehot_q : '0);
+
+  hep_dma_tx_arbiter #(
+    .COUNT(CHUNKS)
+  ) u_pick_arb (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .request     (sendable),
+    .advance     (next_load),
+    .grant_valid (grant_valid),
+    .grant_onehot(grant_onehot),
+    .grant_index (grant_index)
+  );
+
+  // A drop of the waiting frame never meets a take by the sender, so the
+  // register refills in the next cycle
+  assign next_load    = grant_valid && (!next_valid_q || pick_take);
+  assign next_dropped = drop_take && (scan_q == next_index_q);
+
+  // The waiting frame's flag is cleared when the register empties
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid_q  <= 1'b0;
+      next_onehot_q <= '0;
+    end else if (next_load) begin
+      next_valid_q  <= 1'b1;
+      next_onehot_q <= grant_onehot;
+    end else if (pick_take || next_dropped) begin
+      next_valid_q  <= 1'b0;
+      next_onehot_q <= '0;
+    end
+  end
+
+  // Record and line count by an AND-OR select on the one-hot grant
+  frame_rec_t             grant_rec;
+  logic [SPAN_LINE_W-1:0] grant_lines;
+
+  always_comb begin
+    grant_rec   = '0;
+    grant_lines = '0;
+    for (int r = 0; r < CHUNKS; r++) begin
+      grant_rec   = grant_rec | (grant_onehot[r] ? rec_q[r] : '0);
+      grant_lines = grant_lines | (grant_onehot[r] ? rec_lines_q[r] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (next_load) begin
+      next_index_q <= grant_index;
+      next_rec_q   <= grant_rec;
+      next_lines_q <= grant_lines;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      take_onehot_q <= next_onehot_q;
+    end else if (drop_take) begin
+      take_onehot_q <= CHUNKS'(1) << scan_q;
+    end
+  end
+
+  assign pick_valid  = next_valid_q;
+  assign pick_record = CHUNK_W'(next_index_q);
+  assign pick_rec    = next_rec_q;
+  assign pick_lines  = next_lines_q;
 
 endmodule

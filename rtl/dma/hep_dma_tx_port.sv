@@ -68,6 +68,7 @@ module hep_dma_tx_port
   logic                            pick_valid;
   logic        [      CHUNK_W-1:0] pick_record;
   frame_rec_t                      pick_rec;
+  logic        [  SPAN_LINE_W-1:0] pick_lines;
   logic                            pick_take;
   logic        [      CHUNK_W-1:0] walk_chunk;
   logic        [      CHUNK_W-1:0] walk_next;
@@ -169,6 +170,7 @@ module hep_dma_tx_port
     .pick_valid     (pick_valid),
     .pick_record    (pick_record),
     .pick_rec       (pick_rec),
+    .pick_lines     (pick_lines),
     .pick_take      (pick_take),
     .drop_record    (drop_record),
     .drop_rec       (drop_rec),
@@ -208,6 +210,7 @@ module hep_dma_tx_port
     .pick_valid     (pick_valid),
     .pick_record    (pick_record),
     .pick_rec       (pick_rec),
+    .pick_lines     (pick_lines),
     .pick_take      (pick_take),
     .walk_chunk     (walk_chunk),
     .walk_next      (walk_next),

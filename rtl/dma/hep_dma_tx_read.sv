@@ -115,19 +115,41 @@ module hep_dma_tx_read
   // time. A number returns when its lookup fails or its pin is released.
   logic [ PIN_IDS-1:0] pin_busy_q;
   logic [   CTX_W-1:0] pin_ctx_q           [PIN_IDS];
+  logic [ PIN_IDS-1:0] pin_avail;
+  logic [ PIN_IDS-1:0] pin_below;
+  logic [ PIN_IDS-1:0] pin_free_onehot;
   logic                pin_free_any;
   logic [   PIN_W-1:0] pin_free_id;
   logic                pin_grant_valid;
   logic                release_grant_valid;
   logic [XL_CTX_W-1:0] release_id;
 
+  // A lent number is marked busy one cycle after its lookup is loaded, so
+  // that the arbiter's grant reaches one register rather than every flag.
+  // The number taken in the last cycle counts as busy in the meantime. A
+  // released number is freed from the registered release, a cycle late.
+  logic                pin_take_q;
+  logic [ PIN_IDS-1:0] pin_take_onehot_q;
+  logic [   CTX_W-1:0] pin_take_ctx_q;
+
+  assign pin_avail    = ~pin_busy_q & ~(pin_take_q ? pin_take_onehot_q : '0);
+  assign pin_free_any = (pin_avail != '0);
+
+  // Lowest free number by a prefix OR tree
   always_comb begin
-    pin_free_any = 1'b0;
-    pin_free_id  = '0;
-    for (int i = PIN_IDS - 1; i >= 0; i--) begin
-      if (!pin_busy_q[i]) begin
-        pin_free_any = 1'b1;
-        pin_free_id  = PIN_W'(i);
+    pin_below = pin_avail << 1;
+    for (int span = 1; span < PIN_IDS; span *= 2) begin
+      pin_below = pin_below | (pin_below << span);
+    end
+  end
+
+  assign pin_free_onehot = pin_avail & ~pin_below;
+
+  always_comb begin
+    pin_free_id = '0;
+    for (int b = 0; b < PIN_W; b++) begin
+      for (int i = 0; i < PIN_IDS; i++) begin
+        if (((i >> b) & 1) == 1) pin_free_id[b] = pin_free_id[b] | pin_free_onehot[i];
       end
     end
   end
@@ -138,13 +160,26 @@ module hep_dma_tx_read
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pin_take_q <= 1'b0;
+    end else begin
+      pin_take_q <= pin_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pin_take_onehot_q <= pin_free_onehot;
+    pin_take_ctx_q    <= pin_grant_ctx;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       pin_busy_q <= '0;
     end else begin
       for (int i = 0; i < PIN_IDS; i++) begin
-        if (pin_load && pin_free_id == PIN_W'(i)) begin
+        if (pin_take_q && pin_take_onehot_q[i]) begin
           pin_busy_q[i] <= 1'b1;
         end else if ((pin_failed && xlate_rsp_in_ctx == XL_CTX_W'(i)) ||
-                     (release_grant_valid && release_id == XL_CTX_W'(i))) begin
+                     (xlate_release_valid && xlate_release.ctx == XL_CTX_W'(i))) begin
           pin_busy_q[i] <= 1'b0;
         end
       end
@@ -152,22 +187,23 @@ module hep_dma_tx_read
   end
 
   always_ff @(posedge clk) begin
-    if (pin_load) begin
-      pin_ctx_q[pin_free_id] <= pin_grant_ctx;
+    for (int i = 0; i < PIN_IDS; i++) begin
+      if (pin_take_q && pin_take_onehot_q[i]) pin_ctx_q[i] <= pin_take_ctx_q;
     end
   end
 
   assign pin_load = pin_grant_valid && pin_free_any && (!xlate_req_valid || xlate_req_ready);
 
-  hep_rr_arbiter #(
+  hep_dma_tx_arbiter #(
     .COUNT(CONTEXTS)
   ) u_pin_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (want_pin),
-    .advance    (pin_load),
-    .grant_valid(pin_grant_valid),
-    .grant_index(pin_grant_ctx)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .request     (want_pin),
+    .advance     (pin_load),
+    .grant_valid (pin_grant_valid),
+    .grant_onehot(),
+    .grant_index (pin_grant_ctx)
   );
 
   // Warming lookups take the request register when no pin is asked for
@@ -176,15 +212,16 @@ module hep_dma_tx_read
   assign prefetch_load = prefetch_grant_valid && !(pin_grant_valid && pin_free_any) &&
                          (!xlate_req_valid || xlate_req_ready);
 
-  hep_rr_arbiter #(
+  hep_dma_tx_arbiter #(
     .COUNT(CONTEXTS)
   ) u_prefetch_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (want_prefetch),
-    .advance    (prefetch_load),
-    .grant_valid(prefetch_grant_valid),
-    .grant_index(prefetch_grant_ctx)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .request     (want_prefetch),
+    .advance     (prefetch_load),
+    .grant_valid (prefetch_grant_valid),
+    .grant_onehot(),
+    .grant_index (prefetch_grant_ctx)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,35 +256,71 @@ module hep_dma_tx_read
                            progress_q[xlate_rsp_ctx].look_busy &&
                            (progress_q[xlate_rsp_ctx].state == CTX_ACTIVE);
 
-  // Contexts take turns, and a context's lowest slot goes first
-  hep_rr_arbiter #(
+  // Contexts take turns, and a context's lowest slot goes first. The grant
+  // and its slot are registered before they reach the contexts, and the
+  // context stays out of the turn until its slot has cleared.
+  logic [  CONTEXTS-1:0] release_request;
+  logic [  CONTEXTS-1:0] release_onehot;
+  logic [  CONTEXTS-1:0] release_onehot_q;
+  logic [ PIN_SLOTS-1:0] release_wanted;
+  logic [PIN_SLOT_W-1:0] release_pick_slot;
+  logic [     CTX_W-1:0] release_pick_ctx;
+
+  assign release_request = want_ctx_release & ~release_onehot_q;
+
+  hep_dma_tx_arbiter #(
     .COUNT(CONTEXTS)
   ) u_release_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (want_ctx_release),
-    .advance    (1'b1),
-    .grant_valid(release_grant_valid),
-    .grant_index(release_ctx)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .request     (release_request),
+    .advance     (1'b1),
+    .grant_valid (release_grant_valid),
+    .grant_onehot(release_onehot),
+    .grant_index (release_pick_ctx)
   );
 
+  // Slots wanted by the granted context, by an AND-OR select
   always_comb begin
-    release_slot = '0;
-    for (int k = PIN_SLOTS - 1; k >= 0; k--) begin
-      if (want_release[release_ctx][k]) release_slot = PIN_SLOT_W'(k);
+    release_wanted = '0;
+    for (int c = 0; c < CONTEXTS; c++) begin
+      release_wanted = release_wanted | (release_onehot[c] ? want_release[c] : '0);
     end
   end
 
-  assign release_valid = release_grant_valid;
-  assign release_id    = slot_pin_q[release_ctx][release_slot];
+  always_comb begin
+    release_pick_slot = '0;
+    for (int k = PIN_SLOTS - 1; k >= 0; k--) begin
+      if (release_wanted[k]) release_pick_slot = PIN_SLOT_W'(k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_valid    <= 1'b0;
+      release_onehot_q <= '0;
+    end else begin
+      release_valid    <= release_grant_valid;
+      release_onehot_q <= release_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_grant_valid) begin
+      release_ctx  <= release_pick_ctx;
+      release_slot <= release_pick_slot;
+    end
+  end
+
+  assign release_id = slot_pin_q[release_ctx][release_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xlate_release_valid <= 1'b0;
       xlate_release       <= '0;
     end else begin
-      xlate_release_valid <= release_grant_valid;
-      if (release_grant_valid) begin
+      xlate_release_valid <= release_valid;
+      if (release_valid) begin
         xlate_release <= '{ctx: release_id, handle: slot_handle_q[release_ctx][release_slot]};
       end
     end
@@ -288,15 +361,16 @@ module hep_dma_tx_read
   assign sched_cancel = sched_valid_s1 && (progress_q[sched_ctx_s1].aborting ||
                                            progress_q[sched_ctx_s1].status != DESC_ST_OK);
 
-  hep_rr_arbiter #(
+  hep_dma_tx_arbiter #(
     .COUNT(CONTEXTS)
   ) u_sched_arb (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .request    (want_sched),
-    .advance    (sched_pick),
-    .grant_valid(sched_grant_valid),
-    .grant_index(sched_grant_ctx)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .request     (want_sched),
+    .advance     (sched_pick),
+    .grant_valid (sched_grant_valid),
+    .grant_onehot(),
+    .grant_index (sched_grant_ctx)
   );
 
   // Reads end at the next naturally aligned MRRS boundary, and so inside 4 KB.

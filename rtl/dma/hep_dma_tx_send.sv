@@ -16,10 +16,11 @@ module hep_dma_tx_send
   input logic [FUNC_SPAN-1:0] func_quiesce,
 
   // Next frame of the port
-  input  logic                     pick_valid,
-  input  logic       [CHUNK_W-1:0] pick_record,
-  input  frame_rec_t               pick_rec,
-  output logic                     pick_take,
+  input  logic                         pick_valid,
+  input  logic       [    CHUNK_W-1:0] pick_record,
+  input  frame_rec_t                   pick_rec,
+  input  logic       [SPAN_LINE_W-1:0] pick_lines,
+  output logic                         pick_take,
 
   // Chunk chain and free list
   output logic [CHUNK_W-1:0] walk_chunk,
@@ -67,8 +68,6 @@ module hep_dma_tx_send
   logic        [ SPAN_LINE_W-1:0] lines_left_q;
   logic        [ SPAN_LINE_W-1:0] index_q;
   logic        [ SPAN_LINE_W-1:0] last_index;
-  logic        [   FRAME_LEN_W:0] span_end;
-  logic        [ SPAN_LINE_W-1:0] pick_lines;
   logic                           pick_drop;
   logic                           room;
   logic                           line_fire;
@@ -79,9 +78,6 @@ module hep_dma_tx_send
   logic                           finish_push_ready;
   logic                           reported_q;
   logic        [BEAT_COUNT_W-1:0] beat_count;
-
-  assign span_end = (FRAME_LEN_W + 1)'(pick_rec.line_offset) + (FRAME_LEN_W + 1)'(pick_rec.length);
-  assign pick_lines = SPAN_LINE_W'((span_end + (FRAME_LEN_W + 1)'(63)) >> 6);
 
   // A frame whose reads failed, or whose function has begun to quiesce, is
   // dropped in its turn
