@@ -150,7 +150,7 @@ hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer stat
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
 hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
-hep_dma_tx         468,407    38         -142.6          10aca53  a context's pin request to the pin flags
+hep_dma_tx         491,178    15         -55.2           afb44af  a lookup answer to a context's bytes left
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
 hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
@@ -176,6 +176,26 @@ each walker's page and one for each of the two pages that a walk started in
 that edge can take. In stage 2 a walker that has just left idle takes the
 result of its start's page, so that neither the command nor the start
 decision passes through a compare on its way to the walker states.
+
+``hep_dma_tx`` kept endpoints at -142.6 ps from a context's pin release into
+the busy flags of its lent pin numbers and at -128.8 ps from the frame pick
+into the sender's count of lines at commit 10aca53. Its round-robin arbiters
+over 64 contexts and 128 frame records found the first request through
+priority chains of about 1,000 ps. The unit's arbiters now find it with
+prefix OR trees and keep a mask of the requests above the last grant in place
+of a pointer, which gives the same order of grants. The next frame of each
+port waits in a register, loaded with its record and line count through an
+AND-OR select on the one-hot grant, and a frame's count of lines is formed at
+admission. The hand-over of a frame to its port's records, the release grant
+of a pin slot and the busy flag of a lent pin number each pass through a
+register, and the pages that a lookup moves on by are taken as the smaller of
+two page counts, one of them formed from flops. The TX line rates of the unit
+and top-level tests are unchanged but for the 256-byte frames that cross a
+page, given in the known issues. At commit afb44af the worst endpoints are
+-55.2 ps from a lookup answer into a context's bytes left, -30.4 ps from the
+intake's head into the ring cap's fit flags, which this work did not change,
+and -4.3 ps into a hand-over arbiter's mask. Between synthesis runs of nearly
+the same RTL the same endpoints moved by up to 100 ps.
 
 Layout of units
 ===============

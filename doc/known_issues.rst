@@ -59,7 +59,7 @@ and host TX of 256-byte frames across pages have each had two rounds of work.
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
    * - Host TX at line rate for 256-byte frames whose buffers all cross a page, 45.29 Mpps
-     - 39.02 Mpps after two rounds, over 2,080 frames in TX DMA alone at 1 µs read latency, with all 80 TX tags taken in 82.7 % of the cycles (``make test``, ``dv/unit/dma_tx`` dma_tx_rate_256, xfail). The same frames reached 45.29 Mpps with 96 TX tags, a split that the other tests did not allow.
+     - 38.96 Mpps after two rounds, over 2,080 frames in TX DMA alone at 1 µs read latency, with all 80 TX tags taken in 82.5 % of the cycles (``make test``, ``dv/unit/dma_tx`` dma_tx_rate_256, xfail). The same frames reached 45.29 Mpps with 96 TX tags, a split that the other tests did not allow.
      - Each such frame takes two reads, each holding its tag for about 460 cycles, so line rate needs about 93 tags against the 80 of the TX share (design review DR-28). The descriptor and walk shares cannot give tags up: a split of 96, 24 and 8 lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256, and the queue manager left rings undrained with 20 or fewer descriptor tags in its unit testbench. With buffers placed at random (dma_tx_rate_256_page) and in the top-level test (tx_line_rate_256) the target is met. The specification states the limit.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
@@ -187,9 +187,9 @@ test in the suite.
    * - Queue manager with fewer descriptor tags
      - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 15 ps at commit afb44af and keeps endpoints at -55.2 ps from a lookup answer into a context's bytes left and at -30.4 ps from the intake's head into the ring cap's fit flags, where the same endpoints moved by up to 100 ps between runs of nearly the same RTL, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1. TX DMA's hand-over pointer, -299.5 ps in the default build at commit 682ca49, now reaches the frame records through a register, but the whole design was not synthesized again after that change.
    * - TX DMA area
-     - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 468,407 cells (98,540 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit 10aca53), against 117,167 cells before the contexts were added.
+     - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 491,178 cells (102,053 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit afb44af), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring

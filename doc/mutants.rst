@@ -270,7 +270,7 @@ tree only.
      - waived
    * - M11
      - dma_tx
-     - ``hep_dma_tx_send.sv:346``
+     - ``hep_dma_tx_send.sv:361``
      - control
      - bit
      - ``push_last = 1'b1;``
@@ -432,7 +432,7 @@ tree only.
      - killed
    * - M34
      - dma_tx
-     - ``hep_dma_tx_ctx.sv:192``
+     - ``hep_dma_tx_ctx.sv:217``
      - data
      - arith
      - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
@@ -459,7 +459,7 @@ tree only.
      - killed
    * - M38
      - dma_tx
-     - ``hep_dma_tx.sv:116``
+     - ``hep_dma_tx.sv:119``
      - data
      - arith
      - ``assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};``
