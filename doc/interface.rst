@@ -948,7 +948,8 @@ The 32 descriptor reads in flight, with their tags and the descriptor share
 of the completion buffer, are shared by every function, so a function whose
 reads are late is held low. A read counts against its function from the fetch
 decision until its descriptors are in the store and the read is retired in
-ring order. A function held low starts no read while it holds 2 or more. It is
+ring order. The reads of one ring take their tags, and are sent, in the order
+the ring fetched them. A function held low starts no read while it holds 2 or more. It is
 held low from reset, PF reset and the start of its quiesce, and whenever one
 of its reads is still waiting for its done event 2,048 cycles after its tag
 grant. A done event that arrives before its read is late releases the

@@ -60,7 +60,7 @@ and host TX of 256-byte frames across pages have each had two rounds of work.
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
    * - Host TX at line rate for 256-byte frames whose buffers all cross a page, 45.29 Mpps
      - 39.02 Mpps after two rounds, over 2,080 frames in TX DMA alone at 1 µs read latency, with all 80 TX tags taken in 82.7 % of the cycles (``make test``, ``dv/unit/dma_tx`` dma_tx_rate_256, xfail). The same frames reached 45.29 Mpps with 96 TX tags, a split that the other tests did not allow.
-     - Each such frame takes two reads, each holding its tag for about 460 cycles, so line rate needs about 93 tags against the 80 of the TX share (design review DR-28). The descriptor and walk shares cannot give tags up: a split of 96, 24 and 8 lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256, and the queue manager left rings undrained with 20 or fewer descriptor tags in its unit testbench. With buffers placed at random (dma_tx_rate_256_page) and in the top-level test (tx_line_rate_256) the target is met. The specification states the limit.
+     - Each such frame takes two reads, each holding its tag for about 460 cycles, so line rate needs about 93 tags against the 80 of the TX share (design review DR-28). The descriptor and walk shares cannot give tags up: a split of 96, 24 and 8 lost 38 frames to RX overflow in ``dv/top`` rx_line_rate_256. The queue manager drains its rings with fewer descriptor tags (``dv/unit/queue_mgr`` qm_tags_16, qm_tags_17), and one ring keeps its rate with 16 (qm_tags_16_rate), but no top-level test ran such a split again. With buffers placed at random (dma_tx_rate_256_page) and in the top-level test (tx_line_rate_256) the target is met. The specification states the limit.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
      - Each move re-reads its source bucket. Keeping whole entries from every search read would avoid it at a high flop cost. The rate target of one command every 256 cycles is met (``dv/unit/flow_table`` flow_rate).
@@ -180,12 +180,10 @@ test in the suite.
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.65 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
-   * - Queue manager stall with a later prefetch intake
-     - Registering each returning descriptor line in the prefetch before its buffers are formed, one cycle later than the present RTL, left every ring of ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) with posted descriptors that were never handed out, while the other 52 queue manager tests passed. The cause was not found, and the change was taken back. A hand-out that depends on the cycle in which prefetch buffers are queued may be a latent stall that other timings can reach. The path from the line data into the prefetch intake registers therefore keeps its layout miss.
+   * - Queue manager drain under a held translation port
+     - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring short of 30 hand-outs. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. The seed passed before the reads of a ring took their tags in ring order, and 17 other seeds of the scenario pass with that change, so the change moved the run rather than adding a stall. Registering each returning line in the prefetch before its buffers are formed, one cycle later than the present RTL, failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way.
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
-   * - Queue manager with fewer descriptor tags
-     - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
      - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
    * - TX DMA area

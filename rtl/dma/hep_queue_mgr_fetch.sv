@@ -249,6 +249,7 @@ module hep_queue_mgr_fetch
 
   logic                             issue_found;
   logic           [READ_SLOT_W-1:0] issue_pick;
+  logic           [ READ_SLOTS-1:0] issue_allowed_q;
   logic                             alloc_valid_q;
   logic           [READ_SLOT_W-1:0] alloc_slot_q;
   tag_alloc_req_t                   alloc_q;
@@ -260,7 +261,8 @@ module hep_queue_mgr_fetch
     issue_found = 1'b0;
     issue_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
-      if (state_q[s] == S_ISSUE && !stale_q[s] && !halt_q[s] && !quiesce_padded[func_q[s]]) begin
+      if (state_q[s] == S_ISSUE && issue_allowed_q[s] && !stale_q[s] && !halt_q[s]
+          && !quiesce_padded[func_q[s]]) begin
         issue_found = 1'b1;
         issue_pick  = READ_SLOT_W'(s);
       end
@@ -390,12 +392,15 @@ module hep_queue_mgr_fetch
     end
   end
 
-  // Reads of one ring are filled in fetch order
+  // Reads of one ring take their tags and are filled in fetch order
   logic [READ_SLOTS-1:0] before_fill;
+  logic [READ_SLOTS-1:0] before_tag;
   logic [READ_SLOTS-1:0] fill_allowed_q;
 
   always_comb begin
     for (int s = 0; s < READ_SLOTS; s++) begin
+      before_tag[s]  = (state_q[s] == S_XREQ || state_q[s] == S_XWAIT || state_q[s] == S_ISSUE)
+                    && !stale_q[s];
       before_fill[s] = (state_q[s] == S_XREQ || state_q[s] == S_XWAIT || state_q[s] == S_ISSUE
                         || state_q[s] == S_ALLOC || state_q[s] == S_ISSUED
                         || state_q[s] == S_FAULT || state_q[s] == S_FILL)
@@ -408,12 +413,14 @@ module hep_queue_mgr_fetch
     .rst_n          (rst_n),
     .clear_all      (clear_all),
     .before_fill    (before_fill),
+    .before_tag     (before_tag),
     .ring_q         (ring_q),
     .stale_q        (stale_q),
     .fetch_rec_valid(fetch_rec_valid),
     .fetch_rec_slot (fetch_rec.slot),
     .fetch_rec_ring (fetch_rec.ring),
-    .fill_allowed_q (fill_allowed_q)
+    .fill_allowed_q (fill_allowed_q),
+    .issue_allowed_q(issue_allowed_q)
   );
 
   assign done_push  = done_event_valid_q && done_hit;

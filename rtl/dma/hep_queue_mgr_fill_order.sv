@@ -1,5 +1,5 @@
 // =============================================================================
-// hep_queue_mgr_fill_order.sv : ring-order permission to fill
+// hep_queue_mgr_fill_order.sv : ring-order permission to take a tag and fill
 // =============================================================================
 
 module hep_queue_mgr_fill_order
@@ -10,12 +10,14 @@ module hep_queue_mgr_fill_order
   input  logic                   rst_n,
   input  logic                   clear_all,
   input  logic [ READ_SLOTS-1:0] before_fill,
+  input  logic [ READ_SLOTS-1:0] before_tag,
   input  logic [     RING_W-1:0] ring_q         [READ_SLOTS],
   input  logic [ READ_SLOTS-1:0] stale_q,
   input  logic                   fetch_rec_valid,
   input  logic [READ_SLOT_W-1:0] fetch_rec_slot,
   input  logic [     RING_W-1:0] fetch_rec_ring,
-  output logic [ READ_SLOTS-1:0] fill_allowed_q
+  output logic [ READ_SLOTS-1:0] fill_allowed_q,
+  output logic [ READ_SLOTS-1:0] issue_allowed_q
 );
 
   // Reads of one ring are filled in fetch order, so that their buffers are
@@ -32,6 +34,22 @@ module hep_queue_mgr_fill_order
     end else begin
       for (int s = 0; s < READ_SLOTS; s++) begin
         fill_allowed_q[s] <= (earlier_q[s] & before_fill) == '0 || stale_q[s];
+      end
+    end
+  end
+
+  // A read takes its tag only after the earlier reads of its ring have theirs.
+  // A read that holds its tag waits for the earlier reads of its ring to
+  // fill, so tags granted out of ring order could all be held by reads whose
+  // earlier reads wait for a tag. The permission of a read being set up is
+  // cleared until its own earlier reads are recorded.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_allowed_q <= '0;
+    end else begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        issue_allowed_q[s] <= ((earlier_q[s] & before_tag) == '0 || stale_q[s])
+                           && !(fetch_rec_valid && fetch_rec_slot == READ_SLOT_W'(s));
       end
     end
   end

@@ -115,7 +115,7 @@ module tb_queue_mgr
 
   localparam int NUM_CTX = 16;
   localparam int FIRST_TAG = 80;
-  localparam int TAGS = 32;
+  localparam int TAGS_MAX = 48;
   localparam logic [63:0] VF_MEM_OFFSET = 64'h0000_0400_0000_0000;
 
   logic                          clk = 1'b0;
@@ -515,13 +515,24 @@ module tb_queue_mgr
     longint      order;
   } tag_t;
 
-  tag_t tags         [TAGS];
+  tag_t tags         [TAGS_MAX];
   int   rd_pipe_tag  [   1];
   int   rd_pipe_line [   1];
   bit   rd_pipe_valid[   1];
 
+  // Descriptor tags of the tracker, 32 unless +TAGS sets another count
+  int tag_count;
+
+  initial begin
+    if (!$value$plusargs("TAGS=%d", tag_count)) tag_count = 32;
+    if (tag_count < 1 || tag_count > TAGS_MAX) begin
+      $display("TEST FAILED: +TAGS=%0d outside 1 to %0d", tag_count, TAGS_MAX);
+      $finish;
+    end
+  end
+
   function int free_tag();
-    for (int t = 0; t < TAGS; t++) if (!tags[t].allocated) return t;
+    for (int t = 0; t < tag_count; t++) if (!tags[t].allocated) return t;
     return -1;
   endfunction
 
@@ -533,7 +544,7 @@ module tb_queue_mgr
   always @(posedge clk) begin
     int held[PEAK_FUNCS];
     held = '{default: 0};
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < tag_count; t++) begin
       if (tags[t].allocated && tags[t].func < PEAK_FUNCS) held[tags[t].func]++;
     end
     for (int f = 0; f < PEAK_FUNCS; f++) if (held[f] > peak_tags[f]) peak_tags[f] = held[f];
@@ -551,7 +562,7 @@ module tb_queue_mgr
       // Grant
       if (alloc_valid && alloc_ready) begin
         t = int'(alloc_tag) - FIRST_TAG;
-        check(t >= 0 && t < TAGS && !tags[t].allocated, "grant of a busy tag");
+        check(t >= 0 && t < tag_count && !tags[t].allocated, "grant of a busy tag");
         tags[t]           = '{default: 0};
         tags[t].allocated = 1;
         tags[t].func      = alloc.func;
@@ -568,7 +579,7 @@ module tb_queue_mgr
       if (!done_hold) begin
         int pick;
         pick = -1;
-        for (int k = 0; k < TAGS; k++) begin
+        for (int k = 0; k < tag_count; k++) begin
           if (tags[k].issued && !tags[k].done_sent && (done_newest || tags[k].due <= cycle)) begin
             if (pick < 0 || (done_newest && tags[k].order > tags[pick].order)) pick = k;
             if (!done_newest) break;
@@ -598,7 +609,7 @@ module tb_queue_mgr
       rd_pipe_valid[0] = rd_valid;
       if (rd_valid) begin
         t = int'(rd.tag) - FIRST_TAG;
-        check(t >= 0 && t < TAGS && tags[t].done_sent && tags[t].allocated,
+        check(t >= 0 && t < tag_count && tags[t].done_sent && tags[t].allocated,
               "line read of a tag without done event");
         check(int'(rd.line) < tags[t].lines, "line read past the read");
         rd_pipe_tag[0]  = t;
@@ -607,7 +618,7 @@ module tb_queue_mgr
 
       if (release_valid) begin
         t = int'(release_tag) - FIRST_TAG;
-        check(t >= 0 && t < TAGS && tags[t].allocated && tags[t].done_sent,
+        check(t >= 0 && t < tag_count && tags[t].allocated && tags[t].done_sent,
               "release of a tag without done event");
         tags[t].allocated = 0;
       end
@@ -685,7 +696,7 @@ module tb_queue_mgr
           end else begin
             latency = $urandom_range(latency_min, latency_max);
           end
-          check(t >= 0 && t < TAGS && tags[t].allocated && !tags[t].issued,
+          check(t >= 0 && t < tag_count && tags[t].allocated && !tags[t].issued,
                 "read with a tag not granted");
           check(tags[t].func == int'(eg_req.func) && tags[t].lines == lines,
                 "read does not match its grant");
@@ -1325,7 +1336,7 @@ module tb_queue_mgr
       bit busy;
       do begin
         busy = 0;
-        for (int t = 0; t < TAGS; t++) if (tags[t].allocated && tags[t].func == victim) busy = 1;
+        for (int t = 0; t < tag_count; t++) if (tags[t].allocated && tags[t].func == victim) busy = 1;
         @(posedge clk);
       end while (busy);
     end
@@ -1403,7 +1414,7 @@ module tb_queue_mgr
       bit busy;
       do begin
         busy = 0;
-        for (int t = 0; t < TAGS; t++) if (tags[t].allocated) busy = 1;
+        for (int t = 0; t < tag_count; t++) if (tags[t].allocated) busy = 1;
         @(posedge clk);
       end while (busy);
     end
@@ -1822,7 +1833,7 @@ module tb_queue_mgr
     end
     for (int p = 0; p < 64; p++)
     check(!pin_held[p], $sformatf("pin of context %0d not released", p));
-    for (int t = 0; t < TAGS; t++) begin
+    for (int t = 0; t < tag_count; t++) begin
       check(!tags[t].allocated || !tags[t].done_sent, $sformatf("tag %0d not released", t));
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
