@@ -72,8 +72,8 @@ def read_rows(path, fields):
     return rows
 
 
-def read_tests(folders, out):
-    skipped = {name for (name,) in read_rows("dv/coverage/skipped.txt", 1)}
+def read_tests(folders, out, skipped_list):
+    skipped = {name for (name,) in read_rows(skipped_list, 1)}
     tests = []
     for folder in folders:
         for line in (folder / "tests.txt").read_text().splitlines():
@@ -90,7 +90,7 @@ def read_tests(folders, out):
                           "model": model, "out": out / "runs" / name,
                           "plusargs": [word for word in options if word.startswith("+")]})
     for name in skipped:
-        errors.append(f"dv/coverage/skipped.txt: no test {name}")
+        errors.append(f"{skipped_list}: no test {name}")
 
     # One model for each testbench, with no override where a test has none,
     # otherwise with the overrides of its first test
@@ -302,11 +302,15 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=1)
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--skipped", default="dv/coverage/skipped.txt")
+    parser.add_argument("-k", "--match", help="run only the tests whose name this expression finds")
     parser.add_argument("folders", nargs="+", type=Path)
     arguments = parser.parse_args()
     start = time.time()
     arguments.out.mkdir(parents=True, exist_ok=True)
-    tests = read_tests(arguments.folders, arguments.out)
+    tests = read_tests(arguments.folders, arguments.out, arguments.skipped)
+    if arguments.match:
+        tests = [test for test in tests if re.search(arguments.match, test["name"])]
     datas = run_all(tests, arguments.jobs, arguments.timeout, arguments.out)
     figures, bins = report(datas, arguments.out) if datas else ({}, {})
 
