@@ -588,11 +588,24 @@ class hep_scoreboard;
   // Row on which the frame may be counted under RX overflow, or -1. A frame
   // whose leaving is not seen may hold its blocks until the check.
   function int overflow_row(hep_outcome outcome);
-    longint unsigned start = outcome.frame.sof_cycle;
     int blocks = (outcome.frame.length() + PKT_BLOCK_BYTES - 1) / PKT_BLOCK_BYTES;
-    int port_blocks = 0;
-    int function_blocks = 0;
-    int frames = 0;
+    int port_blocks;
+    int function_blocks;
+    int frames;
+    blocks_ahead(outcome, port_blocks, function_blocks, frames);
+    if (port_blocks + blocks > PKT_BLOCKS) return outcome.func;
+    if (outcome.deliver_verdict && function_blocks + blocks > outcome.cap_blocks) return outcome.func;
+    if (frames >= PORT_FRAME_LIMIT) return 0;
+    return -1;
+  endfunction
+
+  // Blocks of the frames of the port that may still hold them at the start of this one
+  function void blocks_ahead(hep_outcome outcome, output int port_blocks, output int function_blocks,
+                             output int frames, input bit show = 0);
+    longint unsigned start = outcome.frame.sof_cycle;
+    port_blocks = 0;
+    function_blocks = 0;
+    frames = 0;
     foreach (model.outcomes[i]) begin
       hep_outcome ahead = model.outcomes[i];
       int ahead_blocks;
@@ -602,11 +615,26 @@ class hep_scoreboard;
       port_blocks += ahead_blocks;
       frames++;
       if (ahead.func == outcome.func) function_blocks += ahead_blocks;
+      if (show && ahead.func == outcome.func)
+        $display("    ahead: start %0d, %0d blocks, leaves %0d, %s", ahead.frame.sof_cycle, ahead_blocks,
+                 ahead.leave_cycle, ahead.counter.name());
     end
-    if (port_blocks + blocks > PKT_BLOCKS) return outcome.func;
-    if (outcome.deliver_verdict && function_blocks + blocks > outcome.cap_blocks) return outcome.func;
-    if (frames >= PORT_FRAME_LIMIT) return 0;
-    return -1;
+  endfunction
+
+  // Open frames of a row whose count failed, with the blocks ahead of each
+  function void show_undecided(int f);
+    foreach (undecided[u]) if (undecided[u].func == f) begin
+      hep_outcome outcome = undecided[u];
+      int port_blocks;
+      int function_blocks;
+      int frames;
+      $display("  open frame: start %0d, %0d bytes, PB_CAP %0d, allowed %0d, overflow row %0d",
+               outcome.frame.sof_cycle, outcome.frame.length(), outcome.cap_blocks, outcome.alt_counter,
+               outcome.overflow_row);
+      blocks_ahead(outcome, port_blocks, function_blocks, frames, outcome.overflow_row < 0);
+      $display("    %0d blocks of the function, %0d of the port and %0d frames ahead",
+               function_blocks, port_blocks, frames);
+    end
   endfunction
 
   // Per row and reason, the design's count less the frames that must have it
@@ -627,10 +655,11 @@ class hep_scoreboard;
           end
         if (must + either == 0) continue;
         need = rows[f] ? longint'(seen[f][c]) - longint'(model.counters[f][c]) - must : either;
-        hep_check::ok(need >= 0 && need <= either,
-                      $sformatf("counter %0d %s of row %0d reads %0d, and the frames open to it allow %0d to %0d",
-                                c, counter.name(), f, seen[f][c], model.counters[f][c] + must,
-                                model.counters[f][c] + must + either));
+        if (!hep_check::ok(need >= 0 && need <= either,
+                           $sformatf("counter %0d %s of row %0d reads %0d, and the frames open to it allow %0d to %0d",
+                                     c, counter.name(), f, seen[f][c], model.counters[f][c] + must,
+                                     model.counters[f][c] + must + either)))
+          show_undecided(f);
         if (need < 0) need = 0;
         if (need > either) need = either;
         // The latest frames keep the reason, because a ring runs out last
