@@ -37,6 +37,22 @@ top-level model. CI runs it with one job per processor.
 
    make coverage BUILD=build JOBS=8
 
+Each run is stopped after ``COVERAGE_TIMEOUT`` seconds of wall time (1,800 by
+default), which a random seed can pass on a heavily loaded machine, so such a
+run needs a higher value. Single tests can be run in Verilator by calling
+``dv/coverage/coverage.py`` directly with ``-k`` and a regular expression that
+selects test names, together with ``--skipped`` and a list of its own when the
+tests are listed in ``dv/coverage/skipped.txt``. Only the models of the
+selected tests are built.
+
+.. code-block:: sh
+
+   python3 dv/coverage/coverage.py -j 2 --out build/one \
+     --skipped build/none.txt -k '^qm_slow_funcs$' dv/unit/queue_mgr
+
+Such a run reports the figures of the selected tests alone, which are below
+the target.
+
 The outputs are written under ``BUILD/coverage`` and are listed in the table
 below.
 
@@ -153,8 +169,11 @@ not counted. The last kind is listed with a reason in
        them.
 
 The run times and points of the full-load tests and the run times of
-``rand_s3`` to ``rand_s6`` were measured in an earlier partial run on an
-earlier design and have not been measured again. In the complete run below,
+``rand_s4`` to ``rand_s6`` were measured in an earlier partial run on an
+earlier design and have not been measured again. On the present design
+``rand_s3`` passes in Verilator in 684 s of wall time and 513 s of processor
+time, run alone with the top-level model of the flow beside a coverage run of
+two jobs. In the complete run below,
 ``rand_s1`` and ``rand_s7`` hit no line or branch that no other run hit, and
 ``rand_s2`` hit 4, but they hit 4, 15 and 8 plan bins that no other run hit,
 so they stay in the run.
@@ -201,6 +220,15 @@ A plan bin that no test hits is listed but does not fail the run.
 
 Results
 =======
+
+The present design has no complete run. A run with ``JOBS=2`` on a machine
+whose load average read 57 to 122 when sampled built the top-level model in
+1,984 s of wall time and 1,252 s of processor time. ``rand_s1`` then passed
+in 954 s, and ``rand_s2`` and ``rand_s7`` were stopped at the limit of
+1,800 s. The run was ended after 83 minutes with most top-level runs and every
+unit model still to go, so it gave no figures. The fourteen tests that first
+passed on the present design were then run alone with the models of the flow,
+and each passes in Verilator (Hobart-EP Known Issues, Sign-off not reached).
 
 The complete run below is ``make coverage BUILD=build/c1 JOBS=4`` on a clean
 export of commit ``c67eb96``, started at 23:14 UTC. The machine's eight cores

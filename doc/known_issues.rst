@@ -40,7 +40,7 @@ work. Each names the make target that measured it.
    * - Whole-design synthesis
      - ``make synth-default`` at commit 682ca49 gives 2,433,322 cells (528,608 registers) and meets the clock by 77 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA (-299.5 ps, the hand-over pointer of a port into its frame records) and RX DMA (-110.0 ps, a context's progress into the prefetch pages of other contexts). The lite build was not synthesized on the present RTL, and neither build after the TX DMA, translation and queue manager changes that followed that commit.
    * - Coverage of the present tree
-     - ``make coverage`` was not run on the present tree before landing. Tests that first pass on it, among them the FLR tests with queued TX frames, the reset overlap tests, the 256-byte TX and lost-completion runs and the TX DMA quiesce and one-ring unit runs, are left out of it in ``dv/coverage/skipped.txt`` until they have run in Verilator, because a failure there stops the run.
+     - ``make coverage`` has not completed on the present tree. A run with ``JOBS=2``, on a machine whose load average read 57 to 122 when sampled, built the top-level model in 1,984 s, passed ``rand_s1`` in 954 s and stopped ``rand_s2`` and ``rand_s7`` at the limit of 1,800 s of wall time per run. It was ended after 83 minutes with most top-level runs and every unit model still to go, so it gave no figures, and ``rand_s2`` and ``rand_s7`` have no verdict in Verilator on this tree. The fourteen tests that were left out until they had run in Verilator each pass there with the models of the flow: ``reset_overlap_end_pf_flr``, ``reset_overlap_end_vf_en``, ``reset_vf_enable_clear_ur``, ``vf_flr_tx_held``, ``vf_flr_tx_forwarding``, ``tx_line_rate_256`` and ``tx_lost_completion`` with the top-level model, and ``dma_tx_lost_cpl``, ``dma_tx_rate_256_page``, ``dma_tx_one_ring_1500``, ``dma_tx_one_ring_9216``, ``dma_tx_quiesce_hold``, ``dma_tx_quiesce_hold_2`` and ``qm_slow_funcs`` through ``dv/coverage/coverage.py -k``. They are in the run again.
 
 Missed targets
 --------------
@@ -116,11 +116,11 @@ The items below are built but not fully checked.
    * - End of a reset for CRS
      - The end of a function reset is not visible at the pins, so the top-level tests accept a CRS for up to 20,000 cycles after the start of the reset, or until the first SC of the function. A CRS that comes too late within that bound is not caught. An SC is an error only within the shortest reset of 4 cycles after the start, which the hot reset requests, arriving 4 cycles after the start, do not reach.
    * - Coverage run
-     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three were left out of the run until their causes were found, which lay in the testbenches (see below), and they are counted again. The whole run was not repeated. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
+     - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). It was run once on a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three were left out of the run until their causes were found, which lay in the testbenches (see below), and they are counted again. The whole run was not repeated. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - Tests that fail in Verilator only
      - In the coverage run of commit efee906, ``rand_s7``, ``qm_one_ring_rate`` and ``cpl_held_reset`` failed in Verilator only. The causes were in the testbenches, none of them is a design fault, and each test now passes in both simulators (``make test``, and a Verilator model built with the flags of ``make coverage``, run one test at a time). ``cpl_held_reset`` stopped its stream of unexpected completions with a flag of its task, read in a ``join_none`` branch. Verilator hands such a variable to the branch as a copy taken at the fork, so the stream never stopped and the watchdog ended the run. The flag is now a module variable. The flow command loops of ``burst_min_frames`` and ``classify_rate_acl_drop`` had the same pattern and in Verilator went on through the tests' checks, and now stop there too. In ``rand_s7`` the two simulators draw different runs from the first ``randomize()`` on. In the Verilator run a frame of VF 6 was dropped under RX overflow during unpaced traffic, and a counter snapshot read it before the scoreboard settled the frame, while the check bounded each count by the model's prediction. The check now also allows the received frames not yet settled that settling may count there. The run notes this case (row 6, counter 8, 1 above the model with 7 frames open), and the later settling and exact counter checks accept the count. The figure of ``qm_one_ring_rate`` depends on the draws, not on the simulator. Over a window of 5,500 hand-outs it was 10.00 cycles in Verilator, and 9.43 to 9.92 in the simulator when the test was run with its own seed and seeds 1 to 11 (seed 10 fails). The window is now 19,500 hand-outs, which gave 9.48 to 9.75 with its own seed and seeds 1 to 15 in the simulator and 9.52 to 9.80 with its own seed and seeds 1 to 6 in Verilator, against the unchanged check of 9.9.
    * - ``rand_s3`` in Verilator
-     - ``rand_s1``, ``rand_s2`` and ``rand_tx_odd`` pass in Verilator, but ``rand_s3`` (seed 303, not in the coverage run) fails there while it passes in ``make test``. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allows 28 and 7 to 10, since for 7 of the open frames the frames ahead could not have filled the buffer or the share. One frame is therefore counted under overflow that the model takes for a frame without a descriptor. It was not investigated, so the cause may be the scoreboard's overflow bound or the design's count. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
+     - On an earlier tree ``rand_s3`` (seed 303) failed in Verilator only. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allowed 28 and 7 to 10. On the present tree the seed draws other bursts and passes in Verilator (351,509 checks, 684 s, with the model of ``make coverage``), so the case could not be examined frame by frame, and the earlier tree was not run again. Against the RX overflow rules (Hobart-EP Interface Specification, Other settings), the scoreboard's bound for the ``PB_CAP`` share differs in two ways. It counts the frame's own blocks against the share, while the rule drops a frame only when its function already holds more than ``PB_CAP`` blocks (the 68 blocks of four slow VFs at a cap of 16 in the same section confirm this), so the bound is looser there. It also counts only the frames that started before the frame, while the share is tested when the frame's outcome is decided, which is no earlier than its last beat because a MAC error takes precedence. A later frame of the same function that has started by then already holds blocks, and the rule does not leave them out, so the bound can be too tight. The second way can account for the one frame of the case, so the record does not show a fault of the design's count. The bound was not changed, because a sound one needs the latest instant of the decision, which the specification does not give, and the looser own-block term was kept because it covers part of the later frames. When a settled count falls outside its bound, the scoreboard now prints each open frame of the row with the blocks ahead of it. That output has not yet appeared in a run. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
    * - CI run time
      - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s and coverage 1,329 s, 50 minutes in all, past the half hour that CI aims at. It was not measured on fewer cores.
    * - Translation model and the tag quarantine
