@@ -120,7 +120,7 @@ The items below are built but not fully checked.
    * - Tests that fail in Verilator only
      - In the coverage run of commit efee906, ``rand_s7``, ``qm_one_ring_rate`` and ``cpl_held_reset`` failed in Verilator only. The causes were in the testbenches, none of them is a design fault, and each test now passes in both simulators (``make test``, and a Verilator model built with the flags of ``make coverage``, run one test at a time). ``cpl_held_reset`` stopped its stream of unexpected completions with a flag of its task, read in a ``join_none`` branch. Verilator hands such a variable to the branch as a copy taken at the fork, so the stream never stopped and the watchdog ended the run. The flag is now a module variable. The flow command loops of ``burst_min_frames`` and ``classify_rate_acl_drop`` had the same pattern and in Verilator went on through the tests' checks, and now stop there too. In ``rand_s7`` the two simulators draw different runs from the first ``randomize()`` on. In the Verilator run a frame of VF 6 was dropped under RX overflow during unpaced traffic, and a counter snapshot read it before the scoreboard settled the frame, while the check bounded each count by the model's prediction. The check now also allows the received frames not yet settled that settling may count there. The run notes this case (row 6, counter 8, 1 above the model with 7 frames open), and the later settling and exact counter checks accept the count. The figure of ``qm_one_ring_rate`` depends on the draws, not on the simulator. Over a window of 5,500 hand-outs it was 10.00 cycles in Verilator, and 9.43 to 9.92 in the simulator when the test was run with its own seed and seeds 1 to 11 (seed 10 fails). The window is now 19,500 hand-outs, which gave 9.48 to 9.75 with its own seed and seeds 1 to 15 in the simulator and 9.52 to 9.80 with its own seed and seeds 1 to 6 in Verilator, against the unchanged check of 9.9.
    * - ``rand_s3`` in Verilator
-     - On an earlier tree ``rand_s3`` (seed 303) failed in Verilator only. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allowed 28 and 7 to 10. On the present tree the seed draws other bursts and passes in Verilator (351,509 checks, 684 s, with the model of ``make coverage``), so the case could not be examined frame by frame, and the earlier tree was not run again. Against the RX overflow rules (Hobart-EP Interface Specification, Other settings), the scoreboard's bound for the ``PB_CAP`` share differs in two ways. It counts the frame's own blocks against the share, while the rule drops a frame only when its function already holds more than ``PB_CAP`` blocks (the 68 blocks of four slow VFs at a cap of 16 in the same section confirm this), so the bound is looser there. It also counts only the frames that started before the frame, while the share is tested when the frame's outcome is decided, which is no earlier than its last beat because a MAC error takes precedence. A later frame of the same function that has started by then already holds blocks, and the rule does not leave them out, so the bound can be too tight. The second way can account for the one frame of the case, so the record does not show a fault of the design's count. The bound was not changed, because a sound one needs the latest instant of the decision, which the specification does not give, and the looser own-block term was kept because it covers part of the later frames. When a settled count falls outside its bound, the scoreboard now prints each open frame of the row with the blocks ahead of it. That output has not yet appeared in a run. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
+     - On an earlier tree ``rand_s3`` (seed 303) failed in Verilator only. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allowed 28 and 7 to 10. On the present tree the seed draws other bursts and passes in Verilator (351,509 checks, 684 s, with the model of ``make coverage``), so the case could not be examined frame by frame, and the earlier tree was not run again. Against the RX overflow rules (Hobart-EP Interface Specification, Other settings), the scoreboard's bound for the ``PB_CAP`` share differs in three ways. It counts the frame's own blocks against the share, while the rule drops a frame only when its function already holds more than ``PB_CAP`` blocks (the 68 blocks of four slow VFs at a cap of 16 in the same section confirm this), so the bound is looser there. It also counts only the frames that started before the frame. The specification does not place the instant at which the share is tested, and the outcome is not final before the frame's last beat, because a MAC error takes precedence. If the share is tested after the last beat, a later frame of the same function that has started by then already holds blocks, and the rule does not leave them out, so the bound can be too tight. A frame written back with status 1 or 2 is taken to have left the buffer by its writeback, which the specification does not state for a frame that is not written to the host, so that too can make the bound tight. Either of the last two can account for the one frame of the case, so the record does not show a fault of the design's count. The bound was not changed, because a sound one needs the latest instant of the decision, which the specification does not give, and the looser own-block term was kept because it covers part of the later frames. When a settled count falls outside its bound, the scoreboard now prints each open frame of the row with the blocks ahead of it. That output has not yet appeared in a run. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
    * - CI run time
      - CI aims at half an hour. A fresh clone of commit efee906 ran the checks with an empty HOME on eight cores: lint 81 s, test 831 s (305 passed), elab 25 s, formal 623 s (of which 600 s were the two tracker proofs that CI now leaves out), mutants 117 s and coverage 1,329 s, 50 minutes in all, past the half hour that CI aims at. It was not measured on fewer cores.
    * - Translation model and the tag quarantine
