@@ -283,6 +283,28 @@ except ``env_selftest``.
      - 40 frames of 9,000 bytes (``+FRAMES``) at line rate into one ring, with descriptors posted as the frames start so that no buffer page is translated. Every frame is delivered or dropped under RX overflow, and the overflow drops are counted.
    * - ``classify_rate_acl_drop``
      - 2,000 minimum frames on each port at line rate (``+FRAMES``), every one dropped by one ACL rule, with a flow insert or delete through the PF window every 256 cycles. Every counter row equals the model, with frames the block could not take counted as RX overflow.
+   * - ``ring_rules``
+     - VF 1 and VF 2 with one RX ring each. A ``QMAP`` write to an enabled pair, VF writes to a local queue that the VF does not own and an ``RX_BASE`` write to an enabled ring are ignored: ``QMAP`` and the unused pairs read as before, the VF's view of the queue reads 0, and frames use the old base. A ``TAIL`` write to a disabled ring is ignored and the next frame is dropped under no descriptor, a ``QMAP`` write to the disabled pair is taken, and setting enable through the VF's view clears ``HEAD`` and ``TAIL``.
+   * - ``vf_flr_tx_parked``
+     - Port 0's MAC holds off while eight 1,500-byte frames of VF 1 wait whole and the first of 24 frames of VF 2 waits for a held read, so that at most 9 frames of VF 2 may issue reads (the held one and the 48 chunks behind it) and the rest park. VF 2 gets an FLR and its read is released 1,500 cycles later. The reset ends within 2,048 cycles of that completion while the port is still held, and VF 1's frames leave whole and in ring order once it is free.
+   * - ``desc_read_limit``
+     - Four RX rings of VF 1, ``QM_IDLE_TIMER`` at its highest value, and the host holding every read of ring memory. After the VF's reset at most 2 descriptor reads are outstanding, before and after they are late. Once a read returns in time, all 32 reads of the next batch are outstanding together. After those are late, the next batch has at most 2 outstanding until one returns, and its third read follows within 500 cycles (a test bound). Frames into each ring are then delivered.
+   * - ``rx_caps``
+     - Reset values of ``RX_CTX_CAP``, ``RX_WAIT_CAP``, ``PB_CAP``, ``XL_WALKER_CAP``, ``CPL_TIMEOUT``, ``QM_WB_TIMER``, ``QM_IDLE_TIMER`` and ``TX_PORT``, and the values stored for caps out of range. With ``RX_CTX_CAP`` 0 a VF's frames are dropped under RX overflow and its ring is left untouched, and with both caps at 1 ten frames at line rate are delivered. ``PB_STATUS`` reads 0 after each part.
+   * - ``forward_order``
+     - Frames of 60 to 6,000 bytes forwarded from port 0 by a default action and a flow entry, mixed with flow drops and MAC errors, while port 1's MAC holds off, then 120 short frames with port 1's ``tready`` at 55%, with port 1 forwarding to port 0 throughout. Forwarded frames leave each port in the order they arrived, and ``PB_STATUS`` reads 0 at the end.
+   * - ``fault_queue_full``
+     - A fault queue of 16 records takes 20 faults one at a time: ``FQ_TAIL`` 15, overflow set and 5 records counted as dropped. Overflow clears on a write of 1 only, records wrap once ``FQ_HEAD`` moves, a masked PF vector 0 sets its PBA bit and sends one message to its rewritten entry on unmask, and a disabled queue drops and counts.
+   * - ``writeback_timer``
+     - ``QM_WB_TIMER`` at 3,000 cycles. Three frames, then three more, are each written back in one TLP 3,000 cycles after the first frame's data (64 cycles earlier to 300 later, test bounds), and the eight frames of an aligned group in one TLP within 300 cycles of the last data.
+   * - ``irq_mod_change``
+     - ``IRQ_MOD`` of a VF vector written inside an open window of 20 µs. A shorter interval leaves the window's expiry and applies to the next window, and a threshold of 2 closes the window at the next event, with one message for both events.
+   * - ``idle_return``
+     - ``QM_IDLE_TIMER`` at 2,000 cycles. Two RX rings idle with prefetched descriptors and then take 40 and 30 frames, one every 200 cycles, and later 100 more past a new tail. A descriptor beyond the first chunk must be read again after the idle return. A TX ring of 30 frames waits 10,000 cycles behind a held-off port. Every frame is delivered or sent in ring order.
+   * - ``length_limits``
+     - TX descriptors of 9,728, 9,727 and 60 bytes at odd offsets across pages are sent, and those of 9,729 and 65,535 bytes get status 4. RX frames of 9,728 bytes fill a buffer of 9,728 and are too small for one of 9,727, a frame of 9,727 bytes is delivered, and frames of 9,729 bytes are MAC errors, received and forwarded. ``PB_STATUS`` reads 0 at the end.
+   * - ``pb_cap_boundary``
+     - ``PB_CAP`` of VF 1 at 4 blocks, every read of the VF held, and ten one-block frames. The function already holds more than 4 blocks only from the sixth frame on, so 5 frames are kept (``PB_STATUS`` 5) and delivered once the reads are released, and 5 are dropped under RX overflow.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target
