@@ -305,6 +305,10 @@ except ``env_selftest``.
      - TX descriptors of 9,728, 9,727 and 60 bytes at odd offsets across pages are sent, and those of 9,729 and 65,535 bytes get status 4. RX frames of 9,728 bytes fill a buffer of 9,728 and are too small for one of 9,727, a frame of 9,727 bytes is delivered, and frames of 9,729 bytes are MAC errors, received and forwarded. ``PB_STATUS`` reads 0 at the end.
    * - ``pb_cap_boundary``
      - ``PB_CAP`` of VF 1 at 4 blocks, every read of the VF held, and ten one-block frames. The function already holds more than 4 blocks only from the sixth frame on, so 5 frames are kept (``PB_STATUS`` 5) and delivered once the reads are released, and 5 are dropped under RX overflow.
+   * - ``vf_flr_tx_parked_both``
+     - As ``vf_flr_tx_parked``, with 24 frames of VF 1 and 24 of VF 2 posted together and the first read of each held, so that the parked descriptors of both VFs share the parking queue. VF 2 gets an FLR, its read returns 1,500 cycles later, and VF 1's read and the port are released after VF 2's reset. VF 1's 24 frames leave in ring order and no frame of VF 2 starts after the FLR.
+   * - ``vf_flr_tx_midframe``
+     - VF 2's first 9,216-byte frame has begun on port 0 when the MAC holds off, and VF 2 gets an FLR. The reset ends within 2,048 cycles of VF 2's last read while the frame is stopped, the frame leaves whole and alone when the MAC resumes 12,000 cycles later, and VF 2 then sends four frames after it is set up again. The stopped frame may count once as TX sent or not at all.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -33,6 +33,8 @@
         "idle_return":      idle_return();
         "length_limits":    length_limits();
         "pb_cap_boundary":  pb_cap_boundary();
+        "vf_flr_tx_parked_both": vf_flr_tx_parked_both();
+        "vf_flr_tx_midframe": vf_flr_tx_midframe();
         default:            known = 0;
       endcase
     endtask
@@ -1111,4 +1113,236 @@
       env.check_all();
       expect_register(0, pair_block(3) + 20'h10, cap + 1, 64'hFFF, "RX_HEAD after the held frames");
       pb_status_zero("after the release");
+    endtask
+
+    // =========================================================================
+    // vf_flr_tx_parked_both
+    // =========================================================================
+
+    // Frames of VF f's ring admitted so far: those whose first read was issued
+    function int parked_admitted(int f, bit [63:0] first_iova, int count);
+      int admitted = 0;
+      for (int k = 0; k < count; k++) begin
+        bit [63:0] phys;
+        if (!env.model.translate_quiet(f, first_iova + 64'(k) * 4096, ACCESS_READ, phys)) continue;
+        foreach (env.monitor.read_log[i])
+          if (env.monitor.read_log[i].requester_id[7:0] == f &&
+              env.monitor.read_log[i].first_byte() == phys) begin
+            admitted++;
+            break;
+          end
+      end
+      return admitted;
+    endfunction
+
+    // Host frames on port 0 with sequence numbers from first on, count of
+    // them, must leave whole and in order
+    function void parked_order(longint unsigned first, int count, string what);
+      longint signed previous = -1;
+      int seen = 0;
+      foreach (env.mac_tx[0].received[i]) begin
+        longint unsigned number = txq_sequence(env.mac_tx[0].received[i]);
+        if (number < first || number >= first + count) continue;
+        hep_check::ok(longint'(number) > previous,
+                      $sformatf("%s: frame %0d sent after frame %0d", what, number - first,
+                                previous - longint'(first)));
+        previous = longint'(number);
+        seen++;
+      end
+      hep_check::equal(seen, count, {what, ": frames sent on port 0"});
+    endfunction
+
+    // VF 1 and VF 2 each post 24 frames on port 0 at once, and the first
+    // frame of each waits for a held read, so that both rings reach the
+    // ring cap and their later descriptors share the parking queue. The MAC
+    // holds off. VF 2 is reset, its read returns 1,500 cycles later, and VF
+    // 1's read and the port are released once VF 2's reset is over.
+    task vf_flr_tx_parked_both();
+      string name = "vf_flr_tx_parked_both";
+      hep_driven_ring rings[2];
+      bit [63:0] held_iova[2];
+      bit [63:0] held_phys[2];
+      longint unsigned first[2];
+      longint unsigned drops[NUM_COUNTERS];
+      longint unsigned flr_at;
+      longint unsigned step3_end;
+      int cap_frames = 1 + RING_CAP_CHUNKS / ((TXQ_LENGTH + 255) / 256);
+
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.mac_tx[p].ready_percent = 100;
+        env.mac_tx[p].line_rate = 1;
+        env.mac_tx[p].gap_bytes = 20;
+      end
+      bring_up(4);
+      env.fault_queue_setup();
+      vf_up(1);
+      vf_up(2);
+      driver = new(env);
+      driver.tx_length_min = TXQ_LENGTH;
+      driver.tx_length_max = TXQ_LENGTH;
+      driver.refill = 0;
+      foreach (rings[r]) begin
+        load_ring(r + 1, 0, 1, 5, PROBE_PARK_FRAMES, TXQ_LENGTH, 4096, 0, rings[r]);
+        held_iova[r] = pair_buffer_iova(rings[r].pair, 1);
+        held_phys[r] = env.tables[r + 1].map_buffer(held_iova[r], 4096);
+        env.responder.hold_range(held_phys[r], 4096);
+      end
+      env.wait_cycles(2000);
+
+      env.mac_tx[0].ready_percent = 0;
+      fork
+        driver.run();
+      join_none
+      foreach (rings[r]) begin
+        first[r] = driver.tx_sequence;
+        driver.fill(rings[r]);
+      end
+      env.wait_cycles(TXQ_READ_WAIT);
+      foreach (rings[r]) begin
+        int admitted = parked_admitted(r + 1, held_iova[r], PROBE_PARK_FRAMES);
+        $display("%s: %0d frames of VF %0d issued their reads", name, admitted, r + 1);
+        hep_check::ok(admitted >= 3 && admitted <= cap_frames,
+                      $sformatf("%0d frames of VF %0d admitted behind a frame that is not whole, the ring cap allows %0d",
+                                admitted, r + 1, cap_frames));
+      end
+
+      // FLR of VF 2, then its read returns
+      driver.collect(rings[1]);
+      rings[1].halted = 1;
+      env.vf_flr(2);
+      flr_at = env.vif.cycle;
+      env.monitor.silent_from[2] = flr_at + QUIESCE_BOUND;
+      env.model.abort_used(env.model.tx_ring[rings[1].pair], 2);
+      env.wait_cycles(PROBE_HOLD_AFTER);
+      env.responder.release_holds();
+      env.responder.hold_range(held_phys[0], 4096);
+      while (env.responder.pending_for(2) > 0 && env.vif.cycle < flr_at + 20000) env.wait_cycles(4);
+      hep_check::equal(env.responder.pending_for(2), 0, "reads of VF 2 still pending after the hold");
+      step3_end = env.rc.completion_done.exists(2) ? env.rc.completion_done[2] : flr_at;
+      flr_wait(2, step3_end, name);
+      hep_check::ok(env.responder.held_count() > 0, "VF 1's first read no longer held at the end of VF 2's reset");
+
+      // VF 1's read and the port go free
+      env.wait_cycles(2000);
+      env.responder.release_holds();
+      env.mac_tx[0].ready_percent = 100;
+      load_drain(200000);
+      load_checks(3, drops);
+      parked_order(first[0], PROBE_PARK_FRAMES, "VF 1");
+      foreach (env.mac_tx[0].received[i]) begin
+        longint unsigned number = txq_sequence(env.mac_tx[0].received[i]);
+        if (number >= first[1] && number < first[1] + PROBE_PARK_FRAMES)
+          hep_check::ok(env.mac_tx[0].received[i].sof_cycle < flr_at,
+                        $sformatf("frame %0d of VF 2 started on port 0 after its FLR", number - first[1]));
+      end
+      expect_ring_reset(rings[1].pair, 1, "TX ring of VF 2 after its FLR");
+      expect_register(0, 20'h20000 + 20'(64 * rings[0].pair) + 20'h30, rings[0].tail, 64'hFFF,
+                      "TX HEAD of VF 1");
+      hep_check::equal(rings[0].frames_ok, PROBE_PARK_FRAMES, "writebacks of VF 1 with status OK");
+      $display("%s: drops by reason:%s", name, drop_text(drops));
+    endtask
+
+    // =========================================================================
+    // vf_flr_tx_midframe
+    // =========================================================================
+
+    // VF 2's first 9,216-byte frame has begun on port 0 when the MAC holds
+    // off, and VF 2 is reset. The reset must not wait for the port, and the
+    // frame must leave whole once the MAC takes beats again. The frame's
+    // TX sent count is left open, because the specification reports its
+    // outcome at the quiesce.
+    task vf_flr_tx_midframe();
+      string name = "vf_flr_tx_midframe";
+      int length = 9216;
+      hep_driven_ring ring;
+      hep_driven_ring again;
+      hep_frame cut;
+      longint unsigned flr_at;
+      longint unsigned step3_end;
+      longint unsigned start;
+      longint unsigned values[NUM_COUNTERS];
+      longint unsigned drops[NUM_COUNTERS];
+      bit done;
+
+      env.mac_tx[0].ready_percent = 100;
+      env.mac_tx[0].line_rate = 1;
+      env.mac_tx[0].gap_bytes = 20;
+      bring_up(4);
+      env.fault_queue_setup();
+      vf_up(2);
+      driver = new(env);
+      driver.tx_length_min = length;
+      driver.tx_length_max = length;
+      driver.refill = 0;
+      load_ring(2, 0, 1, 4, 4, length, 12288, 0, ring);
+      env.wait_cycles(2000);
+      fork
+        driver.run();
+      join_none
+      driver.fill(ring);
+
+      // Hold off in the middle of the first frame
+      start = env.vif.cycle;
+      while (!env.mac_tx[0].in_frame && env.vif.cycle < start + 20000) env.wait_cycles(1);
+      if (!hep_check::ok(env.mac_tx[0].in_frame, "no frame of VF 2 started on port 0")) return;
+      env.wait_cycles(60);
+      env.mac_tx[0].ready_percent = 0;
+      env.wait_cycles(2);
+      hep_check::ok(env.mac_tx[0].in_frame && env.mac_tx[0].received.size() == 0,
+                    "the first frame ended before the MAC held off");
+      cut = env.model.tx_ring[ring.pair].used.exists(0) ? env.model.tx_ring[ring.pair].used[0].frame : null;
+
+      // FLR of VF 2 with its frame stopped on MAC TX
+      driver.collect(ring);
+      ring.halted = 1;
+      env.vf_flr(2);
+      flr_at = env.vif.cycle;
+      env.monitor.silent_from[2] = flr_at + QUIESCE_BOUND;
+      env.model.abort_used(env.model.tx_ring[ring.pair], 2);
+      while (env.responder.pending_for(2) > 0 && env.vif.cycle < flr_at + 20000) env.wait_cycles(4);
+      step3_end = (env.rc.completion_done.exists(2) && env.rc.completion_done[2] > flr_at) ?
+                  env.rc.completion_done[2] : flr_at;
+      flr_wait(2, step3_end, name);
+      hep_check::ok(env.mac_tx[0].in_frame && env.mac_tx[0].received.size() == 0,
+                    "the stopped frame ended while the MAC held off");
+      env.wait_cycles(TXQ_BUSY_AFTER);
+
+      // The stopped frame ends whole and alone
+      env.mac_tx[0].ready_percent = 100;
+      env.wait_cycles(3000);
+      if (hep_check::equal(env.mac_tx[0].received.size(), 1, "frames on port 0 after the MAC resumed") &&
+          hep_check::ok(cut != null, "model holds no frame for VF 2's first descriptor"))
+        hep_check::ok(env.mac_tx[0].received[0].same_bytes(cut.bytes),
+                      $sformatf("frame on port 0 of %0d bytes is not VF 2's first frame",
+                                env.mac_tx[0].received[0].length()));
+      env.mac_tx[0].received.delete();
+      env.snapshot(2, values, done);
+      if (done)
+        for (int c = 0; c < NUM_COUNTERS; c++)
+          if (c == CNT_TX_SENT)
+            hep_check::ok(values[c] <= 1, $sformatf("TX sent of VF 2 reads %0d", values[c]));
+          else
+            hep_check::equal(values[c], env.model.counters[2][c],
+                             $sformatf("counter %0d of row 2 after the FLR", c));
+      $display("%s: the stopped frame counted %0d times as TX sent", name, values[CNT_TX_SENT]);
+      env.model.counters[2][CNT_TX_SENT] = values[CNT_TX_SENT];
+      expect_ring_reset(ring.pair, 1, "TX ring of VF 2 after its FLR");
+
+      // VF 2 again, with frames of the same length
+      env.monitor.silent_from.delete(2);
+      vf_up(2);
+      driver.stopped = 1;
+      env.wait_cycles(8);
+      driver = new(env);
+      driver.tx_length_min = length;
+      driver.tx_length_max = length;
+      driver.refill = 0;
+      load_ring(2, 0, 1, 4, 4, length, 12288, 0, again);
+      fork
+        driver.run();
+      join_none
+      driver.fill(again);
+      load_drain(100000);
+      load_checks(2, drops);
+      hep_check::equal(again.frames_ok, 4, "frames of VF 2 sent after its reset");
     endtask
