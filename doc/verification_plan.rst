@@ -309,6 +309,8 @@ except ``env_selftest``.
      - As ``vf_flr_tx_parked``, with 24 frames of VF 1 and 24 of VF 2 posted together and the first read of each held, so that the parked descriptors of both VFs share the parking queue. VF 2 gets an FLR, its read returns 1,500 cycles later, and VF 1's read and the port are released after VF 2's reset. VF 1's 24 frames leave in ring order and no frame of VF 2 starts after the FLR.
    * - ``vf_flr_tx_midframe``
      - VF 2's first 9,216-byte frame has begun on port 0 when the MAC holds off, and VF 2 gets an FLR. The reset ends within 2,048 cycles of VF 2's last read while the frame is stopped, the frame leaves whole and alone when the MAC resumes 12,000 cycles later, and VF 2 then sends four frames after it is set up again. The stopped frame may count once as TX sent or not at all.
+   * - ``msix_function_mask``
+     - A VF vector with an interval of 20 µs. An event while Function Mask is set, and one while MSI-X Enable is clear, set the PBA bit at once and send no message. Clearing the mask or setting enable sends one message within 2,000 cycles (a test bound) and clears the bit. A pending bit of a masked vector does not survive the VF's FLR, and the first event after the VF is set up again is sent at once.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -35,6 +35,7 @@
         "pb_cap_boundary":  pb_cap_boundary();
         "vf_flr_tx_parked_both": vf_flr_tx_parked_both();
         "vf_flr_tx_midframe": vf_flr_tx_midframe();
+        "msix_function_mask": msix_function_mask();
         default:            known = 0;
       endcase
     endtask
@@ -1345,4 +1346,89 @@
       load_drain(100000);
       load_checks(2, drops);
       hep_check::equal(again.frames_ok, 4, "frames of VF 2 sent after its reset");
+    endtask
+
+    // =========================================================================
+    // msix_function_mask
+    // =========================================================================
+
+    // Sends one frame into pair 2 of VF 1 and waits for its writeback
+    task mask_frame(int index, output longint unsigned writeback);
+      int mark = env.host.writes.size();
+      int found;
+      void'(env.send_frame(0, moderation_frame(1)));
+      wait_write_in(env.board.ring_slot_phys(1, env.model.rx_ring[2], index), 16, mark, 20000, found);
+      writeback = (found >= 0) ? env.host.writes[found].cycle : 0;
+      hep_check::ok(found >= 0, $sformatf("no writeback of descriptor %0d", index));
+    endtask
+
+    task expect_pba(bit expected, string what);
+      expect_register(1, 20'h01800, 64'(expected) << 1, 64'h2, {"PBA bit of VF 1 vector 1 ", what});
+    endtask
+
+    // Events while Function Mask is set or MSI-X Enable is clear close the
+    // window at once and set the PBA bit, and the message follows the clear
+    // of the mask or the set of enable. A VF reset discards a pending bit.
+    task msix_function_mask();
+      bit [63:0] message = env.msix_address(1, 1);
+      longint unsigned writeback;
+      int mark;
+      longint unsigned order;
+      int found;
+      int index = 0;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      moderation_ring(1, 16);
+      moderation_set(1, 1, 20, 0);
+      env.wait_cycles(2000);
+
+      for (int part = 0; part < 2; part++) begin
+        string what = (part == 0) ? "with Function Mask set" : "with MSI-X Enable clear";
+        env.cfg_write(1, 12'h080, (part == 0) ? 32'hC000_0000 : 32'h0000_0000, 4'b1100);
+        mark = env.host.writes.size();
+        order = next_link_order();
+        mask_frame(index++, writeback);
+        env.wait_cycles(EVENT_SLACK + MESSAGE_SLACK);
+        expect_pba(1, {"right after an event ", what});
+        env.wait_cycles(1000);
+        hep_check::equal(messages_to(message, order), 0, {"messages ", what});
+        mark = env.host.writes.size();
+        order = next_link_order();
+        env.cfg_write(1, 12'h080, 32'h8000_0000, 4'b1100);
+        wait_write_in(message, 4, mark, 2000, found);
+        hep_check::ok(found >= 0, {"no message within 2,000 cycles once the mask is gone, ", what});
+        env.wait_cycles(100);
+        expect_pba(0, {"after the message ", what});
+        env.wait_cycles(21 * 450);
+        hep_check::equal(messages_to(message, order), 1,
+                         {"messages for one event ", what});
+      end
+      env.wait_quiet(20000);
+      env.check_all();
+      retire_checked();
+
+      // A pending bit does not survive the VF's reset
+      env.mmio_write(1, 20'h01018, {31'h0, 1'b1, 16'hC0DE, 8'd1, 8'd1});
+      env.flush_writes();
+      mask_frame(index++, writeback);
+      env.wait_cycles(200);
+      expect_pba(1, "of a masked vector");
+      env.vf_flr(1);
+      env.wait_cycles(4000);
+      retire_checked();
+      mark = env.host.writes.size();
+      order = next_link_order();
+      vf_up(1);
+      moderation_ring(1, 16);
+      expect_pba(0, "after the VF's reset");
+      env.wait_cycles(2000);
+      hep_check::equal(messages_to(message, order), 0,
+                       "messages after the VF's reset for the event before it");
+      mask_frame(0, writeback);
+      wait_write_in(message, 4, mark, 2000, found);
+      hep_check::ok(found >= 0, "no message for the first event after the VF's reset");
+      env.wait_quiet(20000);
+      env.check_all();
     endtask
