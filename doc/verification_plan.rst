@@ -311,6 +311,8 @@ except ``env_selftest``.
      - VF 2's first 9,216-byte frame has begun on port 0 when the MAC holds off, and VF 2 gets an FLR. The reset ends within 2,048 cycles of VF 2's last read while the frame is stopped, the frame leaves whole and alone when the MAC resumes 12,000 cycles later, and VF 2 then sends four frames after it is set up again. The stopped frame may count once as TX sent or not at all.
    * - ``msix_function_mask``
      - A VF vector with an interval of 20 µs. An event while Function Mask is set, and one while MSI-X Enable is clear, set the PBA bit at once and send no message. Clearing the mask or setting enable sends one message within 2,000 cycles (a test bound) and clears the bit. A pending bit of a masked vector does not survive the VF's FLR, and the first event after the VF is set up again is sent at once.
+   * - ``late_completion``
+     - ``CPL_TIMEOUT`` at 3,000 cycles. The host holds the read of one 200-byte TX frame, whose descriptor is written back with status 3 after the timeout and the tag sweep (within the sweep's 264 cycles, the writeback timer and 300 cycles, a test bound). 120 frames of 1,500 bytes follow, and the held completion is returned 4,500 cycles after its request. The tag of the failed read is not used again within twice ``CPL_TIMEOUT``, the late completion is counted once in ``CPL_STATUS`` and logged in AER, and every other frame is sent with its own data.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -18,6 +18,8 @@
     localparam int HELD_LOW_READS     = 2;
     localparam int RING_CAP_CHUNKS    = 48;
     localparam int EGRESS_SLACK       = 64;
+    localparam int SWEEP_CYCLES       = 264;
+    localparam int QM_WB_TIMER_RESET  = 256;
 
     task run_probe(string name, output bit known);
       known = 1;
@@ -36,6 +38,7 @@
         "vf_flr_tx_parked_both": vf_flr_tx_parked_both();
         "vf_flr_tx_midframe": vf_flr_tx_midframe();
         "msix_function_mask": msix_function_mask();
+        "late_completion":  late_completion();
         default:            known = 0;
       endcase
     endtask
@@ -1431,4 +1434,104 @@
       hep_check::ok(found >= 0, "no message for the first event after the VF's reset");
       env.wait_quiet(20000);
       env.check_all();
+    endtask
+
+    // =========================================================================
+    // late_completion
+    // =========================================================================
+
+    // A TX read that the host holds past CPL_TIMEOUT fails its frame, and its
+    // completion comes back 4,500 cycles after the request, inside the
+    // quarantine, while many later reads cycle through the TX tags. The tag
+    // is not granted again within twice CPL_TIMEOUT of its allocation, the
+    // late completion is counted as unexpected, and every other frame is
+    // sent with its own data.
+    task late_completion();
+      int timeout = 3000;
+      int q = 7;
+      int frames = 120;
+      bit [63:0] base;
+      bit [63:0] held_phys;
+      bit [63:0] value;
+      longint unsigned unexpected_before;
+      longint unsigned request_cycle = 0;
+      longint unsigned status_cycle;
+      bit [7:0] held_tag;
+      int found;
+      int mark;
+      hep_outcome held;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      env.mmio_write(0, 20'h90000, timeout);
+      env.responder.split_percent = 0;
+      env.mac_tx[0].ready_percent = 100;
+      base = env.ring_memory(1, ring_iova, 8);
+      env.queue_assign(q, 1, 0);
+      env.ring_setup(q, 1, base, 8, 1, 1);
+      for (int i = 0; i <= frames; i++) begin
+        int length = (i == 0) ? 200 : 1500;
+        bit [63:0] buffer = buffer_iova + 64'(i) * 4096;
+        bit [63:0] phys = env.tables[1].map_buffer(buffer, 4096, 1, 0);
+        for (int b = 0; b < length; b++) env.host.write8(phys + b, 8'(b * 7 + i));
+        env.write_descriptor(1, base, i, buffer, length);
+        if (i == 0) held_phys = phys;
+      end
+      env.mmio_read(0, 20'h90008, value);
+      unexpected_before = value[47:32];
+      env.cfg_write(0, 12'h104, '1);
+
+      // The held frame first, and the model told that its read fails
+      env.responder.hold_range(held_phys, 4096);
+      mark = env.host.writes.size();
+      env.ring_tail(q, 1, 1);
+      held = env.model.tx_ring[q].used[0];
+      held.kind = OUT_TX_FAILED;
+      held.wb_status = DESC_ST_READ_ERROR;
+      held.wb_length = 0;
+      held.frame = null;
+      env.model.counters[1][CNT_TX_SENT]--;
+      env.model.counters[1][CNT_TX_ERROR]++;
+      held.counter = CNT_TX_ERROR;
+      while (request_cycle == 0 && env.vif.cycle < 20000) begin
+        foreach (env.monitor.read_log[i])
+          if (env.monitor.read_log[i].first_byte() == held_phys) begin
+            request_cycle = env.monitor.read_log[i].cycle;
+            held_tag = env.monitor.read_log[i].tag;
+          end
+        env.wait_cycles(1);
+      end
+      if (!hep_check::ok(request_cycle != 0, "no read of the held frame")) return;
+
+      // Its writeback with status 3 after the timeout and the sweep
+      wait_write_in(env.board.ring_slot_phys(1, env.model.tx_ring[q], 0), 16, mark, 3 * timeout, found);
+      status_cycle = (found >= 0) ? env.host.writes[found].cycle : 0;
+      $display("late_completion: read of tag %0d at cycle %0d, status 3 writeback %0d cycles later",
+               held_tag, request_cycle, status_cycle - request_cycle);
+      hep_check::ok(found >= 0 && status_cycle + EGRESS_SLACK >= request_cycle + timeout &&
+                    status_cycle <= request_cycle + timeout + SWEEP_CYCLES + int'(QM_WB_TIMER_RESET) + 300,
+                    $sformatf("writeback of the timed-out frame %0d cycles after its read",
+                              (found >= 0) ? status_cycle - request_cycle : 0));
+
+      // Many reads while the tag is in quarantine, then the late completion
+      env.ring_tail(q, 1, frames + 1);
+      while (env.vif.cycle < request_cycle + 4500) env.wait_cycles(4);
+      env.responder.release_holds();
+      env.wait_quiet(100000);
+      env.check_all();
+
+      foreach (env.monitor.read_log[i])
+        if (env.monitor.read_log[i].tag == held_tag && env.monitor.read_log[i].cycle > request_cycle) begin
+          $display("late_completion: tag %0d next used %0d cycles after the timed-out read", held_tag,
+                   env.monitor.read_log[i].cycle - request_cycle);
+          hep_check::ok(env.monitor.read_log[i].cycle + EGRESS_SLACK >= request_cycle + 2 * timeout,
+                        $sformatf("tag %0d granted again %0d cycles after a read that timed out, CPL_TIMEOUT %0d",
+                                  held_tag, env.monitor.read_log[i].cycle - request_cycle, timeout));
+          break;
+        end
+      env.mmio_read(0, 20'h90008, value);
+      hep_check::equal(value[47:32] - unexpected_before, 1, "unexpected completions after the late one");
+      env.cfg_expect(0, 12'h104, 32'h0001_0000, 32'h0001_0000, "AER unexpected completion status");
+      expect_register(0, pair_block(q) + 20'h30, frames + 1, 64'hFFF, "TX_HEAD after the frames");
     endtask
