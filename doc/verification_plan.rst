@@ -313,6 +313,8 @@ except ``env_selftest``.
      - A VF vector with an interval of 20 µs. An event while Function Mask is set, and one while MSI-X Enable is clear, set the PBA bit at once and send no message. Clearing the mask or setting enable sends one message within 2,000 cycles (a test bound) and clears the bit. A pending bit of a masked vector does not survive the VF's FLR, and the first event after the VF is set up again is sent at once.
    * - ``late_completion``
      - ``CPL_TIMEOUT`` at 3,000 cycles. The host holds the read of one 200-byte TX frame, whose descriptor is written back with status 3 after the timeout and the tag sweep (within the sweep's 264 cycles, the writeback timer and 300 cycles, a test bound). 120 frames of 1,500 bytes follow, and the held completion is returned 4,500 cycles after its request. The tag of the failed read is not used again within twice ``CPL_TIMEOUT``, the late completion is counted once in ``CPL_STATUS`` and logged in AER, and every other frame is sent with its own data.
+   * - ``desc_read_error``
+     - An RX ring of 32 with 31 descriptors posted at once, whose read of descriptors 8 to 15 gets UR while the reads around it succeed, and a TX ring whose first 8 frames are sent before the read of its descriptors 8 to 15 gets CA. The error bit sets and the ring's vector fires, and no descriptor is handed out after the error, neither one already read nor one read after it. After enable is cleared and set, ``HEAD`` and ``TAIL`` read 0 and only descriptors posted anew, with other buffers, are used.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -39,6 +39,7 @@
         "vf_flr_tx_midframe": vf_flr_tx_midframe();
         "msix_function_mask": msix_function_mask();
         "late_completion":  late_completion();
+        "desc_read_error":  desc_read_error();
         default:            known = 0;
       endcase
     endtask
@@ -1534,4 +1535,118 @@
       hep_check::equal(value[47:32] - unexpected_before, 1, "unexpected completions after the late one");
       env.cfg_expect(0, 12'h104, 32'h0001_0000, 32'h0001_0000, "AER unexpected completion status");
       expect_register(0, pair_block(q) + 20'h30, frames + 1, 64'hFFF, "TX_HEAD after the frames");
+    endtask
+
+    // =========================================================================
+    // desc_read_error
+    // =========================================================================
+
+    // Waits for the error bit of a ring and for a message of vector 1 of VF 1
+    task ring_error_seen(int q, bit tx, int mark, string what);
+      bit [19:0] control = pair_block(q) + (tx ? 20'h28 : 20'h08);
+      bit [63:0] value = 0;
+      longint unsigned start = env.vif.cycle;
+      int found;
+      while (!value[31] && env.vif.cycle < start + 20000) begin
+        env.wait_cycles(64);
+        env.mmio_read(0, control, value);
+      end
+      hep_check::ok(value[31], {what, ": error bit not set after a failed descriptor read"});
+      wait_write_in(env.msix_address(1, 1), 4, mark, 2000, found);
+      hep_check::ok(found >= 0, {what, ": no message on the ring's vector after the error"});
+    endtask
+
+    // Disables the ring, waits for busy to clear and enables it again
+    task ring_restart(int q, bit tx, bit [63:0] base, string what);
+      bit [19:0] control = pair_block(q) + (tx ? 20'h28 : 20'h08);
+      bit [63:0] value;
+      int polls = 0;
+      env.mmio_write(0, control, 64'h0101_0005);
+      do begin
+        env.mmio_read(0, control, value);
+        polls++;
+      end while (value[30] && polls < PROBE_BUSY_POLLS);
+      hep_check::ok(!value[30], {what, ": busy never clears"});
+      env.mmio_write(0, control, 64'h0101_0105);
+      expect_register(0, control, 64'h0101_0105, 64'h811F_010F, {what, ": control after enable"});
+      expect_register(0, control + 8, 0, 64'hFFF, {what, ": HEAD after enable"});
+      expect_register(0, control + 16, 0, 64'hFFF, {what, ": TAIL after enable"});
+    endtask
+
+    // A descriptor read fails while reads of later descriptors of the ring
+    // are in flight behind it. The ring hands out nothing more, neither the
+    // descriptors already in the store nor those read after it, until it is
+    // enabled again, and then only what is posted anew.
+    task desc_read_error();
+      bit [63:0] rx_base;
+      bit [63:0] tx_base;
+      int rx_q = 3;
+      int tx_q = 4;
+      int mark;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      env.instance_map(0, 100, 1);
+      env.default_action(1, ACT_DELIVER, 0);
+
+      // RX ring of 32: the read of descriptors 8 to 15 fails
+      rx_base = env.ring_memory(1, ring_iova, 5);
+      env.queue_assign(rx_q, 1, 0);
+      env.ring_setup(rx_q, 0, rx_base, 5, 1, 1);
+      void'(env.tables[1].map_buffer(buffer_iova, 32 * 4096));
+      for (int i = 0; i < 31; i++) env.write_descriptor(1, rx_base, i, buffer_iova + 64'(i) * 4096, 2048);
+      env.host.inject(phys_of(1, rx_base) + 16 * 8, 16, INJECT_UR, 1);
+      mark = env.host.writes.size();
+      env.ring_tail(rx_q, 0, 31);
+      ring_error_seen(rx_q, 0, mark, "RX ring");
+      env.model.stop_ring(env.model.rx_ring[rx_q]);
+      send_vlan_frames(100, 4, 300);
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, pair_block(rx_q) + 20'h10, 0, 64'hFFF, "RX_HEAD of the stopped ring");
+
+      // After enable, descriptors posted anew with other buffers
+      ring_restart(rx_q, 0, rx_base, "RX ring");
+      void'(env.tables[1].map_buffer(buffer_iova + 64'h100_0000, 16 * 4096));
+      for (int i = 0; i < 12; i++)
+        env.write_descriptor(1, rx_base, i, buffer_iova + 64'h100_0000 + 64'(i) * 4096, 2048);
+      env.ring_tail(rx_q, 0, 12);
+      env.wait_cycles(PROBE_FETCH_WAIT);
+      send_vlan_frames(100, 12, 500);
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, pair_block(rx_q) + 20'h10, 12, 64'hFFF, "RX_HEAD after the restart");
+
+      // TX ring of 32: descriptors 0 to 7 sent, then the read of 8 to 15 fails
+      tx_base = env.ring_memory(1, ring_iova + 64'h1_0000, 5);
+      env.queue_assign(tx_q, 1, 1);
+      env.ring_setup(tx_q, 1, tx_base, 5, 1, 1);
+      for (int i = 0; i < 31; i++) begin
+        bit [63:0] buffer = buffer_iova + 64'h200_0000 + 64'(i) * 4096;
+        bit [63:0] phys = env.tables[1].map_buffer(buffer, 4096, 1, 0);
+        for (int b = 0; b < 600; b++) env.host.write8(phys + b, 8'(b + 3 * i));
+        env.write_descriptor(1, tx_base, i, buffer, 600);
+      end
+      env.ring_tail(tx_q, 1, 8);
+      env.wait_quiet(40000);
+      env.check_all();
+      env.host.inject(phys_of(1, tx_base) + 16 * 8, 16, INJECT_CA, 1);
+      env.model.stop_ring(env.model.tx_ring[tx_q]);
+      mark = env.host.writes.size();
+      env.ring_tail(tx_q, 1, 31);
+      ring_error_seen(tx_q, 1, mark, "TX ring");
+      env.wait_cycles(3000);
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, pair_block(tx_q) + 20'h30, 8, 64'hFFF, "TX_HEAD of the stopped ring");
+
+      // After enable, three frames posted anew
+      ring_restart(tx_q, 1, tx_base, "TX ring");
+      for (int i = 0; i < 3; i++)
+        env.write_descriptor(1, tx_base, i, buffer_iova + 64'h200_0000 + 64'(20 + i) * 4096, 600);
+      env.ring_tail(tx_q, 1, 3);
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, pair_block(tx_q) + 20'h30, 3, 64'hFFF, "TX_HEAD after the restart");
     endtask
