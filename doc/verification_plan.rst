@@ -315,6 +315,8 @@ except ``env_selftest``.
      - ``CPL_TIMEOUT`` at 3,000 cycles. The host holds the read of one 200-byte TX frame, whose descriptor is written back with status 3 after the timeout and the tag sweep (within the sweep's 264 cycles, the writeback timer and 300 cycles, a test bound). 120 frames of 1,500 bytes follow, and the held completion is returned 4,500 cycles after its request. The tag of the failed read is not used again within twice ``CPL_TIMEOUT``, the late completion is counted once in ``CPL_STATUS`` and logged in AER, and every other frame is sent with its own data.
    * - ``desc_read_error``
      - An RX ring of 32 with 31 descriptors posted at once, whose read of descriptors 8 to 15 gets UR while the reads around it succeed, and a TX ring whose first 8 frames are sent before the read of its descriptors 8 to 15 gets CA. The error bit sets and the ring's vector fires, and no descriptor is handed out after the error, neither one already read nor one read after it. After enable is cleared and set, ``HEAD`` and ``TAIL`` read 0 and only descriptors posted anew, with other buffers, are used.
+   * - ``memory_enable``
+     - With VF MSE clear, reads of VF 1's BAR complete with UR and its writes to ``IRQ_MOD`` and ``RX_TAIL`` are dropped, and logged in AER, while frames are still delivered into its ring with their messages. The same with the PF's Memory Space Enable clear, for a doorbell write through the PF's BAR.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -40,6 +40,7 @@
         "msix_function_mask": msix_function_mask();
         "late_completion":  late_completion();
         "desc_read_error":  desc_read_error();
+        "memory_enable":    memory_enable();
         default:            known = 0;
       endcase
     endtask
@@ -1649,4 +1650,64 @@
       env.wait_quiet(40000);
       env.check_all();
       expect_register(0, pair_block(tx_q) + 20'h30, 3, 64'hFFF, "TX_HEAD after the restart");
+    endtask
+
+    // =========================================================================
+    // memory_enable
+    // =========================================================================
+
+    function void raw_write(int f, bit [19:0] offset, bit [63:0] value);
+      byte unsigned bytes[$];
+      for (int i = 0; i < 8; i++) bytes.push_back(value[8*i +: 8]);
+      env.mmio_write_raw(env.bar_address(f, offset), bytes);
+    endfunction
+
+    task expect_ur_read(int f, bit [19:0] offset, string what);
+      bit [63:0] data;
+      bit [2:0] status;
+      env.mmio_read_raw(env.bar_address(f, offset), 8, data, status);
+      hep_check::equal(status, 3'b001, {what, ": read completion status"});
+    endtask
+
+    // With VF MSE or the PF's Memory Space Enable clear, the function's BAR
+    // answers reads with UR and drops writes, while its DMA and messages go on
+    task memory_enable();
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      env.instance_map(0, 100, 1);
+      env.default_action(1, ACT_DELIVER, 0);
+      rx_ring_up(1, 3, 0, 5, 20, ring_iova, buffer_iova, 2048);
+      env.mmio_write(1, 20'h0810, 64'h3);
+      env.wait_cycles(PROBE_FETCH_WAIT);
+      env.cfg_write(0, 12'h104, '1);
+
+      // VF MSE clear
+      env.cfg_write(0, 12'h158, 32'h0000_0011, 4'b0001);
+      expect_ur_read(1, 20'h0000, "VF_ID with VF MSE clear");
+      expect_ur_read(1, 20'h0810, "IRQ_MOD with VF MSE clear");
+      raw_write(1, 20'h0810, 64'h7);
+      raw_write(1, 20'h0418, 19);
+      send_vlan_frames(100, 6, 300);
+      env.wait_quiet(40000);
+      env.cfg_expect(0, 12'h104, 32'h0010_0000, 32'h0010_0000, "AER unsupported request status");
+      env.cfg_write(0, 12'h158, 32'h0000_0019, 4'b0001);
+      expect_register(1, 20'h0810, 64'h3, 64'hFF_03FF, "IRQ_MOD after a write with VF MSE clear");
+      expect_register(1, 20'h0418, 20, 64'hFFF, "RX_TAIL after a write with VF MSE clear");
+      expect_register(1, 20'h0410, 6, 64'hFFF, "RX_HEAD of frames delivered with VF MSE clear");
+      env.check_all();
+
+      // PF Memory Space Enable clear
+      env.cfg_write(0, 12'h104, '1);
+      env.cfg_write(0, 12'h004, 32'h0000_0104);
+      expect_ur_read(0, 20'h0000, "HEP_ID with Memory Space Enable clear");
+      raw_write(0, 20'h20018 + 20'(64 * 3), 2);
+      send_vlan_frames(100, 6, 400);
+      env.wait_cycles(2000);
+      env.cfg_expect(0, 12'h104, 32'h0010_0000, 32'h0010_0000, "AER unsupported request status of the PF");
+      env.cfg_write(0, 12'h004, 32'h0000_0106);
+      expect_register(0, pair_block(3) + 20'h18, 20, 64'hFFF, "RX_TAIL after a PF write with Memory Space Enable clear");
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, pair_block(3) + 20'h10, 12, 64'hFFF, "RX_HEAD after the frames");
     endtask
