@@ -317,6 +317,8 @@ except ``env_selftest``.
      - An RX ring of 32 with 31 descriptors posted at once, whose read of descriptors 8 to 15 gets UR while the reads around it succeed, and a TX ring whose first 8 frames are sent before the read of its descriptors 8 to 15 gets CA. The error bit sets and the ring's vector fires, and no descriptor is handed out after the error, neither one already read nor one read after it. After enable is cleared and set, ``HEAD`` and ``TAIL`` read 0 and only descriptors posted anew, with other buffers, are used.
    * - ``memory_enable``
      - With VF MSE clear, reads of VF 1's BAR complete with UR and its writes to ``IRQ_MOD`` and ``RX_TAIL`` are dropped, and logged in AER, while frames are still delivered into its ring with their messages. The same with the PF's Memory Space Enable clear, for a doorbell write through the PF's BAR.
+   * - ``flr_walk_held``
+     - Eight TX descriptors of VF 1, half of them in pages that are not present, are read, and every later read of VF 1 is then held, so that the lookups of their buffers wait on held walks. VF 1 gets an FLR while VF 2 receives frames, and the holds end 1,500 cycles later. No fault record is written, no frame of VF 1 is sent, and the reset ends within 2,048 cycles of the last completion.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

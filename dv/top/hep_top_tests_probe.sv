@@ -41,6 +41,7 @@
         "late_completion":  late_completion();
         "desc_read_error":  desc_read_error();
         "memory_enable":    memory_enable();
+        "flr_walk_held":    flr_walk_held();
         default:            known = 0;
       endcase
     endtask
@@ -1710,4 +1711,95 @@
       env.wait_quiet(40000);
       env.check_all();
       expect_register(0, pair_block(3) + 20'h10, 12, 64'hFFF, "RX_HEAD after the frames");
+    endtask
+
+    // =========================================================================
+    // flr_walk_held
+    // =========================================================================
+
+    // VF 1's TX buffers are looked up while the host holds every read of the
+    // VF, half of them in pages that are not present, and VF 1 gets an FLR.
+    // Lookups that the reset refuses write no fault record, and the reset
+    // ends within 2,048 cycles of the held reads' completions.
+    task flr_walk_held();
+      int tx_pair = 6;
+      int frames = 8;
+      bit [63:0] tx_base;
+      bit [63:0] ring_phys;
+      bit [63:0] value;
+      longint unsigned start;
+      longint unsigned last_read;
+      hep_ring_model ring;
+
+      bring_up(4);
+      env.fault_queue_setup();
+      vf_up(1);
+      vf_up(2);
+      env.instance_map(0, 20, 2);
+      env.default_action(2, ACT_DELIVER, 0);
+      rx_ring_up(2, 8, 0, 6, 40, ring_iova, buffer_iova, 2048);
+
+      // Even frames in mapped cold pages, odd ones in a region with no tables
+      tx_base = env.ring_memory(1, ring_iova + 64'h1_0000, 4);
+      ring_phys = phys_of(1, tx_base);
+      env.queue_assign(tx_pair, 1, 0);
+      env.ring_setup(tx_pair, 1, tx_base, 4, 1, 1);
+      for (int i = 0; i < frames; i++) begin
+        bit [63:0] buffer = (i % 2 == 0) ? buffer_iova + 64'h100_0000 + 64'(i) * 16384
+                                         : 64'h0000_0040_0000_0000 + 64'(i) * 16384;
+        if (i % 2 == 0) begin
+          bit [63:0] phys = env.tables[1].map_buffer(buffer, 1500, 1, 0);
+          for (int b = 0; b < 1500; b++) env.host.write8(phys + b, 8'(b * 5 + i));
+        end
+        env.write_descriptor(1, tx_base, i, buffer, 1500);
+      end
+      env.wait_cycles(2000);
+
+      // Every read of VF 1 held once its descriptors are in
+      env.ring_tail(tx_pair, 1, frames);
+      start = env.vif.cycle;
+      while (env.vif.cycle < start + 20000) begin
+        bit read_seen = 0;
+        bit read_pending = 0;
+        foreach (env.monitor.read_log[i])
+          if (env.monitor.read_log[i].first_byte() >= ring_phys &&
+              env.monitor.read_log[i].first_byte() < ring_phys + 256)
+            read_seen = 1;
+        foreach (env.responder.pending[tag])
+          if (env.responder.pending[tag].request.first_byte() >= ring_phys &&
+              env.responder.pending[tag].request.first_byte() < ring_phys + 256)
+            read_pending = 1;
+        if (read_seen && !read_pending) break;
+        env.wait_cycles(1);
+      end
+      env.responder.hold_function[1] = 1;
+      for (int i = 0; i < 20000 && env.responder.held_count() == 0; i += 4) env.wait_cycles(4);
+      env.wait_cycles(300);
+      $display("flr_walk_held: %0d reads of VF 1 held at its FLR, cycle %0d",
+               env.responder.held_count(), env.vif.cycle);
+      hep_check::ok(env.responder.held_count() > 0, "no read of VF 1 held before its FLR");
+      hep_check::equal(env.mac_tx[0].received.size(), 0, "frames of VF 1 sent before its FLR");
+
+      // FLR: the model's frames and fault records of the ring are withdrawn
+      ring = env.model.tx_ring[tx_pair];
+      foreach (ring.used[index])
+        if (ring.used[index].fault != null) env.model.withdraw_fault(ring.used[index].fault);
+      env.vf_flr(1);
+      env.monitor.silent_from[1] = env.vif.cycle + QUIESCE_BOUND;
+      env.model.abort_used(ring, 1);
+      for (int i = 0; i < 30; i++)
+        void'(env.send_frame(0, hep_frame::udp4(200 + 8 * i, 20, $urandom, $urandom, 5, 6)));
+      env.wait_cycles(1500);
+      env.responder.release_holds();
+      while (env.responder.pending_for(1) > 0 || env.rc.queued_completions() > 0) env.wait_cycles(1);
+      last_read = env.rc.completion_done.exists(1) ? env.rc.completion_done[1] : env.vif.cycle;
+      flr_wait(1, last_read, "flr_walk_held");
+
+      env.wait_quiet(40000);
+      env.check_all();
+      env.mmio_read(0, 20'h30018, value);
+      $display("flr_walk_held: FQ_TAIL %0d after the FLR", value[11:0]);
+      expect_ring_reset(tx_pair, 1, "TX ring of VF 1 after its FLR");
+      hep_check::equal(env.mac_tx[0].received.size() + env.mac_tx[1].received.size(), 0,
+                       "frames of VF 1 sent after its FLR");
     endtask
