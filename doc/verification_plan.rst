@@ -319,6 +319,8 @@ except ``env_selftest``.
      - With VF MSE clear, reads of VF 1's BAR complete with UR and its writes to ``IRQ_MOD`` and ``RX_TAIL`` are dropped, and logged in AER, while frames are still delivered into its ring with their messages. The same with the PF's Memory Space Enable clear, for a doorbell write through the PF's BAR.
    * - ``flr_walk_held``
      - Eight TX descriptors of VF 1, half of them in pages that are not present, are read, and every later read of VF 1 is then held, so that the lookups of their buffers wait on held walks. VF 1 gets an FLR while VF 2 receives frames, and the holds end 1,500 cycles later. No fault record is written, no frame of VF 1 is sent, and the reset ends within 2,048 cycles of the last completion.
+   * - ``reset_start_edge``
+     - The write that starts a VF FLR, then one that starts a PF FLR, arriving in cycle W, followed in W + 1 to W + 7 by memory reads and configuration reads of the same function and, in W + 2, a write of its command register. Requests up to W + 3 are served as before the reset (SC with the IDs, ``VF_ID`` or ``HEP_ID``), and from W + 4 memory reads get UR and configuration reads CRS. The command write is cleared by the reset.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

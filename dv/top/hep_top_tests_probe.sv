@@ -42,6 +42,7 @@
         "desc_read_error":  desc_read_error();
         "memory_enable":    memory_enable();
         "flr_walk_held":    flr_walk_held();
+        "reset_start_edge": reset_start_edge();
         default:            known = 0;
       endcase
     endtask
@@ -1802,4 +1803,94 @@
       expect_ring_reset(tx_pair, 1, "TX ring of VF 1 after its FLR");
       hep_check::equal(env.mac_tx[0].received.size() + env.mac_tx[1].received.size(), 0,
                        "frames of VF 1 sent after its FLR");
+    endtask
+
+    // =========================================================================
+    // reset_start_edge
+    // =========================================================================
+
+    function hep_tlp start_read(int f);
+      int tag = env.rc.allocate_tag();
+      return hep_tlp::mem_read(env.bar_address(f, 20'h0), 8, env.rc.requester_id, 8'(tag));
+    endfunction
+
+    // The FLR write of function f in cycle W and seven requests to f in W + 1
+    // to W + 7: memory reads, configuration reads and, in W + 2, a write of
+    // the command register. Requests up to W + 3 are served as before the
+    // reset and later ones as in reset.
+    task start_train(int f, string what);
+      hep_tlp train[$];
+      bit [2:0] status[$];
+      bit [31:0] data[$];
+      bit on_time = 0;
+      int attempts = 0;
+      string statuses = "";
+
+      while (!on_time && attempts < 4) begin
+        train.delete();
+        train.push_back(end_cfg_write(f, 12'h048, 32'h0000_8000, 4'b0010));
+        for (int i = 1; i < 8; i++)
+          case (i % 3)
+            1:       train.push_back(start_read(f));
+            2:       train.push_back((i == 2) ? end_cfg_write(f, 12'h004, (f == 0) ? 32'h0000_0106 : 32'h0000_0006, 4'h3)
+                                              : end_cfg_read(f, 12'h000));
+            default: train.push_back(end_cfg_read(f, 12'h000));
+          endcase
+        while (env.rc.send_queue.size() > 0 || env.rc.current != null) env.wait_cycles(1);
+        end_send_train(train, env.vif.cycle + 4, on_time);
+        train_statuses(train, status, data);
+        attempts++;
+        if (!on_time) begin
+          $display("reset_start_edge: %s train missed its cycles at attempt %0d", what, attempts);
+          break;
+        end
+      end
+      if (!hep_check::ok(on_time, {what, ": train never placed"})) return;
+      env.model.config_write(f, 12'h048, 32'h0000_8000, 4'b0010, env.bus, train[0].arrival);
+      hep_check::equal(status[0], STATUS_SC, {what, ": FLR write"});
+      for (int i = 1; i < 8; i++) begin
+        bit memory = train[i].is_mem_read();
+        bit [2:0] expected = (i < 4) ? STATUS_SC : (memory ? STATUS_UR : STATUS_CRS);
+        statuses = {statuses, $sformatf(" %0d", status[i])};
+        hep_check::equal(status[i], expected,
+                         $sformatf("%s: %s arriving %0d cycles after the FLR write", what,
+                                   train[i].name(), train[i].arrival - train[0].arrival));
+        if (i < 4 && status[i] == STATUS_SC && memory)
+          hep_check::equal(data[i], (f == 0) ? 32'h4845_5001 : 32'(f),
+                           {what, ": HEP_ID or VF_ID read before the reset takes effect"});
+        if (i < 4 && status[i] == STATUS_SC && train[i].fmt_type == FT_CFGRD0)
+          hep_check::equal(data[i], (f == 0) ? 32'h0100_ABCD : 32'hFFFF_FFFF,
+                           {what, ": IDs read before the reset takes effect"});
+      end
+      $display("reset_start_edge: %s, statuses W+1 to W+7:%s", what, statuses);
+    endtask
+
+    // Requests in the cycles after a VF FLR write and a PF FLR write
+    task reset_start_edge();
+      longint unsigned ready_cycle;
+      bit ready;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      env.wait_cycles(2000);
+
+      // VF FLR: the command write in W + 2 is cleared by the reset
+      start_train(1, "VF FLR");
+      env.wait_vf_ready(1, 20000, ready_cycle, ready);
+      hep_check::ok(ready, "VF 1 never left its reset");
+      env.cfg_expect(1, 12'h004, 0, 32'h0000_0006, "VF command after a write in W + 2 of its FLR");
+      env.cfg_expect(1, 12'h000, 32'hFFFF_FFFF, '1, "VF 1 IDs after its reset");
+
+      // PF FLR: the PF's BAR reads 0 once the reset is over
+      start_train(0, "PF FLR");
+      env.cfg_expect(0, 12'h010, 32'h0000_0004, '1, "PF BAR0 after its FLR");
+      env.cfg_expect(0, 12'h004, 0, 32'h0000_0006, "PF command after a write in W + 2 of its FLR");
+      env.cfg_expect(0, 12'h158, 0, 32'h0000_0001, "VF Enable after the PF FLR");
+      env.wait_cycles(env.completion_timeout + 2048);
+      env.model.reset_all();
+      env.enumerate(2);
+      env.enable_function(0);
+      expect_register(0, 20'h00000, 64'h4845_5001, 64'hFFFF_FFFF, "HEP_ID after the PF FLR");
+      env.check_all();
     endtask
