@@ -320,7 +320,9 @@ except ``env_selftest``.
    * - ``flr_walk_held``
      - Eight TX descriptors of VF 1, half of them in pages that are not present, are read, and every later read of VF 1 is then held, so that the lookups of their buffers wait on held walks. VF 1 gets an FLR while VF 2 receives frames, and the holds end 1,500 cycles later. No fault record is written, no frame of VF 1 is sent, and the reset ends within 2,048 cycles of the last completion.
    * - ``reset_start_edge``
-     - The write that starts a VF FLR, then one that starts a PF FLR, arriving in cycle W, followed in W + 1 to W + 7 by memory reads and configuration reads of the same function and, in W + 2, a write of its command register. Requests up to W + 3 are served as before the reset (SC with the IDs, ``VF_ID`` or ``HEP_ID``), and from W + 4 memory reads get UR and configuration reads CRS. The command write is cleared by the reset.
+     - The write that starts a VF FLR, then one that starts a PF FLR, arriving in cycle W, followed in W + 1 to W + 7 by memory reads and configuration reads of the same function and, in W + 2, a write of its command register. Requests up to W + 3 are served as before the reset (SC with the IDs, ``VF_ID`` or ``HEP_ID``), and from W + 4 memory reads get UR and configuration reads CRS. The command write is cleared by the reset. Then eight reads of the PF arrive from 5 cycles before the cycle H in which ``pcie_hot_reset`` is sampled high to 2 cycles after it, and those from H - 3 on get UR.
+   * - ``flow_lookup_moves``
+     - 48 keys of VF 1 whose flow entries forward are looked up on both ports, a frame every 40 cycles or so on each, while the table is loaded to 80% with keys of VF 2 through the PF window and a tenth of those are deleted again. Every frame of a resident key is forwarded (no flow drop on row 1), with the full scoreboard check.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target

@@ -43,6 +43,7 @@
         "memory_enable":    memory_enable();
         "flr_walk_held":    flr_walk_held();
         "reset_start_edge": reset_start_edge();
+        "flow_lookup_moves": flow_lookup_moves();
         default:            known = 0;
       endcase
     endtask
@@ -1893,4 +1894,138 @@
       env.enable_function(0);
       expect_register(0, 20'h00000, 64'h4845_5001, 64'hFFFF_FFFF, "HEP_ID after the PF FLR");
       env.check_all();
+
+      // Hot reset sampled in cycle H, with PF reads arriving in H - 5 to H + 2
+      begin
+        hep_tlp train[$];
+        bit [2:0] status[$];
+        bit [31:0] data[$];
+        longint unsigned first;
+        longint unsigned pulse = 0;
+        bit on_time;
+        string statuses = "";
+        for (int i = 0; i < 8; i++) train.push_back(start_read(0));
+        while (env.rc.send_queue.size() > 0 || env.rc.current != null) env.wait_cycles(1);
+        env.wait_cycles(100);
+        first = env.vif.cycle + 4;
+        fork
+          begin
+            while (env.vif.cycle < first + 5) @(negedge env.vif.clk);
+            env.vif.pcie_hot_reset = 1;
+            pulse = env.vif.cycle;
+            @(negedge env.vif.clk);
+            env.vif.pcie_hot_reset = 0;
+          end
+        join_none
+        end_send_train(train, first, on_time);
+        while (pulse == 0) env.wait_cycles(1);
+        if (!hep_check::ok(on_time && pulse == first + 5, "hot reset train not placed")) return;
+        env.model.reset_all();
+        env.model.reset_window_all(pulse - 3, 0);
+        train_statuses(train, status, data);
+        foreach (train[i]) begin
+          longint signed offset = longint'(train[i].arrival) - longint'(pulse);
+          bit [2:0] expected = (offset <= -4) ? STATUS_SC : STATUS_UR;
+          statuses = {statuses, $sformatf(" %0d", status[i])};
+          hep_check::equal(status[i], expected,
+                           $sformatf("PF read arriving %0d cycles from the hot reset sample", offset));
+          if (status[i] == STATUS_SC)
+            hep_check::equal(data[i], 32'h4845_5001, "HEP_ID read before the hot reset takes effect");
+        end
+        $display("reset_start_edge: hot reset, statuses H-5 to H+2:%s", statuses);
+        env.wait_cycles(6000);
+      end
+    endtask
+
+    // =========================================================================
+    // flow_lookup_moves
+    // =========================================================================
+
+    // Frames of resident keys on both ports, one every 40 cycles a port
+    task moves_traffic(const ref flow_key_t resident[$]);
+      int sent = 0;
+      while (!background_stop) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          flow_key_t key = resident[$urandom_range(resident.size() - 1)];
+          if (env.mac_rx[p].queue.size() >= 2) continue;
+          void'(env.send_frame(p, hep_frame::udp4(60 + $urandom_range(140), 12'd10,
+                                                  key.src_addr[31:0], key.dst_addr[31:0],
+                                                  key.src_port, key.dst_port)));
+          sent++;
+        end
+        env.wait_cycles(8);
+      end
+      $display("flow_lookup_moves: %0d frames of resident keys sent", sent);
+    endtask
+
+    // Keys of VF 1 that forward are looked up on both ports while the table
+    // is loaded to 80% with keys of VF 2 and some of those are deleted again,
+    // so that inserts move resident entries between their buckets. A key
+    // present throughout must always be found.
+    task flow_lookup_moves();
+      flow_key_t resident[$];
+      flow_key_t fillers[$];
+      int target = FLOW_ENTRIES * 80 / 100;
+      int inserts = 0;
+      longint unsigned start;
+
+      bring_up(4);
+      env.enable_function(1);
+      env.enable_function(2);
+      env.instance_map(0, 10, 1);
+      env.instance_map(1, 10, 1);
+      env.default_action(1, ACT_DROP);
+      for (int k = 0; k < 48; k++) begin
+        flow_key_t key = udp_key(1, $urandom, $urandom, 16'($urandom), 16'($urandom));
+        resident.push_back(key);
+        random_flow_command(0, key, ACT_FORWARD, 0, FLOW_OP_INSERT, $sformatf("%h", key));
+        if (k % FLOW_RESULT_DEPTH == FLOW_RESULT_DEPTH - 1) begin
+          env.wait_cycles(64);
+          random_flow_results(0, FLOW_RESULT_DEPTH);
+        end
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        env.mac_rx[p].pace = MAC_PACE_GAP;
+        env.mac_rx[p].gap_cycles = 32;
+      end
+
+      background_stop = 0;
+      fork
+        moves_traffic(resident);
+      join_none
+
+      // Load to 80% with keys of VF 2, then delete a tenth of them
+      start = env.vif.cycle;
+      while (env.model.flow_action.size() < target && inserts < 20000 && hep_check::errors == 0) begin
+        for (int i = 0; i < FLOW_RESULT_DEPTH; i++) begin
+          flow_key_t key = random_key(2);
+          fillers.push_back(key);
+          random_flow_command(0, key, ACT_DROP, 0, FLOW_OP_INSERT, $sformatf("%h", key));
+        end
+        inserts += FLOW_RESULT_DEPTH;
+        env.wait_cycles(64);
+        random_flow_results(0, FLOW_RESULT_DEPTH);
+      end
+      $display("flow_lookup_moves: %0d entries after %0d inserts in %0d cycles, %0d table full",
+               env.model.flow_action.size(), inserts, env.vif.cycle - start, rand_full_results);
+      hep_check::ok(env.model.flow_action.size() >= target, "flow table not loaded to 80%");
+      for (int k = 0; k + FLOW_RESULT_DEPTH <= fillers.size() / 10; k += FLOW_RESULT_DEPTH) begin
+        for (int i = k; i < k + FLOW_RESULT_DEPTH; i++)
+          random_flow_command(0, fillers[i], ACT_DROP, 0, FLOW_OP_DELETE, $sformatf("%h", fillers[i]));
+        env.wait_cycles(64);
+        random_flow_results(0, FLOW_RESULT_DEPTH);
+      end
+
+      background_stop = 1;
+      env.wait_mac_idle(1000);
+      env.wait_quiet(60000);
+      env.check_all();
+      begin
+        longint unsigned values[NUM_COUNTERS];
+        bit done;
+        env.snapshot(1, values, done);
+        $display("flow_lookup_moves: row 1 forwarded %0d, flow drops %0d", values[CNT_RX_FORWARDED],
+                 values[CNT_DROP_FLOW]);
+        hep_check::equal(values[CNT_DROP_FLOW], 0, "frames of resident keys dropped by the default action");
+      end
     endtask
