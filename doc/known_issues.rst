@@ -115,6 +115,10 @@ The items below are built but not fully checked.
      - The scoreboard settles RX overflow and no descriptor from what the design shows (see the verification plan), in the random regression and ``rx_isolation_slow`` only. The other tests, the host-driver load tests among them, compare the model's prediction, because settling reads the ring's writebacks from ring memory and a driver that reposts slots between checks overwrites them. A frame whose leaving the testbench cannot see (a drop by its verdict, or a frame not yet settled) is taken to hold its blocks until the check, so after many such drops the RX overflow bound is loose. The port's limit of 256 frames is counted on the PF row only where the block bounds do not allow the function's row.
    * - End of a reset for CRS
      - The end of a function reset is not visible at the pins, so the top-level tests accept a CRS for up to 20,000 cycles after the start of the reset, or until the first SC of the function. A CRS that comes too late within that bound is not caught. An SC is an error only within the shortest reset of 4 cycles after the start, which the hot reset requests, arriving 4 cycles after the start, do not reach.
+   * - Fault records of frames in flight together
+     - The reference model writes fault records in the order frames are sent and drops the later ones once the queue is full. The block writes the record of a frame when its walk ends, so frames whose walks run at the same time can have their records written in another order, and a full queue then keeps a different set. In ``fault_queue_full`` with 20 frames sent at once into a queue of 16 records, frame 15's record was written and frame 9's dropped. The test now sends its frames one at a time. No test fills the queue with frames in flight together, and the model does not allow that order.
+   * - Probe tests in Verilator
+     - The 21 tests of ``dv/top/hep_top_tests_probe.sv`` pass in the simulator, and the file builds in a Verilator lint run with the flags of ``make coverage``, but the tests were not run in Verilator. They are left out of ``make coverage`` in ``dv/coverage/skipped.txt`` until they have.
    * - Coverage run
      - ``make coverage`` passed in the CI run of commit 3e7c689 (94.5 % of lines, 97.1 % of branches and 224 of 227 plan bins). On the present tree it was run once, in a fresh clone of commit efee906, where three tests failed in Verilator only (see below). In that run the 189 other tests reached 94.8 % of lines (2,115 of 2,231), 97.2 % of branches (2,789 of 2,868) and 229 of the 246 plan bins. The three were left out of the run until their causes were found, which lay in the testbenches (see below), and they are counted again. The whole run was not repeated. The run leaves out the lite build (``drops_lite``, ``rand_s8``), unit tests with a second parameter set, slow full-load tests and five random seeds, each with its reason in ``dv/coverage/skipped.txt``, so lines reached only there are not counted. The random seeds are slow in Verilator because every constrained ``randomize()`` of the stimulus classes goes to an SMT solver.
    * - Tests that fail in Verilator only

@@ -323,6 +323,8 @@ except ``env_selftest``.
      - The write that starts a VF FLR, then one that starts a PF FLR, arriving in cycle W, followed in W + 1 to W + 7 by memory reads and configuration reads of the same function and, in W + 2, a write of its command register. Requests up to W + 3 are served as before the reset (SC with the IDs, ``VF_ID`` or ``HEP_ID``), and from W + 4 memory reads get UR and configuration reads CRS. The command write is cleared by the reset. Then eight reads of the PF arrive from 5 cycles before the cycle H in which ``pcie_hot_reset`` is sampled high to 2 cycles after it, and those from H - 3 on get UR.
    * - ``flow_lookup_moves``
      - 48 keys of VF 1 whose flow entries forward are looked up on both ports, a frame every 40 cycles or so on each, while the table is loaded to 80% with keys of VF 2 through the PF window and a tenth of those are deleted again. Every frame of a resident key is forwarded (no flow drop on row 1), with the full scoreboard check.
+   * - ``acl_commit_torn``
+     - ACL rule 0 is committed 16 times, alternating between a match on destination port 1234h and one on destination port 5678h with source port 7, while minimum frames whose keys match only a rule torn between the two arrive at line rate. None of them is forwarded, and one frame of the rule in force, sent 1,000 cycles after each commit, is.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target
@@ -980,6 +982,11 @@ present choice is given for each.
 23. When a PF FLR or a hot reset is over, so that software may enumerate
     again. The random regression polls the PF's BAR until its address reads 0
     and then waits a completion timeout and 2,048 cycles.
+24. Whether a ring writes back at once when the last descriptor of an
+    aligned group of 8 is done while earlier descriptors of the group were
+    already written back by ``QM_WB_TIMER``. The block does, 91 cycles after
+    the frame's data in a run of ``writeback_timer``, which now leaves the
+    case out.
 
 Running
 =======

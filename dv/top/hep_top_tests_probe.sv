@@ -44,6 +44,7 @@
         "flr_walk_held":    flr_walk_held();
         "reset_start_edge": reset_start_edge();
         "flow_lookup_moves": flow_lookup_moves();
+        "acl_commit_torn":  acl_commit_torn();
         default:            known = 0;
       endcase
     endtask
@@ -2028,4 +2029,62 @@
                  values[CNT_DROP_FLOW]);
         hep_check::equal(values[CNT_DROP_FLOW], 0, "frames of resident keys dropped by the default action");
       end
+    endtask
+
+    // =========================================================================
+    // acl_commit_torn
+    // =========================================================================
+
+    // Rule 0 is committed again and again, alternating between a match on the
+    // destination port 1234h and one on destination port 5678h with source
+    // port 7, while frames whose key would match only a rule torn between the
+    // two stream in at line rate. None may be forwarded. A frame of the rule
+    // in force is forwarded between the commits.
+    task acl_commit_torn();
+      bit [15:0] torn_destination[5] = '{16'h1278, 16'h5634, 16'h1278, 16'h5634, 16'h5678};
+      bit [15:0] torn_source[5] = '{16'd7, 16'd7, 16'd9, 16'd9, 16'd9};
+      int commits = 16;
+      longint unsigned sent_before;
+
+      bring_up(2);
+      env.enable_function(1);
+      env.instance_map(0, 10, 1);
+      env.default_action(1, ACT_DROP);
+      env.mac_rx[0].pace = MAC_PACE_LINE_RATE;
+      sent_before = env.mac_rx[0].frames_sent;
+
+      background_stop = 0;
+      fork
+        while (!background_stop) begin
+          int t = $urandom_range(4);
+          if (env.mac_rx[0].queue.size() < 2)
+            void'(env.send_frame(0, hep_frame::udp4(60, 12'd10, $urandom, $urandom, torn_source[t],
+                                                    torn_destination[t])));
+          env.wait_cycles(1);
+        end
+      join_none
+
+      for (int c = 0; c < commits; c++) begin
+        bit [63:0] value[5];
+        bit [63:0] mask[5];
+        bit second = c % 2;
+        foreach (value[i]) begin
+          value[i] = 0;
+          mask[i] = 0;
+        end
+        value[0] = 64'h1 | (64'(second ? 16'h5678 : 16'h1234) << 48) | (second ? 64'd7 << 32 : 64'd0);
+        mask[0] = 64'h7F | (64'hFFFF << 48) | (second ? 64'hFFFF << 32 : 64'd0);
+        env.acl_commit(0, value, mask, ACT_FORWARD);
+        env.wait_cycles(1000);
+        void'(env.send_frame(0, hep_frame::udp4(100, 12'd10, $urandom, $urandom, second ? 16'd7 : 16'd3,
+                                                second ? 16'h5678 : 16'h1234)));
+        env.wait_cycles(500);
+      end
+      background_stop = 1;
+      env.wait_mac_idle(1000);
+      env.wait_quiet(60000);
+      env.check_all();
+      $display("acl_commit_torn: %0d frames across %0d commits, %0d frames forwarded",
+               env.mac_rx[0].frames_sent - sent_before, commits, env.mac_tx[1].received.size());
+      hep_check::equal(env.mac_tx[1].received.size(), commits, "frames forwarded by rule 0");
     endtask
