@@ -283,6 +283,48 @@ except ``env_selftest``.
      - 40 frames of 9,000 bytes (``+FRAMES``) at line rate into one ring, with descriptors posted as the frames start so that no buffer page is translated. Every frame is delivered or dropped under RX overflow, and the overflow drops are counted.
    * - ``classify_rate_acl_drop``
      - 2,000 minimum frames on each port at line rate (``+FRAMES``), every one dropped by one ACL rule, with a flow insert or delete through the PF window every 256 cycles. Every counter row equals the model, with frames the block could not take counted as RX overflow.
+   * - ``ring_rules``
+     - VF 1 and VF 2 with one RX ring each. A ``QMAP`` write to an enabled pair, VF writes to a local queue that the VF does not own and an ``RX_BASE`` write to an enabled ring are ignored: ``QMAP`` and the unused pairs read as before, the VF's view of the queue reads 0, and frames use the old base. A ``TAIL`` write to a disabled ring is ignored and the next frame is dropped under no descriptor, a ``QMAP`` write to the disabled pair is taken, and setting enable through the VF's view clears ``HEAD`` and ``TAIL``.
+   * - ``vf_flr_tx_parked``
+     - Port 0's MAC holds off while eight 1,500-byte frames of VF 1 wait whole and the first of 24 frames of VF 2 waits for a held read, so that at most 9 frames of VF 2 may issue reads (the held one and the 48 chunks behind it) and the rest park. VF 2 gets an FLR and its read is released 1,500 cycles later. The reset ends within 2,048 cycles of that completion while the port is still held, and VF 1's frames leave whole and in ring order once it is free.
+   * - ``desc_read_limit``
+     - Four RX rings of VF 1, ``QM_IDLE_TIMER`` at its highest value, and the host holding every read of ring memory. After the VF's reset at most 2 descriptor reads are outstanding, before and after they are late. Once a read returns in time, all 32 reads of the next batch are outstanding together. After those are late, the next batch has at most 2 outstanding until one returns, and its third read follows within 500 cycles (a test bound). Frames into each ring are then delivered.
+   * - ``rx_caps``
+     - Reset values of ``RX_CTX_CAP``, ``RX_WAIT_CAP``, ``PB_CAP``, ``XL_WALKER_CAP``, ``CPL_TIMEOUT``, ``QM_WB_TIMER``, ``QM_IDLE_TIMER`` and ``TX_PORT``, and the values stored for caps out of range. With ``RX_CTX_CAP`` 0 a VF's frames are dropped under RX overflow and its ring is left untouched, and with both caps at 1 ten frames at line rate are delivered. ``PB_STATUS`` reads 0 after each part.
+   * - ``forward_order``
+     - Frames of 60 to 6,000 bytes forwarded from port 0 by a default action and a flow entry, mixed with flow drops and MAC errors, while port 1's MAC holds off, then 120 short frames with port 1's ``tready`` at 55%, with port 1 forwarding to port 0 throughout. Forwarded frames leave each port in the order they arrived, and ``PB_STATUS`` reads 0 at the end.
+   * - ``fault_queue_full``
+     - A fault queue of 16 records takes 20 faults one at a time: ``FQ_TAIL`` 15, overflow set and 5 records counted as dropped. Overflow clears on a write of 1 only, records wrap once ``FQ_HEAD`` moves, a masked PF vector 0 sets its PBA bit and sends one message to its rewritten entry on unmask, and a disabled queue drops and counts.
+   * - ``writeback_timer``
+     - ``QM_WB_TIMER`` at 3,000 cycles. Three frames, then three more, are each written back in one TLP 3,000 cycles after the first frame's data (64 cycles earlier to 300 later, test bounds), and the eight frames of an aligned group in one TLP within 300 cycles of the last data.
+   * - ``irq_mod_change``
+     - ``IRQ_MOD`` of a VF vector written inside an open window of 20 µs. A shorter interval leaves the window's expiry and applies to the next window, and a threshold of 2 closes the window at the next event, with one message for both events.
+   * - ``idle_return``
+     - ``QM_IDLE_TIMER`` at 2,000 cycles. Two RX rings idle with prefetched descriptors and then take 40 and 30 frames, one every 200 cycles, and later 100 more past a new tail. A descriptor beyond the first chunk must be read again after the idle return. A TX ring of 30 frames waits 10,000 cycles behind a held-off port. Every frame is delivered or sent in ring order.
+   * - ``length_limits``
+     - TX descriptors of 9,728, 9,727 and 60 bytes at odd offsets across pages are sent, and those of 9,729 and 65,535 bytes get status 4. RX frames of 9,728 bytes fill a buffer of 9,728 and are too small for one of 9,727, a frame of 9,727 bytes is delivered, and frames of 9,729 bytes are MAC errors, received and forwarded. ``PB_STATUS`` reads 0 at the end.
+   * - ``pb_cap_boundary``
+     - ``PB_CAP`` of VF 1 at 4 blocks, every read of the VF held, and ten one-block frames. The function already holds more than 4 blocks only from the sixth frame on, so 5 frames are kept (``PB_STATUS`` 5) and delivered once the reads are released, and 5 are dropped under RX overflow.
+   * - ``vf_flr_tx_parked_both``
+     - As ``vf_flr_tx_parked``, with 24 frames of VF 1 and 24 of VF 2 posted together and the first read of each held, so that the parked descriptors of both VFs share the parking queue. VF 2 gets an FLR, its read returns 1,500 cycles later, and VF 1's read and the port are released after VF 2's reset. VF 1's 24 frames leave in ring order and no frame of VF 2 starts after the FLR.
+   * - ``vf_flr_tx_midframe``
+     - VF 2's first 9,216-byte frame has begun on port 0 when the MAC holds off, and VF 2 gets an FLR. The reset ends within 2,048 cycles of VF 2's last read while the frame is stopped, the frame leaves whole and alone when the MAC resumes 12,000 cycles later, and VF 2 then sends four frames after it is set up again. The stopped frame may count once as TX sent or not at all.
+   * - ``msix_function_mask``
+     - A VF vector with an interval of 20 µs. An event while Function Mask is set, and one while MSI-X Enable is clear, set the PBA bit at once and send no message. Clearing the mask or setting enable sends one message within 2,000 cycles (a test bound) and clears the bit. A pending bit of a masked vector does not survive the VF's FLR, and the first event after the VF is set up again is sent at once.
+   * - ``late_completion``
+     - ``CPL_TIMEOUT`` at 3,000 cycles. The host holds the read of one 200-byte TX frame, whose descriptor is written back with status 3 after the timeout and the tag sweep (within the sweep's 264 cycles, the writeback timer and 300 cycles, a test bound). 120 frames of 1,500 bytes follow, and the held completion is returned 4,500 cycles after its request. The tag of the failed read is not used again within twice ``CPL_TIMEOUT``, the late completion is counted once in ``CPL_STATUS`` and logged in AER, and every other frame is sent with its own data.
+   * - ``desc_read_error``
+     - An RX ring of 32 with 31 descriptors posted at once, whose read of descriptors 8 to 15 gets UR while the reads around it succeed, and a TX ring whose first 8 frames are sent before the read of its descriptors 8 to 15 gets CA. The error bit sets and the ring's vector fires, and no descriptor is handed out after the error, neither one already read nor one read after it. After enable is cleared and set, ``HEAD`` and ``TAIL`` read 0 and only descriptors posted anew, with other buffers, are used.
+   * - ``memory_enable``
+     - With VF MSE clear, reads of VF 1's BAR complete with UR and its writes to ``IRQ_MOD`` and ``RX_TAIL`` are dropped, and logged in AER, while frames are still delivered into its ring with their messages. The same with the PF's Memory Space Enable clear, for a doorbell write through the PF's BAR.
+   * - ``flr_walk_held``
+     - Eight TX descriptors of VF 1, half of them in pages that are not present, are read, and every later read of VF 1 is then held, so that the lookups of their buffers wait on held walks. VF 1 gets an FLR while VF 2 receives frames, and the holds end 1,500 cycles later. No fault record is written, no frame of VF 1 is sent, and the reset ends within 2,048 cycles of the last completion.
+   * - ``reset_start_edge``
+     - The write that starts a VF FLR, then one that starts a PF FLR, arriving in cycle W, followed in W + 1 to W + 7 by memory reads and configuration reads of the same function and, in W + 2, a write of its command register. Requests up to W + 3 are served as before the reset (SC with the IDs, ``VF_ID`` or ``HEP_ID``), and from W + 4 memory reads get UR and configuration reads CRS. The command write is cleared by the reset. Then eight reads of the PF arrive from 5 cycles before the cycle H in which ``pcie_hot_reset`` is sampled high to 2 cycles after it, and those from H - 3 on get UR.
+   * - ``flow_lookup_moves``
+     - 48 keys of VF 1 whose flow entries forward are looked up on both ports, a frame every 40 cycles or so on each, while the table is loaded to 80% with keys of VF 2 through the PF window and a tenth of those are deleted again. Every frame of a resident key is forwarded (no flow drop on row 1), with the full scoreboard check.
+   * - ``acl_commit_torn``
+     - ACL rule 0 is committed 16 times, alternating between a match on destination port 1234h and one on destination port 5678h with source port 7, while minimum frames whose keys match only a rule torn between the two arrive at line rate. None of them is forwarded, and one frame of the rule in force, sent 1,000 cycles after each commit, is.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target
@@ -940,6 +982,11 @@ present choice is given for each.
 23. When a PF FLR or a hot reset is over, so that software may enumerate
     again. The random regression polls the PF's BAR until its address reads 0
     and then waits a completion timeout and 2,048 cycles.
+24. Whether a ring writes back at once when the last descriptor of an
+    aligned group of 8 is done while earlier descriptors of the group were
+    already written back by ``QM_WB_TIMER``. The block does, 91 cycles after
+    the frame's data in a run of ``writeback_timer``, which now leaves the
+    case out.
 
 Running
 =======
