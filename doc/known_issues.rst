@@ -81,6 +81,8 @@ not fail CI.
      - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
+   * - ``dv/top`` rand_hunt_7501
+     - Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500`` at commit 814862a). In its last epoch a hot reset with traffic busy fires the configuration-space checker's ``a_quiesce_ack_hold`` for acknowledge unit 4 (``g_unit[4]``) at cycle 550,922, within 8 cycles of the run's note of the hot reset (cycle 550,914), while the host holds every read as the run does around a hot reset. Every scoreboard, counter and register check of the run passes. It is the failure described under the quiesce acknowledge of RX DMA among the verification gaps, which no earlier seed had shown on the present tree. The cause was not looked for.
 
 Verification gaps
 -----------------
