@@ -89,6 +89,8 @@ not fail CI.
      - A failed frame whose context ended before its function's quiesce is counted as TX error when the quiesce drops it, where the specification counts no frame dropped by the quiesce (DR-37).
    * - ``dv/unit/dma_tx`` dma_tx_probe_park
      - A parked head below its ring's cap that lacks chunks is passed by the port queue's head, 16 times in the lost-completion load (DR-38, ``make test``).
+   * - ``dv/top`` rand_hunt_7501
+     - Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500`` at commit 814862a). In its last epoch a hot reset with traffic busy fires the configuration-space checker's ``a_quiesce_ack_hold`` for acknowledge unit 4 (``g_unit[4]``) at cycle 550,922, within 8 cycles of the run's note of the hot reset (cycle 550,914), while the host holds every read as the run does around a hot reset. Every scoreboard, counter and register check of the run passes. It is the failure described under the quiesce acknowledge of RX DMA among the verification gaps, which no earlier seed had shown on the present tree. The cause was not looked for.
 
 Verification gaps
 -----------------
