@@ -156,7 +156,7 @@ hep_irq            66,448     21         133.8           f3ba75e  settings RAM t
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
-hep_queue_mgr      389,592    4          -136.9          23a6563  fill slot into the retire FIFO
+hep_queue_mgr      398,629    12         -6.0            COMMIT2  the chunk map's read row to the done bits
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken
@@ -167,6 +167,17 @@ hep_xlate          189,832    13         95.5            10aca53  invalidation l
 the estimate but keep negative endpoints, and ``hep_port`` meets it by 0.5 ps, on the packet
 buffer's read data that leave the unit without a register. These margins are
 in the known issues.
+
+At commit 814862a ``make synth-unit-queue_mgr`` gave 395,228 cells, an
+estimate of 24 ps and a worst endpoint of -64.8 ps, from the slot functions
+into the registered tag request, whose functions also fed the comparators of
+the per-function read limit. The limit now reads its own copy of the slot
+functions, which has no reset so that synthesis does not join it with them,
+and the prefetch registers each returning line before it forms the buffers.
+In the row above that path has 55.7 ps, and the completion line data, which
+had 132.9 ps into the prefetch intake registers, now reach only the line
+register and the descriptor store (508.2 ps from their valid, 1,189.3 ps
+from the data).
 
 ``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
 ae59e8a. The path ran from an invalidation in lookup stage 2 through the
@@ -375,11 +386,13 @@ each returning line in the prefetch before the buffers of its descriptors
 were formed, to split the path from the line data into the intake
 registers. With that split, the seed of ``event_qm_xlate_hold_busy``
 (``dv/formal/sim/queue_mgr_event``) left every ring with posted descriptors
-that were never handed out, and the cause was not found. The split was
-therefore taken back, and the intake path is as it was in the first round.
-Without the split one ring hands out a descriptor every 9.65 cycles in
-``qm_one_ring_rate``, against 9.60 before this round and 9.85 with the
-split.
+when the test's drain time ran out, so the split was taken back. The rings
+were still handing out, slowly, and no read waited for a tag, so the cause
+is not that of the undrained rings with fewer descriptor tags (known issues,
+queue manager drain under a held translation port). The split is now in
+again, and the seed passes with it. One ring hands out a descriptor every
+9.63 cycles in ``qm_one_ring_rate`` with the split (``make test``),
+against 9.65 without it and 9.85 with it at commit 3eba6d8.
 
 After clock tree synthesis the layout of commit 3eba6d8 showed one more such
 path, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready`` (-245.8 ps WC). The

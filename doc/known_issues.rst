@@ -32,7 +32,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, and the completion line data, which missed by 274.0 ps WC on their way into the prefetch intake registers in the first layout, now reach them through a register, but no layout has run on either change. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs, and ``hep_dma_rx`` was laid out and proved before the translation context field of the package grew from 6 to 7 bits for the TX pin slots.
    * - Gate level
@@ -179,13 +179,13 @@ test in the suite.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.65 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+     - One ring hands out a descriptor every 9.63 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
    * - Queue manager drain under a held translation port
-     - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring short of 30 hand-outs. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. The seed passed before the reads of a ring took their tags in ring order, and 17 other seeds of the scenario pass with that change, so the change moved the run rather than adding a stall. Registering each returning line in the prefetch before its buffers are formed, one cycle later than the present RTL, failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way.
+     - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring 13 hand-outs short. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. Of 18 seeds of the scenario (717, 1617, 1807 and 3101 to 3115), 3103 alone fails with the reads of a ring taking their tags in ring order, and 3104 alone failed in the same way on the RTL before that change, so the slow drain does not come from it. The prefetch now registers each returning line before its buffers are formed. At commit 3eba6d8 that change failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way, and the seed passes with it on the present RTL.
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines. ``hep_queue_mgr`` meets by 12 ps and keeps an endpoint at -6.0 ps from the chunk map's read row into the done bits. Its path from the slots' functions into the registered tag request, at -64.8 ps while the per-function read limit's comparators also loaded the functions, has 55.7 ps since the limit reads its own copy of them. In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
    * - TX DMA area
      - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 468,407 cells (98,540 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit 10aca53), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)

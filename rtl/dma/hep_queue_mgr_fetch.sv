@@ -760,6 +760,23 @@ module hep_queue_mgr_fetch
     end
   end
 
+  // The limit reads its own copy of the slot functions, which keeps its
+  // comparators off the path from the functions into the tag request. The
+  // copy has no reset, so that synthesis does not join it with the functions.
+  logic [FUNC_W-1:0] limit_func_q[READ_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!clear_all) begin
+      for (int s = 0; s < READ_SLOTS; s++) begin
+        if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
+          limit_func_q[s] <= fetch_rec.func;
+        end else if (state_q[s] == S_FREE && take_valid_q && take_slot_q == READ_SLOT_W'(s)) begin
+          limit_func_q[s] <= take_func_q;
+        end
+      end
+    end
+  end
+
   hep_queue_mgr_func_limit u_func_limit (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -767,7 +784,7 @@ module hep_queue_mgr_fetch
     .quiesce_req    (quiesce_req),
     .slot_busy      (slot_busy),
     .slot_waiting   (slot_waiting),
-    .slot_func      (func_q),
+    .slot_func      (limit_func_q),
     .take_valid     (take_valid_q),
     .take_func      (take_func_q),
     .grant_valid    (alloc_granted),

@@ -68,11 +68,14 @@ module hep_queue_mgr_prefetch
   logic    [  LANES-1:0] incoming_valid_q;
   logic                  pop;
   logic                  drop;
+  logic [DESC_BATCH-1:0] line_valid_q;
 
-  // Four lines can be in flight, so the sums take one more bit than the count
+  // Up to five lines can be in flight, so the sums take one more bit than
+  // the count
   assign inflight = (DEPTH_W + 2)'(line_rd_q1 ? LINE_DESCS : 0)
                   + (DEPTH_W + 2)'(line_rd_q2 ? LINE_DESCS : 0)
                   + (DEPTH_W + 2)'(line_rd_q3 ? LINE_DESCS : 0)
+                  + (DEPTH_W + 2)'(line_valid_q != '0 ? LINE_DESCS : 0)
                   + (DEPTH_W + 2)'(incoming_valid_q[DESC_BATCH-1:0] != '0 ? LINE_DESCS : 0)
                   + (DEPTH_W + 2)'(incoming_valid_q[TX_LANE]);
   assign room = (DEPTH_W + 2)'(count_q) + inflight <= (DEPTH_W + 2)'(DEPTH - LINE_DESCS - 1);
@@ -93,11 +96,33 @@ module hep_queue_mgr_prefetch
     buffer_of.last_page = last_page_low - first[PAGE_SHIFT+:2];
   endfunction
 
+  // The returning line is registered before its buffers are formed, because
+  // the line data arrive late in the cycle
+  logic [      FUNC_W-1:0] line_func_q;
+  logic [DESC_ENTRY_W-1:0] line_entry_q[DESC_BATCH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid_q <= '0;
+    end else if (clear_all) begin
+      line_valid_q <= '0;
+    end else begin
+      line_valid_q <= (fill_valid && fill_prefetch) ? fill_lanes : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_valid && fill_prefetch) line_func_q <= fill_func;
+    for (int lane = 0; lane < DESC_BATCH; lane++) begin
+      if (fill_valid && fill_prefetch && fill_lanes[lane]) line_entry_q[lane] <= fill_entry[lane];
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < DESC_BATCH; lane++) begin
       incoming[lane] =
-        buffer_of(fill_func, fill_entry[lane][DESC_ENTRY_W-1:16], fill_entry[lane][15:0]);
-      incoming_valid[lane] = fill_valid && fill_lanes[lane] && fill_prefetch;
+        buffer_of(line_func_q, line_entry_q[lane][DESC_ENTRY_W-1:16], line_entry_q[lane][15:0]);
+      incoming_valid[lane] = line_valid_q[lane];
     end
     incoming[TX_LANE]       = buffer_of(tx_func, tx_buffer, tx_length);
     incoming_valid[TX_LANE] = tx_valid && tx_func != FUNC_W'(PF_FUNC) && tx_room;
