@@ -156,7 +156,7 @@ hep_irq            66,448     21         133.8           f3ba75e  settings RAM t
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
-hep_queue_mgr      398,629    12         -6.0            COMMIT2  the chunk map's read row to the done bits
+hep_queue_mgr      398,629    12         -6.0            4261c43  the chunk map's read row to the done bits
 hep_stats          13,900     69         376.7           a23b822  forward select to the carry
 hep_tlp_rx         24,081     105        104.5           0bbd8d7  ``cfg_func_ctrl`` into the UR FIFO
 hep_tlp_tx         29,673     9          89.6            e624846  grant's view of the class taken

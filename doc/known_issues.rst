@@ -179,7 +179,7 @@ test in the suite.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
-     - One ring hands out a descriptor every 9.63 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.17 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws. Beside four functions whose reads take 4,500 cycles, a ring of a fifth function hands out one every 9.23 cycles (qm_slow_funcs).
+     - One ring hands out a descriptor every 9.63 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.40 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws.
    * - Queue manager drain under a held translation port
      - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring 13 hand-outs short. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. Of 18 seeds of the scenario (717, 1617, 1807 and 3101 to 3115), 3103 alone fails with the reads of a ring taking their tags in ring order, and 3104 alone failed in the same way on the RTL before that change, so the slow drain does not come from it. The prefetch now registers each returning line before its buffers are formed. At commit 3eba6d8 that change failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way, and the seed passes with it on the present RTL.
    * - Read limit of a function that slows down
