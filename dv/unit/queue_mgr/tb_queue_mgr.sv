@@ -1775,6 +1775,7 @@ module tb_queue_mgr
     done_reversals           = 0;
     rst_n                    = 1'b0;
     wait_cycles(5);
+    #1;
     rst_n = 1'b1;
     wait_cycles(5);
 
