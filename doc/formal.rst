@@ -341,7 +341,9 @@ head, which rules out loss, duplication and reordering of any entry.
 The synchronous clear ``clear_i`` is a free input of the harness. While it is
 high, ``push_ready_o`` and ``pop_valid_o`` are low, and the FIFO is empty in
 the next cycle. The port defaults to low, so instances that never clear leave
-it unconnected.
+it unconnected. ``push_ready_o`` leaves a flop that reset clears, gated only by
+``clear_i``, so it opens in the second cycle after reset. The properties
+follow that cycle with a flop of their own.
 
 .. list-table::
    :header-rows: 1
@@ -364,9 +366,10 @@ it unconnected.
      - ``count_o`` never exceeds ``DEPTH``.
      - ``a_count_range``
    * - ``p_push_ready``
-     - ``push_ready_o`` is high exactly when the FIFO is neither full nor
-       being cleared.
-     - new, ``hep_fifo_props`` (``a_no_push_full`` holds one direction)
+     - ``push_ready_o`` is low in the first cycle after reset, and from the
+       second on it is high exactly when the FIFO is neither full nor being
+       cleared.
+     - ``a_ready_first_closed`` and ``a_ready_rule``
    * - ``p_pop_not_empty``
      - ``pop_valid_o`` is never high on an empty FIFO.
      - ``a_no_pop_empty``

@@ -221,11 +221,11 @@ Such a blind grant is counted as taking the largest request of every class
 until the acceptance is known.
 
 A source's data ready (``tlptx_src_data_ready``) is decoded from the head of
-the gather queue and the registered count of the payload FIFO. The FIFO's push
-ready is not used there, because it also carries ``rst_n``, which would give a
-path from the ``rst_n`` port to an output port. Once the layout times the
-reset, that path missed setup by 136.1 ps at WC and 71.8 ps at BC. The gather
-queue is empty during reset, so the ready stays low there without the term.
+the gather queue and the push ready of the payload FIFO. When that ready still
+carried ``rst_n``, the layout that times the reset missed setup on the path
+from the ``rst_n`` port to this output by 136.1 ps at WC and 71.8 ps at BC, so
+the ready was taken from the FIFO count instead. The FIFO's ready is now a
+flop (see below).
 
 ``hep_dma_rx`` registers ``dmarx_port0_frame_ready`` and
 ``dmarx_port1_frame_ready``. Each is chosen in the cycle before, from the
@@ -243,13 +243,18 @@ whatever the port's ready.
 hook times it from clock tree synthesis on, so a path from ``rst_n`` through
 a FIFO's ready to an output port cannot meet the port budgets. The first
 layout of ``hep_irq`` missed setup by 88.7 ps at WC on such a path, from
-``rst_n`` to ``irq_qmgr_event_ready``. ``hep_irq`` (both event readies),
-``hep_classify`` (``cls_flow_lookup_valid``) and ``hep_port``
-(``port_peer_fwd_ready`` and ``port_dmatx_ready``) therefore take these
-outputs from the FIFO counts and a flop that reset clears, and gate their
-FIFO pushes with them. They accept their first transfer in the second cycle
-after reset. ``hep_classify`` and ``hep_port`` were changed before their
-first layout.
+``rst_n`` to ``irq_qmgr_event_ready``. The push ready of ``hep_fifo`` is
+therefore a flop, which reset clears and which holds whether the FIFO will
+have room in the next cycle. It opens in the second cycle after reset, and a
+FIFO accepts its first push there. ``clear_i`` still closes both ports in its
+own cycle, through one gate after the flop, so every caller drives it from a
+flop (the queue manager's PF reset register is the only one). ``hep_irq``
+(both event readies), ``hep_classify`` (``cls_flow_lookup_valid``),
+``hep_port`` (``port_peer_fwd_ready`` and ``port_dmatx_ready``), the queue
+manager's done readies and ``hep_tlp_tx`` (``tlptx_src_data_ready``) take
+these outputs from the FIFO's ready. Before, each of them kept a flop of its
+own beside the FIFO count for the same purpose, with the same timing of the
+first transfer after reset.
 
 Reduced sizes
 -------------

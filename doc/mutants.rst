@@ -297,7 +297,7 @@ tree only.
      - killed
    * - M14
      - irq
-     - ``hep_irq.sv:619``
+     - ``hep_irq.sv:615``
      - data
      - eq
      - ``assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``

@@ -5,9 +5,9 @@
 `verilator_config
 
 // The synchronized reset drives asynchronous resets and is also read as data:
-// bound checkers sample it in disable iff, and hep_fifo gates push readiness
-// with it so that no push lands during reset. Verilator reports the net under
-// the unit's port name rst_n, or at the synchronizer's flops in a full build.
+// bound checkers sample it in disable iff, and the delivery queue of each port
+// gates its push ready with it. Verilator reports the net under the unit's
+// port name rst_n, or at the synchronizer's flops in a full build.
 lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'"
 lint_off -rule SYNCASYNCNET -file "*/hep_reset_sync.sv"
 
@@ -104,6 +104,11 @@ lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr_retire.sv" -match "*'count
 
 // The completion report queues are read by their heads alone
 lint_off -rule PINCONNECTEMPTY -file "*/hep_queue_mgr_data.sv" -match "*'count_o'*"
+
+// The event FIFOs of the interrupt unit and the input FIFOs of a port's TX
+// are sized for one transfer a cycle, and only their readies and heads are read
+lint_off -rule PINCONNECTEMPTY -file "*/hep_irq.sv" -match "*'count_o'*"
+lint_off -rule PINCONNECTEMPTY -file "*/hep_port_tx.sv" -match "*'count_o'*"
 
 // The group slot of a ring index is bits 5:3, taken from whole indices
 lint_off -rule UNUSEDSIGNAL -file "*/hep_queue_mgr_pkg.sv" -match "*'index'*"

@@ -71,8 +71,10 @@ module hep_fifo_props #(
     end
   end
 
-  // Output hold, pop with entries behind, wait for the output buffer, clear
+  // Output hold, pop with entries behind, wait for the output buffer, clear,
+  // first cycle after reset
   logic             cleared_q;
+  logic             opened_q;
   logic             held_q;
   logic             popped_more_q;
   logic [WIDTH-1:0] held_data_q;
@@ -84,11 +86,13 @@ module hep_fifo_props #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cleared_q     <= 1'b0;
+      opened_q      <= 1'b0;
       held_q        <= 1'b0;
       popped_more_q <= 1'b0;
       wait_q        <= '0;
     end else begin
       cleared_q     <= clear_i;
+      opened_q      <= 1'b1;
       held_q        <= pop_valid_o && !pop_ready_i;
       popped_more_q <= pop && (count_o > COUNT_WIDTH'(1));
       wait_q        <= (waiting && wait_q != 2'd3) ? wait_q + 2'd1 : 2'd0;
@@ -123,10 +127,10 @@ module hep_fifo_props #(
   p_clear_empties :
   assert property (@(posedge clk) !rst_n || !cleared_q || (count_o == '0 && !pop_valid_o));
 
-  // Handshakes
+  // Handshakes. The push ready opens in the second cycle after reset.
   p_push_ready :
   assert property (@(posedge clk)
-    !rst_n || push_ready_o == (!clear_i && count_o != COUNT_WIDTH'(DEPTH)));
+    !rst_n || push_ready_o == (opened_q && !clear_i && count_o != COUNT_WIDTH'(DEPTH)));
 
   p_pop_not_empty :
   assert property (@(posedge clk) !rst_n || !pop_valid_o || count_o != '0);

@@ -11,7 +11,8 @@ module hep_fifo #(
   input logic clk,
   input logic rst_n,
 
-  // Synchronous clear: both ports closed while high, empty in the next cycle
+  // Synchronous clear: both ports closed while high, empty in the next cycle.
+  // It reaches push_ready_o through one gate, so it must come from a flop.
   input logic clear_i = 1'b0,
 
   input  logic             push_valid_i,
@@ -34,21 +35,33 @@ module hep_fifo #(
   logic                   push;
   logic                   pop;
   logic [COUNT_WIDTH-1:0] count_q;
+  logic [COUNT_WIDTH-1:0] count_next;
+  logic                   ready_q;
 
-  // rst_n is the synchronized reset, so it gates readiness directly. Pushes
-  // are refused during reset and accepted from the first cycle after it.
-  // A clear closes both ports for its cycle and empties the FIFO at its edge.
-  assign push_ready_o = rst_n && !clear_i && (count_q != COUNT_WIDTH'(DEPTH));
+  // The ready leaves a flop, not rst_n, because rst_n arrives with an input's
+  // budget and a path from it to a unit's ready output misses the clock. The
+  // flop is low in reset and in the first cycle after it, so pushes are taken
+  // from the second cycle after reset.
+  assign push_ready_o = ready_q && !clear_i;
   assign push         = push_valid_i && push_ready_o;
   assign pop          = pop_valid_o && pop_ready_i;
+
+  always_comb begin
+    count_next = count_q;
+    if (clear_i) begin
+      count_next = '0;
+    end else if (push != pop) begin
+      count_next = push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (clear_i) begin
-      count_q <= '0;
-    end else if (push != pop) begin
-      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+      ready_q <= 1'b0;
+    end else begin
+      count_q <= count_next;
+      ready_q <= (count_next != COUNT_WIDTH'(DEPTH));
     end
   end
 

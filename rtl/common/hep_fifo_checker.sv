@@ -66,6 +66,15 @@ module hep_fifo_checker #(
     pop
   )));
 
+  // Ready from a flop: closed in the first cycle after reset, then open
+  // exactly when neither full nor cleared
+  a_ready_first_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> !push_ready_o);
+
+  a_ready_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) |-> push_ready_o == (!clear_i && count_o != COUNT_WIDTH'(DEPTH)));
+
   // Clear
   a_clear_closed :
   assert property (@(posedge clk) disable iff (!rst_n) clear_i |-> !push_ready_o && !pop_valid_o);

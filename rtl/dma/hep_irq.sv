@@ -276,38 +276,15 @@ module hep_irq
   // ===========================================================================
   // One event per cycle enters moderation. A written fault record waits in a
   // flag, and the queue manager and the mailbox take turns. Each source enters
-  // through a two-entry FIFO, so that its ready output comes from flops and
-  // not from the register decode or the other source's valid.
+  // through a two-entry FIFO, so that its ready output comes from the FIFO's
+  // ready flop and not from the register decode or the other source's valid.
 
-  logic             qmgr_event_valid;
-  irq_event_t       qmgr_event;
-  logic             qmgr_event_ready;
-  logic             mmio_event_valid;
-  irq_event_t       mmio_event;
-  logic             mmio_event_ready;
-  logic       [1:0] qmgr_event_count;
-  logic       [1:0] mmio_event_count;
-  logic             events_open_q;
-  // The FIFOs' own readies equal the output readies whenever a push can occur
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             qmgr_push_ready;
-  logic             mmio_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The readies leave from this flop and the FIFO counts, not from rst_n,
-  // because rst_n arrives with an input's budget and a path from it to an
-  // output misses the clock. Events are taken from the second cycle after
-  // reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      events_open_q <= 1'b0;
-    end else begin
-      events_open_q <= 1'b1;
-    end
-  end
-
-  assign irq_qmgr_event_ready = events_open_q && (qmgr_event_count != 2'd2);
-  assign irq_mmio_event_ready = events_open_q && (mmio_event_count != 2'd2);
+  logic       qmgr_event_valid;
+  irq_event_t qmgr_event;
+  logic       qmgr_event_ready;
+  logic       mmio_event_valid;
+  irq_event_t mmio_event;
+  logic       mmio_event_ready;
 
   hep_fifo #(
     .WIDTH($bits(irq_event_t)),
@@ -315,13 +292,13 @@ module hep_irq
   ) u_qmgr_event_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(qmgr_irq_event_valid && irq_qmgr_event_ready),
-    .push_ready_o(qmgr_push_ready),
+    .push_valid_i(qmgr_irq_event_valid),
+    .push_ready_o(irq_qmgr_event_ready),
     .push_data_i (qmgr_irq_event),
     .pop_valid_o (qmgr_event_valid),
     .pop_ready_i (qmgr_event_ready),
     .pop_data_o  (qmgr_event),
-    .count_o     (qmgr_event_count)
+    .count_o     ()
   );
 
   hep_fifo #(
@@ -330,13 +307,13 @@ module hep_irq
   ) u_mmio_event_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(mmio_irq_event_valid && irq_mmio_event_ready),
-    .push_ready_o(mmio_push_ready),
+    .push_valid_i(mmio_irq_event_valid),
+    .push_ready_o(irq_mmio_event_ready),
     .push_data_i (mmio_irq_event),
     .pop_valid_o (mmio_event_valid),
     .pop_ready_i (mmio_event_ready),
     .pop_data_o  (mmio_event),
-    .count_o     (mmio_event_count)
+    .count_o     ()
   );
 
   logic                    event_fault_written;

@@ -480,36 +480,9 @@ module hep_queue_mgr_data
   // One report a cycle, alternating between RX and TX when both wait. A report
   // outside the ring's handed-out range is dropped, which covers reports that
   // race with a ring reset. Each source has a queue of two, so that its ready
-  // comes from registers alone.
+  // comes from the queue's ready flop and clear_all alone.
 
   localparam int DONE_QUEUE_DEPTH = 2;
-  localparam int DONE_QUEUE_W = $clog2(DONE_QUEUE_DEPTH + 1);
-
-  logic                    done_open_q;
-  logic [DONE_QUEUE_W-1:0] rx_done_count;
-  logic [DONE_QUEUE_W-1:0] tx_done_count;
-  // The queues' own readies equal the output readies whenever a push can occur
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    rx_push_ready;
-  logic                    tx_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The readies leave from this flop, clear_all and the queue counts, not from
-  // rst_n, because rst_n arrives with an input's budget and a path from it to
-  // an output misses the clock. Reports are taken from the second cycle after
-  // reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_open_q <= 1'b0;
-    end else begin
-      done_open_q <= 1'b1;
-    end
-  end
-
-  assign rx_done_ready = done_open_q && !clear_all
-                      && rx_done_count != DONE_QUEUE_W'(DONE_QUEUE_DEPTH);
-  assign tx_done_ready = done_open_q && !clear_all
-                      && tx_done_count != DONE_QUEUE_W'(DONE_QUEUE_DEPTH);
 
   logic       rx_head_valid;
   desc_done_t rx_head;
@@ -531,13 +504,13 @@ module hep_queue_mgr_data
     .clk         (clk),
     .rst_n       (rst_n),
     .clear_i     (clear_all),
-    .push_valid_i(rx_done_valid && rx_done_ready),
-    .push_ready_o(rx_push_ready),
+    .push_valid_i(rx_done_valid),
+    .push_ready_o(rx_done_ready),
     .push_data_i (rx_done),
     .pop_valid_o (rx_head_valid),
     .pop_ready_i (take_rx),
     .pop_data_o  (rx_head),
-    .count_o     (rx_done_count)
+    .count_o     ()
   );
 
   hep_fifo #(
@@ -547,13 +520,13 @@ module hep_queue_mgr_data
     .clk         (clk),
     .rst_n       (rst_n),
     .clear_i     (clear_all),
-    .push_valid_i(tx_done_valid && tx_done_ready),
-    .push_ready_o(tx_push_ready),
+    .push_valid_i(tx_done_valid),
+    .push_ready_o(tx_done_ready),
     .push_data_i (tx_done),
     .pop_valid_o (tx_head_valid),
     .pop_ready_i (take_tx),
     .pop_data_o  (tx_head),
-    .count_o     (tx_done_count)
+    .count_o     ()
   );
 
   assign take_tx = tx_head_valid && (intake_tx_first_q || !rx_head_valid);

@@ -231,13 +231,8 @@ module hep_classify
   lookup_t                        s2_push;
   lookup_t                        s2_head;
   logic          [           1:0] lookup_count;
-  // The FIFO's own ready equals context_room whenever a push can occur
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                           context_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic          [INFLIGHT_W-1:0] context_count;
-  logic                           context_room;
-  logic                           lookups_open_q;
   context_t                       context_push;
 
   // The parser leaves the function at 0; the map fills it before the lookups
@@ -271,22 +266,9 @@ module hep_classify
   assign s2_mapped = s2_head.mapped;
   assign s2_key    = s2_head.key;
 
-  // The lookup valid takes the context FIFO's room from its count and a flop
-  // that reset clears, not from rst_n, because rst_n arrives with an input's
-  // budget and a path from it to an output misses the clock.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookups_open_q <= 1'b0;
-    end else begin
-      lookups_open_q <= 1'b1;
-    end
-  end
-
-  assign context_room          = lookups_open_q && (context_count != INFLIGHT_W'(INFLIGHT));
-
   // Room in the context FIFO only grows while a lookup waits, so the lookup
-  // valid, once raised, holds until ready
-  assign cls_flow_lookup_valid = s2_valid && context_room;
+  // valid, once raised, holds until ready. The FIFO's ready is a flop.
+  assign cls_flow_lookup_valid = s2_valid && context_push_ready;
   assign cls_flow_lookup_key   = s2_key;
   assign s2_advance            = cls_flow_lookup_valid && flow_cls_lookup_ready;
 

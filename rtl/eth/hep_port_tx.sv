@@ -39,36 +39,14 @@ module hep_port_tx
   // Input FIFOs
   // ===========================================================================
   // Each input enters through a two-entry FIFO, so that its ready output
-  // comes from flops and not from the other input's valid or the MAC's ready.
-  // Two entries keep one beat per cycle, so a frame keeps its beats unbroken.
+  // comes from the FIFO's ready flop and not from the other input's valid or
+  // the MAC's ready. Two entries keep one beat per cycle, so a frame keeps its
+  // beats unbroken.
 
-  logic             peer_valid;
-  axis_beat_t       peer_beat;
-  logic             host_valid;
-  axis_beat_t       host_beat;
-  logic       [1:0] peer_count;
-  logic       [1:0] host_count;
-  logic             inputs_open_q;
-  // The FIFOs' own readies equal the output readies whenever a push can occur
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             peer_push_ready;
-  logic             host_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The readies leave from this flop and the FIFO counts, not from rst_n,
-  // because rst_n arrives with an input's budget and a path from it to an
-  // output misses the clock. Beats are taken from the second cycle after
-  // reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      inputs_open_q <= 1'b0;
-    end else begin
-      inputs_open_q <= 1'b1;
-    end
-  end
-
-  assign port_peer_fwd_ready = inputs_open_q && (peer_count != 2'd2);
-  assign port_dmatx_ready    = inputs_open_q && (host_count != 2'd2);
+  logic       peer_valid;
+  axis_beat_t peer_beat;
+  logic       host_valid;
+  axis_beat_t host_beat;
 
   hep_fifo #(
     .WIDTH($bits(axis_beat_t)),
@@ -76,13 +54,13 @@ module hep_port_tx
   ) u_peer_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(peer_port_fwd_valid && port_peer_fwd_ready),
-    .push_ready_o(peer_push_ready),
+    .push_valid_i(peer_port_fwd_valid),
+    .push_ready_o(port_peer_fwd_ready),
     .push_data_i (peer_port_fwd_beat),
     .pop_valid_o (peer_valid),
     .pop_ready_i (take_peer),
     .pop_data_o  (peer_beat),
-    .count_o     (peer_count)
+    .count_o     ()
   );
 
   hep_fifo #(
@@ -91,13 +69,13 @@ module hep_port_tx
   ) u_host_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(dmatx_port_valid && port_dmatx_ready),
-    .push_ready_o(host_push_ready),
+    .push_valid_i(dmatx_port_valid),
+    .push_ready_o(port_dmatx_ready),
     .push_data_i (dmatx_port_beat),
     .pop_valid_o (host_valid),
     .pop_ready_i (take_host),
     .pop_data_o  (host_beat),
-    .count_o     (host_count)
+    .count_o     ()
   );
 
   // ===========================================================================

@@ -215,20 +215,15 @@ module hep_tlp_tx_framer
   logic                      data_pop;
   logic [        DATA_W-1:0] data_head;
   logic [  DATA_COUNT_W-1:0] data_count;
-  logic                      data_space;
   logic [       BEATS_W-1:0] gather_beat_q;
   logic                      gather_last;
   logic [GATHER_COUNT_W-1:0] gathered_jobs_q;
   logic                      stream_take_gathered;
 
-  // The ready leaves the unit, so it takes the data FIFO's registered count
-  // instead of its push ready, which also passes rst_n straight to the port.
-  // The gather FIFO is empty in reset, which keeps the ready low there.
-  assign data_space = (data_count != DATA_COUNT_W'(DATA_DEPTH));
-
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      tlptx_src_data_ready[s] = gather_pop_valid && data_space && (gather_head.src == SRC_W'(s));
+      tlptx_src_data_ready[s] = gather_pop_valid && data_push_ready
+                             && (gather_head.src == SRC_W'(s));
     end
   end
 
