@@ -69,6 +69,23 @@ module hep_cpl_tracker_alloc
   logic [TAG_W-1:0] offer_next[NUM_CPL_CLIENTS];
   logic             offer_any [NUM_CPL_CLIENTS];
 
+  // Tag range of each client
+  function automatic int client_base(int client);
+    case (client)
+      int'(CPL_CLIENT_DMA_TX): return TX_TAG_BASE;
+      int'(CPL_CLIENT_QMGR):   return DESC_TAG_BASE;
+      default:                 return WALK_TAG_BASE;
+    endcase
+  endfunction
+
+  function automatic int client_tags(int client);
+    case (client)
+      int'(CPL_CLIENT_DMA_TX): return TX_TAGS;
+      int'(CPL_CLIENT_QMGR):   return DESC_TAGS;
+      default:                 return WALK_TAGS;
+    endcase
+  endfunction
+
   // Both candidates are found from registers, with and without the offered
   // tag, and the grant picks between them last
   logic [TAG_W-1:0] first_all [NUM_CPL_CLIENTS];
@@ -77,45 +94,26 @@ module hep_cpl_tracker_alloc
   logic             any_rest  [NUM_CPL_CLIENTS];
   logic [ TAGS-1:0] pool_rest [NUM_CPL_CLIENTS];
 
-  always_comb begin
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+  for (genvar c = 0; c < NUM_CPL_CLIENTS; c++) begin : g_client
+    localparam int BASE = client_base(c);
+    localparam int COUNT = client_tags(c);
+
+    always_comb begin
       pool_rest[c]  = tag_free_i & ~(TAGS'(1) << offer_q[c]);
       any_all[c]    = 1'b0;
       any_rest[c]   = 1'b0;
       first_all[c]  = '0;
       first_rest[c] = '0;
-    end
-    for (int t = TX_TAG_BASE + TX_TAGS - 1; t >= TX_TAG_BASE; t--) begin
-      if (tag_free_i[t]) begin
-        any_all[CPL_CLIENT_DMA_TX]   = 1'b1;
-        first_all[CPL_CLIENT_DMA_TX] = TAG_W'(t);
+      for (int t = BASE + COUNT - 1; t >= BASE; t--) begin
+        if (tag_free_i[t]) begin
+          any_all[c]   = 1'b1;
+          first_all[c] = TAG_W'(t);
+        end
+        if (pool_rest[c][t]) begin
+          any_rest[c]   = 1'b1;
+          first_rest[c] = TAG_W'(t);
+        end
       end
-      if (pool_rest[CPL_CLIENT_DMA_TX][t]) begin
-        any_rest[CPL_CLIENT_DMA_TX]   = 1'b1;
-        first_rest[CPL_CLIENT_DMA_TX] = TAG_W'(t);
-      end
-    end
-    for (int t = DESC_TAG_BASE + DESC_TAGS - 1; t >= DESC_TAG_BASE; t--) begin
-      if (tag_free_i[t]) begin
-        any_all[CPL_CLIENT_QMGR]   = 1'b1;
-        first_all[CPL_CLIENT_QMGR] = TAG_W'(t);
-      end
-      if (pool_rest[CPL_CLIENT_QMGR][t]) begin
-        any_rest[CPL_CLIENT_QMGR]   = 1'b1;
-        first_rest[CPL_CLIENT_QMGR] = TAG_W'(t);
-      end
-    end
-    for (int t = WALK_TAG_BASE + WALK_TAGS - 1; t >= WALK_TAG_BASE; t--) begin
-      if (tag_free_i[t]) begin
-        any_all[CPL_CLIENT_XLATE]   = 1'b1;
-        first_all[CPL_CLIENT_XLATE] = TAG_W'(t);
-      end
-      if (pool_rest[CPL_CLIENT_XLATE][t]) begin
-        any_rest[CPL_CLIENT_XLATE]   = 1'b1;
-        first_rest[CPL_CLIENT_XLATE] = TAG_W'(t);
-      end
-    end
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
       offer_any[c]  = alloc_grant_o[c] ? any_rest[c] : any_all[c];
       offer_next[c] = alloc_grant_o[c] ? first_rest[c] : first_all[c];
     end
