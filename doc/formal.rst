@@ -71,7 +71,7 @@ wall-clock times on eight cores shared with other jobs, two proofs at a time.
 Those of the counter and ACL proofs were taken at a load average near 100
 and are several times those of an idle machine. The FIFO proofs were timed by
 ``make formal-fifo_flop`` and ``make formal-fifo_ram`` at a load average near
-40. The ``inval_record`` rows also give the processor time in parentheses,
+75, after the push ready became a flop. The ``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
 tracker rows were timed after the tracker took TX lines at tag allocation
 and registered its grants: the bounded checks by ``make formal`` with
@@ -102,13 +102,13 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr``
      - full
      - proved
-     - 1 s
+     - 3 s
      - ``WIDTH`` 4, ``DEPTH`` 3, flop storage, reset at any cycle
    * - ``fifo_ram``
      - ``abc pdr``
      - full
      - proved
-     - 8 s
+     - 16 s
      - ``WIDTH`` 4, ``DEPTH`` 5, RAM storage with output buffer, reset at
        any cycle
    * - ``stats_reset``
