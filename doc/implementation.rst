@@ -148,11 +148,11 @@ Unit               Cells      Estimate   Worst endpoint  Commit   Worst endpoint
 hep_acl            578,089    29         212.9           715493c  register request to the rule actions
 hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer state to ``cfg_func_ctrl``
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
-hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
+hep_cpl_tracker    109,136    14         -177.7          421be43  a client release tag to the TX ready
 hep_dma_rx         95,263     125        9.7             0fff7f4  a context's page increment
 hep_dma_tx         468,407    38         -142.6          10aca53  a context's pin request to the pin flags
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
-hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
+hep_irq            66,653     3          -96.8           421be43  ``cfg_func_ctrl`` to the pending flags
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
@@ -167,6 +167,18 @@ hep_xlate          189,832    13         95.5            10aca53  invalidation l
 the estimate but keep negative endpoints, and ``hep_port`` meets it by 0.5 ps, on the packet
 buffer's read data that leave the unit without a register. These margins are
 in the known issues.
+
+At commit 814862a, before the FIFO's push ready became a flop,
+``make synth-unit-cpl_tracker`` gave 109,211 cells, an estimate of 12 ps and
+a worst endpoint of 16.4 ps (the completion header to the tag entries), with
+30.6 ps from a client release tag to the TX ready. ``make synth-unit-irq``
+gave 66,587 cells, an estimate of 59 ps and a worst endpoint of -151.0 ps
+(``cfg_func_ctrl`` to the pending flags). The rows above are of commit
+421be43. The tracker's allocation logic did not change between the two, and
+a synthesis of commit 421be43 with the allocation stage of commit 814862a
+gives the same figures, so the tracker's new worst endpoint comes from the
+FIFO change alone (the TX pair free list), through a different netlist of
+the TX ready, and was not traced further.
 
 ``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
 ae59e8a. The path ran from an invalidation in lookup stage 2 through the
@@ -297,8 +309,9 @@ The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
 ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
-``hep_tlp_tx``, ``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of
-commit 3703df1. Cells are counted after synthesis and after layout, hold
+``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of commit 3703df1,
+and the row of ``hep_tlp_tx`` on that of commit 421be43, after the FIFO's push
+ready became a flop. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -308,7 +321,7 @@ Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup 
 hep_parser       full        13,553     17,355   17,947/17,947    0    607.2     37.9     740.4     26.5     pass
 hep_cfg_space    full        12,472     17,756   19,760/19,760    0    423.0     30.7     645.4     23.9     pass
 hep_tlp_rx       full        23,340     30,486   31,427/31,427    0    242.6     55.2     556.3     28.5     pass
-hep_tlp_tx       full        30,101     42,134   47,867/47,867    0    202.6     34.5     544.4     24.7     pass
+hep_tlp_tx       full        30,155     41,665   47,398/47,398    0    181.4     50.3     546.3     26.2     pass
 hep_stats        full        13,458     16,405   17,247/17,247    0    329.2     62.7     603.6     14.3     pass
 hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
 hep_dma_rx       8 contexts  48,481     62,134   65,302/65,302    0    190.2     54.0     557.0     12.5     pass
@@ -515,7 +528,8 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 The table below gives the units that were proved. The eight units below were
 laid out with ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` on the RTL
 of commit 3703df1, ``hep_dma_rx`` and ``hep_acl`` at the sizes of their rows
-in ``syn/config.mk``. The wall time is that of ``make equiv-UNIT`` on a loaded
+in ``syn/config.mk``, except ``hep_tlp_tx``, which was laid out and proved
+again on the RTL of commit 421be43. The wall time is that of ``make equiv-UNIT`` on a loaded
 machine, synthesis runs included. Macros are compared at their pins.
 
 ===============  ============  ===================================  ==========  =============  ======
@@ -525,7 +539,7 @@ hep_parser       17,355        none                                 pass        
 hep_cfg_space    17,756        x constants                          pass        73             pass
 hep_tlp_rx       30,486        read data of two FIFOs               pass        59             pass
                                (``pop_data_o``)
-hep_tlp_tx       42,134        none                                 pass        101            pass
+hep_tlp_tx       41,665        none                                 pass        87             pass
 hep_mmio         25,943        x constants                          pass        57             pass
                  (4 macros)
 hep_stats        16,405        none                                 pass        34             pass

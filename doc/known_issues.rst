@@ -32,7 +32,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which was the present RTL before the FIFO change below but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. The FIFO's push ready became a flop at commit 3bf5941, which changes every unit that holds a FIFO, and of these units only ``hep_tlp_tx`` was laid out and proved again after it (commit 421be43). ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs, and ``hep_dma_rx`` was laid out and proved before the translation context field of the package grew from 6 to 7 bits for the TX pin slots.
    * - Gate level
@@ -187,7 +187,7 @@ test in the suite.
    * - Queue manager with fewer descriptor tags
      - In a trial of other tag splits, the queue manager's unit testbench was given 16, 17, 20 or 24 descriptor tags in place of 32. With 16, 11 of its 19 tests ended with rings not drained, and qm_ring_of_16 also failed with 17 and 20 and passed with 24. The design should drain with any number of tags, only more slowly. The cause was not looked for. It may be the same as the undrained rings that kept the per-function limit above out of the design.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_irq`` by 3 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 14 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_cpl_tracker`` keeps an endpoint at -177.7 ps from a client release tag into its TX ready register, and ``hep_irq`` one at -96.8 ps from ``cfg_func_ctrl`` into its pending flags (commit 421be43). ``hep_dma_tx`` meets by 38 ps and keeps endpoints at -142.6 ps from a context's pin request into the busy flags of the 128 pin numbers it lends, and at -128.8 ps from its frame pick into the sender's count of lines, and ``hep_queue_mgr``, which meets by 8 ps, an endpoint at -89.7 ps from the slots' functions into its registered tag request (-11.2 ps before the per-function read limit, whose comparators also load the slot functions; a copy of the functions for the limit was not tried). In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1.
    * - TX DMA area
      - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 468,407 cells (98,540 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit 10aca53), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
