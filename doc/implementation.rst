@@ -310,8 +310,8 @@ The table below gives each unit that was laid out. Each row was measured by
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
 ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
 ``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of commit 3703df1,
-and the row of ``hep_tlp_tx`` on that of commit 421be43, after the FIFO's push
-ready became a flop. Cells are counted after synthesis and after layout, hold
+and the rows of ``hep_tlp_tx`` and ``hep_irq`` on those of commits 421be43 and
+58e64d3, after the FIFO's push ready became a flop. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -326,7 +326,7 @@ hep_stats        full        13,458     16,405   17,247/17,247    0    329.2    
 hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
 hep_dma_rx       8 contexts  48,481     62,134   65,302/65,302    0    190.2     54.0     557.0     12.5     pass
 hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6     44.5     704.4     20.0     pass
-hep_irq          16 VFs      32,540     40,367   40,858/40,858    0    152.3     47.5     552.4     18.1     pass
+hep_irq          16 VFs      32,542     39,711   40,202/40,202    0    220.6     55.6     568.4     28.3     pass
 hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
 hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
 hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
@@ -528,8 +528,8 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 The table below gives the units that were proved. The eight units below were
 laid out with ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` on the RTL
 of commit 3703df1, ``hep_dma_rx`` and ``hep_acl`` at the sizes of their rows
-in ``syn/config.mk``, except ``hep_tlp_tx``, which was laid out and proved
-again on the RTL of commit 421be43. The wall time is that of ``make equiv-UNIT`` on a loaded
+in ``syn/config.mk``, except ``hep_tlp_tx`` and ``hep_irq``, which were laid
+out and proved again on the RTL of commits 421be43 and 58e64d3. The wall time is that of ``make equiv-UNIT`` on a loaded
 machine, synthesis runs included. Macros are compared at their pins.
 
 ===============  ============  ===================================  ==========  =============  ======
@@ -547,7 +547,7 @@ hep_stats        16,405        none                                 pass        
 hep_dma_rx       62,134        x constants                          pass        134            pass
                  (12 macros)
 hep_acl          45,251        none                                 pass        68             pass
-hep_irq          40,367        a read past the 160 entries of the   pass        272            pass
+hep_irq          39,711        a read past the 160 entries of the   pass        75             pass
                  (3 macros)    moderation settings in flops
 hep_classify     48,510        read data of the ACL response FIFO   pass        154            pass
                  (8 macros)    (``pop_data_o``)
