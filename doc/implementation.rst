@@ -310,8 +310,9 @@ The table below gives each unit that was laid out. Each row was measured by
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
 ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
 ``hep_dma_rx`` and ``hep_acl`` were measured on the RTL of commit 3703df1,
-and the rows of ``hep_tlp_tx`` and ``hep_irq`` on those of commits 421be43 and
-58e64d3, after the FIFO's push ready became a flop. Cells are counted after synthesis and after layout, hold
+and the rows of ``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` on those of
+commits 421be43, 58e64d3 and cc29c72, after the FIFO's push ready became a
+flop. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -329,7 +330,7 @@ hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6    
 hep_irq          16 VFs      32,542     39,711   40,202/40,202    0    220.6     55.6     568.4     28.3     pass
 hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
 hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
-hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
+hep_cpl_tracker  32 tags     38,351     53,132   56,223/56,223    0    230.7     45.2     470.6     7.0      pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
 hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
@@ -353,9 +354,9 @@ missed setup by 88.7 ps at WC and 47.4 ps at BC, on the path from ``rst_n``
 to ``irq_qmgr_event_ready``.
 
 ``hep_cpl_tracker`` is laid out with 8 TX, 16 descriptor and 8 walk tags,
-32 TX lines and 16 functions, from the sources of commit 6c29f1e. Its
-parameters already existed for the formal harness, and its default build is
-unchanged at 109,211 cells. The descriptor tags stay at 16, because the line
+32 TX lines and 16 functions, last from the sources of commit cc29c72. Its
+parameters already existed for the formal harness, and they leave the default
+build as it is (109,136 cells at commit 421be43). The descriptor tags stay at 16, because the line
 pairs of 8 tags (4,096 bits in each bank) would fall to flops instead of a
 RAM macro and give more cells than 16 tags do.
 
@@ -528,8 +529,9 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 The table below gives the units that were proved. The eight units below were
 laid out with ``make pnr-UNIT`` and proved with ``make equiv-UNIT`` on the RTL
 of commit 3703df1, ``hep_dma_rx`` and ``hep_acl`` at the sizes of their rows
-in ``syn/config.mk``, except ``hep_tlp_tx`` and ``hep_irq``, which were laid
-out and proved again on the RTL of commits 421be43 and 58e64d3. The wall time is that of ``make equiv-UNIT`` on a loaded
+in ``syn/config.mk``, except ``hep_tlp_tx``, ``hep_irq`` and
+``hep_cpl_tracker``, which were laid out and proved again on the RTL of
+commits 421be43, 58e64d3 and cc29c72. The wall time is that of ``make equiv-UNIT`` on a loaded
 machine, synthesis runs included. Macros are compared at their pins.
 
 ===============  ============  ===================================  ==========  =============  ======
@@ -553,7 +555,7 @@ hep_classify     48,510        read data of the ACL response FIFO   pass        
                  (8 macros)    (``pop_data_o``)
 hep_port         55,771        an x constant                        pass        101            pass
                  (8 macros)
-hep_cpl_tracker  53,615        an x constant and read data of the   pass        142            pass
+hep_cpl_tracker  53,132        an x constant and read data of the   pass        74             pass
                  (48 macros)   TX pair free list (``pop_data_o``)
 hep_flow_table   80,265        an x constant and an x of an array   pass        211            pass
                  (83 macros)   index
