@@ -66,7 +66,7 @@ wall-clock times on eight cores shared with other jobs, two proofs at a time.
 Those of the counter and ACL proofs were taken at a load average near 100
 and are several times those of an idle machine. The FIFO proofs were timed by
 ``make formal-fifo_flop`` and ``make formal-fifo_ram`` at a load average near
-40. The ``inval_record`` rows also give the processor time in parentheses,
+75, after the push ready became a flop. The ``inval_record`` rows also give the processor time in parentheses,
 which is the nearest measure at hand of the time on an idle machine. The
 tracker rows were timed after the tracker took TX lines at tag allocation
 and registered its grants: the bounded checks by ``make formal`` with
@@ -97,13 +97,13 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr``
      - full
      - proved
-     - 1 s
+     - 3 s
      - ``WIDTH`` 4, ``DEPTH`` 3, flop storage, reset at any cycle
    * - ``fifo_ram``
      - ``abc pdr``
      - full
      - proved
-     - 8 s
+     - 16 s
      - ``WIDTH`` 4, ``DEPTH`` 5, RAM storage with output buffer, reset at
        any cycle
    * - ``stats_reset``
@@ -336,7 +336,9 @@ head, which rules out loss, duplication and reordering of any entry.
 The synchronous clear ``clear_i`` is a free input of the harness. While it is
 high, ``push_ready_o`` and ``pop_valid_o`` are low, and the FIFO is empty in
 the next cycle. The port defaults to low, so instances that never clear leave
-it unconnected.
+it unconnected. ``push_ready_o`` leaves a flop that reset clears, gated only by
+``clear_i``, so it opens in the second cycle after reset. The properties
+follow that cycle with a flop of their own.
 
 .. list-table::
    :header-rows: 1
@@ -359,9 +361,10 @@ it unconnected.
      - ``count_o`` never exceeds ``DEPTH``.
      - ``a_count_range``
    * - ``p_push_ready``
-     - ``push_ready_o`` is high exactly when the FIFO is neither full nor
-       being cleared.
-     - new, ``hep_fifo_props`` (``a_no_push_full`` holds one direction)
+     - ``push_ready_o`` is low in the first cycle after reset, and from the
+       second on it is high exactly when the FIFO is neither full nor being
+       cleared.
+     - ``a_ready_first_closed`` and ``a_ready_rule``
    * - ``p_pop_not_empty``
      - ``pop_valid_o`` is never high on an empty FIFO.
      - ``a_no_pop_empty``

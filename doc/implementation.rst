@@ -148,12 +148,12 @@ Unit               Cells      Estimate   Worst endpoint  Commit   Worst endpoint
 hep_acl            578,089    29         212.9           715493c  register request to the rule actions
 hep_cfg_space      12,279     73         336.2           0bbd8d7  sequencer state to ``cfg_func_ctrl``
 hep_classify       62,953     6          188.0           88475f4  key FIFO count to the map's written flag
-hep_cpl_tracker    109,211    12         16.4            bd6dcca  completion header to the tag entries
+hep_cpl_tracker    109,136    14         -177.7          421be43  a client release tag to the TX ready
 hep_dma_rx         97,035     3          6.7             17ac292  a function's quiesce through the intake head
                                                                   into a new context
 hep_dma_tx         491,178    15         -55.2           afb44af  a lookup answer to a context's bytes left
 hep_flow_table     217,054    87         87.3            b933699  bucket valid to the way RAM address
-hep_irq            66,448     21         133.8           f3ba75e  settings RAM to the deadlines
+hep_irq            66,653     3          -96.8           421be43  ``cfg_func_ctrl`` to the pending flags
 hep_mmio           21,279     174        116.7           0bbd8d7  ``cfg_func_ctrl`` to the pending flags
 hep_parser         13,934     11         127.7           9d35d2a  start of frame to ``limit_s1``
 hep_port           99,656     0.5        164.0           90f2b51  block walk to the dispatch flags
@@ -179,6 +179,18 @@ In the row above that path has 55.7 ps, and the completion line data, which
 had 132.9 ps into the prefetch intake registers, now reach only the line
 register and the descriptor store (508.2 ps from their valid, 1,189.3 ps
 from the data).
+
+At commit 814862a, before the FIFO's push ready became a flop,
+``make synth-unit-cpl_tracker`` gave 109,211 cells, an estimate of 12 ps and
+a worst endpoint of 16.4 ps (the completion header to the tag entries), with
+30.6 ps from a client release tag to the TX ready. ``make synth-unit-irq``
+gave 66,587 cells, an estimate of 59 ps and a worst endpoint of -151.0 ps
+(``cfg_func_ctrl`` to the pending flags). The rows above are of commit
+421be43. The tracker's allocation logic did not change between the two, and
+a synthesis of commit 421be43 with the allocation stage of commit 814862a
+gives the same figures, so the tracker's new worst endpoint comes from the
+FIFO change alone (the TX pair free list), through a different netlist of
+the TX ready, and was not traced further.
 
 ``hep_xlate`` kept an endpoint at -52.6 ps in the walker states until commit
 ae59e8a. The path ran from an invalidation in lookup stage 2 through the
@@ -271,11 +283,11 @@ Such a blind grant is counted as taking the largest request of every class
 until the acceptance is known.
 
 A source's data ready (``tlptx_src_data_ready``) is decoded from the head of
-the gather queue and the registered count of the payload FIFO. The FIFO's push
-ready is not used there, because it also carries ``rst_n``, which would give a
-path from the ``rst_n`` port to an output port. Once the layout times the
-reset, that path missed setup by 136.1 ps at WC and 71.8 ps at BC. The gather
-queue is empty during reset, so the ready stays low there without the term.
+the gather queue and the push ready of the payload FIFO. When that ready still
+carried ``rst_n``, the layout that times the reset missed setup on the path
+from the ``rst_n`` port to this output by 136.1 ps at WC and 71.8 ps at BC, so
+the ready was taken from the FIFO count instead. The FIFO's ready is now a
+flop (see below).
 
 ``hep_dma_rx`` registers ``dmarx_port0_frame_ready`` and
 ``dmarx_port1_frame_ready``. Each is chosen in the cycle before, from the
@@ -293,13 +305,18 @@ whatever the port's ready.
 hook times it from clock tree synthesis on, so a path from ``rst_n`` through
 a FIFO's ready to an output port cannot meet the port budgets. The first
 layout of ``hep_irq`` missed setup by 88.7 ps at WC on such a path, from
-``rst_n`` to ``irq_qmgr_event_ready``. ``hep_irq`` (both event readies),
-``hep_classify`` (``cls_flow_lookup_valid``) and ``hep_port``
-(``port_peer_fwd_ready`` and ``port_dmatx_ready``) therefore take these
-outputs from the FIFO counts and a flop that reset clears, and gate their
-FIFO pushes with them. They accept their first transfer in the second cycle
-after reset. ``hep_classify`` and ``hep_port`` were changed before their
-first layout.
+``rst_n`` to ``irq_qmgr_event_ready``. The push ready of ``hep_fifo`` is
+therefore a flop, which reset clears and which holds whether the FIFO will
+have room in the next cycle. It opens in the second cycle after reset, and a
+FIFO accepts its first push there. ``clear_i`` still closes both ports in its
+own cycle, through one gate after the flop, so every caller drives it from a
+flop (the queue manager's PF reset register is the only one). ``hep_irq``
+(both event readies), ``hep_classify`` (``cls_flow_lookup_valid``),
+``hep_port`` (``port_peer_fwd_ready`` and ``port_dmatx_ready``), the queue
+manager's done readies and ``hep_tlp_tx`` (``tlptx_src_data_ready``) take
+these outputs from the FIFO's ready. Before, each of them kept a flop of its
+own beside the FIFO count for the same purpose, with the same timing of the
+first transfer after reset.
 
 Reduced sizes
 -------------
@@ -342,8 +359,10 @@ The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
 ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
-``hep_tlp_tx`` and ``hep_acl`` were measured on the RTL of commit 3703df1,
-and the row of ``hep_dma_rx`` on that of commit 17ac292. Cells are counted after synthesis and after layout, hold
+and ``hep_acl`` were measured on the RTL of commit 3703df1,
+the row of ``hep_dma_rx`` on that of commit 17ac292, and the rows of
+``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` on those of commits
+421be43, 58e64d3 and cc29c72, after the FIFO's push ready became a flop. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -353,15 +372,15 @@ Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup 
 hep_parser       full        13,553     17,355   17,947/17,947    0    607.2     37.9     740.4     26.5     pass
 hep_cfg_space    full        12,472     17,756   19,760/19,760    0    423.0     30.7     645.4     23.9     pass
 hep_tlp_rx       full        23,340     30,486   31,427/31,427    0    242.6     55.2     556.3     28.5     pass
-hep_tlp_tx       full        30,101     42,134   47,867/47,867    0    202.6     34.5     544.4     24.7     pass
+hep_tlp_tx       full        30,155     41,665   47,398/47,398    0    181.4     50.3     546.3     26.2     pass
 hep_stats        full        13,458     16,405   17,247/17,247    0    329.2     62.7     603.6     14.3     pass
 hep_mmio         full        21,313     25,943   27,247/27,247    0    502.4     50.9     688.1     17.8     pass
 hep_dma_rx       8 contexts  50,530     64,463   67,671/67,671    0    235.9     58.3     559.8     13.6     pass
 hep_acl          16 rules    39,630     45,251   45,642/45,642    0    550.6     44.5     704.4     20.0     pass
-hep_irq          16 VFs      32,540     40,367   40,858/40,858    0    152.3     47.5     552.4     18.1     pass
+hep_irq          16 VFs      32,542     39,711   40,202/40,202    0    220.6     55.6     568.4     28.3     pass
 hep_classify     512 VLANs   36,606     48,510   49,500/49,500    0    298.3     62.0     577.5     13.4     pass
 hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0      44.8     487.4     0.6      pass
-hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
+hep_cpl_tracker  32 tags     38,351     53,132   56,223/56,223    0    230.7     45.2     470.6     7.0      pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
 hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
@@ -388,9 +407,9 @@ missed setup by 88.7 ps at WC and 47.4 ps at BC, on the path from ``rst_n``
 to ``irq_qmgr_event_ready``.
 
 ``hep_cpl_tracker`` is laid out with 8 TX, 16 descriptor and 8 walk tags,
-32 TX lines and 16 functions, from the sources of commit 6c29f1e. Its
-parameters already existed for the formal harness, and its default build is
-unchanged at 109,211 cells. The descriptor tags stay at 16, because the line
+32 TX lines and 16 functions, last from the sources of commit cc29c72. Its
+parameters already existed for the formal harness, and they leave the default
+build as it is (109,136 cells at commit 421be43). The descriptor tags stay at 16, because the line
 pairs of 8 tags (4,096 bits in each bank) would fall to flops instead of a
 RAM macro and give more cells than 16 tags do.
 
@@ -565,9 +584,9 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 The table below gives the units that were proved. The first eight units
 below were laid out with ``make pnr-UNIT`` and proved with
 ``make equiv-UNIT`` on the RTL of commit 3703df1, ``hep_dma_rx`` and
-``hep_acl`` at the sizes of their rows in ``syn/config.mk``. ``hep_dma_rx``
-was laid out and proved again on the RTL of commit 17ac292, and its row gives
-that run. The wall time is that of ``make equiv-UNIT`` on a loaded
+``hep_acl`` at the sizes of their rows in ``syn/config.mk``, except ``hep_dma_rx``, ``hep_tlp_tx``, ``hep_irq`` and
+``hep_cpl_tracker``, which were laid out and proved again on the RTL of commits
+17ac292, 421be43, 58e64d3 and cc29c72. The wall time is that of ``make equiv-UNIT`` on a loaded
 machine, synthesis runs included. Macros are compared at their pins.
 
 ===============  ============  ===================================  ==========  =============  ======
@@ -577,7 +596,7 @@ hep_parser       17,355        none                                 pass        
 hep_cfg_space    17,756        x constants                          pass        73             pass
 hep_tlp_rx       30,486        read data of two FIFOs               pass        59             pass
                                (``pop_data_o``)
-hep_tlp_tx       42,134        none                                 pass        101            pass
+hep_tlp_tx       41,665        none                                 pass        87             pass
 hep_mmio         25,943        x constants                          pass        57             pass
                  (4 macros)
 hep_stats        16,405        none                                 pass        34             pass
@@ -585,13 +604,13 @@ hep_stats        16,405        none                                 pass        
 hep_dma_rx       64,463        x constants                          pass        179            pass
                  (12 macros)
 hep_acl          45,251        none                                 pass        68             pass
-hep_irq          40,367        a read past the 160 entries of the   pass        272            pass
+hep_irq          39,711        a read past the 160 entries of the   pass        75             pass
                  (3 macros)    moderation settings in flops
 hep_classify     48,510        read data of the ACL response FIFO   pass        154            pass
                  (8 macros)    (``pop_data_o``)
 hep_port         55,771        an x constant                        pass        101            pass
                  (8 macros)
-hep_cpl_tracker  53,615        an x constant and read data of the   pass        142            pass
+hep_cpl_tracker  53,132        an x constant and read data of the   pass        74             pass
                  (48 macros)   TX pair free list (``pop_data_o``)
 hep_flow_table   80,265        an x constant and an x of an array   pass        211            pass
                  (83 macros)   index

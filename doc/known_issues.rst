@@ -32,7 +32,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx`` passes both at commit 17ac292, after its page numbers were restructured and the translation context field of the package grew from 6 to 7 bits, at 50,530 cells after synthesis and 64,463 after layout, with 235.9 ps of setup slack at WC (``make pnr-dma_rx``). ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, and the completion line data, which missed by 274.0 ps WC on their way into the prefetch intake registers in the first layout, now reach them through a register, but no layout has run on either change. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx`` passes both at commit 17ac292, after its page numbers were restructured and the translation context field of the package grew from 6 to 7 bits, at 50,530 cells after synthesis and 64,463 after layout, with 235.9 ps of setup slack at WC (``make pnr-dma_rx``). The FIFO's push ready became a flop at commit 3bf5941, which changes every unit that holds a FIFO, and of these units only ``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` were laid out and proved again after it (commits 421be43, 58e64d3 and cc29c72). ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, and the completion line data, which missed by 274.0 ps WC on their way into the prefetch intake registers in the first layout, now reach them through a register, but no layout has run on either change. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs. ``hep_dma_rx`` was laid out and proved again at commit 17ac292, after the translation context field of the package grew from 6 to 7 bits for the TX pin slots (``make equiv-dma_rx``).
    * - Gate level
@@ -197,7 +197,7 @@ test in the suite.
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
    * - Thin layout margins
-     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 12 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_dma_tx`` meets by 15 ps at commit afb44af and keeps endpoints at -55.2 ps from a lookup answer into a context's bytes left and at -30.4 ps from the intake's head into the ring cap's fit flags, where the same endpoints moved by up to 100 ps between runs of nearly the same RTL, and ``hep_queue_mgr`` meets by 12 ps and keeps an endpoint at -6.0 ps from the chunk map's read row into the done bits. Its path from the slots' functions into the registered tag request, at -64.8 ps while the per-function read limit's comparators also loaded the functions, has 55.7 ps since the limit reads its own copy of them. In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1. TX DMA's hand-over pointer, -299.5 ps in the default build at commit 682ca49, now reaches the frame records through a register, but the whole design was not synthesized again after that change. RX DMA's page numbers now step a cycle after their cause in two halves, which leaves them at least 646 ps of slack alone at commit 17ac292. ``hep_dma_rx`` then meets the clock by 3 ps, and its worst endpoint, at 6.7 ps, runs from a function's quiesce request through the intake head into a new context. Before the change, at commit 814862a, the unit met by 113 ps and its worst endpoint was the page increment at 102.3 ps. The RTL on the path of the new worst endpoint was not changed, and its slack fell with the shift of the netlist that each run of synthesis brings. With 3 ps by the estimate, a layout of ``hep_dma_rx`` at full size may miss.
+     - Synthesized alone with the port budgets between units (``make synth-unit-NAME``, implementation notes), ``hep_port`` meets the clock by 0.5 ps on the packet buffer's read data, which leave the unit without a register, ``hep_classify`` by 6 ps, ``hep_irq`` by 3 ps, ``hep_tlp_tx`` by 9 ps, ``hep_parser`` by 11 ps, ``hep_cpl_tracker`` by 14 ps and ``hep_xlate`` by 13 ps, so their layouts may miss. ``hep_cpl_tracker`` keeps an endpoint at -177.7 ps from a client release tag into its TX ready register, and ``hep_irq`` one at -96.8 ps from ``cfg_func_ctrl`` into its pending flags (commit 421be43). ``hep_dma_tx`` meets by 15 ps at commit afb44af and keeps endpoints at -55.2 ps from a lookup answer into a context's bytes left and at -30.4 ps from the intake's head into the ring cap's fit flags, where the same endpoints moved by up to 100 ps between runs of nearly the same RTL, and ``hep_queue_mgr`` meets by 12 ps and keeps an endpoint at -6.0 ps from the chunk map's read row into the done bits. Its path from the slots' functions into the registered tag request, at -64.8 ps while the per-function read limit's comparators also loaded the functions, has 55.7 ps since the limit reads its own copy of them. In the whole design (``make synth``) the estimate with buffers met the clock in both builds before the changes above, by 0 ps (default) and 23 ps (lite), and endpoints timed with ideal clocks and fan-out wires stayed negative in five units: TX DMA's frame pick into a port's 256 ring flags (-323.0 ps default, -617.6 ps lite), RX DMA's 52-bit page increment of a context (-179.1, -79.5 ps), the completion tracker's decoded header into the tag entries and held reports (-88.0, -118.1 ps), and in the lite build only the translation unit's lookup stage 2 into the walker states (-125.5 ps) and the queue manager's fill slot into its retire FIFO (-80.9 ps). TX DMA's frame pick now reaches the ring flags through a register, which leaves them 574 ps of slack in the unit's synthesis at commit 10aca53, and the translation unit's walker compares are registered in stage 1. TX DMA's hand-over pointer, -299.5 ps in the default build at commit 682ca49, now reaches the frame records through a register, but the whole design was not synthesized again after that change. RX DMA's page numbers now step a cycle after their cause in two halves, which leaves them at least 646 ps of slack alone at commit 17ac292. ``hep_dma_rx`` then meets the clock by 3 ps, and its worst endpoint, at 6.7 ps, runs from a function's quiesce request through the intake head into a new context. Before the change, at commit 814862a, the unit met by 113 ps and its worst endpoint was the page increment at 102.3 ps. The RTL on the path of the new worst endpoint was not changed, and its slack fell with the shift of the netlist that each run of synthesis brings. With 3 ps by the estimate, a layout of ``hep_dma_rx`` at full size may miss.
    * - TX DMA area
      - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 491,178 cells (102,053 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit afb44af), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
