@@ -432,7 +432,7 @@ tree only.
      - killed
    * - M34
      - dma_tx
-     - ``hep_dma_tx_ctx.sv:217``
+     - ``hep_dma_tx_ctx.sv:218``
      - data
      - arith
      - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
