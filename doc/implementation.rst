@@ -334,7 +334,7 @@ hep_port         16 blocks   36,079     55,771   58,453/58,453    0    77.0     
 hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4     49.1     449.2     12.9     pass
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
-hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
+hep_dma_tx       reduced     177,852    216,346  221,089/221,089  0    11.9      60.0     418.4     14.6     pass
 hep_queue_mgr    8 pairs     132,478    191,328  195,299/195,299  0    -478.2    33.4     -250.7    7.5      fail
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
@@ -500,17 +500,18 @@ so every descriptor is served at that size. Rings that share a slot leave in
 one order, which is stricter than ring order, and share one chunk count for
 the ring cap. The port checker models the slots in the same way.
 ``dv/unit/dma_tx`` dma_tx_reduced runs the mixed traffic test at the reduced
-size. Synthesis gives 172,165 cells (37,704 registers) at that size, far
+size. Synthesis gives 177,852 cells (39,290 registers) at that size, far
 above the limit of one layout, because the data path does not shrink with
 these parameters: the write queues of the two frame buffers, the senders'
 rotation and packing of 64-byte lines, the parking queues of admission and
 the queues around them. The unit is laid out at that size all the same, from
-the sources of commit 10aca53, where the synthesis estimate missed the clock
-by 7 ps and the layout met it. ``make pnr-dma_tx JOBS=2`` took 22 minutes on
-a loaded machine, and the layout holds 58 RAM macros. An earlier layout at
-this size, before the drop of quiescing frames and the ring cap were merged
-(commit d33b096), gave 135,143 cells after synthesis and 163,809 after
-layout.
+the RTL of commit afb44af, where the synthesis estimate met the clock by
+24 ps. ``make pnr-dma_tx JOBS=2`` took 36 minutes on a loaded machine, and
+the layout holds 58 RAM macros. The layout before the arbiters were rebuilt
+for timing (commit 10aca53) gave 172,165 cells after synthesis and 210,760
+after layout, with 35.6 ps of WC setup slack, and an earlier one, before the
+drop of quiescing frames and the ring cap were merged (commit d33b096),
+135,143 and 163,809.
 
 Equivalence
 ===========
@@ -562,7 +563,7 @@ hep_xlate        82,391        an x constant and an x of an array   pass        
                  (12 macros)   index
 hep_queue_mgr    191,328       an x constant and an x of an array   fail (WC    280            pass
                  (79 macros)   index                                setup)
-hep_dma_tx       210,760       an x constant                        pass        327            pass
+hep_dma_tx       216,346       an x constant                        pass        224            pass
                  (58 macros)
 ===============  ============  ===================================  ==========  =============  ======
 
@@ -620,7 +621,7 @@ For each unit the reference reported one kind of x constant and one x of an
 array index, which the proof takes as free values. Their source lines were
 not traced.
 ``hep_dma_tx`` at its reduced size was laid out from the RTL of commit
-10aca53 and proved from the sources of commit 88d14f4, whose RTL is the same
+afb44af and proved from the sources of commit 022f689, whose RTL is the same
 (``make pnr-dma_tx`` and ``make equiv-dma_tx``), and both passed. The netlist
 of the layout was the same as a synthesis of the proved sources. The source
 of the x constant in the reference was not traced.

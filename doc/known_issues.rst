@@ -32,13 +32,13 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit afb44af, at 177,852 cells after synthesis and 216,346 after layout, with 11.9 ps of WC setup slack, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs, and ``hep_dma_rx`` was laid out and proved before the translation context field of the package grew from 6 to 7 bits for the TX pin slots.
    * - Gate level
      - ``make gate`` ran the synthesized default build of commit 682ca49: ``enum_basic`` passes on the netlist in 36 s, and every control output is known in the 256 cycles after reset from x. The runs use no timing. The TX DMA, translation and queue manager changes after that commit were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
    * - Whole-design synthesis
-     - ``make synth-default`` at commit 682ca49 gives 2,433,322 cells (528,608 registers) and meets the clock by 77 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA (-299.5 ps, the hand-over pointer of a port into its frame records) and RX DMA (-110.0 ps, a context's progress into the prefetch pages of other contexts). The lite build was not synthesized on the present RTL, and neither build after the TX DMA, translation and queue manager changes that followed that commit.
+     - ``make synth-default`` at commit 682ca49 gives 2,433,322 cells (528,608 registers) and meets the clock by 77 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA (-299.5 ps, the hand-over pointer of a port into its frame records) and RX DMA (-110.0 ps, a context's progress into the prefetch pages of other contexts). The lite build was not synthesized on the present RTL, and neither build after the TX DMA, translation and queue manager changes that followed that commit. Since commit afb44af the TX DMA hand-over reaches the frame records through a register, and the whole design has not been synthesized with it.
    * - Coverage of the present tree
      - ``make coverage`` was not run on the present tree before landing. Tests that first pass on it, among them the FLR tests with queued TX frames, the reset overlap tests, the 256-byte TX and lost-completion runs and the TX DMA quiesce and one-ring unit runs, are left out of it in ``dv/coverage/skipped.txt`` until they have run in Verilator, because a failure there stops the run.
 
