@@ -189,13 +189,14 @@ AND-OR select on the one-hot grant, and a frame's count of lines is formed at
 admission. The hand-over of a frame to its port's records, the release grant
 of a pin slot and the busy flag of a lent pin number each pass through a
 register, and the pages that a lookup moves on by are taken as the smaller of
-two page counts, one of them formed from flops. The TX line rates of the unit
-and top-level tests are unchanged but for the 256-byte frames that cross a
-page, given in the known issues. At commit afb44af the worst endpoints are
--55.2 ps from a lookup answer into a context's bytes left, -30.4 ps from the
-intake's head into the ring cap's fit flags, which this work did not change,
-and -4.3 ps into a hand-over arbiter's mask. Between synthesis runs of nearly
-the same RTL the same endpoints moved by up to 100 ps.
+two page counts, one of them formed from flops. The TX line-rate tests of the
+unit and top level give the same figures within one frame of their windows,
+and the 256-byte frames that cross a page are given in the known issues. At
+commit afb44af the worst endpoints are -55.2 ps from a lookup answer into a
+context's bytes left, -30.4 ps from the intake's head into the ring cap's fit
+flags, whose logic is unchanged, and -4.3 ps into a hand-over arbiter's mask.
+Between synthesis runs of nearly the same RTL the same endpoints moved by up
+to 100 ps.
 
 Layout of units
 ===============
