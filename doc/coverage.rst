@@ -226,7 +226,9 @@ whose load average read 57 to 122 when sampled built the top-level model in
 1,984 s of wall time and 1,252 s of processor time. ``rand_s1`` then passed
 in 954 s, and ``rand_s2`` and ``rand_s7`` were stopped at the limit of
 1,800 s. The run was ended after 83 minutes with most top-level runs and every
-unit model still to go, so it gave no figures. The fourteen tests that first
+unit model still to go, so it gave no figures. Run alone afterwards with the
+same model at a lower load, ``rand_s2`` passed in 726 s and ``rand_s7`` in
+544 s. The fourteen tests that first
 passed on the present design were then run alone with the models of the flow,
 and each passes in Verilator (Hobart-EP Known Issues, Sign-off not reached).
 
