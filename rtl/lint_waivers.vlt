@@ -74,6 +74,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx_read.sv" -match "*'beat_push_rea
 // Page size is not needed because bytes_to_end already bounds the page
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_rx.sv" -match "*'xlate_rsp'*"
 
+// Only frames of a quiescing function are dropped there, and those are never
+// counted, so the drop does not read the record's count flag
+lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx_drop.sv" -match "*'drop_rec'[0]*"
+
 // Reads carry no payload, so the egress data port is tied off
 lint_off -rule UNUSEDSIGNAL -file "*/hep_dma_tx.sv" -match "*'tlptx_dmatx_data_ready'"
 

@@ -102,6 +102,8 @@ module hep_dma_tx
   logic [FUNC_SPAN-1:0] port_view;
   logic [ NUM_FUNC-1:0] func_open_q;
   logic [ NUM_FUNC-1:0] func_quiesce_q;
+  logic [FUNC_SPAN-1:0] func_halt;
+  logic [ NUM_FUNC-1:0] func_halt_q;
 
   // Registered at the unit's boundary for timing. A descriptor admitted in
   // the cycle a quiesce rises was already waiting, which holds off the
@@ -110,14 +112,17 @@ module hep_dma_tx
     if (!rst_n) begin
       func_open_q    <= '0;
       func_quiesce_q <= '0;
+      func_halt_q    <= '0;
     end else begin
       func_open_q <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req;
       func_quiesce_q <= cfg_func_ctrl.quiesce_req;
+      func_halt_q    <= ~cfg_func_ctrl.bus_master;
     end
   end
 
   assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};
   assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_quiesce_q};
+  assign func_halt    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_halt_q};
   assign port_view    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, tx_port_q};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,6 +391,7 @@ module hep_dma_tx
       .clk               (clk),
       .rst_n             (rst_n),
       .quiesce           (func_quiesce[desc_q[c].func]),
+      .halt              (func_halt[desc_q[c].func]),
       .alloc_here        (alloc_here),
       .admit_pf          (alloc_desc_q.func == FUNC_W'(PF_FUNC)),
       .admit_buffer      (alloc_desc_q.buffer),
@@ -802,7 +808,9 @@ module hep_dma_tx
   // dropped. A function is also busy while a descriptor of it waits at the
   // intake.
   logic [NUM_FUNC-1:0] hold_quiesce_ack;
+  logic [NUM_FUNC-1:0] hold_reset_ack;
   logic [NUM_FUNC-1:0] waiting_q;
+  logic [NUM_FUNC-1:0] quiesce_kept_q;
 
   hep_func_hold #(
     .NUM_FUNC(NUM_FUNC),
@@ -820,17 +828,24 @@ module hep_dma_tx
     .reset_req  (cfg_func_ctrl.reset_req),
     .held_q     (),
     .quiesce_ack(hold_quiesce_ack),
-    .reset_ack  (dmatx_cfg_reset_ack)
+    .reset_ack  (hold_reset_ack)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      waiting_q <= '0;
+      waiting_q      <= '0;
+      quiesce_kept_q <= '0;
     end else begin
-      waiting_q <= func_waiting;
+      waiting_q      <= func_waiting;
+      quiesce_kept_q <= cfg_func_ctrl.quiesce_req & dmatx_cfg_quiesce_ack;
     end
   end
 
-  assign dmatx_cfg_quiesce_ack = hold_quiesce_ack & ~waiting_q;
+  // The acknowledge stays up under its request. A descriptor that the queue
+  // manager handed out before the quiesce can still reach the intake after
+  // it, and is refused there with status 2 and not counted. The reset waits
+  // until such a descriptor has left the intake.
+  assign dmatx_cfg_quiesce_ack = (hold_quiesce_ack & ~waiting_q) | quiesce_kept_q;
+  assign dmatx_cfg_reset_ack   = hold_reset_ack & ~waiting_q;
 
 endmodule

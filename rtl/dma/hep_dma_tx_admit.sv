@@ -262,6 +262,8 @@ module hep_dma_tx_admit
   logic    [  TX_PORTS-1:0] park_wait;
   logic    [  TX_PORTS-1:0] main_refuse;
   logic    [  TX_PORTS-1:0] park_refuse;
+  logic    [  TX_PORTS-1:0] park_ahead;
+  logic    [  TX_PORTS-1:0] main_stale;
   logic    [           1:0] ring_fit_q   [TX_PORTS];
   intake_t                  cand         [TX_PORTS];
   logic                     build_busy_q;
@@ -296,15 +298,17 @@ module hep_dma_tx_admit
     assign ctx_fit = free_any && (!waiting[1-q] || 32'(ctx_used_q[q]) < CONTEXTS / TX_PORTS);
 
     // A head that waits for chunks or for its ring's cap is bounded by its
-    // own port, so it does not count as waiting. The parked head goes first.
+    // own port, so it does not count as waiting. The parked head goes first,
+    // and once its ring is below the cap the port queue's head waits for its
+    // chunks too.
     assign main_refuse[q] = main_valid[q] &&
                             (main_head[q].bad || !func_open[main_head[q].desc.func]);
     assign park_refuse[q] = park_valid[q] && !func_open[park_head[q].desc.func];
+    assign park_ahead[q]  = park_valid[q] && !park_refuse[q] && !park_fresh[q] && ring_fit_q[q][1];
     assign main_wait[q]   = main_valid[q] && !main_refuse[q] && !park_has_ring[q] &&
-                            !main_fresh[q] && ring_fit_q[q][0] &&
-                            (main_head[q].chunks <= free_count[q]);
-    assign park_wait[q]   = park_valid[q] && !park_refuse[q] && !park_fresh[q] &&
-                            ring_fit_q[q][1] && (park_head[q].chunks <= free_count[q]);
+                            !park_ahead[q] && !main_stale[q] && !main_fresh[q] &&
+                            ring_fit_q[q][0] && (main_head[q].chunks <= free_count[q]);
+    assign park_wait[q]   = park_ahead[q] && (park_head[q].chunks <= free_count[q]);
     assign park_move[q]   = main_valid[q] && !main_refuse[q] && park_room[q] &&
                             (park_has_ring[q] || (!main_fresh[q] && !ring_fit_q[q][0]));
     assign waiting[q] = main_wait[q] || park_wait[q];
@@ -324,6 +328,7 @@ module hep_dma_tx_admit
   // its chunks are added and the two frames are not allowed. Rings that
   // share a slot of the port's counts are compared by slot.
   logic                     last_valid_q  [TX_PORTS];
+  logic                     last_parked_q [TX_PORTS];
   logic [  RING_SLOT_W-1:0] last_ring_q;
   logic [CHUNK_COUNT_W-1:0] last_chunks_q;
 
@@ -352,11 +357,19 @@ module hep_dma_tx_admit
       end
     end
 
+    // A one-chunk parked head admitted in the last cycle is not in the answer
+    // of the port queue's head, which can be of the same ring. That head
+    // waits one cycle for an answer that counts it.
+    assign main_stale[q] = last_parked_q[q] &&
+                           (last_ring_q == main_head[q].desc.ring[RING_SLOT_W-1:0]);
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        last_valid_q[q] <= 1'b0;
+        last_valid_q[q]  <= 1'b0;
+        last_parked_q[q] <= 1'b0;
       end else begin
-        last_valid_q[q] <= alloc_valid && (pick_port == 1'(q));
+        last_valid_q[q]  <= alloc_valid && (pick_port == 1'(q));
+        last_parked_q[q] <= alloc_valid && (pick_port == 1'(q)) && park_wait[q];
       end
     end
   end

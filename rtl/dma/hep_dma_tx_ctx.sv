@@ -9,6 +9,7 @@ module hep_dma_tx_ctx
   input  logic                                clk,
   input  logic                                rst_n,
   input  logic                                quiesce,
+  input  logic                                halt,
   input  logic                                alloc_here,
   input  logic                                admit_pf,
   input  logic          [         ADDR_W-1:0] admit_buffer,
@@ -173,6 +174,11 @@ module hep_dma_tx_ctx
     end
     if (done_here && done_error) begin
       p_next.status = DESC_ST_READ_ERROR;
+    end
+
+    // Without Bus Master Enable the frame ends as refused at admission
+    if (p.state == CTX_ACTIVE && halt && p_next.status == DESC_ST_OK) begin
+      p_next.status = DESC_ST_XLATE;
     end
     if (build_done_here) begin
       p_next.building = 1'b0;

@@ -91,13 +91,13 @@ module hep_dma_tx_drop
   // Outcome
   // ===========================================================================
 
-  // A frame cut short by the quiesce is not counted, a failed one keeps its
-  // status and count
+  // A frame dropped by the quiesce is not counted, and a failed one keeps its
+  // status
   always_ff @(posedge clk) begin
     if (drop_take) begin
       finish_q <= '{
         func: drop_rec.func,
-        count: drop_rec.count && (drop_rec.status != DESC_ST_OK),
+        count: 1'b0,
         counter: CNT_TX_ERROR,
         ring: drop_rec.ring,
         index: drop_rec.index,

@@ -152,7 +152,8 @@ module hep_dma_tx_send
       rec_q <= pick_rec;
       if (pick_drop) begin
         rec_q.status <= (pick_rec.status == DESC_ST_OK) ? DESC_ST_XLATE : pick_rec.status;
-        rec_q.count  <= pick_rec.count && (pick_rec.status != DESC_ST_OK);
+        rec_q.count  <= pick_rec.count && (pick_rec.status != DESC_ST_OK) &&
+                        !func_quiesce[pick_rec.func];
       end
     end
   end
