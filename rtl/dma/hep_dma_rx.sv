@@ -122,7 +122,7 @@ module hep_dma_rx
   logic                      intake_drop;
   logic                      alloc;
   logic      [    CTX_W-1:0] alloc_ctx;
-  logic      [FUNC_SPAN-1:0] func_quiesce;
+  logic      [FUNC_SPAN-1:0] func_stop;
   logic                      finish_from_intake;
   logic                      finish_from_ctx;
   logic      [    CTX_W-1:0] finish_grant_ctx;
@@ -162,7 +162,7 @@ module hep_dma_rx
     .intake_drop            (intake_drop),
     .alloc                  (alloc),
     .alloc_ctx              (alloc_ctx),
-    .func_quiesce           (func_quiesce),
+    .func_stop              (func_stop),
     .dmarx_port_func_ready  (dmarx_port_func_ready),
     .wait_end_desc          (wait_end_desc),
     .wait_end_desc_func     (wait_end_desc_func),
@@ -461,13 +461,14 @@ module hep_dma_rx
     assign desc_rsp_taken[c] = desc_rsp_here;
     assign xlate_rsp_taken[c] = xlate_rsp_here;
 
-    // The quiesce of the context's function, a cycle late. A new context
-    // starts clear, because the register still holds the function before it.
+    // The quiesce of the context's function, or its Bus Master Enable clear,
+    // a cycle late. A new context starts clear, because the register still
+    // holds the function before it.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quiesce_q <= 1'b0;
       end else begin
-        quiesce_q <= !alloc_here && func_quiesce[frame_q[c].func];
+        quiesce_q <= !alloc_here && func_stop[frame_q[c].func];
       end
     end
 

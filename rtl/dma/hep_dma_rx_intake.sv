@@ -35,7 +35,7 @@ module hep_dma_rx_intake
   output logic                       intake_drop,
   output logic                       alloc,
   output logic       [    CTX_W-1:0] alloc_ctx,
-  output logic       [FUNC_SPAN-1:0] func_quiesce,
+  output logic       [FUNC_SPAN-1:0] func_stop,
   output logic       [ NUM_FUNC-1:0] dmarx_port_func_ready,
   input  logic                       wait_end_desc,
   input  logic       [   FUNC_W-1:0] wait_end_desc_func,
@@ -160,7 +160,9 @@ module hep_dma_rx_intake
     {(FUNC_SPAN - NUM_FUNC) {1'b0}},
     cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req
   };
-  assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req};
+  assign func_stop = {
+    {(FUNC_SPAN - NUM_FUNC) {1'b0}}, cfg_func_ctrl.quiesce_req | ~cfg_func_ctrl.bus_master
+  };
 
   // The take decisions use the function state of the cycle before, which keeps
   // cfg_func_ctrl off the readies. A function that has just closed is held to
@@ -251,7 +253,10 @@ module hep_dma_rx_intake
   // wait cap. Frames of a closed function or of a cap of zero are always
   // taken, to be dropped at the intake head. The quiesce acknowledge waits a
   // cycle after the last context finishes, when its blocks are released, and
-  // while a port offers a frame of the function.
+  // while a port offers a frame of the function. Once raised it stays up
+  // under its request. A frame that a port announced too late to be seen can
+  // still be taken, and is dropped at the intake head, so the reset
+  // acknowledge waits until the function claims nothing.
   logic [NUM_FUNC-1:0][CAP_W-1:0] claimed_q;
   logic [NUM_FUNC-1:0][CAP_W-1:0] waiting_q;
   logic [   CAP_W-1:0]            claimed_next[FUNC_SPAN];
@@ -305,9 +310,9 @@ module hep_dma_rx_intake
           claimed_q[f] <= claimed_next[f];
           waiting_q[f] <= waiting_next[f];
           dmarx_port_func_ready[f] <= take_ok_next[f];
-          dmarx_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f] && (claimed_q[f] == '0) &&
-              !up && !promised;
-          dmarx_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f];
+          dmarx_cfg_quiesce_ack[f] <= cfg_func_ctrl.quiesce_req[f] &&
+              (dmarx_cfg_quiesce_ack[f] || ((claimed_q[f] == '0) && !up && !promised));
+          dmarx_cfg_reset_ack[f] <= cfg_func_ctrl.reset_req[f] && (claimed_q[f] == '0) && !up;
         end
       end
     end else begin : g_pad

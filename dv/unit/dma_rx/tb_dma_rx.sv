@@ -1009,6 +1009,22 @@ module tb_dma_rx;
     quiesce_active = 1'b0;
   endtask
 
+  // Once raised, a quiesce acknowledge stays up until its request falls
+  logic [NUM_FUNC-1:0] quiesce_ack_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiesce_ack_seen <= '0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        if (cfg_func_ctrl.quiesce_req[f] && quiesce_ack_seen[f]) begin
+          check(quiesce_ack[f], $sformatf("quiesce acknowledge of function %0d fell under its request", f));
+        end
+      end
+      quiesce_ack_seen <= quiesce_ack & cfg_func_ctrl.quiesce_req;
+    end
+  end
+
   // ===========================================================================
   // Sequence
   // ===========================================================================
