@@ -255,8 +255,7 @@ the state of each. Rows without a fix are in the known issues.
 
 The frame buffer path of TX DMA was then reviewed by reading its RTL, with
 probes that change function state from a wrapper around the unit testbench.
-The cases found are in the next table. None has a fix yet, and each is in the
-known issues.
+The cases found, and their fixes, are in the next table.
 
 .. list-table::
    :header-rows: 1
@@ -270,25 +269,25 @@ known issues.
    * - DR-35
      - A VF's Bus Master Enable is cleared, without a reset, while its frames are in TX contexts. A context stops only when its function quiesces, so the frames go on taking tags and issuing reads. In the probe 9 tags were granted and 9 reads left between 37 and 244 cycles after the clear, although a function with Bus Master Enable clear issues no request.
      - medium
-     - Not yet. A context of a function without Bus Master Enable should stop before its next tag request, as at a quiesce.
-     - ``dv/unit/dma_tx`` dma_tx_probe_bme (xfail)
+     - A context of a function without Bus Master Enable takes status 2, so it makes no further lookup or tag request and cancels a read not yet given a tag. It ends once its reads in flight are in, and its frame is dropped in its turn and counted as TX error, as a descriptor refused at the head. The probe saw no tag and no read from 16 cycles after the clear. RX DMA had the same gap, found by reading, and its contexts now stop at a Bus Master Enable clear as at a quiesce, with the frame dropped under VF disabled. No test drives that case in RX DMA.
+     - ``dv/unit/dma_tx`` dma_tx_probe_bme
    * - DR-36
      - A function that holds nothing in TX DMA starts to quiesce while a descriptor that the queue manager handed out earlier is on its way to the intake. TX DMA raises its quiesce acknowledge in the next cycle and lowers it when the descriptor reaches the intake stage (raised in cycle 29 and low in cycle 30 of the probe), so the acknowledge does not stay up under its request as the configuration-space checker requires. The acknowledge of RX DMA in the known issues was traced by reading to the same pattern.
      - low
-     - Not yet. The acknowledge should wait long enough to cover the descriptors that the queue manager can have on the way, as the queue manager's own acknowledge waits.
-     - ``dv/unit/dma_tx`` dma_tx_probe_ack (xfail)
+     - The acknowledge stays up under its request. A descriptor that arrives after it is refused at the intake with status 2 and not counted, as the intake already did for a quiescing function, and the reset acknowledge waits until no descriptor of the function is at the intake. RX DMA's acknowledge stays up the same way, and its reset acknowledge waits until the function claims no context, so a frame taken after the acknowledge has been dropped at the intake head. The RX DMA unit testbench now checks in every test that a raised acknowledge stays up under its request, but none of its tests offers a frame too late to be seen.
+     - ``dv/unit/dma_tx`` dma_tx_probe_ack, the acknowledge check of ``dv/unit/dma_rx``
    * - DR-37
      - A frame whose read failed or whose translation faulted ends its context and waits in the frame buffer when its function starts to quiesce. The quiesce drops it and counts it as TX error, while a failed frame whose context is still open at the quiesce is not counted. The specification says that a frame dropped by the quiesce is not counted. The probe saw two such drops, with status 3 and 2, in a held port.
      - low
-     - Not yet. Either the drop clears the count, or the specification states that a failed frame keeps it.
-     - ``dv/unit/dma_tx`` dma_tx_probe_count (xfail)
+     - A frame dropped by the quiesce, by the scan or in its turn, is not counted, whatever its status.
+     - ``dv/unit/dma_tx`` dma_tx_probe_count
    * - DR-38
      - A parked head whose ring is below its cap, but which lacks chunks, is passed by the port queue's head whenever that frame fits, although the parked head is to be admitted first. In the lost-completion load 16 admissions passed a parked head that needed 7 chunks with 6 free. Frames of other functions' rings that need fewer chunks than a parked 9,216-byte frame (37) can then keep it waiting for as long as they come, and the other rings of its function stop once 11 of its descriptors are parked. That long wait was found by reading and was not driven.
      - medium
-     - Not yet. While the parked head is below its cap, the port queue's head should wait for it.
-     - ``dv/unit/dma_tx`` dma_tx_probe_park (xfail)
+     - While the parked head is below its cap, the port queue's head waits for it. The unit rate tests keep line rate (``make test``). In dma_tx_lost_cpl the whole run gave 8.211 Mpps against 8.219 Mpps before the change, and the other rings still sent 12.38 GB/s while the lost read waited.
+     - ``dv/unit/dma_tx`` dma_tx_probe_park and the rate tests
    * - DR-39
      - The parking queue is full and its head belongs to a ring whose next descriptor is at the head of the port queue. When the parked head, a one-chunk frame, is admitted, the port queue's head can be admitted in the next cycle on a cap answer that was formed before the parked frame was counted. The ring can then pass its cap, or its two frames, by one frame.
      - low
-     - Not yet.
+     - After a parked head is admitted, a port queue head of a ring in the same slot of the port's counts waits one cycle, so its cap answer counts the admitted frame.
      - Reading

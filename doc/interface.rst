@@ -181,6 +181,10 @@ Function resets run in four steps:
 
 1. Every unit that issues TLPs for the function stops starting new work for
    it, aborts its contexts, releases pins and buffer space, and acknowledges.
+   Once raised, the acknowledge stays high until the request falls. Work of
+   the function that reaches a unit after its acknowledge is dropped there
+   without a TLP, and the unit's acknowledge of step 4 waits until it has
+   left.
 2. The quiesce point. After it, no TLP with the function's requester ID leaves
    the block.
 3. The block waits until no read of the function is outstanding. Completions
@@ -1086,8 +1090,10 @@ A head whose ring is at its cap moves to the port's parking queue of 16
 descriptors, and so does every later descriptor of a ring that has a
 descriptor parked, so ring order is kept and the port queue goes on. The
 parked head is admitted ahead of the port queue's head once its ring is below
-the cap. A head that finds the parking queue full waits at the head of the
-port queue. A new head of either queue waits one cycle before it can be
+the cap, and while it waits there for chunks the port queue's head waits
+too. After a parked head is admitted, a port queue head of the same ring
+waits one cycle, while the admitted frame enters its ring's count. A head
+that finds the parking queue full waits at the head of the port queue. A new head of either queue waits one cycle before it can be
 admitted, while its ring's count is read.
 
 While the other port has a descriptor waiting at the head of its queue for a
@@ -1170,9 +1176,15 @@ A frame whose read fails, or whose translation faults, issues no further read,
 waits for its reads in flight, and then takes its turn in ring order like a
 ready frame. It is not sent. Its chunks return to the free list one per cycle,
 its descriptor completes with status 3 (read error) or 2 (translation fault),
-and it is counted as TX error. A descriptor whose function is disabled or in
-reset when it reaches the head of its queue completes with status 2 and sends
-nothing, and one with a bad length completes with status 4.
+and it is counted as TX error. A descriptor whose function is disabled, in
+reset or without Bus Master Enable when it reaches the head of its queue
+completes with status 2 and sends nothing, and one with a bad length
+completes with status 4.
+
+A frame in a context whose function loses Bus Master Enable without a reset
+issues no further tag request or read and waits for its reads in flight. It
+is then handled as a failed frame with status 2, even if Bus Master Enable is
+set again before its turn. A frame whose reads have all moved is sent.
 
 When a function starts to quiesce, TX DMA releases what it holds of the
 function without waiting for its port:
@@ -1206,7 +1218,10 @@ not dropped, because its first beats may already be in the port's beat queue
 or on MAC TX, and MAC TX has no abort.
 
 The function is quiesced for TX DMA when no frame of it is held in a context
-or waits in a frame buffer and no descriptor of it waits at the intake. After
+or waits in a frame buffer and no descriptor of it waits at the intake. A
+descriptor that the queue manager handed out before the quiesce can still
+reach the intake after the acknowledge. It is refused there with status 2 and
+is not counted. After
 the function's last read has completed or timed out, this takes one scan pass
 of 128 cycles and at most 5 cycles for each dropped frame and 1 for each of
 its chunks, under 1,000 cycles, whatever the port does. A frame of a quiescing
@@ -1854,7 +1869,9 @@ them. Frames of one function from one port are taken in arrival order, and
 the order across functions is free. While every context is busy, frames wait
 in the packet buffer. Frames of a function that is disabled or in reset, or
 whose ``RX_CTX_CAP`` is 0, are always taken and dropped without a context,
-under VF disabled or RX overflow.
+under VF disabled or RX overflow. A context whose function loses Bus Master
+Enable stops as at a quiesce, makes no further descriptor, translation or
+write request, and its frame is dropped under VF disabled.
 
 The wait cap is there because a function whose host answers slowly (slow page
 walks or slow descriptor reads) would otherwise hold all of its

@@ -81,14 +81,6 @@ not fail CI.
      - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/unit/dma_tx`` dma_tx_probe_bme
-     - TX contexts of a function whose Bus Master Enable is cleared without a reset go on taking tags and issuing reads (design review DR-35). The probe saw 9 reads of 9,216-byte frames leave up to 244 cycles after the clear (``make test``).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_ack
-     - TX DMA's quiesce acknowledge rises in the cycle after the request when the function holds nothing, and falls again when a descriptor of the function that was handed out before the quiesce reaches the intake stage (DR-36). In the probe it rose in cycle 29 and fell in cycle 30 (``make test``).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_count
-     - A failed frame whose context ended before its function's quiesce is counted as TX error when the quiesce drops it, where the specification counts no frame dropped by the quiesce (DR-37).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_park
-     - A parked head below its ring's cap that lacks chunks is passed by the port queue's head, 16 times in the lost-completion load (DR-38, ``make test``).
 
 Verification gaps
 -----------------
@@ -102,7 +94,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Quiesce acknowledge of RX DMA
-     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. RX DMA's acknowledge now stays up under its request once raised, and its reset acknowledge waits until the function claims no context, which removes the pattern found by reading (design review DR-36). The firing was not reproduced, so the change is not confirmed as its cure. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
@@ -181,7 +173,11 @@ test in the suite.
    * - Egress rate of one source
      - One source gets an acceptance every cycle only while every class has credits for the largest request (17 data credits). Otherwise it waits two cycles between acceptances, because egress sees requests through registers, and a request from an idle source is accepted at the earliest two cycles after it is first presented. A blind grant is counted as taking the largest request of every class for a cycle, which can hold back a grant to another source by a cycle under tight credits.
    * - RX DMA quiesce acknowledge beside a new offer
-     - The acknowledge waits while a port offers a frame of the function, but a port that is still announcing an offer (its function shown, valid not yet high) is not seen. Such a frame can be taken in the cycle the acknowledge rises. It is dropped at the intake head under VF disabled without a context, so no TLP follows, but its blocks are released a few cycles after the acknowledge.
+     - The acknowledge waits while a port offers a frame of the function, but a port that is still announcing an offer (its function shown, valid not yet high) is not seen. Such a frame can be taken in the cycle the acknowledge rises. It is dropped at the intake head under VF disabled without a context, so no TLP follows, but its blocks are released a few cycles after the acknowledge. The acknowledge stays up, and the reset acknowledge waits for that drop. No unit test drives such a frame.
+   * - ``dv/top`` vf_flr_repeat after the registered frame pick
+     - Since TX DMA's next frame of each port waits in a register, ``vf_flr_repeat`` fails on the port checker's ``a_take_once``, then ``a_give_owned``, ``a_ring_order`` and ``a_pick_whole``, with the same failure at the same time with and without the fixes of DR-35 to DR-39 (``make test``). The likely cause, found by reading and not confirmed, is a frame that the quiesce scan drops in the cycle in which it is loaded into the waiting register, so that the sender then takes it again.
+   * - Bus Master Enable clear in RX DMA
+     - RX DMA's contexts stop at a Bus Master Enable clear without a reset as at a quiesce, and their frames are dropped under VF disabled. This was changed by reading, and no test clears Bus Master Enable with RX frames in contexts.
    * - RX DMA wait cap and on-chip answers
      - ``RX_WAIT_CAP`` counts a context from the take until its descriptor and first translation are in, whether the host or the chip answers, so a cap of 2 also limits a working function to 2 frames in that phase. At its share of the line among twelve VFs this rarely binds, but one VF alone at line rate needs the reset value.
    * - Queue manager hand-out margin
@@ -200,9 +196,5 @@ test in the suite.
      - While a frame waits for a completion timeout, its ring's later descriptors are parked and the other rings of the port keep sending, but once 11 descriptors of the function are parked the queue manager holds the function, and its other rings wait for the timeout too (about 42,000 cycles at the reset ``CPL_TIMEOUT``), because the hold is per function. In ``dv/unit/dma_tx`` dma_tx_lost_cpl, whose four rings are of one function, 11 were parked only at the end of the 4,000 cycles before the timeout. No test drives a longer wait with one function. A hold per ring in the queue manager would remove it.
    * - TX quiesce behind another function's frame in one ring
      - A quiescing function's frame is dropped outside the send order only when it is the first waiting frame of its ring on the port. If ``QMAP`` gives a queue pair to another function while its TX ring still has frames in TX DMA, a frame of one function can wait behind a frame of the other in that ring, and its quiesce then waits until the port sends that frame. The specification asks software to change ``QMAP`` only after busy has cleared. No test drives it.
-   * - Parked 9,216-byte frame behind smaller frames (DR-38)
-     - A parked head that lacks chunks waits while the port queue admits frames that fit, so a parked 9,216-byte frame can wait for as long as frames of other functions' rings of fewer chunks keep the buffer short. Found by reading. The unit testbench drives the bypass (dma_tx_probe_park) but not a long wait, because its lost-completion load uses the rings of one function, which the queue manager holds once 11 of its descriptors are parked.
-   * - Ring cap after a parked one-chunk frame (DR-39)
-     - With the parking queue full, a one-chunk frame of a ring can be admitted from the port queue in the cycle after the parked frame of the same ring, on a cap answer formed before the parked frame was counted, so the ring passes its cap or its two frames by one frame. Found by reading.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.

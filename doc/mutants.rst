@@ -270,7 +270,7 @@ tree only.
      - waived
    * - M11
      - dma_tx
-     - ``hep_dma_tx_send.sv:361``
+     - ``hep_dma_tx_send.sv:362``
      - control
      - bit
      - ``push_last = 1'b1;``
@@ -432,7 +432,7 @@ tree only.
      - killed
    * - M34
      - dma_tx
-     - ``hep_dma_tx_ctx.sv:218``
+     - ``hep_dma_tx_ctx.sv:224``
      - data
      - arith
      - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
@@ -459,7 +459,7 @@ tree only.
      - killed
    * - M38
      - dma_tx
-     - ``hep_dma_tx.sv:119``
+     - ``hep_dma_tx.sv:123``
      - data
      - arith
      - ``assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};``
@@ -468,7 +468,7 @@ tree only.
      - equivalent
    * - M40
      - dma_rx
-     - ``hep_dma_rx_intake.sv:260``
+     - ``hep_dma_rx_intake.sv:265``
      - control
      - const
      - ``for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_func``
