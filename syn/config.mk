@@ -106,6 +106,15 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export NUM_CORES        ?= $(shell nproc)
 
+# The queue manager holds 79 register-file macros, and with the settings
+# above the strip beside its descriptor store could not be routed. Its die is
+# larger, and each macro keeps a wider halo, so that the pins of neighbouring
+# macros face channels the router can cross.
+ifeq ($(HEP_UNIT),queue_mgr)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 6 4
+endif
+
 # Units have thousands of ports on a small die, so pins take every track
 # rather than every second one
 ifneq ($(HEP_UNIT),)
