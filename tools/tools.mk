@@ -80,7 +80,14 @@ PNR_WORK     = $(abspath $(BUILD))/pnr/$(1)
 PNR_NETLIST  = $(call PNR_WORK,$(1))/netlist/hep_$(1).v
 PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath syn/config.mk) HEP_UNIT=$(1) \
-                 WORK_HOME=$(call PNR_WORK,$(1)) NUM_CORES=$(JOBS) PNR_TOOL=$(PNR)
+                 WORK_HOME=$(call PNR_WORK,$(1)) NUM_CORES=$(JOBS) PNR_TOOL=$(PNR) \
+                 $(PNR_OPTIONS_$(1))
+
+# The queue manager's balanced tree reaches its registers about 510 ps after
+# the clock port, which leaves its combinational TLP TX request outputs too
+# little of their 889 ps budget. laypnr may skew its tree by up to 300 ps
+# where a data path gains from it, and hold repair pads what that costs.
+PNR_OPTIONS_queue_mgr = CTS_ARGS='-useful_skew 300'
 
 pnr-%:
 	@command -v $(SYNTH) >/dev/null && command -v $(PNR) >/dev/null || \
