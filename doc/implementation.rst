@@ -315,7 +315,7 @@ hep_cpl_tracker  32 tags     38,456     53,615   56,705/56,705    0    184.4    
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
 hep_dma_tx       reduced     172,165    210,760  215,490/215,490  0    35.6      69.5     435.5     9.7      pass
-hep_queue_mgr    8 pairs     132,478    191,328  195,299/195,299  0    -478.2    33.4     -250.7    7.5      fail
+hep_queue_mgr    8 pairs     133,319    184,947  188,913/188,913  0    -73.4     38.5     415.0     14.8     fail
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -393,8 +393,47 @@ repair its worst setup slack at WC was -245.8 ps, on the path above, with a
 total of -34,788.5 ps. Global routing then ended with congestion
 (GRT-0116), worst in the strip beside the descriptor store macros at the
 left edge of the die, where 3,902 nets cross an edge of 3,948 tracks. The
-flow stopped there, before detailed routing, so the table above keeps the
-first layout. No second proof of equivalence was run.
+flow stopped there, before detailed routing, so that layout has no row in
+the table. No second proof of equivalence was run.
+
+In the third round only the layout settings of the unit changed at first. In a
+floorplan with a core utilization of 40 % and macro halos of 2 µm, the macros
+were packed with channels of about 3 µm in front of their pin edges.
+``syn/config.mk`` now gives ``hep_queue_mgr`` a core utilization of 30 % (a
+die 354 µm square in place of 307 µm) and macro halos of 6 µm across and 4 µm
+along the rows. At these settings global routing leaves no gcell edge short of
+tracks, and the router ends with no violation.
+
+The first layout at these settings, on the RTL of commit 814862a (the stages
+of ``make pnr-queue_mgr`` run one at a time), synthesized to 132,723 cells and
+had 178,373 after layout, with 79 macros. All 182,342 nets were routed with no
+violation, hold was met at both corners (30.9 ps at WC, 11.5 ps at BC) and
+setup at BC (377.3 ps), but setup missed at WC by 68.0 ps, with a total of
+-4,904.3 ps over 95 endpoints. The flow took about 45 minutes on two cores.
+The balanced clock tree reaches every register 500 to 550 ps after the clock
+port, which leaves an output with logic behind its register little of its 889
+ps budget. 84 of the endpoints were ``qmgr_tlptx_req`` and
+``qmgr_tlptx_req_valid``, which pass through the record select of the
+writeback and the select between writeback and descriptor read. The others
+were the prefetch intake registers (-43.0 ps), one bit of the TX done FIFO
+(-9.2 ps) and two bits of ``qmgr_dmatx_desc`` (-0.7 ps). In trials of clock
+tree synthesis alone on the placed design, sink clusters of up to 64
+registers, a longer distance between tree buffers and slew targets of 60 ps
+and 90 ps moved the latency of the tree by less than 40 ps.
+
+The final layout of the round therefore lets the clock tree be skewed by up to
+300 ps where a data path gains from it (tools README, section 3.4). It was run
+on commit 20c2f5f, which holds the RTL of commit eadddf7 (descriptor tags
+taken in ring order). The prefetch intake path was not registered in that RTL.
+Every one of its 188,913 nets was routed with no violation, and hold and BC
+setup were met, but setup missed at WC by 73.4 ps, with a total of -427.8 ps
+over 13 endpoints (``make pnr-queue_mgr``, 37 minutes on two cores). The
+outputs of the TLP TX request now meet their budget. Nine of the endpoints are
+the prefetch intake registers, fed from the completion line data (-73.4 ps),
+and the others are a pair register of the register decode (-35.0 ps), two bits
+of the TX done FIFO and one writeback address (no worse than -9.7 ps). The table
+above gives this layout. No proof of equivalence was run on it, because it did
+not pass.
 
 ``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
 below. Each default is the package size, which the top keeps, so the default

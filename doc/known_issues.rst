@@ -32,7 +32,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its last round. Its best figures are those of the first layout (132,478 cells after synthesis), which routes every net without violations and meets hold, but misses setup by 478.2 ps at WC and 250.7 ps at BC on its done readies and fill outputs against the port budgets (``make pnr-queue_mgr``). Those outputs are now registered. The second layout, with 135,175 cells, still missed setup by 245.8 ps at WC after clock tree synthesis, from ``rst_n`` to ``qmgr_dmarx_desc_req_ready``, and stopped at global routing on congestion beside the descriptor store macros. That ready is now registered too, but no layout has run on it, and the path from the completion line data into the prefetch intake registers (-274.0 ps WC in the first layout) is unchanged. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from, which is the present RTL but for ``hep_dma_rx`` (see Equivalence): ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its third round (``make pnr-queue_mgr`` at commit 20c2f5f, on the RTL of commit eadddf7). Its die is now larger and its macro halos wider, and the clock tree may be skewed where a data path gains. Synthesis gives 133,319 cells and layout 184,947. Every net is routed without violations, and hold and BC setup are met, but setup misses by 73.4 ps at WC (total -427.8 ps over 13 endpoints), mostly on the path from the completion line data into the prefetch intake registers, which is still not registered. The round's first layout, on a balanced clock tree, missed by 68.0 ps at WC on the TLP TX request outputs, with a total of -4,904.3 ps. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit 10aca53, at 172,165 cells after synthesis and 210,760 after layout, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs, and ``hep_dma_rx`` was laid out and proved before the translation context field of the package grew from 6 to 7 bits for the TX pin slots.
    * - Gate level
