@@ -81,16 +81,6 @@ not fail CI.
      - Host TX of 256-byte frames whose buffers all cross a page, see the missed targets above.
    * - ``dv/top`` rx_jumbo_cold
      - Cold 9 KB frames, see the missed targets above.
-   * - ``dv/unit/dma_tx`` dma_tx_probe_bme
-     - TX contexts of a function whose Bus Master Enable is cleared without a reset go on taking tags and issuing reads (design review DR-35). The probe saw 9 reads of 9,216-byte frames leave up to 244 cycles after the clear (``make test``).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_ack
-     - TX DMA's quiesce acknowledge rises in the cycle after the request when the function holds nothing, and falls again when a descriptor of the function that was handed out before the quiesce reaches the intake stage (DR-36). In the probe it rose in cycle 29 and fell in cycle 30 (``make test``).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_count
-     - A failed frame whose context ended before its function's quiesce is counted as TX error when the quiesce drops it, where the specification counts no frame dropped by the quiesce (DR-37).
-   * - ``dv/unit/dma_tx`` dma_tx_probe_park
-     - A parked head below its ring's cap that lacks chunks is passed by the port queue's head, 16 times in the lost-completion load (DR-38, ``make test``).
-   * - ``dv/top`` rand_hunt_7501
-     - Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500`` at commit 814862a). In its last epoch a hot reset with traffic busy fires the configuration-space checker's ``a_quiesce_ack_hold`` for acknowledge unit 4 (``g_unit[4]``) at cycle 550,922, within 8 cycles of the run's note of the hot reset (cycle 550,914), while the host holds every read as the run does around a hot reset. Every scoreboard, counter and register check of the run passes. It is the failure described under the quiesce acknowledge of RX DMA among the verification gaps, which no earlier seed had shown on the present tree. The cause was not looked for.
 
 Verification gaps
 -----------------
@@ -104,7 +94,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - Quiesce acknowledge of RX DMA
-     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. RX DMA's acknowledge now stays up under its request once raised, and its reset acknowledge waits until the function claims no context, which removes the pattern found by reading (design review DR-36). The firing was not reproduced, so the change is not confirmed as its cure. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
+     - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. RX DMA's acknowledge now stays up under its request once raised, and its reset acknowledge waits until the function claims no context, which removes the pattern found by reading (design review DR-36). Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500``) fired the assertion for acknowledge unit 4 in a hot reset with traffic busy at commit 814862a, and passes on the RTL with this change (``dv/top`` rand_hunt_7501, ``make test``). Which change cured it was not traced, so the link rests on the run alone. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
