@@ -360,6 +360,8 @@ module hep_dma_tx_frames
   logic                   grant_valid;
   logic                   next_load;
   logic                   next_dropped;
+  logic [     CHUNKS-1:0] scan_onehot;
+  logic                   grant_dropped;
 
   assign sendable = rec_valid_q & rec_ready_q & rec_head_q & ~next_onehot_q &
                     ~(take_valid_q ? take_onehot_q : '0);
@@ -381,14 +383,20 @@ module hep_dma_tx_frames
   assign next_load    = grant_valid && (!next_valid_q || pick_take);
   assign next_dropped = drop_take && (scan_q == next_index_q);
 
+  // The scan may drop the granted frame in the cycle it loads. The register
+  // then stays empty, so that the sender never takes a freed record, and the
+  // grant is masked bit by bit to keep the OR tree off the one-hot flags.
+  assign scan_onehot   = drop_take ? CHUNKS'(1) << scan_q : '0;
+  assign grant_dropped = (grant_onehot & scan_onehot) != '0;
+
   // The waiting frame's flag is cleared when the register empties
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_valid_q  <= 1'b0;
       next_onehot_q <= '0;
     end else if (next_load) begin
-      next_valid_q  <= 1'b1;
-      next_onehot_q <= grant_onehot;
+      next_valid_q  <= !grant_dropped;
+      next_onehot_q <= grant_onehot & ~scan_onehot;
     end else if (pick_take || next_dropped) begin
       next_valid_q  <= 1'b0;
       next_onehot_q <= '0;
@@ -420,7 +428,7 @@ module hep_dma_tx_frames
     if (pick_take) begin
       take_onehot_q <= next_onehot_q;
     end else if (drop_take) begin
-      take_onehot_q <= CHUNKS'(1) << scan_q;
+      take_onehot_q <= scan_onehot;
     end
   end
 
