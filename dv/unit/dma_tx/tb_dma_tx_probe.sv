@@ -10,6 +10,8 @@ module tb_dma_tx_probe;
   localparam int unsigned PROBE_FUNC = 2;
   localparam int unsigned BME_GRACE = 16;
   localparam int unsigned BME_CLEAR_CYCLES = 3000;
+  localparam int unsigned RACE_ROUNDS = 400;
+  localparam int unsigned RACE_GAP = 600;
 
   // The bench is named dut so that the random start state of the simulator
   // reaches the design under test, which is then dut.dut
@@ -19,6 +21,7 @@ module tb_dma_tx_probe;
   bit              ack_test;
   bit              count_test;
   bit              park_test;
+  bit              race_test;
   int unsigned     park_passed;
   int unsigned     violations;
   string           first_violation;
@@ -33,6 +36,7 @@ module tb_dma_tx_probe;
     ack_test         = $test$plusargs("probe_ack");
     count_test       = $test$plusargs("probe_count");
     park_test        = $test$plusargs("probe_park");
+    race_test        = $test$plusargs("probe_race");
     park_passed      = 0;
     violations       = 0;
     first_violation  = "";
@@ -234,6 +238,54 @@ module tb_dma_tx_probe;
   end
 
   // ===========================================================================
+  // Quiesce drop of a frame loaded for sending
+  // ===========================================================================
+
+  // The function is quiesced and reset again and again while its frames pass
+  // through the ports, until the drop scan takes a frame in the cycle that
+  // frame is loaded as a port's next frame. The sender must not take a
+  // record that has left.
+  int unsigned race_seen;
+  int unsigned race_rounds;
+
+  initial begin
+    race_seen   = 0;
+    race_rounds = 0;
+    if (race_test) begin
+      wait (dut.configured);
+      while (race_seen == 0 && race_rounds < RACE_ROUNDS &&
+             dut.descs_made + 200 < dut.desc_target) begin
+        repeat (RACE_GAP) @(negedge dut.clk);
+        dut.quiesce_function(PROBE_FUNC);
+        race_rounds++;
+      end
+      $display("probe: %0d quiesce rounds, %0d drops in the cycle of a load", race_rounds,
+               race_seen);
+    end
+  end
+
+  for (genvar q = 0; q < TX_PORTS; q++) begin : g_race
+    always @(posedge dut.clk) begin
+      if (race_test && dut.rst_n) begin
+        if (dut.dut.g_port[q].u_port.u_frames.drop_take &&
+            dut.dut.g_port[q].u_port.u_frames.next_load &&
+            dut.dut.g_port[q].u_port.u_frames.grant_onehot[dut.dut.g_port[q].u_port.u_frames.scan_q]) begin
+          race_seen++;
+          $display("probe: cycle %0d: port %0d drops record %0d as it loads for sending", dut.cycle,
+                   q, dut.dut.g_port[q].u_port.u_frames.scan_q);
+        end
+        if (dut.dut.g_port[q].u_port.u_frames.pick_take &&
+            (!dut.dut.g_port[q].u_port.u_frames.rec_valid_q[dut.dut.g_port[q].u_port.u_frames.next_index_q] ||
+             dut.dut.g_port[q].u_port.u_frames.take_valid_q &&
+             dut.dut.g_port[q].u_port.u_frames.take_record_q == dut.dut.g_port[q].u_port.u_frames.pick_record)) begin
+          violation($sformatf("port %0d sends record %0d, which has left",
+                              q, dut.dut.g_port[q].u_port.u_frames.next_index_q));
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Verdict
   // ===========================================================================
 
@@ -243,6 +295,8 @@ module tb_dma_tx_probe;
       $display("TEST FAILED (probe: Bus Master Enable was never cleared)");
     end else if (ack_test && !ack_seen && violations == 0) begin
       $display("TEST FAILED (probe: no quiesce acknowledge seen)");
+    end else if (race_test && race_seen == 0 && violations == 0) begin
+      $display("TEST FAILED (probe: no drop met a load in %0d quiesce rounds)", race_rounds);
     end else if (violations != 0) begin
       $display("TEST FAILED (probe: %0d faults, first: %s)", violations, first_violation);
     end else begin
