@@ -178,8 +178,6 @@ test in the suite.
      - One source gets an acceptance every cycle only while every class has credits for the largest request (17 data credits). Otherwise it waits two cycles between acceptances, because egress sees requests through registers, and a request from an idle source is accepted at the earliest two cycles after it is first presented. A blind grant is counted as taking the largest request of every class for a cycle, which can hold back a grant to another source by a cycle under tight credits.
    * - RX DMA quiesce acknowledge beside a new offer
      - The acknowledge waits while a port offers a frame of the function, but a port that is still announcing an offer (its function shown, valid not yet high) is not seen. Such a frame can be taken in the cycle the acknowledge rises. It is dropped at the intake head under VF disabled without a context, so no TLP follows, but its blocks are released a few cycles after the acknowledge. The acknowledge stays up, and the reset acknowledge waits for that drop. No unit test drives such a frame.
-   * - ``dv/top`` vf_flr_repeat after the registered frame pick
-     - Since TX DMA's next frame of each port waits in a register, ``vf_flr_repeat`` fails on the port checker's ``a_take_once``, then ``a_give_owned``, ``a_ring_order`` and ``a_pick_whole``, with the same failure at the same time with and without the fixes of DR-35 to DR-39 (``make test``). The likely cause, found by reading and not confirmed, is a frame that the quiesce scan drops in the cycle in which it is loaded into the waiting register, so that the sender then takes it again.
    * - Bus Master Enable clear in RX DMA
      - RX DMA's contexts stop at a Bus Master Enable clear without a reset as at a quiesce, and their frames are dropped under VF disabled. This was changed by reading, and no test clears Bus Master Enable with RX frames in contexts.
    * - RX DMA wait cap and on-chip answers
