@@ -9,9 +9,13 @@
 # wall time, so mutant runs get more
 MUTANT_SIM_TIMEOUT ?= 1200
 
+# The proof of M38 splits the TX DMA top into about 3,800 partitions, and on
+# a loaded machine the split alone took 7 minutes, so proofs get more time too
+MUTANT_EQY_TIMEOUT ?= 2400
+
 mutants:
 	@command -v slang >/dev/null && command -v eqy >/dev/null || { echo "mutants need slang and eqy"; exit 127; }
-	HEP_SIM_TIMEOUT=$(MUTANT_SIM_TIMEOUT) python3 dv/mutants/run.py -j $(JOBS)
+	HEP_SIM_TIMEOUT=$(MUTANT_SIM_TIMEOUT) HEP_EQY_TIMEOUT=$(MUTANT_EQY_TIMEOUT) python3 dv/mutants/run.py -j $(JOBS)
 
 mutants-draw:
 	python3 dv/mutants/draw.py
