@@ -359,11 +359,13 @@ unit testbench at this size use only tags, lines and functions within it.
 The table below gives each unit that was laid out. Each row was measured by
 ``make pnr-UNIT`` for its unit (``make pnr-stats`` for ``hep_stats``), at the
 size given by its row in ``syn/config.mk``. The rows of ``hep_parser``,
-``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``,
-and ``hep_acl`` were measured on the RTL of commit 3703df1,
-the row of ``hep_dma_rx`` on that of commit 17ac292, and the rows of
-``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` on those of commits
-421be43, 58e64d3 and cc29c72, after the FIFO's push ready became a flop. Cells are counted after synthesis and after layout, hold
+``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx``
+and ``hep_acl`` were measured on the RTL of commit 3703df1, the row of
+``hep_dma_rx`` on that of commit 17ac292 and the row of ``hep_dma_tx`` on
+that of commit afb44af. The rows of ``hep_tlp_tx``, ``hep_irq`` and
+``hep_cpl_tracker`` were measured on commits 421be43, 58e64d3 and cc29c72,
+and the row of ``hep_queue_mgr`` on commit f6976e0, after the FIFO's push
+ready became a flop. Cells are counted after synthesis and after layout, hold
 buffers included, and macros are counted apart. Slacks are the worst of each
 kind in picoseconds at the end of the flow.
 
@@ -385,7 +387,7 @@ hep_cpl_tracker  32 tags     38,351     53,132   56,223/56,223    0    230.7    
 hep_flow_table   32 buckets  57,452     80,265   84,426/84,426    0    125.8     20.1     521.2     14.5     pass
 hep_xlate        4 walkers   68,839     82,391   83,867/83,867    0    197.7     50.3     525.2     14.0     pass
 hep_dma_tx       reduced     177,852    216,346  221,089/221,089  0    11.9      60.0     418.4     14.6     pass
-hep_queue_mgr    8 pairs     133,319    184,947  188,913/188,913  0    -73.4     38.5     415.0     14.8     fail
+hep_queue_mgr    8 pairs     136,874    191,865  195,837/195,837  0    -6.1      41.4     440.8     18.0     fail
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======
 
 ``hep_acl`` is laid out with 16 of its 256 rules, where synthesis gives
@@ -508,8 +510,17 @@ outputs of the TLP TX request now meet their budget. Nine of the endpoints are
 the prefetch intake registers, fed from the completion line data (-73.4 ps),
 and the others are a pair register of the register decode (-35.0 ps), two bits
 of the TX done FIFO and one writeback address (no worse than -9.7 ps). The
-table above gives this layout. No proof of equivalence was run on it, because
-it did not pass.
+No proof of equivalence was run on it, because it did not pass.
+
+One more layout at the same settings ran on commit f6976e0, whose RTL
+registers the prefetch intake and takes the FIFO's ready from a flop. It
+synthesized to 136,874 cells and had 191,865 after layout, with 79 macros.
+Every one of its 195,837 nets was routed with no violation, hold was met at
+both corners (41.4 ps at WC, 18.0 ps at BC) and setup at BC (440.8 ps), and
+setup at WC missed by 6.1 ps at a single endpoint, bit 29 of a writeback
+address register (``u_wb.addr_q``), which the adder of the ring's base and
+offset feeds (``make pnr-queue_mgr``, 48 minutes on two cores). The table
+above gives this layout, the best of the three rounds.
 
 ``hep_flow_table`` and ``hep_xlate`` take the size parameters in the table
 below. Each default is the package size, which the top keeps, so the default
@@ -658,7 +669,7 @@ hep_flow_table   80,265        an x constant and an x of an array   pass        
                  (83 macros)   index
 hep_xlate        82,391        an x constant and an x of an array   pass        134            pass
                  (12 macros)   index
-hep_queue_mgr    191,328       an x constant and an x of an array   fail (WC    280            pass
+hep_queue_mgr    191,865       an x constant and an x of an array   fail (WC    280            pass
                  (79 macros)   index                                setup)
 hep_dma_tx       216,346       an x constant                        pass        224            pass
                  (58 macros)
@@ -669,9 +680,9 @@ was proved. In every unit the netlist of the layout was the same, byte for
 byte, as a synthesis of the sources that were proved.
 
 ``hep_queue_mgr`` at 8 pairs and 256 chunks was laid out and proved from the
-sources of commit e743fc8 (``make pnr-queue_mgr`` and
-``make equiv-queue_mgr``). Its layout missed setup, and the routed netlist
-was proved all the same.
+sources of commit f6976e0 (``make pnr-queue_mgr`` and
+``make equiv-queue_mgr``). Its layout missed setup by 6.1 ps, and the routed
+netlist was proved all the same.
 
 Where the reference holds an unknown value, the proof lets the netlist take
 any value there. The table below gives each kind of unknown that the eight

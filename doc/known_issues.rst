@@ -32,9 +32,9 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx`` passes both at commit 17ac292, after its page numbers were restructured and the translation context field of the package grew from 6 to 7 bits, at 50,530 cells after synthesis and 64,463 after layout, with 235.9 ps of setup slack at WC (``make pnr-dma_rx``). The FIFO's push ready became a flop at commit 3bf5941, which changes every unit that holds a FIFO, and of these units only ``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` were laid out and proved again after it (commits 421be43, 58e64d3 and cc29c72). ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its third round (``make pnr-queue_mgr`` at commit 20c2f5f, on the RTL of commit eadddf7). Its die is now larger and its macro halos wider, and the clock tree may be skewed where a data path gains. Synthesis gives 133,319 cells and layout 184,947. Every net is routed without violations, and hold and BC setup are met, but setup misses by 73.4 ps at WC (total -427.8 ps over 13 endpoints), mostly on the path from the completion line data into the prefetch intake registers. That path now passes through a register (commit 4261c43), but no layout has run on that RTL. The round's first layout, on a balanced clock tree, missed by 68.0 ps at WC on the TLP TX request outputs, with a total of -4,904.3 ps. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit afb44af, at 177,852 cells after synthesis and 216,346 after layout, with 11.9 ps of WC setup slack, far above 40,000 cells because its data path has no size parameter.
+     - ``make pnr-UNIT`` and ``make equiv-UNIT`` pass for fifteen units, each on the RTL it was laid out from: ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size, and ``hep_dma_rx`` (8 contexts), ``hep_acl`` (16 rules), ``hep_irq`` (16 VFs), ``hep_classify`` (512 VLANs), ``hep_port`` (16 blocks and 16 functions), ``hep_cpl_tracker`` (32 tags), ``hep_flow_table`` (32 buckets), ``hep_xlate`` (4 walkers) and ``hep_dma_tx`` at reduced sizes. ``hep_dma_rx`` passes both at commit 17ac292, after its page numbers were restructured and the translation context field of the package grew from 6 to 7 bits, at 50,530 cells after synthesis and 64,463 after layout, with 235.9 ps of setup slack at WC (``make pnr-dma_rx``). The FIFO's push ready became a flop at commit 3bf5941, which changes every unit that holds a FIFO, and of these units only ``hep_tlp_tx``, ``hep_irq`` and ``hep_cpl_tracker`` were laid out and proved again after it (commits 421be43, 58e64d3 and cc29c72). ``hep_dma_rx``, ``hep_flow_table`` and ``hep_xlate`` stay above 40,000 cells after synthesis at those sizes, because the state of each of the 65 functions has no size parameter, and their layouts pass all the same. ``hep_queue_mgr`` at 8 pairs and 256 chunks does not pass after its third round (``make pnr-queue_mgr`` at commit 20c2f5f, on the RTL of commit eadddf7). Its die is now larger and its macro halos wider, and the clock tree may be skewed where a data path gains. Synthesis gives 133,319 cells and layout 184,947. Every net is routed without violations, and hold and BC setup are met, but setup misses by 73.4 ps at WC (total -427.8 ps over 13 endpoints), mostly on the path from the completion line data into the prefetch intake registers. That path now passes through a register (commit 4261c43). A last layout on the RTL of commit f6976e0, with that register, synthesized to 136,874 cells and had 191,865 after layout, routed every net without violations and met hold and BC setup, and missed WC setup by 6.1 ps at one endpoint, bit 29 of a writeback address register fed by the adder of the ring's base and offset. These are the best figures of the unit. The round's first layout, on a balanced clock tree, missed by 68.0 ps at WC on the TLP TX request outputs, with a total of -4,904.3 ps. ``hep_dma_tx`` (4 contexts, 64 chunks, 4 ring slots and 16 pin numbers) passes both at commit afb44af, at 177,852 cells after synthesis and 216,346 after layout, with 11.9 ps of WC setup slack, far above 40,000 cells because its data path has no size parameter.
    * - Equivalence
-     - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its first layout, which missed setup. No single commit has all 16 proofs. ``hep_dma_rx`` was laid out and proved again at commit 17ac292, after the translation context field of the package grew from 6 to 7 bits for the TX pin slots (``make equiv-dma_rx``).
+     - ``make equiv-UNIT`` proved each of the 16 routed netlists equal to the RTL it was laid out from, at the commits given in the implementation notes, with the unknowns of the RTL listed there. ``hep_queue_mgr`` was proved from its last layout (commit f6976e0), which missed setup by 6.1 ps. No single commit has all 16 proofs. ``hep_dma_rx`` was laid out and proved again at commit 17ac292, after the translation context field of the package grew from 6 to 7 bits for the TX pin slots (``make equiv-dma_rx``).
    * - Gate level
      - ``make gate`` ran the synthesized default build of commit 682ca49: ``enum_basic`` passes on the netlist in 36 s, and every control output is known in the 256 cycles after reset from x. The runs use no timing. The TX DMA, translation and queue manager changes after that commit were not run at gate level. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat.
    * - Whole-design synthesis
@@ -185,7 +185,7 @@ test in the suite.
    * - Queue manager hand-out margin
      - One ring hands out a descriptor every 9.63 cycles over 19,500 hand-outs against the 9.9 that 256-byte line rate needs (``make test``, ``dv/unit/queue_mgr`` qm_one_ring_rate), so the pipeline stages added for timing left little margin. Beside four functions whose reads take 4,500 cycles, which the read limit holds to 2 reads each, a ring of a fifth function hands out one every 9.40 cycles (qm_slow_funcs). In that test a ring's writebacks go out one at a time, each after a pinned lookup of the ring page that the testbench answers in 2 to 114 cycles, and the next lookup starts at least 12 cycles after the pin is released. A writeback of 8 descriptors thus takes the lookup's latency and about 18 cycles, which sets the ring's rate, and a window of 5,500 hand-outs varied by up to 0.3 cycles with the draws.
    * - Queue manager drain under a held translation port
-     - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring 13 hand-outs short. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. Of 18 seeds of the scenario (717, 1617, 1807 and 3101 to 3115), 3103 alone fails with the reads of a ring taking their tags in ring order, and 3104 alone failed in the same way on the RTL before that change, so the slow drain does not come from it. The prefetch now registers each returning line before its buffers are formed. At commit 3eba6d8 that change failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way, and the seed passes with it on the present RTL.
+     - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring 13 hand-outs short. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. Of 18 seeds of the scenario (717, 1617, 1807 and 3101 to 3115), 3103 alone fails with the reads of a ring taking their tags in ring order, and 3104 alone failed in the same way on the RTL before that change, so the slow drain does not come from it. The prefetch now registers each returning line before its buffers are formed. At commit 3eba6d8 that change failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way, and the seed passes with it on the present RTL. In the CI run of the present tree, after the FIFO's ready became a flop, qm_xlate_hold_slow passed (an XPASS of ``make test``), so the drain time depends on the cycle timing of the unit. The mark stays, because the slow drain itself was not changed.
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
    * - Thin layout margins

@@ -559,13 +559,13 @@ only when its test passes.
      - Met for every size, 45.290 Mpps at 256 bytes, 8.224 Mpps at 1,500 and 1.353 Mpps at 9,216 (100.00 Gb/s on the wire), with 94.7%, 94.1% and 95.8% of the measured frames' page uses hitting the IOTLB. Before the warm-up took the first use of every buffer, the 256-byte run measured its first 384 buffers cold, saw 79.6% hits, and reached 38.16 Mpps.
    * - Host TX at line rate, 256 to 9,216 bytes
      - ``tx_line_rate_mix``
-     - Met. 99.38 Gb/s on the wire against 99.
+     - Met. 99.50 Gb/s on the wire (4.635 Mpps), with no frame dropped.
    * - Port 1 at line rate while port 0 is held off (DR-22), invalidation during the hold (DR-20)
      - ``tx_port_holdoff``
-     - Met. Port 1 sent 99.83 Gb/s on the wire while port 0 was held, and the record of every page of VF 1, whose frames waited on port 0, came 30 cycles after the command.
+     - Met. Port 1 sent 100.10 Gb/s on the wire while port 0 was held, and the record of every page of VF 1, whose frames waited on port 0, came 25 cycles after the command.
    * - Other rings while one frame waits for a completion timeout (DR-23)
      - ``tx_lost_completion``
-     - Met. Port 0 sent 99.59 Gb/s on the wire in the 5,000 cycles before the lost read, and 99.79 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,664 cycles after the read (timeout 9,000).
+     - Met. Port 0 sent 99.59 Gb/s on the wire in the 5,000 cycles before the lost read, and 99.71 Gb/s from 1,000 cycles after it until the frame was written back with status 3, 9,451 cycles after the read (timeout 9,000).
    * - Other VFs within 1% while four VFs read at 10 µs (DR-21)
      - ``rx_isolation_slow``
      - Not met. VFs 5 to 12 delivered 1,493 frames against 1,571 with every read at 1 µs (95.04%), 80 dropped under RX overflow. VFs 1 to 4 delivered 734 of 827.
