@@ -479,8 +479,16 @@ in different classes are ordered only by their acceptance. Egress accepts at
 most one request per cycle, and only while ``pcie_link_up`` was high in the
 cycle before, so one request can still be accepted in the cycle in which
 ``pcie_link_up`` falls.
-Requests accepted up to that cycle still leave, within 43 cycles of it while
-``pcie_tx_ready`` is high.
+Requests accepted up to that cycle still leave, in the order of acceptance.
+Egress holds at most 8 accepted requests besides the TLP it is sending, a TLP
+has at most 5 beats, and a TLP with data starts only once its whole payload
+has reached egress. While ``pcie_tx_ready`` is high the last of them has
+therefore left within 45 cycles of the fall of ``pcie_link_up``, or of the
+cycle in which the last of their payloads has reached egress if that is
+later. Every source but RX DMA hands over its payload with its request. RX
+DMA can have writes accepted before their payload is read from the packet
+buffer, where forwarding has priority over RX DMA for the read port, so no
+fixed bound from the fall holds for its writes.
 
 The block keeps these orders on the link:
 
