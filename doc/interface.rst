@@ -479,7 +479,7 @@ in different classes are ordered only by their acceptance. Egress accepts at
 most one request per cycle, and only while ``pcie_link_up`` was high in the
 cycle before, so one request can still be accepted in the cycle in which
 ``pcie_link_up`` falls.
-Requests accepted up to that cycle still leave, in the order of acceptance.
+Requests accepted up to that cycle still leave.
 Egress holds at most 8 accepted requests besides the TLP it is sending, a TLP
 has at most 5 beats, and a TLP with data starts only once its whole payload
 has reached egress. While ``pcie_tx_ready`` is high the last of them has
