@@ -104,6 +104,10 @@ module hep_top
   logic src_tlptx_data_valid [NUM_EGRESS_SRC];
   egress_data_t src_tlptx_data [NUM_EGRESS_SRC];
   logic tlptx_src_data_ready [NUM_EGRESS_SRC];
+  logic tlptx_cpl_sent_valid;
+  logic [TAG_W-1:0] tlptx_cpl_sent_tag;
+  logic tlptx_cpl_drop_valid;
+  logic [TAG_W-1:0] tlptx_cpl_drop_tag;
   logic client_cpl_alloc_valid [NUM_CPL_CLIENTS];
   tag_alloc_req_t client_cpl_alloc [NUM_CPL_CLIENTS];
   logic cpl_client_alloc_ready [NUM_CPL_CLIENTS];
@@ -302,7 +306,11 @@ module hep_top
       .tlptx_src_req_ready(tlptx_src_req_ready),
       .src_tlptx_data_valid(src_tlptx_data_valid),
       .src_tlptx_data(src_tlptx_data),
-      .tlptx_src_data_ready(tlptx_src_data_ready)
+      .tlptx_src_data_ready(tlptx_src_data_ready),
+      .tlptx_cpl_sent_valid(tlptx_cpl_sent_valid),
+      .tlptx_cpl_sent_tag(tlptx_cpl_sent_tag),
+      .tlptx_cpl_drop_valid(tlptx_cpl_drop_valid),
+      .tlptx_cpl_drop_tag(tlptx_cpl_drop_tag)
   );
 
   // =========================================================================
@@ -336,6 +344,10 @@ module hep_top
       .cpl_client_rd_data(cpl_client_rd_data),
       .client_cpl_release_valid(client_cpl_release_valid),
       .client_cpl_release_tag(client_cpl_release_tag),
+      .tlptx_cpl_sent_valid(tlptx_cpl_sent_valid),
+      .tlptx_cpl_sent_tag(tlptx_cpl_sent_tag),
+      .tlptx_cpl_drop_valid(tlptx_cpl_drop_valid),
+      .tlptx_cpl_drop_tag(tlptx_cpl_drop_tag),
       .mmio_reg_req(mmio_reg_req),
       .mmio_reg_req_valid(mmio_reg_req_valid[REG_TGT_CPL]),
       .reg_mmio_rsp_valid(reg_mmio_rsp_valid[REG_TGT_CPL]),
