@@ -86,19 +86,24 @@ module hep_irq
   // The unit works from a registered copy of the controls, acknowledges
   // included, because each bit fans out to every vector of its function and
   // the input arrives with a unit input's budget.
+  // Bus Master Enable clear holds a function's vectors as Function Mask does.
   logic [NUM_FUNC-1:0] func_reset_q;
   logic [NUM_FUNC-1:0] func_quiesce_q;
   logic [NUM_FUNC-1:0] func_open_q;
+  logic [NUM_FUNC-1:0] func_master_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       func_reset_q   <= '0;
       func_quiesce_q <= '0;
       func_open_q    <= '0;
+      func_master_q  <= '0;
     end else begin
       func_reset_q   <= cfg_func_ctrl.reset_req;
       func_quiesce_q <= cfg_func_ctrl.quiesce_req;
-      func_open_q    <= cfg_func_ctrl.msix_enable & ~cfg_func_ctrl.msix_mask;
+      func_open_q    <= cfg_func_ctrl.msix_enable & ~cfg_func_ctrl.msix_mask
+                      & cfg_func_ctrl.bus_master;
+      func_master_q  <= cfg_func_ctrl.bus_master;
     end
   end
 
@@ -409,7 +414,9 @@ module hep_irq
   // ===========================================================================
 
   logic                           engine_pick;
+  logic                           engine_withdraw;
   logic         [    INDEX_W-1:0] pick_index;
+  logic         [    INDEX_W-1:0] engine_index_q;
   logic         [ENTRY_COUNT-1:0] event_set;
   logic         [ENTRY_COUNT-1:0] entry_masked;
   logic                           mod_request;
@@ -448,7 +455,7 @@ module hep_irq
       for (int e = 0; e < ENTRY_COUNT; e++) begin
         if (entry_in_reset[e]) begin
           pending_q[e] <= 1'b0;
-        end else if (event_set[e]) begin
+        end else if (event_set[e] || (engine_withdraw && engine_index_q == INDEX_W'(e))) begin
           pending_q[e] <= 1'b1;
         end else if (engine_pick && pick_index == INDEX_W'(e)) begin
           pending_q[e] <= 1'b0;
@@ -528,13 +535,15 @@ module hep_irq
     ENGINE_SEND
   } engine_state_e;
 
-  engine_state_e               engine_state_q;
-  logic          [INDEX_W-1:0] engine_index_q;
-  logic          [       63:2] message_addr_q;
-  logic          [       31:0] message_data_q;
-  logic                        message_request;
-  logic                        message_granted;
-  logic                        message_sent;
+  engine_state_e                  engine_state_q;
+  logic          [    FUNC_W-1:0] engine_func_q;
+  logic          [ 2**FUNC_W-1:0] func_master_padded;
+  logic                           engine_master;
+  logic          [          63:2] message_addr_q;
+  logic          [          31:0] message_data_q;
+  logic                           message_request;
+  logic                           message_granted;
+  logic                           message_sent;
 
   assign engine_pick  = engine_state_q == ENGINE_IDLE && found_s2 && fresh_q[ENCODE_STAGES-1]
                       && deliverable_padded[found_index_s2];
@@ -543,8 +552,14 @@ module hep_irq
   assign engine_read = engine_state_q == ENGINE_READ && !table_write && !table_read;
   assign message_request = engine_state_q == ENGINE_SEND;
 
+  // Indexed by the registered function, so the select is one mux tree
+  assign func_master_padded = (2 ** FUNC_W)'(func_master_q);
+  assign engine_master      = func_master_padded[engine_func_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      engine_state_q <= ENGINE_IDLE;
+    end else if (engine_withdraw) begin
       engine_state_q <= ENGINE_IDLE;
     end else begin
       case (engine_state_q)
@@ -560,6 +575,7 @@ module hep_irq
   always_ff @(posedge clk) begin
     if (engine_pick) begin
       engine_index_q <= pick_index;
+      engine_func_q  <= entry_func(pick_index);
     end
     if (engine_state_q == ENGINE_DATA) begin
       message_addr_q[31:2]  <= written_padded[DWORD_ADDR_LO][engine_index_q]
@@ -578,6 +594,7 @@ module hep_irq
   logic       [ADDR_W-1:0] fq_address_q;
   logic                    fq_writing_q;
   logic                    fault_request;
+  logic                    fault_withdraw;
   logic                    fault_granted;
   logic                    fault_sent;
   logic       [      63:0] fq_read_data;
@@ -589,6 +606,7 @@ module hep_irq
     .rst_n                (rst_n),
     .pf_reset             (func_reset_q[PF_FUNC]),
     .pf_quiesce           (func_quiesce_q[PF_FUNC]),
+    .pf_master            (func_master_q[PF_FUNC]),
     .xlate_irq_fault_valid(xlate_irq_fault_valid),
     .xlate_irq_fault      (xlate_irq_fault),
     .irq_xlate_fault_ready(irq_xlate_fault_ready),
@@ -597,6 +615,7 @@ module hep_irq
     .read_offset          (mmio_reg_req.offset[7:0]),
     .read_data            (fq_read_data),
     .fault_request        (fault_request),
+    .fault_withdraw       (fault_withdraw),
     .fault_sent           (fault_sent),
     .fq_writing_q         (fq_writing_q),
     .fq_address_q         (fq_address_q),
@@ -608,6 +627,9 @@ module hep_irq
   // ===========================================================================
   // The fault writer and the message engine share the port one TLP at a time.
   // Each TLP has a single payload beat, sent after its request is accepted.
+  // Neither is given the port while its function's registered Bus Master
+  // Enable is clear, so no request of the function is presented from the
+  // second cycle after the input falls. A request already presented stays.
 
   typedef enum logic [1:0] {
     OWNER_NONE,
@@ -619,15 +641,27 @@ module hep_irq
   logic   data_pending_q;
   logic   prefer_fault_q;
   owner_e owner_next;
+  logic   message_offer;
+  logic   fault_offer;
+
+  assign message_offer = message_request && engine_master;
+  assign fault_offer   = fault_request && func_master_q[PF_FUNC];
 
   always_comb begin
     owner_next = OWNER_NONE;
-    if (fault_request && (prefer_fault_q || !message_request)) begin
+    if (fault_offer && (prefer_fault_q || !message_offer)) begin
       owner_next = OWNER_FAULT;
-    end else if (message_request) begin
+    end else if (message_offer) begin
       owner_next = OWNER_MESSAGE;
     end
   end
+
+  // A picked message that has not reached egress when its function loses Bus
+  // Master Enable goes back to its PBA bit. A fault record in the same state
+  // is dropped and counted as the queue's other drops are.
+  assign engine_withdraw = engine_state_q != ENGINE_IDLE && owner_q != OWNER_MESSAGE
+                        && !engine_master;
+  assign fault_withdraw  = fault_request && owner_q != OWNER_FAULT && !func_master_q[PF_FUNC];
 
   assign irq_tlptx_req_valid = owner_q != OWNER_NONE && !data_pending_q;
   assign irq_tlptx_data_valid = data_pending_q;
@@ -671,7 +705,7 @@ module hep_irq
       irq_tlptx_data.data[80]    = fq_record_q.access;
       irq_tlptx_data.data[95:88] = 8'h01;
     end else begin
-      irq_tlptx_req.func        = entry_func(engine_index_q);
+      irq_tlptx_req.func        = engine_func_q;
       irq_tlptx_req.addr        = {message_addr_q, 2'b00};
       irq_tlptx_req.byte_count  = BYTE_COUNT_W'(4);
       irq_tlptx_data.data[31:0] = message_data_q;
@@ -767,9 +801,8 @@ module hep_irq
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
         irq_cfg_quiesce_ack[f] <= func_quiesce_q[f]
-            && !(engine_state_q != ENGINE_IDLE && entry_func(
-          engine_index_q
-        ) == FUNC_W'(f)) && !(f == PF_FUNC && (fq_writing_q || fault_taken));
+            && !(engine_state_q != ENGINE_IDLE && engine_func_q == FUNC_W'(f))
+            && !(f == PF_FUNC && (fq_writing_q || fault_taken));
         irq_cfg_reset_ack[f] <= func_reset_q[f];
       end
     end

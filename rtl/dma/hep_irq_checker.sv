@@ -51,6 +51,28 @@ module hep_irq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       irq_tlptx_req_valid && tlptx_irq_req_ready |-> !cfg_func_ctrl.quiesced[irq_tlptx_req.func]);
 
+  // A request first presented in cycle t had its function's Bus Master
+  // Enable set in cycle t - 2. One presented earlier stays until taken.
+  logic [NUM_FUNC-1:0] master_d1_q;
+  logic [NUM_FUNC-1:0] master_d2_q;
+  logic                request_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      master_d1_q    <= '0;
+      master_d2_q    <= '0;
+      request_held_q <= 1'b0;
+    end else begin
+      master_d1_q    <= cfg_func_ctrl.bus_master;
+      master_d2_q    <= master_d1_q;
+      request_held_q <= irq_tlptx_req_valid && !tlptx_irq_req_ready;
+    end
+  end
+
+  assert_master_silent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      irq_tlptx_req_valid && !request_held_q |-> master_d2_q[irq_tlptx_req.func]);
+
   assert_fault_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       xlate_irq_fault_valid && !irq_xlate_fault_ready |=> xlate_irq_fault_valid

@@ -9,6 +9,7 @@ module hep_irq_fault
   input  logic                    rst_n,
   input  logic                    pf_reset,
   input  logic                    pf_quiesce,
+  input  logic                    pf_master,
   input  logic                    xlate_irq_fault_valid,
   input  fault_rec_t              xlate_irq_fault,
   output logic                    irq_xlate_fault_ready,
@@ -17,6 +18,7 @@ module hep_irq_fault
   input  logic       [       7:0] read_offset,
   output logic       [      63:0] read_data,
   output logic                    fault_request,
+  input  logic                    fault_withdraw,
   input  logic                    fault_sent,
   output logic                    fq_writing_q,
   output logic       [ADDR_W-1:0] fq_address_q,
@@ -54,7 +56,8 @@ module hep_irq_fault
   assign fq_full = ((fq_tail_q + 1'b1) & fq_size_mask) == (fq_head_q & fq_size_mask);
 
   // A record is taken when the writer is idle. A record that finds the queue
-  // full or disabled is dropped at once and counted.
+  // full or disabled, or the PF without Bus Master Enable, is dropped at once
+  // and counted.
   // Quiesce and reset hold records back from the next cycle on, so that no
   // path runs from the function controls to the ready output. A record taken
   // in the first cycle of a reset is discarded with the queue.
@@ -116,12 +119,19 @@ module hep_irq_fault
       end
 
       if (xlate_irq_fault_valid && irq_xlate_fault_ready) begin
-        if (!fq_enable_q || fq_full) begin
+        if (!fq_enable_q || fq_full || !pf_master) begin
           fq_overflow_q <= 1'b1;
           fq_dropped_q  <= fq_dropped_q + 1'b1;
         end else begin
           fq_writing_q <= 1'b1;
         end
+      end
+
+      // Taken, but Bus Master Enable fell before egress saw the record
+      if (fault_withdraw) begin
+        fq_writing_q  <= 1'b0;
+        fq_overflow_q <= 1'b1;
+        fq_dropped_q  <= fq_dropped_q + 1'b1;
       end
 
       // The tail moves only once egress has accepted the record

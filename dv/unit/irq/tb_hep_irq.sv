@@ -100,7 +100,10 @@ module tb_hep_irq #(
   int            last_fault_number = -1;
   int            min_dropped;
   string         scenario;
+  logic   [63:0] value_scratch;
   longint        cycle;
+  bit            egress_hold;
+  int            fault_serial;
   longint        message_times          [string]  [         $];
 
   function automatic string message_key(logic [FUNC_W-1:0] func, logic [63:0] addr,
@@ -169,8 +172,33 @@ module tb_hep_irq #(
   end
 
   always @(posedge clk) begin
-    req_ready  <= $urandom_range(0, 99) < ready_pct;
+    req_ready  <= !egress_hold && ($urandom_range(0, 99) < ready_pct);
     data_ready <= $urandom_range(0, 99) < ready_pct;
+  end
+
+  // ===========================================================================
+  // Bus Master Enable at egress
+  // ===========================================================================
+  // A request first presented in cycle t needs the function's Bus Master
+  // Enable set in cycle t - MASTER_CYCLES. A request presented earlier may
+  // stay until egress takes it.
+
+  localparam int MASTER_CYCLES = 2;
+
+  logic [NUM_FUNC-1:0] master_history[MASTER_CYCLES];
+  logic                request_held;
+  int                  master_violations;
+
+  always @(posedge clk) begin
+    if (rst_n && req_valid && !request_held && !master_history[MASTER_CYCLES-1][req.func]) begin
+      $error("request of function %0d first presented %0d or more cycles after its Bus Master Enable fell",
+             req.func, MASTER_CYCLES);
+      errors++;
+      master_violations++;
+    end
+    request_held = req_valid && !req_ready;
+    for (int n = MASTER_CYCLES - 1; n > 0; n--) master_history[n] = master_history[n-1];
+    master_history[0] = cfg_func_ctrl.bus_master;
   end
 
   // ===========================================================================
@@ -680,6 +708,247 @@ module tb_hep_irq #(
   endtask
 
   // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+
+  task automatic set_master(int func, bit value);
+    @(posedge clk);
+    #1;
+    cfg_func_ctrl.bus_master[func] = value;
+  endtask
+
+  function automatic logic [19:0] pba_offset(int func);
+    return func == 0 ? PF_MSIX_PBA : 20'(VF_MSIX_PBA);
+  endfunction
+
+  task automatic check_pba(int func, logic [63:0] expected, string when);
+    logic [63:0] value;
+    reg_read(7'(func), func != 0, pba_offset(func), value);
+    check(value == expected, $sformatf("function %0d PBA %0h %s, expected %0h", func, value, when,
+                                       expected));
+  endtask
+
+  task automatic wait_presented(int func, int byte_count);
+    int waited;
+    waited = 0;
+    while (!(req_valid && req.func == 7'(func) && req.byte_count == 13'(byte_count))
+           && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 200, $sformatf("no request of function %0d presented", func));
+  endtask
+
+  // Fault record number n carries IOVA n * 4 KB and function n % 3 + 1
+  task automatic send_fault();
+    bit accepted;
+    @(posedge clk);
+    #1;
+    fault_valid  = 1'b1;
+    fault.func   = 7'((fault_serial % 3) + 1);
+    fault.reason = XL_PERMISSION;
+    fault.iova   = 64'(fault_serial) * 64'h1000;
+    fault.access = ACCESS_WRITE;
+    accepted     = 1'b0;
+    while (!accepted) begin
+      @(negedge clk);
+      accepted = fault_ready;
+      @(posedge clk);
+      #1;
+    end
+    fault_valid = 1'b0;
+    fault_serial++;
+  endtask
+
+  task automatic start_fault_queue();
+    fq_log              = 4;
+    fq_base             = 64'h0000_0041_7000_0000;
+    fq_expected_index   = 0;
+    fq_written          = 0;
+    reg_write(0, 1'b0, PF_FAULTQ_BASE + 20'h00, fq_base);
+    reg_write(0, 1'b0, PF_FAULTQ_BASE + 20'h08, 64'h100 | 64'(fq_log));
+  endtask
+
+  task automatic check_fault_queue(int written, int dropped, string when);
+    logic [63:0] value;
+    check(fq_written == written, $sformatf("%0d fault records written %s, expected %0d",
+                                           fq_written, when, written));
+    reg_read(0, 1'b0, PF_FAULTQ_BASE + 20'h20, value);
+    check(value[63:32] == 32'(dropped) && value[0] == (dropped > 0), $sformatf(
+          "FQ_STATUS %0h %s, expected %0d dropped", value, when, dropped));
+    reg_read(0, 1'b0, PF_FAULTQ_BASE + 20'h18, value);
+    check(value == 64'(written), $sformatf("FQ_TAIL %0d %s, expected %0d", value, when, written));
+  endtask
+
+  // Events of a function without Bus Master Enable set its PBA bits, and
+  // each pending vector sends one message once the bit is set again
+  task automatic scenario_bus_master();
+    int last_vf;
+    int sent;
+    int pending;
+    last_vf = VFS;
+    program_entry(0, 0, 1'b1);
+    program_entry(0, 5, 1'b0);
+    program_entry(1, 1, 1'b0);
+    program_entry(2, 0, 1'b0);
+    program_entry(2, 3, 1'b0);
+    program_entry(last_vf, 7, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+
+    // Held in the PBA while clear, other functions unaffected
+    set_master(0, 1'b0);
+    set_master(2, 1'b0);
+    set_master(last_vf, 1'b0);
+    raise(2, 0, 1'b1);
+    raise(2, 3, 1'b0);
+    raise(2, 0, 1'b0);
+    raise(last_vf, 7, 1'b0);
+    raise(0, 5, 1'b1);
+    raise(1, 1, 1'b0);
+    wait_cycles(300);
+    check(message_count(0, 5) == 0 && message_count(2, 0) == 0 && message_count(2, 3) == 0
+          && message_count(last_vf, 7) == 0, "message sent without Bus Master Enable");
+    check(message_count(1, 1) == 1, "VF 1 held by the Bus Master Enable of other functions");
+    check_pba(0, 64'h20, "without Bus Master Enable");
+    check_pba(2, 64'h9, "without Bus Master Enable");
+    check_pba(last_vf, 64'h80, "without Bus Master Enable");
+
+    // One message per pending vector once set again
+    set_master(0, 1'b1);
+    set_master(2, 1'b1);
+    set_master(last_vf, 1'b1);
+    wait_cycles(100);
+    check(message_count(0, 5) == 1 && message_count(2, 0) == 1 && message_count(2, 3) == 1
+          && message_count(last_vf, 7) == 1, "pending vectors not sent once after the set");
+    check_pba(0, 64'h0, "after the set");
+    check_pba(2, 64'h0, "after the set");
+    check_pba(last_vf, 64'h0, "after the set");
+
+    // Picked while egress holds a fault record: the message has not been
+    // presented when the bit falls, so it returns to the PBA
+    start_fault_queue();
+    egress_hold = 1'b1;
+    send_fault();
+    wait_presented(0, 16);
+    raise(2, 0, 1'b0);
+    wait_cycles(30);
+    check(req_valid && req.byte_count == 13'd16, "fault record no longer presented");
+    check_pba(2, 64'h0, "with the message picked");
+    set_master(2, 1'b0);
+    wait_cycles(10);
+    check_pba(2, 64'h1, "after the fall with the message picked");
+    egress_hold = 1'b0;
+    wait_cycles(100);
+    check(fq_written == 1, "fault record did not leave");
+    check(message_count(2, 0) == 1, "picked message sent without Bus Master Enable");
+    set_master(2, 1'b1);
+    wait_cycles(50);
+    check(message_count(2, 0) == 2, "returned message not sent once after the set");
+    check_pba(2, 64'h0, "after the returned message was sent");
+
+    // The fall at every offset from the event: one message or one PBA bit
+    for (int offset = 0; offset < 16; offset++) begin
+      sent = message_count(2, 3);
+      raise(2, 3, offset % 2);
+      wait_cycles(offset);
+      set_master(2, 1'b0);
+      wait_cycles(40);
+      reg_read(2, 1'b1, pba_offset(2), value_scratch);
+      pending = int'(value_scratch[3]);
+      check(message_count(2, 3) - sent + pending == 1, $sformatf(
+            "fall %0d cycles after the event: %0d messages and PBA %0h", offset,
+            message_count(2, 3) - sent, value_scratch));
+      set_master(2, 1'b1);
+      wait_cycles(50);
+      check(message_count(2, 3) - sent == 1, $sformatf(
+            "fall %0d cycles after the event: %0d messages after the set", offset,
+            message_count(2, 3) - sent));
+    end
+    check_pba(2, 64'h0, "after the offsets");
+    check(master_violations == 0, "requests presented after the Bus Master Enable fall");
+  endtask
+
+  // PF fault records that arrive while the PF has no Bus Master Enable are
+  // dropped and counted as for a full queue
+  task automatic scenario_bus_master_fault();
+    int written;
+    int dropped;
+    program_entry(0, 0, 1'b1);
+    program_entry(1, 2, 1'b0);
+    cfg_func_ctrl.msix_enable = '1;
+    start_fault_queue();
+
+    for (int n = 0; n < 3; n++) send_fault();
+    wait_cycles(30);
+    check_fault_queue(3, 0, "with Bus Master Enable");
+
+    set_master(0, 1'b0);
+    for (int n = 0; n < 4; n++) send_fault();
+    wait_cycles(30);
+    check_fault_queue(3, 4, "without Bus Master Enable");
+
+    // The VFs named in the records do not matter
+    set_master(0, 1'b1);
+    set_master(1, 1'b0);
+    set_master(2, 1'b0);
+    set_master(3, 1'b0);
+    for (int n = 0; n < 3; n++) send_fault();
+    wait_cycles(30);
+    check_fault_queue(6, 4, "without the VFs' Bus Master Enable");
+    set_master(1, 1'b1);
+    set_master(2, 1'b1);
+    set_master(3, 1'b1);
+
+    // Taken while egress holds a message, not presented when the bit falls
+    egress_hold = 1'b1;
+    raise(1, 2, 1'b0);
+    wait_presented(1, 4);
+    send_fault();
+    wait_cycles(10);
+    check(req_valid && req.func == 7'd1 && req.byte_count == 13'd4, "message no longer presented");
+    set_master(0, 1'b0);
+    wait_cycles(5);
+    egress_hold = 1'b0;
+    wait_cycles(50);
+    check(message_count(1, 2) == 1, "held message did not leave");
+    check_fault_queue(6, 5, "after a taken record lost Bus Master Enable");
+
+    // Written again once set
+    set_master(0, 1'b1);
+    for (int n = 0; n < 2; n++) send_fault();
+    wait_cycles(30);
+    check_fault_queue(8, 5, "after the set");
+    check_pba(0, 64'h1, "after the fault records");
+
+    // The fall at every offset from a record's arrival: the record is
+    // written or dropped, and none is presented late
+    written = 8;
+    dropped = 5;
+    for (int offset = -3; offset < 6; offset++) begin
+      fork
+        begin
+          if (offset > 0) wait_cycles(offset);
+          set_master(0, 1'b0);
+        end
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          send_fault();
+        end
+      join
+      wait_cycles(30);
+      reg_read(0, 1'b0, PF_FAULTQ_BASE + 20'h20, value_scratch);
+      check(fq_written - written + int'(value_scratch[63:32]) - dropped == 1, $sformatf(
+            "fall %0d cycles after a record: %0d written and %0d dropped", offset,
+            fq_written - written, int'(value_scratch[63:32]) - dropped));
+      written = fq_written;
+      dropped = int'(value_scratch[63:32]);
+      set_master(0, 1'b1);
+      wait_cycles(10);
+    end
+    check(master_violations == 0, "requests presented after the Bus Master Enable fall");
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
 
@@ -701,6 +970,10 @@ module tb_hep_irq #(
     void'($value$plusargs("CONSUME_EVERY=%d", consume_every));
     void'($value$plusargs("MIN_DROPPED=%d", min_dropped));
     cfg_func_ctrl = '0;
+    cfg_func_ctrl.bus_master = '1;
+    egress_hold   = 1'b0;
+    fault_serial  = 0;
+    master_violations = 0;
     reg_req       = '0;
     reg_req_valid = 1'b0;
     fault_valid   = 1'b0;
@@ -724,6 +997,8 @@ module tb_hep_irq #(
         "mod_flr":       scenario_mod_flr();
         "table_dwords":  scenario_table_dwords();
         "vf_range":      scenario_vf_range();
+        "bus_master":       scenario_bus_master();
+        "bus_master_fault": scenario_bus_master_fault();
         default: begin
           $error("unknown scenario %s", scenario);
           errors++;
