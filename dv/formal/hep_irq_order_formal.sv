@@ -45,6 +45,9 @@ module hep_irq_order_formal
   // Unit under test
   // ===========================================================================
 
+  logic        req_valid;
+  egress_req_t req;
+
   /* verilator lint_off PINCONNECTEMPTY */
   hep_irq #(
     .VFS(VFS)
@@ -54,8 +57,8 @@ module hep_irq_order_formal
     .cfg_func_ctrl        (cfg_func_ctrl),
     .irq_cfg_quiesce_ack  (),
     .irq_cfg_reset_ack    (),
-    .irq_tlptx_req_valid  (),
-    .irq_tlptx_req        (),
+    .irq_tlptx_req_valid  (req_valid),
+    .irq_tlptx_req        (req),
     .tlptx_irq_req_ready  (tlptx_irq_req_ready),
     .irq_tlptx_data_valid (),
     .irq_tlptx_data       (),
@@ -86,9 +89,37 @@ module hep_irq_order_formal
     .close_set     (ENTRIES'(dut.event_set)),
     .pick_valid    (dut.engine_pick),
     .pick_index    (dut.pick_index),
+    .withdraw_valid(dut.engine_withdraw),
     .message_accept(dut.message_granted),
     .message_index (dut.engine_index_q),
     .watch_entry_i (watch_entry)
   );
+
+
+  // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+  // A request first presented in cycle t had its function's Bus Master
+  // Enable set in cycle t - 2
+
+  logic [NUM_FUNC-1:0] master_d1_q;
+  logic [NUM_FUNC-1:0] master_d2_q;
+  logic                request_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      master_d1_q    <= '0;
+      master_d2_q    <= '0;
+      request_held_q <= 1'b0;
+    end else begin
+      master_d1_q    <= cfg_func_ctrl.bus_master;
+      master_d2_q    <= master_d1_q;
+      request_held_q <= req_valid && !tlptx_irq_req_ready;
+    end
+  end
+
+  p_master_silent :
+  assert property (@(posedge clk) !rst_n || !req_valid || request_held_q
+                   || master_d2_q[req.func]);
 
 endmodule

@@ -15,6 +15,7 @@ module hep_irq_order_props
   input logic [ENTRIES-1:0] close_set,
   input logic               pick_valid,
   input logic [INDEX_W-1:0] pick_index,
+  input logic               withdraw_valid,
   input logic               message_accept,
   input logic [INDEX_W-1:0] message_index,
   input logic [INDEX_W-1:0] watch_entry_i
@@ -28,13 +29,16 @@ module hep_irq_order_props
   // An event that moderation takes for an entry is held until a window of
   // the entry closes. The entry then owes a message until the message engine
   // picks it, and a pick arms the entry until egress accepts the message
-  // request. An event taken while a message is on its way is held for the
-  // next window, so it never counts for a pick already made.
+  // request. A picked message withdrawn for Bus Master Enable disarms the
+  // entry, which owes the message again. An event taken while a message is on
+  // its way is held for the next window, so it never counts for a pick
+  // already made.
 
   for (genvar t = 0; t < TRACKED; t++) begin : g_track
     logic [INDEX_W-1:0] id;
     logic               pick;
     logic               close;
+    logic               withdraw;
     logic               held_q;
     logic               owed_q;
     logic               armed_q;
@@ -42,6 +46,7 @@ module hep_irq_order_props
     assign id   = WATCH_ALL ? INDEX_W'(t) : watch_entry_i;
     assign pick = pick_valid && pick_index == id;
     assign close = close_set[id];
+    assign withdraw = withdraw_valid && message_index == id;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -50,9 +55,9 @@ module hep_irq_order_props
         armed_q <= 1'b0;
       end else begin
         held_q <= (event_taken && event_index == id) || (held_q && !close);
-        owed_q <= close || (owed_q && !pick);
+        owed_q <= close || withdraw || (owed_q && !pick);
         if (pick) armed_q <= 1'b1;
-        else if (message_accept && message_index == id) armed_q <= 1'b0;
+        else if ((message_accept || withdraw_valid) && message_index == id) armed_q <= 1'b0;
       end
     end
 
@@ -64,6 +69,9 @@ module hep_irq_order_props
 
     p_message_picked :
     assert property (@(posedge clk) !rst_n || !message_accept || message_index != id || armed_q);
+
+    p_withdraw_picked :
+    assert property (@(posedge clk) !rst_n || !withdraw || armed_q);
   end
 
 endmodule

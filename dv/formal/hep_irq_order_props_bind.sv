@@ -12,6 +12,7 @@ bind hep_irq hep_irq_order_props #(
   .close_set     (event_set),
   .pick_valid    (engine_pick),
   .pick_index    (pick_index),
+  .withdraw_valid(engine_withdraw),
   .message_accept(message_granted),
   .message_index (engine_index_q),
   .watch_entry_i ('0)
