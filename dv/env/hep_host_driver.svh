@@ -147,6 +147,7 @@ class hep_host_driver;
       int high = (ring.length_max > 0) ? ring.length_max : tx_length_max;
       length = low + $urandom_range(high - low);
       fill_tx(ring, buffer, length);
+      buffer_reads(ring, buffer, length, 0, 0);
     end
     env.write_descriptor(ring.func, ring.base, ring.tail, buffer, length);
     ring.slot_buffer[ring.tail] = buffer;
@@ -168,6 +169,22 @@ class hep_host_driver;
                                            : 8'(offset + sequence_number * 7);
         env.host.write8(phys + i, value);
       end
+    end
+  endfunction
+
+  // Forbids or allows reads of a TX buffer, page by page for a VF
+  function void buffer_reads(hep_driven_ring ring, bit [63:0] buffer, int length, bit forbid,
+                             longint unsigned from_cycle);
+    for (int b = 0; b < length; b += 4096 - int'((buffer + b) & 64'hFFF)) begin
+      bit [63:0] phys = buffer_phys(ring.func, buffer + b);
+      int chunk = 4096 - int'((buffer + b) & 64'hFFF);
+      if (chunk > length - b) chunk = length - b;
+      if (forbid)
+        env.monitor.forbid_reads(ring.func, phys, chunk, from_cycle,
+                                 $sformatf("the writeback with status 3 of TX pair %0d",
+                                           ring.pair));
+      else
+        env.monitor.allow_reads(ring.func, phys, chunk);
     end
   endfunction
 
@@ -255,6 +272,16 @@ class hep_host_driver;
       if (status == DESC_ST_OK) begin
         ring.frames_ok++;
         ring.frame_bytes += length;
+      end
+      // A read error ends every read of the frame at its writeback
+      if (status == DESC_ST_READ_ERROR) begin
+        longint unsigned written = env.vif.cycle;
+        for (int i = env.host.writes.size() - 1; i >= 0; i--)
+          if (env.host.writes[i].link_order == ring.last_writeback_order) begin
+            written = env.host.writes[i].cycle;
+            break;
+          end
+        buffer_reads(ring, buffer, ring.slot_length[index], 1, written);
       end
       return;
     end

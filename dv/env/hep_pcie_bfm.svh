@@ -26,6 +26,14 @@ class hep_rc_driver;
   longint unsigned   completion_done[int];
   longint unsigned   completions_sent[int];
 
+  // Non-posted requests by tag, for the attributes of their completions
+  hep_tlp            requests[int];
+
+  // PF BAR0 and CPL_TIMEOUT as the host has written them
+  bit [31:0]         pf_bar_low;
+  bit [31:0]         pf_bar_high;
+  int                cpl_timeout = CPL_TIMEOUT_DEFAULT;
+
   function new(hep_vif_t vif);
     this.vif = vif;
   endfunction
@@ -36,10 +44,29 @@ class hep_rc_driver;
     np_credits = NP_REQ_MAX;
     np_outstanding = 0;
     waiting.delete();
+    requests.delete();
+    cpl_timeout = CPL_TIMEOUT_DEFAULT;
   endfunction
 
   function void send(hep_tlp tlp);
+    if (tlp.tlp_class() == TLP_CLASS_NON_POSTED) requests[tlp.tag] = tlp;
+    observe_setting(tlp);
     send_queue.push_back(tlp);
+  endfunction
+
+  // A PF FLR or hot reset returns CPL_TIMEOUT to its reset value, which is
+  // not followed here. The value kept is then the smaller one, so the tag
+  // quarantine check only gets weaker.
+  function void observe_setting(hep_tlp tlp);
+    bit [63:0] bar = {pf_bar_high, pf_bar_low[31:4], 4'h0} & ~64'hF_FFFF;
+    if (tlp.fmt_type == FT_CFGWR0 && tlp.completer_id[7:0] == 0 && tlp.first_be == 4'hF) begin
+      bit [31:0] value = {tlp.data[3], tlp.data[2], tlp.data[1], tlp.data[0]};
+      if (tlp.register_number == 10'h004) pf_bar_low = value;
+      if (tlp.register_number == 10'h005) pf_bar_high = value;
+    end
+    if (tlp.is_mem_write() && tlp.address == bar + 64'h9_0000 && tlp.first_be == 4'hF &&
+        tlp.data.size() >= 4)
+      cpl_timeout = int'({tlp.data[3], tlp.data[2], tlp.data[1], tlp.data[0]});
   endfunction
 
   function int queued_completions();
@@ -305,6 +332,19 @@ class hep_tx_monitor;
   longint unsigned   silent_from[int];
   longint unsigned   last_request[int];
 
+  // Host view of each tag: the read that holds it, and for a read the host
+  // never answers the end of its quarantine
+  hep_tlp            tag_read[256];
+  longint unsigned   tag_lost_at[256];
+  bit                tag_lost[256];
+
+  // Reads that the block has reported ended, by function and byte range
+  int                ended_func[$];
+  bit [63:0]         ended_start[$];
+  bit [63:0]         ended_stop[$];
+  longint unsigned   ended_from[$];
+  string             ended_what[$];
+
   byte unsigned      bytes[$];
   bit                in_tlp;
 
@@ -318,12 +358,72 @@ class hep_tx_monitor;
   function void on_reset();
     in_tlp = 0;
     bytes.delete();
-    foreach (tag_busy[i]) tag_busy[i] = 0;
+    foreach (tag_busy[i]) begin
+      tag_busy[i] = 0;
+      tag_lost[i] = 0;
+    end
   endfunction
 
-  // Called by the host when the last completion of a tag leaves or it times out
+  // Called by the host when the last completion of a tag leaves
   function void release_tag(int tag);
     tag_busy[tag] = 0;
+    tag_lost[tag] = 0;
+  endfunction
+
+  // Called by the host when it decides never to answer a read. The tag
+  // stays busy until twice CPL_TIMEOUT after the read left, the earliest
+  // end of its quarantine.
+  function void lose_tag(int tag);
+    tag_lost[tag] = 1;
+    tag_lost_at[tag] = (tag_read[tag] != null) ? tag_read[tag].cycle : vif.cycle;
+  endfunction
+
+  function bit tag_outstanding(int tag);
+    if (!tag_busy[tag]) return 0;
+    if (tag_lost[tag] && vif.cycle >= tag_lost_at[tag] + 2 * longint'(rc.cpl_timeout)) begin
+      release_tag(tag);
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Reads that must not leave
+  // ===========================================================================
+
+  // No read of function f into [start, start + bytes) may leave after
+  // from_cycle, the cycle in which the block reported it ended. Reads
+  // already logged are checked too.
+  function void forbid_reads(int f, bit [63:0] start, longint unsigned bytes,
+                             longint unsigned from_cycle, string what);
+    ended_func.push_back(f);
+    ended_start.push_back(start);
+    ended_stop.push_back(start + bytes);
+    ended_from.push_back(from_cycle);
+    ended_what.push_back(what);
+    foreach (read_log[i]) check_ended(read_log[i], ended_func.size() - 1);
+  endfunction
+
+  // Software owns the range again, as when a buffer is posted anew
+  function void allow_reads(int f, bit [63:0] start, longint unsigned bytes);
+    for (int i = ended_func.size() - 1; i >= 0; i--)
+      if (ended_func[i] == f && ended_start[i] < start + bytes && start < ended_stop[i]) begin
+        ended_func.delete(i);
+        ended_start.delete(i);
+        ended_stop.delete(i);
+        ended_from.delete(i);
+        ended_what.delete(i);
+      end
+  endfunction
+
+  function void check_ended(hep_tlp tlp, int index);
+    bit [63:0] start = tlp.first_byte();
+    bit [63:0] stop = start + tlp.request_bytes();
+    if (tlp.requester_id[7:0] != ended_func[index] || tlp.cycle <= ended_from[index] ||
+        !(start < ended_stop[index] && ended_start[index] < stop))
+      return;
+    hep_check::fail($sformatf("%s left at cycle %0d, %0d cycles after %s", tlp.describe(),
+                              tlp.cycle, tlp.cycle - ended_from[index], ended_what[index]));
   endfunction
 
   task run();
@@ -369,8 +469,11 @@ class hep_tx_monitor;
     hep_check::ok(tlp.data.size() == 4 * tlp.payload_dw(),
                   $sformatf("pcie_tx %s carries %0d bytes for Length %0d", tlp.name(),
                             tlp.data.size(), tlp.length));
-    hep_check::ok(tlp.tc == 0 && tlp.attr == 0 && !tlp.td && !tlp.ep,
-                  $sformatf("pcie_tx %s sets TC, attributes, TD or EP", tlp.describe()));
+    hep_check::ok(!tlp.td && !tlp.ep, $sformatf("pcie_tx %s sets TD or EP", tlp.describe()));
+    if (tlp.is_completion()) check_completion_attributes(tlp);
+    else
+      hep_check::ok(tlp.tc == 0 && tlp.attr == 0,
+                    $sformatf("pcie_tx %s sets TC or attributes", tlp.describe()));
     credits.consume(tlp);
     counts[tlp.tlp_class()]++;
 
@@ -392,9 +495,17 @@ class hep_tx_monitor;
       write_bytes_total += count;
       host.record_write(tlp.link_order, tlp.cycle, start, tlp.requester_id, payload);
     end else if (tlp.is_mem_read()) begin
-      hep_check::ok(!tag_busy[tlp.tag] && tlp.tag < NUM_TAGS,
-                    $sformatf("read tag %0d reused or out of range", tlp.tag));
+      hep_check::ok(tlp.tag < NUM_TAGS, $sformatf("read tag %0d out of range", tlp.tag));
+      if (tag_outstanding(tlp.tag))
+        hep_check::fail($sformatf("%s reuses the tag of %s, which left at cycle %0d and is %s",
+                                  tlp.describe(), tag_read[tlp.tag].describe(),
+                                  tag_read[tlp.tag].cycle,
+                                  tag_lost[tlp.tag] ? "not answered and within twice CPL_TIMEOUT"
+                                                    : "not yet answered by the host"));
       tag_busy[tlp.tag] = 1;
+      tag_lost[tlp.tag] = 0;
+      tag_read[tlp.tag] = tlp;
+      foreach (ended_func[i]) check_ended(tlp, i);
       read_bytes_total += tlp.request_bytes();
       read_log.push_back(tlp);
       void'(reads.try_put(tlp));
@@ -405,6 +516,17 @@ class hep_tx_monitor;
     end else begin
       hep_check::fail($sformatf("pcie_tx unexpected TLP %s", tlp.describe()));
     end
+  endfunction
+
+  // TC, relaxed ordering and no-snoop come from the request, and ID-based
+  // ordering is clear because IDO Completion Enable is not implemented
+  function void check_completion_attributes(hep_tlp tlp);
+    hep_tlp request = rc.requests.exists(tlp.tag) ? rc.requests[tlp.tag] : null;
+    bit [2:0] tc = (request != null) ? request.tc : 3'd0;
+    bit [2:0] attr = (request != null) ? {1'b0, request.attr[1:0]} : 3'd0;
+    hep_check::ok(tlp.tc == tc && tlp.attr == attr,
+                  $sformatf("pcie_tx %s with TC %0d attributes %03b, expected TC %0d attributes %03b",
+                            tlp.describe(), tlp.tc, tlp.attr, tc, attr));
   endfunction
 
   function void check_request(hep_tlp tlp);
@@ -437,6 +559,7 @@ class hep_host_read;
   longint unsigned due;
   hep_tlp          parts[$];
   bit              built;
+  bit              answered;
 endclass
 
 class hep_host_responder;
@@ -607,15 +730,18 @@ class hep_host_responder;
         int tag = eligible[$urandom_range(eligible.size() - 1)];
         if (!pending[tag].built) build(pending[tag]);
         if (pending[tag].parts.size() > 0) begin
+          pending[tag].answered = 1;
           if (last_tag >= 0 && tag != last_tag && pending.exists(last_tag)) reorder_count++;
           rc.send(pending[tag].parts.pop_front());
           completion_count++;
           last_tag = tag;
         end
         if (pending[tag].parts.size() == 0) begin
+          bit answered = pending[tag].answered;
           outstanding_bytes -= pending[tag].request.request_bytes();
           pending.delete(tag);
-          monitor.release_tag(tag);
+          if (answered) monitor.release_tag(tag);
+          else monitor.lose_tag(tag);
         end
       end
     end
