@@ -54,9 +54,6 @@ class hep_rc_driver;
     send_queue.push_back(tlp);
   endfunction
 
-  // A PF FLR or hot reset returns CPL_TIMEOUT to its reset value, which is
-  // not followed here. The value kept is then the smaller one, so the tag
-  // quarantine check only gets weaker.
   function void observe_setting(hep_tlp tlp);
     bit [63:0] bar = {pf_bar_high, pf_bar_low[31:4], 4'h0} & ~64'hF_FFFF;
     if (tlp.fmt_type == FT_CFGWR0 && tlp.completer_id[7:0] == 0 && tlp.first_be == 4'hF) begin
@@ -378,9 +375,14 @@ class hep_tx_monitor;
     tag_lost_at[tag] = (tag_read[tag] != null) ? tag_read[tag].cycle : vif.cycle;
   endfunction
 
+  // A PF FLR or hot reset returns CPL_TIMEOUT to its reset value, which the
+  // root complex does not follow, so the smaller of that and the value last
+  // written is taken
   function bit tag_outstanding(int tag);
+    longint unsigned timeout = (rc.cpl_timeout < CPL_TIMEOUT_DEFAULT) ? rc.cpl_timeout
+                                                                      : CPL_TIMEOUT_DEFAULT;
     if (!tag_busy[tag]) return 0;
-    if (tag_lost[tag] && vif.cycle >= tag_lost_at[tag] + 2 * longint'(rc.cpl_timeout)) begin
+    if (tag_lost[tag] && vif.cycle >= tag_lost_at[tag] + 2 * timeout) begin
       release_tag(tag);
       return 0;
     end
