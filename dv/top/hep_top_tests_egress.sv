@@ -4,19 +4,19 @@
 
     // Test bounds, not design limits
     localparam int EGRESS_READ_WAIT     = 3000;
-    localparam int EGRESS_SECOND_POST   = 300;
-    localparam int EGRESS_ERROR_POLL    = 2330;
-    localparam int EGRESS_CREDIT_RETURN = 300;
     localparam int EGRESS_TX_HOLD       = 3000;
     localparam int EGRESS_FLR_READY     = 10000;
     localparam int EGRESS_AFTER_RELEASE = 3000;
     localparam int EGRESS_MESSAGE_WAIT  = 200;
 
-    // Specified values
+    // Stimulus of the held reads
     localparam int HELD_CPL_TIMEOUT     = 700;
+    localparam int HELD_SECOND_POST     = 300;
+    localparam int HELD_ERROR_POLL      = 2330;
+    localparam int HELD_CREDIT_RETURN   = 300;
+
+    // Register bits
     localparam int AER_UNSUPPORTED      = 20;
-    localparam int AER_POISONED_TLP     = 12;
-    localparam int STATUS_PARITY        = 15;
 
     task run_egress(string name, output bit known);
       known = 1;
@@ -130,10 +130,10 @@
                  env.monitor.read_log[index].tag, env.monitor.read_log[index].cycle);
 
       // Ring 1's read waits at egress
-      env.wait_cycles(EGRESS_SECOND_POST);
+      env.wait_cycles(HELD_SECOND_POST);
       held_rx_post(first_pair + 1, base[1], 0, 2);
       env.ring_tail(first_pair + 1, 0, 2);
-      env.wait_cycles(EGRESS_ERROR_POLL);
+      env.wait_cycles(HELD_ERROR_POLL);
       hep_check::equal(reads_of(base[1], 16 * 2, read_mark), 0,
                        "descriptor reads of ring 1 sent without a non-posted credit");
       ring_control(first_pair + 1, 0, control, error_seen);
@@ -150,7 +150,7 @@
         held_rx_post(first_pair + r, base[r], 0, 2);
         env.ring_tail(first_pair + r, 0, 2);
       end
-      env.wait_cycles(EGRESS_CREDIT_RETURN);
+      env.wait_cycles(HELD_CREDIT_RETURN);
       return_np_credits();
       returned = env.vif.cycle;
       for (int r = 2; r < 6; r++)
@@ -348,7 +348,7 @@
       env.cfg_read(0, 12'h104, value);
       $display("poisoned_unsupported: %s, AER uncorrectable status %h", what, value);
       hep_check::ok(value[AER_UNSUPPORTED], {what, ": unsupported request not logged"});
-      hep_check::ok(!value[AER_POISONED_TLP], {what, ": logged as poisoned TLP received"});
+      hep_check::ok(!value[AER_POISONED], {what, ": logged as poisoned TLP received"});
       env.cfg_expect(0, 12'h118, AER_UNSUPPORTED, 32'h1F, {what, ": first error pointer"});
       for (int i = 0; i < request.header_dw(); i++)
         env.cfg_expect(0, 12'(12'h11C + 4 * i), header[127 - 32*i -: 32], '1,
@@ -363,8 +363,8 @@
         end
       hep_check::ok(found >= 0, {what, ": no error message"});
       if (status_func >= 0)
-        env.cfg_expect(status_func, 12'h004, 32'h1 << (16 + STATUS_PARITY),
-                       32'h1 << (16 + STATUS_PARITY), {what, ": Detected Parity Error"});
+        env.cfg_expect(status_func, 12'h004, 32'h1 << (16 + ST_DETECTED_PARITY),
+                       32'h1 << (16 + ST_DETECTED_PARITY), {what, ": Detected Parity Error"});
       env.cfg_write(0, 12'h104, '1);
       if (status_func >= 0) env.cfg_write(status_func, 12'h004, 32'hFFFF_0000, 4'b1100);
     endtask
