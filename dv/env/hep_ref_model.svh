@@ -861,9 +861,11 @@ class hep_ref_model;
     end
   endfunction
 
+  // Fault records carry the PF's requester ID, so they are dropped as at a
+  // full queue while the PF's Bus Master Enable is clear
   function void record_fault(hep_fault fault);
     int size = 1 << fq_size_log;
-    if (!fq_enable || (fq_tail + 1) % size == fq_head) begin
+    if (!fq_enable || (fq_tail + 1) % size == fq_head || !bus_master[0]) begin
       fq_dropped++;
       return;
     end

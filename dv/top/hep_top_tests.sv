@@ -49,6 +49,7 @@ package hep_top_tests_pkg;
           if (!known) run_probe(name, known);
           if (!known) run_errors(name, known);
           if (!known) run_edges(name, known);
+          if (!known) run_bus_master(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -958,6 +959,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_probe.sv"
 `include "hep_top_tests_errors.sv"
 `include "hep_top_tests_edges.sv"
+`include "hep_top_tests_bus_master.sv"
 
   endclass
 

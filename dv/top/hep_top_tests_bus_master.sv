@@ -1,0 +1,477 @@
+// =============================================================================
+// hep_top_tests_bus_master.sv : requests of functions without Bus Master Enable
+// =============================================================================
+
+    // Test bounds, not design limits
+    localparam int MASTER_PRESENT_BOUND = 64;
+    localparam int BME_EVENT_DELAY      = 200;
+    localparam int BME_HELD_WAIT        = 3000;
+    localparam int BME_MESSAGE_WAIT     = 2000;
+    localparam int BME_BUSY_WAIT        = 4000;
+    localparam int BME_RECORD_SLACK     = 1500;
+    localparam int BME_WALK_LATENCY     = 1500;
+    localparam int BME_WALK_CLEAR_DELAY = 20;
+    localparam int BME_WALK_WAIT        = 3 * BME_WALK_LATENCY + 2000;
+
+    // Specified limits
+    localparam int MASTER_DRAIN_CYCLES  = 45;
+
+    // Register values
+    localparam bit [31:0] CMD_PF_NO_MASTER = 32'h0000_0102;
+    localparam bit [31:0] CMD_PF_MASTER    = 32'h0000_0106;
+    localparam bit [31:0] CMD_VF_MASTER    = 32'h0000_0004;
+
+    task run_bus_master(string name, output bit known);
+      known = 1;
+      case (name)
+        "bme_msix_vf":      bme_msix_vf();
+        "bme_pf_ring":      bme_pf_ring();
+        "bme_fault_record": bme_fault_record();
+        "bme_inv_record":   bme_inv_record();
+        "bme_walk_level":   bme_walk_level();
+        default:            known = 0;
+      endcase
+    endtask
+
+    // =========================================================================
+    // Request cut-off at the ports
+    // =========================================================================
+
+    // A window opens at the arrival W of a CfgWr0 that clears Bus Master
+    // Enable of a function, or VF Enable for every VF, and closes at the
+    // arrival of a write that sets the bit again. From W + MASTER_PRESENT_BOUND
+    // egress may still send what it holds, which the drain count allows:
+    // cycles count only while pcie_tx_ready is high and the link partner has
+    // room for a header and a full payload of every request class.
+    bit              master_watching;
+    longint          master_cleared[NUM_FUNC];
+    longint          master_silent[NUM_FUNC];
+    int              master_drained[NUM_FUNC];
+    longint          master_last[NUM_FUNC];
+    int              master_late[NUM_FUNC];
+    bit              master_vf_enable;
+    string           master_log[$];
+
+    task master_watch();
+      if (master_watching) return;
+      master_watching = 1;
+      master_forget();
+      fork
+        master_loop();
+      join_none
+    endtask
+
+    function void master_forget();
+      foreach (master_cleared[f]) begin
+        master_cleared[f] = -1;
+        master_silent[f] = NEVER;
+        master_drained[f] = 0;
+        master_last[f] = -1;
+        master_late[f] = 0;
+      end
+    endfunction
+
+    function bit master_room();
+      int need[4] = '{1, 16, 1, 0};
+      for (int k = CREDIT_PH; k <= CREDIT_NPD; k++)
+        if (!env.credits.infinite[k] &&
+            longint'(env.credits.limit[k]) - longint'(env.credits.consumed[k]) < need[k])
+          return 0;
+      return 1;
+    endfunction
+
+    function void master_open(int f, longint arrival);
+      if (master_cleared[f] >= 0) return;
+      master_cleared[f] = arrival;
+      master_silent[f] = NEVER;
+      master_drained[f] = 0;
+      master_last[f] = -1;
+      master_late[f] = 0;
+    endfunction
+
+    function void master_close(int f, longint arrival);
+      if (master_cleared[f] < 0) return;
+      master_log.push_back(master_describe(f, arrival));
+      master_cleared[f] = -1;
+      master_silent[f] = NEVER;
+    endfunction
+
+    function string master_describe(int f, longint closed_at);
+      return $sformatf("function %0d: Bus Master Enable clear from W = %0d%s, last request at W + %0d, %0d after the cut-off",
+                       f, master_cleared[f],
+                       (closed_at >= 0) ? $sformatf(" to W + %0d", closed_at - master_cleared[f]) : "",
+                       (master_last[f] >= 0) ? master_last[f] - master_cleared[f] : -1,
+                       master_late[f]);
+    endfunction
+
+    // Configuration writes as they arrive on the RX stream
+    function void master_rx_beat(longint arrival);
+      byte unsigned bytes[$];
+      hep_tlp tlp = new();
+      int f;
+      for (int i = 0; i < 4 * BEAT_DW; i++) bytes.push_back(env.vif.pcie_rx_data[8*i +: 8]);
+      if (bytes[0] != FT_CFGWR0 || !tlp.decode(bytes)) return;
+      f = tlp.completer_id[7:0];
+      if (f >= NUM_FUNC) return;
+      if ({tlp.register_number, 2'b00} == 12'h004 && tlp.first_be[0]) begin
+        if (tlp.data[0][2]) master_close(f, arrival);
+        else master_open(f, arrival);
+      end
+      if (f == 0 && {tlp.register_number, 2'b00} == 12'h158 && tlp.first_be[0]) begin
+        if (master_vf_enable && !tlp.data[0][0])
+          for (int vf = 1; vf < NUM_FUNC; vf++) master_open(vf, arrival);
+        master_vf_enable = tlp.data[0][0];
+      end
+    endfunction
+
+    // Header beat of a TLP on the TX stream
+    function void master_tx_beat(longint cycle);
+      bit [7:0] fmt_type = env.vif.pcie_tx_data[7:0];
+      int f = int'(env.vif.pcie_tx_data[47:40]);
+      if (!(fmt_type inside {FT_MRD32, FT_MRD64, FT_MWR32, FT_MWR64})) return;
+      if (f >= NUM_FUNC || master_cleared[f] < 0) return;
+      master_last[f] = cycle;
+      if (cycle < master_silent[f]) return;
+      master_late[f]++;
+      hep_check::fail($sformatf("%s of function %0d leaves at W + %0d, after its Bus Master Enable cut-off at W + %0d",
+                                request_kind(fmt_type), f, cycle - master_cleared[f],
+                                master_silent[f] - master_cleared[f]));
+    endfunction
+
+    static function string request_kind(bit [7:0] fmt_type);
+      return fmt_type[6] ? "MWr" : "MRd";
+    endfunction
+
+    task master_loop();
+      forever begin
+        longint now;
+        bit room;
+        @(posedge env.vif.clk);
+        now = longint'(env.vif.cycle);
+        if (env.vif.rst_n !== 1'b1) begin
+          foreach (master_cleared[f]) master_close(f, now);
+          master_vf_enable = 0;
+          continue;
+        end
+        if (env.vif.pcie_rx_valid === 1'b1 && env.vif.pcie_rx_ready === 1'b1 &&
+            env.vif.pcie_rx_sop === 1'b1 && env.vif.pcie_rx_eop === 1'b1)
+          master_rx_beat(now);
+        if (env.vif.pcie_tx_valid === 1'b1 && env.vif.pcie_tx_ready === 1'b1 &&
+            env.vif.pcie_tx_sop === 1'b1)
+          master_tx_beat(now);
+        room = env.vif.pcie_tx_ready === 1'b1 && master_room();
+        foreach (master_cleared[f])
+          if (master_cleared[f] >= 0 && master_silent[f] == NEVER &&
+              now >= master_cleared[f] + MASTER_PRESENT_BOUND && room) begin
+            master_drained[f]++;
+            if (master_drained[f] >= MASTER_DRAIN_CYCLES) master_silent[f] = now + 1;
+          end
+      end
+    endtask
+
+    // Prints every window seen so far, open ones included
+    function void master_report();
+      foreach (master_log[i]) $display("bus master: %s", master_log[i]);
+      foreach (master_cleared[f])
+        if (master_cleared[f] >= 0) $display("bus master: %s (open)", master_describe(f, -1));
+    endfunction
+
+    // Waits until cycle, counted from the arrival of a configuration write
+    task wait_until(longint unsigned cycle);
+      while (env.vif.cycle < cycle) env.wait_cycles(1);
+    endtask
+
+    // =========================================================================
+    // bme_msix_vf
+    // =========================================================================
+
+    // VF 2 with MSI-X vector 0 programmed loses Bus Master Enable, and the PF
+    // then sends it a mailbox message. The event waits in the PBA until the
+    // bit is set again, and then one message leaves.
+    task bme_msix_vf();
+      bit [63:0] message = env.msix_address(2, 0);
+      longint unsigned cleared;
+      longint unsigned order;
+      int mark;
+      int found;
+
+      bring_up(4);
+      env.enable_function(2);
+      env.msix_setup(2, 0);
+      master_watch();
+      env.wait_cycles(BME_EVENT_DELAY);
+
+      // Clear, then PF_MSG and PF_TO_VF pending
+      order = next_link_order();
+      env.cfg_write(2, 12'h004, 0);
+      cleared = env.cfg_arrival;
+      wait_until(cleared + BME_EVENT_DELAY);
+      for (int w = 0; w < 4; w++) env.mmio_write(0, 20'h08100 + 20'(8 * w), 64'h2222_0000_0000_0000 + w);
+      env.mmio_write(0, 20'h08140, 1);
+      env.wait_cycles(BME_HELD_WAIT);
+      hep_check::equal(messages_to(message, order), 0,
+                       "MSI-X messages of VF 2 vector 0 while its Bus Master Enable is clear");
+      expect_register(2, 20'h01800, 1, 64'h1, "PBA bit of VF 2 vector 0 while its Bus Master Enable is clear");
+      mailbox_control_expect(2, "VF 2 after the PF message");
+
+      // Set again: the pending event is sent once
+      order = next_link_order();
+      mark = env.host.writes.size();
+      env.cfg_write(2, 12'h004, CMD_VF_MASTER);
+      wait_write_in(message, 4, mark, BME_MESSAGE_WAIT, found);
+      hep_check::ok(found >= 0, $sformatf("no message of VF 2 vector 0 within %0d cycles of the Bus Master Enable set",
+                                          BME_MESSAGE_WAIT));
+      env.wait_cycles(BME_HELD_WAIT);
+      hep_check::equal(messages_to(message, order), 1,
+                       "MSI-X messages of VF 2 vector 0 after Bus Master Enable is set again");
+      expect_register(2, 20'h01800, 0, 64'h1, "PBA bit of VF 2 vector 0 after the message");
+      void'(env.board.check_messages());
+      master_report();
+    endtask
+
+    // =========================================================================
+    // bme_pf_ring
+    // =========================================================================
+
+    // The PF keeps Memory Space Enable and loses Bus Master Enable, then posts
+    // two TX descriptors on its ring of pair 4. The ring reads nothing and sends
+    // nothing. Once the ring is disabled and idle, the bit is set, the ring is
+    // enabled afresh and two new frames go out.
+    task bme_pf_ring();
+      int q = 4;
+      bit [19:0] control = pair_block(q) + 20'h28;
+      bit [63:0] base;
+      bit [63:0] buffers[$];
+      bit [63:0] value;
+      longint unsigned cleared;
+      longint unsigned start;
+      int read_mark;
+
+      bring_up(1);
+      master_watch();
+      base = env.ring_memory(0, 0, 5);
+      env.queue_assign(q, 0, 0);
+      env.ring_setup(q, 1, base, 5, 0, 0);
+      tx_buffers(0, 0, 4, 300, buffers);
+      env.flush_writes();
+
+      // Clear, then two descriptors and TAIL
+      env.cfg_write(0, 12'h004, CMD_PF_NO_MASTER);
+      cleared = env.cfg_arrival;
+      wait_until(cleared + BME_EVENT_DELAY);
+      read_mark = env.monitor.read_log.size();
+      for (int i = 0; i < 2; i++) env.write_descriptor(0, base, i, buffers[i], 300);
+      env.ring_tail(q, 1, 2);
+      env.wait_cycles(BME_HELD_WAIT);
+      hep_check::equal(reads_of(base, 16 * 32, read_mark), 0,
+                       "descriptor reads of the PF TX ring while its Bus Master Enable is clear");
+      hep_check::equal(env.mac_tx[0].received.size() + env.mac_tx[1].received.size(), 0,
+                       "frames sent from the PF ring while its Bus Master Enable is clear");
+      expect_register(0, control + 8, 0, 64'hFFF, "TX_HEAD of the PF ring while its Bus Master Enable is clear");
+      env.mmio_read(0, control, value);
+      $display("bme_pf_ring: TX_CTRL %h with Bus Master Enable clear", value[31:0]);
+      env.model.abort_used(env.model.tx_ring[q], 0);
+
+      // Ring disabled and idle, bit set, ring enabled afresh
+      env.mmio_write(0, control, 64'h0000_0005);
+      start = env.vif.cycle;
+      do env.mmio_read(0, control, value);
+      while (value[30] && env.vif.cycle < start + BME_BUSY_WAIT);
+      hep_check::ok(!value[30], $sformatf("busy of the disabled PF ring still set after %0d cycles",
+                                          BME_BUSY_WAIT));
+      env.cfg_write(0, 12'h004, CMD_PF_MASTER);
+      env.mmio_write(0, control, 64'h0000_0105);
+      expect_register(0, control, 64'h0000_0105, 64'hC000_010F, "TX_CTRL after enable");
+      expect_register(0, control + 8, 0, 64'hFFF, "TX_HEAD after enable");
+      for (int i = 0; i < 2; i++) env.write_descriptor(0, base, i, buffers[2 + i], 300);
+      env.ring_tail(q, 1, 2);
+      env.wait_quiet(40000);
+      env.check_all();
+      expect_register(0, control + 8, 2, 64'hFFF, "TX_HEAD after the two frames");
+      master_report();
+    endtask
+
+    // =========================================================================
+    // bme_fault_record
+    // =========================================================================
+
+    // With the PF's Bus Master Enable clear, a TX descriptor of VF 1 whose
+    // buffer is not mapped fails. Its fault record is dropped and counted as
+    // for a full queue. After the set, a second fault is recorded.
+    task bme_fault_record();
+      int q = 4;
+      bit [63:0] base;
+      bit [63:0] unmapped = 64'h0000_0000_7000_0000;
+      byte unsigned records[$][$];
+      longint unsigned cleared;
+      longint unsigned order;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1);
+      master_watch();
+      base = env.ring_memory(1, ring_iova, 5);
+      env.queue_assign(q, 1, 0);
+      env.ring_setup(q, 1, base, 5, 1, 1);
+      env.flush_writes();
+
+      // Clear, then the faulting descriptor
+      env.cfg_write(0, 12'h004, CMD_PF_NO_MASTER);
+      cleared = env.cfg_arrival;
+      wait_until(cleared + BME_EVENT_DELAY);
+      order = next_link_order();
+      env.write_descriptor(1, base, 0, unmapped, 300);
+      env.ring_tail(q, 1, 1);
+      env.wait_quiet(40000);
+      env.wait_cycles(BME_HELD_WAIT);
+      fault_records(order, records);
+      hep_check::equal(records.size(), 0, "fault records written while the PF's Bus Master Enable is clear");
+      expect_register(0, 20'h30018, 0, 64'hFFF, "FQ_TAIL while the PF's Bus Master Enable is clear");
+      expect_fq_status(1, 1, "after a fault while the PF's Bus Master Enable is clear");
+      env.check_all();
+
+      // Set again: the next fault is recorded
+      env.cfg_write(0, 12'h004, CMD_PF_MASTER);
+      env.write_descriptor(1, base, 1, unmapped + 64'h1000, 300);
+      env.ring_tail(q, 1, 2);
+      env.wait_quiet(40000);
+      env.wait_cycles(500);
+      env.check_all();
+      expect_register(0, 20'h30018, 1, 64'hFFF, "FQ_TAIL after a fault with Bus Master Enable set");
+      expect_fq_status(1, 1, "after a fault with Bus Master Enable set");
+      master_report();
+    endtask
+
+    // =========================================================================
+    // bme_inv_record
+    // =========================================================================
+
+    // Whole-function invalidations of VF 1 and of function 0 are queued while
+    // the PF's Bus Master Enable is clear. Their records wait until it is set.
+    task bme_inv_record();
+      bit [63:0] record_vf;
+      bit [63:0] record_pf;
+      bit [31:0] cookie_vf = 32'hB0E1_0001;
+      bit [31:0] cookie_pf = 32'hB0E1_0000;
+      longint unsigned cleared;
+      longint unsigned set_cycle;
+      int index_vf;
+      int index_pf;
+
+      bring_up(2);
+      vf_up(1);
+      master_watch();
+      record_vf = env.host.alloc(64, 64);
+      record_pf = env.host.alloc(64, 64);
+
+      env.cfg_write(0, 12'h004, CMD_PF_NO_MASTER);
+      cleared = env.cfg_arrival;
+      wait_until(cleared + BME_EVENT_DELAY);
+      env.invalidate(1, 2, 0, 0, cookie_vf, record_vf);
+      env.invalidate(0, 2, 0, 0, cookie_pf, record_pf);
+      env.wait_cycles(BME_HELD_WAIT);
+      hep_check::ok(env.record_write(record_vf, cookie_vf) < 0,
+                    "completion record of VF 1 written while the PF's Bus Master Enable is clear");
+      hep_check::ok(env.record_write(record_pf, cookie_pf) < 0,
+                    "completion record of function 0 written while the PF's Bus Master Enable is clear");
+
+      // Set again: both records leave
+      env.cfg_write(0, 12'h004, CMD_PF_MASTER);
+      set_cycle = env.cfg_arrival;
+      env.wait_record(record_vf, cookie_vf, RECORD_BOUND + BME_RECORD_SLACK, index_vf);
+      env.wait_record(record_pf, cookie_pf, RECORD_BOUND + BME_RECORD_SLACK, index_pf);
+      env.wait_cycles(BME_HELD_WAIT);
+      hep_check::equal(messages_to(record_vf, 0) + messages_to(record_pf, 0), 2,
+                       "completion records written in all");
+      if (index_vf >= 0 && index_pf >= 0)
+        $display("bme_inv_record: records written at %0d and %0d cycles from the Bus Master Enable set",
+                 longint'(env.host.writes[index_vf].cycle) - longint'(set_cycle),
+                 longint'(env.host.writes[index_pf].cycle) - longint'(set_cycle));
+      master_report();
+    endtask
+
+    // =========================================================================
+    // bme_walk_level
+    // =========================================================================
+
+    // VF 1 walks three levels for its RX ring page, with table reads answered
+    // after 1,500 cycles. Its Bus Master Enable is cleared 20 cycles after the
+    // first table read leaves. The walk reads no further level and ends with
+    // the fault of reason 5.
+    task bme_walk_level();
+      int q = 5;
+      bit [63:0] base;
+      bit [19:0] control = pair_block(q) + 20'h08;
+      bit [63:0] value;
+      byte unsigned records[$][$];
+      longint unsigned order;
+      longint unsigned cleared;
+      longint unsigned first_read = 0;
+      longint unsigned start;
+      int read_mark;
+      int late_reads = 0;
+      int vf_records = 0;
+
+      bring_up(2);
+      env.fault_queue_setup();
+      vf_up(1, 3);
+      master_watch();
+      env.responder.latency = BME_WALK_LATENCY;
+      env.responder.jitter = 0;
+      base = env.ring_memory(1, ring_iova, 4);
+      env.queue_assign(q, 1, 0);
+      env.ring_setup(q, 0, base, 4, 1, 0);
+      for (int i = 0; i < 4; i++) begin
+        bit [63:0] buffer = buffer_iova + 64'(i) * 4096;
+        void'(env.tables[1].map_buffer(buffer, 2048));
+        env.write_descriptor(1, base, i, buffer, 2048);
+      end
+      env.flush_writes();
+
+      // First table read of the walk, then the clear
+      order = next_link_order();
+      read_mark = env.monitor.read_log.size();
+      env.ring_tail(q, 0, 4);
+      start = env.vif.cycle;
+      while (first_read == 0 && env.vif.cycle < start + BME_HELD_WAIT) begin
+        for (int i = read_mark; i < env.monitor.read_log.size() && first_read == 0; i++)
+          if (table_read(1, env.monitor.read_log[i])) first_read = env.monitor.read_log[i].cycle;
+        if (first_read == 0) env.wait_cycles(1);
+      end
+      if (!hep_check::ok(first_read != 0, "no table read of VF 1 after the RX TAIL write")) return;
+      wait_until(first_read + BME_WALK_CLEAR_DELAY);
+      env.cfg_write(1, 12'h004, 0);
+      cleared = env.cfg_arrival;
+      env.wait_cycles(BME_WALK_WAIT);
+
+      foreach (env.monitor.read_log[i])
+        if (i >= read_mark && table_read(1, env.monitor.read_log[i]) &&
+            env.monitor.read_log[i].cycle >= cleared + MASTER_PRESENT_BOUND) begin
+          late_reads++;
+          $display("bme_walk_level: table read of VF 1 at %h at W + %0d",
+                   env.monitor.read_log[i].address, env.monitor.read_log[i].cycle - cleared);
+        end
+      hep_check::equal(late_reads, 0, "table reads of VF 1 after its Bus Master Enable cut-off");
+
+      // Fault of reason 5 for the ring page
+      fault_records(order, records);
+      foreach (records[r]) if (records[r][8] == 1) begin
+        bit [63:0] iova;
+        for (int b = 0; b < 8; b++) iova[8*b +: 8] = records[r][b];
+        vf_records++;
+        hep_check::equal(records[r][9], XL_VF_DISABLED, "fault record reason of the cut walk");
+        hep_check::equal(iova[63:12], base[63:12], "fault record IOVA page of the cut walk");
+      end
+      hep_check::equal(vf_records, 1, "fault records of VF 1 for the cut walk");
+      env.mmio_read(0, control, value);
+      $display("bme_walk_level: RX_CTRL %h after the cut walk", value[31:0]);
+      master_report();
+    endtask
+
+    // An MRd of function f into a page that holds its tables
+    function bit table_read(int f, hep_tlp read);
+      if (read.requester_id[7:0] != f) return 0;
+      foreach (env.tables[f].table_pages[p])
+        if ((read.address & ~64'hFFF) == env.tables[f].table_pages[p]) return 1;
+      return 0;
+    endfunction
