@@ -12,6 +12,15 @@
     localparam int BME_WALK_LATENCY     = 1500;
     localparam int BME_WALK_CLEAR_DELAY = 20;
     localparam int BME_WALK_WAIT        = 3 * BME_WALK_LATENCY + 2000;
+    localparam int BME_RANDOM_FUNCS     = 4;
+    localparam int BME_RANDOM_CYCLES    = 60000;
+    localparam int BME_RANDOM_RING_LOG  = 7;
+    localparam int BME_RANDOM_POSTED    = 120;
+    localparam int BME_RANDOM_FIRST_Q   = 8;
+    localparam int BME_VERDICT_SLACK    = 64;
+    localparam int BME_FRAME_LIFETIME   = 4000;
+    localparam int BME_SETTLE_QUIET     = 3000;
+    localparam int BME_SETTLE_LIMIT     = 60000;
 
     // Specified limits
     localparam int MASTER_DRAIN_CYCLES  = 45;
@@ -29,6 +38,7 @@
         "bme_fault_record": bme_fault_record();
         "bme_inv_record":   bme_inv_record();
         "bme_walk_level":   bme_walk_level();
+        "bme_random":       bme_random();
         default:            known = 0;
       endcase
     endtask
@@ -133,9 +143,22 @@
       master_last[f] = cycle;
       if (cycle < master_silent[f]) return;
       master_late[f]++;
-      hep_check::fail($sformatf("%s of function %0d leaves at W + %0d, after its Bus Master Enable cut-off at W + %0d",
-                                request_kind(fmt_type), f, cycle - master_cleared[f],
-                                master_silent[f] - master_cleared[f]));
+      hep_check::fail($sformatf("%s of function %0d to %h, %0d DW, leaves at W + %0d, after its Bus Master Enable cut-off at W + %0d",
+                                request_kind(fmt_type), f, master_address(), master_length(),
+                                cycle - master_cleared[f], master_silent[f] - master_cleared[f]));
+    endfunction
+
+    // Address and Length of the request header on the TX stream
+    function bit [63:0] master_address();
+      bit [63:0] address = 0;
+      int words = env.vif.pcie_tx_data[5] ? 8 : 4;
+      for (int b = 0; b < words; b++) address = {address[55:0], env.vif.pcie_tx_data[8*(8 + b) +: 8]};
+      return address & ~64'h3;
+    endfunction
+
+    function int master_length();
+      int length = int'({env.vif.pcie_tx_data[17:16], env.vif.pcie_tx_data[31:24]});
+      return (length == 0) ? 1024 : length;
     endfunction
 
     static function string request_kind(bit [7:0] fmt_type);
@@ -475,3 +498,298 @@
         if ((read.address & ~64'hFFF) == env.tables[f].table_pages[p]) return 1;
       return 0;
     endfunction
+
+    // =========================================================================
+    // bme_random
+    // =========================================================================
+
+    // Frames sent to a function, and the windows of its Bus Master Enable
+    // clears as the configuration writes arrived
+    hep_frame        bme_rx_frames[BME_RANDOM_FUNCS][$];
+    hep_frame        bme_tx_frames[BME_RANDOM_FUNCS][$];
+    longint unsigned bme_clear_at[BME_RANDOM_FUNCS][$];
+    longint unsigned bme_set_at[BME_RANDOM_FUNCS][$];
+    bit [63:0]       bme_rx_phys[BME_RANDOM_FUNCS][BME_RANDOM_POSTED];
+    bit [63:0]       bme_rx_base[BME_RANDOM_FUNCS];
+    bit [63:0]       bme_tx_base[BME_RANDOM_FUNCS];
+    int              bme_tx_tail[BME_RANDOM_FUNCS];
+    int              bme_tx_count[BME_RANDOM_FUNCS];
+    int              bme_rx_room[BME_RANDOM_FUNCS];
+    bit              bme_rx_used[BME_RANDOM_FUNCS][int];
+    int              bme_delivered_count[BME_RANDOM_FUNCS];
+    int              bme_recoveries;
+    bit              bme_traffic_done;
+
+    function bit [63:0] bme_slot_phys(int f, bit [63:0] base, int index);
+      return (f == 0) ? base + 16 * index : phys_of(f, base + 16 * index);
+    endfunction
+
+    task bme_random_setup();
+      for (int f = 0; f < BME_RANDOM_FUNCS; f++) begin
+        int q = BME_RANDOM_FIRST_Q + f;
+        bit [63:0] rx_iova = ring_iova + 64'(f) * 64'h1_0000;
+        bit [63:0] tx_iova = rx_iova + 64'h8000;
+        if (f > 0) vf_up(f, 2 + $urandom_range(1));
+        else env.msix_setup(0, 1);
+        for (int port = 0; port < NUM_PORTS; port++) env.instance_map(port, 100 + f, f);
+        env.default_action(f, ACT_DELIVER, 0);
+        env.queue_assign(q, f, 0);
+        bme_rx_base[f] = env.ring_memory(f, rx_iova, BME_RANDOM_RING_LOG);
+        bme_tx_base[f] = env.ring_memory(f, tx_iova, BME_RANDOM_RING_LOG);
+        env.ring_setup(q, 0, bme_rx_base[f], BME_RANDOM_RING_LOG, 1, 1);
+        env.ring_setup(q, 1, bme_tx_base[f], BME_RANDOM_RING_LOG, 1, 1);
+        for (int i = 0; i < BME_RANDOM_POSTED; i++) begin
+          bit [63:0] buffer = buffer_iova + 64'(f) * 64'h100_0000 + 64'(i) * 4096;
+          bme_rx_phys[f][i] = (f == 0) ? env.host.alloc(4096, 4096) : env.tables[f].map_buffer(buffer, 2048);
+        end
+        bme_post_rx(f);
+        bme_tx_tail[f] = 0;
+        bme_tx_count[f] = 0;
+        bme_delivered_count[f] = 0;
+      end
+      env.flush_writes();
+    endtask
+
+    function bit [63:0] bme_rx_buffer(int f, int index);
+      return (f == 0) ? bme_rx_phys[f][index] : buffer_iova + 64'(f) * 64'h100_0000 + 64'(index) * 4096;
+    endfunction
+
+    task bme_post_rx(int f);
+      for (int i = 0; i < BME_RANDOM_POSTED; i++)
+        env.write_descriptor(f, bme_rx_base[f], i, bme_rx_buffer(f, i), 2048);
+      env.ring_tail(BME_RANDOM_FIRST_Q + f, 0, BME_RANDOM_POSTED);
+      bme_rx_room[f] = BME_RANDOM_POSTED - 8;
+    endtask
+
+    // One TX frame of f, byte 0 the function and bytes 1 to 4 a sequence number
+    task bme_post_tx(int f);
+      int q = BME_RANDOM_FIRST_Q + f;
+      int index = bme_tx_tail[f];
+      int count = bme_tx_count[f];
+      int length = 64 + $urandom_range(960);
+      bit [63:0] buffer = buffer_iova + 64'(f) * 64'h100_0000 + 64'h80_0000 + 64'(count) * 4096;
+      bit [63:0] phys;
+      hep_frame frame = new();
+      if (index >= BME_RANDOM_POSTED) return;
+      phys = (f == 0) ? env.host.alloc(4096, 4096) : env.tables[f].map_buffer(buffer, 4096, 1, 0);
+      if (f == 0) buffer = phys;
+      bme_tx_count[f]++;
+      for (int b = 0; b < length; b++) begin
+        byte unsigned value = (b == 0) ? 8'(f) : (b < 5) ? 8'(count >> (8 * (b - 1))) : 8'($urandom);
+        frame.bytes.push_back(value);
+        env.host.write8(phys + b, value);
+      end
+      bme_tx_frames[f].push_back(frame);
+      env.write_descriptor(f, bme_tx_base[f], index, buffer, length);
+      bme_tx_tail[f]++;
+      env.ring_tail(q, 1, bme_tx_tail[f]);
+    endtask
+
+    task bme_rx_traffic();
+      while (!bme_traffic_done) begin
+        int f = $urandom_range(BME_RANDOM_FUNCS - 1);
+        int port = $urandom_range(NUM_PORTS - 1);
+        hep_frame frame = hep_frame::udp4(64 + $urandom_range(1400), 12'(100 + f),
+                                          32'h0A00_0000 + $urandom, 32'h0A00_0002,
+                                          16'($urandom), 16'd2000);
+        if (bme_rx_room[f] > 0) begin
+          env.mac_rx[port].send(frame);
+          bme_rx_frames[f].push_back(frame);
+          bme_rx_room[f]--;
+        end
+        env.wait_cycles(100 + $urandom_range(300));
+      end
+    endtask
+
+    task bme_tx_traffic();
+      while (!bme_traffic_done) begin
+        bme_post_tx($urandom_range(BME_RANDOM_FUNCS - 1));
+        env.wait_cycles(300 + $urandom_range(700));
+      end
+    endtask
+
+    // Clears and sets of random functions, PF included, one at a time
+    task bme_events(longint unsigned stop);
+      while (env.vif.cycle < stop) begin
+        int f = $urandom_range(BME_RANDOM_FUNCS - 1);
+        env.wait_cycles(500 + $urandom_range(2500));
+        env.cfg_write(f, 12'h004, (f == 0) ? CMD_PF_NO_MASTER : 0);
+        bme_clear_at[f].push_back(env.cfg_arrival);
+        env.wait_cycles(200 + $urandom_range(2800));
+        env.cfg_write(f, 12'h004, (f == 0) ? CMD_PF_MASTER : CMD_VF_MASTER);
+        bme_set_at[f].push_back(env.cfg_arrival);
+        env.wait_cycles(BME_EVENT_DELAY);
+        bme_recover(f);
+      end
+    endtask
+
+    // A ring stopped by a failed descriptor read or writeback is disabled,
+    // waited idle and enabled afresh, as software does. The RX descriptors
+    // written back so far are counted before the ring is posted again.
+    task bme_recover(int f);
+      int q = BME_RANDOM_FIRST_Q + f;
+      for (int tx = 0; tx < 2; tx++) begin
+        bit [19:0] control = pair_block(q) + (tx ? 20'h28 : 20'h08);
+        bit [63:0] value;
+        longint unsigned start;
+        env.mmio_read(0, control, value);
+        if (!value[31]) continue;
+        env.mmio_write(0, control, 64'h0101_0000 | BME_RANDOM_RING_LOG);
+        start = env.vif.cycle;
+        do env.mmio_read(0, control, value);
+        while (value[30] && env.vif.cycle < start + BME_BUSY_WAIT);
+        if (!hep_check::ok(!value[30], $sformatf("busy of the stopped %s ring of function %0d still set after %0d cycles",
+                                                 tx ? "TX" : "RX", f, BME_BUSY_WAIT)))
+          continue;
+        bme_recoveries++;
+        if (!tx) bme_delivered_count[f] += bme_delivered(f);
+        env.mmio_write(0, control, 64'h0101_0100 | BME_RANDOM_RING_LOG);
+        if (tx) bme_tx_tail[f] = 0;
+        else bme_post_rx(f);
+      end
+    endtask
+
+    // Waits until nothing is written to the host or sent on a port for a while
+    task bme_settle();
+      longint unsigned start = env.vif.cycle;
+      longint unsigned last_change = env.vif.cycle;
+      int seen = -1;
+      while (env.vif.cycle < last_change + BME_SETTLE_QUIET && env.vif.cycle < start + BME_SETTLE_LIMIT) begin
+        int now = env.host.writes.size() + env.mac_tx[0].received.size() + env.mac_tx[1].received.size();
+        if (now != seen || env.mac_rx[0].busy() || env.mac_rx[1].busy() ||
+            env.responder.pending.size() > 0) begin
+          seen = now;
+          last_change = env.vif.cycle;
+        end
+        env.wait_cycles(16);
+      end
+      hep_check::ok(env.vif.cycle < start + BME_SETTLE_LIMIT,
+                    $sformatf("traffic still moving %0d cycles after the last event", BME_SETTLE_LIMIT));
+    endtask
+
+    // Frames whose start falls inside a clear window must count as VF
+    // disabled, and only frames that start in a clear window, or are still in
+    // flight at its start, may do so
+    function void bme_disabled_bounds(int f, output int must, output int may);
+      must = 0;
+      may = 0;
+      foreach (bme_rx_frames[f][i]) begin
+        longint sof = longint'(bme_rx_frames[f][i].sof_cycle);
+        bit in_window = 0;
+        bit near = 0;
+        foreach (bme_clear_at[f][w]) begin
+          longint cleared = longint'(bme_clear_at[f][w]);
+          longint set_cycle = (w < bme_set_at[f].size()) ? longint'(bme_set_at[f][w]) : longint'(NEVER);
+          if (sof >= cleared + BME_VERDICT_SLACK && sof + BME_VERDICT_SLACK < set_cycle) in_window = 1;
+          if (sof + BME_FRAME_LIFETIME >= cleared && sof < set_cycle + BME_VERDICT_SLACK) near = 1;
+        end
+        must += in_window;
+        may += near;
+      end
+    endfunction
+
+    // Status-0 writebacks in the RX ring of f, each matched once to a frame sent to f
+    function int bme_delivered(int f);
+      int count = 0;
+      for (int i = 0; i < BME_RANDOM_POSTED; i++) begin
+        bit [63:0] slot = bme_slot_phys(f, bme_rx_base[f], i);
+        byte unsigned wb[$];
+        byte unsigned bytes[$];
+        int found = -1;
+        env.host.read_bytes(slot, 16, wb);
+        if (!wb[11][0] || wb[10] != DESC_ST_OK) continue;
+        count++;
+        env.host.read_bytes(bme_rx_phys[f][i], int'({wb[9], wb[8]}), bytes);
+        foreach (bme_rx_frames[f][k])
+          if (!bme_rx_used[f].exists(k) && bme_rx_frames[f][k].same_bytes(bytes)) begin
+            found = k;
+            break;
+          end
+        if (hep_check::ok(found >= 0, $sformatf("RX descriptor %0d of function %0d holds %0d bytes of no frame sent to it once",
+                                               i, f, bytes.size())))
+          bme_rx_used[f][found] = 1;
+      end
+      return count;
+    endfunction
+
+    // MAC frames of f, each matched once to a TX frame that f posted
+    function int bme_sent(int f);
+      int count = 0;
+      bit used[int];
+      for (int p = 0; p < NUM_PORTS; p++)
+        foreach (env.mac_tx[p].received[r]) begin
+          hep_frame seen = env.mac_tx[p].received[r];
+          int found = -1;
+          if (seen.bytes.size() == 0 || seen.bytes[0] != f) continue;
+          count++;
+          foreach (bme_tx_frames[f][k])
+            if (!used.exists(k) && bme_tx_frames[f][k].same_bytes(seen.bytes)) begin
+              found = k;
+              break;
+            end
+          if (hep_check::ok(found >= 0, $sformatf("port %0d sent a frame of function %0d, %0d bytes, that it did not post once",
+                                                 p, f, seen.bytes.size())))
+            used[found] = 1;
+        end
+      return count;
+    endfunction
+
+    task bme_random();
+      int ready_percent = 100;
+      longint unsigned stop;
+
+      void'($value$plusargs("TX_READY=%d", ready_percent));
+      bring_up(BME_RANDOM_FUNCS - 1);
+      env.fault_queue_setup();
+      env.responder.latency = 20;
+      env.responder.jitter = 100;
+      env.monitor.ready_percent = ready_percent;
+      master_watch();
+      bme_random_setup();
+
+      // Traffic and events
+      bme_traffic_done = 0;
+      stop = env.vif.cycle + BME_RANDOM_CYCLES;
+      fork
+        bme_rx_traffic();
+        bme_tx_traffic();
+      join_none
+      bme_events(stop);
+      bme_traffic_done = 1;
+      env.wait_mac_idle(100);
+      bme_settle();
+
+      // Accounting per function
+      for (int f = 0; f < BME_RANDOM_FUNCS; f++) begin
+        longint unsigned values[NUM_COUNTERS];
+        longint unsigned received = 0;
+        int must;
+        int may;
+        bit done;
+        int delivered = bme_delivered_count[f] + bme_delivered(f);
+        int sent = bme_sent(f);
+        bit [63:0] rx_control;
+        bit [63:0] tx_control;
+        bme_disabled_bounds(f, must, may);
+        env.mmio_read(0, pair_block(BME_RANDOM_FIRST_Q + f) + 20'h08, rx_control);
+        env.mmio_read(0, pair_block(BME_RANDOM_FIRST_Q + f) + 20'h28, tx_control);
+        env.snapshot(f, values, done);
+        if (!done) continue;
+        for (int c = 0; c < NUM_COUNTERS; c++)
+          if (c != CNT_TX_SENT && c != CNT_TX_ERROR) received += values[c];
+        $display("bme_random: function %0d, %0d clears, %0d frames in, %0d delivered, %0d VF disabled (%0d to %0d allowed), %0d no descriptor, %0d of %0d TX frames sent, RX_CTRL %h, TX_CTRL %h",
+                 f, bme_clear_at[f].size(), bme_rx_frames[f].size(), values[CNT_RX_DELIVERED],
+                 values[CNT_DROP_VF_DISABLED], must, may, values[CNT_DROP_NO_DESC], values[CNT_TX_SENT],
+                 bme_tx_frames[f].size(), rx_control[31:0], tx_control[31:0]);
+        hep_check::equal(received, bme_rx_frames[f].size(),
+                         $sformatf("RX outcomes counted on row %0d", f));
+        hep_check::ok(values[CNT_DROP_VF_DISABLED] >= must && values[CNT_DROP_VF_DISABLED] <= may,
+                      $sformatf("VF disabled of row %0d reads %0d, and the clears allow %0d to %0d",
+                                f, values[CNT_DROP_VF_DISABLED], must, may));
+        hep_check::equal(values[CNT_RX_DELIVERED], delivered,
+                         $sformatf("RX delivered of row %0d against its status-0 writebacks", f));
+        hep_check::equal(values[CNT_TX_SENT], sent, $sformatf("TX sent of row %0d against its frames on the ports", f));
+      end
+      $display("bme_random: %0d rings started afresh after a stop", bme_recoveries);
+      master_report();
+    endtask
