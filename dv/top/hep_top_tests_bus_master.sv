@@ -66,6 +66,7 @@
       if (master_watching) return;
       master_watching = 1;
       master_forget();
+      master_vf_enable = env.model.vf_enable;
       fork
         master_loop();
       join_none
@@ -199,7 +200,7 @@
         if (master_cleared[f] >= 0) $display("bus master: %s (open)", master_describe(f, -1));
     endfunction
 
-    // Waits until cycle, counted from the arrival of a configuration write
+    // Waits until the given cycle of the interface count
     task wait_until(longint unsigned cycle);
       while (env.vif.cycle < cycle) env.wait_cycles(1);
     endtask
