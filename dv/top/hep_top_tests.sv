@@ -50,6 +50,7 @@ package hep_top_tests_pkg;
           if (!known) run_errors(name, known);
           if (!known) run_edges(name, known);
           if (!known) run_egress(name, known);
+          if (!known) run_bus_master(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -960,6 +961,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_errors.sv"
 `include "hep_top_tests_edges.sv"
 `include "hep_top_tests_egress.sv"
+`include "hep_top_tests_bus_master.sv"
 
   endclass
 
