@@ -116,9 +116,10 @@ module hep_tlp_tx_framer
       default:   fmt_type = TLP_MSG;
     endcase
 
-    // Completions carry the traffic class and attributes of their request
+    // Completions copy TC, relaxed ordering and no-snoop of their request.
+    // ID-based ordering stays clear, because IDO Completion Enable reads 0.
     tc   = (req.kind inside {EG_CPL, EG_CPL_D}) ? req.cpl_tc : 3'd0;
-    attr = (req.kind inside {EG_CPL, EG_CPL_D}) ? req.cpl_attr : 3'd0;
+    attr = (req.kind inside {EG_CPL, EG_CPL_D}) ? {1'b0, req.cpl_attr[1:0]} : 3'd0;
 
     dw0  = {fmt_type, 1'b0, tc, 1'b0, attr[2], 4'b0000, attr[1:0], 2'b00, length_field};
     dw3  = '0;

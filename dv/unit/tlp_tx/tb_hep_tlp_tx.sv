@@ -24,6 +24,7 @@ module tb_hep_tlp_tx;
   bit                                quiesce_enable;
   bit                                link_bounce_enable;
   bit                                throughput_mode;
+  bit                                ido_requested;
   int unsigned                       min_accept_pct;
   int unsigned                       min_beat_pct;
   int unsigned                       source_mask;
@@ -369,6 +370,7 @@ module tb_hep_tlp_tx;
       if (!item.randomize()) begin
         check(1'b0, "item randomize failed");
       end
+      if (ido_requested) item.cpl_attr[2] = 1'b1;
       // Requests of a function in reset are not started, but completions are
       if (item.counted()) begin
         while (blocked[item.func]) begin
@@ -438,6 +440,7 @@ module tb_hep_tlp_tx;
   int unsigned                  window_beats;
   int unsigned                  offsets_seen;
   int unsigned                  wide_seen;
+  int unsigned                  ido_completions;
 
   // Quiesce sequencer
   typedef enum int {
@@ -495,9 +498,12 @@ module tb_hep_tlp_tx;
     // TD, EP, TC and attributes
     check((decoder.header_byte(2) & 8'hc0) == 0, {id, ": TD or EP set"});
     if (item.kind inside {EG_CPL, EG_CPL_D}) begin
+      // ID-based ordering is clear, relaxed ordering and no-snoop are copied
       check(((decoder.header_byte(1) >> 4) & 7) == item.cpl_tc, {id, ": completion TC"});
-      check({decoder.header_byte(1) [2], decoder.header_byte(2) [5:4]} == item.cpl_attr, {
-            id, ": completion attributes"});
+      check(decoder.header_byte(1) [2] == 1'b0, {id, ": completion ID-based ordering"});
+      check(decoder.header_byte(2) [5:4] == item.cpl_attr[1:0], {
+            id, ": completion relaxed ordering or no-snoop"});
+      if (item.cpl_attr[2]) ido_completions++;
     end else begin
       check((decoder.header_byte(1) & 8'h74) == 0 && (decoder.header_byte(2) & 8'h30) == 0, {
             id, ": TC or attributes set"});
@@ -897,6 +903,7 @@ module tb_hep_tlp_tx;
     quiesce_enable     = $test$plusargs("QUIESCE");
     link_bounce_enable = $test$plusargs("LINK_BOUNCE");
     throughput_mode    = $test$plusargs("THROUGHPUT");
+    ido_requested      = $test$plusargs("IDO");
 
     partner            = new();
     decoder            = new();
@@ -985,6 +992,7 @@ module tb_hep_tlp_tx;
     if (starve_enable) check(posted_while_blocked > 0, "no posted TLP passed a blocked class");
     if (quiesce_enable) check(quiesce_rounds > 0, "no quiesce round completed");
     if (link_bounce_enable) check(link_bounces > 0, "no link bounce happened");
+    if (ido_requested) check(ido_completions > 100, "too few completions with ID-based ordering");
 
     $display("accepted %0d (rd %0d, wr %0d, cpl %0d, cpld %0d, msg %0d), beats %0d",
              accepted_total, kind_count[0], kind_count[1], kind_count[2], kind_count[3],
@@ -992,6 +1000,7 @@ module tb_hep_tlp_tx;
     $display(
       "offsets %0d, 64-bit addresses %0d, posted past blocked %0d, quiesce rounds %0d, link bounces %0d",
       offsets_seen, wide_seen, posted_while_blocked, quiesce_rounds, link_bounces);
+    $display("completions of requests with ID-based ordering %0d", ido_completions);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
