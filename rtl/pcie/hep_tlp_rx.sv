@@ -473,24 +473,26 @@ module hep_tlp_rx
             out_error = ERR_UNSUPPORTED;
           end
         end
+        // Unsupported request takes precedence over poisoned TLP received,
+        // so EP is looked at only once the request would be served
         RX_MEM_WR: begin
-          if (req_hdr_s5.poisoned) begin
-            out_error = ERR_POISONED;
-          end else if (bar_hit && mem_open && size_ok) begin
-            out_kind = OUT_MMIO;
-          end else begin
+          if (!(bar_hit && mem_open && size_ok)) begin
             out_error = ERR_UNSUPPORTED;
+          end else if (req_hdr_s5.poisoned) begin
+            out_error = ERR_POISONED;
+          end else begin
+            out_kind = OUT_MMIO;
           end
         end
         RX_CFG_RD, RX_CFG_WR: begin
-          if (req_hdr_s5.poisoned) begin
-            out_kind  = OUT_UR;
-            out_error = ERR_POISONED;
-          end else if (cfg_exists) begin
-            out_kind = OUT_CFG;
-          end else begin
+          if (!cfg_exists) begin
             out_kind  = OUT_UR;
             out_error = ERR_UNSUPPORTED;
+          end else if (req_hdr_s5.poisoned) begin
+            out_kind  = OUT_UR;
+            out_error = ERR_POISONED;
+          end else begin
+            out_kind = OUT_CFG;
           end
         end
         RX_UNSUPPORTED: begin

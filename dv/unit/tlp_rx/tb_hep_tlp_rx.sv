@@ -18,6 +18,7 @@ module tb_hep_tlp_rx;
   int unsigned                  server_delay_max;
   int unsigned                  malformed_pct;
   int unsigned                  phase_cycles;
+  bit                           poison_directed;
 
   // ===========================================================================
   // Design under test
@@ -275,6 +276,11 @@ module tb_hep_tlp_rx;
   // Beats waiting to go out on the RX stream
   tlp_beat_t          pending_beats    [ $];
 
+  // Directed TLPs and the error kind that each must log
+  rx_tlp              directed         [ $];
+  err_kind_e          directed_want    [ $];
+  int unsigned        directed_sent;
+
   // ===========================================================================
   // Header construction, from the byte layouts of the base specification
   // ===========================================================================
@@ -492,7 +498,8 @@ module tb_hep_tlp_rx;
           bit served;
           served = bar_hit && function_open(target_func) &&
             (t.length == 1 || (t.length == 2 && !t.addr[2]));
-          if (posted_write && t.poisoned) begin
+          // Unsupported request takes precedence over poisoned TLP received
+          if (served && posted_write && t.poisoned) begin
             want_err = ERR_POISONED;
           end else if (served) begin
             mem_req_t m;
@@ -524,10 +531,13 @@ module tb_hep_tlp_rx;
         T_CFGRD0, T_CFGWR0: begin
           bit exists;
           exists = (t.cfg_function <= NUM_VF) && func_ctrl.enable[t.cfg_function];
-          if (t.pick == T_CFGWR0 && t.poisoned) begin
+          if (!exists) begin
+            want_err = ERR_UNSUPPORTED;
+            want_ur  = 1;
+          end else if (t.pick == T_CFGWR0 && t.poisoned) begin
             want_err = ERR_POISONED;
             want_ur  = 1;
-          end else if (exists) begin
+          end else begin
             cfg_req_t c;
             c.write       = (t.pick == T_CFGWR0);
             c.func        = 7'(t.cfg_function);
@@ -539,9 +549,6 @@ module tb_hep_tlp_rx;
             exp_cfg.push_back(c);
             exp_cycle_cfg.push_back(cycle);
             outcome_cfg++;
-          end else begin
-            want_err = ERR_UNSUPPORTED;
-            want_ur  = 1;
           end
         end
         T_CFGRD1, T_CFGWR1, T_IORD, T_IOWR, T_MRDLK, T_ATOMIC: begin
@@ -757,8 +764,23 @@ module tb_hep_tlp_rx;
   function automatic void drive(bit stimulus_on);
     rx_tlp t;
 
-    // Next TLP once the previous one is on the stream. A non-posted one needs a credit.
-    if (stimulus_on && pending_beats.size() == 0 && $urandom_range(0, 99) >= gap_pct) begin
+    // Directed TLPs in their order, each checked first against the model
+    if (poison_directed) begin
+      if (pending_beats.size() == 0 && directed.size() != 0 && np_credits != 0) begin
+        int unsigned logged;
+        err_kind_e   want;
+        t      = directed.pop_front();
+        want   = directed_want.pop_front();
+        logged = exp_err.size();
+        build(t);
+        check(exp_err.size() == logged + 1 && exp_err[$].kind == want, $sformatf(
+              "directed TLP %0d: the model does not log %s", directed_sent, want.name()));
+        queue_beats(t);
+        tlps_sent++;
+        directed_sent++;
+        pick_count[t.pick]++;
+      end
+    end else if (stimulus_on && pending_beats.size() == 0 && $urandom_range(0, 99) >= gap_pct) begin
       t            = new();
       t.mangle_pct = malformed_pct;
       if (!t.randomize()) check(0, "TLP randomize failed");
@@ -836,6 +858,74 @@ module tb_hep_tlp_rx;
   endfunction
 
   // ===========================================================================
+  // Poisoned requests that are also unsupported
+  // ===========================================================================
+
+  // PF open, VF 1 open, VF 2 with memory space disabled, VF 3 in reset, VF 4
+  // open, and no function from 5 up
+  function automatic void poison_setup();
+    func_ctrl       = '0;
+    func_ctrl.bus   = 8'h5a;
+    bar_map.num_vfs = 7'd4;
+    for (int f = 0; f <= 4; f++) begin
+      func_ctrl.enable[f]        = 1'b1;
+      func_ctrl.memory_enable[f] = (f != 2);
+    end
+    func_ctrl.quiesce_req[3] = 1'b1;
+    func_ctrl.reset_req[3]   = 1'b1;
+    bar_map.pf_bar0          = 44'h100;
+    bar_map.vf_bar0          = 51'h4_0000;
+  endfunction
+
+  function automatic void add_poisoned(tlp_pick_e pick, target_e target, int unsigned vf_pick,
+                                       logic [19:0] offset, int unsigned length,
+                                       logic [7:0] cfg_function, bit mangle, err_kind_e want);
+    rx_tlp t;
+    t            = new();
+    t.mangle_pct = 0;
+    if (!t.randomize()) check(0, "TLP randomize failed");
+    t.pick         = pick;
+    t.target       = target;
+    t.vf_pick      = vf_pick;
+    t.bar_offset   = offset;
+    t.miss_addr    = {bar_map.pf_bar0, 20'd0} + 64'h20_0000 + 64'(offset);
+    t.wide         = 1'b0;
+    t.length       = length;
+    t.first_be     = 4'hf;
+    t.last_be      = (length == 1) ? 4'h0 : 4'hf;
+    t.cfg_function = cfg_function;
+    t.poisoned     = 1'b1;
+    t.mangle       = mangle;
+    t.length_error = 1;
+    directed.push_back(t);
+    directed_want.push_back(want);
+  endfunction
+
+  function automatic void poison_list();
+    // Unsupported requests: no BAR, memory space disabled, in reset, beyond
+    // NumVFs, too long, crossing a qword, no such function
+    add_poisoned(T_MWR, TARGET_MISS, 0, 20'h0, 1, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_MWR, TARGET_VF, 1, 20'h100, 1, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_MWR, TARGET_VF, 2, 20'h100, 1, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_MWR, TARGET_VF, 4, 20'h100, 1, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_MWR, TARGET_PF, 0, 20'h100, 3, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_MWR, TARGET_PF, 0, 20'h104, 2, 8'd0, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_CFGWR0, TARGET_PF, 0, 20'h0, 1, 8'd10, 0, ERR_UNSUPPORTED);
+    add_poisoned(T_CFGWR0, TARGET_PF, 0, 20'h0, 1, 8'd200, 0, ERR_UNSUPPORTED);
+
+    // Served requests stay poisoned, in reset included for configuration
+    add_poisoned(T_MWR, TARGET_PF, 0, 20'h100, 1, 8'd0, 0, ERR_POISONED);
+    add_poisoned(T_MWR, TARGET_VF, 0, 20'h100, 2, 8'd0, 0, ERR_POISONED);
+    add_poisoned(T_MWR, TARGET_VF, 3, 20'h100, 1, 8'd0, 0, ERR_POISONED);
+    add_poisoned(T_CFGWR0, TARGET_PF, 0, 20'h0, 1, 8'd1, 0, ERR_POISONED);
+    add_poisoned(T_CFGWR0, TARGET_PF, 0, 20'h0, 1, 8'd3, 0, ERR_POISONED);
+
+    // Malformed comes first
+    add_poisoned(T_MWR, TARGET_MISS, 0, 20'h0, 1, 8'd0, 1, ERR_MALFORMED);
+    add_poisoned(T_CFGWR0, TARGET_PF, 0, 20'h0, 1, 8'd10, 1, ERR_MALFORMED);
+  endfunction
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -847,6 +937,7 @@ module tb_hep_tlp_rx;
     if (!$value$plusargs("SERVER_DELAY=%d", server_delay_max)) server_delay_max = 12;
     if (!$value$plusargs("MALFORMED_PCT=%d", malformed_pct)) malformed_pct = 8;
     if (!$value$plusargs("PHASE=%d", phase_cycles)) phase_cycles = 2000;
+    poison_directed = $test$plusargs("POISON_DIRECTED");
 
     errors           = 0;
     checks           = 0;
@@ -864,7 +955,12 @@ module tb_hep_tlp_rx;
     rx_eop           = 1'b0;
     rx_eop_dw        = '0;
     bar_map          = '0;
+    directed_sent    = 0;
     new_setup();
+    if (poison_directed) begin
+      poison_setup();
+      poison_list();
+    end
 
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -873,7 +969,7 @@ module tb_hep_tlp_rx;
     for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
       bit stimulus_on;
       stimulus_on = (cycle < stimulus_cycles) && ((cycle % phase_cycles) < phase_cycles - 100);
-      if (cycle % phase_cycles == 0 && cycle != 0) new_setup();
+      if (cycle % phase_cycles == 0 && cycle != 0 && !poison_directed) new_setup();
       drive(stimulus_on);
       @(posedge clk);
       sample ();
@@ -892,7 +988,12 @@ module tb_hep_tlp_rx;
       "expected outputs never appeared");
     check(credits_returned == np_sent, $sformatf(
           "%0d credits returned for %0d non-posted requests", credits_returned, np_sent));
-    check(back_to_back > 0, "no back-to-back TLPs were sent");
+    if (poison_directed) begin
+      check(directed.size() == 0 && directed_sent == 15, $sformatf(
+            "%0d of 15 directed TLPs sent", directed_sent));
+    end else begin
+      check(back_to_back > 0, "no back-to-back TLPs were sent");
+    end
 
     $display("TLPs %0d, back-to-back %0d, malformed %0d, non-posted %0d", tlps_sent, back_to_back,
              malformed_sent, np_sent);
