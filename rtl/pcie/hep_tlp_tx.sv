@@ -20,6 +20,10 @@ module hep_tlp_tx
   input  func_ctrl_t                        cfg_func_ctrl,
   output logic             [  NUM_FUNC-1:0] tlptx_cfg_quiesce_ack,
   output logic             [  NUM_FUNC-1:0] tlptx_cfg_reset_ack,
+  output logic                              tlptx_cpl_sent_valid,
+  output logic             [     TAG_W-1:0] tlptx_cpl_sent_tag,
+  output logic                              tlptx_cpl_drop_valid,
+  output logic             [     TAG_W-1:0] tlptx_cpl_drop_tag,
   input  logic                              src_tlptx_req_valid    [NUM_EGRESS_SRC],
   input  egress_req_t                       src_tlptx_req          [NUM_EGRESS_SRC],
   output logic                              tlptx_src_req_ready    [NUM_EGRESS_SRC],
@@ -173,6 +177,8 @@ module hep_tlp_tx
   egress_req_t                     arb_req;
 
   logic       [NUM_EGRESS_SRC-1:0] view_valid_q;
+  logic       [NUM_EGRESS_SRC-1:0] withdraw_q;
+  logic       [NUM_EGRESS_SRC-1:0] src_blocked_read;
   tlp_class_e                      view_class_q    [NUM_EGRESS_SRC];
   logic       [NUM_EGRESS_SRC-1:0] view_has_data_q;
   logic       [ DATA_CREDIT_W-1:0] view_need_q     [NUM_EGRESS_SRC];
@@ -182,7 +188,8 @@ module hep_tlp_tx
       view_valid_q <= '0;
     end else begin
       for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-        view_valid_q[s] <= src_tlptx_req_valid[s] && !grant_q[s];
+        view_valid_q[s] <= src_tlptx_req_valid[s] && !grant_q[s] && !withdraw_q[s] &&
+                           !src_blocked_read[s];
       end
     end
   end
@@ -196,19 +203,86 @@ module hep_tlp_tx
   end
 
   // ===========================================================================
+  // Reads of blocked functions
+  // ===========================================================================
+
+  // A read of a function with quiesce_req set or Bus Master Enable clear is
+  // taken and dropped, using no credit and no slot, so the function reaches
+  // its quiesce point even while the host holds back non-posted credits. The
+  // function state is registered before the decode by request function, and
+  // a blocked read never enters the view, which keeps all of this off the
+  // grant and the room. One read is dropped a cycle, round robin.
+  localparam int FUNC_SPACE = 1 << FUNC_W;
+
+  logic [    FUNC_SPACE-1:0] func_blocked_q;
+  logic [NUM_EGRESS_SRC-1:0] withdraw_wait;
+  logic [NUM_EGRESS_SRC-1:0] withdraw_above;
+  logic [NUM_EGRESS_SRC-1:0] withdraw_pick;
+  logic [NUM_EGRESS_SRC-1:0] withdraw_upto_q;
+  logic [NUM_EGRESS_SRC-1:0] withdraw_taken;
+  logic [         TAG_W-1:0] withdraw_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_blocked_q <= '0;
+    end else begin
+      func_blocked_q <= {(FUNC_SPACE - NUM_FUNC)'(0),
+                         cfg_func_ctrl.quiesce_req | ~cfg_func_ctrl.bus_master};
+    end
+  end
+
+  // A granted source is taken by its grant, even when a withdrawal was
+  // picked for it in the same cycle
+  always_comb begin
+    withdraw_tag = '0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      src_blocked_read[s] = (src_tlptx_req[s].kind == EG_MEM_RD) &&
+                            func_blocked_q[src_tlptx_req[s].func];
+      withdraw_wait[s]    = src_tlptx_req_valid[s] && src_blocked_read[s] && !grant_q[s] &&
+                            !withdraw_q[s];
+      withdraw_taken[s]   = withdraw_q[s] && src_tlptx_req_valid[s] && !grant_q[s];
+      withdraw_tag       |= withdraw_taken[s] ? src_tlptx_req[s].tag : '0;
+    end
+  end
+
+  assign withdraw_above = withdraw_wait & ~withdraw_upto_q;
+  assign withdraw_pick  = (withdraw_above != '0) ? (withdraw_above & (~withdraw_above + 1'b1)) :
+                                                   (withdraw_wait & (~withdraw_wait + 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdraw_q           <= '0;
+      withdraw_upto_q      <= '1;
+      tlptx_cpl_drop_valid <= 1'b0;
+    end else begin
+      withdraw_q           <= withdraw_pick;
+      tlptx_cpl_drop_valid <= (withdraw_taken != '0);
+      if (withdraw_pick != '0) begin
+        withdraw_upto_q <= withdraw_pick | (withdraw_pick - 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (withdraw_taken != '0) begin
+      tlptx_cpl_drop_tag <= withdraw_tag;
+    end
+  end
+
+  // ===========================================================================
   // Acceptance
   // ===========================================================================
 
-  // tlptx_src_req_ready is the grant register alone. The grant already holds
-  // the link state of the cycle before, so a request can still be taken in
-  // the cycle in which pcie_link_up falls, and none after it.
+  // tlptx_src_req_ready is the grant register or a withdrawal. The grant
+  // already holds the link state of the cycle before, so a request can still
+  // be taken in the cycle in which pcie_link_up falls, and none after it.
   logic [   SLOT_W-1:0] slot_count_q;
   logic                 framer_arb_slot_free;
   logic [NUM_CLASS-1:0] view_taken;
 
   always_comb begin
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      tlptx_src_req_ready[s] = grant_q[s];
+      tlptx_src_req_ready[s] = grant_q[s] || withdraw_q[s];
     end
   end
 
@@ -519,6 +593,30 @@ module hep_tlp_tx
     .framer_retire_func   (framer_retire_func),
     .framer_retire_counted(framer_retire_counted)
   );
+
+  // ===========================================================================
+  // Read sent notice
+  // ===========================================================================
+
+  // The header beat holds fmt and type in byte 0 and the tag in byte 6
+  logic sent_read;
+
+  assign sent_read = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop &&
+                     (pcie_tx_data[7:0] inside {TLP_MRD32, TLP_MRD64});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlptx_cpl_sent_valid <= 1'b0;
+    end else begin
+      tlptx_cpl_sent_valid <= sent_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sent_read) begin
+      tlptx_cpl_sent_tag <= pcie_tx_data[48+:TAG_W];
+    end
+  end
 
   // ===========================================================================
   // Quiesce and reset acknowledge

@@ -7,27 +7,32 @@
 module hep_tlp_tx_checker
   import hep_pkg::*;
 (
-  input logic                            clk,
-  input logic                            rst_n,
-  input logic        [       DATA_W-1:0] pcie_tx_data,
-  input logic                            pcie_tx_sop,
-  input logic                            pcie_tx_eop,
-  input logic        [   DW_INDEX_W-1:0] pcie_tx_eop_dw,
-  input logic                            pcie_tx_valid,
-  input logic                            pcie_tx_ready,
-  input logic        [ HDR_CREDIT_W-1:0] limit_ph,
-  input logic        [DATA_CREDIT_W-1:0] limit_pd,
-  input logic        [ HDR_CREDIT_W-1:0] limit_nph,
-  input logic        [ HDR_CREDIT_W-1:0] limit_cplh,
-  input logic        [DATA_CREDIT_W-1:0] limit_cpld,
-  input logic        [              4:0] limit_infinite,
-  input logic                            pcie_link_up,
-  input func_ctrl_t                      cfg_func_ctrl,
-  input logic        [     NUM_FUNC-1:0] tlptx_cfg_quiesce_ack,
-  input logic        [     NUM_FUNC-1:0] tlptx_cfg_reset_ack,
-  input logic                            src_tlptx_req_valid  [NUM_EGRESS_SRC],
-  input egress_req_t                     src_tlptx_req        [NUM_EGRESS_SRC],
-  input logic                            tlptx_src_req_ready  [NUM_EGRESS_SRC]
+  input logic                             clk,
+  input logic                             rst_n,
+  input logic        [        DATA_W-1:0] pcie_tx_data,
+  input logic                             pcie_tx_sop,
+  input logic                             pcie_tx_eop,
+  input logic        [    DW_INDEX_W-1:0] pcie_tx_eop_dw,
+  input logic                             pcie_tx_valid,
+  input logic                             pcie_tx_ready,
+  input logic        [  HDR_CREDIT_W-1:0] limit_ph,
+  input logic        [ DATA_CREDIT_W-1:0] limit_pd,
+  input logic        [  HDR_CREDIT_W-1:0] limit_nph,
+  input logic        [  HDR_CREDIT_W-1:0] limit_cplh,
+  input logic        [ DATA_CREDIT_W-1:0] limit_cpld,
+  input logic        [               4:0] limit_infinite,
+  input logic                             pcie_link_up,
+  input func_ctrl_t                       cfg_func_ctrl,
+  input logic        [      NUM_FUNC-1:0] tlptx_cfg_quiesce_ack,
+  input logic        [      NUM_FUNC-1:0] tlptx_cfg_reset_ack,
+  input logic                             tlptx_cpl_sent_valid,
+  input logic        [         TAG_W-1:0] tlptx_cpl_sent_tag,
+  input logic                             tlptx_cpl_drop_valid,
+  input logic        [         TAG_W-1:0] tlptx_cpl_drop_tag,
+  input logic        [NUM_EGRESS_SRC-1:0] withdraw_taken,
+  input logic                             src_tlptx_req_valid   [NUM_EGRESS_SRC],
+  input egress_req_t                      src_tlptx_req         [NUM_EGRESS_SRC],
+  input logic                             tlptx_src_req_ready   [NUM_EGRESS_SRC]
 );
 
   // ===========================================================================
@@ -41,13 +46,14 @@ module hep_tlp_tx_checker
     logic [BYTE_COUNT_W-1:0] byte_count;
   } accepted_t;
 
+  // A take is an acceptance unless the read is withdrawn
   logic      [NUM_EGRESS_SRC-1:0] accept;
   accepted_t                      accepted;
 
   always_comb begin
     accepted = '0;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
-      accept[s] = src_tlptx_req_valid[s] && tlptx_src_req_ready[s];
+      accept[s] = src_tlptx_req_valid[s] && tlptx_src_req_ready[s] && !withdraw_taken[s];
       if (accept[s]) begin
         accepted.kind = src_tlptx_req[s].kind;
         accepted.func = src_tlptx_req[s].func;
@@ -243,6 +249,69 @@ module hep_tlp_tx_checker
   )));
 
   // ===========================================================================
+  // Withdrawn reads and read notices
+  // ===========================================================================
+
+  logic [NUM_FUNC-1:0] blocked_q1;
+  logic [NUM_FUNC-1:0] blocked_q2;
+  logic                withdrawn_q;
+  logic [   TAG_W-1:0] withdrawn_tag_q;
+  logic                read_sop;
+  logic                read_sop_q;
+  logic [   TAG_W-1:0] read_sop_tag_q;
+  logic [   TAG_W-1:0] withdrawn_tag;
+
+  always_comb begin
+    withdrawn_tag = '0;
+    for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+      withdrawn_tag |= withdraw_taken[s] ? src_tlptx_req[s].tag : '0;
+    end
+  end
+
+  // Fmt and type of an MRd32 or MRd64 in header byte 0
+  assign read_sop = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop &&
+                    (pcie_tx_data[7:0] & 8'hdf) == 8'h00;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q1      <= '0;
+      blocked_q2      <= '0;
+      withdrawn_q     <= 1'b0;
+      withdrawn_tag_q <= '0;
+      read_sop_q      <= 1'b0;
+      read_sop_tag_q  <= '0;
+    end else begin
+      blocked_q1      <= cfg_func_ctrl.quiesce_req | ~cfg_func_ctrl.bus_master;
+      blocked_q2      <= blocked_q1;
+      withdrawn_q     <= (withdraw_taken != '0);
+      withdrawn_tag_q <= withdrawn_tag;
+      read_sop_q      <= read_sop;
+      read_sop_tag_q  <= pcie_tx_data[55:48];
+    end
+  end
+
+  a_withdraw_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(withdraw_taken));
+
+  // Only a read whose function was blocked two cycles before is withdrawn
+  for (genvar s = 0; s < NUM_EGRESS_SRC; s++) begin : g_withdraw
+    a_withdraw_blocked_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      withdraw_taken[s] |-> (src_tlptx_req[s].kind == EG_MEM_RD) &&
+      (32'(src_tlptx_req[s].func) < NUM_FUNC) && blocked_q2[src_tlptx_req[s].func]);
+  end
+
+  a_drop_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tlptx_cpl_drop_valid == withdrawn_q &&
+    (!tlptx_cpl_drop_valid || tlptx_cpl_drop_tag == withdrawn_tag_q));
+
+  a_sent_notice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tlptx_cpl_sent_valid == read_sop_q &&
+    (!tlptx_cpl_sent_valid || tlptx_cpl_sent_tag == read_sop_tag_q));
+
+  // ===========================================================================
   // Acknowledges
   // ===========================================================================
 
@@ -285,6 +354,11 @@ bind hep_tlp_tx hep_tlp_tx_checker u_checker (
   .cfg_func_ctrl(cfg_func_ctrl),
   .tlptx_cfg_quiesce_ack(tlptx_cfg_quiesce_ack),
   .tlptx_cfg_reset_ack(tlptx_cfg_reset_ack),
+  .tlptx_cpl_sent_valid(tlptx_cpl_sent_valid),
+  .tlptx_cpl_sent_tag(tlptx_cpl_sent_tag),
+  .tlptx_cpl_drop_valid(tlptx_cpl_drop_valid),
+  .tlptx_cpl_drop_tag(tlptx_cpl_drop_tag),
+  .withdraw_taken(withdraw_taken),
   .src_tlptx_req_valid(src_tlptx_req_valid),
   .src_tlptx_req(src_tlptx_req),
   .tlptx_src_req_ready(tlptx_src_req_ready)

@@ -25,6 +25,8 @@ module tb_hep_tlp_tx;
   bit                                link_bounce_enable;
   bit                                throughput_mode;
   bit                                ido_requested;
+  int unsigned                       frozen_mode;
+  bit                                flicker_enable;
   int unsigned                       min_accept_pct;
   int unsigned                       min_beat_pct;
   int unsigned                       source_mask;
@@ -53,6 +55,10 @@ module tb_hep_tlp_tx;
   func_ctrl_t                        func_ctrl;
   logic             [  NUM_FUNC-1:0] quiesce_ack;
   logic             [  NUM_FUNC-1:0] reset_ack;
+  logic                              sent_valid;
+  logic             [     TAG_W-1:0] sent_tag;
+  logic                              drop_valid;
+  logic             [     TAG_W-1:0] drop_tag;
   logic                              req_valid          [NUM_EGRESS_SRC];
   egress_req_t                       req                [NUM_EGRESS_SRC];
   logic                              req_ready          [NUM_EGRESS_SRC];
@@ -76,6 +82,10 @@ module tb_hep_tlp_tx;
     .cfg_func_ctrl          (func_ctrl),
     .tlptx_cfg_quiesce_ack  (quiesce_ack),
     .tlptx_cfg_reset_ack    (reset_ack),
+    .tlptx_cpl_sent_valid   (sent_valid),
+    .tlptx_cpl_sent_tag     (sent_tag),
+    .tlptx_cpl_drop_valid   (drop_valid),
+    .tlptx_cpl_drop_tag     (drop_tag),
     .src_tlptx_req_valid    (req_valid),
     .src_tlptx_req          (req),
     .tlptx_src_req_ready    (req_ready),
@@ -128,6 +138,12 @@ module tb_hep_tlp_tx;
     byte unsigned                   payload          [$];
     int unsigned                    source;
     int unsigned                    accept_cycle;
+    int unsigned                    take_edge;
+    bit                             take_link_ok;
+    bit                             take_fits;
+    bit                             take_quiesced;
+    bit                             dropped;
+    bit                             sent;
 
     constraint c_kind {
       kind dist {
@@ -352,6 +368,8 @@ module tb_hep_tlp_tx;
     int unsigned data_beat;
     bit          data_presenting;
     int unsigned waited;
+    int unsigned stuck;
+    int unsigned blocked_wait;
 
     function new(int unsigned i);
       index = i;
@@ -371,6 +389,12 @@ module tb_hep_tlp_tx;
         check(1'b0, "item randomize failed");
       end
       if (ido_requested) item.cpl_attr[2] = 1'b1;
+      // Reads carry tags that are unique among those near egress, so that a
+      // drop notice names one read
+      if (item.kind == EG_MEM_RD) begin
+        item.tag = 8'(read_serial);
+        read_serial++;
+      end
       // Requests of a function in reset are not started, but completions are
       if (item.counted()) begin
         while (blocked[item.func]) begin
@@ -441,6 +465,15 @@ module tb_hep_tlp_tx;
   int unsigned                  offsets_seen;
   int unsigned                  wide_seen;
   int unsigned                  ido_completions;
+  int unsigned                  read_serial;
+  int unsigned                  edges;
+  bit            [NUM_FUNC-1:0] blocked_history      [8];
+  tx_item                       taken_reads          [             $];
+  tx_item                       all_reads            [             $];
+  int unsigned                  other_accepts_before;
+  tx_item                       sop_read;
+  int unsigned                  reads_dropped;
+  int unsigned                  reads_sent;
 
   // Quiesce sequencer
   typedef enum int {
@@ -608,41 +641,111 @@ module tb_hep_tlp_tx;
   // Sampling at the clock edge
   // ===========================================================================
 
+  // Bookkeeping of a request that egress accepted, with the checks made in
+  // the cycle in which it was taken
+  function automatic void accept_item(tx_item item);
+    tx_source src;
+    int       c;
+    src = sources[item.source];
+    c   = item.tlp_class();
+    check(item.take_link_ok, $sformatf("source %0d accepted while the link is down", item.source));
+    check(item.take_fits, $sformatf(
+          "source %0d accepted %s beyond the credit limit", item.source, item.kind.name()));
+    if (item.counted()) begin
+      check(!item.take_quiesced, $sformatf(
+            "function %0d request accepted after its quiesce point", item.func));
+      inflight[item.func]++;
+    end
+    partner.consume(c, item.data_credits());
+    expected.push_back(item);
+    if (item.kind inside {EG_MEM_WR, EG_CPL_D}) src.data_queue.push_back(item);
+    accepted_total++;
+    kind_count[item.kind]++;
+    if (item.offset() != 0) offsets_seen++;
+    if (item.wide && item.kind inside {EG_MEM_RD, EG_MEM_WR}) wide_seen++;
+  endfunction
+
+  function automatic bit blocked_at(int unsigned edge_number, int unsigned func);
+    if (edge_number + 8 <= edges || edge_number > edges) return 1'b0;
+    return blocked_history[edge_number%8][func];
+  endfunction
+
   function automatic void sample ();
     int unsigned accepts;
-    accepts = 0;
+    int unsigned drops;
+    tx_item      taken_now[$];
 
-    // Acceptances, in the one order of the link
+    edges++;
+    blocked_history[edges%8] = func_ctrl.quiesce_req | ~func_ctrl.bus_master;
+
+    // Sent notice of the read whose header beat left in the cycle before
+    if (sop_read != null) begin
+      check(sent_valid && sent_tag == sop_read.tag, $sformatf(
+            "read tag %0d left without its sent notice", sop_read.tag));
+      check(!sop_read.sent && !sop_read.dropped, $sformatf(
+            "read tag %0d has a second notice", sop_read.tag));
+      sop_read.sent = 1'b1;
+      reads_sent++;
+    end else begin
+      check(!sent_valid, "sent notice without a read on the stream");
+    end
+    sop_read = null;
+
+    // Reads taken in the cycle before are either accepted or withdrawn, and
+    // only the drop notice tells
+    drops   = 0;
+    accepts = other_accepts_before;
+    foreach (taken_reads[i]) begin
+      tx_item item;
+      item = taken_reads[i];
+      if (drop_valid && drop_tag == item.tag) begin
+        drops++;
+        item.dropped = 1'b1;
+        reads_dropped++;
+        check(blocked_at(item.take_edge - 2, item.func), $sformatf(
+              "read tag %0d of function %0d withdrawn, not blocked two cycles before", item.tag,
+              item.func));
+      end else begin
+        accepts++;
+        accept_item(item);
+      end
+    end
+    check(drops == 32'(drop_valid), $sformatf(
+          "drop notice (tag %0d) for no read taken in the cycle before", drop_tag));
+    check(accepts <= 1, "more than one acceptance in a cycle");
+    window_accepts += accepts;
+    taken_reads.delete();
+
+    // Takes of this cycle. Reads wait for the drop notice, the rest are
+    // accepted now, in the one order of the link.
+    other_accepts_before = 0;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       tx_source src;
       src = sources[s];
       if (req_valid[s] && req_ready[s]) begin
         tx_item item;
         int     c;
-        item = src.current;
-        c    = item.tlp_class();
-        accepts++;
-        check(link_state, $sformatf("source %0d accepted while the link is down", s));
-        check(partner.fits(c, item.data_credits()), $sformatf(
-              "source %0d accepted %s beyond the credit limit", s, item.kind.name()));
-        if (item.counted()) begin
-          check(!func_ctrl.quiesced[item.func], $sformatf(
-                "function %0d request accepted after its quiesce point", item.func));
-          inflight[item.func]++;
-        end
+        item               = src.current;
+        c                  = item.tlp_class();
+        item.accept_cycle  = cycle;
+        item.take_edge     = edges;
+        item.take_link_ok  = link_state;
+        item.take_fits     = partner.fits(c, item.data_credits());
+        item.take_quiesced = func_ctrl.quiesced[item.func];
         if (c == CLASS_P && (blocked_class(CLASS_NP) || blocked_class(CLASS_CPL))) begin
           posted_while_blocked++;
         end
-        partner.consume(c, item.data_credits());
-        item.accept_cycle = cycle;
-        expected.push_back(item);
-        if (item.kind inside {EG_MEM_WR, EG_CPL_D}) src.data_queue.push_back(item);
-        src.presenting = 1'b0;
-        src.waited     = 0;
-        accepted_total++;
-        kind_count[item.kind]++;
-        if (item.offset() != 0) offsets_seen++;
-        if (item.wide && item.kind inside {EG_MEM_RD, EG_MEM_WR}) wide_seen++;
+        if (item.kind == EG_MEM_RD) begin
+          taken_reads.push_back(item);
+          all_reads.push_back(item);
+        end else begin
+          other_accepts_before++;
+          accept_item(item);
+        end
+        src.presenting   = 1'b0;
+        src.waited       = 0;
+        src.stuck        = 0;
+        src.blocked_wait = 0;
       end else if (req_valid[s]) begin
         // A request whose class has credits is served in bounded time
         if (link_state && partner.fits(src.current.tlp_class(), src.current.data_credits())) begin
@@ -652,11 +755,19 @@ module tb_hep_tlp_tx;
         end else begin
           src.waited = 0;
         end
+        src.stuck++;
+        // A read whose function was blocked in the cycle before is in the
+        // withdrawal round robin, whatever the credits and the link
+        if (src.current.kind == EG_MEM_RD && blocked_at(edges - 1, src.current.func)) begin
+          src.blocked_wait++;
+          check(src.blocked_wait <= NUM_EGRESS_SRC, $sformatf(
+                "source %0d read of blocked function %0d not withdrawn in %0d cycles", s,
+                src.current.func, src.blocked_wait));
+        end else begin
+          src.blocked_wait = 0;
+        end
       end
     end
-    check(accepts <= 1, "more than one acceptance in a cycle");
-    window_accepts += accepts;
-
     // Payload beats
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       tx_source src;
@@ -679,6 +790,10 @@ module tb_hep_tlp_tx;
       window_beats++;
       check(pcie_tx_sop == !decoder.inside_tlp, "sop out of place");
       if (pcie_tx_sop) decoder.dwords.delete();
+      if (pcie_tx_sop && expected.size() != 0 && expected[0].kind == EG_MEM_RD) begin
+        sop_read = expected[0];
+        check(!sop_read.dropped, $sformatf("withdrawn read tag %0d on the stream", sop_read.tag));
+      end
       last_dw = pcie_tx_eop ? pcie_tx_eop_dw : BEAT_DW - 1;
       for (int d = 0; d <= last_dw; d++) decoder.dwords.push_back(pcie_tx_data[d*32+:32]);
       decoder.inside_tlp = !pcie_tx_eop;
@@ -881,6 +996,145 @@ module tb_hep_tlp_tx;
   endfunction
 
   // ===========================================================================
+  // Reads held without non-posted credits
+  // ===========================================================================
+
+  // A read that has waited for a credit is blocked by quiesce_req (mode 1)
+  // or by clearing Bus Master Enable (mode 2). It must be withdrawn two
+  // cycles later when no other source holds a read of its function, and the
+  // quiesce acknowledge must follow.
+  typedef enum int {
+    F_FIND,
+    F_WAIT_DROP,
+    F_WAIT_ACK,
+    F_WAIT_RESET
+  } frozen_state_e;
+
+  localparam int STUCK_CYCLES = 100;
+
+  frozen_state_e frozen_state;
+  tx_item        frozen_item;
+  int unsigned   frozen_func;
+  int unsigned   frozen_edge;
+  int unsigned   frozen_timer;
+  int unsigned   frozen_rounds;
+  bit            frozen_alone;
+
+  function automatic void frozen_step();
+    frozen_timer++;
+    case (frozen_state)
+      F_FIND: begin
+        for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+          if (frozen_state == F_FIND && sources[s].presenting &&
+              sources[s].current.kind == EG_MEM_RD && sources[s].stuck >= STUCK_CYCLES) begin
+            frozen_item  = sources[s].current;
+            frozen_func  = frozen_item.func;
+            frozen_state = F_WAIT_DROP;
+          end
+        end
+        if (frozen_state == F_WAIT_DROP) begin
+          frozen_alone = 1'b1;
+          for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+            if (sources[s].presenting && sources[s].current != frozen_item &&
+                sources[s].current.counted() && sources[s].current.func == frozen_func) begin
+              frozen_alone = 1'b0;
+            end
+          end
+          blocked[frozen_func] = 1'b1;
+          if (frozen_mode == 1) begin
+            func_ctrl.quiesce_req[frozen_func] = 1'b1;
+          end else begin
+            func_ctrl.bus_master[frozen_func] = 1'b0;
+          end
+          // The block is seen at the next edge
+          frozen_edge  = edges + 1;
+          frozen_timer = 0;
+        end
+      end
+      F_WAIT_DROP: begin
+        if (frozen_item.dropped) begin
+          if (frozen_alone) begin
+            check(frozen_item.take_edge == frozen_edge + 2, $sformatf(
+                  "held read withdrawn %0d cycles after the block, want 2",
+                  frozen_item.take_edge - frozen_edge));
+          end
+          if (frozen_mode == 2) func_ctrl.quiesce_req[frozen_func] = 1'b1;
+          frozen_state = F_WAIT_ACK;
+          frozen_timer = 0;
+        end else begin
+          check(!frozen_item.sent, "held read sent while non-posted credits are frozen");
+          check(frozen_timer < 20, $sformatf(
+                "held read of function %0d not withdrawn", frozen_func));
+          if (frozen_item.sent || frozen_timer >= 20) $finish;
+        end
+      end
+      F_WAIT_ACK: begin
+        if (quiesce_ack[frozen_func]) begin
+          func_ctrl.quiesced[frozen_func]  = 1'b1;
+          func_ctrl.reset_req[frozen_func] = 1'b1;
+          frozen_state                     = F_WAIT_RESET;
+          frozen_timer                     = 0;
+        end else begin
+          check(frozen_timer < 40, $sformatf(
+                "no quiesce acknowledge for function %0d after its read was withdrawn",
+                frozen_func));
+          if (frozen_timer >= 40) $finish;
+        end
+      end
+      default: begin
+        if (reset_ack[frozen_func]) begin
+          func_ctrl.quiesce_req[frozen_func] = 1'b0;
+          func_ctrl.quiesced[frozen_func]    = 1'b0;
+          func_ctrl.reset_req[frozen_func]   = 1'b0;
+          func_ctrl.bus_master[frozen_func]  = 1'b1;
+          blocked[frozen_func]               = 1'b0;
+          frozen_rounds++;
+          frozen_state = F_FIND;
+        end else begin
+          check(frozen_timer < 40, $sformatf("no reset acknowledge for function %0d", frozen_func));
+          if (frozen_timer >= 40) $finish;
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Quiesce requests that come and go while a read waits
+  // ===========================================================================
+
+  // Pulses of one to three cycles on the function of a waiting read. The
+  // notices and the withdrawal rule are checked in sample().
+  int unsigned flicker_func;
+  int unsigned flicker_timer;
+  int unsigned flicker_pulses;
+  bit          flicker_active;
+
+  function automatic void flicker_step();
+    if (!flicker_active) begin
+      for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
+        if (!flicker_active && sources[s].presenting && sources[s].current.kind == EG_MEM_RD &&
+            sources[s].stuck >= 20 && $urandom_range(0, 9) == 0) begin
+          flicker_active = 1'b1;
+          flicker_func   = sources[s].current.func;
+          flicker_timer  = $urandom_range(0, 4);
+          flicker_pulses = $urandom_range(1, 5);
+        end
+      end
+    end else if (flicker_timer != 0) begin
+      flicker_timer--;
+    end else if (func_ctrl.quiesce_req[flicker_func]) begin
+      func_ctrl.quiesce_req[flicker_func] = 1'b0;
+      flicker_pulses--;
+      flicker_timer  = $urandom_range(0, 6);
+      flicker_active = (flicker_pulses != 0);
+      quiesce_rounds++;
+    end else begin
+      func_ctrl.quiesce_req[flicker_func] = 1'b1;
+      flicker_timer                       = $urandom_range(0, 2);
+    end
+  endfunction
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -904,6 +1158,8 @@ module tb_hep_tlp_tx;
     link_bounce_enable = $test$plusargs("LINK_BOUNCE");
     throughput_mode    = $test$plusargs("THROUGHPUT");
     ido_requested      = $test$plusargs("IDO");
+    flicker_enable     = $test$plusargs("FLICKER");
+    if (!$value$plusargs("FROZEN=%d", frozen_mode)) frozen_mode = 0;
 
     partner            = new();
     decoder            = new();
@@ -919,6 +1175,9 @@ module tb_hep_tlp_tx;
     func_ctrl        = '0;
     func_ctrl.bus    = 8'($urandom_range(1, 255));
     func_ctrl.enable = '1;
+    func_ctrl.bus_master = '1;
+    frozen_state     = F_FIND;
+    sop_read         = null;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       req_valid[s]  = 1'b0;
       data_valid[s] = 1'b0;
@@ -943,15 +1202,24 @@ module tb_hep_tlp_tx;
     end
     link_state = 1'b1;
 
+    // Non-posted credits that the host never returns
+    if (frozen_mode != 0 || flicker_enable) begin
+      partner.starved[CLASS_NP] = 1'b1;
+    end
+
     for (cycle = 0; cycle < WATCHDOG_CYCLES; cycle++) begin
       bit stimulus_on;
       stimulus_on = (cycle < stimulus_cycles);
       if (quiesce_enable && stimulus_on) quiesce_step();
+      if (frozen_mode != 0 && (stimulus_on || frozen_state != F_FIND)) frozen_step();
+      if (flicker_enable && stimulus_on) flicker_step();
+      if (flicker_enable && !stimulus_on) func_ctrl.quiesce_req = '0;
       if (link_bounce_enable && stimulus_on) bounce_step();
       if (!stimulus_on) begin
         // Drain, with every class getting its credits back
         for (int c = 0; c < NUM_CLASS; c++) partner.starved[c] = 1'b0;
         if (q_state != Q_IDLE) quiesce_step();
+        if (frozen_mode != 0 && frozen_state != F_FIND) partner.starved[CLASS_NP] = 1'b1;
         if (!link_state) begin
           partner.link_start(infinite_mask);
           link_state = 1'b1;
@@ -977,7 +1245,8 @@ module tb_hep_tlp_tx;
         check(window_beats * 100 >= min_beat_pct * window_cycles, $sformatf(
               "beat rate %0d/%0d below %0d%%", window_beats, window_cycles, min_beat_pct));
       end
-      if (!stimulus_on && expected.size() == 0 && q_state == Q_IDLE) begin
+      if (!stimulus_on && expected.size() == 0 && q_state == Q_IDLE &&
+          frozen_state == F_FIND) begin
         bit idle;
         idle = 1'b1;
         for (int s = 0; s < NUM_EGRESS_SRC; s++) idle &= !sources[s].presenting;
@@ -985,7 +1254,26 @@ module tb_hep_tlp_tx;
       end
     end
 
+    // Notices of the last reads
+    repeat (3) begin
+      drive(1'b0);
+      @(posedge clk);
+      sample ();
+      @(negedge clk);
+    end
+
     check(cycle < WATCHDOG_CYCLES, "watchdog: the stream did not drain");
+    foreach (all_reads[i]) begin
+      check(all_reads[i].sent != all_reads[i].dropped, $sformatf(
+            "read tag %0d: sent notice %0d, drop notice %0d", all_reads[i].tag, all_reads[i].sent,
+            all_reads[i].dropped));
+    end
+    if (frozen_mode != 0) begin
+      check(frozen_rounds >= 3, $sformatf("%0d withdrawal rounds", frozen_rounds));
+    end
+    if (flicker_enable) begin
+      check(reads_dropped > 0 && reads_sent > 0, "flicker withdrew no read or sent none");
+    end
     check(expected.size() == 0, $sformatf("%0d accepted TLPs never left", expected.size()));
     check(accepted_total > 0 && decoded_total == accepted_total,
           "accepted and decoded counts differ");
@@ -1001,6 +1289,8 @@ module tb_hep_tlp_tx;
       "offsets %0d, 64-bit addresses %0d, posted past blocked %0d, quiesce rounds %0d, link bounces %0d",
       offsets_seen, wide_seen, posted_while_blocked, quiesce_rounds, link_bounces);
     $display("completions of requests with ID-based ordering %0d", ido_completions);
+    $display("reads taken %0d, sent %0d, withdrawn %0d, withdrawal rounds %0d", all_reads.size(),
+             reads_sent, reads_dropped, frozen_rounds);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
