@@ -212,6 +212,10 @@ module hep_tlp_tx
   // function state is registered before the decode by request function, and
   // a blocked read never enters the view, which keeps all of this off the
   // grant and the room. One read is dropped a cycle, round robin.
+  //
+  // The round-robin pointer follows the registered pick, a cycle late, to
+  // keep the pick's decode of the request inputs off the pointer. The source
+  // just picked is left out of the next pick, which keeps the order fair.
   localparam int FUNC_SPACE = 1 << FUNC_W;
 
   logic [    FUNC_SPACE-1:0] func_blocked_q;
@@ -257,8 +261,8 @@ module hep_tlp_tx
     end else begin
       withdraw_q           <= withdraw_pick;
       tlptx_cpl_drop_valid <= (withdraw_taken != '0);
-      if (withdraw_pick != '0) begin
-        withdraw_upto_q <= withdraw_pick | (withdraw_pick - 1'b1);
+      if (withdraw_q != '0) begin
+        withdraw_upto_q <= withdraw_q | (withdraw_q - 1'b1);
       end
     end
   end

@@ -27,6 +27,7 @@ module tb_hep_tlp_tx;
   bit                                ido_requested;
   int unsigned                       frozen_mode;
   bit                                flicker_enable;
+  bit                                bus_master_churn;
   int unsigned                       min_accept_pct;
   int unsigned                       min_beat_pct;
   int unsigned                       source_mask;
@@ -474,6 +475,7 @@ module tb_hep_tlp_tx;
   tx_item                       sop_read;
   int unsigned                  reads_dropped;
   int unsigned                  reads_sent;
+  int unsigned                  longest_blocked_wait;
 
   // Quiesce sequencer
   typedef enum int {
@@ -760,6 +762,7 @@ module tb_hep_tlp_tx;
         // withdrawal round robin, whatever the credits and the link
         if (src.current.kind == EG_MEM_RD && blocked_at(edges - 1, src.current.func)) begin
           src.blocked_wait++;
+          if (src.blocked_wait > longest_blocked_wait) longest_blocked_wait = src.blocked_wait;
           check(src.blocked_wait <= NUM_EGRESS_SRC, $sformatf(
                 "source %0d read of blocked function %0d not withdrawn in %0d cycles", s,
                 src.current.func, src.blocked_wait));
@@ -1159,6 +1162,7 @@ module tb_hep_tlp_tx;
     throughput_mode    = $test$plusargs("THROUGHPUT");
     ido_requested      = $test$plusargs("IDO");
     flicker_enable     = $test$plusargs("FLICKER");
+    bus_master_churn   = $test$plusargs("BUS_MASTER_CHURN");
     if (!$value$plusargs("FROZEN=%d", frozen_mode)) frozen_mode = 0;
 
     partner            = new();
@@ -1214,6 +1218,15 @@ module tb_hep_tlp_tx;
       if (frozen_mode != 0 && (stimulus_on || frozen_state != F_FIND)) frozen_step();
       if (flicker_enable && stimulus_on) flicker_step();
       if (flicker_enable && !stimulus_on) func_ctrl.quiesce_req = '0;
+      // Bus Master Enable of about a quarter of the functions clear, drawn
+      // again now and then, so that many sources hold blocked reads at once
+      if (bus_master_churn) begin
+        if (!stimulus_on) begin
+          func_ctrl.bus_master = '1;
+        end else if ($urandom_range(0, 199) == 0) begin
+          for (int f = 0; f < NUM_FUNC; f++) func_ctrl.bus_master[f] = ($urandom_range(0, 3) != 0);
+        end
+      end
       if (link_bounce_enable && stimulus_on) bounce_step();
       if (!stimulus_on) begin
         // Drain, with every class getting its credits back
@@ -1271,8 +1284,8 @@ module tb_hep_tlp_tx;
     if (frozen_mode != 0) begin
       check(frozen_rounds >= 3, $sformatf("%0d withdrawal rounds", frozen_rounds));
     end
-    if (flicker_enable) begin
-      check(reads_dropped > 0 && reads_sent > 0, "flicker withdrew no read or sent none");
+    if (flicker_enable || bus_master_churn) begin
+      check(reads_dropped > 0 && reads_sent > 0, "no read withdrawn or none sent");
     end
     check(expected.size() == 0, $sformatf("%0d accepted TLPs never left", expected.size()));
     check(accepted_total > 0 && decoded_total == accepted_total,
@@ -1291,6 +1304,7 @@ module tb_hep_tlp_tx;
     $display("completions of requests with ID-based ordering %0d", ido_completions);
     $display("reads taken %0d, sent %0d, withdrawn %0d, withdrawal rounds %0d", all_reads.size(),
              reads_sent, reads_dropped, frozen_rounds);
+    $display("longest wait of a blocked read %0d cycles", longest_blocked_wait);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
