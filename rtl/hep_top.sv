@@ -102,12 +102,6 @@ module hep_top
   egress_req_t src_tlptx_req [NUM_EGRESS_SRC];
   logic tlptx_src_req_ready [NUM_EGRESS_SRC];
   // Read notices of egress, not yet taken by the completion tracker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tlptx_cpl_sent_valid;
-  logic [TAG_W-1:0] tlptx_cpl_sent_tag;
-  logic tlptx_cpl_drop_valid;
-  logic [TAG_W-1:0] tlptx_cpl_drop_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic src_tlptx_data_valid [NUM_EGRESS_SRC];
   egress_data_t src_tlptx_data [NUM_EGRESS_SRC];
   logic tlptx_src_data_ready [NUM_EGRESS_SRC];
@@ -308,10 +302,6 @@ module hep_top
       .cfg_func_ctrl(cfg_func_ctrl),
       .tlptx_cfg_quiesce_ack(unit_cfg_quiesce_ack[ACK_TLP_TX]),
       .tlptx_cfg_reset_ack(unit_cfg_reset_ack[ACK_TLP_TX]),
-      .tlptx_cpl_sent_valid(tlptx_cpl_sent_valid),
-      .tlptx_cpl_sent_tag(tlptx_cpl_sent_tag),
-      .tlptx_cpl_drop_valid(tlptx_cpl_drop_valid),
-      .tlptx_cpl_drop_tag(tlptx_cpl_drop_tag),
       .src_tlptx_req_valid(src_tlptx_req_valid),
       .src_tlptx_req(src_tlptx_req),
       .tlptx_src_req_ready(tlptx_src_req_ready),
