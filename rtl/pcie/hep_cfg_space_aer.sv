@@ -122,7 +122,11 @@ module hep_cfg_space_aer
         default:             classified_valid = 1'b0;
       endcase
       classified.unsupported = (err_in[source].kind == ERR_UNSUPPORTED);
-      classified.poisoned = (err_in[source].kind == ERR_POISONED);
+      // A poisoned request logged as unsupported still sets Detected Parity
+      // Error (EP is header bit 22, and bit 6 marks a TLP with data)
+      classified.poisoned = (err_in[source].kind == ERR_POISONED) ||
+                            ((source == 0) && (err_in[source].kind == ERR_UNSUPPORTED) &&
+                             err_in[source].header[22] && err_in[source].header[6]);
       // A UR completion sent for a non-posted request and an unexpected
       // completion are advisory non-fatal errors when their severity is
       // non-fatal. Only ingress reports requests.

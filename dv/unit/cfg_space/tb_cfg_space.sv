@@ -825,10 +825,14 @@ module tb_cfg_space;
     end
     if (event_in.func < NUM_FUNC) begin
       model.set_bits(event_in.func, 'h12, status_bits);
-      // Detected Parity Error, Master Data Parity Error of a poisoned completion
+      // Detected Parity Error (also of a poisoned request logged as
+      // unsupported), Master Data Parity Error of a poisoned completion
       // under the PF's Parity Error Response, and Signaled System Error under
       // the PF's SERR# Enable
-      if (event_in.kind == ERR_POISONED) model.set_bits(event_in.func, 'h01, 32'h8000_0000);
+      if (event_in.kind == ERR_POISONED ||
+          (unsupported && from_ingress && event_in.header[22] && event_in.header[6])) begin
+        model.set_bits(event_in.func, 'h01, 32'h8000_0000);
+      end
       if (event_in.kind == ERR_POISONED && !from_ingress && command[6]) begin
         model.set_bits(event_in.func, 'h01, 32'h0100_0000);
       end
