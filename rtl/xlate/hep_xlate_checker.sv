@@ -92,6 +92,8 @@ module hep_xlate_checker
   input logic [XL_BOUND_W-1:0] kill_limit_s2,
   input logic [WALKERS-1:0][XL_VPN_W-1:0] walker_vpn,
   input logic [WALKERS-1:0] kill_restart,
+  input logic [WALKERS-1:0] walker_refuse,
+  input logic [WALKERS-1:0] walker_deliver,
   input logic [WALKERS-1:0] kill_stale
 );
 
@@ -174,6 +176,39 @@ module hep_xlate_checker
   a_record_single_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
     xlate_tlptx_record_data_valid |-> xlate_tlptx_record_data.last);
+
+  // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+
+  // Open functions of the last three cycles at the port, newest first
+  logic [2:0][NUM_FUNC-1:0] open_past_q;
+  logic                     alloc_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_past_q     <= '1;
+      alloc_waiting_q <= 1'b0;
+    end else begin
+      open_past_q     <= {open_past_q[1:0], cfg_func_ctrl.enable & cfg_func_ctrl.bus_master};
+      alloc_waiting_q <= xlate_cpl_alloc_valid && !cpl_xlate_alloc_ready;
+    end
+  end
+
+  // A new walk tag request is for a function that was open three cycles
+  // before. A request already shown is held until its grant.
+  a_alloc_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_cpl_alloc_valid && !alloc_waiting_q |-> flag_of(
+    open_past_q[2], xlate_cpl_alloc.func
+  ));
+
+  // A walker refused its next level delivers its fault and is idle after it
+  for (genvar w = 0; w < WALKERS; w++) begin : g_refuse
+    a_refuse_delivers :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      walker_refuse[w] |-> walker_deliver[w] ##1 walker_idle[w]);
+  end
 
   // ===========================================================================
   // Completion tracker
@@ -526,6 +561,8 @@ bind hep_xlate hep_xlate_checker #(
   .kill_limit_s2             (u_pipe.s2_q.limit),
   .walker_vpn                (u_walk.walker_vpn),
   .kill_restart              (u_walk.kill_restart),
+  .walker_refuse             (u_walk.refuse),
+  .walker_deliver            (u_walk.deliver),
   .kill_stale                (u_walk.kill_stale)
 );
 

@@ -132,6 +132,30 @@ module hep_xlate_walk
     end
   end
 
+  // Walkers of closed functions or without Bus Master Enable
+  //
+  // The start stage checks a walk's first level. A walker reaches W_ALLOC at
+  // least two cycles after its attach, so the flag cleared at the attach is
+  // correct again before it is used.
+  logic [NUM_FUNC-1:0] func_no_master;
+  logic [ WALKERS-1:0] walker_no_master_q;
+
+  assign func_no_master = ~cfg_func_ctrl.enable | ~cfg_func_ctrl.bus_master;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walker_no_master_q <= '0;
+    end else begin
+      for (int w = 0; w < WALKERS; w++) begin
+        if (attach_start && (attach_idle_id == WALKER_W'(w))) begin
+          walker_no_master_q[w] <= 1'b0;
+        end else begin
+          walker_no_master_q[w] <= flag_of(func_no_master, walker_q[w].func);
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Invalidation effects on walkers
   // ===========================================================================
@@ -362,6 +386,7 @@ module hep_xlate_walk
   logic                alloc_pick;
   logic [WALKER_W-1:0] alloc_pick_id;
   logic                alloc_grant;
+  logic                alloc_cancel;
 
   logic                read_busy_q;
   logic [WALKER_W-1:0] read_id_q;
@@ -379,7 +404,7 @@ module hep_xlate_walk
       logic [WALKER_W-1:0] w;
       w = alloc_ptr_q + WALKER_W'(k);
       if ((walk_state_q[w] == W_ALLOC) && !abort_q[w] && !abort_now[w] && !restart_q[w] &&
-          !kill_restart[w]) begin
+          !kill_restart[w] && !walker_no_master_q[w]) begin
         alloc_pick    = 1'b1;
         alloc_pick_id = w;
       end
@@ -401,7 +426,7 @@ module hep_xlate_walk
       alloc_shown_q <= 1'b0;
     end else if (alloc_grant) begin
       alloc_shown_q <= 1'b0;
-    end else if (alloc_busy_q) begin
+    end else if (alloc_busy_q && !alloc_cancel) begin
       alloc_shown_q <= 1'b1;
     end
   end
@@ -412,7 +437,11 @@ module hep_xlate_walk
     end
   end
 
-  assign alloc_grant = alloc_shown_q && cpl_xlate_alloc_ready;
+  // A pick made on the flag of the cycle before a Bus Master Enable clear is
+  // dropped before its request is shown. A shown request is held until its
+  // grant, and the read of that tag is presented for egress to withdraw.
+  assign alloc_cancel = alloc_busy_q && !alloc_shown_q && walker_no_master_q[alloc_id_q];
+  assign alloc_grant  = alloc_shown_q && cpl_xlate_alloc_ready;
   assign read_accept = read_busy_q && walk_read_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -431,7 +460,7 @@ module hep_xlate_walk
         alloc_id_q   <= alloc_pick_id;
       end else begin
         alloc_ptr_q <= alloc_id_q + 1'b1;
-        if (alloc_grant) begin
+        if (alloc_grant || alloc_cancel) begin
           alloc_busy_q <= 1'b0;
         end
       end
@@ -605,6 +634,17 @@ module hep_xlate_walk
   // Walkers
   // ===========================================================================
 
+  // A walker refused its next level for Bus Master Enable ends with the fault
+  // of VF disabled. A reset of the function kills it first.
+  logic [WALKERS-1:0] refuse;
+
+  always_comb begin
+    for (int w = 0; w < WALKERS; w++) begin
+      refuse[w] = (walk_state_q[w] == W_ALLOC) && walker_no_master_q[w] &&
+          !(alloc_busy_q && (alloc_id_q == WALKER_W'(w))) && !restart_q[w] && !kill_restart[w];
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < WALKERS; w++) begin
       deliver[w]        = 1'b0;
@@ -617,6 +657,8 @@ module hep_xlate_walk
                    (walk_state_q[w] == W_START) && !restart_q[w]) begin
         deliver[w]        = start_disabled || start_range;
         deliver_status[w] = start_disabled ? XL_VF_DISABLED : XL_OUT_OF_RANGE;
+      end else if (refuse[w]) begin
+        deliver[w] = 1'b1;
       end else if (done_hit_q[w] && !done_restart) begin
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
         deliver_status[w] = (done_q.status != RD_OK) ? XL_READ_ERROR : XL_NOT_PRESENT;
@@ -689,6 +731,8 @@ module hep_xlate_walk
                 walk_state_q[w] <= W_START;
                 restart_q[w]    <= 1'b0;
                 stale_q[w]      <= 1'b0;
+              end else if (refuse[w]) begin
+                walk_state_q[w] <= W_IDLE;
               end
             end
           end

@@ -102,8 +102,14 @@ module tb_hep_xlate
     dut_reg_req_valid <= reg_req_valid;
   end
 
-  // Without non-posted credits egress takes no read
-  assign dut_eg_walk_taken = dut_eg_walk_ready && !dut_np_block;
+  // Without non-posted credits egress takes no read. A read of a function
+  // that quiesces or has Bus Master Enable clear is taken at once and
+  // withdrawn, and the tracker ends it with a timeout.
+  logic dut_eg_walk_withdraw;
+
+  assign dut_eg_walk_withdraw = eg_walk_valid && (dut_cfg_func_ctrl.quiesce_req[eg_walk.func] ||
+                                                  !dut_cfg_func_ctrl.bus_master[eg_walk.func]);
+  assign dut_eg_walk_taken = (dut_eg_walk_ready && !dut_np_block) || dut_eg_walk_withdraw;
 
   hep_xlate #(
     .PAGE_1G_EN(PAGE_1G_EN),
@@ -313,6 +319,7 @@ module tb_hep_xlate
     int        tag;
     bit [63:0] addr;
     bit [63:0] data;
+    bit        withdrawn;
   } pending_read_t;
 
   tag_state_e    tag_state                    [NUM_TAGS];
@@ -322,6 +329,8 @@ module tb_hep_xlate
   bit            inject_once                  [bit        [63:0]];
   int            reads_total;
   int            reads_of_func                [NUM_FUNC];
+  int            withdrawn_of_func            [NUM_FUNC];
+  int            requests_of_func             [NUM_FUNC];
   int            reads_of_addr                [bit        [63:0]];
   longint        first_read_of                [bit        [63:0]];
   int            tags_busy;
@@ -374,18 +383,31 @@ module tb_hep_xlate
       alloc_tag <= TAG_W'((tag >= 0) ? tag : 0);
 
       // Egress
-      if (eg_walk_valid && dut_eg_walk_taken) begin
+      if (eg_walk_valid && dut_eg_walk_taken && dut_eg_walk_withdraw) begin
+        pending_read_t entry;
+        expect_true(tag_state[eg_walk.tag] == TAG_ALLOC, "withdrawn read on a tag not allocated");
+        expect_true(!dut_cfg_func_ctrl.quiesced[eg_walk.func], "walk read after the quiesce point");
+        tag_state[eg_walk.tag] = TAG_ISSUED;
+        entry.due       = cycle + 2;
+        entry.tag       = eg_walk.tag;
+        entry.addr      = eg_walk.addr;
+        entry.data      = '0;
+        entry.withdrawn = 1'b1;
+        pending_reads.push_back(entry);
+        withdrawn_of_func[eg_walk.func]++;
+      end else if (eg_walk_valid && dut_eg_walk_taken) begin
         expect_true(eg_walk.kind == EG_MEM_RD, "walk port carries another kind");
         begin
           pending_read_t entry;
           expect_true(tag_state[eg_walk.tag] == TAG_ALLOC, "read issued on a tag not allocated");
           expect_true(eg_walk.byte_count == 8 && eg_walk.addr[2:0] == 0, "walk read is one qword");
           expect_true(32'(eg_walk.func) == tag_func[eg_walk.tag], "walk read function");
-          expect_true(
-            func_active(eg_walk.func
-            ) || cfg_func_ctrl.quiesce_req[eg_walk.func] && !cfg_func_ctrl.quiesced[eg_walk.func],
-            "walk read after the quiesce point");
+          expect_true(dut_cfg_func_ctrl.enable[eg_walk.func] &&
+                      dut_cfg_func_ctrl.bus_master[eg_walk.func] &&
+                      !dut_cfg_func_ctrl.quiesced[eg_walk.func],
+                      "walk read leaves for a closed function");
           tag_state[eg_walk.tag] = TAG_ISSUED;
+          entry.withdrawn        = 1'b0;
           entry.due             = cycle + longint'($urandom_range(latency_max, latency_min));
           if (latency_of_func[eg_walk.func] > 0) entry.due = cycle + latency_of_func[eg_walk.func];
           entry.tag             = eg_walk.tag;
@@ -444,7 +466,10 @@ module tb_hep_xlate
           event_out.tag         = TAG_W'(pending_reads[k].tag);
           event_out.status      = RD_OK;
           event_out.first_qword = sample_at_issue ? pending_reads[k].data : host.read(addr);
-          if (inject.exists(addr)) begin
+          if (pending_reads[k].withdrawn) begin
+            event_out.status      = RD_TIMEOUT;
+            event_out.first_qword = '0;
+          end else if (inject.exists(addr)) begin
             event_out.status      = inject[addr];
             event_out.first_qword = '0;
             if (inject_once[addr]) inject.delete(addr);
@@ -460,6 +485,114 @@ module tb_hep_xlate
   end
 
   // ===========================================================================
+  // Bus Master Enable monitor
+  // ===========================================================================
+  // Cycles from the first cycle in which the unit sees Bus Master Enable (or
+  // the function's enable) clear to the first cycle from which it presents no
+  // new walk tag request, no walk read of a tag asked for after that, and no
+  // new completion record of the PF. A tag request already shown is held
+  // until its grant, and its read is presented and withdrawn by egress.
+  localparam int MASTER_TAG_CYCLES = 3;
+  localparam int MASTER_READ_CYCLES = 5;
+  localparam int MASTER_RECORD_CYCLES = 2;
+
+  longint clear_from      [NUM_FUNC];
+  longint master_changed  [NUM_FUNC];
+  longint pf_master_sets  [$];
+  longint request_start;
+  longint tag_request_time[NUM_TAGS];
+  bit     alloc_waiting;
+  bit     walk_waiting;
+  bit     record_waiting;
+  int     held_reads;
+  longint seen_tag_cycles;
+  longint seen_read_cycles;
+  longint seen_record_cycles;
+
+  initial begin
+    foreach (clear_from[f]) clear_from[f] = -1;
+    foreach (master_changed[f]) master_changed[f] = -1;
+    seen_tag_cycles    = 0;
+    seen_read_cycles   = 0;
+    seen_record_cycles = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        bit open;
+        open = dut_cfg_func_ctrl.enable[f] && dut_cfg_func_ctrl.bus_master[f];
+        if (!open && clear_from[f] < 0) begin
+          clear_from[f]     = cycle;
+          master_changed[f] = cycle;
+        end else if (open && clear_from[f] >= 0) begin
+          clear_from[f]     = -1;
+          master_changed[f] = cycle;
+          if (f == 0) pf_master_sets.push_back(cycle);
+        end
+      end
+
+      // Walk tag requests
+      if (alloc_valid && !alloc_waiting) begin
+        int f;
+        f             = alloc_req.func;
+        request_start = cycle;
+        requests_of_func[f]++;
+        if (clear_from[f] >= 0) begin
+          if (cycle - clear_from[f] + 1 > seen_tag_cycles) begin
+            seen_tag_cycles = cycle - clear_from[f] + 1;
+          end
+          expect_true(cycle < clear_from[f] + MASTER_TAG_CYCLES, $sformatf(
+                      "walk tag request of function %0d %0d cycles after its Bus Master Enable fell",
+                      f, cycle - clear_from[f]));
+        end
+      end
+      if (alloc_valid && alloc_ready) tag_request_time[alloc_tag] = request_start;
+      alloc_waiting = alloc_valid && !alloc_ready;
+
+      // Walk reads, withdrawn or not
+      if (eg_walk_valid && !walk_waiting) begin
+        int f;
+        f = eg_walk.func;
+        if (clear_from[f] >= 0) begin
+          if (tag_request_time[eg_walk.tag] < clear_from[f] + MASTER_TAG_CYCLES &&
+              cycle >= clear_from[f] + MASTER_READ_CYCLES) begin
+            held_reads++;
+          end else if (cycle - clear_from[f] + 1 > seen_read_cycles) begin
+            seen_read_cycles = cycle - clear_from[f] + 1;
+          end
+          expect_true(cycle < clear_from[f] + MASTER_READ_CYCLES ||
+                      tag_request_time[eg_walk.tag] < clear_from[f] + MASTER_TAG_CYCLES,
+                      $sformatf("walk read of function %0d %0d cycles after its Bus Master Enable fell",
+                                f, cycle - clear_from[f]));
+        end
+      end
+      walk_waiting = eg_walk_valid && !dut_eg_walk_taken;
+
+      // Completion records
+      if (eg_record_valid && !record_waiting && clear_from[0] >= 0) begin
+        if (cycle - clear_from[0] + 1 > seen_record_cycles) begin
+          seen_record_cycles = cycle - clear_from[0] + 1;
+        end
+        expect_true(cycle < clear_from[0] + MASTER_RECORD_CYCLES, $sformatf(
+                    "completion record %0d cycles after the PF's Bus Master Enable fell",
+                    cycle - clear_from[0]));
+      end
+      record_waiting = eg_record_valid && !dut_eg_record_ready;
+    end
+  end
+
+  // Latest cycle before the given one in which the PF's Bus Master Enable was set again
+  function automatic longint pf_master_set_before(longint at);
+    longint latest;
+    latest = -1;
+    foreach (pf_master_sets[k]) begin
+      if (pf_master_sets[k] < at && pf_master_sets[k] > latest) latest = pf_master_sets[k];
+    end
+    return latest;
+  endfunction
+
+  // ===========================================================================
   // Translation clients
   // ===========================================================================
 
@@ -471,10 +604,12 @@ module tb_hep_xlate
   int         responses;
   int         faults_expected;
 
-  // Fault records in response order
+  // Fault records in response order, and counts of those taken
   fault_rec_t fault_queue     [             $];
+  int         faults_of       [NUM_FUNC] [8];
 
   task automatic issue(lookup_item item);
+    item.issue_time = cycle;
     outstanding++;
     queue_of[item.client].push_back(item);
   endtask
@@ -505,12 +640,19 @@ module tb_hep_xlate
     bit            [63:0] phys;
     page_size_e           size;
     bit            [63:0] entries[$];
-    host.walk(item.func, item.iova, item.access(), func_active(item.func), status, phys, size,
-              entries);
+    bit                   toggled;
+    toggled = master_changed[item.func] >= item.issue_time - 8;
+    host.walk(item.func, item.iova, item.access(), toggled || func_active(item.func), status, phys,
+              size, entries);
     foreach (entries[k]) begin
       if (inject.exists(entries[k])) status = XL_READ_ERROR;
     end
     checks++;
+    // A Bus Master Enable change while the lookup is open may refuse it, or
+    // end its walk with a withdrawn read
+    if (toggled && (got.status == XL_VF_DISABLED || got.status == XL_READ_ERROR)) begin
+      return;
+    end
     if (got.status != status) begin
       fail($sformatf(
            "func %0d iova %h %s: status %s, reference %s",
@@ -631,6 +773,7 @@ module tb_hep_xlate
 
       // Fault records, in the order of the fault responses
       if (fault_valid && fault_ready) begin
+        faults_of[fault.func][fault.reason]++;
         checks++;
         if (fault_queue.size() == 0) begin
           fail($sformatf("fault record with no faulting response: func %0d reason %s iova %h",
@@ -756,6 +899,9 @@ module tb_hep_xlate
         fail("record address");
       end
       last = command.time_write;
+      if (pf_master_set_before(records[k].time_accept) > last) begin
+        last = pf_master_set_before(records[k].time_accept);
+      end
       foreach (history[h]) begin
         lookup_item item;
         item = history[h];
@@ -874,6 +1020,8 @@ module tb_hep_xlate
 
     $display("checks %0d errors %0d reads %0d max tags %0d", checks, errors, reads_total,
              tags_busy_max);
+    $display("after a Bus Master Enable clear, last seen at cycle: tag request %0d, read %0d, record %0d; held reads %0d",
+             seen_tag_cycles, seen_read_cycles, seen_record_cycles, held_reads);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

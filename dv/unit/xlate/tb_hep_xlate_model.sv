@@ -176,6 +176,7 @@ package tb_hep_xlate_model;
     // Checked against the reference walk when the response arrives
     bit                      check           = 1'b1;
     bit                      done;
+    longint                  issue_time;
     xlate_rsp_t              rsp;
     longint                  rsp_time;
     longint                  release_time;

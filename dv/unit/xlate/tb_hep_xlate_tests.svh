@@ -733,6 +733,71 @@ task automatic test_record_pass();
   expect_true(item.rsp.status == XL_OK, "lookup after the credits return");
 endtask
 
+// ===========================================================================
+// Bus Master Enable
+// ===========================================================================
+
+// Wait for a condition on the testbench's counters, at most limit cycles
+task automatic wait_reads_of(int func, int count, int limit);
+  int waited;
+  waited = 0;
+  while (reads_of_func[func] < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reads_of_func[func] >= count, $sformatf("%0d reads of function %0d", count, func));
+endtask
+
+// A three-level walk loses Bus Master Enable after its first table read left.
+// Its next level asks for no tag and the walk faults with VF disabled.
+task automatic test_master_walk();
+  lookup_item item;
+  bit [63:0]  iova;
+  int         requests;
+  build_tables();
+  iova                = mapped_of[1][3] + 64'h18;
+  latency_of_func[1]  = 400;
+  requests            = requests_of_func[1];
+  item                = make(0, 1, iova, 1'b0, 1'b1);
+  issue(item);
+  wait_reads_of(1, 1, 2000);
+  wait_cycles(20);
+  cfg_func_ctrl.bus_master[1] = 1'b0;
+  wait_done(item);
+  expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+              "walk after the clear answered %s", item.rsp.status.name()));
+  expect_true(reads_of_func[1] == 1, $sformatf("%0d table reads left, one expected",
+                                               reads_of_func[1]));
+  expect_true(requests_of_func[1] - requests == 1, $sformatf(
+              "%0d tag requests of the walk, one expected", requests_of_func[1] - requests));
+  expect_true(withdrawn_of_func[1] == 0, "no read of the walk held a tag at the clear");
+  wait_cycles(200);
+  expect_true(faults_of[1][XL_VF_DISABLED] == 1, "one fault record of reason VF disabled");
+
+  // The function walks again once the bit is set
+  cfg_func_ctrl.bus_master[1] = 1'b1;
+  latency_of_func[1]          = 0;
+  wait_cycles(20);
+  lookup(1, 1, iova, 1'b0, item);
+  expect_true(item.rsp.status == XL_OK, "walk after Bus Master Enable is set again");
+
+  // The same for a 2 MB leaf, cleared while the first read waits at egress
+  iova = mapped_of[1][24] + 64'h1234;
+  @(negedge clk);
+  np_block = 1'b1;
+  item     = make(2, 1, iova, 1'b1, 1'b1);
+  issue(item);
+  while (!(eg_walk_valid && eg_walk.func == 1)) @(posedge clk);
+  cfg_func_ctrl.bus_master[1] = 1'b0;
+  wait_done(item);
+  @(negedge clk);
+  np_block = 1'b0;
+  expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+              "walk whose read was withdrawn answered %s", item.rsp.status.name()));
+  expect_true(withdrawn_of_func[1] == 1, "the held read was withdrawn");
+  cfg_func_ctrl.bus_master[1] = 1'b1;
+endtask
+
 `include "tb_hep_xlate_protocol.svh"
 
 task automatic run_test(string name);
@@ -766,6 +831,7 @@ task automatic run_test(string name);
     "walker_order": test_walker_order();
     "walker_cap": test_walker_cap();
     "record_pass": test_record_pass();
+    "master_walk": test_master_walk();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
