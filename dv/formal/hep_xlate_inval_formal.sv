@@ -16,6 +16,7 @@ module hep_xlate_inval_formal
   input logic                    clk,
   input logic                    pf_reset,
   input logic                    pf_quiesce,
+  input logic                    pf_master,
   input logic                    cmd_valid,
   input inv_cmd_t                cmd,
   input logic                    pipe_ready,
@@ -62,6 +63,7 @@ module hep_xlate_inval_formal
     func_ctrl                      = '0;
     func_ctrl.reset_req[PF_FUNC]   = pf_reset;
     func_ctrl.quiesce_req[PF_FUNC] = pf_quiesce;
+    func_ctrl.bus_master[PF_FUNC]  = pf_master;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -102,6 +104,7 @@ module hep_xlate_inval_formal
     .rst_n       (rst_n),
     .pf_reset    (pf_reset),
     .pf_quiesce  (pf_quiesce),
+    .pf_master   (pf_master),
     .slot_state  ({<<2{dut.state_q}}),
     .slot_snap   ({<<PINS{dut.snap_q}}),
     .record_busy (busy),

@@ -15,6 +15,7 @@ module hep_xlate_inval_props
   input logic                         rst_n,
   input logic                         pf_reset,
   input logic                         pf_quiesce,
+  input logic                         pf_master,
   input logic [        2*XL_CMDS-1:0] slot_state,
   input logic [PIN_SLOTS*XL_CMDS-1:0] slot_snap,
   input logic                         record_busy,
@@ -31,8 +32,8 @@ module hep_xlate_inval_props
   // ===========================================================================
   // A slot waits for its record from the first cycle in which it is in the
   // wait state with an empty snapshot, which is the cycle after the last
-  // release of a pin in its snapshot. A PF quiesce holds records back by
-  // design, so it restarts the count.
+  // release of a pin in its snapshot. A PF quiesce and a clear PF Bus Master
+  // Enable hold records back by design, so they restart the count.
 
   logic [XL_CMDS-1:0] released;
   logic [XL_CMDS-1:0] ready;
@@ -40,7 +41,7 @@ module hep_xlate_inval_props
   always_comb begin
     for (int k = 0; k < XL_CMDS; k++) begin
       released[k] = slot_state[2*k+:2] == SLOT_WAIT && slot_snap[PIN_SLOTS*k+:PIN_SLOTS] == '0;
-      ready[k]    = released[k] && !pf_quiesce && !pf_reset;
+      ready[k]    = released[k] && pf_master && !pf_quiesce && !pf_reset;
     end
   end
 
@@ -59,6 +60,17 @@ module hep_xlate_inval_props
   end
 
   assign record_new = record_busy && !record_busy_q;
+
+  // A record starts only in a cycle after one with PF Bus Master Enable set
+  logic pf_master_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pf_master_q <= 1'b0;
+    else pf_master_q <= pf_master;
+  end
+
+  p_record_master :
+  assert property (@(posedge clk) !rst_n || !record_new || pf_master_q);
 
   if (WATCH_ALL) begin : g_all
     logic [ AGE_W-1:0] age_q   [XL_CMDS];

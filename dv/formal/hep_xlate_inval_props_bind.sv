@@ -11,6 +11,7 @@ bind hep_xlate_inval hep_xlate_inval_props #(
   .rst_n       (rst_n),
   .pf_reset    (pf_reset),
   .pf_quiesce  (cfg_func_ctrl.quiesce_req[hep_pkg::PF_FUNC]),
+  .pf_master   (cfg_func_ctrl.bus_master[hep_pkg::PF_FUNC]),
   .slot_state  ({<<2{state_q}}),
   .slot_snap   ({<<PIN_SLOTS{snap_q}}),
   .record_busy (inval_busy),

@@ -184,24 +184,32 @@ module hep_xlate_checker
   // Open functions of the last three cycles at the port, newest first
   logic [2:0][NUM_FUNC-1:0] open_past_q;
   logic                     alloc_waiting_q;
+  logic                     record_waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open_past_q     <= '1;
-      alloc_waiting_q <= 1'b0;
+      open_past_q      <= '1;
+      alloc_waiting_q  <= 1'b0;
+      record_waiting_q <= 1'b0;
     end else begin
-      open_past_q     <= {open_past_q[1:0], cfg_func_ctrl.enable & cfg_func_ctrl.bus_master};
-      alloc_waiting_q <= xlate_cpl_alloc_valid && !cpl_xlate_alloc_ready;
+      open_past_q      <= {open_past_q[1:0], cfg_func_ctrl.enable & cfg_func_ctrl.bus_master};
+      alloc_waiting_q  <= xlate_cpl_alloc_valid && !cpl_xlate_alloc_ready;
+      record_waiting_q <= xlate_tlptx_record_valid && !tlptx_xlate_record_ready;
     end
   end
 
   // A new walk tag request is for a function that was open three cycles
-  // before. A request already shown is held until its grant.
+  // before, and a new completion record follows two cycles of PF Bus Master
+  // Enable. Requests and records already shown are held until taken.
   a_alloc_master :
   assert property (@(posedge clk) disable iff (!rst_n)
     xlate_cpl_alloc_valid && !alloc_waiting_q |-> flag_of(
     open_past_q[2], xlate_cpl_alloc.func
   ));
+
+  a_record_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    xlate_tlptx_record_valid && !record_waiting_q |-> open_past_q[1][PF_FUNC]);
 
   // A walker refused its next level delivers its fault and is idle after it
   for (genvar w = 0; w < WALKERS; w++) begin : g_refuse

@@ -44,6 +44,7 @@ module hep_xlate_inval
   inv_cmd_t                      cmd_q    [XL_CMDS];
   logic       [   PIN_SLOTS-1:0] snap_q   [XL_CMDS];
   logic                          pf_reset;
+  logic                          pf_master;
 
   assign pf_reset = cfg_func_ctrl.reset_req[PF_FUNC];
 
@@ -146,10 +147,14 @@ module hep_xlate_inval
     .grant_index(record_pick_id)
   );
 
-  assign record_start = !record_busy_q && !data_busy_q && record_pick &&
+  assign pf_master = cfg_func_ctrl.bus_master[PF_FUNC];
+
+  // Records carry the PF's ID, so none starts while the PF quiesces or has
+  // Bus Master Enable clear. Held records wait in their slots, which a PF
+  // reset frees, and a record already presented is sent with its payload.
+  assign record_start = !record_busy_q && !data_busy_q && record_pick && pf_master &&
                         !cfg_func_ctrl.quiesce_req[PF_FUNC] && !pf_reset;
 
-  // No record starts once the PF quiesces, because it carries the PF's ID
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_busy_q <= 1'b0;

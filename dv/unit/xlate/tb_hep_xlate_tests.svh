@@ -798,6 +798,66 @@ task automatic test_master_walk();
   cfg_func_ctrl.bus_master[1] = 1'b1;
 endtask
 
+// Completion records wait while the PF's Bus Master Enable is clear, leave
+// once it is set, and are dropped by a PF reset
+task automatic test_master_inval();
+  bit     [31:0] cookie_vf;
+  bit     [31:0] cookie_pf;
+  bit     [31:0] cookie_lost;
+  longint        at;
+  longint        set_at;
+  logic   [63:0] data;
+  int            waited;
+  build_tables();
+  random_lookups(100, 90, 10);
+  settle();
+
+  cfg_func_ctrl.bus_master[0] = 1'b0;
+  wait_cycles(20);
+  invalidate(1, 2, 0, 0, cookie_vf);
+  invalidate(0, 2, 0, 0, cookie_pf);
+  wait_cycles(1500);
+  expect_true(record_index(cookie_vf) < 0 && record_index(cookie_pf) < 0,
+              "records held while the PF's Bus Master Enable is clear");
+  cfg_func_ctrl.bus_master[0] = 1'b1;
+  set_at = cycle;
+  wait_record(cookie_vf, 600, at);
+  expect_true(at >= 0 && at - set_at <= INVAL_LIMIT, "VF command record after the set");
+  wait_record(cookie_pf, 600, at);
+  expect_true(at >= 0 && at - set_at <= INVAL_LIMIT, "function 0 command record after the set");
+
+  // A record held at a PF reset is discarded
+  cfg_func_ctrl.bus_master[0] = 1'b0;
+  wait_cycles(20);
+  invalidate(2, 2, 0, 0, cookie_lost);
+  wait_cycles(600);
+  expect_true(record_index(cookie_lost) < 0, "record held before the PF reset");
+  cfg_func_ctrl.quiesce_req = '1;
+  waited = 0;
+  while (quiesce_ack != '1 && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(quiesce_ack == '1, "quiesce acknowledged with a record held");
+  cfg_func_ctrl.quiesced  = '1;
+  cfg_func_ctrl.reset_req = '1;
+  waited = 0;
+  while (reset_ack != '1 && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reset_ack == '1, "reset acknowledged");
+  cfg_func_ctrl.quiesce_req   = '0;
+  cfg_func_ctrl.quiesced      = '0;
+  cfg_func_ctrl.reset_req     = '0;
+  cfg_func_ctrl.bus_master[0] = 1'b1;
+  commands.delete(cookie_lost);
+  wait_cycles(1000);
+  expect_true(record_index(cookie_lost) < 0, "record discarded by the PF reset");
+  reg_read(PF_INVAL_BASE + 20'h20, data);
+  expect_true(data == 64'd8, "PF reset frees every command slot");
+endtask
+
 `include "tb_hep_xlate_protocol.svh"
 
 task automatic run_test(string name);
@@ -832,6 +892,7 @@ task automatic run_test(string name);
     "walker_cap": test_walker_cap();
     "record_pass": test_record_pass();
     "master_walk": test_master_walk();
+    "master_inval": test_master_inval();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
