@@ -858,6 +858,46 @@ task automatic test_master_inval();
   expect_true(data == 64'd8, "PF reset frees every command slot");
 endtask
 
+// Bus Master Enable of the PF and of VFs 1 to 4 cleared and set at random
+// under lookups and invalidations
+task automatic test_master_random();
+  bit done;
+  build_tables();
+  ready_pct   = 70;
+  latency_min = 20;
+  latency_max = 300;
+  done        = 1'b0;
+  fork
+    begin
+      random_lookups(2500, 80, 100);
+      done = 1'b1;
+    end
+    begin
+      for (int n = 0; n < 25; n++) begin
+        bit [31:0] cookie;
+        int        func;
+        func = 1 + $urandom_range(3);
+        wait_cycles($urandom_range(400, 50));
+        invalidate(func, $urandom_range(1) ? 2 : 0, random_in_page(func) & ~64'hFFF, 0, cookie);
+      end
+    end
+    begin
+      // Mostly short clears of VFs, so that many land beside a tag request
+      while (!done) begin
+        int func;
+        func = ($urandom_range(7) == 0) ? 0 : 1 + $urandom_range(3);
+        wait_cycles($urandom_range(80, 5));
+        @(negedge clk);
+        cfg_func_ctrl.bus_master[func] = 1'b0;
+        wait_cycles(($urandom_range(3) == 0) ? $urandom_range(800, 100) : $urandom_range(40, 1));
+        @(negedge clk);
+        cfg_func_ctrl.bus_master[func] = 1'b1;
+      end
+    end
+  join
+  cfg_func_ctrl.bus_master = '1;
+endtask
+
 `include "tb_hep_xlate_protocol.svh"
 
 task automatic run_test(string name);
@@ -893,6 +933,7 @@ task automatic run_test(string name);
     "record_pass": test_record_pass();
     "master_walk": test_master_walk();
     "master_inval": test_master_inval();
+    "master_random": test_master_random();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
