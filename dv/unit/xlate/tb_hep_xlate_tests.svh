@@ -737,7 +737,7 @@ endtask
 // Bus Master Enable
 // ===========================================================================
 
-// Wait for a condition on the testbench's counters, at most limit cycles
+// Wait for a number of table reads of a function, at most limit cycles
 task automatic wait_reads_of(int func, int count, int limit);
   int waited;
   waited = 0;
@@ -781,7 +781,7 @@ task automatic test_master_walk();
   lookup(1, 1, iova, 1'b0, item);
   expect_true(item.rsp.status == XL_OK, "walk after Bus Master Enable is set again");
 
-  // The same for a 2 MB leaf, cleared while the first read waits at egress
+  // A read waiting at egress when the bit clears is withdrawn and ends the walk
   iova = mapped_of[1][24] + 64'h1234;
   @(negedge clk);
   np_block = 1'b1;
