@@ -733,6 +733,171 @@ task automatic test_record_pass();
   expect_true(item.rsp.status == XL_OK, "lookup after the credits return");
 endtask
 
+// ===========================================================================
+// Bus Master Enable
+// ===========================================================================
+
+// Wait for a number of table reads of a function, at most limit cycles
+task automatic wait_reads_of(int func, int count, int limit);
+  int waited;
+  waited = 0;
+  while (reads_of_func[func] < count && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reads_of_func[func] >= count, $sformatf("%0d reads of function %0d", count, func));
+endtask
+
+// A three-level walk loses Bus Master Enable after its first table read left.
+// Its next level asks for no tag and the walk faults with VF disabled.
+task automatic test_master_walk();
+  lookup_item item;
+  bit [63:0]  iova;
+  int         requests;
+  build_tables();
+  iova                = mapped_of[1][3] + 64'h18;
+  latency_of_func[1]  = 400;
+  requests            = requests_of_func[1];
+  item                = make(0, 1, iova, 1'b0, 1'b1);
+  issue(item);
+  wait_reads_of(1, 1, 2000);
+  wait_cycles(20);
+  cfg_func_ctrl.bus_master[1] = 1'b0;
+  wait_done(item);
+  expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+              "walk after the clear answered %s", item.rsp.status.name()));
+  expect_true(reads_of_func[1] == 1, $sformatf("%0d table reads left, one expected",
+                                               reads_of_func[1]));
+  expect_true(requests_of_func[1] - requests == 1, $sformatf(
+              "%0d tag requests of the walk, one expected", requests_of_func[1] - requests));
+  expect_true(withdrawn_of_func[1] == 0, "no read of the walk held a tag at the clear");
+  wait_cycles(200);
+  expect_true(faults_of[1][XL_VF_DISABLED] == 1, "one fault record of reason VF disabled");
+
+  // The function walks again once the bit is set
+  cfg_func_ctrl.bus_master[1] = 1'b1;
+  latency_of_func[1]          = 0;
+  wait_cycles(20);
+  lookup(1, 1, iova, 1'b0, item);
+  expect_true(item.rsp.status == XL_OK, "walk after Bus Master Enable is set again");
+
+  // A read waiting at egress when the bit clears is withdrawn and ends the walk
+  iova = mapped_of[1][24] + 64'h1234;
+  @(negedge clk);
+  np_block = 1'b1;
+  item     = make(2, 1, iova, 1'b1, 1'b1);
+  issue(item);
+  while (!(eg_walk_valid && eg_walk.func == 1)) @(posedge clk);
+  cfg_func_ctrl.bus_master[1] = 1'b0;
+  wait_done(item);
+  @(negedge clk);
+  np_block = 1'b0;
+  expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+              "walk whose read was withdrawn answered %s", item.rsp.status.name()));
+  expect_true(withdrawn_of_func[1] == 1, "the held read was withdrawn");
+  cfg_func_ctrl.bus_master[1] = 1'b1;
+endtask
+
+// Completion records wait while the PF's Bus Master Enable is clear, leave
+// once it is set, and are dropped by a PF reset
+task automatic test_master_inval();
+  bit     [31:0] cookie_vf;
+  bit     [31:0] cookie_pf;
+  bit     [31:0] cookie_lost;
+  longint        at;
+  longint        set_at;
+  logic   [63:0] data;
+  int            waited;
+  build_tables();
+  random_lookups(100, 90, 10);
+  settle();
+
+  cfg_func_ctrl.bus_master[0] = 1'b0;
+  wait_cycles(20);
+  invalidate(1, 2, 0, 0, cookie_vf);
+  invalidate(0, 2, 0, 0, cookie_pf);
+  wait_cycles(1500);
+  expect_true(record_index(cookie_vf) < 0 && record_index(cookie_pf) < 0,
+              "records held while the PF's Bus Master Enable is clear");
+  cfg_func_ctrl.bus_master[0] = 1'b1;
+  set_at = cycle;
+  wait_record(cookie_vf, 600, at);
+  expect_true(at >= 0 && at - set_at <= INVAL_LIMIT, "VF command record after the set");
+  wait_record(cookie_pf, 600, at);
+  expect_true(at >= 0 && at - set_at <= INVAL_LIMIT, "function 0 command record after the set");
+
+  // A record held at a PF reset is discarded
+  cfg_func_ctrl.bus_master[0] = 1'b0;
+  wait_cycles(20);
+  invalidate(2, 2, 0, 0, cookie_lost);
+  wait_cycles(600);
+  expect_true(record_index(cookie_lost) < 0, "record held before the PF reset");
+  cfg_func_ctrl.quiesce_req = '1;
+  waited = 0;
+  while (quiesce_ack != '1 && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(quiesce_ack == '1, "quiesce acknowledged with a record held");
+  cfg_func_ctrl.quiesced  = '1;
+  cfg_func_ctrl.reset_req = '1;
+  waited = 0;
+  while (reset_ack != '1 && waited < 2048) begin
+    @(posedge clk);
+    waited++;
+  end
+  expect_true(reset_ack == '1, "reset acknowledged");
+  cfg_func_ctrl.quiesce_req   = '0;
+  cfg_func_ctrl.quiesced      = '0;
+  cfg_func_ctrl.reset_req     = '0;
+  cfg_func_ctrl.bus_master[0] = 1'b1;
+  commands.delete(cookie_lost);
+  wait_cycles(1000);
+  expect_true(record_index(cookie_lost) < 0, "record discarded by the PF reset");
+  reg_read(PF_INVAL_BASE + 20'h20, data);
+  expect_true(data == 64'd8, "PF reset frees every command slot");
+endtask
+
+// Bus Master Enable of the PF and of VFs 1 to 4 cleared and set at random
+// under lookups and invalidations
+task automatic test_master_random();
+  bit done;
+  build_tables();
+  ready_pct   = 70;
+  latency_min = 20;
+  latency_max = 300;
+  done        = 1'b0;
+  fork
+    begin
+      random_lookups(2500, 80, 100);
+      done = 1'b1;
+    end
+    begin
+      for (int n = 0; n < 25; n++) begin
+        bit [31:0] cookie;
+        int        func;
+        func = 1 + $urandom_range(3);
+        wait_cycles($urandom_range(400, 50));
+        invalidate(func, $urandom_range(1) ? 2 : 0, random_in_page(func) & ~64'hFFF, 0, cookie);
+      end
+    end
+    begin
+      // Mostly short clears of VFs, so that many land beside a tag request
+      while (!done) begin
+        int func;
+        func = ($urandom_range(7) == 0) ? 0 : 1 + $urandom_range(3);
+        wait_cycles($urandom_range(80, 5));
+        @(negedge clk);
+        cfg_func_ctrl.bus_master[func] = 1'b0;
+        wait_cycles(($urandom_range(3) == 0) ? $urandom_range(800, 100) : $urandom_range(40, 1));
+        @(negedge clk);
+        cfg_func_ctrl.bus_master[func] = 1'b1;
+      end
+    end
+  join
+  cfg_func_ctrl.bus_master = '1;
+endtask
+
 `include "tb_hep_xlate_protocol.svh"
 
 task automatic run_test(string name);
@@ -766,6 +931,9 @@ task automatic run_test(string name);
     "walker_order": test_walker_order();
     "walker_cap": test_walker_cap();
     "record_pass": test_record_pass();
+    "master_walk": test_master_walk();
+    "master_inval": test_master_inval();
+    "master_random": test_master_random();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
