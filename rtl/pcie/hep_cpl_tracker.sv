@@ -19,6 +19,10 @@ module hep_cpl_tracker
   input  logic                          tlprx_cpl_valid,
   input  tlp_beat_t                     tlprx_cpl_beat,
   input  cpl_hdr_t                      tlprx_cpl_hdr,
+  input  logic                          tlptx_cpl_sent_valid,
+  input  logic           [   TAG_W-1:0] tlptx_cpl_sent_tag,
+  input  logic                          tlptx_cpl_drop_valid,
+  input  logic           [   TAG_W-1:0] tlptx_cpl_drop_tag,
   output logic                          cpl_cfg_err_valid,
   output err_event_t                    cpl_cfg_err,
   output logic                          cpl_cfg_abort_valid,
@@ -79,6 +83,7 @@ module hep_cpl_tracker
   logic           [     TAGS-1:0] tag_free_q;
   logic           [     TAGS-1:0] quarantine_q;
   logic           [     TAGS-1:0] tag_expecting;
+  logic           [     TAGS-1:0] tag_waiting;
   logic           [     TAGS-1:0] tag_quiesce;
   logic           [  TIMER_W-1:0] timeout_q;
   logic                           pf_reset;
@@ -91,7 +96,42 @@ module hep_cpl_tracker
   always_comb begin
     for (int t = 0; t < TAGS; t++) begin
       tag_expecting[t] = tag_q[t].allocated && tag_q[t].expecting;
+      tag_waiting[t]   = tag_expecting[t] && tag_q[t].sent;
       tag_quiesce[t]   = quiesce_by_func[tag_q[t].func];
+    end
+  end
+
+  // ===========================================================================
+  // Sent and drop notices from egress
+  // ===========================================================================
+  // The notices are decoded into one-hot registers before they reach the tag
+  // entries, so a notice takes effect two cycles after it arrives. A
+  // completion looked up before then finds its read not sent yet, which
+  // cannot happen on a link because the completion needs a round trip.
+
+  logic [TAGS-1:0] sent_select_q;
+  logic [TAGS-1:0] drop_select_q;
+  logic [TAGS-1:0] sent_take;
+  logic [TAGS-1:0] drop_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_select_q <= '0;
+      drop_select_q <= '0;
+    end else begin
+      sent_select_q <= TAGS'((2 ** TAG_W)'(tlptx_cpl_sent_valid) << tlptx_cpl_sent_tag);
+      drop_select_q <= TAGS'((2 ** TAG_W)'(tlptx_cpl_drop_valid) << tlptx_cpl_drop_tag);
+    end
+  end
+
+  // A notice counts only for a read that is still unsent, and any other is
+  // ignored. In a PF reset a sent notice of an allocated tag still counts, so
+  // that a read that left as the reset came is taken into quarantine.
+  always_comb begin
+    for (int t = 0; t < TAGS; t++) begin
+      sent_take[t] = sent_select_q[t] && tag_q[t].allocated
+                   && (pf_reset || (tag_q[t].expecting && !tag_q[t].sent));
+      drop_take[t] = drop_select_q[t] && !pf_reset && tag_expecting[t] && !tag_q[t].sent;
     end
   end
 
@@ -257,7 +297,9 @@ module hep_cpl_tracker
   // ===========================================================================
   // Timeout and quarantine sweep
   // ===========================================================================
-  // A read still expecting data times out once its age reaches CPL_TIMEOUT.
+  // A read that has left and still expects data times out once its age,
+  // counted from its sent notice, reaches CPL_TIMEOUT. A read that has not
+  // left never times out, because egress either sends it or drops it.
   // A timed-out tag is stamped again and stays out of the pool until one
   // more CPL_TIMEOUT has passed, so a late completion finds it not expecting
   // and is dropped as unexpected. The sweep never waits for the finish slot.
@@ -266,17 +308,11 @@ module hep_cpl_tracker
 
   logic [INDEX_W-1:0] sweep_tag_q;
   logic [   TAGS-1:0] granted_tags;
+  logic [   TAGS-1:0] stamp_tags;
   logic               sweep_aged;
   logic               sweep_expired;
   logic               sweep_take;
   logic               quarantine_end;
-
-  always_comb begin
-    granted_tags = '0;
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      granted_tags = granted_tags | (alloc_grant[c] ? alloc_select[c] : '0);
-    end
-  end
 
   hep_cpl_tracker_sweep #(
     .TAGS   (TAGS),
@@ -285,9 +321,9 @@ module hep_cpl_tracker
     .clk         (clk),
     .rst_n       (rst_n),
     .pf_reset    (pf_reset),
-    .expecting_i (tag_expecting),
+    .waiting_i   (tag_waiting),
     .quarantine_i(quarantine_q),
-    .granted_i   (granted_tags),
+    .sent_i      (stamp_tags),
     .take_i      (sweep_take),
     .timeout_i   (timeout_q),
     .sweep_tag_o (sweep_tag_q),
@@ -295,8 +331,7 @@ module hep_cpl_tracker
   );
 
   // The tag may have finished since it was sampled, so it is checked again
-  assign sweep_expired  = sweep_aged && tag_q[sweep_tag_q].allocated
-                        && tag_q[sweep_tag_q].expecting && !(sop && hdr_select[sweep_tag_q]);
+  assign sweep_expired  = sweep_aged && tag_waiting[sweep_tag_q] && !(sop && hdr_select[sweep_tag_q]);
   assign sweep_take = sweep_expired;
   assign quarantine_end = sweep_aged && quarantine_q[sweep_tag_q];
 
@@ -576,6 +611,18 @@ module hep_cpl_tracker
     end
   end
 
+  always_comb begin
+    granted_tags = '0;
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      granted_tags = granted_tags | (alloc_grant[c] ? alloc_select[c] : '0)
+                   | (alloc_pending_q[c] ? alloc_target_q[c] : '0);
+    end
+  end
+
+  // A read granted or loading in a PF reset cycle goes into quarantine
+  // without a sent notice, so its quarantine is stamped there
+  assign stamp_tags = sent_take | (pf_reset ? granted_tags : '0);
+
   logic release_event[NUM_CPL_CLIENTS];
 
   always_comb begin
@@ -593,10 +640,12 @@ module hep_cpl_tracker
       end
     end else if (pf_reset) begin
       // An allocated tag ends its read and is released, so that it retires
-      // once its TX pairs are back. A read still expecting data is taken into
-      // quarantine, and a tag in quarantine stays there. A tag granted in the
-      // first cycle of the reset, while the ready was still up, is taken as a
-      // read in flight, because its client may have issued it.
+      // once its TX pairs are back. A read that has left and still expects
+      // data is taken into quarantine, as is one whose sent notice comes in
+      // the reset, and a tag in quarantine stays there. A read that never
+      // left is freed without quarantine. A tag granted in the first cycle of
+      // the reset, while the ready was still up, is taken as a read in
+      // flight, because its client may have issued it.
       for (int t = 0; t < TAGS; t++) begin
         if (tag_q[t].allocated) begin
           tag_q[t].expecting <= 1'b0;
@@ -604,7 +653,7 @@ module hep_cpl_tracker
           tag_q[t].finishing <= 1'b0;
           tag_q[t].deferred  <= 1'b0;
           tag_free_q[t]      <= 1'b0;
-          if (tag_q[t].expecting) begin
+          if (tag_waiting[t] || sent_take[t]) begin
             quarantine_q[t] <= 1'b1;
           end
         end else begin
@@ -653,6 +702,21 @@ module hep_cpl_tracker
         // A read between its last completion and its done event
         if (sop_finish && hdr_select[t]) begin
           tag_q[t].finishing <= 1'b1;
+        end
+      end
+
+      // Read sent, or dropped by egress. A dropped read is finished through
+      // the deferred finishes, which hold one per tag, so its done waits for
+      // a free slot and is never lost.
+      for (int t = 0; t < TAGS; t++) begin
+        if (sent_take[t]) begin
+          tag_q[t].sent <= 1'b1;
+        end
+        if (drop_take[t]) begin
+          tag_q[t].expecting <= 1'b0;
+          tag_q[t].status    <= RD_TIMEOUT;
+          tag_q[t].finishing <= 1'b1;
+          tag_q[t].deferred  <= 1'b1;
         end
       end
 

@@ -26,6 +26,14 @@ module hep_cpl_tracker_checker
   input logic                         finish_done_sent,
   input logic                         finish_expecting,
   input logic                         sweep_take,
+  input logic           [TAG_INDEX_W-1:0] sweep_tag,
+  input logic                         sweep_sent,
+  input logic           [   TAGS-1:0] sent_take,
+  input logic           [   TAGS-1:0] drop_take,
+  input logic                         notice_sent_valid,
+  input logic           [  TAG_W-1:0] notice_sent_tag,
+  input logic                         notice_drop_valid,
+  input logic           [  TAG_W-1:0] notice_drop_tag,
   input logic                         cpl_error,
   input logic           [        3:0] cpl_outcome,
   input logic                         err_valid,
@@ -102,6 +110,36 @@ module hep_cpl_tracker_checker
   assert_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish_now && !sweep_take |-> !finish_expecting);
+
+  // Sent and drop notices. Egress never sends and drops one read, and a
+  // dropped read raises no error. The sweep takes a timeout only on a read
+  // that has left, and never on one whose notice was taken in the cycle its
+  // stamp was read or in the cycle it was sampled.
+  logic [TAG_SPAN-1:0] sent_take_view;
+  logic [TAG_SPAN-1:0] sent_take_q;
+  logic [TAG_SPAN-1:0] sent_take_q2;
+
+  assign sent_take_view = TAG_SPAN'(sent_take);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_take_q  <= '0;
+      sent_take_q2 <= '0;
+    end else begin
+      sent_take_q  <= sent_take_view;
+      sent_take_q2 <= sent_take_q;
+    end
+  end
+
+  assert_notice_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_sent_valid && notice_drop_valid |-> notice_sent_tag != notice_drop_tag);
+  assert_notice_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (sent_take & drop_take) == '0);
+  assert_timeout_after_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_take |-> sweep_sent && !sent_take_view[sweep_tag]
+      && !sent_take_q[sweep_tag] && !sent_take_q2[sweep_tag]);
 
   // Error events to AER. Every completion error and timeout raised is sent a
   // cycle later, held on its tag until sent, or dropped with the held
@@ -260,6 +298,14 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .finish_done_sent(tag_q[finish_index].done_sent),
   .finish_expecting(tag_q[finish_index].expecting),
   .sweep_take      (sweep_take),
+  .sweep_tag       (TAG_INDEX_W'(sweep_tag_q)),
+  .sweep_sent      (tag_q[sweep_tag_q].sent),
+  .sent_take       (sent_take),
+  .drop_take       (drop_take),
+  .notice_sent_valid(tlptx_cpl_sent_valid),
+  .notice_sent_tag (tlptx_cpl_sent_tag),
+  .notice_drop_valid(tlptx_cpl_drop_valid),
+  .notice_drop_tag (tlptx_cpl_drop_tag),
   .cpl_error       (cpl_error),
   .cpl_outcome     ({cpl_unexpected, cpl_malformed, cpl_poisoned, cpl_abort}),
   .err_valid       (cpl_cfg_err_valid),

@@ -100,7 +100,8 @@ module hep_cpl_tracker_intake
   logic                 first;
 
   always_comb begin
-    hdr_tag_ok_o    = in_hdr_q.tag < TAG_W'(TAGS) && hdr_state_i.allocated && hdr_state_i.expecting;
+    hdr_tag_ok_o    = in_hdr_q.tag < TAG_W'(TAGS) && hdr_state_i.allocated && hdr_state_i.expecting
+                    && hdr_state_i.sent;
     has_data        = in_hdr_q.length_dw != '0;
     error_status_o  = in_hdr_q.status != CPL_SC;
     byte_count      = (in_hdr_q.byte_count == '0) ? 13'd4096 : {1'b0, in_hdr_q.byte_count};

@@ -12,6 +12,7 @@ package hep_cpl_tracker_pkg;
   typedef struct packed {
     logic                    allocated;
     logic                    expecting;
+    logic                    sent;
     logic                    started;
     logic                    done_sent;
     logic                    orphan;

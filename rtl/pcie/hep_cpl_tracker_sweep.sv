@@ -12,10 +12,11 @@ module hep_cpl_tracker_sweep
   input  logic               clk,
   input  logic               rst_n,
   input  logic               pf_reset,
-  // Tags whose read expects data, tags in quarantine, tags granted now
-  input  logic [   TAGS-1:0] expecting_i,
+  // Tags whose read has left and expects data, tags in quarantine, tags
+  // whose sent notice is taken now
+  input  logic [   TAGS-1:0] waiting_i,
   input  logic [   TAGS-1:0] quarantine_i,
-  input  logic [   TAGS-1:0] granted_i,
+  input  logic [   TAGS-1:0] sent_i,
   // Timeout taken on the swept tag
   input  logic               take_i,
   input  logic [TIMER_W-1:0] timeout_i,
@@ -27,8 +28,8 @@ module hep_cpl_tracker_sweep
   // ===========================================================================
   // Timer and stamps
   // ===========================================================================
-  // A tag is stamped at its grant, again at a timeout for the quarantine,
-  // and at a PF reset that ends a read still expecting data.
+  // A tag is stamped when its read leaves, again at a timeout for the
+  // quarantine, and at a PF reset that ends a read still waiting for data.
 
   logic [TIMER_W-1:0] now_q;
   logic [TIMER_W-1:0] tag_stamp_q [TAGS];
@@ -44,7 +45,7 @@ module hep_cpl_tracker_sweep
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < TAGS; t++) begin
-      if ((pf_reset && expecting_i[t]) || granted_i[t]) begin
+      if ((pf_reset && waiting_i[t]) || sent_i[t]) begin
         tag_stamp_q[t] <= now_q;
       end
     end
@@ -80,14 +81,14 @@ module hep_cpl_tracker_sweep
       sweep_check_q  <= 1'b0;
       if (sweep_sample_q) begin
         sweep_q       <= (sweep_q == INDEX_W'(TAGS - 1)) ? '0 : sweep_q + 1'b1;
-        sweep_check_q <= expecting_i[sweep_q] || quarantine_i[sweep_q];
+        sweep_check_q <= waiting_i[sweep_q] || quarantine_i[sweep_q];
       end
     end
   end
 
-  assign sweep_restamp = (pf_reset && expecting_i[sweep_q])
+  assign sweep_restamp = (pf_reset && waiting_i[sweep_q])
                        || (take_i && !pf_reset && (sweep_tag_q == sweep_q))
-                       || granted_i[sweep_q];
+                       || sent_i[sweep_q];
 
   // The age is taken against the time of the stamp read, from a copy of the
   // timer next to the subtract, because the timer itself feeds every stamp.

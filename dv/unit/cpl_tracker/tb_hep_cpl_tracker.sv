@@ -18,6 +18,8 @@ module tb_hep_cpl_tracker
 
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int TAGS = TX_TAGS + DESC_TAGS + WALK_TAGS;
+  localparam int SWEEP_BOUND = 2 * NUM_TAGS + 8;
+  localparam int NOTICE_SLACK = 8;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -29,6 +31,10 @@ module tb_hep_cpl_tracker
   logic                          abort_valid;
   logic                          abort_target;
   logic           [  FUNC_W-1:0] abort_func;
+  logic                          sent_valid;
+  logic           [   TAG_W-1:0] sent_tag;
+  logic                          drop_valid;
+  logic           [   TAG_W-1:0] drop_tag;
   logic           [NUM_FUNC-1:0] outstanding;
   func_ctrl_t                    cfg_func_ctrl;
   logic           [NUM_FUNC-1:0] quiesce_ack;
@@ -64,6 +70,10 @@ module tb_hep_cpl_tracker
     .tlprx_cpl_valid         (cpl_valid),
     .tlprx_cpl_beat          (cpl_beat),
     .tlprx_cpl_hdr           (cpl_hdr),
+    .tlptx_cpl_sent_valid    (sent_valid),
+    .tlptx_cpl_sent_tag      (sent_tag),
+    .tlptx_cpl_drop_valid    (drop_valid),
+    .tlptx_cpl_drop_tag      (drop_tag),
     .cpl_cfg_err_valid       (err_valid),
     .cpl_cfg_err             (err),
     .cpl_cfg_abort_valid     (abort_valid),
@@ -110,7 +120,8 @@ module tb_hep_cpl_tracker
     FATE_POISON,
     FATE_UR,
     FATE_CA,
-    FATE_DROP
+    FATE_DROP,
+    FATE_UNSENT
   } fate_e;
 
   typedef struct {
@@ -122,6 +133,8 @@ module tb_hep_cpl_tracker
     fate_e        fate;
     read_status_e expected;
     longint       issued;
+    longint       sent_at;
+    longint       dropped_at;
     longint       done_at;
     int           func;
     int           poisoned_sent;
@@ -138,6 +151,9 @@ module tb_hep_cpl_tracker
   int     split_pct;
   int     error_pct;
   int     drop_pct;
+  int     unsent_pct;
+  int     sent_delay;
+  int     withdrawn_seen;
   int     latency;
   int     timeout_cycles;
   bit     reorder;
@@ -180,7 +196,7 @@ module tb_hep_cpl_tracker
     longint due;
     r   = reads[tag];
     due = cycle + latency + $urandom_range(0, latency / 4);
-    if (r.fate == FATE_DROP) return;
+    if (r.fate inside {FATE_DROP, FATE_UNSENT}) return;
     if (r.fate == FATE_UR || r.fate == FATE_CA) begin
       completion_t c;
       c.header            = '0;
@@ -296,6 +312,73 @@ module tb_hep_cpl_tracker
   end
 
   // ===========================================================================
+  // Egress: sent and drop notices
+  // ===========================================================================
+  // A read leaves after a random delay and its completions are queued from
+  // then. A read of fate FATE_UNSENT never leaves. It is held at egress for
+  // longer than CPL_TIMEOUT when the test sets one, and then dropped.
+
+  typedef struct {
+    int     tag;
+    longint due;
+  } notice_t;
+
+  notice_t sent_queue[$];
+  notice_t drop_queue[$];
+
+  function automatic int notice_due(notice_t queue[$]);
+    foreach (queue[i]) begin
+      if (queue[i].due <= cycle) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic schedule_notice(int tag);
+    if (reads[tag].fate == FATE_UNSENT) begin
+      int hold;
+      hold = (timeout_cycles != 0) ? $urandom_range(timeout_cycles + 1, 2 * timeout_cycles)
+           : $urandom_range(50, 400);
+      drop_queue.push_back('{tag: tag, due: cycle + longint'(hold)});
+    end else begin
+      sent_queue.push_back('{tag: tag, due: cycle + longint'($urandom_range(1, sent_delay))});
+    end
+  endtask
+
+  initial begin
+    sent_valid = 1'b0;
+    sent_tag   = '0;
+    drop_valid = 1'b0;
+    drop_tag   = '0;
+    @(posedge rst_n);
+    forever begin
+      int pick;
+      @(posedge clk);
+      #1;
+      sent_valid = 1'b0;
+      drop_valid = 1'b0;
+      pick       = notice_due(sent_queue);
+      if (pick >= 0) begin
+        int tag;
+        tag = sent_queue[pick].tag;
+        sent_queue.delete(pick);
+        sent_valid          = 1'b1;
+        sent_tag            = TAG_W'(tag);
+        reads[tag].sent_at  = cycle;
+        queue_completions(tag);
+      end
+      pick = notice_due(drop_queue);
+      if (pick >= 0) begin
+        int tag;
+        tag = drop_queue[pick].tag;
+        drop_queue.delete(pick);
+        drop_valid            = 1'b1;
+        drop_tag              = TAG_W'(tag);
+        reads[tag].dropped_at = cycle;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Clients
   // ===========================================================================
 
@@ -329,9 +412,10 @@ module tb_hep_cpl_tracker
     endcase
     roll = $urandom_range(0, 99);
     fate = FATE_OK;
-    if (roll < drop_pct) fate = FATE_DROP;
-    else if (roll < drop_pct + error_pct && poison_all) fate = FATE_POISON;
-    else if (roll < drop_pct + error_pct) fate = fate_e'($urandom_range(1, 3));
+    if (roll < unsent_pct) fate = FATE_UNSENT;
+    else if (roll < unsent_pct + drop_pct) fate = FATE_DROP;
+    else if (roll < unsent_pct + drop_pct + error_pct && poison_all) fate = FATE_POISON;
+    else if (roll < unsent_pct + drop_pct + error_pct) fate = fate_e'($urandom_range(1, 3));
     start_read(client, address, length, fate, tag);
   endtask
 
@@ -370,6 +454,8 @@ module tb_hep_cpl_tracker
     reads[tag].lines           = lines;
     reads[tag].fate            = fate;
     reads[tag].issued          = cycle;
+    reads[tag].sent_at         = 0;
+    reads[tag].dropped_at      = 0;
     reads[tag].done_at         = 0;
     reads[tag].func            = int'(alloc[client].func);
     reads[tag].poisoned_sent   = 0;
@@ -382,7 +468,7 @@ module tb_hep_cpl_tracker
       default:     reads[tag].expected = RD_TIMEOUT;
     endcase
     reads_started++;
-    queue_completions(tag);
+    schedule_notice(tag);
   endtask
 
   // A completion with the whole byte count of a read, data as host memory
@@ -452,9 +538,25 @@ module tb_hep_cpl_tracker
               target = (done[c].status == RD_CA) ? 1 : 0;
               aborts_by_func[reads[tag].func][target]++;
             end
-            if (done[c].status == RD_TIMEOUT) begin
+            if (reads[tag].fate == FATE_UNSENT) begin
+              // A withdrawn read ends by its drop notice, with no AER report
+              withdrawn_seen++;
+              if (reads[tag].dropped_at == 0) begin
+                $error("tag %0d: done before its drop notice, %0d cycles after the grant", tag,
+                       cycle - reads[tag].issued);
+                errors++;
+              end
+            end else if (done[c].status == RD_TIMEOUT) begin
               timeouts_seen++;
               timeouts_by_func[reads[tag].func]++;
+              // Counted from the sent notice, never from the grant
+              if (timeout_cycles != 0 && (reads[tag].sent_at == 0
+                  || cycle < reads[tag].sent_at + timeout_cycles
+                  || cycle > reads[tag].sent_at + timeout_cycles + SWEEP_BOUND + NOTICE_SLACK)) begin
+                $error("tag %0d: timeout %0d cycles after its sent notice, CPL_TIMEOUT %0d", tag,
+                       cycle - reads[tag].sent_at, timeout_cycles);
+                errors++;
+              end
             end
             // Every poisoned completion of the read is logged before its done
             if (reads[tag].poisoned_logged != reads[tag].poisoned_sent) begin
@@ -735,6 +837,9 @@ module tb_hep_cpl_tracker
     split_pct      = 30;
     error_pct      = 0;
     drop_pct       = 0;
+    unsent_pct     = 2;
+    sent_delay     = 20;
+    withdrawn_seen = 0;
     latency        = 200;
     timeout_cycles = 0;
     reorder        = 1'b0;
@@ -747,6 +852,8 @@ module tb_hep_cpl_tracker
     void'($value$plusargs("SPLIT_PCT=%d", split_pct));
     void'($value$plusargs("ERROR_PCT=%d", error_pct));
     void'($value$plusargs("DROP_PCT=%d", drop_pct));
+    void'($value$plusargs("UNSENT_PCT=%d", unsent_pct));
+    void'($value$plusargs("SENT_DELAY=%d", sent_delay));
     void'($value$plusargs("LATENCY=%d", latency));
     void'($value$plusargs("TIMEOUT=%d", timeout_cycles));
     void'($value$plusargs("REORDER=%d", reorder));
@@ -800,8 +907,13 @@ module tb_hep_cpl_tracker
       $error("no timeout seen");
       errors++;
     end
-    $display("cpl_tracker: %0d reads, %0d checks, %0d timeouts, %0d/%0d unexpected, %0d errors",
-             reads_done, checks, timeouts_seen, unexpected_seen, unexpected_sent, errors);
+    $display(
+      "cpl_tracker: %0d reads, %0d checks, %0d timeouts, %0d withdrawn, %0d/%0d unexpected, %0d errors",
+      reads_done, checks, timeouts_seen, withdrawn_seen, unexpected_seen, unexpected_sent, errors);
+    if (unsent_pct > 0 && !late_reuse && withdrawn_seen == 0) begin
+      $error("no withdrawn read seen");
+      errors++;
+    end
     if (unexpected_seen < unexpected_sent) begin
       $error("late completions not all reported as unexpected");
       errors++;

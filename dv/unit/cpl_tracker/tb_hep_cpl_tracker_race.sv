@@ -21,6 +21,7 @@ module tb_hep_cpl_tracker_race;
   localparam int HELD_WATCH = 2000;
   localparam int REUSE_READS = 160;
   localparam int REUSE_BOUND = 8;
+  localparam int NOTICE_DELAY_MAX = 5;
 
   logic                          clk = 1'b0;
   logic                          rst_n;
@@ -32,6 +33,10 @@ module tb_hep_cpl_tracker_race;
   logic                          abort_valid;
   logic                          abort_target;
   logic           [  FUNC_W-1:0] abort_func;
+  logic                          sent_valid;
+  logic           [   TAG_W-1:0] sent_tag;
+  logic                          drop_valid;
+  logic           [   TAG_W-1:0] drop_tag;
   logic           [NUM_FUNC-1:0] outstanding;
   func_ctrl_t                    cfg_func_ctrl;
   logic           [NUM_FUNC-1:0] quiesce_ack;
@@ -61,6 +66,10 @@ module tb_hep_cpl_tracker_race;
     .tlprx_cpl_valid         (cpl_valid),
     .tlprx_cpl_beat          (cpl_beat),
     .tlprx_cpl_hdr           (cpl_hdr),
+    .tlptx_cpl_sent_valid    (sent_valid),
+    .tlptx_cpl_sent_tag      (sent_tag),
+    .tlptx_cpl_drop_valid    (drop_valid),
+    .tlptx_cpl_drop_tag      (drop_tag),
     .cpl_cfg_err_valid       (err_valid),
     .cpl_cfg_err             (err),
     .cpl_cfg_abort_valid     (abort_valid),
@@ -120,8 +129,55 @@ module tb_hep_cpl_tracker_race;
   always @(posedge clk) cycle++;
 
   // ===========================================================================
+  // Egress: every granted read leaves a few cycles after its grant
+  // ===========================================================================
+  // A read of a PF reset still sends its notice after the reset, which the
+  // tracker must ignore.
+
+  typedef struct {
+    int     tag;
+    longint due;
+  } notice_t;
+
+  notice_t notices  [$];
+  longint  notice_at[NUM_TAGS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+        if (alloc_valid[c] && alloc_ready[c]) begin
+          notice_at[alloc_tag[c]] = 0;
+          notices.push_back('{tag: int'(alloc_tag[c]),
+                              due: cycle + longint'($urandom_range(1, NOTICE_DELAY_MAX))});
+        end
+      end
+    end
+  end
+
+  initial begin
+    sent_valid = 1'b0;
+    sent_tag   = '0;
+    drop_valid = 1'b0;
+    drop_tag   = '0;
+    foreach (notice_at[t]) notice_at[t] = 0;
+    forever begin
+      @(posedge clk);
+      #1;
+      sent_valid = 1'b0;
+      if (notices.size() != 0 && notices[0].due <= cycle) begin
+        notice_t n;
+        n                = notices.pop_front();
+        sent_valid       = 1'b1;
+        sent_tag         = TAG_W'(n.tag);
+        notice_at[n.tag] = cycle;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Completions: one beat each, queued by tag, one sent a cycle
   // ===========================================================================
+  // A completion of a granted read waits until the read has left.
 
   int           cpl_queue    [$];
   logic [127:0] stray_headers[$];
@@ -145,7 +201,9 @@ module tb_hep_cpl_tracker_race;
       @(posedge clk);
       #1;
       cpl_valid = 1'b0;
-      if (cpl_queue.size() != 0) begin
+      if (cpl_queue.size() != 0
+          && (cpl_queue[0] >= NUM_TAGS || (notice_at[cpl_queue[0]] != 0
+                                           && notice_at[cpl_queue[0]] < cycle))) begin
         int tag;
         tag                 = cpl_queue.pop_front();
         cpl_valid           = 1'b1;
@@ -382,7 +440,8 @@ module tb_hep_cpl_tracker_race;
     silent[tag]    = 1'b1;
     silent_tag     = tag;
     silent_done_at = 0;
-    deadline       = granted_at[tag] + timeout_cycles + SWEEP_BOUND;
+    while (notice_at[tag] == 0) @(posedge clk);
+    deadline = notice_at[tag] + timeout_cycles + SWEEP_BOUND;
     stream_clients = 1'b1;
     stream_on      = 1'b1;
     started        = cycle;
@@ -397,7 +456,7 @@ module tb_hep_cpl_tracker_race;
       errors++;
     end else if (silent_done_at > deadline) begin
       $error("tag %0d: timeout reported %0d cycles after CPL_TIMEOUT, bound %0d", silent_tag,
-             silent_done_at - granted_at[silent_tag] - timeout_cycles, SWEEP_BOUND);
+             silent_done_at - notice_at[silent_tag] - timeout_cycles, SWEEP_BOUND);
       errors++;
     end
     $display(
@@ -746,7 +805,9 @@ module tb_hep_cpl_tracker_race;
     alloc_valid[CPL_CLIENT_DMA_TX] = 1'b0;
 
     // Every read times out and is released by the done monitor
-    while (cycle < share_last_grant + timeout_cycles + SWEEP_BOUND) @(posedge clk);
+    while (cycle < share_last_grant + NOTICE_DELAY_MAX + timeout_cycles + SWEEP_BOUND) begin
+      @(posedge clk);
+    end
     foreach (silent[t]) begin
       if (silent[t]) begin
         $error("TX tag %0d: no timeout", t);
