@@ -5,3 +5,4 @@ rtl/hep_pkg.sv
 -f rtl/pcie/hep_cpl_tracker_sva.f
 dv/unit/cpl_tracker/tb_hep_cpl_tracker.sv
 dv/unit/cpl_tracker/tb_hep_cpl_tracker_race.sv
+dv/unit/cpl_tracker/tb_hep_cpl_tracker_notice.sv
