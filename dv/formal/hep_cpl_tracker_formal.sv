@@ -22,6 +22,10 @@ module hep_cpl_tracker_formal
   input logic                       release_valid[NUM_CPL_CLIENTS],
   input logic           [TAG_W-1:0] release_tag  [NUM_CPL_CLIENTS],
   input logic                       cpl_valid,
+  input logic                       sent_valid,
+  input logic           [TAG_W-1:0] sent_tag,
+  input logic                       drop_valid,
+  input logic           [TAG_W-1:0] drop_tag,
   input cpl_hdr_t                   cpl_hdr,
   input logic           [      1:0] quiesce,
   input logic                       reg_valid,
@@ -55,6 +59,7 @@ module hep_cpl_tracker_formal
   // ===========================================================================
 
   func_ctrl_t               func_ctrl;
+  logic        [  TAGS-1:0] egress_q;
   tlp_beat_t                beat;
   logic                     alloc_ready  [NUM_CPL_CLIENTS];
   logic        [ TAG_W-1:0] alloc_tag    [NUM_CPL_CLIENTS];
@@ -92,6 +97,10 @@ module hep_cpl_tracker_formal
     .tlprx_cpl_valid         (cpl_valid),
     .tlprx_cpl_beat          (beat),
     .tlprx_cpl_hdr           (cpl_hdr),
+    .tlptx_cpl_sent_valid    (sent_valid),
+    .tlptx_cpl_sent_tag      (sent_tag),
+    .tlptx_cpl_drop_valid    (drop_valid),
+    .tlptx_cpl_drop_tag      (drop_tag),
     .cpl_cfg_err_valid       (),
     .cpl_cfg_err             (),
     .cpl_cfg_abort_valid     (),
@@ -150,6 +159,8 @@ module hep_cpl_tracker_formal
     .watch_allocated   (dut.tag_q[watch_tag].allocated),
     .watch_expecting   (dut.tag_q[watch_tag].expecting),
     .watch_report_held (dut.report_held_q[watch_tag]),
+    .sent_notice       (sent_valid && sent_tag == watch_tag && egress_q[watch_tag]),
+    .drop_notice       (drop_valid && drop_tag == watch_tag && egress_q[watch_tag]),
     .cpl_sop           (dut.sop),
     .cpl_tag           (dut.hdr_tag),
     .cpl_accept        (dut.cpl_accept),
@@ -159,6 +170,35 @@ module hep_cpl_tracker_formal
     .timeout           (dut.timeout_q),
     .watch_tag_i       (watch_tag)
   );
+
+  // ===========================================================================
+  // Egress
+  // ===========================================================================
+  // A granted read waits at egress from the cycle after its grant until its
+  // sent or drop notice, and gets exactly one of them. Any other tag may get a
+  // stray notice of either kind at any time, which the tracker must ignore.
+  // One read is never both sent and dropped in one cycle.
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      egress_q <= '0;
+    end else begin
+      for (int t = 0; t < TAGS; t++) begin
+        if ((sent_valid && sent_tag == TAG_W'(t)) || (drop_valid && drop_tag == TAG_W'(t))) begin
+          egress_q[t] <= 1'b0;
+        end
+        for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+          if (dut.alloc_grant[c] && alloc_tag[c] == TAG_W'(t)) begin
+            egress_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    assume (!(sent_valid && drop_valid && sent_tag == drop_tag));
+  end
 
   // ===========================================================================
   // Clients

@@ -34,6 +34,8 @@ module hep_cpl_tracker_props
   input logic                       watch_allocated,
   input logic                       watch_expecting,
   input logic                       watch_report_held,
+  input logic                       sent_notice,
+  input logic                       drop_notice,
   input logic                       cpl_sop,
   input logic         [  TAG_W-1:0] cpl_tag,
   input logic                       cpl_accept,
@@ -59,6 +61,7 @@ module hep_cpl_tracker_props
   logic                       timeout_event;
   logic                       watch_free;
   logic                       watch_quarantine;
+  logic                       dropped_q;
 
   always_comb begin
     for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
@@ -71,11 +74,13 @@ module hep_cpl_tracker_props
   assign retire_back      = back_retire && back_tag == watch_tag_i;
   assign retire           = retire_scan || retire_back;
   assign finish           = finish_now && finish_tag == watch_tag_i;
-  assign timeout_event    = finish && finish_status == RD_TIMEOUT;
+  assign timeout_event    = finish && finish_status == RD_TIMEOUT && !dropped_q;
   assign watch_free       = tag_free[watch_tag_i];
   assign watch_quarantine = quarantine[watch_tag_i];
 
   logic                       held_q;
+  logic                       sent_q;
+  logic                       sent_taken_q;
   logic                       finished_q;
   logic                       done_q;
   logic                       report_q;
@@ -86,29 +91,58 @@ module hep_cpl_tracker_props
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q     <= 1'b0;
-      finished_q <= 1'b0;
-      done_q     <= 1'b0;
-      report_q   <= 1'b0;
-      owner_q    <= '0;
+      held_q       <= 1'b0;
+      sent_q       <= 1'b0;
+      sent_taken_q <= 1'b0;
+      dropped_q    <= 1'b0;
+      finished_q   <= 1'b0;
+      done_q       <= 1'b0;
+      report_q     <= 1'b0;
+      owner_q      <= '0;
     end else if (pf_reset) begin
-      held_q     <= 1'b0;
-      finished_q <= 1'b0;
-      done_q     <= 1'b0;
-      report_q   <= 1'b0;
-      owner_q    <= '0;
+      held_q       <= 1'b0;
+      sent_q       <= 1'b0;
+      sent_taken_q <= 1'b0;
+      dropped_q    <= 1'b0;
+      finished_q   <= 1'b0;
+      done_q       <= 1'b0;
+      report_q     <= 1'b0;
+      owner_q      <= '0;
     end else begin
-      report_q <= finish && !finish_orphan;
+      report_q     <= finish && !finish_orphan;
+      sent_taken_q <= sent_q && grant == '0;
       if (grant != '0) begin
         held_q     <= 1'b1;
+        sent_q     <= 1'b0;
+        dropped_q  <= 1'b0;
         finished_q <= 1'b0;
         done_q     <= 1'b0;
         owner_q    <= grant;
       end else begin
         if (retire) held_q <= 1'b0;
+        if (sent_notice) sent_q <= 1'b1;
+        if (drop_notice) dropped_q <= 1'b1;
         if (finish) finished_q <= 1'b1;
         if (done_event != '0) done_q <= 1'b1;
       end
+    end
+  end
+
+  // Cycles since the sent notice of the watched tag's read, and the least
+  // CPL_TIMEOUT seen since then
+  logic [  AGE_W-1:0] sent_age_q;
+  logic [TIMER_W-1:0] sent_least_timeout_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_age_q           <= '0;
+      sent_least_timeout_q <= '0;
+    end else if (sent_notice) begin
+      sent_age_q           <= AGE_W'(1);
+      sent_least_timeout_q <= timeout;
+    end else begin
+      if (sent_age_q != '1) sent_age_q <= sent_age_q + 1'b1;
+      if (timeout < sent_least_timeout_q) sent_least_timeout_q <= timeout;
     end
   end
 
@@ -151,6 +185,8 @@ module hep_cpl_tracker_props
   logic ok_pool_exact;
   logic ok_quarantine_after_timeout;
   logic ok_reuse_after_quarantine;
+  logic ok_timeout_after_sent;
+  logic ok_drop_status;
   logic ok_accept_owner;
   logic ok_stray_unexpected;
   logic ok_retire_after_end;
@@ -173,12 +209,20 @@ module hep_cpl_tracker_props
   assign ok_reuse_after_quarantine   = !rst_n || grant == '0 || !timed_out_q
     || quarantine_age_q >= AGE_W'(least_timeout_q);
 
-  // Data is taken only by the read that holds the tag, before it finishes,
-  // and any other completion for the tag is logged as unexpected
+  // A timeout only on a read that has left, CPL_TIMEOUT or more after its
+  // sent notice. A dropped read is not a timeout of this kind, so it is
+  // never put in quarantine.
+  assign ok_timeout_after_sent = !rst_n || !timeout_event
+    || (sent_q && sent_age_q >= AGE_W'(sent_least_timeout_q));
+
+  // Data is taken only by the read that holds the tag, after its sent
+  // notice and before it finishes, and any other completion for the tag is
+  // logged as unexpected. A completion is matched when it arrives at least
+  // a cycle after the notice, so it starts two cycles after it.
   assign ok_accept_owner = !rst_n || !(cpl_accept && cpl_tag == watch_tag_i)
-    || (held_q && !finished_q);
+    || (held_q && sent_taken_q && !finished_q);
   assign ok_stray_unexpected = !rst_n || !(cpl_sop && cpl_tag == watch_tag_i)
-    || (held_q && !finished_q) || cpl_unexpected;
+    || (held_q && sent_taken_q && !finished_q) || cpl_unexpected;
 
   // Retirement after the last completion or the timeout
   assign ok_retire_after_end = !rst_n || !retire || (held_q && finished_q);
@@ -186,6 +230,9 @@ module hep_cpl_tracker_props
   // One done event per allocation, to its owner, unless orphaned
   assign ok_done_once = !rst_n || done_event == '0 || (held_q && !done_q && done_event == owner_q);
   assign ok_done_reported = !rst_n || pf_reset || !report_q || done_event == owner_q;
+
+  // A dropped read ends with RD_TIMEOUT
+  assign ok_drop_status = !rst_n || !(finish && dropped_q) || finish_status == RD_TIMEOUT;
 
   // Helper invariants of the pair return. It names a TX tag that still holds
   // its read, which has ended and been released or orphaned.
@@ -229,11 +276,15 @@ module hep_cpl_tracker_props
     assert property (@(posedge clk) ok_quarantine_after_timeout);
     p_reuse_after_quarantine :
     assert property (@(posedge clk) ok_reuse_after_quarantine);
+    p_timeout_after_sent :
+    assert property (@(posedge clk) ok_timeout_after_sent);
   end else if (ASSUME[QUARANTINE]) begin : g_quarantine
     m_quarantine_after_timeout :
     assume property (@(posedge clk) ok_quarantine_after_timeout);
     m_reuse_after_quarantine :
     assume property (@(posedge clk) ok_reuse_after_quarantine);
+    m_timeout_after_sent :
+    assume property (@(posedge clk) ok_timeout_after_sent);
   end
 
   if (CHECK[ACCEPT]) begin : g_accept
@@ -267,9 +318,13 @@ module hep_cpl_tracker_props
   if (CHECK[DONE_SENT]) begin : g_done_sent
     p_done_reported :
     assert property (@(posedge clk) ok_done_reported);
+    p_drop_status :
+    assert property (@(posedge clk) ok_drop_status);
   end else if (ASSUME[DONE_SENT]) begin : g_done_sent
     m_done_reported :
     assume property (@(posedge clk) ok_done_reported);
+    m_drop_status :
+    assume property (@(posedge clk) ok_drop_status);
   end
 
 endmodule

@@ -31,6 +31,8 @@ bind hep_cpl_tracker hep_cpl_tracker_props #(
   .watch_allocated   (tag_q[80].allocated),
   .watch_expecting   (tag_q[80].expecting),
   .watch_report_held (report_held_q[80]),
+  .sent_notice       (tlptx_cpl_sent_valid && tlptx_cpl_sent_tag == hep_pkg::TAG_W'(80)),
+  .drop_notice       (tlptx_cpl_drop_valid && tlptx_cpl_drop_tag == hep_pkg::TAG_W'(80)),
   .cpl_sop           (sop),
   .cpl_tag           (hdr_tag),
   .cpl_accept        (cpl_accept),
