@@ -307,7 +307,6 @@ module hep_cpl_tracker
   // for the next cycle.
 
   logic [INDEX_W-1:0] sweep_tag_q;
-  logic [   TAGS-1:0] granted_tags;
   logic [   TAGS-1:0] stamp_tags;
   logic               sweep_aged;
   logic               sweep_expired;
@@ -611,17 +610,11 @@ module hep_cpl_tracker
     end
   end
 
-  always_comb begin
-    granted_tags = '0;
-    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
-      granted_tags = granted_tags | (alloc_grant[c] ? alloc_select[c] : '0)
-                   | (alloc_pending_q[c] ? alloc_target_q[c] : '0);
-    end
-  end
-
-  // A read granted or loading in a PF reset cycle goes into quarantine
-  // without a sent notice, so its quarantine is stamped there
-  assign stamp_tags = sent_take | (pf_reset ? granted_tags : '0);
+  // A PF reset stamps every tag not yet in quarantine, which covers a read
+  // granted or loading in the reset without its sent notice. The grant is
+  // kept off the stamps because it arrives late in the cycle, and the stamp
+  // of a tag outside quarantine is written again before it is used.
+  assign stamp_tags = sent_take | (pf_reset ? ~quarantine_q : '0);
 
   logic release_event[NUM_CPL_CLIENTS];
 
