@@ -313,6 +313,12 @@ module hep_cpl_tracker
   logic               sweep_take;
   logic               quarantine_end;
 
+  // A PF reset stamps every tag not yet in quarantine, which covers a read
+  // granted or loading in the reset without its sent notice. The grant is
+  // kept off the stamps because it arrives late in the cycle, and the stamp
+  // of a tag outside quarantine is written again before it is used.
+  assign stamp_tags = sent_take | (pf_reset ? ~quarantine_q : '0);
+
   hep_cpl_tracker_sweep #(
     .TAGS   (TAGS),
     .TIMER_W(TIMER_W)
@@ -322,7 +328,7 @@ module hep_cpl_tracker
     .pf_reset    (pf_reset),
     .waiting_i   (tag_waiting),
     .quarantine_i(quarantine_q),
-    .sent_i      (stamp_tags),
+    .stamp_i     (stamp_tags),
     .take_i      (sweep_take),
     .timeout_i   (timeout_q),
     .sweep_tag_o (sweep_tag_q),
@@ -609,12 +615,6 @@ module hep_cpl_tracker
       end
     end
   end
-
-  // A PF reset stamps every tag not yet in quarantine, which covers a read
-  // granted or loading in the reset without its sent notice. The grant is
-  // kept off the stamps because it arrives late in the cycle, and the stamp
-  // of a tag outside quarantine is written again before it is used.
-  assign stamp_tags = sent_take | (pf_reset ? ~quarantine_q : '0);
 
   logic release_event[NUM_CPL_CLIENTS];
 

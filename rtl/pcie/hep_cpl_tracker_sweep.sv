@@ -13,10 +13,10 @@ module hep_cpl_tracker_sweep
   input  logic               rst_n,
   input  logic               pf_reset,
   // Tags whose read has left and expects data, tags in quarantine, tags
-  // whose sent notice is taken now
+  // to stamp now
   input  logic [   TAGS-1:0] waiting_i,
   input  logic [   TAGS-1:0] quarantine_i,
-  input  logic [   TAGS-1:0] sent_i,
+  input  logic [   TAGS-1:0] stamp_i,
   // Timeout taken on the swept tag
   input  logic               take_i,
   input  logic [TIMER_W-1:0] timeout_i,
@@ -45,7 +45,7 @@ module hep_cpl_tracker_sweep
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < TAGS; t++) begin
-      if ((pf_reset && waiting_i[t]) || sent_i[t]) begin
+      if ((pf_reset && waiting_i[t]) || stamp_i[t]) begin
         tag_stamp_q[t] <= now_q;
       end
     end
@@ -88,7 +88,7 @@ module hep_cpl_tracker_sweep
 
   assign sweep_restamp = (pf_reset && waiting_i[sweep_q])
                        || (take_i && !pf_reset && (sweep_tag_q == sweep_q))
-                       || sent_i[sweep_q];
+                       || stamp_i[sweep_q];
 
   // The age is taken against the time of the stamp read, from a copy of the
   // timer next to the subtract, because the timer itself feeds every stamp.

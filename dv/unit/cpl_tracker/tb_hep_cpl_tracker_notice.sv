@@ -315,6 +315,8 @@ module tb_hep_cpl_tracker_notice;
       end
     end
     expect_equal(timeouts_logged + unexpected_logged + other_logged, 0, "AER events of drops");
+    $display("drop_done: done %0d cycles after the drop notice",
+             done_at[tags[NUM_CPL_CLIENTS-1]] - dropped_at);
 
     // The descriptor tag is released, and once the retire scan has passed it
     // it is the lowest free descriptor tag, so the next grant takes it. A
