@@ -722,6 +722,7 @@ module hep_queue_mgr
     .commit                (commit),
     .commit_room           (commit_room),
     .flush_allow           (quiesce_settled & ~unit_func_busy & ~{NUM_FUNC{unit_all_busy}}),
+    .count_block           (qmgr_cfg_reset_ack),
     .qmgr_stats_count_valid(qmgr_stats_count_valid),
     .qmgr_stats_count      (qmgr_stats_count),
     .stats_qmgr_count_ready(stats_qmgr_count_ready),
@@ -743,17 +744,17 @@ module hep_queue_mgr
   hep_queue_mgr_ack #(
     .ACK_DELAY(ACK_DELAY)
   ) u_ack (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .quiesce_req(cfg_func_ctrl.quiesce_req),
-    .reset_req  (cfg_func_ctrl.reset_req),
-    .quiesce_q  (quiesce_q),
-    .reset_done (reset_ack & ~held_busy & ~{NUM_FUNC{count_busy}}),
-    .func_busy  (func_activity),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .quiesce_req    (cfg_func_ctrl.quiesce_req),
+    .reset_req      (cfg_func_ctrl.reset_req),
+    .quiesce_q      (quiesce_q),
+    .reset_done     (reset_ack & ~held_busy & ~{NUM_FUNC{count_busy}}),
+    .func_busy      (func_activity),
     .all_busy       (all_activity),
     .quiesce_settled(quiesce_settled),
     .quiesce_ack    (qmgr_cfg_quiesce_ack),
-    .reset_ack  (qmgr_cfg_reset_ack)
+    .reset_ack      (qmgr_cfg_reset_ack)
   );
 
 endmodule

@@ -38,12 +38,12 @@ module hep_queue_mgr_ack
         quiesce_delay_q[d] <= quiesce_delay_q[d-1] & quiesce_req;
       end
       quiesce_ack_q <= quiesce_req & (quiesce_ack_q | (quiesce_delay_q[ACK_DELAY-1] & ~activity));
-      reset_ack_q   <= reset_done & reset_req;
+      reset_ack_q   <= reset_req & (reset_ack_q | reset_done);
     end
   end
 
   assign quiesce_settled = quiesce_delay_q[ACK_DELAY-1] & quiesce_req;
   assign quiesce_ack     = quiesce_ack_q;
-  assign reset_ack   = reset_ack_q;
+  assign reset_ack       = reset_ack_q;
 
 endmodule

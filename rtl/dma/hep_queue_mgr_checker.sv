@@ -11,6 +11,7 @@ module hep_queue_mgr_checker
   input logic                         clk,
   input logic                         rst_n,
   input func_ctrl_t                   cfg_func_ctrl,
+  input logic          [NUM_FUNC-1:0] qmgr_cfg_reset_ack,
   input logic                         qmgr_tlptx_wb_valid,
   input egress_req_t                  qmgr_tlptx_wb,
   input logic                         tlptx_qmgr_wb_ready,
@@ -37,6 +38,8 @@ module hep_queue_mgr_checker
   input logic                         qmgr_irq_event_valid,
   input irq_event_t                   qmgr_irq_event,
   input logic                         irq_qmgr_event_ready,
+  input logic                         qmgr_stats_count_valid,
+  input logic          [  FUNC_W-1:0] qmgr_stats_count_func,
   input reg_req_t                     mmio_reg_req,
   input logic                         mmio_reg_req_valid,
   input logic                         reg_mmio_rsp_valid,
@@ -167,6 +170,28 @@ module hep_queue_mgr_checker
     |-> !cfg_func_ctrl.quiesced[qmgr_tlptx_rd.func]);
 
   // ===========================================================================
+  // Reset acknowledge
+  // ===========================================================================
+
+  logic [ NUM_FUNC-1:0] reset_held_q;
+  logic [2**FUNC_W-1:0] reset_ack_padded;
+
+  assign reset_ack_padded = (2 ** FUNC_W)'(qmgr_cfg_reset_ack);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_held_q <= '0;
+    else reset_held_q <= qmgr_cfg_reset_ack & cfg_func_ctrl.reset_req;
+  end
+
+  a_reset_ack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reset_held_q & cfg_func_ctrl.reset_req & ~qmgr_cfg_reset_ack) == '0);
+
+  a_reset_ack_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_stats_count_valid |-> !reset_ack_padded[qmgr_stats_count_func]);
+
+  // ===========================================================================
   // Register reads and internal queues
   // ===========================================================================
 
@@ -210,6 +235,7 @@ bind hep_queue_mgr hep_queue_mgr_checker #(
   .clk                      (clk),
   .rst_n                    (rst_n),
   .cfg_func_ctrl            (cfg_func_ctrl),
+  .qmgr_cfg_reset_ack       (qmgr_cfg_reset_ack),
   .qmgr_tlptx_wb_valid      (qmgr_tlptx_wb_valid),
   .qmgr_tlptx_wb            (qmgr_tlptx_wb),
   .tlptx_qmgr_wb_ready      (tlptx_qmgr_wb_ready),
@@ -236,6 +262,8 @@ bind hep_queue_mgr hep_queue_mgr_checker #(
   .qmgr_irq_event_valid     (qmgr_irq_event_valid),
   .qmgr_irq_event           (qmgr_irq_event),
   .irq_qmgr_event_ready     (irq_qmgr_event_ready),
+  .qmgr_stats_count_valid   (qmgr_stats_count_valid),
+  .qmgr_stats_count_func    (qmgr_stats_count.func),
   .mmio_reg_req             (mmio_reg_req),
   .mmio_reg_req_valid       (mmio_reg_req_valid),
   .reg_mmio_rsp_valid       (reg_mmio_rsp_valid),

@@ -28,6 +28,9 @@ module hep_queue_mgr_count
   // Frames of a quiesced function whose writeback will never be sent
   input logic [NUM_FUNC-1:0] flush_allow,
 
+  // Functions whose reset is acknowledged
+  input logic [NUM_FUNC-1:0] count_block,
+
   // Counter unit
   output logic         qmgr_stats_count_valid,
   output count_batch_t qmgr_stats_count,
@@ -81,6 +84,8 @@ module hep_queue_mgr_count
   // function's count can reach every RX descriptor that its rings hold.
 
   logic [COUNT_AMOUNT_W-1:0] held_q      [NUM_FUNC];
+  logic [     2**FUNC_W-1:0] block_padded;
+  logic                      dec_push;
   logic [COUNT_AMOUNT_W-1:0] held_padded [2**FUNC_W];
   logic                      flush_valid_q;
   logic [        FUNC_W-1:0] flush_func_q;
@@ -95,11 +100,13 @@ module hep_queue_mgr_count
     end else begin
       // A commit of frames reported under another owner, which a change of
       // QMAP while the ring is busy can cause, stops the count at zero
-      // instead of wrapping it.
+      // instead of wrapping it. A function whose reset is acknowledged holds
+      // no count, so none of it leaves until the acknowledge falls.
       for (int f = 0; f < NUM_FUNC; f++) begin
         logic [COUNT_AMOUNT_W:0] total;
         logic [COUNT_AMOUNT_W:0] sub;
-        total = {1'b0, held_q[f]} + (COUNT_AMOUNT_W + 1)'(inc_valid_q && inc_func_q == FUNC_W'(f));
+        total = {1'b0, held_q[f]}
+              + (COUNT_AMOUNT_W + 1)'(inc_valid_q && inc_func_q == FUNC_W'(f) && !count_block[f]);
         sub   = '0;
         if (dec_valid_q && dec_func_q == FUNC_W'(f)) sub = (COUNT_AMOUNT_W + 1)'(dec_amount_q);
         if (flush_push && flush_func_q == FUNC_W'(f)) sub = sub + {1'b0, flush_amount_q};
@@ -188,8 +195,10 @@ module hep_queue_mgr_count
   count_batch_t             queue_pop_data;
   logic [QUEUE_COUNT_W-1:0] queue_count;
 
-  assign flush_push = flush_valid_q && !dec_valid_q && queue_push_ready;
-  assign queue_push = dec_valid_q || flush_push;
+  assign block_padded = (2 ** FUNC_W)'(count_block);
+  assign dec_push     = dec_valid_q && !block_padded[dec_func_q];
+  assign flush_push   = flush_valid_q && !dec_valid_q && queue_push_ready;
+  assign queue_push   = dec_push || flush_push;
 
   always_comb begin
     if (dec_valid_q) begin

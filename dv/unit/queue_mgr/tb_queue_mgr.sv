@@ -2063,6 +2063,82 @@ module tb_queue_mgr
     check_ring_registers(128);
   endtask
 
+  // The reset acknowledge of VF 1 stays up while PF frames are counted
+  task automatic scenario_reset_hold();
+    int victim;
+    int waited;
+    int dropped;
+    victim = 1;
+    setup_pairs(8, 2, 0, 7, 1);
+    rx_run = 1;
+    tx_run = 1;
+    traffic(40, 20000);
+
+    func_stopped[victim] = 1;
+    for (int k = rx_reports.size() - 1; k >= 0; k--) begin
+      if (rings[rx_reports[k].report.ring].func == victim) rx_reports.delete(k);
+    end
+    for (int k = tx_reports.size() - 1; k >= 0; k--) begin
+      if (rings[tx_reports[k].report.ring].func == victim) tx_reports.delete(k);
+    end
+    cfg_func_ctrl.quiesce_req[victim] = 1'b1;
+    waited = 0;
+    while (!quiesce_ack[victim] && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(quiesce_ack[victim], "quiesce not acknowledged");
+    cfg_func_ctrl.quiesced[victim] = 1'b1;
+    begin
+      bit busy;
+      do begin
+        busy = 0;
+        for (int t = 0; t < tag_count; t++) if (tags[t].allocated && tags[t].func == victim) busy = 1;
+        @(posedge clk);
+      end while (busy);
+    end
+
+    // The PF's frames drain first, so the acknowledge can rise
+    drain(100000);
+    wait_cycles(200);
+    cfg_func_ctrl.reset_req[victim] = 1'b1;
+    waited = 0;
+    while (!reset_ack[victim] && waited < 2048) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(reset_ack[victim], "reset not acknowledged within 2048 cycles");
+
+    // PF traffic while the request stays
+    for (int r = 0; r < NUM_RINGS; r++) rings[r].posted_total = 0;
+    dropped = 0;
+    fork
+      traffic(60, 6000);
+      begin
+        for (int n = 0; n < 6000; n++) begin
+          @(posedge clk);
+          if (!reset_ack[victim]) dropped++;
+        end
+      end
+    join
+    check(dropped == 0, $sformatf("reset acknowledge of function %0d down in %0d cycles of its request",
+                                  victim, dropped));
+    cfg_func_ctrl.quiesce_req[victim] = 1'b0;
+    cfg_func_ctrl.quiesced[victim]    = 1'b0;
+    cfg_func_ctrl.reset_req[victim]   = 1'b0;
+    wait_cycles(4);
+    check(!quiesce_ack[victim] && !reset_ack[victim], "acknowledges held after the reset");
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (rings[r].enabled && rings[r].func == victim) begin
+        rings[r].enabled = 0;
+        rings[r].clear();
+        irq_expected[victim] = '{default: 0};
+        irq_frames[victim]   = '{default: 0};
+      end
+    end
+    drain(100000);
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -2088,7 +2164,7 @@ module tb_queue_mgr
     irq_count_check = scenario inside {"traffic", "single"};
     // Scenarios that end with every reported frame written back or dropped
     outcomes_settle = scenario inside {"traffic", "single", "errors", "reset", "pf_flr",
-                                       "wb_fault", "flr_pending"};
+                                       "wb_fault", "flr_pending", "reset_hold"};
     $display("queue manager of %0d pairs and %0d chunks, scenario %s", PAIRS, POOL_CHUNKS, scenario);
     for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
     read_error_ring          = -1;
@@ -2138,6 +2214,7 @@ module tb_queue_mgr
       "np_blocked": scenario_np_blocked();
       "wb_fault":   scenario_wb_fault();
       "flr_pending": scenario_flr_pending();
+      "reset_hold":  scenario_reset_hold();
       default:      fail({"unknown scenario ", scenario});
     endcase
 
