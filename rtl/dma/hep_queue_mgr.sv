@@ -83,14 +83,17 @@ module hep_queue_mgr
   // acknowledge delay starts from the same register.
   logic [NUM_FUNC-1:0] quiesce_q;
   logic [NUM_FUNC-1:0] reset_q;
+  logic [NUM_FUNC-1:0] bus_master_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_q <= '0;
-      reset_q   <= '0;
+      quiesce_q    <= '0;
+      reset_q      <= '0;
+      bus_master_q <= '0;
     end else begin
-      quiesce_q <= cfg_func_ctrl.quiesce_req;
-      reset_q   <= cfg_func_ctrl.reset_req;
+      quiesce_q    <= cfg_func_ctrl.quiesce_req;
+      reset_q      <= cfg_func_ctrl.reset_req;
+      bus_master_q <= cfg_func_ctrl.bus_master;
     end
   end
 
@@ -476,6 +479,7 @@ module hep_queue_mgr
     .rst_n             (rst_n),
     .clear_all         (clear_all),
     .quiesce_req       (quiesce_q),
+    .bus_master        (bus_master_q),
     .slot_avail        (slot_avail),
     .slot_id           (slot_id),
     .slot_take         (slot_take),
@@ -556,6 +560,7 @@ module hep_queue_mgr
     .rst_n            (rst_n),
     .clear_all        (clear_all),
     .quiesce_req      (quiesce_q),
+    .bus_master       (bus_master_q),
     .record_avail     (record_avail),
     .record_id        (record_id),
     .record_take      (record_take),

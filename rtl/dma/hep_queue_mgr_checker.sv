@@ -77,6 +77,11 @@ module hep_queue_mgr_checker
     qmgr_tlptx_rd
   ));
 
+  // A tag is asked for only in a cycle in which the tracker offers one
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_cpl_alloc_valid |-> cpl_qmgr_alloc_ready);
+
   // Each egress port carries one TLP class
   a_tlptx_wb_class :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -168,6 +173,48 @@ module hep_queue_mgr_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     qmgr_tlptx_rd_valid && tlptx_qmgr_rd_ready
     |-> !cfg_func_ctrl.quiesced[qmgr_tlptx_rd.func]);
+
+  // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+  // A tag request needs Bus Master Enable two cycles earlier, and a read or
+  // writeback newly presented to egress three cycles earlier. A request
+  // presented before the clear stays until egress takes it.
+
+  logic [2**FUNC_W-1:0] bus_master_q[3];
+  logic                 wb_held_q;
+  logic                 rd_held_q;
+  logic [          1:0] history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < 3; d++) bus_master_q[d] <= '0;
+      wb_held_q <= 1'b0;
+      rd_held_q <= 1'b0;
+      history_q <= '0;
+    end else begin
+      bus_master_q[0] <= (2 ** FUNC_W)'(cfg_func_ctrl.bus_master);
+      bus_master_q[1] <= bus_master_q[0];
+      bus_master_q[2] <= bus_master_q[1];
+      wb_held_q       <= qmgr_tlptx_wb_valid && !tlptx_qmgr_wb_ready;
+      rd_held_q       <= qmgr_tlptx_rd_valid && !tlptx_qmgr_rd_ready;
+      if (history_q != 2'd3) history_q <= history_q + 2'd1;
+    end
+  end
+
+  a_alloc_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_cpl_alloc_valid && history_q >= 2'd2 |-> bus_master_q[1][qmgr_cpl_alloc.func]);
+
+  a_wb_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_tlptx_wb_valid && !wb_held_q && history_q == 2'd3
+    |-> bus_master_q[2][qmgr_tlptx_wb.func]);
+
+  a_rd_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_tlptx_rd_valid && !rd_held_q && history_q == 2'd3
+    |-> bus_master_q[2][qmgr_tlptx_rd.func]);
 
   // ===========================================================================
   // Reset acknowledge

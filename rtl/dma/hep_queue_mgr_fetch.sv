@@ -12,6 +12,7 @@ module hep_queue_mgr_fetch
   input logic                rst_n,
   input logic                clear_all,
   input logic [NUM_FUNC-1:0] quiesce_req,
+  input logic [NUM_FUNC-1:0] bus_master,
 
   // Slot reservation by the ring stage
   output logic                          slot_avail,
@@ -126,6 +127,10 @@ module hep_queue_mgr_fetch
   logic [2**FUNC_W-1:0] quiesce_padded;
 
   assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
+
+  logic [2**FUNC_W-1:0] bus_master_padded;
+
+  assign bus_master_padded = (2 ** FUNC_W)'(bus_master);
 
   // Free slot pick
   logic [READ_SLOTS-1:0] slot_free_map;
@@ -270,33 +275,51 @@ module hep_queue_mgr_fetch
   end
 
   // The tag request and the read request are registered whole, so that the
-  // ports to the tracker and to egress come straight from registers
-  assign alloc_valid = alloc_valid_q;
-  assign alloc       = alloc_q;
-
+  // ports to the tracker and to egress come straight from registers.
+  //
+  // Bus Master Enable of the request's function is sampled in the cycle after
+  // the request is loaded, and the request is shown only in a cycle in which
+  // the tracker offers a tag. A grant therefore never follows a refusal, and a
+  // refused read fails its slot without a tag.
+  logic alloc_checked_q;
+  logic alloc_allowed_q;
   logic alloc_granted;
-  assign alloc_granted = alloc_valid_q && alloc_ready;
+  logic alloc_refused;
+
+  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_ready;
+  assign alloc         = alloc_q;
+  assign alloc_granted = alloc_valid && alloc_ready;
+  assign alloc_refused = alloc_valid_q && alloc_checked_q && !alloc_allowed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alloc_valid_q <= 1'b0;
-      alloc_slot_q  <= '0;
-      mrd_valid_q   <= 1'b0;
-      mrd_slot_q    <= '0;
+      alloc_valid_q   <= 1'b0;
+      alloc_slot_q    <= '0;
+      alloc_checked_q <= 1'b0;
+      mrd_valid_q     <= 1'b0;
+      mrd_slot_q      <= '0;
     end else if (clear_all) begin
-      alloc_valid_q <= 1'b0;
-      mrd_valid_q   <= 1'b0;
+      alloc_valid_q   <= 1'b0;
+      alloc_checked_q <= 1'b0;
+      mrd_valid_q     <= 1'b0;
     end else begin
+      alloc_checked_q <= alloc_valid_q && !alloc_granted && !alloc_refused;
       if (alloc_granted) begin
         alloc_valid_q <= 1'b0;
         mrd_valid_q   <= 1'b1;
         mrd_slot_q    <= alloc_slot_q;
+      end else if (alloc_refused) begin
+        alloc_valid_q <= 1'b0;
       end else if (!alloc_valid_q && !mrd_valid_q && issue_found) begin
         alloc_valid_q <= 1'b1;
         alloc_slot_q  <= issue_pick;
       end
       if (mrd_valid_q && mrd_ready) mrd_valid_q <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_allowed_q <= bus_master_padded[alloc_q.func];
   end
 
   tag_alloc_req_t alloc_next;
@@ -667,6 +690,13 @@ module hep_queue_mgr_fetch
               tag_q[s]    <= alloc_tag;
               tagged_q[s] <= 1'b1;
               state_q[s]  <= S_ALLOC;
+            end else if (alloc_refused && alloc_slot_q == READ_SLOT_W'(s)) begin
+              // Refused for Bus Master Enable: failed as a read of a
+              // disabled function, or dropped if the function is stopping
+              unpin_q[s]  <= pinned_q[s];
+              pinned_q[s] <= 1'b0;
+              failed_q[s] <= !stop;
+              state_q[s]  <= stop ? S_FREE : S_FAULT;
             end else if (stop && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;

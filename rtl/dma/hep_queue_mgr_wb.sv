@@ -10,6 +10,7 @@ module hep_queue_mgr_wb
   input logic                rst_n,
   input logic                clear_all,
   input logic [NUM_FUNC-1:0] quiesce_req,
+  input logic [NUM_FUNC-1:0] bus_master,
 
   // Records
   output logic                                  record_avail,
@@ -84,6 +85,10 @@ module hep_queue_mgr_wb
 
   assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
 
+  logic          [ 2**FUNC_W-1:0] bus_master_padded;
+
+  assign bus_master_padded = (2 ** FUNC_W)'(bus_master);
+
   // A record is reserved a cycle after its take. The pick holds a taken
   // record back long enough.
   logic                   take_valid_q;
@@ -115,19 +120,23 @@ module hep_queue_mgr_wb
     if (wb_rec_valid) load_q <= wb_rec;
   end
 
-  // Each record keeps its function's quiesce request in a register of its
-  // own, taken from the function it is loaded with.
+  // Each record keeps its function's quiesce request and Bus Master Enable
+  // in registers of its own, taken from the function it is loaded with.
   logic [WB_RECORDS-1:0] stop_q;
+  logic [WB_RECORDS-1:0] block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stop_q <= '0;
+      stop_q  <= '0;
+      block_q <= '0;
     end else begin
       for (int k = 0; k < WB_RECORDS; k++) begin
         if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
-          stop_q[k] <= quiesce_padded[load_q.func];
+          stop_q[k]  <= quiesce_padded[load_q.func];
+          block_q[k] <= !bus_master_padded[load_q.func];
         end else begin
-          stop_q[k] <= quiesce_padded[func_q[k]];
+          stop_q[k]  <= quiesce_padded[func_q[k]];
+          block_q[k] <= !bus_master_padded[func_q[k]];
         end
       end
     end
@@ -256,9 +265,12 @@ module hep_queue_mgr_wb
   logic          [WB_RECORD_W-1:0] send_pick;
   logic                            egress_accept;
   logic                            egress_last;
+  logic                            egress_refuse;
 
   always_comb begin
-    for (int k = 0; k < WB_RECORDS; k++) send_request[k] = state_q[k] == W_READY && !stop_q[k];
+    for (int k = 0; k < WB_RECORDS; k++) begin
+      send_request[k] = state_q[k] == W_READY && !stop_q[k] && !block_q[k];
+    end
   end
 
   // Round robin, so a ready record starts after at most seven others
@@ -278,6 +290,9 @@ module hep_queue_mgr_wb
   assign egress_accept       = mwr_valid && mwr_ready;
   assign egress_last         = egress_beat_q || !egress_two_beats_q;
 
+  // A pick whose function has lost Bus Master Enable since is not presented
+  assign egress_refuse       = block_q[egress_record_q];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egress_state_q  <= E_IDLE;
@@ -293,7 +308,7 @@ module hep_queue_mgr_wb
             egress_state_q  <= E_READ;
           end
         end
-        E_READ: egress_state_q <= E_REQ;
+        E_READ: egress_state_q <= egress_refuse ? E_IDLE : E_REQ;
         E_REQ: begin
           if (egress_accept) begin
             egress_beat_q  <= 1'b0;
@@ -496,12 +511,20 @@ module hep_queue_mgr_wb
             // The record leaves a cycle after its pick, to keep the round
             // robin pick off the state update path. The engine picks nothing
             // in that cycle.
-            if (egress_state_q == E_READ && egress_record_q == WB_RECORD_W'(k)) begin
+            if (egress_state_q == E_READ && egress_record_q == WB_RECORD_W'(k) && !block_q[k]) begin
               state_q[k] <= W_SEND;
             end else if (stop) begin
               unpin_q[k]  <= pinned_q[k];
               pinned_q[k] <= 1'b0;
               state_q[k]  <= W_FREE;
+            end else if (block_q[k]) begin
+              // Committed with an error as a translation that faults for a
+              // disabled function, so HEAD stays and the ring stops
+              unpin_q[k]   <= pinned_q[k];
+              pinned_q[k]  <= 1'b0;
+              fault_q[k]   <= 1'b1;
+              outcome_q[k] <= CNT_DROP_VF_DISABLED;
+              state_q[k]   <= W_XWAIT;
             end
           end
           W_SEND: begin

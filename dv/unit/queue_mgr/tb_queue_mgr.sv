@@ -303,6 +303,12 @@ module tb_queue_mgr
   int         xlate_hold_left;
   int         xlate_holds;
   bit         np_block;
+  int         xlate_wait;
+  bit         xlate_asked      [ NUM_FUNC];
+  int         xlate_ok_count   [ NUM_FUNC];
+  int         ctx_func         [64];
+  int         blocked_age      [ NUM_FUNC];
+  int         blocked_last;
 
   function automatic longint page_key(int func, logic [63:0] iova);
     return (longint'(func) << 52) | longint'(iova >> 12);
@@ -485,7 +491,8 @@ module tb_queue_mgr
           check(!ctx_busy[xl_req.ctx] && !pin_held[xl_req.ctx], $sformatf(
                 "translation context %0d reused while busy", xl_req.ctx));
           ctx_busy[xl_req.ctx]   = 1;
-          entry.due              = cycle + $urandom_range(2, latency_max / 4 + 2);
+          entry.due              = cycle + ((xlate_wait > 0) ? xlate_wait
+                                                             : $urandom_range(2, latency_max / 4 + 2));
           entry.rsp              = '0;
           entry.rsp.ctx          = xl_req.ctx;
           entry.rsp.phys_addr    = xl_req.iova + VF_MEM_OFFSET;
@@ -494,7 +501,10 @@ module tb_queue_mgr
           entry.rsp.handle       = pin_handle_t'($urandom);
           entry.rsp.status       = XL_OK;
           ring                   = ring_of_addr(xl_req.func, xl_req.iova + VF_MEM_OFFSET);
-          if (cfg_func_ctrl.quiesce_req[xl_req.func]) entry.rsp.status = XL_VF_DISABLED;
+          xlate_asked[xl_req.func] = 1;
+          ctx_func[xl_req.ctx]     = xl_req.func;
+          if (cfg_func_ctrl.quiesce_req[xl_req.func] || !cfg_func_ctrl.bus_master[xl_req.func])
+            entry.rsp.status = XL_VF_DISABLED;
           else if (ring >= 0 && ring == fault_ring) entry.rsp.status = XL_NOT_PRESENT;
           else if (ring >= 0 && ring == wb_fault_ring && xl_req.access == ACCESS_WRITE)
             entry.rsp.status = wb_fault_status;
@@ -508,6 +518,7 @@ module tb_queue_mgr
           xl_rsp       <= xlate_queue[k].rsp;
           ctx_busy[xlate_queue[k].rsp.ctx] = 0;
           if (xlate_queue[k].rsp.status == XL_OK) begin
+            xlate_ok_count[ctx_func[xlate_queue[k].rsp.ctx]]++;
             pin_held[xlate_queue[k].rsp.ctx]   = 1;
             pin_handle[xlate_queue[k].rsp.ctx] = xlate_queue[k].rsp.handle;
           end
@@ -700,6 +711,48 @@ module tb_queue_mgr
 
   // Without non-posted credits egress takes no read
   assign eg_rd_taken = eg_rd_ready && !np_block;
+
+  // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+  // A function's age counts the cycles in which its Bus Master Enable has
+  // been clear, 1 in the first. No tag may be requested from age 3, and no
+  // read or writeback newly presented from age 4. Scenarios change the bit
+  // at the falling edge.
+
+  logic eg_wb_held_q;
+  logic eg_rd_held_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eg_wb_held_q <= 1'b0;
+      eg_rd_held_q <= 1'b0;
+    end else begin
+      for (int f = 0; f < NUM_FUNC; f++) begin
+        blocked_age[f] = cfg_func_ctrl.bus_master[f] ? 0 : blocked_age[f] + 1;
+      end
+      if (alloc_valid && blocked_age[alloc.func] > 0) begin
+        if (blocked_age[alloc.func] > blocked_last) blocked_last = blocked_age[alloc.func];
+        check(blocked_age[alloc.func] < 3, $sformatf(
+              "tag request of function %0d %0d cycles after its Bus Master Enable cleared",
+              alloc.func, blocked_age[alloc.func] - 1));
+      end
+      if (eg_rd_valid && !eg_rd_held_q && blocked_age[eg_rd.func] > 0) begin
+        if (blocked_age[eg_rd.func] > blocked_last) blocked_last = blocked_age[eg_rd.func];
+        check(blocked_age[eg_rd.func] < 4, $sformatf(
+              "read of function %0d presented %0d cycles after its Bus Master Enable cleared",
+              eg_rd.func, blocked_age[eg_rd.func] - 1));
+      end
+      if (eg_wb_valid && !eg_wb_held_q && blocked_age[eg_wb.func] > 0) begin
+        if (blocked_age[eg_wb.func] > blocked_last) blocked_last = blocked_age[eg_wb.func];
+        check(blocked_age[eg_wb.func] < 4, $sformatf(
+              "writeback of function %0d presented %0d cycles after its Bus Master Enable cleared",
+              eg_wb.func, blocked_age[eg_wb.func] - 1));
+      end
+      eg_wb_held_q <= eg_wb_valid && !eg_wb_ready;
+      eg_rd_held_q <= eg_rd_valid && !eg_rd_taken;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -2063,6 +2116,147 @@ module tb_queue_mgr
     check_ring_registers(128);
   endtask
 
+  // ===========================================================================
+  // Bus Master Enable scenarios
+  // ===========================================================================
+
+  task automatic set_bus_master(int func, bit value);
+    @(negedge clk);
+    cfg_func_ctrl.bus_master[func] = value;
+  endtask
+
+  // Poll a ring's CTRL until its error bit is set
+  task automatic wait_ring_error(int ring, int max_cycles, output logic [63:0] value);
+    int pair;
+    int field;
+    int waited;
+    pair   = ring % 128;
+    field  = (ring >= 128) ? 5 : 1;
+    waited = 0;
+    do begin
+      wait_cycles(20);
+      waited += 20;
+      reg_read(0, 0, pair_offset(pair, field), value);
+    end while (!value[31] && waited < max_cycles);
+    check(value[31], $sformatf("ring %0d not stopped %0d cycles after it was refused", ring,
+                               waited));
+    if (value[31]) begin
+      rings[ring].stopped = 1;
+      error_time[ring]    = cycle;
+    end
+  endtask
+
+  task automatic expect_ring_error_event(int ring);
+    irq_expected[rings[ring].func][rings[ring].vector]++;
+    irq_frames[rings[ring].func][rings[ring].vector]++;
+  endtask
+
+  task automatic check_ring_head(int ring, int expected);
+    logic [63:0] value;
+    int          field;
+    field = (ring >= 128) ? 6 : 2;
+    reg_read(0, 0, pair_offset(ring % 128, field), value);
+    check(int'(value) == expected, $sformatf("ring %0d HEAD %0d, expected %0d", ring, value,
+                                             expected));
+  endtask
+
+  // PF rings, whose reads are not translated, with the PF's Bus Master Enable
+  // clear: descriptors posted on an RX and a TX ring are never read, and
+  // each ring stops with its error bit
+  task automatic scenario_bme_pf_read();
+    logic [63:0] value;
+    setup_pairs(1, 0, 0, 5, 1);
+    set_bus_master(0, 0);
+    wait_cycles(200);
+    expect_ring_error_event(0);
+    expect_ring_error_event(128);
+    post(0, 2);
+    post(128, 2);
+    wait_ring_error(128, 3000, value);
+    check(value[8] && !value[30], $sformatf("ring 128 CTRL %h after its refused read", value));
+    wait_ring_error(0, 3000, value);
+    check(value[8] && !value[30], $sformatf("ring 0 CTRL %h after its refused read", value));
+    wait_cycles(500);
+    check(mrd_count[0] == 0 && mrd_count[128] == 0, $sformatf(
+          "%0d RX and %0d TX descriptor reads of the PF without Bus Master Enable",
+          mrd_count[0], mrd_count[128]));
+    check(rings[0].handed_total == 0 && rings[128].handed_total == 0,
+          "descriptor handed out from a ring whose read was refused");
+    check_ring_head(0, 0);
+    check_ring_head(128, 0);
+  endtask
+
+  // A PF RX ring's writeback waits for the coalescing timer while the PF's
+  // Bus Master Enable is cleared. It is not sent, HEAD stays, the ring stops
+  // and the frames count as VF disabled.
+  task automatic scenario_bme_pf_wb();
+    logic   [63:0] value;
+    longint        stop_at;
+    reg_write(0, 0, 20'h2_6000, 64'd4000);
+    wb_timer = 4000;
+    setup_pairs(1, 0, 0, 5, 0);
+    rx_run = 1;
+    post(0, 6);
+    stop_at = cycle + 3000;
+    while ((rings[0].handed_total < 6 || rx_reports.size() > 0 || rx_done_valid)
+           && cycle < stop_at) begin
+      @(posedge clk);
+    end
+    check(rings[0].handed_total == 6 && rx_reports.size() == 0, "RX frames not all reported");
+    rx_run = 0;
+    wait_cycles(20);
+    check(rings[0].written_total == 0, "writeback sent before the timer");
+    set_bus_master(0, 0);
+    expect_ring_error_event(0);
+    wait_ring_error(0, 6000, value);
+    wait_cycles(200);
+    check(rings[0].written_total == 0, "writeback of the PF without Bus Master Enable");
+    check_ring_head(0, 0);
+    check(count_seen[0][CNT_DROP_VF_DISABLED] == reported_ok_ring[0]
+          && count_seen[0][CNT_RX_DELIVERED] == 0, $sformatf(
+          "%0d of %0d frames counted as VF disabled, %0d delivered",
+          count_seen[0][CNT_DROP_VF_DISABLED], reported_ok_ring[0],
+          count_seen[0][CNT_RX_DELIVERED]));
+    $display("bme_pf_wb: %0d frames of status 0 counted as VF disabled", reported_ok_ring[0]);
+  endtask
+
+  // Two VF RX rings: VF 2's descriptor read is refused by translation, and
+  // VF 1's is translated before its Bus Master Enable clears and refused
+  // at the tag request. Both rings end alike.
+  task automatic scenario_bme_vf_read();
+    logic   [63:0] value [2];
+    longint        stop_at;
+    xlate_wait = 300;
+    setup_pairs(2, 2, 1, 5, 0);
+    expect_ring_error_event(0);
+    expect_ring_error_event(1);
+
+    set_bus_master(2, 0);
+    wait_cycles(20);
+    post(1, 2);
+    wait_ring_error(1, 3000, value[1]);
+
+    post(0, 2);
+    stop_at = cycle + 2000;
+    while (!xlate_asked[1] && cycle < stop_at) @(posedge clk);
+    check(xlate_asked[1], "VF 1 descriptor read not translated");
+    wait_cycles(20);
+    set_bus_master(1, 0);
+    wait_ring_error(0, 3000, value[0]);
+    wait_cycles(500);
+    check(xlate_ok_count[1] > 0 && xlate_ok_count[2] == 0, $sformatf(
+          "translations answered: %0d of VF 1, %0d of VF 2", xlate_ok_count[1], xlate_ok_count[2]));
+
+    // The rings differ in their vector only
+    check((value[0] & ~64'hFF_0000) == (value[1] & ~64'hFF_0000), $sformatf(
+          "ring CTRL %h after a refused tag, %h after a refused translation", value[0], value[1]));
+    check(mrd_count[0] == 0 && mrd_count[1] == 0, $sformatf(
+          "descriptor reads without Bus Master Enable: %0d of VF 1, %0d of VF 2",
+          mrd_count[0], mrd_count[1]));
+    check_ring_head(0, 0);
+    check_ring_head(1, 0);
+  endtask
+
   // The reset acknowledge of VF 1 stays up while PF frames are counted
   task automatic scenario_reset_hold();
     int victim;
@@ -2164,7 +2358,7 @@ module tb_queue_mgr
     irq_count_check = scenario inside {"traffic", "single"};
     // Scenarios that end with every reported frame written back or dropped
     outcomes_settle = scenario inside {"traffic", "single", "errors", "reset", "pf_flr",
-                                       "wb_fault", "flr_pending", "reset_hold"};
+                                       "wb_fault", "flr_pending", "bme_pf_wb", "reset_hold"};
     $display("queue manager of %0d pairs and %0d chunks, scenario %s", PAIRS, POOL_CHUNKS, scenario);
     for (int r = 0; r < NUM_RINGS; r++) rings[r] = new();
     read_error_ring          = -1;
@@ -2184,6 +2378,8 @@ module tb_queue_mgr
     tx_hold                  = '0;
     done_hold                = 0;
     np_block                 = 0;
+    xlate_wait               = 0;
+    blocked_last             = 0;
     done_newest              = 0;
     empty_expected           = 0;
     read_order               = 0;
@@ -2214,6 +2410,9 @@ module tb_queue_mgr
       "np_blocked": scenario_np_blocked();
       "wb_fault":   scenario_wb_fault();
       "flr_pending": scenario_flr_pending();
+      "bme_pf_read": scenario_bme_pf_read();
+      "bme_pf_wb":   scenario_bme_pf_wb();
+      "bme_vf_read": scenario_bme_vf_read();
       "reset_hold":  scenario_reset_hold();
       default:      fail({"unknown scenario ", scenario});
     endcase
@@ -2266,6 +2465,10 @@ module tb_queue_mgr
             "interrupts on %0d/%0d count %0d frames fewer than written back", f, v, irq_frames[f][v]
             ));
       end
+    end
+    if (blocked_last > 0) begin
+      $display("Bus Master Enable: last request of a blocked function in its clear's cycle + %0d",
+               blocked_last - 1);
     end
     $display("writeback wait: longest %0d cycles from a report to its writeback, ring %0d",
              wb_wait_longest, wb_wait_ring);
