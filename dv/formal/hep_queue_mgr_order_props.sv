@@ -13,6 +13,7 @@ module hep_queue_mgr_order_props
   parameter bit CHECK_BOUND   = 1'b1,
   parameter bit CHECK_SEND    = 1'b1,
   parameter bit CHECK_XREQ    = 1'b1,
+  parameter bit CHECK_BLOCK   = 1'b1,
   parameter int SEND_BOUND    = 4095,
   parameter int XREQ_BOUND    = 4095
 ) (
@@ -20,6 +21,7 @@ module hep_queue_mgr_order_props
   input logic                       rst_n,
   input logic                       clear_all,
   input logic    [    NUM_FUNC-1:0] quiesce_req,
+  input logic    [    NUM_FUNC-1:0] bus_master,
   input logic                       record_taken,
   input logic    [ WB_RECORD_W-1:0] record_id,
   input logic                       load_valid,
@@ -29,6 +31,7 @@ module hep_queue_mgr_order_props
   input logic                       request_valid,
   input logic                       request_ready,
   input logic    [ WB_RECORD_W-1:0] request_record,
+  input logic    [      FUNC_W-1:0] request_func,
   input logic    [BYTE_COUNT_W-1:0] request_bytes,
   input logic                       commit_valid,
   input commit_t                    commit,
@@ -52,14 +55,50 @@ module hep_queue_mgr_order_props
 
   assign quiesce_padded = (2 ** FUNC_W)'(quiesce_req);
 
+  logic [2**FUNC_W-1:0] bus_master_padded;
+
+  assign bus_master_padded = (2 ** FUNC_W)'(bus_master);
+
+  // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+  // A write request is newly presented only if its function had Bus Master
+  // Enable two cycles earlier at this unit's input. With the input one cycle
+  // behind cfg_func_ctrl, no writeback of a function is newly presented from
+  // the third cycle after its Bus Master Enable falls.
+
+  if (CHECK_BLOCK) begin : g_block
+    logic [2**FUNC_W-1:0] bus_master_q[2];
+    logic                 request_held_q;
+    logic [          1:0] history_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bus_master_q[0] <= '0;
+        bus_master_q[1] <= '0;
+        request_held_q  <= 1'b0;
+        history_q       <= '0;
+      end else begin
+        bus_master_q[0] <= bus_master_padded;
+        bus_master_q[1] <= bus_master_q[0];
+        request_held_q  <= request_valid && !request_ready;
+        if (history_q != 2'd2) history_q <= history_q + 2'd1;
+      end
+    end
+
+    p_request_bus_master :
+    assert property (@(posedge clk) !rst_n || !request_valid || request_held_q
+      || history_q != 2'd2 || bus_master_q[1][request_func]);
+  end
+
   // ===========================================================================
   // Tracked records
   // ===========================================================================
   // Each tracked record follows one occupancy from the take by the ring stage
   // to the take of its commit. A record is live from its load until egress
-  // accepts its write. A quiesce of its function or a failed translation ends
-  // the live time, because the record is then dropped or committed with an
-  // error by design.
+  // accepts its write. A quiesce of its function, a clear Bus Master Enable
+  // or a failed translation ends the live time, because the record is then
+  // dropped or committed with an error by design.
 
   for (genvar t = 0; t < TRACKED; t++) begin : g_track
     logic [WB_RECORD_W-1:0] id;
@@ -106,8 +145,8 @@ module hep_queue_mgr_order_props
           live_q <= 1'b0;
         end else if (fill) begin
           // A record released without a write is not awaited
-          live_q <= !quiesce_padded[load.func] && !load.unwritten;
-        end else if (quiesce_padded[func_q]) begin
+          live_q <= !quiesce_padded[load.func] && bus_master_padded[load.func] && !load.unwritten;
+        end else if (quiesce_padded[func_q] || !bus_master_padded[func_q]) begin
           live_q <= 1'b0;
         end
 
