@@ -278,15 +278,18 @@ module hep_queue_mgr_fetch
   // ports to the tracker and to egress come straight from registers.
   //
   // Bus Master Enable of the request's function is sampled in the cycle after
-  // the request is loaded, and the request is shown only in a cycle in which
-  // the tracker offers a tag. A grant therefore never follows a refusal, and a
-  // refused read fails its slot without a tag.
+  // the request is loaded, and the request is shown only while the tracker
+  // offers a tag, so a grant never follows a refusal. The offer is taken from
+  // the last cycle to keep alloc_ready off the path to alloc_valid. This
+  // relies on the tracker, which withdraws an offer of this port only after
+  // granting it (or at a PF reset).
   logic alloc_checked_q;
   logic alloc_allowed_q;
+  logic alloc_offer_q;
   logic alloc_granted;
   logic alloc_refused;
 
-  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_ready;
+  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_offer_q;
   assign alloc         = alloc_q;
   assign alloc_granted = alloc_valid && alloc_ready;
   assign alloc_refused = alloc_valid_q && alloc_checked_q && !alloc_allowed_q;
@@ -296,14 +299,17 @@ module hep_queue_mgr_fetch
       alloc_valid_q   <= 1'b0;
       alloc_slot_q    <= '0;
       alloc_checked_q <= 1'b0;
+      alloc_offer_q   <= 1'b0;
       mrd_valid_q     <= 1'b0;
       mrd_slot_q      <= '0;
     end else if (clear_all) begin
       alloc_valid_q   <= 1'b0;
       alloc_checked_q <= 1'b0;
+      alloc_offer_q   <= 1'b0;
       mrd_valid_q     <= 1'b0;
     end else begin
       alloc_checked_q <= alloc_valid_q && !alloc_granted && !alloc_refused;
+      alloc_offer_q   <= alloc_ready && !alloc_granted;
       if (alloc_granted) begin
         alloc_valid_q <= 1'b0;
         mrd_valid_q   <= 1'b1;

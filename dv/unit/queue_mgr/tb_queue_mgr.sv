@@ -605,8 +605,10 @@ module tb_queue_mgr
         tags[t].lines     = alloc.lines;
         check(alloc.reserved == 1'b0, "descriptor read drew on a reservation");
       end
+      // As the tracker, an offer stays until it is granted
       t = free_tag();
-      alloc_ready <= (t >= 0) && ($urandom_range(0, 99) < ready_pct);
+      alloc_ready <= (t >= 0)
+                  && ((alloc_ready && !alloc_valid) || ($urandom_range(0, 99) < ready_pct));
       alloc_tag   <= TAG_W'(FIRST_TAG + ((t >= 0) ? t : 0));
 
       // Done events, none for a function in quiesce. They can be held, or
