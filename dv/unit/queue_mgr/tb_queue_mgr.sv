@@ -2259,6 +2259,57 @@ module tb_queue_mgr
     check_ring_head(1, 0);
   endtask
 
+  // The PF's Bus Master Enable clears during traffic on eight PF ring pairs,
+  // whose interrupts are off. The monitor holds every request to its bound.
+  task automatic scenario_bme_traffic();
+    string  trigger;
+    int     at;
+    longint stop_at;
+    for (int q = 0; q < 8; q++) begin
+      assign_pair(q, 0, q);
+      enable_ring(q, 7, 64'h10_0000 + 64'(q) * 64'h1_0000, q % 8, 0);
+      enable_ring(q + 128, 7, 64'h90_0000 + 64'(q) * 64'h1_0000, (q + 1) % 8, 0);
+      rx_rings.push_back(q);
+      tx_rings.push_back(q + 128);
+    end
+    rx_run = 1;
+    tx_run = 1;
+    if (!$value$plusargs("BME_AT=%d", at)) at = 3000;
+    fork
+      traffic(100000, at);
+    join_none
+    wait_cycles(at);
+
+    // The clear is timed from the unit's own picks, so that requests meet
+    // it at the latest cycles that the bound allows: a tag request loaded in
+    // the cycle before, or a writeback picked in the same cycle
+    if (!$value$plusargs("BME_TRIGGER=%s", trigger)) trigger = "tag";
+    stop_at = cycle + 4000;
+    begin
+      bit loaded_before;
+      bit hit;
+      loaded_before = 1;
+      hit           = 0;
+      while (!hit && cycle < stop_at) begin
+        @(negedge clk);
+        if (trigger == "wb") begin
+          hit = dut.u_wb.payload_read && dut.u_wb.func_q[dut.u_wb.send_pick] == '0;
+        end else begin
+          hit = dut.u_fetch.alloc_valid_q && !loaded_before;
+        end
+        loaded_before = dut.u_fetch.alloc_valid_q;
+      end
+      check(hit, {"no ", trigger, " pick to time the clear from"});
+    end
+    func_stopped[0] = 1;
+    rx_run          = 0;
+    cfg_func_ctrl.bus_master[0] = 1'b0;
+    stop_at = cycle + 4000;
+    while (cycle < stop_at) @(posedge clk);
+    disable fork;
+    check(blocked_last > 0, "no request was in flight when Bus Master Enable cleared");
+  endtask
+
   // The reset acknowledge of VF 1 stays up while PF frames are counted
   task automatic scenario_reset_hold();
     int victim;
@@ -2416,6 +2467,7 @@ module tb_queue_mgr
       "bme_pf_wb":   scenario_bme_pf_wb();
       "bme_vf_read": scenario_bme_vf_read();
       "reset_hold":  scenario_reset_hold();
+      "bme_traffic": scenario_bme_traffic();
       default:      fail({"unknown scenario ", scenario});
     endcase
 
