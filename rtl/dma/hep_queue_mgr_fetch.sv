@@ -289,7 +289,8 @@ module hep_queue_mgr_fetch
   logic alloc_granted;
   logic alloc_refused;
 
-  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_offer_q;
+  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_offer_q
+                      && !mrd_valid_q;
   assign alloc         = alloc_q;
   assign alloc_granted = alloc_valid && alloc_ready;
   assign alloc_refused = alloc_valid_q && alloc_checked_q && !alloc_allowed_q;
@@ -316,7 +317,7 @@ module hep_queue_mgr_fetch
         mrd_slot_q    <= alloc_slot_q;
       end else if (alloc_refused) begin
         alloc_valid_q <= 1'b0;
-      end else if (!alloc_valid_q && !mrd_valid_q && issue_found) begin
+      end else if (!alloc_valid_q && issue_found) begin
         alloc_valid_q <= 1'b1;
         alloc_slot_q  <= issue_pick;
       end
@@ -344,7 +345,7 @@ module hep_queue_mgr_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (!alloc_valid_q && !mrd_valid_q && issue_found) alloc_q <= alloc_next;
+    if (!alloc_valid_q && issue_found) alloc_q <= alloc_next;
     if (alloc_granted) mrd_q <= mrd_next;
   end
 
