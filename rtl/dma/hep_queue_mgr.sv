@@ -83,14 +83,17 @@ module hep_queue_mgr
   // acknowledge delay starts from the same register.
   logic [NUM_FUNC-1:0] quiesce_q;
   logic [NUM_FUNC-1:0] reset_q;
+  logic [NUM_FUNC-1:0] bus_master_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_q <= '0;
-      reset_q   <= '0;
+      quiesce_q    <= '0;
+      reset_q      <= '0;
+      bus_master_q <= '0;
     end else begin
-      quiesce_q <= cfg_func_ctrl.quiesce_req;
-      reset_q   <= cfg_func_ctrl.reset_req;
+      quiesce_q    <= cfg_func_ctrl.quiesce_req;
+      reset_q      <= cfg_func_ctrl.reset_req;
+      bus_master_q <= cfg_func_ctrl.bus_master;
     end
   end
 
@@ -476,6 +479,7 @@ module hep_queue_mgr
     .rst_n             (rst_n),
     .clear_all         (clear_all),
     .quiesce_req       (quiesce_q),
+    .bus_master        (bus_master_q),
     .slot_avail        (slot_avail),
     .slot_id           (slot_id),
     .slot_take         (slot_take),
@@ -556,6 +560,7 @@ module hep_queue_mgr
     .rst_n            (rst_n),
     .clear_all        (clear_all),
     .quiesce_req      (quiesce_q),
+    .bus_master       (bus_master_q),
     .record_avail     (record_avail),
     .record_id        (record_id),
     .record_take      (record_take),
@@ -722,6 +727,7 @@ module hep_queue_mgr
     .commit                (commit),
     .commit_room           (commit_room),
     .flush_allow           (quiesce_settled & ~unit_func_busy & ~{NUM_FUNC{unit_all_busy}}),
+    .count_block           (qmgr_cfg_reset_ack),
     .qmgr_stats_count_valid(qmgr_stats_count_valid),
     .qmgr_stats_count      (qmgr_stats_count),
     .stats_qmgr_count_ready(stats_qmgr_count_ready),
@@ -743,17 +749,17 @@ module hep_queue_mgr
   hep_queue_mgr_ack #(
     .ACK_DELAY(ACK_DELAY)
   ) u_ack (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .quiesce_req(cfg_func_ctrl.quiesce_req),
-    .reset_req  (cfg_func_ctrl.reset_req),
-    .quiesce_q  (quiesce_q),
-    .reset_done (reset_ack & ~held_busy & ~{NUM_FUNC{count_busy}}),
-    .func_busy  (func_activity),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .quiesce_req    (cfg_func_ctrl.quiesce_req),
+    .reset_req      (cfg_func_ctrl.reset_req),
+    .quiesce_q      (quiesce_q),
+    .reset_done     (reset_ack & ~held_busy & ~{NUM_FUNC{count_busy}}),
+    .func_busy      (func_activity),
     .all_busy       (all_activity),
     .quiesce_settled(quiesce_settled),
     .quiesce_ack    (qmgr_cfg_quiesce_ack),
-    .reset_ack  (qmgr_cfg_reset_ack)
+    .reset_ack      (qmgr_cfg_reset_ack)
   );
 
 endmodule

@@ -11,6 +11,7 @@ module hep_queue_mgr_checker
   input logic                         clk,
   input logic                         rst_n,
   input func_ctrl_t                   cfg_func_ctrl,
+  input logic          [NUM_FUNC-1:0] qmgr_cfg_reset_ack,
   input logic                         qmgr_tlptx_wb_valid,
   input egress_req_t                  qmgr_tlptx_wb,
   input logic                         tlptx_qmgr_wb_ready,
@@ -37,6 +38,8 @@ module hep_queue_mgr_checker
   input logic                         qmgr_irq_event_valid,
   input irq_event_t                   qmgr_irq_event,
   input logic                         irq_qmgr_event_ready,
+  input logic                         qmgr_stats_count_valid,
+  input logic          [  FUNC_W-1:0] qmgr_stats_count_func,
   input reg_req_t                     mmio_reg_req,
   input logic                         mmio_reg_req_valid,
   input logic                         reg_mmio_rsp_valid,
@@ -73,6 +76,11 @@ module hep_queue_mgr_checker
     |=> qmgr_tlptx_rd_valid && $stable(
     qmgr_tlptx_rd
   ));
+
+  // A tag is asked for only in a cycle in which the tracker offers one
+  a_alloc_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_cpl_alloc_valid |-> cpl_qmgr_alloc_ready);
 
   // Each egress port carries one TLP class
   a_tlptx_wb_class :
@@ -167,6 +175,70 @@ module hep_queue_mgr_checker
     |-> !cfg_func_ctrl.quiesced[qmgr_tlptx_rd.func]);
 
   // ===========================================================================
+  // Bus Master Enable
+  // ===========================================================================
+  // A tag request needs Bus Master Enable two cycles earlier, and a read or
+  // writeback newly presented to egress three cycles earlier. A request
+  // presented before the clear stays until egress takes it.
+
+  logic [2**FUNC_W-1:0] bus_master_q[3];
+  logic                 wb_held_q;
+  logic                 rd_held_q;
+  logic [          1:0] history_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < 3; d++) bus_master_q[d] <= '0;
+      wb_held_q <= 1'b0;
+      rd_held_q <= 1'b0;
+      history_q <= '0;
+    end else begin
+      bus_master_q[0] <= (2 ** FUNC_W)'(cfg_func_ctrl.bus_master);
+      bus_master_q[1] <= bus_master_q[0];
+      bus_master_q[2] <= bus_master_q[1];
+      wb_held_q       <= qmgr_tlptx_wb_valid && !tlptx_qmgr_wb_ready;
+      rd_held_q       <= qmgr_tlptx_rd_valid && !tlptx_qmgr_rd_ready;
+      if (history_q != 2'd3) history_q <= history_q + 2'd1;
+    end
+  end
+
+  a_alloc_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_cpl_alloc_valid && history_q >= 2'd2 |-> bus_master_q[1][qmgr_cpl_alloc.func]);
+
+  a_wb_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_tlptx_wb_valid && !wb_held_q && history_q == 2'd3
+    |-> bus_master_q[2][qmgr_tlptx_wb.func]);
+
+  a_rd_bus_master :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_tlptx_rd_valid && !rd_held_q && history_q == 2'd3
+    |-> bus_master_q[2][qmgr_tlptx_rd.func]);
+
+  // ===========================================================================
+  // Reset acknowledge
+  // ===========================================================================
+
+  logic [ NUM_FUNC-1:0] reset_held_q;
+  logic [2**FUNC_W-1:0] reset_ack_padded;
+
+  assign reset_ack_padded = (2 ** FUNC_W)'(qmgr_cfg_reset_ack);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_held_q <= '0;
+    else reset_held_q <= qmgr_cfg_reset_ack & cfg_func_ctrl.reset_req;
+  end
+
+  a_reset_ack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (reset_held_q & cfg_func_ctrl.reset_req & ~qmgr_cfg_reset_ack) == '0);
+
+  a_reset_ack_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    qmgr_stats_count_valid |-> !reset_ack_padded[qmgr_stats_count_func]);
+
+  // ===========================================================================
   // Register reads and internal queues
   // ===========================================================================
 
@@ -210,6 +282,7 @@ bind hep_queue_mgr hep_queue_mgr_checker #(
   .clk                      (clk),
   .rst_n                    (rst_n),
   .cfg_func_ctrl            (cfg_func_ctrl),
+  .qmgr_cfg_reset_ack       (qmgr_cfg_reset_ack),
   .qmgr_tlptx_wb_valid      (qmgr_tlptx_wb_valid),
   .qmgr_tlptx_wb            (qmgr_tlptx_wb),
   .tlptx_qmgr_wb_ready      (tlptx_qmgr_wb_ready),
@@ -236,6 +309,8 @@ bind hep_queue_mgr hep_queue_mgr_checker #(
   .qmgr_irq_event_valid     (qmgr_irq_event_valid),
   .qmgr_irq_event           (qmgr_irq_event),
   .irq_qmgr_event_ready     (irq_qmgr_event_ready),
+  .qmgr_stats_count_valid   (qmgr_stats_count_valid),
+  .qmgr_stats_count_func    (qmgr_stats_count.func),
   .mmio_reg_req             (mmio_reg_req),
   .mmio_reg_req_valid       (mmio_reg_req_valid),
   .reg_mmio_rsp_valid       (reg_mmio_rsp_valid),
