@@ -131,7 +131,7 @@ endif
 # These units take a second hold repair after clock tree synthesis, because
 # the first stops at its buffer cap with thousands of ends still short of
 # hold
-ifneq ($(filter $(HEP_UNIT),parser classify port tlp_rx irq),)
+ifneq ($(filter $(HEP_UNIT),parser classify port tlp_rx),)
 export POST_CTS_TCL = $(HEP_ROOT)/syn/hold_repair.tcl
 endif
 
