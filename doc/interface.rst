@@ -195,13 +195,21 @@ Function resets run in four steps:
    the block.
 3. The block waits until no read of the function is outstanding. Completions
    for its tags are discarded as they arrive, and a tag is freed only at its
-   last completion or at the end of the quarantine that follows its timeout.
+   last completion, at the end of the quarantine that follows its timeout,
+   or, for a read withdrawn at egress before it left, once its client has
+   released it.
    For a PF reset this step waits for the reads of every function. Step 4 of
    a PF reset then ends every read that the completion tracker still holds,
    and a finish of such a read that is still in the completion pipeline at
    the reset is dropped, so it never counts against a later reset.
 4. Every unit clears the state of the function, listed below, and
    acknowledges.
+
+A read of the function that waits at egress for non-posted credits is
+withdrawn there in step 1, so the quiesce point does not wait for the host's
+credits. The exception is a read that TX DMA or the translation unit queues
+behind a read of another function. It is presented only after that read has
+left, so the reset then waits until the host returns non-posted credits.
 
 Step 4 completes within 2,048 cycles after step 3 ends. Frames classified to a
 function that is disabled or in reset are dropped under the reason VF
@@ -359,8 +367,9 @@ TLP formats
 TLPs follow the PCI Express Base Specification, in the forms built and parsed
 by cocotbext-pcie's TLP class. The block never sets TD or EP in a TLP that it
 issues. Its requests and messages use traffic class 0 with relaxed ordering and
-no-snoop clear, and a completion carries the traffic class and attributes of
-its request. Error
+no-snoop clear. A completion carries the traffic class, relaxed ordering and
+no-snoop of its request, with ID-based ordering clear, because the block
+implements no IDO Completion Enable. Error
 messages use the codes of the PCI Express Base Specification (ERR_COR 30h,
 ERR_NONFATAL 31h, ERR_FATAL 33h).
 
@@ -389,13 +398,13 @@ The table below gives the outcome of each received request.
      - Register write
    * - Memory request to no BAR, to a function with Memory Space Enable clear, to a function in reset, or longer than 2 DW or crossing a qword
      - Read: UR completion. Write: dropped. Both logged as unsupported request.
-   * - Memory write with EP set
+   * - Memory write with EP set to BAR0 of an enabled function, 1 or 2 DW within one aligned qword
      - Dropped, logged as poisoned TLP received
    * - I/O, atomic, locked and other request types
      - UR completion if non-posted, dropped if posted, logged as unsupported request
    * - Messages
      - Dropped without error
-   * - Completion whose tag is free or in quarantine
+   * - Completion whose tag is free, in quarantine or held by a read that has not left
      - Dropped with its data, logged as unexpected completion
    * - TLP whose payload length differs from its Length field, or a memory write longer than 256 bytes
      - Dropped, logged as malformed TLP
@@ -437,13 +446,17 @@ Completions received are accepted split at any 64-byte boundary and in any
 order across tags, as the PCI Express Base Specification allows. A read fails
 if a completion of it has UR or CA status, carries EP, or does not arrive
 before the completion timeout (register ``CPL_TIMEOUT``). The timeout is
-counted from tag allocation.
+counted from the cycle in which the read's header leaves on the TX stream,
+so a read that has its tag but has not left never times out. A read that
+waits at egress while its function is in reset or without Bus Master Enable
+is withdrawn there and never leaves. It ends with a timeout done to its
+client, with no AER report and no quarantine.
 
 A tag returns to the pool after its last completion. A tag whose read timed
 out is held out of the pool for a quarantine of ``CPL_TIMEOUT`` cycles more,
 counted from the timeout, and returns only when both the quarantine has ended
 and its client has released it. A tag is therefore never granted again
-earlier than twice ``CPL_TIMEOUT`` after it was allocated for a read that
+earlier than twice ``CPL_TIMEOUT`` after its read left, for a read that
 timed out. Timeouts and quarantine ends are taken by a sweep of the tags, so
 each is taken after its period ends, never before, and at most 264 cycles
 after it whatever the completion traffic. A timeout is reported by the done
@@ -457,8 +470,9 @@ timeout waits only about as long as completion errors and other timeouts keep
 the output busy, and a stream of erroneous completions in every cycle holds
 it back for as long as the stream lasts. The tag does not return to the pool before its
 report is sent. A completion
-for a tag in quarantine, or for a tag that is not allocated, is an unexpected
-completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
+for a tag in quarantine, for a tag that is not allocated, or for a tag whose
+read left less than 2 cycles before the completion's first beat arrived or
+has not left, is an unexpected completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion
 within twice ``CPL_TIMEOUT`` of the request, because a completion after the
 quarantine can be taken for a newer read of the same tag. A PF FLR or hot
@@ -561,12 +575,52 @@ every function. Values above 256 and 512 bytes are taken as 256 and 512.
 Each VF has its own Bus Master Enable, MSI-X Enable and Function Mask. A
 function with Bus Master Enable clear issues no request, and its frames are
 dropped under the reason VF disabled.
-For a configuration write arriving in cycle W that clears Bus Master Enable
-or VF Enable, no translation walk of the function starts from cycle W + 10,
-TX DMA asks for no read tag of it from W + 12, and RX DMA queues no write of
-it from W + 13. Reads that asked for their tag and writes queued before then
-still leave, and a walk that started before a Bus Master Enable clear reads
-its remaining levels.
+The table below gives, for a configuration write arriving in cycle W that
+clears Bus Master Enable or VF Enable, the first cycle from which each unit
+presents no new request of the function to egress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Unit
+     - Requests
+     - None from
+   * - Translation unit
+     - Walk starts
+     - W + 10
+   * - Interrupt unit
+     - MSI-X messages, and fault records when the PF is written
+     - W + 11
+   * - Translation unit
+     - Invalidation completion records, when the PF is written
+     - W + 11
+   * - Queue manager
+     - Tag requests of descriptor reads
+     - W + 11
+   * - Queue manager
+     - Descriptor reads and writebacks
+     - W + 12
+   * - Translation unit
+     - Tag requests of further walk levels
+     - W + 12
+   * - TX DMA
+     - Tag requests of buffer reads
+     - W + 12
+   * - RX DMA
+     - Writes queued
+     - W + 13
+
+A write presented before its cycle still leaves. A read does not. Egress
+withdraws every read of the function that it has not passed to its framer by
+cycle W + EGRESS_FIGURE, whichever unit presents it, and the read ends as
+given in section Requests issued. A walk whose next level is refused, or
+whose read is withdrawn, ends with the fault of reason 5 (VF disabled). A
+descriptor read that the queue manager refuses, or whose read is withdrawn,
+stops its ring as a failed read does, with no fault record, and a refused
+writeback fails as a failed writeback does. MSI-X events of the function are
+held as under Function Mask (section Interrupts), and a PF fault record is
+dropped and counted (section Fault queue).
 
 AER logs malformed TLPs, unsupported requests, poisoned TLPs received,
 unexpected completions and completion timeouts in the PF's
@@ -579,7 +633,12 @@ Correctable Error Reporting Enable is set and the Advisory Non-Fatal Error
 Mask, which is set at reset, is clear.
 
 A poisoned TLP received is a memory write or configuration request with EP
-set, or a completion with EP set to a read of any function. A poisoned
+set that is not an unsupported request, or a completion with EP set to a read
+of any function. Unsupported Request takes precedence, so a request with EP
+set that is unsupported (no BAR, a closed function or one in reset, a bad
+size, or a function that does not exist) is logged and signalled only as an
+unsupported request. It still sets Detected Parity Error of the function
+named below. A poisoned
 completion is logged with its header as received, whose Requester ID names the
 function of the read, and is signalled like a poisoned request. Each error
 also sets the Device Status and Status bits of one function. This is the
@@ -1412,7 +1471,9 @@ function, byte 9 the reason (1 not present, 2 permission, 3 out of range, 4
 table read error or poisoned completion, 5 VF disabled), byte 10 the access
 (0 read, 1 write), byte 11 is 1, and bytes 12 to 15 are 0. The queue is full
 when ``FQ_TAIL + 1 = FQ_HEAD`` modulo its size. A record that finds the queue
-full or disabled is dropped and counted, and overflow is set. After a record
+full or disabled, or the PF's Bus Master Enable clear, is dropped and
+counted, and overflow is set. So is a record that has not been presented to
+egress when the PF's Bus Master Enable clears. After a record
 is written, ``FQ_TAIL`` advances and the PF's MSI-X vector 0 is raised.
 
 Translation
@@ -1565,7 +1626,9 @@ An invalidation command completes when every transfer that was using a
 translation in the command's range when the command took effect has finished
 with it. Transfers that start to use a translation in the range after that
 point walk the tables again. The completion record is written within 512
-cycles after the last such transfer finishes. After the record is written, no
+cycles after the last such transfer finishes. While the PF's Bus Master
+Enable is clear, records are held and written once it is set again, and a PF
+FLR or hot reset discards them. After the record is written, no
 TLP issues under an invalidated translation and no completion data of such a
 translation is used. A single-page command also removes every cached large leaf
 and table entry of the function that covers the page. A range or
@@ -1605,12 +1668,14 @@ reference model follow them.
   with its completion-buffer lines and egress, and the frame took its
   frame-buffer chunks before its first pin. A read therefore waits only for
   tags and lines held by reads in flight, and never for another translation
-  or for buffer space. A tag comes back within the completion timeout, or,
-  after a timeout, within twice ``CPL_TIMEOUT`` and the sweep, because of its
-  quarantine.
+  or for buffer space. A tag comes back within the completion timeout after
+  its read leaves, or, after a timeout, within twice ``CPL_TIMEOUT`` and the
+  sweep, because of its quarantine. A read that waits at egress for
+  non-posted credits keeps its tag until it leaves or is withdrawn, so these
+  bounds hold while the host returns non-posted credits.
   A frame that waits for a lookup holds only pins of earlier pages, whose
   reads go on. Every pin is therefore released within the completion timeout
-  of its reads, whatever lookups wait, and a set whose four ways are pinned
+  of its reads after they leave, whatever lookups wait, and a set whose four ways are pinned
   always drains. The same holds for RX and descriptor transfers, which pin one
   page at a time and only when they can issue under it.
 * Walk reads carry the requester ID of the function whose translation they
@@ -2071,9 +2136,11 @@ Each function has an MSI-X table in the standard format: per entry a 64-bit
 message address, 32-bit message data and a vector control word whose bit 0 is
 the mask. The PF has 32 vectors and each VF has 8. A message is a 1 DW memory
 write with the function's requester ID. A vector whose event occurs while it
-is masked, or while the function's MSI-X Enable is clear or Function Mask is
-set, sets its PBA bit, and the message is sent when the mask is cleared. An
-event on a vector whose PBA bit is already set is merged with it.
+is masked, or while the function's MSI-X Enable or Bus Master Enable is clear
+or Function Mask is set, sets its PBA bit, and the message is sent when the
+mask is cleared and Bus Master Enable is set. A message that has been picked
+but not yet presented to egress when Bus Master Enable clears returns to its
+PBA bit. An event on a vector whose PBA bit is already set is merged with it.
 
 .. list-table::
    :header-rows: 1
@@ -2134,8 +2201,8 @@ first of these instants:
 
 When the window closes, the vector's message becomes pending and is sent
 under the mask rules above. An event that arrives while its vector is masked,
-or while the function's MSI-X Enable is clear or Function Mask is set, closes
-the window at once, so it sets the PBA bit at once. Unmasking then sends one
+or while the function's MSI-X Enable or Bus Master Enable is clear or
+Function Mask is set, closes the window at once, so it sets the PBA bit at once. Unmasking then sends one
 message for all such events. An event that arrives after the window closes
 opens a new window, even when the previous message has not been sent yet.
 
