@@ -179,7 +179,7 @@ test in the suite.
    * - Invalidation record order
      - Ready records are served in round robin, and ``inval_record_bound`` proves that at most seven other records start ahead of a ready slot with commands in any cycle. No simulation test drives such a stream.
    * - Completion after the quarantine
-     - A completion that arrives more than twice ``CPL_TIMEOUT`` after its request can be taken for a newer read of the same tag. The specification requires the host to answer within that time.
+     - A completion that arrives more than twice ``CPL_TIMEOUT`` after its request left can be taken for a newer read of the same tag. The specification requires the host to answer within that time.
    * - Timeout report held behind a completion error
      - A timeout that meets a completion error in the same cycle is held and reported in a later cycle that carries no other error, and the error output is never left free two cycles in a row while a timeout is held. A stream of erroneous completions in every cycle holds the report back for as long as it lasts, because each completion error must be reported in its own cycle. Its tag retires only after the report.
    * - Finish delayed behind a timeout
@@ -224,14 +224,14 @@ test in the suite.
      - With the parking queue full, a one-chunk frame of a ring can be admitted from the port queue in the cycle after the parked frame of the same ring, on a cap answer formed before the parked frame was counted, so the ring passes its cap or its two frames by one frame. Found by reading.
    * - Flop arrays over 4,096 bits
      - The translation unit's pin table, walk cache and waiter table, the flow table's occupancy bits, the instance map's written flags, the moderation deadlines (5,984 bits) and frame counts (4,352 bits), and the queue manager's chunk-valid flags (8,192 bits) are flops, because each is compared or updated across many entries in one cycle.
-   * - Bus Master Enable outside the translated paths
-     - The queue manager's descriptor reads and writebacks, MSI-X messages, the PF's fault records and invalidation records do not check Bus Master Enable, and a walk that has started reads its remaining levels after the bit is cleared. A VF's descriptor requests are refused by the translation unit, which fails them with reason 5, but the PF's rings and every function's MSI-X messages can still issue requests with the bit clear, against the rule of the Configuration space section. Found by reading.
-   * - Completion timeout of a read held at egress (DR-53)
-     - The completion timeout counts from tag allocation, and a request shown to egress is never withdrawn. If the host withholds non-posted credits for more than twice ``CPL_TIMEOUT``, a descriptor read that waits at egress times out, its tag leaves quarantine and can be granted to another read of the same function, and both reads then leave with one transaction ID once credits return. A reset of that function cannot reach its quiesce point before the credits return. Found by review.
    * - Completer Abort in the AER registers
      - The AER registers list Completer Abort as implemented, but the block never sends a CA completion, so its status bit is never set. Found by reading.
    * - Error precedence of received TLPs
-     - A poisoned memory write to a function that is closed or in reset, or to no BAR, is logged as a poisoned TLP rather than an unsupported request, because TLP ingress checks EP first. A poisoned configuration request to a VF that does not exist sets that VF's Device Status and Status bits, which stay until the VF is reset or VF Enable is cleared. Malformed completions and completion timeouts of reads of a function in reset still reach AER, because only poisoned, UR and CA completions are discarded then. Found by reading.
+     - A configuration request to a VF that does not exist sets that VF's Device Status and Status bits, poisoned or not, and they stay until the VF is reset or VF Enable is cleared. Malformed completions and completion timeouts of reads of a function in reset still reach AER, because only poisoned, UR and CA completions are discarded then. Found by reading.
+   * - Reset behind another function's read
+     - A read that TX DMA or the translation unit's walker queues behind a read of another function is presented only after that read has left. While the host withholds non-posted credits, a reset of the first function therefore waits for them, as the Resets section states. Reads at the head of a source are withdrawn. Found by review, not tested.
+   * - Sent notice at the end of a PF reset
+     - A read whose sent notice reaches the completion tracker in the last cycle of a PF reset is taken after the reset, finds its tag freed and is ignored, so its tag escapes the quarantine. A read cannot leave during a PF reset while egress withdraws the reads of every quiescing function, so this needs a fault elsewhere. Found by reasoning, not tested.
    * - Counts at the end of a reset
      - The queue manager can count a frame that RX DMA reports after the queue manager's quiesce acknowledge a few cycles after the quiesce point, always before its reset acknowledge. A count still in the queue manager's output register when the counter unit starts the clear of a PF FLR is taken after the clear, and then shows one VF disabled frame in the cleared row. The other count sources behave in the same way. Found by reasoning, not reproduced.
    * - Flush pick of the queue manager's counts
