@@ -343,6 +343,28 @@ except ``env_selftest``.
      - VF 1's RX ring page of 32 descriptors allows reads only, 16 descriptors are posted and the host holds the read of descriptors 8 to 15. The writeback of two frames fails with one fault record of reason 2, and busy must read set for 4,000 cycles (a test bound) while the read is held, before and after enable is cleared. Busy clears after the read completes, the two frames count as permission drops, and after the ring moves to a writable page and is enabled, twelve new frames land only in the buffers of the new run.
    * - ``wb_fail_tx_held``
      - VF 1's TX ring page allows reads only. Four 300-byte frames are sent, MAC 0 then holds off, and a fifth frame is read whole into port 0. The writeback of the four fails with one fault record of reason 2, and busy must read set for 4,000 cycles (a test bound) while the fifth frame waits. It clears after MAC 0 resumes and the frame is sent, and no write reaches the ring. Busy reads clear while the frame waits, so the test is marked xfail and is listed in the known issues. Being xfail, it is left out of the coverage run.
+   * - ``held_read_rx_desc``
+     - Egress credits of 1 non-posted header and data credit, ``CPL_TIMEOUT`` at 700 and six PF RX rings. The host keeps every non-posted credit after ring 0's descriptor read, and ring 1's read waits at egress for 2,330 cycles before descriptors are posted on rings 2 to 5 and the credits return. No read leaves after its ring reports an error, no tag is used by two outstanding reads, and rings 2 to 5 get their descriptors.
+   * - ``held_read_tx_buffer``
+     - The same credits and timeout with a PF TX ring. A 200-byte frame's buffer read waits at egress while the host keeps the credits. Either the read leaves once the credits return and the frame is sent, or the frame is written back with status 3 and its read never leaves, never both.
+   * - ``held_read_vf_flr``
+     - A VF's descriptor read waits at egress while the host keeps every non-posted credit, and the VF gets an FLR. The reset ends within 10,000 cycles (a test bound) with the credits still held, and the read never leaves.
+   * - ``poisoned_unsupported``
+     - Poisoned memory writes to PF BAR0 + 200000h (no BAR), to a VF with VF MSE clear and to a VF in reset, and a poisoned CfgWr0 to a VF above NumVFs. Each logs Unsupported Request with its header and First Error Pointer 20, not Poisoned TLP Received, and sends the message that the severity selects.
+   * - ``completion_attributes``
+     - Memory reads of the PF's ``SCRATCH`` with ID-based ordering set and several traffic classes and attribute values. Each completion copies the traffic class, relaxed ordering and no-snoop and has ID-based ordering clear. The testbench checks this for every completion of every test.
+   * - ``bme_msix_vf``
+     - VF 2's Bus Master Enable is cleared, and 200 cycles later the PF sets VF 2's mailbox event. No message of VF 2 leaves, its PBA bit reads set, and one message leaves once the bit is set again. Also run in the lite build.
+   * - ``bme_pf_ring``
+     - The PF's Command register is written with Memory Space Enable set and Bus Master Enable clear, and two TX descriptors are posted 200 cycles later. No descriptor read leaves, the ring reports its error, and the ring works again after the bit is set and the ring is enabled anew. Also run in the lite build.
+   * - ``bme_fault_record``
+     - With the PF's Bus Master Enable clear, a TX buffer of VF 1 faults. No fault record leaves, and the record is counted in ``FQ_STATUS`` with overflow set.
+   * - ``bme_inv_record``
+     - With the PF's Bus Master Enable clear, whole-function invalidations of VF 1 and of function 0 complete. No completion record leaves until the bit is set again, and then both do.
+   * - ``bme_walk_level``
+     - Three-level tables with a host read latency of 1,500 cycles. VF 1's Bus Master Enable is cleared 20 cycles after the first table read of a walk leaves. No later table read leaves, and the walk ends with a fault of reason 5.
+   * - ``bme_random_1``
+     - TX and RX traffic of the PF and VFs 1 to 3 with host latencies of 20 to 120 cycles, and random clears and sets of Bus Master Enable. In every test of this group no request of a function leaves after the cycles given in the interface specification's Configuration space table plus the 45-cycle drain of egress, and every frame gets one outcome. ``bme_random_2`` runs the lite build and ``bme_random_3`` holds ``pcie_tx_ready`` low in 30 % of cycles.
    * - ``rx_count_flr_sweep``
      - ``QM_WB_TIMER`` at 1,500 cycles and no read jitter. A first round measures when the writeback of three frames of VF 2 is seen on the link. Twelve more rounds, each from reset, write VF 2's FLR at offsets from 30 cycles before that point to 8 after it, 2 cycles apart. In each round the three frames count exactly once, all as RX delivered when their writeback was seen and all as VF disabled when it was not, no TLP of VF 2 leaves 1,000 cycles (a test bound) after the FLR, and the sweep must give both outcomes.
    * - ``poisoned_tx_read``
