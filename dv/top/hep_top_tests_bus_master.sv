@@ -3,7 +3,6 @@
 // =============================================================================
 
     // Test bounds, not design limits
-    localparam int MASTER_PRESENT_BOUND = 64;
     localparam int BME_EVENT_DELAY      = 200;
     localparam int BME_HELD_WAIT        = 3000;
     localparam int BME_MESSAGE_WAIT     = 2000;
@@ -22,7 +21,9 @@
     localparam int BME_SETTLE_QUIET     = 3000;
     localparam int BME_SETTLE_LIMIT     = 60000;
 
-    // Specified limits
+    // Specified limits, in cycles from the arrival W of the clearing write
+    localparam int MASTER_POSTED_CUTOFF = 13;
+    localparam int MASTER_READ_CUTOFF   = 14;
     localparam int MASTER_DRAIN_CYCLES  = 45;
 
     // Register values
@@ -49,18 +50,33 @@
 
     // A window opens at the arrival W of a CfgWr0 that clears Bus Master
     // Enable of a function, or VF Enable for every VF, and closes at the
-    // arrival of a write that sets the bit again. From W + MASTER_PRESENT_BOUND
-    // egress may still send what it holds, which the drain count allows:
-    // cycles count only while pcie_tx_ready is high and the link partner has
-    // room for a header and a full payload of every request class.
+    // arrival of a write that sets the bit again. Posted requests are cut off
+    // at W + MASTER_POSTED_CUTOFF and reads at W + MASTER_READ_CUTOFF, and
+    // what was presented before may drain for MASTER_DRAIN_CYCLES more.
+    //
+    // The posted drain counts only cycles in which pcie_tx_ready is high and
+    // the partner has room for a header and a full payload of every class.
+    // The read drain counts every cycle of pcie_tx_ready high, because a read
+    // still waiting for a credit at its cut-off has not reached the framer
+    // and must be dropped.
+    //
+    // RX frame writes are told apart by address: the test registers its RX
+    // buffers, and a write into one of them leaves the posted check, because
+    // a write queued before the cut-off may wait for the packet buffer.
     bit              master_watching;
     longint          master_cleared[NUM_FUNC];
-    longint          master_silent[NUM_FUNC];
-    int              master_drained[NUM_FUNC];
+    longint          master_posted_silent[NUM_FUNC];
+    longint          master_read_silent[NUM_FUNC];
+    int              master_posted_drained[NUM_FUNC];
+    int              master_read_drained[NUM_FUNC];
     longint          master_last[NUM_FUNC];
+    longint          master_last_frame_write[NUM_FUNC];
+    int              master_frame_writes[NUM_FUNC];
     int              master_late[NUM_FUNC];
     bit              master_vf_enable;
     string           master_log[$];
+    bit [63:0]       master_buffer_start[NUM_FUNC][$];
+    bit [63:0]       master_buffer_stop[NUM_FUNC][$];
 
     task master_watch();
       if (master_watching) return;
@@ -75,11 +91,31 @@
     function void master_forget();
       foreach (master_cleared[f]) begin
         master_cleared[f] = -1;
-        master_silent[f] = NEVER;
-        master_drained[f] = 0;
-        master_last[f] = -1;
-        master_late[f] = 0;
+        master_reopen(f);
       end
+    endfunction
+
+    function void master_reopen(int f);
+      master_posted_silent[f] = NEVER;
+      master_read_silent[f] = NEVER;
+      master_posted_drained[f] = 0;
+      master_read_drained[f] = 0;
+      master_last[f] = -1;
+      master_last_frame_write[f] = -1;
+      master_frame_writes[f] = 0;
+      master_late[f] = 0;
+    endfunction
+
+    // RX buffer of function f at its physical address
+    function void master_rx_buffer(int f, bit [63:0] start, longint unsigned bytes);
+      master_buffer_start[f].push_back(start);
+      master_buffer_stop[f].push_back(start + bytes);
+    endfunction
+
+    function bit master_frame_write(int f, bit [63:0] address);
+      foreach (master_buffer_start[f][i])
+        if (address >= master_buffer_start[f][i] && address < master_buffer_stop[f][i]) return 1;
+      return 0;
     endfunction
 
     function bit master_room();
@@ -94,25 +130,24 @@
     function void master_open(int f, longint arrival);
       if (master_cleared[f] >= 0) return;
       master_cleared[f] = arrival;
-      master_silent[f] = NEVER;
-      master_drained[f] = 0;
-      master_last[f] = -1;
-      master_late[f] = 0;
+      master_reopen(f);
     endfunction
 
     function void master_close(int f, longint arrival);
       if (master_cleared[f] < 0) return;
       master_log.push_back(master_describe(f, arrival));
       master_cleared[f] = -1;
-      master_silent[f] = NEVER;
+      master_posted_silent[f] = NEVER;
+      master_read_silent[f] = NEVER;
     endfunction
 
     function string master_describe(int f, longint closed_at);
-      return $sformatf("function %0d: Bus Master Enable clear from W = %0d%s, last request at W + %0d, %0d after the cut-off",
+      return $sformatf("function %0d: Bus Master Enable clear from W = %0d%s, last request at W + %0d, %0d after the cut-off, %0d RX frame writes (last at W + %0d)",
                        f, master_cleared[f],
                        (closed_at >= 0) ? $sformatf(" to W + %0d", closed_at - master_cleared[f]) : "",
                        (master_last[f] >= 0) ? master_last[f] - master_cleared[f] : -1,
-                       master_late[f]);
+                       master_late[f], master_frame_writes[f],
+                       (master_last_frame_write[f] >= 0) ? master_last_frame_write[f] - master_cleared[f] : -1);
     endfunction
 
     // Configuration writes as they arrive on the RX stream
@@ -139,14 +174,24 @@
     function void master_tx_beat(longint cycle);
       bit [7:0] fmt_type = env.vif.pcie_tx_data[7:0];
       int f = int'(env.vif.pcie_tx_data[47:40]);
+      bit posted = fmt_type[6];
+      longint silent;
       if (!(fmt_type inside {FT_MRD32, FT_MRD64, FT_MWR32, FT_MWR64})) return;
       if (f >= NUM_FUNC || master_cleared[f] < 0) return;
+      if (posted && master_frame_write(f, master_address())) begin
+        master_frame_writes[f]++;
+        master_last_frame_write[f] = cycle;
+        return;
+      end
       master_last[f] = cycle;
-      if (cycle < master_silent[f]) return;
+      silent = posted ? master_posted_silent[f] : master_read_silent[f];
+      if (cycle < silent) return;
       master_late[f]++;
-      hep_check::fail($sformatf("%s of function %0d to %h, %0d DW, leaves at W + %0d, after its Bus Master Enable cut-off at W + %0d",
+      hep_check::fail($sformatf("%s of function %0d to %h, %0d DW, leaves at W + %0d, after its Bus Master Enable cut-off at W + %0d and drain to W + %0d",
                                 request_kind(fmt_type), f, master_address(), master_length(),
-                                cycle - master_cleared[f], master_silent[f] - master_cleared[f]));
+                                cycle - master_cleared[f],
+                                posted ? MASTER_POSTED_CUTOFF : MASTER_READ_CUTOFF,
+                                silent - master_cleared[f]));
     endfunction
 
     // Address and Length of the request header on the TX stream
@@ -169,6 +214,7 @@
     task master_loop();
       forever begin
         longint now;
+        bit ready;
         bit room;
         @(posedge env.vif.clk);
         now = longint'(env.vif.cycle);
@@ -183,13 +229,19 @@
         if (env.vif.pcie_tx_valid === 1'b1 && env.vif.pcie_tx_ready === 1'b1 &&
             env.vif.pcie_tx_sop === 1'b1)
           master_tx_beat(now);
-        room = env.vif.pcie_tx_ready === 1'b1 && master_room();
-        foreach (master_cleared[f])
-          if (master_cleared[f] >= 0 && master_silent[f] == NEVER &&
-              now >= master_cleared[f] + MASTER_PRESENT_BOUND && room) begin
-            master_drained[f]++;
-            if (master_drained[f] >= MASTER_DRAIN_CYCLES) master_silent[f] = now + 1;
+        ready = env.vif.pcie_tx_ready === 1'b1;
+        room = ready && master_room();
+        foreach (master_cleared[f]) begin
+          if (master_cleared[f] < 0) continue;
+          if (master_posted_silent[f] == NEVER && now >= master_cleared[f] + MASTER_POSTED_CUTOFF && room) begin
+            master_posted_drained[f]++;
+            if (master_posted_drained[f] >= MASTER_DRAIN_CYCLES) master_posted_silent[f] = now + 1;
           end
+          if (master_read_silent[f] == NEVER && now >= master_cleared[f] + MASTER_READ_CUTOFF && ready) begin
+            master_read_drained[f]++;
+            if (master_read_drained[f] >= MASTER_DRAIN_CYCLES) master_read_silent[f] = now + 1;
+          end
+        end
       end
     endtask
 
@@ -470,7 +522,7 @@
 
       foreach (env.monitor.read_log[i])
         if (i >= read_mark && table_read(1, env.monitor.read_log[i]) &&
-            env.monitor.read_log[i].cycle >= cleared + MASTER_PRESENT_BOUND) begin
+            env.monitor.read_log[i].cycle >= cleared + MASTER_READ_CUTOFF + MASTER_DRAIN_CYCLES) begin
           late_reads++;
           $display("bme_walk_level: table read of VF 1 at %h at W + %0d",
                    env.monitor.read_log[i].address, env.monitor.read_log[i].cycle - cleared);
@@ -542,6 +594,7 @@
         for (int i = 0; i < BME_RANDOM_POSTED; i++) begin
           bit [63:0] buffer = buffer_iova + 64'(f) * 64'h100_0000 + 64'(i) * 4096;
           bme_rx_phys[f][i] = (f == 0) ? env.host.alloc(4096, 4096) : env.tables[f].map_buffer(buffer, 2048);
+          master_rx_buffer(f, bme_rx_phys[f][i], 2048);
         end
         bme_post_rx(f);
         bme_tx_tail[f] = 0;
