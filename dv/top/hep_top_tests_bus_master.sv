@@ -20,6 +20,13 @@
     localparam int BME_FRAME_LIFETIME   = 4000;
     localparam int BME_SETTLE_QUIET     = 3000;
     localparam int BME_SETTLE_LIMIT     = 60000;
+    localparam int BME_QUEUE_FRAME      = 9000;
+    localparam int BME_QUEUE_LATENCY    = 200;
+    localparam int BME_QUEUE_SLOW       = 3000;
+    localparam int BME_QUEUE_RETURN     = 300;
+    localparam int BME_QUEUE_SET        = 600;
+    localparam int BME_QUEUE_WAIT       = 20000;
+    localparam int BME_SHOWN_OFFSETS[11] = '{1, 2, 3, 4, 8, 12, 13, 14, 15, 16, 20};
 
     // Specified limits, in cycles from the arrival W of the clearing write
     localparam int MASTER_POSTED_CUTOFF = 13;
@@ -39,6 +46,8 @@
         "bme_fault_record": bme_fault_record();
         "bme_inv_record":   bme_inv_record();
         "bme_walk_level":   bme_walk_level();
+        "bme_tx_queue":     bme_tx_queue();
+        "bme_walk_shown":   bme_walk_shown();
         "bme_random":       bme_random();
         default:            known = 0;
       endcase
@@ -542,6 +551,267 @@
       env.mmio_read(0, control, value);
       $display("bme_walk_level: RX_CTRL %h after the cut walk", value[31:0]);
       master_report();
+    endtask
+
+    // =========================================================================
+    // bme_tx_queue
+    // =========================================================================
+
+    // Four 9,000-byte frames of VF 1 (A) and two of VF 2 (B), with non-posted
+    // credits returned slowly. A sends on port 1 and B on port 0, because B's
+    // second frame otherwise waits for room that A's frames hold. Once both
+    // second frames have read, the host keeps its credits, so the rest of
+    // their reads queue. B then loses Bus Master Enable and the credits come
+    // back. B's reads that waited must be dropped, B's frames fail with
+    // status 2, and A's frames are sent whole.
+    //
+    // B's writebacks need its Bus Master Enable, so the bit is set again at
+    // W + BME_QUEUE_SET. B's reads that left before the freeze are answered
+    // only after BME_QUEUE_SLOW cycles, so its frames still wait for them
+    // then, and still fail.
+    task bme_tx_queue();
+      int queue[2] = '{4, 5};
+      int func[2] = '{1, 2};
+      int frames[2] = '{4, 2};
+      int frame_reads = (BME_QUEUE_FRAME + 511) / 512;
+      bit [63:0] base[2];
+      bit [63:0] first_phys[2][4];
+      longint unsigned cleared;
+      longint unsigned returned;
+      longint unsigned set_cycle;
+      longint unsigned start;
+      int read_mark;
+      int late_reads = 0;
+      bit seen[2];
+
+      env.credits.capacity[CREDIT_NPH] = 2;
+      env.credits.capacity[CREDIT_NPD] = 2;
+      env.credits.return_delay_min = 40;
+      env.credits.return_delay_max = 60;
+      bring_up(2);
+      master_watch();
+      env.responder.latency = BME_QUEUE_LATENCY;
+      env.mmio_write(0, 20'h98000 + 20'(8 * func[0]), 1);
+      for (int s = 0; s < 2; s++) begin
+        int f = func[s];
+        vf_up(f);
+        base[s] = env.ring_memory(f, ring_iova + 64'(f) * 64'h1_0000, 4);
+        env.queue_assign(queue[s], f, 0);
+        env.ring_setup(queue[s], 1, base[s], 4, 0, 0);
+        for (int i = 0; i < frames[s]; i++) begin
+          bit [63:0] buffer = buffer_iova + 64'(f) * 64'h100_0000 + 64'(i) * 64'h4000 + 64'h40;
+          bit [63:0] phys = env.tables[f].map_buffer(buffer, BME_QUEUE_FRAME, 1, 0);
+          for (int b = 0; b < BME_QUEUE_FRAME; b++) env.host.write8(phys + b, 8'(b * 3 + 16 * f + i));
+          if (f == 2) env.responder.slow_range(phys, BME_QUEUE_FRAME, BME_QUEUE_SLOW);
+          first_phys[s][i] = phys;
+          env.write_descriptor(f, base[s], i, buffer, BME_QUEUE_FRAME);
+        end
+      end
+      env.flush_writes();
+
+      // Both second frames reading, then the credits kept
+      read_mark = env.monitor.read_log.size();
+      for (int s = 0; s < 2; s++) env.ring_tail(queue[s], 1, frames[s]);
+      start = env.vif.cycle;
+      seen = '{0, 0};
+      while (!(seen[0] && seen[1]) && env.vif.cycle < start + BME_QUEUE_WAIT) begin
+        env.wait_cycles(1);
+        for (int s = 0; s < 2; s++)
+          if (reads_of(first_phys[s][1], BME_QUEUE_FRAME, read_mark) > 0) seen[s] = 1;
+      end
+      if (!hep_check::ok(seen[0] && seen[1], $sformatf("no buffer read of both second frames within %0d cycles",
+                                                       BME_QUEUE_WAIT)))
+        return;
+      env.credits.starve(CREDIT_NPH, 1);
+      env.credits.starve(CREDIT_NPD, 1);
+      start = env.vif.cycle;
+      while (env.credits.limit[CREDIT_NPH] != env.credits.consumed[CREDIT_NPH] &&
+             env.vif.cycle < start + BME_HELD_WAIT)
+        env.wait_cycles(1);
+      hep_check::equal(env.credits.limit[CREDIT_NPH] - env.credits.consumed[CREDIT_NPH], 0,
+                       "non-posted header credits left after the freeze");
+      env.wait_cycles(100);
+      for (int s = 0; s < 2; s++) begin
+        string counts = "";
+        int total = 0;
+        for (int i = 0; i < frames[s]; i++) begin
+          int count = reads_of(first_phys[s][i], BME_QUEUE_FRAME, read_mark);
+          counts = {counts, $sformatf(" %0d", count)};
+          total += count;
+        end
+        $display("bme_tx_queue: frame reads of %s before the freeze:%s", s ? "B" : "A", counts);
+        hep_check::ok(total < frames[s] * frame_reads,
+                      $sformatf("frames of %s read whole before the freeze", s ? "B" : "A"));
+      end
+
+      // Clear of B, credits back, set of B
+      env.cfg_write(2, 12'h004, 0);
+      cleared = env.cfg_arrival;
+      foreach (env.model.tx_ring[queue[1]].used[i]) begin
+        hep_outcome outcome = env.model.tx_ring[queue[1]].used[i];
+        if (outcome.kind != OUT_TX_SENT) continue;
+        outcome.kind = OUT_TX_FAILED;
+        outcome.wb_status = DESC_ST_XLATE;
+        outcome.wb_length = 0;
+        outcome.frame = null;
+        outcome.counter = CNT_TX_ERROR;
+        env.model.counters[2][CNT_TX_SENT]--;
+        env.model.counters[2][CNT_TX_ERROR]++;
+      end
+      wait_until(cleared + BME_QUEUE_RETURN);
+      env.credits.starve(CREDIT_NPH, 0);
+      env.credits.starve(CREDIT_NPD, 0);
+      returned = env.vif.cycle;
+      wait_until(cleared + BME_QUEUE_SET);
+      $display("bme_tx_queue: %0d reads of B at the host when its Bus Master Enable is set again",
+               env.responder.pending_for(2));
+      env.cfg_write(2, 12'h004, CMD_VF_MASTER);
+      set_cycle = env.cfg_arrival;
+      env.wait_quiet(40000);
+
+      // B reads nothing more, and its frames fail
+      foreach (env.monitor.read_log[i]) begin
+        hep_tlp read = env.monitor.read_log[i];
+        if (read.requester_id[7:0] != 2 || read.cycle < cleared) continue;
+        late_reads++;
+        $display("bme_tx_queue: MRd of B at %h, %0d DW, at W + %0d (credits back at W + %0d, set at W + %0d)",
+                 read.address, read.length, read.cycle - cleared, returned - cleared, set_cycle - cleared);
+      end
+      hep_check::equal(late_reads, 0, "reads of B after its Bus Master Enable clear");
+      for (int i = 0; i < frames[1]; i++) begin
+        bit [63:0] slot = phys_of(2, base[1] + 16 * i);
+        int written = last_write_in(slot, 16, 0);
+        if (written >= 0)
+          $display("bme_tx_queue: B's descriptor %0d written back at W + %0d with status %0d",
+                   i, longint'(env.host.writes[written].cycle) - longint'(cleared), env.host.read8(slot + 10));
+        hep_check::equal(env.host.read8(slot + 11) & 8'h01, 1, $sformatf("done bit of B's descriptor %0d", i));
+        hep_check::equal(env.host.read8(slot + 10), DESC_ST_XLATE, $sformatf("status of B's descriptor %0d", i));
+      end
+      env.check_all();
+      expect_register(0, pair_block(queue[0]) + 20'h30, frames[0], 64'hFFF, "TX_HEAD of A");
+      expect_register(0, pair_block(queue[1]) + 20'h30, frames[1], 64'hFFF, "TX_HEAD of B");
+      master_report();
+    endtask
+
+    // =========================================================================
+    // bme_walk_shown
+    // =========================================================================
+
+    // A walk of three levels per VF, table reads answered after 1,500 cycles.
+    // The last VF walks undisturbed and gives the spacing of the first two
+    // table reads at the port. Every other VF loses Bus Master Enable so that
+    // the clear arrives BME_SHOWN_OFFSETS cycles before its second table read
+    // would leave. The second read may leave or be dropped, but the walk must
+    // end with one fault of reason 5, and no table read may leave after the
+    // read cut-off and its drain.
+    task bme_walk_shown();
+      int sweep = $size(BME_SHOWN_OFFSETS);
+      int calibration = sweep + 1;
+      bit [63:0] base[int];
+      byte unsigned records[$][$];
+      longint unsigned order;
+      longint unsigned spacing;
+      longint unsigned lag;
+      longint unsigned first_read;
+      longint unsigned second_read;
+      longint unsigned call;
+
+      bring_up(calibration);
+      env.fault_queue_setup();
+      for (int v = 1; v <= calibration; v++) begin
+        int q = 4 + v;
+        vf_up(v, 3);
+        base[v] = env.ring_memory(v, ring_iova, 4);
+        env.queue_assign(q, v, 0);
+        env.ring_setup(q, 0, base[v], 4, 1, 0);
+        for (int i = 0; i < 4; i++) begin
+          bit [63:0] buffer = buffer_iova + 64'(i) * 4096;
+          void'(env.tables[v].map_buffer(buffer, 2048));
+          env.write_descriptor(v, base[v], i, buffer, 2048);
+        end
+      end
+      master_watch();
+      env.responder.latency = BME_WALK_LATENCY;
+      env.responder.jitter = 0;
+      env.flush_writes();
+
+      // Spacing of the first two table reads, and the arrival lag of a CfgWr0
+      shown_table_reads(calibration, first_read, second_read);
+      if (!hep_check::ok(first_read != 0 && second_read != 0,
+                         "two table reads of the undisturbed walk")) return;
+      spacing = second_read - first_read;
+      call = env.vif.cycle;
+      env.cfg_write(calibration, 12'h004, CMD_VF_MASTER);
+      lag = env.cfg_arrival - call;
+      env.wait_quiet(40000);
+      $display("bme_walk_shown: table reads %0d cycles apart, CfgWr0 arrives %0d cycles after its call",
+               spacing, lag);
+
+      // One VF per offset
+      for (int v = 1; v <= sweep; v++) begin
+        int offset = BME_SHOWN_OFFSETS[v - 1];
+        int read_mark = env.monitor.read_log.size();
+        int late_reads = 0;
+        int faults = 0;
+        longint unsigned cleared;
+        longint second = -1;
+        order = next_link_order();
+        env.ring_tail(4 + v, 0, 4);
+        first_read = 0;
+        call = env.vif.cycle;
+        while (first_read == 0 && env.vif.cycle < call + BME_HELD_WAIT) begin
+          env.wait_cycles(1);
+          for (int i = read_mark; i < env.monitor.read_log.size() && first_read == 0; i++)
+            if (table_read(v, env.monitor.read_log[i])) first_read = env.monitor.read_log[i].cycle;
+        end
+        if (!hep_check::ok(first_read != 0, $sformatf("no table read of VF %0d", v))) continue;
+        wait_until(first_read + spacing - offset - lag);
+        env.cfg_write(v, 12'h004, 0);
+        cleared = env.cfg_arrival;
+        env.wait_cycles(BME_WALK_WAIT);
+
+        foreach (env.monitor.read_log[i]) begin
+          hep_tlp read = env.monitor.read_log[i];
+          if (i < read_mark || !table_read(v, read) || read.cycle <= first_read) continue;
+          if (second < 0) second = read.cycle;
+          if (read.cycle >= cleared + MASTER_READ_CUTOFF + MASTER_DRAIN_CYCLES) late_reads++;
+        end
+        fault_records(order, records);
+        foreach (records[r]) if (records[r][8] == v) begin
+          bit [63:0] iova;
+          for (int b = 0; b < 8; b++) iova[8*b +: 8] = records[r][b];
+          faults++;
+          hep_check::equal(records[r][9], XL_VF_DISABLED, $sformatf("fault reason of the cut walk of VF %0d", v));
+          hep_check::equal(iova[63:12], base[v][63:12], $sformatf("fault IOVA page of the cut walk of VF %0d", v));
+        end
+        $display("bme_walk_shown: VF %0d, clear %0d cycles before the expected read, W = %0d, second read %s, %0d fault records",
+                 v, offset, cleared,
+                 (second >= 0) ? $sformatf("at W + %0d", second - longint'(cleared)) : "not sent", faults);
+        // A read already on the link at W + 1 to W + 4 shows that the clear was placed as planned
+        if (offset <= 4)
+          hep_check::equal(second - longint'(cleared), offset,
+                           $sformatf("second table read of VF %0d against the clear", v));
+        hep_check::equal(late_reads, 0, $sformatf("table reads of VF %0d after the read cut-off and drain", v));
+        hep_check::equal(faults, 1, $sformatf("fault records of VF %0d for the cut walk", v));
+      end
+      master_report();
+    endtask
+
+    // First two table reads of the walk of VF v after its RX TAIL write
+    task shown_table_reads(int v, output longint unsigned first_read, output longint unsigned second_read);
+      int read_mark = env.monitor.read_log.size();
+      longint unsigned start = env.vif.cycle;
+      first_read = 0;
+      second_read = 0;
+      env.ring_tail(4 + v, 0, 4);
+      while (second_read == 0 && env.vif.cycle < start + BME_WALK_WAIT) begin
+        env.wait_cycles(1);
+        for (; read_mark < env.monitor.read_log.size(); read_mark++)
+          if (table_read(v, env.monitor.read_log[read_mark])) begin
+            if (first_read == 0) first_read = env.monitor.read_log[read_mark].cycle;
+            else if (second_read == 0) second_read = env.monitor.read_log[read_mark].cycle;
+          end
+      end
     endtask
 
     // An MRd of function f into a page that holds its tables
