@@ -225,6 +225,11 @@ module hep_tlp_tx
   logic [NUM_EGRESS_SRC-1:0] withdraw_upto_q;
   logic [NUM_EGRESS_SRC-1:0] withdraw_taken;
   logic [         TAG_W-1:0] withdraw_tag;
+  logic                      stage_drop;
+  logic                      framer_valid;
+  logic                      nph_return_q;
+  logic                      notice_hold_q;
+  logic                      notice_hold_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,23 +258,17 @@ module hep_tlp_tx
   assign withdraw_pick  = (withdraw_above != '0) ? (withdraw_above & (~withdraw_above + 1'b1)) :
                                                    (withdraw_wait & (~withdraw_wait + 1'b1));
 
+  // No withdrawal is picked while a drop notice may sit in the hold in the
+  // next cycle, so the hold never has to take a second notice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      withdraw_q           <= '0;
-      withdraw_upto_q      <= '1;
-      tlptx_cpl_drop_valid <= 1'b0;
+      withdraw_q      <= '0;
+      withdraw_upto_q <= '1;
     end else begin
-      withdraw_q           <= withdraw_pick;
-      tlptx_cpl_drop_valid <= (withdraw_taken != '0);
+      withdraw_q <= notice_hold_next ? '0 : withdraw_pick;
       if (withdraw_q != '0) begin
         withdraw_upto_q <= withdraw_q | (withdraw_q - 1'b1);
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (withdraw_taken != '0) begin
-      tlptx_cpl_drop_tag <= withdraw_tag;
     end
   end
 
@@ -344,6 +343,16 @@ module hep_tlp_tx
 
   assign class_taken = arb_class_taken;
 
+  // Header credit of a read dropped at the accepted stage, from a flop
+  logic [HDR_CREDIT_W-1:0] hdr_room_back[NUM_CLASS];
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASS; c++) begin
+      hdr_room_back[c] = hdr_room_q[c];
+    end
+    hdr_room_back[CLASS_NON_POSTED] = hdr_room_q[CLASS_NON_POSTED] + HDR_CREDIT_W'(nph_return_q);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < NUM_CLASS; c++) begin
@@ -356,11 +365,11 @@ module hep_tlp_tx
           hdr_room_q[c]  <= hdr_limit_in[c];
           data_room_q[c] <= data_limit_in[c];
         end else if (class_taken[c]) begin
-          hdr_room_q[c] <= hdr_room_q[c] + hdr_limit_in[c] - hdr_limit_q[c] - HDR_CREDIT_W'(1);
+          hdr_room_q[c] <= hdr_room_back[c] + hdr_limit_in[c] - hdr_limit_q[c] - HDR_CREDIT_W'(1);
           data_room_q[c] <= data_room_q[c] + data_limit_in[c] - data_limit_q[c] - taken_upper -
               taken_carry;
         end else begin
-          hdr_room_q[c]  <= hdr_room_q[c] + hdr_limit_in[c] - hdr_limit_q[c];
+          hdr_room_q[c]  <= hdr_room_back[c] + hdr_limit_in[c] - hdr_limit_q[c];
           data_room_q[c] <= data_room_q[c] + data_limit_in[c] - data_limit_q[c];
         end
       end
@@ -434,7 +443,8 @@ module hep_tlp_tx
   // A blind grant counts as taking a slot, and a slot that the framer frees
   // in this cycle is counted from the next, to keep pcie_tx_ready off the
   // grant
-  assign slot_next = slot_count_q - SLOT_W'(arb_accept) + SLOT_W'(framer_arb_slot_free);
+  assign slot_next = slot_count_q - SLOT_W'(arb_accept) + SLOT_W'(framer_arb_slot_free) +
+                     SLOT_W'(stage_drop);
   assign slot_view = slot_count_q - SLOT_W'(grant_valid_q);
   assign open_view = (slot_view != '0);
 
@@ -567,6 +577,64 @@ module hep_tlp_tx
   end
 
   // ===========================================================================
+  // Reads of blocked functions at the accepted stage
+  // ===========================================================================
+
+  // Every accepted read is checked again here, which catches the read taken
+  // on a blind grant or granted from a view older than the block. It is
+  // dropped instead of framed, its slot is freed at once and its header
+  // credit one cycle later.
+  assign stage_drop   = arb_framer_valid_s1 && (arb_framer_req_s1.kind == EG_MEM_RD) &&
+                        func_blocked_q[arb_framer_req_s1.func];
+  assign framer_valid = arb_framer_valid_s1 && !stage_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nph_return_q <= 1'b0;
+    end else begin
+      nph_return_q <= stage_drop;
+    end
+  end
+
+  // ===========================================================================
+  // Drop notices
+  // ===========================================================================
+
+  // A withdrawal has the notice register first, then the hold, then a drop
+  // at the accepted stage. The hold keeps the one notice left over, and the
+  // withdrawal pick is stopped whenever it could fill in the next cycle.
+  logic [ TAG_W-1:0] notice_hold_tag_q;
+  logic [FUNC_W-1:0] notice_hold_func_q;
+  logic              withdraw_now;
+
+  assign withdraw_now     = (withdraw_taken != '0);
+  assign notice_hold_next = stage_drop && (notice_hold_q || (withdraw_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tlptx_cpl_drop_valid <= 1'b0;
+      notice_hold_q        <= 1'b0;
+    end else begin
+      tlptx_cpl_drop_valid <= withdraw_now || notice_hold_q || stage_drop;
+      notice_hold_q        <= stage_drop && (withdraw_now || notice_hold_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (withdraw_now) begin
+      tlptx_cpl_drop_tag <= withdraw_tag;
+    end else if (notice_hold_q) begin
+      tlptx_cpl_drop_tag <= notice_hold_tag_q;
+    end else if (stage_drop) begin
+      tlptx_cpl_drop_tag <= arb_framer_req_s1.tag;
+    end
+    if (stage_drop) begin
+      notice_hold_tag_q  <= arb_framer_req_s1.tag;
+      notice_hold_func_q <= arb_framer_req_s1.func;
+    end
+  end
+
+  // ===========================================================================
   // Framer
   // ===========================================================================
 
@@ -579,7 +647,7 @@ module hep_tlp_tx
   ) u_framer (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .arb_framer_valid_s1  (arb_framer_valid_s1),
+    .arb_framer_valid_s1  (framer_valid),
     .arb_framer_req_s1    (arb_framer_req_s1),
     .arb_framer_src_s1    (arb_framer_src_s1),
     .cfg_framer_bus       (cfg_func_ctrl.bus),
@@ -645,6 +713,9 @@ module hep_tlp_tx
     if (arb_framer_valid_s1 && (arb_framer_req_s1.kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG})) begin
       held_presented[arb_framer_req_s1.func] = 1'b1;
     end
+    if (notice_hold_q) begin
+      held_presented[notice_hold_func_q] = 1'b1;
+    end
     for (int f = 0; f < NUM_FUNC; f++) begin
       held_any[f] = held_presented[f] || (held_count_q[f] != '0);
     end
@@ -659,7 +730,7 @@ module hep_tlp_tx
       for (int f = 0; f < NUM_FUNC; f++) begin
         logic up;
         logic down;
-        up = arb_framer_valid_s1 && (arb_framer_req_s1.func == FUNC_W'(f)) &&
+        up = framer_valid && (arb_framer_req_s1.func == FUNC_W'(f)) &&
              (arb_framer_req_s1.kind inside {EG_MEM_RD, EG_MEM_WR, EG_MSG});
         down = framer_retire_valid && framer_retire_counted && (framer_retire_func == FUNC_W'(f));
         if (up != down) begin

@@ -30,6 +30,9 @@ module hep_tlp_tx_checker
   input logic                             tlptx_cpl_drop_valid,
   input logic        [         TAG_W-1:0] tlptx_cpl_drop_tag,
   input logic        [NUM_EGRESS_SRC-1:0] withdraw_taken,
+  input logic                             framer_valid,
+  input egress_kind_e                     framer_kind,
+  input logic        [        FUNC_W-1:0] framer_func,
   input logic                             src_tlptx_req_valid   [NUM_EGRESS_SRC],
   input egress_req_t                      src_tlptx_req         [NUM_EGRESS_SRC],
   input logic                             tlptx_src_req_ready   [NUM_EGRESS_SRC]
@@ -44,6 +47,7 @@ module hep_tlp_tx_checker
     logic [FUNC_W-1:0]       func;
     logic [1:0]              offset;
     logic [BYTE_COUNT_W-1:0] byte_count;
+    logic [TAG_W-1:0]        tag;
   } accepted_t;
 
   // A take is an acceptance unless the read is withdrawn
@@ -58,6 +62,7 @@ module hep_tlp_tx_checker
         accepted.kind = src_tlptx_req[s].kind;
         accepted.func = src_tlptx_req[s].func;
         accepted.byte_count = src_tlptx_req[s].byte_count;
+        accepted.tag        = src_tlptx_req[s].tag;
         accepted.offset     = (src_tlptx_req[s].kind == EG_CPL_D) ?
                               src_tlptx_req[s].cpl_lower_addr[1:0] : src_tlptx_req[s].addr[1:0];
       end
@@ -117,6 +122,47 @@ module hep_tlp_tx_checker
     !cfg_func_ctrl.quiesced[accepted.func]);
 
   // ===========================================================================
+  // Reads dropped after acceptance
+  // ===========================================================================
+
+  // A read accepted in a cycle in which its function was blocked at the
+  // inputs is dropped in the next cycle and never reaches the framer
+  logic [NUM_FUNC-1:0] blocked_q1;
+  logic                accepted_q;
+  egress_kind_e        accepted_q_kind;
+  logic [  FUNC_W-1:0] accepted_q_func;
+  logic [   TAG_W-1:0] accepted_q_tag;
+  logic                stage_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q1      <= '0;
+      accepted_q      <= 1'b0;
+      accepted_q_kind <= EG_MEM_RD;
+      accepted_q_func <= '0;
+      accepted_q_tag  <= '0;
+    end else begin
+      blocked_q1      <= cfg_func_ctrl.quiesce_req | ~cfg_func_ctrl.bus_master;
+      accepted_q      <= (accept != '0);
+      accepted_q_kind <= accepted.kind;
+      accepted_q_func <= accepted.func;
+      accepted_q_tag  <= accepted.tag;
+    end
+  end
+
+  assign stage_drop = accepted_q && (accepted_q_kind == EG_MEM_RD) &&
+                      (32'(accepted_q_func) < NUM_FUNC) && blocked_q1[accepted_q_func];
+
+  a_stage_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) framer_valid == (accepted_q && !stage_drop));
+
+  // No read is handed to the framer one cycle or more after its function
+  // was first seen blocked
+  a_handed_read_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    framer_valid && (framer_kind == EG_MEM_RD) |-> !blocked_q1[framer_func]);
+
+  // ===========================================================================
   // Credits, tracked apart from the design
   // ===========================================================================
 
@@ -156,7 +202,7 @@ module hep_tlp_tx_checker
       cpld_used_q <= '0;
     end else if (accept != '0) begin
       case (accepted.kind)
-        EG_MEM_RD: nph_used_q <= nph_used_q + 1'b1;
+        EG_MEM_RD: nph_used_q <= nph_used_q + 1'b1 - HDR_CREDIT_W'(stage_drop && link_up_q);
         EG_CPL, EG_CPL_D: begin
           cplh_used_q <= cplh_used_q + 1'b1;
           cpld_used_q <= cpld_used_q + data_credits;
@@ -166,6 +212,11 @@ module hep_tlp_tx_checker
           pd_used_q <= pd_used_q + data_credits;
         end
       endcase
+      if (accepted.kind != EG_MEM_RD && stage_drop && link_up_q) begin
+        nph_used_q <= nph_used_q - 1'b1;
+      end
+    end else if (stage_drop && link_up_q) begin
+      nph_used_q <= nph_used_q - 1'b1;
     end
   end
 
@@ -252,7 +303,6 @@ module hep_tlp_tx_checker
   // Withdrawn reads and read notices
   // ===========================================================================
 
-  logic [NUM_FUNC-1:0] blocked_q1;
   logic [NUM_FUNC-1:0] blocked_q2;
   logic                withdrawn_q;
   logic [   TAG_W-1:0] withdrawn_tag_q;
@@ -274,14 +324,12 @@ module hep_tlp_tx_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      blocked_q1      <= '0;
       blocked_q2      <= '0;
       withdrawn_q     <= 1'b0;
       withdrawn_tag_q <= '0;
       read_sop_q      <= 1'b0;
       read_sop_tag_q  <= '0;
     end else begin
-      blocked_q1      <= cfg_func_ctrl.quiesce_req | ~cfg_func_ctrl.bus_master;
       blocked_q2      <= blocked_q1;
       withdrawn_q     <= (withdraw_taken != '0);
       withdrawn_tag_q <= withdrawn_tag;
@@ -301,10 +349,87 @@ module hep_tlp_tx_checker
       (32'(src_tlptx_req[s].func) < NUM_FUNC) && blocked_q2[src_tlptx_req[s].func]);
   end
 
-  a_drop_notice :
+  // A withdrawal has its notice in the next cycle. A drop at the accepted
+  // stage has it in the next cycle or the one after, and an older one first.
+  logic             drop_wait_q1;
+  logic [TAG_W-1:0] drop_tag_q1;
+  logic             drop_wait_q2;
+  logic [TAG_W-1:0] drop_tag_q2;
+  logic             drop_told_q1;
+
+  assign drop_told_q1 = drop_wait_q1 && tlptx_cpl_drop_valid && !withdrawn_q && !drop_wait_q2 &&
+                        (tlptx_cpl_drop_tag == drop_tag_q1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_wait_q1 <= 1'b0;
+      drop_tag_q1  <= '0;
+      drop_wait_q2 <= 1'b0;
+      drop_tag_q2  <= '0;
+    end else begin
+      drop_wait_q1 <= stage_drop;
+      drop_tag_q1  <= accepted_q_tag;
+      drop_wait_q2 <= drop_wait_q1 && !drop_told_q1;
+      drop_tag_q2  <= drop_tag_q1;
+    end
+  end
+
+  a_withdraw_notice :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tlptx_cpl_drop_valid == withdrawn_q &&
-    (!tlptx_cpl_drop_valid || tlptx_cpl_drop_tag == withdrawn_tag_q));
+    withdrawn_q |-> tlptx_cpl_drop_valid && tlptx_cpl_drop_tag == withdrawn_tag_q);
+
+  a_stage_drop_notice_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    drop_wait_q2 |-> !withdrawn_q && tlptx_cpl_drop_valid && tlptx_cpl_drop_tag == drop_tag_q2);
+
+  a_drop_notice_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tlptx_cpl_drop_valid |-> withdrawn_q || drop_wait_q2 || drop_told_q1);
+
+  // Reads handed to the framer, in stream order, marked when their function
+  // was blocked in the cycle before the hand-over. None of them may leave.
+  localparam int SHADOW_DEPTH = 16;
+
+  logic [SHADOW_DEPTH-1:0] shadow_read_q;
+  logic [SHADOW_DEPTH-1:0] shadow_blocked_q;
+  logic [             3:0] shadow_head_q;
+  logic [             3:0] shadow_tail_q;
+  logic [             4:0] shadow_count_q;
+  logic                    stream_start_taken;
+
+  assign stream_start_taken = pcie_tx_valid && pcie_tx_ready && pcie_tx_sop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_read_q    <= '0;
+      shadow_blocked_q <= '0;
+      shadow_head_q    <= '0;
+      shadow_tail_q    <= '0;
+      shadow_count_q   <= '0;
+    end else begin
+      if (framer_valid) begin
+        shadow_read_q[shadow_tail_q]    <= (framer_kind == EG_MEM_RD);
+        shadow_blocked_q[shadow_tail_q] <= (framer_kind == EG_MEM_RD) &&
+                                           blocked_q1[framer_func];
+        shadow_tail_q                   <= shadow_tail_q + 1'b1;
+      end
+      if (stream_start_taken) begin
+        shadow_head_q <= shadow_head_q + 1'b1;
+      end
+      shadow_count_q <= shadow_count_q + 5'(framer_valid) - 5'(stream_start_taken);
+    end
+  end
+
+  a_shadow_room :
+  assert property (@(posedge clk) disable iff (!rst_n) shadow_count_q < 5'(SHADOW_DEPTH));
+
+  a_stream_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_start_taken |-> (shadow_count_q != '0) && (shadow_read_q[shadow_head_q] == read_sop));
+
+  a_no_blocked_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_start_taken && read_sop |-> !shadow_blocked_q[shadow_head_q]);
 
   a_sent_notice :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -359,6 +484,9 @@ bind hep_tlp_tx hep_tlp_tx_checker u_checker (
   .tlptx_cpl_drop_valid(tlptx_cpl_drop_valid),
   .tlptx_cpl_drop_tag(tlptx_cpl_drop_tag),
   .withdraw_taken(withdraw_taken),
+  .framer_valid(framer_valid),
+  .framer_kind(arb_framer_req_s1.kind),
+  .framer_func(arb_framer_req_s1.func),
   .src_tlptx_req_valid(src_tlptx_req_valid),
   .src_tlptx_req(src_tlptx_req),
   .tlptx_src_req_ready(tlptx_src_req_ready)

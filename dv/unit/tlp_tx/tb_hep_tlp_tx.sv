@@ -28,6 +28,7 @@ module tb_hep_tlp_tx;
   int unsigned                       frozen_mode;
   bit                                flicker_enable;
   bit                                bus_master_churn;
+  bit                                blind_blocked;
   int unsigned                       min_accept_pct;
   int unsigned                       min_beat_pct;
   int unsigned                       source_mask;
@@ -145,6 +146,7 @@ module tb_hep_tlp_tx;
     bit                             take_quiesced;
     bit                             dropped;
     bit                             sent;
+    bit                             barred;
 
     constraint c_kind {
       kind dist {
@@ -395,6 +397,7 @@ module tb_hep_tlp_tx;
       if (item.kind == EG_MEM_RD) begin
         item.tag = 8'(read_serial);
         read_serial++;
+        barred_tags[item.tag] = 1'b0;
       end
       // Requests of a function in reset are not started, but completions are
       if (item.counted()) begin
@@ -402,6 +405,28 @@ module tb_hep_tlp_tx;
           item.func = 7'($urandom_range(0, NUM_VF));
         end
       end
+      item.source = index;
+      current     = item;
+      presenting  = 1'b1;
+    endfunction
+
+    function void new_read(int unsigned func);
+      tx_item item;
+      item           = new();
+      item.w_rd      = 1;
+      item.w_wr      = 0;
+      item.w_cpl     = 0;
+      item.w_cpld    = 0;
+      item.w_msg     = 0;
+      item.write_max = max_write_bytes;
+      item.read_max  = max_read_bytes;
+      if (!item.randomize()) begin
+        check(1'b0, "item randomize failed");
+      end
+      item.func = 7'(func);
+      item.tag  = 8'(read_serial);
+      read_serial++;
+      barred_tags[item.tag] = 1'b0;
       item.source = index;
       current     = item;
       presenting  = 1'b1;
@@ -470,6 +495,8 @@ module tb_hep_tlp_tx;
   int unsigned                  edges;
   bit            [NUM_FUNC-1:0] blocked_history      [8];
   tx_item                       taken_reads          [             $];
+  tx_item                       barred_reads         [             $];
+  bit                           barred_tags          [           256];
   tx_item                       all_reads            [             $];
   int unsigned                  other_accepts_before;
   tx_item                       sop_read;
@@ -489,6 +516,7 @@ module tb_hep_tlp_tx;
   int unsigned                   q_func;
   int unsigned                   q_timer;
   bit             [NUM_FUNC-1:0] presented_last;
+  bit             [NUM_FUNC-1:0] quiesce_ack_last;
 
   // ===========================================================================
   // Expected TLP against the decoded one
@@ -694,7 +722,8 @@ module tb_hep_tlp_tx;
     sop_read = null;
 
     // Reads taken in the cycle before are either accepted or withdrawn, and
-    // only the drop notice tells
+    // only the drop notice tells. A withdrawal has its notice in the next
+    // cycle.
     drops   = 0;
     accepts = other_accepts_before;
     foreach (taken_reads[i]) begin
@@ -712,8 +741,31 @@ module tb_hep_tlp_tx;
         accept_item(item);
       end
     end
+
+    // A read taken while its function is blocked is withdrawn or dropped
+    // after acceptance, with its notice within three cycles of the take
+    for (int i = barred_reads.size() - 1; i >= 0; i--) begin
+      tx_item item;
+      item = barred_reads[i];
+      if (drop_valid && drop_tag == item.tag) begin
+        drops++;
+        item.dropped = 1'b1;
+        reads_dropped++;
+        if (edges - item.take_edge == 1) begin
+          check(blocked_at(item.take_edge - 2, item.func), $sformatf(
+                "read tag %0d of function %0d withdrawn, not blocked two cycles before", item.tag,
+                item.func));
+        end
+        barred_reads.delete(i);
+      end else begin
+        if (edges - item.take_edge == 1) accepts++;
+        check(edges - item.take_edge < 3, $sformatf(
+              "read tag %0d of blocked function %0d has no drop notice", item.tag, item.func));
+        if (edges - item.take_edge >= 3) barred_reads.delete(i);
+      end
+    end
     check(drops == 32'(drop_valid), $sformatf(
-          "drop notice (tag %0d) for no read taken in the cycle before", drop_tag));
+          "drop notice (tag %0d) for no read taken or dropped", drop_tag));
     check(accepts <= 1, "more than one acceptance in a cycle");
     window_accepts += accepts;
     taken_reads.delete();
@@ -737,7 +789,12 @@ module tb_hep_tlp_tx;
         if (c == CLASS_P && (blocked_class(CLASS_NP) || blocked_class(CLASS_CPL))) begin
           posted_while_blocked++;
         end
-        if (item.kind == EG_MEM_RD) begin
+        if (item.kind == EG_MEM_RD && blocked_at(edges, item.func)) begin
+          item.barred = 1'b1;
+          barred_tags[item.tag] = 1'b1;
+          barred_reads.push_back(item);
+          all_reads.push_back(item);
+        end else if (item.kind == EG_MEM_RD) begin
           taken_reads.push_back(item);
           all_reads.push_back(item);
         end else begin
@@ -793,6 +850,10 @@ module tb_hep_tlp_tx;
       window_beats++;
       check(pcie_tx_sop == !decoder.inside_tlp, "sop out of place");
       if (pcie_tx_sop) decoder.dwords.delete();
+      if (pcie_tx_sop && (pcie_tx_data[7:0] & 8'hdf) == 8'h00) begin
+        check(!barred_tags[pcie_tx_data[55:48]], $sformatf(
+              "read tag %0d of a blocked function on the stream", pcie_tx_data[55:48]));
+      end
       if (pcie_tx_sop && expected.size() != 0 && expected[0].kind == EG_MEM_RD) begin
         sop_read = expected[0];
         check(!sop_read.dropped, $sformatf("withdrawn read tag %0d on the stream", sop_read.tag));
@@ -821,8 +882,18 @@ module tb_hep_tlp_tx;
       if (quiesce_ack[f]) begin
         check(inflight[f] == 0 && !presented_last[f], $sformatf(
               "function %0d acknowledged with %0d TLPs inside", f, inflight[f]));
+        // A read presented after the acknowledge breaks the source's side
+        // of the quiesce, so only the rise is checked against notices
+        if (!quiesce_ack_last[f]) begin
+          foreach (barred_reads[i]) begin
+            check(barred_reads[i].func != f, $sformatf(
+                  "function %0d acknowledged before the drop notice of read tag %0d", f,
+                  barred_reads[i].tag));
+          end
+        end
       end
     end
+    quiesce_ack_last = quiesce_ack;
     presented_last = '0;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       if (req_valid[s] && !(req_valid[s] && req_ready[s]) && sources[s].current.counted()) begin
@@ -1138,6 +1209,104 @@ module tb_hep_tlp_tx;
   endfunction
 
   // ===========================================================================
+  // Blocked read behind an open one on a blind grant
+  // ===========================================================================
+
+  // Source 0 presents a read of an open function and, in the cycle after it
+  // is taken, a read of a function whose Bus Master Enable was cleared 40
+  // cycles before. The link partner starts
+  // each round with exactly two non-posted header credits and returns none,
+  // so a third read goes only if the dropped one gave its credit back.
+  typedef enum int {
+    B_SETTLE,
+    B_FIRST,
+    B_SECOND,
+    B_GAP,
+    B_THIRD
+  } blind_state_e;
+
+  localparam int BLIND_ROUNDS = 4;
+
+  blind_state_e blind_state;
+  int unsigned  blind_timer;
+  int unsigned  blind_rounds;
+  int unsigned  blind_func;
+  tx_item       blind_items[3];
+
+  function automatic void blind_step();
+    tx_source src;
+    src = sources[0];
+    blind_timer++;
+    case (blind_state)
+      B_SETTLE: begin
+        partner.starved[CLASS_NP] = 1'b0;
+        if (expected.size() == 0 && !src.presenting &&
+            partner.hdr_released[CLASS_NP] == partner.hdr_received[CLASS_NP] &&
+            partner.hdr_used[CLASS_NP] == partner.hdr_received[CLASS_NP]) begin
+          partner.starved[CLASS_NP] = 1'b1;
+          blind_func = 1 + blind_rounds * 5;
+          func_ctrl.bus_master[blind_func] = 1'b0;
+          blocked[blind_func]              = 1'b1;
+          blind_state         = B_FIRST;
+          blind_timer         = 0;
+        end
+      end
+      B_FIRST: begin
+        if (blind_timer == 40) begin
+          src.new_read(blind_func + 1);
+          blind_items[0] = src.current;
+          blind_state    = B_SECOND;
+          blind_timer    = 0;
+        end
+      end
+      B_SECOND: begin
+        if (!src.presenting) begin
+          src.new_read(blind_func);
+          blind_items[1] = src.current;
+          blind_state    = B_GAP;
+          blind_timer    = 0;
+        end else begin
+          check(blind_timer < 100, "first read of the round never taken");
+        end
+      end
+      B_GAP: begin
+        if (!src.presenting && blind_timer >= 20) begin
+          check(blind_items[1].take_edge == blind_items[0].take_edge + 1, $sformatf(
+                "blocked read taken %0d cycles after the open one, not back to back",
+                blind_items[1].take_edge - blind_items[0].take_edge));
+          src.new_read(blind_func + 2);
+          blind_items[2] = src.current;
+          blind_state    = B_THIRD;
+          blind_timer    = 0;
+        end else if (src.presenting) begin
+          check(blind_timer < 100, "blocked read never taken");
+        end
+      end
+      default: begin
+        if (blind_items[2].sent) begin
+          check(blind_items[1].dropped && !blind_items[1].sent, $sformatf(
+                "blocked read tag %0d: dropped %0d, sent %0d", blind_items[1].tag,
+                blind_items[1].dropped, blind_items[1].sent));
+          check(blind_items[0].sent, "open read of the round not sent");
+          func_ctrl.bus_master[blind_func] = 1'b1;
+          blocked[blind_func]              = 1'b0;
+          blind_rounds++;
+          blind_state = B_SETTLE;
+          blind_timer = 0;
+        end else if (blind_timer == 200) begin
+          check(1'b0, $sformatf(
+                "read tag %0d not sent with one non-posted credit left after the drop",
+                blind_items[2].tag));
+          func_ctrl.bus_master[blind_func] = 1'b1;
+          blocked[blind_func]              = 1'b0;
+          blind_rounds = BLIND_ROUNDS;
+          blind_state  = B_SETTLE;
+        end
+      end
+    endcase
+  endfunction
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -1163,6 +1332,7 @@ module tb_hep_tlp_tx;
     ido_requested      = $test$plusargs("IDO");
     flicker_enable     = $test$plusargs("FLICKER");
     bus_master_churn   = $test$plusargs("BUS_MASTER_CHURN");
+    blind_blocked      = $test$plusargs("BLIND_BLOCKED");
     if (!$value$plusargs("FROZEN=%d", frozen_mode)) frozen_mode = 0;
 
     partner            = new();
@@ -1181,6 +1351,7 @@ module tb_hep_tlp_tx;
     func_ctrl.enable = '1;
     func_ctrl.bus_master = '1;
     frozen_state     = F_FIND;
+    blind_state      = B_SETTLE;
     sop_read         = null;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       req_valid[s]  = 1'b0;
@@ -1198,6 +1369,7 @@ module tb_hep_tlp_tx;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     partner.link_start(infinite_mask);
+    if (blind_blocked) partner.hdr_cap[CLASS_NP] = 2;
     for (int i = 0; i < 30; i++) begin
       drive(1'b1);
       @(posedge clk);
@@ -1218,6 +1390,10 @@ module tb_hep_tlp_tx;
       if (frozen_mode != 0 && (stimulus_on || frozen_state != F_FIND)) frozen_step();
       if (flicker_enable && stimulus_on) flicker_step();
       if (flicker_enable && !stimulus_on) func_ctrl.quiesce_req = '0;
+      if (blind_blocked && blind_rounds < BLIND_ROUNDS &&
+          (stimulus_on || blind_state != B_SETTLE)) begin
+        blind_step();
+      end
       // Bus Master Enable of about a quarter of the functions clear, drawn
       // again now and then, so that many sources hold blocked reads at once
       if (bus_master_churn) begin
@@ -1233,6 +1409,7 @@ module tb_hep_tlp_tx;
         for (int c = 0; c < NUM_CLASS; c++) partner.starved[c] = 1'b0;
         if (q_state != Q_IDLE) quiesce_step();
         if (frozen_mode != 0 && frozen_state != F_FIND) partner.starved[CLASS_NP] = 1'b1;
+        if (blind_blocked && blind_state != B_SETTLE) partner.starved[CLASS_NP] = 1'b1;
         if (!link_state) begin
           partner.link_start(infinite_mask);
           link_state = 1'b1;
@@ -1259,7 +1436,7 @@ module tb_hep_tlp_tx;
               "beat rate %0d/%0d below %0d%%", window_beats, window_cycles, min_beat_pct));
       end
       if (!stimulus_on && expected.size() == 0 && q_state == Q_IDLE &&
-          frozen_state == F_FIND) begin
+          frozen_state == F_FIND && (!blind_blocked || blind_state == B_SETTLE)) begin
         bit idle;
         idle = 1'b1;
         for (int s = 0; s < NUM_EGRESS_SRC; s++) idle &= !sources[s].presenting;
@@ -1283,6 +1460,9 @@ module tb_hep_tlp_tx;
     end
     if (frozen_mode != 0) begin
       check(frozen_rounds >= 3, $sformatf("%0d withdrawal rounds", frozen_rounds));
+    end
+    if (blind_blocked) begin
+      check(blind_rounds >= BLIND_ROUNDS, $sformatf("%0d blind rounds", blind_rounds));
     end
     if (flicker_enable || bus_master_churn) begin
       check(reads_dropped > 0 && reads_sent > 0, "no read withdrawn or none sent");
