@@ -493,7 +493,9 @@ in different classes are ordered only by their acceptance. Egress accepts at
 most one request per cycle, and only while ``pcie_link_up`` was high in the
 cycle before, so one request can still be accepted in the cycle in which
 ``pcie_link_up`` falls.
-Requests accepted up to that cycle still leave.
+Requests accepted up to that cycle still leave, except a read whose function
+is in reset or without Bus Master Enable in the cycle of its acceptance, which
+is withdrawn in the next cycle.
 Egress holds at most 8 accepted requests besides the TLP it is sending, a TLP
 has at most 5 beats, and a TLP with data starts only once its whole payload
 has reached egress. While ``pcie_tx_ready`` is high the last of them has
@@ -611,10 +613,10 @@ presents no new request of the function to egress.
      - Writes queued
      - W + 13
 
-A write presented before its cycle still leaves. A read does not. Egress
-withdraws every read of the function that it has not passed to its framer by
-cycle W + EGRESS_FIGURE, whichever unit presents it, and the read ends as
-given in section Requests issued. A walk whose next level is refused, or
+A write presented before its cycle still leaves. A read does not. From cycle
+W + 10 egress passes no read of the function to its framer, whichever unit
+presents it. It withdraws such a read, returns any credit that the read was
+charged, and the read ends as given in section Requests issued. A walk whose next level is refused, or
 whose read is withdrawn, ends with the fault of reason 5 (VF disabled). A
 descriptor read that the queue manager refuses, or whose read is withdrawn,
 stops its ring as a failed read does, with no fault record, and a refused
