@@ -372,6 +372,87 @@ and the plan, found the cases in the next table.
      - ``dv/unit/stats`` stats_qmgr_batches, ``dv/unit/queue_mgr`` qm_traffic_pf and qm_backpressure
    * - DR-53
      - The host withholds non-posted credits for more than twice ``CPL_TIMEOUT``. A descriptor read that holds its tag but waits at egress times out, and its tag leaves quarantine and is granted to another ring's read of the same function while the first read still waits, because a port may not withdraw a request. Both reads then leave with one transaction ID. A reset of the first read's function cannot reach its quiesce point before the credits return.
+     - high
+     - A read's completion timeout is counted from the cycle in which its header leaves, so a read that has its tag but has not left never times out. Egress withdraws a read of a function in reset or without Bus Master Enable, with no credit or slot, and the completion tracker ends it at once with no AER report and no quarantine.
+     - ``dv/top`` held_read_rx_desc, held_read_tx_buffer and held_read_vf_flr, ``dv/unit/tlp_tx`` tlp_tx_quiesce_np_frozen, ``dv/unit/cpl_tracker`` cpl_unsent_no_timeout, cpl_sent_timeout and cpl_drop_done
+
+A review of the Bus Master Enable, held read, error precedence and completion
+attribute changes, made by reading the specification, the plan and the RTL
+before the changes were built, found the cases in the next table. DR-54 to
+DR-56 were shown at the ports of the RTL before the change, and the rest are
+faults of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 30 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - DR-54
+     - Bus Master Enable of a function is cleared. An MSI-X event of the function still sends its message, a PF ring still reads and writes back descriptors, the PF's fault records and invalidation records are still written, and a walk that has started reads its later levels, up to about 1,500 cycles after the clear under a slow host.
+     - high
+     - Every source of requests tests the function's Bus Master Enable, and the specification gives the cycle from which each presents no new request. An MSI-X event sets its PBA bit as under Function Mask. The queue manager refuses a read or writeback and fails it as a failed one, with no fault record. Fault records are dropped and counted while the PF's bit is clear, and invalidation records wait until it is set. The walker tests the bit before every level and ends a refused walk with reason 5.
+     - ``dv/top`` bme_msix_vf, bme_pf_ring, bme_fault_record, bme_inv_record, bme_walk_level and bme_random_1 to bme_random_3, with unit tests of the interrupt unit, the queue manager and the translation unit
+   * - DR-55
+     - A memory write with EP set to an address that no BAR covers, or to a function that is closed or in reset, is logged as Poisoned TLP Received, and Unsupported Request is not logged. A poisoned configuration request to a function that does not exist is handled in the same way.
      - low
-     - Open. The completion timeout counts from tag allocation, and a request shown to egress is never withdrawn (known issues).
+     - TLP ingress tests EP only after the BAR hit, the open function, the size checks and the function's existence. Detected Parity Error is still set for a poisoned request reported as unsupported.
+     - ``dv/top`` poisoned_unsupported, ``dv/unit/tlp_rx`` tlp_rx_poisoned, ``dv/unit/cfg_space`` cfg_space_status
+   * - DR-56
+     - A memory read with ID-Based Ordering set gets a completion with ID-Based Ordering set, although the block implements no IDO Completion Enable.
+     - low
+     - A completion carries the traffic class, relaxed ordering and no-snoop of its request, with ID-Based Ordering clear.
+     - ``dv/top`` completion_attributes, ``dv/unit/tlp_tx`` tlp_tx_completion_attr
+   * - DR-57
+     - Non-posted credits are withheld, and the head of TX DMA's issue queue is a read of VF 3, whose Bus Master Enable is set. A read of VF 2 waits behind it with its tag, and VF 2 is reset. Egress withdraws only a presented read, so VF 2's read is neither sent nor withdrawn, and the reset waits until the host returns credits. The walker's one read register behaves in the same way.
+     - high
+     - Open. The specification states the limit in section Resets (known issues).
      - None
+   * - DR-58
+     - A TX read is first presented in the cycle after its function's Bus Master Enable falls, while egress holds a blind grant for TX DMA. Egress takes what a granted source presents, so the read is accepted and leaves.
+     - high
+     - Egress checks every accepted request one cycle after acceptance. A read of a blocked function is not passed to the framer, its slot and non-posted header credit are returned, and its drop notice is sent. No read of a blocked function is passed to the framer from W + 10.
+     - ``dv/unit/tlp_tx`` tlp_tx_blind_blocked, ``dv/top`` bme_tx_queue
+   * - DR-59
+     - A withdrawn read ends with a timeout status. The walker turns it into reason 4 and writes a fault record with it, and TX DMA completes the frame with status 3, where the specification gives reason 5 and status 2 for a function without Bus Master Enable.
+     - medium
+     - TX DMA keeps the first failure of a frame, so a frame halted by the clear keeps status 2. A walk read that fails while the walker's function is without Bus Master Enable ends with reason 5.
+     - ``dv/top`` bme_tx_queue and bme_walk_shown, ``dv/unit/dma_tx`` and ``dv/unit/xlate`` cases of a withdrawn read
+   * - DR-60
+     - At a PF FLR every unsent read is withdrawn, one a cycle, while completions of other reads finish in every cycle. A done queue of fixed depth either overflows, so a client and the outstanding count of step 3 wait for ever, or holds back the withdrawals at egress.
+     - medium
+     - A withdrawn read waiting for the done port is flagged on its tag, as a deferred finish is, so no done is lost and the bound is the number of tags.
+     - ``dv/unit/cpl_tracker`` cpl_drop_done and cpl_drop_sent_same
+   * - DR-61
+     - The fault writer takes a record as soon as it is idle and then waits for the port that it shares with the MSI-X engine. A record taken just before the PF's Bus Master Enable clear would be written after it. An MSI-X message returned to the PBA after it has been presented would leave and stay pending, and be sent twice.
+     - medium
+     - The interrupt unit tests Bus Master Enable where it gives the port to a record or a message. A record that fails is dropped and counted, and a message that fails returns to the PBA. A presented TLP is never withdrawn.
+     - ``dv/unit/irq`` irq_bus_master and irq_bus_master_fault, whose sweeps move the clear across the pick and the presentation
+   * - DR-62
+     - A PF RX ring's writeback is refused because the PF's Bus Master Enable is clear. Nothing ends the writeback, so busy never clears and the frames get no outcome.
+     - medium
+     - A refused writeback fails as a failed writeback does. The ring stops with its error bit, HEAD stays, and its frames are counted under VF disabled.
+     - ``dv/unit/queue_mgr`` qm_bme_pf_wb, ``dv/top`` bme_pf_ring and bme_random_1 to bme_random_3
+   * - DR-63
+     - A notice from egress that finds no allocated, unsent tag is ignored. A register added in egress or a client would then leave the tag allocated for ever without any symptom, because an unsent tag never times out.
+     - low
+     - The tracker's checker asserts that every sent or drop notice outside a PF reset finds its tag allocated and unsent, and that no notice arrives while the PF's reset request is up.
+     - The assertion, in every test of the tracker and the top level
+   * - DR-64
+     - A PF reset frees an unsent tag without quarantine. A read that is still queued in a source at the reset could later be presented with a tag that has been granted again.
+     - low
+     - Egress withdraws every presented read of a quiescing function, so a source's queue drains before the acknowledges of step 1. A sent notice in the last cycle of the reset is ignored (known issues).
+     - Reading
+   * - DR-65
+     - A poisoned configuration request to a VF that does not exist is reported as an unsupported request, but its Device Status and Status bits are set in that VF, which keeps them until VF Enable is cleared.
+     - low
+     - Open (known issues). Any unsupported request to such a VF sets them, poisoned or not.
+     - None
+   * - DR-66
+     - The specification would say that requests presented before a clear still leave, but a read that has not left is withdrawn. An invalidation record held while the PF's bit is clear breaks the 512-cycle record bound.
+     - low
+     - The specification gives, for a clear of Bus Master Enable or VF Enable, the cycle from which each unit presents no new request, says that writes presented before then still leave and reads are withdrawn, and that held records are written once the PF's bit is set again.
+     - Reading
