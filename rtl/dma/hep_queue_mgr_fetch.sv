@@ -277,56 +277,64 @@ module hep_queue_mgr_fetch
   // The tag request and the read request are registered whole, so that the
   // ports to the tracker and to egress come straight from registers.
   //
-  // Bus Master Enable of the request's function is sampled in the cycle after
-  // the request is loaded, and the request is shown only while the tracker
-  // offers a tag, so a grant never follows a refusal. The offer is taken from
-  // the last cycle to keep alloc_ready off the path to alloc_valid. This
-  // relies on the tracker, which withdraws an offer of this port only after
-  // granting it (or at a PF reset).
-  logic alloc_checked_q;
-  logic alloc_allowed_q;
-  logic alloc_offer_q;
-  logic alloc_granted;
-  logic alloc_refused;
+  // Bus Master Enable is read from its register when the request is loaded,
+  // in parallel with the pick, and again in every cycle the request waits. A
+  // request whose function lost the bit is refused without being shown. A
+  // shown request must be granted in the same cycle, so it is shown only on
+  // the tracker's offer of the last cycle. The tracker withdraws an offer of
+  // this port only after a grant or at a PF reset, and the register keeps
+  // alloc_ready off the path to alloc_valid.
+  logic [READ_SLOTS-1:0] slot_allowed;
+  logic                  pick_allowed;
+  logic                  alloc_load;
+  logic                  alloc_allowed_q;
+  logic                  alloc_offer_q;
+  logic                  alloc_granted;
+  logic                  alloc_refused;
 
-  assign alloc_valid   = alloc_valid_q && alloc_checked_q && alloc_allowed_q && alloc_offer_q
-                      && !mrd_valid_q;
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      slot_allowed[s] = bus_master_padded[func_q[s]];
+    end
+  end
+
+  assign pick_allowed  = slot_allowed[issue_pick];
+  assign alloc_load    = !alloc_valid_q && !mrd_valid_q && issue_found;
+
+  assign alloc_valid   = alloc_valid_q && alloc_allowed_q && alloc_offer_q;
   assign alloc         = alloc_q;
   assign alloc_granted = alloc_valid && alloc_ready;
-  assign alloc_refused = alloc_valid_q && alloc_checked_q && !alloc_allowed_q;
+  assign alloc_refused = alloc_valid_q && !alloc_allowed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_valid_q   <= 1'b0;
       alloc_slot_q    <= '0;
-      alloc_checked_q <= 1'b0;
+      alloc_allowed_q <= 1'b0;
       alloc_offer_q   <= 1'b0;
       mrd_valid_q     <= 1'b0;
       mrd_slot_q      <= '0;
     end else if (clear_all) begin
       alloc_valid_q   <= 1'b0;
-      alloc_checked_q <= 1'b0;
+      alloc_allowed_q <= 1'b0;
       alloc_offer_q   <= 1'b0;
       mrd_valid_q     <= 1'b0;
     end else begin
-      alloc_checked_q <= alloc_valid_q && !alloc_granted && !alloc_refused;
-      alloc_offer_q   <= alloc_ready && !alloc_granted;
+      alloc_offer_q <= alloc_ready && !alloc_granted;
+      if (alloc_load) alloc_allowed_q <= pick_allowed;
+      else            alloc_allowed_q <= slot_allowed[alloc_slot_q];
       if (alloc_granted) begin
         alloc_valid_q <= 1'b0;
         mrd_valid_q   <= 1'b1;
         mrd_slot_q    <= alloc_slot_q;
       end else if (alloc_refused) begin
         alloc_valid_q <= 1'b0;
-      end else if (!alloc_valid_q && issue_found) begin
+      end else if (alloc_load) begin
         alloc_valid_q <= 1'b1;
         alloc_slot_q  <= issue_pick;
       end
       if (mrd_valid_q && mrd_ready) mrd_valid_q <= 1'b0;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    alloc_allowed_q <= bus_master_padded[alloc_q.func];
   end
 
   tag_alloc_req_t alloc_next;
@@ -345,7 +353,7 @@ module hep_queue_mgr_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (!alloc_valid_q && issue_found) alloc_q <= alloc_next;
+    if (alloc_load) alloc_q <= alloc_next;
     if (alloc_granted) mrd_q <= mrd_next;
   end
 
