@@ -172,13 +172,17 @@ module hep_dma_tx_ctx
     if (p.state != CTX_FREE && quiesce) begin
       p_next.aborting = 1'b1;
     end
-    if (done_here && done_error) begin
-      p_next.status = DESC_ST_READ_ERROR;
-    end
 
     // Without Bus Master Enable the frame ends as refused at admission
-    if (p.state == CTX_ACTIVE && halt && p_next.status == DESC_ST_OK) begin
+    if (p.state == CTX_ACTIVE && halt && p.status == DESC_ST_OK) begin
       p_next.status = DESC_ST_XLATE;
+    end
+
+    // The first failure gives the status. Egress withdraws a read of a halted
+    // function, and its done error comes at least 5 cycles after the halt, so
+    // such a frame keeps status 2.
+    if (done_here && done_error && p_next.status == DESC_ST_OK) begin
+      p_next.status = DESC_ST_READ_ERROR;
     end
     if (build_done_here) begin
       p_next.building = 1'b0;

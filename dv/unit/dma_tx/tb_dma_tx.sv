@@ -50,6 +50,8 @@ module tb_dma_tx
   bit                             ring_test;
   bit                             odd_test;
   bit                             short_test;
+  bit                             withdraw_test;
+  int unsigned                    withdrawn_reads;
   int unsigned                    frame_size;
   longint unsigned                holdoff_start;
   longint unsigned                holdoff_cycles;
@@ -232,6 +234,7 @@ module tb_dma_tx
     int unsigned     pins_held;
     int unsigned     look_offset;
     bit              look_failed;
+    bit              withdrawn;
 
     function new(int unsigned id);
       this.id      = id;
@@ -666,6 +669,15 @@ module tb_dma_tx
     return null;
   endfunction
 
+  // Egress withdraws a read of a function without Bus Master Enable, seen
+  // through a register as egress does, and the tracker ends it 5 cycles later
+  // with a done of RD_TIMEOUT. Only the withdraw runs model this.
+  logic [NUM_FUNC-1:0] eg_blocked_q;
+
+  always @(posedge clk) begin
+    eg_blocked_q <= withdraw_test ? ~cfg_func_ctrl.bus_master : '0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       eg_req_ready <= 1'b0;
@@ -725,6 +737,14 @@ module tb_dma_tx
               f.buffer + f.error_offset < iova + n) begin
             d.status = f.error_kind;
           end
+
+          // Withdrawn read
+          if (eg_blocked_q[eg_req.func]) begin
+            d.due       = cycle + 5;
+            d.status    = RD_TIMEOUT;
+            f.withdrawn = 1'b1;
+            withdrawn_reads++;
+          end
           if (f == lost_frame && f.error_offset >= 0 && iova == f.buffer) begin
             d.due      = cycle + LOST_CYCLES;
             lost_start = cycle;
@@ -732,7 +752,8 @@ module tb_dma_tx
           done_due.push_back(d);
         end
       end
-      eg_req_ready <= perf_test || ($urandom_range(99) < ready_percent);
+      eg_req_ready <= perf_test || ($urandom_range(99) < ready_percent) ||
+                      (withdraw_test && !(&cfg_func_ctrl.bus_master));
     end
   end
 
@@ -1222,6 +1243,8 @@ module tb_dma_tx
     void'($value$plusargs("mrrs=%d", mrrs_bytes));
     odd_test     = $test$plusargs("odd");
     short_test   = $test$plusargs("short");
+    withdraw_test = $test$plusargs("withdraw");
+    withdrawn_reads = 0;
     quiesce_test = $test$plusargs("quiesce");
     quiesce_hold_test = $test$plusargs("quiesce_hold");
     one_ring_test = $test$plusargs("one_ring");

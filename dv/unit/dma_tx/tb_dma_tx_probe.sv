@@ -22,6 +22,7 @@ module tb_dma_tx_probe;
   bit              count_test;
   bit              park_test;
   bit              race_test;
+  bit              withdraw_test;
   int unsigned     park_passed;
   int unsigned     violations;
   string           first_violation;
@@ -37,6 +38,7 @@ module tb_dma_tx_probe;
     count_test       = $test$plusargs("probe_count");
     park_test        = $test$plusargs("probe_park");
     race_test        = $test$plusargs("probe_race");
+    withdraw_test    = $test$plusargs("probe_withdraw");
     park_passed      = 0;
     violations       = 0;
     first_violation  = "";
@@ -113,6 +115,77 @@ module tb_dma_tx_probe;
         violation($sformatf("read of function %0d at %h, %0d cycles after its Bus Master Enable cleared",
                             PROBE_FUNC, dut.eg_req.addr, dut.cycle - bme_cleared_at));
       end
+    end
+  end
+
+  // ===========================================================================
+  // Read withdrawn after a Bus Master Enable clear
+  // ===========================================================================
+
+  // Bus Master Enable clears while a tag request of the function is shown and
+  // a frame of it has reads in flight. The read of that request is withdrawn
+  // by egress, and its frame must end as a failed frame with status 2. A
+  // genuine read error of a function with Bus Master Enable set still ends
+  // with status 3.
+  longint unsigned withdraw_cleared_at;
+  int unsigned     withdraw_in_flight;
+  int unsigned     genuine_errors;
+
+  initial begin
+    withdraw_cleared_at = 0;
+    withdraw_in_flight  = 0;
+    genuine_errors      = 0;
+    if (withdraw_test) begin
+      wait (dut.configured && dut.descs_made > dut.desc_target / 3);
+      forever begin
+        @(negedge dut.clk);
+        withdraw_in_flight = 0;
+        foreach (dut.all_frames[i]) begin
+          if (dut.all_frames[i].func == PROBE_FUNC && dut.all_frames[i].reads_open != 0) begin
+            withdraw_in_flight++;
+          end
+        end
+        if ((dut.alloc_valid && dut.alloc.func == FUNC_W'(PROBE_FUNC) && withdraw_in_flight != 0) ||
+            dut.descs_made + 20 >= dut.desc_target) begin
+          break;
+        end
+      end
+      release_expectations(PROBE_FUNC);
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b0;
+      withdraw_cleared_at = dut.cycle;
+      $display("probe: Bus Master Enable of function %0d cleared in cycle %0d, %0d of its frames with reads in flight",
+               PROBE_FUNC, withdraw_cleared_at, withdraw_in_flight);
+      repeat (BME_CLEAR_CYCLES) @(negedge dut.clk);
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b1;
+      repeat (4) @(negedge dut.clk);
+      dut.quiesce_active = 1'b0;
+    end
+  end
+
+  final begin
+    if (withdraw_test) begin
+      foreach (dut.all_frames[i]) begin
+        if (dut.all_frames[i].withdrawn) begin
+          $display("probe: frame %0d of function %0d had a read withdrawn, done %0d with status %0d",
+                   dut.all_frames[i].id, dut.all_frames[i].func, dut.all_frames[i].done_seen,
+                   dut.all_frames[i].done_status);
+          if (!dut.all_frames[i].done_seen || dut.all_frames[i].done_status != DESC_ST_XLATE) begin
+            violation($sformatf("frame %0d with a withdrawn read ends with status %0d, not 2",
+                                dut.all_frames[i].id, dut.all_frames[i].done_status));
+          end
+        end
+        if (!dut.all_frames[i].may_abort && dut.all_frames[i].error_offset >= 0 &&
+            dut.all_frames[i].fault_lookup < 0 && !dut.all_frames[i].bad_length &&
+            dut.all_frames[i].done_seen) begin
+          genuine_errors++;
+          if (dut.all_frames[i].done_status != DESC_ST_READ_ERROR) begin
+            violation($sformatf("frame %0d with a read error ends with status %0d, not 3",
+                                dut.all_frames[i].id, dut.all_frames[i].done_status));
+          end
+        end
+      end
+      $display("probe: %0d reads withdrawn, %0d frames with a read error under Bus Master Enable",
+               dut.withdrawn_reads, genuine_errors);
     end
   end
 
@@ -291,7 +364,13 @@ module tb_dma_tx_probe;
 
   // The bench prints its own verdict first. A probe fault fails the run.
   final begin
-    if (bme_test && bme_cleared_at == 0) begin
+    if (withdraw_test && (withdraw_cleared_at == 0 || withdraw_in_flight == 0)) begin
+      $display("TEST FAILED (probe: Bus Master Enable never cleared with reads in flight)");
+    end else if (withdraw_test && dut.withdrawn_reads == 0) begin
+      $display("TEST FAILED (probe: no read withdrawn)");
+    end else if (withdraw_test && genuine_errors == 0) begin
+      $display("TEST FAILED (probe: no read error under Bus Master Enable)");
+    end else if (bme_test && bme_cleared_at == 0) begin
       $display("TEST FAILED (probe: Bus Master Enable was never cleared)");
     end else if (ack_test && !ack_seen && violations == 0) begin
       $display("TEST FAILED (probe: no quiesce acknowledge seen)");
