@@ -660,8 +660,11 @@ module hep_xlate_walk
       end else if (refuse[w]) begin
         deliver[w] = 1'b1;
       end else if (done_hit_q[w] && !done_restart) begin
+        // Egress withdraws the read of a function without Bus Master Enable,
+        // so a level read that fails while the flag is set ends as VF disabled.
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
-        deliver_status[w] = (done_q.status != RD_OK) ? XL_READ_ERROR : XL_NOT_PRESENT;
+        deliver_status[w] = (done_q.status == RD_OK) ? XL_NOT_PRESENT :
+                            walker_no_master_q[w]    ? XL_VF_DISABLED : XL_READ_ERROR;
       end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == WALKER_W'(w)) &&
                    (walk_state_q[w] == W_FILL_WAIT) && !restart_q[w]) begin
         deliver[w]        = 1'b1;

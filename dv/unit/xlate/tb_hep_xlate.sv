@@ -648,9 +648,9 @@ module tb_hep_xlate
       if (inject.exists(entries[k])) status = XL_READ_ERROR;
     end
     checks++;
-    // A Bus Master Enable change while the lookup is open may refuse it, or
-    // end its walk with a withdrawn read
-    if (toggled && (got.status == XL_VF_DISABLED || got.status == XL_READ_ERROR)) begin
+    // A Bus Master Enable change while the lookup is open may refuse it. A
+    // walk read withdrawn by egress ends the walk the same way.
+    if (toggled && got.status == XL_VF_DISABLED) begin
       return;
     end
     if (got.status != status) begin

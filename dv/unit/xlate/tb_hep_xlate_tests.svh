@@ -754,6 +754,8 @@ task automatic test_master_walk();
   lookup_item item;
   bit [63:0]  iova;
   int         requests;
+  int         disabled_faults;
+  int         read_faults;
   build_tables();
   iova                = mapped_of[1][3] + 64'h18;
   latency_of_func[1]  = 400;
@@ -781,8 +783,11 @@ task automatic test_master_walk();
   lookup(1, 1, iova, 1'b0, item);
   expect_true(item.rsp.status == XL_OK, "walk after Bus Master Enable is set again");
 
-  // A read waiting at egress when the bit clears is withdrawn and ends the walk
+  // A read waiting at egress when the bit clears is withdrawn and ends the
+  // walk with the fault of VF disabled, not a table read error
   iova = mapped_of[1][24] + 64'h1234;
+  disabled_faults = faults_of[1][XL_VF_DISABLED];
+  read_faults     = faults_of[1][XL_READ_ERROR];
   @(negedge clk);
   np_block = 1'b1;
   item     = make(2, 1, iova, 1'b1, 1'b1);
@@ -795,6 +800,13 @@ task automatic test_master_walk();
   expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
               "walk whose read was withdrawn answered %s", item.rsp.status.name()));
   expect_true(withdrawn_of_func[1] == 1, "the held read was withdrawn");
+  wait_cycles(200);
+  expect_true(faults_of[1][XL_VF_DISABLED] - disabled_faults == 1, $sformatf(
+              "%0d fault records of reason VF disabled for the withdrawn walk, one expected",
+              faults_of[1][XL_VF_DISABLED] - disabled_faults));
+  expect_true(faults_of[1][XL_READ_ERROR] == read_faults, $sformatf(
+              "%0d fault records of reason table read error for the withdrawn walk",
+              faults_of[1][XL_READ_ERROR] - read_faults));
   cfg_func_ctrl.bus_master[1] = 1'b1;
 endtask
 
@@ -896,6 +908,15 @@ task automatic test_master_random();
     end
   join
   cfg_func_ctrl.bus_master = '1;
+
+  // No host read fails here, so no walk ends as a table read error
+  wait_cycles(200);
+  for (int func = 0; func < NUM_FUNC; func++) begin
+    expect_true(faults_of[func][XL_READ_ERROR] == 0, $sformatf(
+                "function %0d: %0d fault records of reason table read error",
+                func, faults_of[func][XL_READ_ERROR]));
+  end
+  $display("master_random: %0d walk reads withdrawn", withdrawn_of_func.sum());
 endtask
 
 `include "tb_hep_xlate_protocol.svh"
