@@ -141,6 +141,48 @@ module hep_cpl_tracker_checker
       sweep_take |-> sweep_sent && !sent_take_view[sweep_tag]
       && !sent_take_q[sweep_tag] && !sent_take_q2[sweep_tag]);
 
+  // Every notice names a granted tag whose read has not left yet, and none
+  // comes under a PF reset. Notices are checked against the tag state in the
+  // cycle the tracker takes them.
+  logic                   notice_sent_q;
+  logic [      TAG_W-1:0] notice_sent_tag_q;
+  logic                   notice_drop_q;
+  logic [      TAG_W-1:0] notice_drop_tag_q;
+  logic [TAG_INDEX_W-1:0] sent_index;
+  logic [TAG_INDEX_W-1:0] drop_index;
+
+  assign sent_index = notice_sent_tag_q[TAG_INDEX_W-1:0];
+  assign drop_index = notice_drop_tag_q[TAG_INDEX_W-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_sent_q <= 1'b0;
+      notice_drop_q <= 1'b0;
+    end else begin
+      notice_sent_q <= notice_sent_valid;
+      notice_drop_q <= notice_drop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    notice_sent_tag_q <= notice_sent_tag;
+    notice_drop_tag_q <= notice_drop_tag;
+  end
+
+  assert_notice_outside_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_sent_valid || notice_drop_valid |-> !pf_reset);
+
+  assert_sent_notice_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_sent_q && !pf_reset |-> int'(notice_sent_tag_q) < TAGS
+      && tag_state[sent_index].allocated && !tag_state[sent_index].sent);
+
+  assert_drop_notice_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_drop_q && !pf_reset |-> int'(notice_drop_tag_q) < TAGS
+      && tag_state[drop_index].allocated && !tag_state[drop_index].sent);
+
   // Error events to AER. Every completion error and timeout raised is sent a
   // cycle later, held on its tag until sent, or dropped with the held
   // reports by a PF reset. A timeout that meets a completion error in the

@@ -385,12 +385,12 @@ module tb_hep_cpl_tracker_notice;
   endtask
 
   // ===========================================================================
-  // A PF reset frees a read that has not left, and later notices are ignored
+  // A PF reset frees a read that has not left. Egress sends no notice of it
+  // afterwards, which the checker asserts.
   // ===========================================================================
 
   task automatic reset_unsent();
-    int     tag;
-    longint taken_at;
+    int tag;
     grant(CPL_CLIENT_QMGR, VF_FUNC, tag);
     wait_cycles(20);
     @(posedge clk);
@@ -400,9 +400,7 @@ module tb_hep_cpl_tracker_notice;
     #1;
     cfg_func_ctrl.reset_req[PF_FUNC] = 1'b0;
     write_timeout(timeout_cycles);
-    wait_cycles(20);
-    notify(1'b1, tag, 1'b1, tag + 1, taken_at);
-    wait_cycles(2 * NUM_TAGS + 16);
+    wait_cycles(2 * NUM_TAGS + 36);
     checks++;
     if (dut.tag_free_q != '1 || dut.quarantine_q != '0) begin
       fail($sformatf("tags in use %h, in quarantine %h after a PF reset of an unsent read",

@@ -162,9 +162,13 @@ module tb_hep_cpl_tracker_race;
     foreach (notice_at[t]) notice_at[t] = 0;
     forever begin
       @(posedge clk);
-      #1;
+      #2;
       sent_valid = 1'b0;
-      if (notices.size() != 0 && notices[0].due <= cycle) begin
+      // Egress has no read in flight at a PF reset, so the notices of reads
+      // granted before it are never sent
+      if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
+        notices.delete();
+      end else if (notices.size() != 0 && notices[0].due <= cycle) begin
         notice_t n;
         n                = notices.pop_front();
         sent_valid       = 1'b1;
