@@ -675,10 +675,6 @@ module tb_dma_tx
   logic [NUM_FUNC-1:0] eg_blocked_q;
 
   always @(posedge clk) begin
-    eg_blocked_q <= withdraw_test ? ~cfg_func_ctrl.bus_master : '0;
-  end
-
-  always @(posedge clk) begin
     if (!rst_n) begin
       eg_req_ready <= 1'b0;
     end else begin
@@ -1489,6 +1485,12 @@ module tb_dma_tx
       $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
     end
     $finish;
+  end
+
+  // Egress's view of blocked functions, last among the processes so that
+  // the random streams of the others stay as they were
+  always @(posedge clk) begin
+    eg_blocked_q <= withdraw_test ? ~cfg_func_ctrl.bus_master : '0;
   end
 
 endmodule

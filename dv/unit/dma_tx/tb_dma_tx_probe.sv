@@ -119,77 +119,6 @@ module tb_dma_tx_probe;
   end
 
   // ===========================================================================
-  // Read withdrawn after a Bus Master Enable clear
-  // ===========================================================================
-
-  // Bus Master Enable clears while a tag request of the function is shown and
-  // a frame of it has reads in flight. The read of that request is withdrawn
-  // by egress, and its frame must end as a failed frame with status 2. A
-  // genuine read error of a function with Bus Master Enable set still ends
-  // with status 3.
-  longint unsigned withdraw_cleared_at;
-  int unsigned     withdraw_in_flight;
-  int unsigned     genuine_errors;
-
-  initial begin
-    withdraw_cleared_at = 0;
-    withdraw_in_flight  = 0;
-    genuine_errors      = 0;
-    if (withdraw_test) begin
-      wait (dut.configured && dut.descs_made > dut.desc_target / 3);
-      forever begin
-        @(negedge dut.clk);
-        withdraw_in_flight = 0;
-        foreach (dut.all_frames[i]) begin
-          if (dut.all_frames[i].func == PROBE_FUNC && dut.all_frames[i].reads_open != 0) begin
-            withdraw_in_flight++;
-          end
-        end
-        if ((dut.alloc_valid && dut.alloc.func == FUNC_W'(PROBE_FUNC) && withdraw_in_flight != 0) ||
-            dut.descs_made + 20 >= dut.desc_target) begin
-          break;
-        end
-      end
-      release_expectations(PROBE_FUNC);
-      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b0;
-      withdraw_cleared_at = dut.cycle;
-      $display("probe: Bus Master Enable of function %0d cleared in cycle %0d, %0d of its frames with reads in flight",
-               PROBE_FUNC, withdraw_cleared_at, withdraw_in_flight);
-      repeat (BME_CLEAR_CYCLES) @(negedge dut.clk);
-      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b1;
-      repeat (4) @(negedge dut.clk);
-      dut.quiesce_active = 1'b0;
-    end
-  end
-
-  final begin
-    if (withdraw_test) begin
-      foreach (dut.all_frames[i]) begin
-        if (dut.all_frames[i].withdrawn) begin
-          $display("probe: frame %0d of function %0d had a read withdrawn, done %0d with status %0d",
-                   dut.all_frames[i].id, dut.all_frames[i].func, dut.all_frames[i].done_seen,
-                   dut.all_frames[i].done_status);
-          if (!dut.all_frames[i].done_seen || dut.all_frames[i].done_status != DESC_ST_XLATE) begin
-            violation($sformatf("frame %0d with a withdrawn read ends with status %0d, not 2",
-                                dut.all_frames[i].id, dut.all_frames[i].done_status));
-          end
-        end
-        if (!dut.all_frames[i].may_abort && dut.all_frames[i].error_offset >= 0 &&
-            dut.all_frames[i].fault_lookup < 0 && !dut.all_frames[i].bad_length &&
-            dut.all_frames[i].done_seen) begin
-          genuine_errors++;
-          if (dut.all_frames[i].done_status != DESC_ST_READ_ERROR) begin
-            violation($sformatf("frame %0d with a read error ends with status %0d, not 3",
-                                dut.all_frames[i].id, dut.all_frames[i].done_status));
-          end
-        end
-      end
-      $display("probe: %0d reads withdrawn, %0d frames with a read error under Bus Master Enable",
-               dut.withdrawn_reads, genuine_errors);
-    end
-  end
-
-  // ===========================================================================
   // Quiesce acknowledge beside a descriptor on its way in
   // ===========================================================================
 
@@ -355,6 +284,77 @@ module tb_dma_tx_probe;
                               q, dut.dut.g_port[q].u_port.u_frames.next_index_q));
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Read withdrawn after a Bus Master Enable clear
+  // ===========================================================================
+
+  // Bus Master Enable clears while a tag request of the function is shown and
+  // a frame of it has reads in flight. The read of that request is withdrawn
+  // by egress, and its frame must end as a failed frame with status 2. A
+  // genuine read error of a function with Bus Master Enable set still ends
+  // with status 3.
+  longint unsigned withdraw_cleared_at;
+  int unsigned     withdraw_in_flight;
+  int unsigned     genuine_errors;
+
+  initial begin
+    withdraw_cleared_at = 0;
+    withdraw_in_flight  = 0;
+    genuine_errors      = 0;
+    if (withdraw_test) begin
+      wait (dut.configured && dut.descs_made > dut.desc_target / 3);
+      forever begin
+        @(negedge dut.clk);
+        withdraw_in_flight = 0;
+        foreach (dut.all_frames[i]) begin
+          if (dut.all_frames[i].func == PROBE_FUNC && dut.all_frames[i].reads_open != 0) begin
+            withdraw_in_flight++;
+          end
+        end
+        if ((dut.alloc_valid && dut.alloc.func == FUNC_W'(PROBE_FUNC) && withdraw_in_flight != 0) ||
+            dut.descs_made + 20 >= dut.desc_target) begin
+          break;
+        end
+      end
+      release_expectations(PROBE_FUNC);
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b0;
+      withdraw_cleared_at = dut.cycle;
+      $display("probe: Bus Master Enable of function %0d cleared in cycle %0d, %0d of its frames with reads in flight",
+               PROBE_FUNC, withdraw_cleared_at, withdraw_in_flight);
+      repeat (BME_CLEAR_CYCLES) @(negedge dut.clk);
+      dut.cfg_func_ctrl.bus_master[PROBE_FUNC] = 1'b1;
+      repeat (4) @(negedge dut.clk);
+      dut.quiesce_active = 1'b0;
+    end
+  end
+
+  final begin
+    if (withdraw_test) begin
+      foreach (dut.all_frames[i]) begin
+        if (dut.all_frames[i].withdrawn) begin
+          $display("probe: frame %0d of function %0d had a read withdrawn, done %0d with status %0d",
+                   dut.all_frames[i].id, dut.all_frames[i].func, dut.all_frames[i].done_seen,
+                   dut.all_frames[i].done_status);
+          if (!dut.all_frames[i].done_seen || dut.all_frames[i].done_status != DESC_ST_XLATE) begin
+            violation($sformatf("frame %0d with a withdrawn read ends with status %0d, not 2",
+                                dut.all_frames[i].id, dut.all_frames[i].done_status));
+          end
+        end
+        if (!dut.all_frames[i].may_abort && dut.all_frames[i].error_offset >= 0 &&
+            dut.all_frames[i].fault_lookup < 0 && !dut.all_frames[i].bad_length &&
+            dut.all_frames[i].done_seen) begin
+          genuine_errors++;
+          if (dut.all_frames[i].done_status != DESC_ST_READ_ERROR) begin
+            violation($sformatf("frame %0d with a read error ends with status %0d, not 3",
+                                dut.all_frames[i].id, dut.all_frames[i].done_status));
+          end
+        end
+      end
+      $display("probe: %0d reads withdrawn, %0d frames with a read error under Bus Master Enable",
+               dut.withdrawn_reads, genuine_errors);
     end
   end
 
