@@ -1414,6 +1414,10 @@ pool were added later and run alone, by name.
      - A write request counts as accepted when it is shown.
      - ``props_qm_order_backpressure``
      - caught by ``p_commit_accepted``
+   * - ``qm_wb_blocked``
+     - A picked writeback of a function without Bus Master Enable is presented.
+     - ``queue_mgr_order_bmc``
+     - counterexample of ``p_request_bus_master``, run alone by name
    * - ``qm_send_held``
      - The write engine starts no write in a cycle with a translation answer.
      - ``queue_mgr_order_bound``
