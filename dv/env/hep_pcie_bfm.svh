@@ -33,6 +33,8 @@ class hep_rc_driver;
   bit [31:0]         pf_bar_low;
   bit [31:0]         pf_bar_high;
   int                cpl_timeout = CPL_TIMEOUT_DEFAULT;
+  longint unsigned   timeout_written_at[$];
+  int                timeout_written[$];
 
   function new(hep_vif_t vif);
     this.vif = vif;
@@ -63,7 +65,23 @@ class hep_rc_driver;
     end
     if (tlp.is_mem_write() && tlp.address == bar + 64'h9_0000 && tlp.first_be == 4'hF &&
         tlp.data.size() >= 4)
+    begin
       cpl_timeout = int'({tlp.data[3], tlp.data[2], tlp.data[1], tlp.data[0]});
+      timeout_written_at.push_back(vif.cycle);
+      timeout_written.push_back(cpl_timeout);
+    end
+  endfunction
+
+  // The smallest CPL_TIMEOUT in force from cycle since on, where a reset
+  // value counts as well
+  function int lowest_timeout(longint unsigned since);
+    int lowest = CPL_TIMEOUT_DEFAULT;
+    int in_force = CPL_TIMEOUT_DEFAULT;
+    foreach (timeout_written[i]) begin
+      if (timeout_written_at[i] <= since) in_force = timeout_written[i];
+      else if (timeout_written[i] < lowest) lowest = timeout_written[i];
+    end
+    return (in_force < lowest) ? in_force : lowest;
   endfunction
 
   function int queued_completions();
@@ -375,13 +393,13 @@ class hep_tx_monitor;
     tag_lost_at[tag] = (tag_read[tag] != null) ? tag_read[tag].cycle : vif.cycle;
   endfunction
 
-  // A PF FLR or hot reset returns CPL_TIMEOUT to its reset value, which the
-  // root complex does not follow, so the smaller of that and the value last
-  // written is taken
+  // CPL_TIMEOUT can change while the tag waits, and a PF FLR or hot reset
+  // returns it to its reset value, which the root complex does not follow,
+  // so the smallest value in force since the read left is taken
   function bit tag_outstanding(int tag);
-    longint unsigned timeout = (rc.cpl_timeout < CPL_TIMEOUT_DEFAULT) ? rc.cpl_timeout
-                                                                      : CPL_TIMEOUT_DEFAULT;
+    longint unsigned timeout;
     if (!tag_busy[tag]) return 0;
+    timeout = rc.lowest_timeout(tag_lost_at[tag]);
     if (tag_lost[tag] && vif.cycle >= tag_lost_at[tag] + 2 * timeout) begin
       release_tag(tag);
       return 0;
