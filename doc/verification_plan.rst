@@ -363,8 +363,12 @@ except ``env_selftest``.
      - With the PF's Bus Master Enable clear, whole-function invalidations of VF 1 and of function 0 complete. No completion record leaves until the bit is set again, and then both do.
    * - ``bme_walk_level``
      - Three-level tables with a host read latency of 1,500 cycles. VF 1's Bus Master Enable is cleared 20 cycles after the first table read of a walk leaves. No later table read leaves, and the walk ends with a fault of reason 5.
+   * - ``bme_tx_queue``
+     - Two 9,000-byte TX frames of VF 2 on port 0 and four of VF 1 on port 1, with two non-posted credits. Once both VF 2 frames have reads out, the host keeps its credits, VF 2's Bus Master Enable is cleared, the credits return 300 cycles later and the bit is set again 600 cycles after the clear. No read of VF 2 leaves after the cut-off, both VF 2 frames are written back with status 2, and VF 1's frames are sent whole. Also run in the lite build.
+   * - ``bme_walk_shown``
+     - Eleven VFs each walk three levels with a host read latency of 1,500 cycles, and each VF's Bus Master Enable is cleared 1 to 20 cycles before its second table read would leave, after a calibration walk of another VF. A read due up to W + 14 leaves, none later, and every walk ends with one fault of reason 5.
    * - ``bme_random_1``
-     - TX and RX traffic of the PF and VFs 1 to 3 with host latencies of 20 to 120 cycles, and random clears and sets of Bus Master Enable. In every test of this group no request of a function leaves after the cycles given in the interface specification's Configuration space table plus the 45-cycle drain of egress, and every frame gets one outcome. ``bme_random_2`` runs the lite build and ``bme_random_3`` holds ``pcie_tx_ready`` low in 30 % of cycles.
+     - TX and RX traffic of the PF and VFs 1 to 3 with host latencies of 20 to 120 cycles, and random clears and sets of Bus Master Enable. In every test of this group no write of a function other than an RX frame write leaves after W + 13, and no read after W + 14, plus the 45-cycle drain of egress, and every frame gets one outcome. ``bme_random_2`` runs the lite build and ``bme_random_3`` holds ``pcie_tx_ready`` low in 30 % of cycles.
    * - ``rx_count_flr_sweep``
      - ``QM_WB_TIMER`` at 1,500 cycles and no read jitter. A first round measures when the writeback of three frames of VF 2 is seen on the link. Twelve more rounds, each from reset, write VF 2's FLR at offsets from 30 cycles before that point to 8 after it, 2 cycles apart. In each round the three frames count exactly once, all as RX delivered when their writeback was seen and all as VF disabled when it was not, no TLP of VF 2 leaves 1,000 cycles (a test bound) after the FLR, and the sweep must give both outcomes.
    * - ``poisoned_tx_read``
