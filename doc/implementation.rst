@@ -612,17 +612,66 @@ tests at this size keep frames below 2 KB. ``hep_cpl_tracker`` counts no
 outstanding reads for a function at or past ``FUNCS``. The clients of the
 unit testbench at this size use only tags, lines and functions within it.
 
+Layouts of the present RTL
+--------------------------
+
+Eight units changed with the Bus Master Enable checks of every request
+source, the withdrawal of reads at egress, the completion timeout counted
+from a read's departure, the precedence of Unsupported Request and the
+attributes of completions. Each was laid out again under the present port
+budgets (``make pnr-UNIT``) and its routed netlist proved equal to the RTL of
+the same commit (``make equiv-UNIT``), from the sources of commit 64b99cc
+(``hep_tlp_rx``, ``hep_cfg_space``, ``hep_irq``, ``hep_cpl_tracker``),
+734f65b (``hep_tlp_tx``), ddee04b (``hep_queue_mgr``) and 8f659fb
+(``hep_xlate``, ``hep_dma_tx``). Later commits change only the bound
+checkers of these units, which synthesis does not read. The table below
+gives the results, counted as in the tables that follow. Six units pass and
+every proof passes.
+
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+hep_cfg_space    full        14,163     25,191   27,205/27,205    0    248.7     73.0     596.4     8.6      pass    pass (8 s)
+hep_tlp_rx       full        23,382     41,569   42,510/42,510    0    256.8     63.2     572.8     6.1      pass    pass (8 s)
+hep_tlp_tx       full        33,144     60,224   68,049/68,049    0    20.9      71.0     493.6     6.3      pass    pass (13 s)
+hep_irq          16 VFs      33,535     52,928   53,483/53,483    0    39.9      59.0     466.9     1.0      pass    pass (36 s)
+hep_cpl_tracker  32 tags     39,126     66,921   70,016/70,016    0    21.1      50.0     453.6     6.0      pass    pass (35 s)
+hep_xlate        4 walkers   69,320     104,404  105,878/105,878  0    68.0      74.5     489.5     8.9      pass    pass (76 s)
+hep_queue_mgr    8 pairs     150,238    236,602  241,660/241,660  0    -147.1    41.3     323.2     -3.1     fail    pass (72 s)
+hep_dma_tx       reduced     183,131    288,447  293,209/293,209  0    -118.1    45.9     411.9     -0.2     fail    pass (77 s)
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+
+``hep_irq`` now meets WC setup, which it missed by 15.8 ps at commit 2c5b50a.
+The two misses lie on the paths that missed before, now by more:
+
+* ``hep_queue_mgr`` misses WC setup by 147.1 ps over 1,776 endpoints, worst
+  at its writeback request outputs (``qmgr_tlptx_wb``, against their
+  889 ps) and the writeback address registers (``u_wb.addr_q``,
+  -125.2 ps), and recovery from ``rst_n`` by 46.0 ps at the register
+  decode's reverse map (``u_regs.reverse_q``). It misses BC hold by 3.1 ps
+  at the write data of two done-descriptor register files
+  (``u_data.g_lane[5].u_done``).
+* ``hep_dma_tx`` misses WC setup by 118.1 ps over 142 endpoints, worst from
+  ``mmio_reg_req`` into ``tx_port_q``, the input path that hold repair pads,
+  and BC hold by 0.2 ps at one write data pin of a frame buffer bank. A
+  second run with another placement seed (``OR_SEED=7`` on the command line,
+  not kept) ended at -118.7 ps and -0.2 ps.
+
+The proofs took 8 to 77 s each. The references hold unknowns only of the
+kinds given in section Equivalence.
+
 Layouts under the present budgets
 ---------------------------------
 
 Every unit of ``PNR_UNITS`` was laid out under the SDC of the timing rules
-above, from the RTL and layout settings of commit 2c5b50a, which the later
-commits of these notes leave unchanged, one at a time on two cores
+above, from the RTL and layout settings of commit 2c5b50a, one at a time on
+two cores
 (``make pnr-UNIT JOBS=2``). Each routed netlist was then proved equal to the
 RTL of the same commit (``make equiv-UNIT``), and in each the netlist of the
 layout was the same as a synthesis of the proved sources. Cells, sizes and
 slacks are counted as in the table of earlier layouts below. Eleven units
-pass and five miss, and every proof passes.
+pass and five miss, and every proof passes. The rows of the eight units that
+were laid out again above are of their earlier RTL.
 
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
 Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence
@@ -1096,20 +1145,20 @@ ports and parameters of ``hep_top``, so the top-level testbench runs
 unchanged. Every flop starts at x, and delays and timing checks are off.
 
 The table below gives the two runs of ``make gate`` from the sources of
-commit e9d794d, and one further test, which took the same netlist as it
-stood (make's ``-o``). The netlist has 2,055,293 cells (445,930 registers),
-and ``make gate`` took 46 minutes, most of it synthesis. Wall times include
-compilation. The longer test ran at about 54 cycles a second.
+commit 8f659fb, and one further test, which took the same netlist as it
+stood (make's ``-o``). The netlist has 2,531,839 cells (547,575 registers),
+and ``make gate`` took 301 s of wall time, most of it synthesis. Wall times
+of the runs include compilation.
 
 ===================  ===========================================  ======  =============  ======
 Target               Run                                          Cycles  Wall time (s)  Result
 ===================  ===========================================  ======  =============  ======
-``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,585   158            pass
-                     201, 1,048 checks
-``make gate-reset``  reset held 16 cycles, outputs read in the    274     57             pass
+``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,790   29             pass
+                     201, 1,238 checks
+``make gate-reset``  reset held 16 cycles, outputs read in the    274     6              pass
                      256 cycles after its release
-``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     32,648  605            pass
-                     seed 202, 8,794 checks
+``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     RXCYC   RXWALL         RXRES
+                     seed 202, RXCHK checks
 ===================  ===========================================  ======  =============  ======
 
 ``make gate-reset`` drives every input to an idle value and raises
