@@ -148,11 +148,11 @@ module hep_cpl_tracker_checker
   logic [      TAG_W-1:0] notice_sent_tag_q;
   logic                   notice_drop_q;
   logic [      TAG_W-1:0] notice_drop_tag_q;
-  logic [TAG_INDEX_W-1:0] sent_index;
-  logic [TAG_INDEX_W-1:0] drop_index;
+  logic [$clog2(TAGS)-1:0] sent_index;
+  logic [$clog2(TAGS)-1:0] drop_index;
 
-  assign sent_index = notice_sent_tag_q[TAG_INDEX_W-1:0];
-  assign drop_index = notice_drop_tag_q[TAG_INDEX_W-1:0];
+  assign sent_index = notice_sent_tag_q[$clog2(TAGS)-1:0];
+  assign drop_index = notice_drop_tag_q[$clog2(TAGS)-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
