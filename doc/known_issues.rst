@@ -34,7 +34,7 @@ work. Each names the make target that measured it.
    * - Unit layouts
      - Every unit is laid out under the present port budgets (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. The eight units of the Bus Master Enable and held read changes were laid out again on their present RTL (commits 64b99cc, 734f65b, ddee04b and 8f659fb), the other eight at commit 2c5b50a. Every net is routed with no router DRC violation in all 16. Twelve pass at WC and BC. Four miss. ``hep_queue_mgr`` (8 pairs) misses WC setup by 147.1 ps over 1,776 endpoints at its writeback request outputs and writeback address registers, recovery from ``rst_n`` by 46.0 ps and BC hold by 3.1 ps. ``hep_dma_tx`` misses WC setup by 118.1 ps from ``mmio_reg_req`` into ``tx_port_q`` and BC hold by 0.2 ps, and a second run with another placement seed gave the same. Their best figures under the present budgets are those of commit 2c5b50a, 106.4 ps and 48.6 ps of WC setup. ``hep_flow_table`` (32 buckets) misses WC setup by 59.8 ps from ``cfg_func_ctrl`` into the result counts, and ``hep_classify`` (512 VLANs) misses BC hold by 16.6 ps at 11 write data pins of the map's function RAM. The misses lie at the unit's ports, and those of ``hep_dma_tx`` and ``hep_flow_table`` on input paths that hold repair padded, because the unit's input arrives 50 ps after the ideal edge while its capturing register sees the clock after the unit's own tree.
    * - Block-level timing
-     - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below, and five unit layouts miss (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
+     - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below, and four unit layouts miss (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
    * - Hold model of a unit's inputs
      - The unit constraints take an input to arrive 50 ps after the ideal edge, while the capturing register sees the clock only after the unit's own tree, up to 332 ps later at WC in ``hep_flow_table``. Hold repair therefore pads every input path, and the padding comes out of the input's setup budget. The setup misses of ``hep_flow_table`` and ``hep_dma_tx`` lie on such padded inputs, and the earlier miss of ``hep_irq`` did as well. In the assembled block the sending register's clock passes a tree as well, which the unit constraints do not model. They were not changed, because every layout would have to be run again.
    * - Block ports without a route share
