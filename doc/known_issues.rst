@@ -230,6 +230,8 @@ test in the suite.
      - A configuration request to a VF that does not exist sets that VF's Device Status and Status bits, poisoned or not, and they stay until the VF is reset or VF Enable is cleared. Malformed completions and completion timeouts of reads of a function in reset still reach AER, because only poisoned, UR and CA completions are discarded then. Found by reading.
    * - Reset behind another function's read
      - A read that TX DMA or the translation unit's walker queues behind a read of another function is presented only after that read has left. While the host withholds non-posted credits, a reset of the first function therefore waits for them, as the Resets section states. Reads at the head of a source are withdrawn. Found by review, not tested.
+   * - Walk read withdrawn across a short clear
+     - A walk read withdrawn at egress ends with reason 5 when the walker's function is still without Bus Master Enable as its failure arrives, about 5 cycles after the withdrawal. If software sets the bit again within those cycles, the walk ends with reason 4 (table read error) instead. Found by reasoning, not tested.
    * - Sent notice at the end of a PF reset
      - A read whose sent notice reaches the completion tracker in the last cycle of a PF reset is taken after the reset, finds its tag freed and is ignored, so its tag escapes the quarantine. A read cannot leave during a PF reset while egress withdraws the reads of every quiescing function, so this needs a fault elsewhere. Found by reasoning, not tested.
    * - Failed TX frame counted at a quiesce drop
