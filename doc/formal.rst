@@ -666,6 +666,11 @@ The properties are listed in the following table.
      - A slot that waits with an empty snapshot has its record accepted by
        egress within ``BOUND`` cycles.
      - new, ``hep_xlate_inval_props``
+   * - ``p_record_master``
+     - A record starts only in a cycle after one in which the PF's Bus Master
+       Enable was set. A clear of the bit restarts the count of
+       ``p_record_bound``.
+     - new, ``hep_xlate_inval_props``
 
 The tests in ``dv/formal/sim/xlate`` rerun five unit tests of the translation
 unit (``inval_pin``, ``queue_full``, ``random``, ``pf_flr`` and
@@ -794,6 +799,11 @@ The properties are listed in the following table.
    * - ``p_commit_exact``
      - That commit carries the ring and descriptor count of the load, which
        become the event's ring and frame count.
+     - new, ``hep_queue_mgr_order_props``
+   * - ``p_request_bus_master``
+     - A write request is newly presented only if its function had Bus Master
+       Enable two cycles earlier at the unit's input, so none is from the
+       third cycle after the bit falls.
      - new, ``hep_queue_mgr_order_props``
    * - ``p_writeback_bound``
      - A loaded record whose function is not quiesced and whose translation
@@ -1030,6 +1040,10 @@ properties are listed in the following table.
    * - ``p_message_picked``
      - Egress accepts a message request of the watched entry only after a
        pick of the entry since its previous accepted message.
+     - new, ``hep_irq_order_props``
+   * - ``p_withdraw_picked``
+     - A message is withdrawn for Bus Master Enable only after a pick of the
+       watched entry, and the entry then owes the message again.
      - new, ``hep_irq_order_props``
 
 ``irq_order`` proves the three properties in full with ``abc pdr``, and
