@@ -235,7 +235,7 @@ test in the suite.
    * - Sent notice at the end of a PF reset
      - A read whose sent notice reaches the completion tracker in the last cycle of a PF reset is taken after the reset, finds its tag freed and is ignored, so its tag escapes the quarantine. A read cannot leave during a PF reset while egress withdraws the reads of every quiescing function, so this needs a fault elsewhere. Found by reasoning, not tested.
    * - Failed TX frame counted at a quiesce drop
-     - ``dma_tx_probe_count`` (``dv/unit/dma_tx``, xfail) sees a frame of a quiescing function that already holds status 2 or 3 dropped by its port and counted, where a frame dropped because its function quiesces is not counted. It passed at seed 318 until the testbench's processes changed, and on the earlier RTL it fails at seeds 319, 322, 323 and 324 as well, so the fault is older than the present changes and depends on the random stream. Not traced.
+     - ``dma_tx_probe_count_b`` (``dv/unit/dma_tx``, seed 322, xfail) sees a frame of a quiescing function that already holds status 2 or 3 dropped by its port and counted, where a frame dropped because its function quiesces is not counted. ``dma_tx_probe_count`` (seed 318) passes, and the probe fails at seeds 319, 322, 323 and 324 on the RTL before the present changes as well, so the fault is older than them. Not traced.
    * - Counts at the end of a reset
      - The queue manager can count a frame that RX DMA reports after the queue manager's quiesce acknowledge a few cycles after the quiesce point, always before its reset acknowledge. A count still in the queue manager's output register when the counter unit starts the clear of a PF FLR is taken after the clear, and then shows one VF disabled frame in the cleared row. The other count sources behave in the same way. Found by reasoning, not reproduced.
    * - Flush pick of the queue manager's counts

@@ -672,9 +672,12 @@ module tb_dma_tx
   // Egress withdraws a read of a function without Bus Master Enable, seen
   // through a register as egress does, and the tracker ends it 5 cycles later
   // with a done of RD_TIMEOUT. Only the withdraw runs model this.
+  // It is kept in the process of the read port, because a process of its
+  // own changes the random streams of the simulators.
   logic [NUM_FUNC-1:0] eg_blocked_q;
 
   always @(posedge clk) begin
+    eg_blocked_q <= withdraw_test ? ~cfg_func_ctrl.bus_master : '0;
     if (!rst_n) begin
       eg_req_ready <= 1'b0;
     end else begin
@@ -1485,12 +1488,6 @@ module tb_dma_tx
       $display("TEST FAILED (%0d errors, %0d checks)", errors, checks);
     end
     $finish;
-  end
-
-  // Egress's view of blocked functions, last among the processes so that
-  // the random streams of the others stay as they were
-  always @(posedge clk) begin
-    eg_blocked_q <= withdraw_test ? ~cfg_func_ctrl.bus_master : '0;
   end
 
 endmodule
