@@ -781,7 +781,8 @@ task automatic test_master_walk();
   latency_of_func[1]          = 0;
   wait_cycles(20);
   lookup(1, 1, iova, 1'b0, item);
-  expect_true(item.rsp.status == XL_OK, "walk after Bus Master Enable is set again");
+  expect_true(item.rsp.status == XL_OK, $sformatf("walk after Bus Master Enable is set again answered %s",
+                                               item.rsp.status.name()));
 
   // A read waiting at egress when the bit clears is withdrawn and ends the
   // walk with the fault of VF disabled, not a table read error
