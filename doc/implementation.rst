@@ -1157,9 +1157,16 @@ Target               Run                                          Cycles  Wall t
                      201, 1,238 checks
 ``make gate-reset``  reset held 16 cycles, outputs read in the    274     6              pass
                      256 cycles after its release
-``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     RXCYC   RXWALL         RXRES
-                     seed 202, RXCHK checks
+``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     158,281 1,187          fail
+                     seed 202, 4,434 checks, 232 errors
 ===================  ===========================================  ======  =============  ======
+
+In the ``rx_one_vf`` run the read controls of port 0's RAM macros (the
+deliver entries, the forward and record queues and the packet buffer) are
+unknown from about cycle 30,300 on, when the frames start, and the frames
+are not delivered. The same test passed on the netlist of commit e9d794d.
+The unknown was not traced, so it is not known whether it is a fault of the
+design or pessimism of the unknown values in the cell models (known issues).
 
 ``make gate-reset`` drives every input to an idle value and raises
 ``pcie_link_up`` when reset ends. The reset synchronizer holds the design for

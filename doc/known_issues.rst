@@ -228,6 +228,8 @@ test in the suite.
      - The AER registers list Completer Abort as implemented, but the block never sends a CA completion, so its status bit is never set. Found by reading.
    * - Error precedence of received TLPs
      - A configuration request to a VF that does not exist sets that VF's Device Status and Status bits, poisoned or not, and they stay until the VF is reset or VF Enable is cleared. Malformed completions and completion timeouts of reads of a function in reset still reach AER, because only poisoned, UR and CA completions are discarded then. Found by reading.
+   * - Gate-level ``rx_one_vf``
+     - ``make gate-test GATE_TEST=rx_one_vf`` fails on the netlist of commit 8f659fb (158,281 cycles, 232 errors). From about cycle 30,300, when the frames start, the read controls of port 0's RAM macros are unknown and no frame is delivered. The test passed on the netlist of commit e9d794d, and ``make gate`` (``enum_basic`` and the reset check) passes. Not traced.
    * - Reset behind another function's read
      - A read that TX DMA or the translation unit's walker queues behind a read of another function is presented only after that read has left. While the host withholds non-posted credits, a reset of the first function therefore waits for them, as the Resets section states. Reads at the head of a source are withdrawn. Found by review, not tested.
    * - Walk read withdrawn across a short clear
