@@ -23,6 +23,7 @@ module tb_hep_tlp_tx;
   bit                                starve_enable;
   bit                                quiesce_enable;
   bit                                link_bounce_enable;
+  bit                                bounce_busy_enable;
   bit                                throughput_mode;
   bit                                ido_requested;
   int unsigned                       frozen_mode;
@@ -477,6 +478,7 @@ module tb_hep_tlp_tx;
   bit            [NUM_FUNC-1:0] blocked;
   bit                           sources_paused;
   bit                           link_state;
+  bit                           link_up_last;
   int unsigned                  cycle;
   int unsigned                  accepted_total;
   int unsigned                  decoded_total;
@@ -484,6 +486,7 @@ module tb_hep_tlp_tx;
   int unsigned                  posted_while_blocked;
   int unsigned                  quiesce_rounds;
   int unsigned                  link_bounces;
+  int unsigned                  fall_takes;
   int unsigned                  beats_total;
   int unsigned                  window_cycles;
   int unsigned                  window_accepts;
@@ -678,7 +681,8 @@ module tb_hep_tlp_tx;
     int       c;
     src = sources[item.source];
     c   = item.tlp_class();
-    check(item.take_link_ok, $sformatf("source %0d accepted while the link is down", item.source));
+    check(item.take_link_ok, $sformatf(
+          "source %0d accepted with the link down in the cycle before", item.source));
     check(item.take_fits, $sformatf(
           "source %0d accepted %s beyond the credit limit", item.source, item.kind.name()));
     if (item.counted()) begin
@@ -783,7 +787,9 @@ module tb_hep_tlp_tx;
         c                  = item.tlp_class();
         item.accept_cycle  = cycle;
         item.take_edge     = edges;
-        item.take_link_ok  = link_state;
+        // One request can still be taken in the cycle in which the link falls
+        item.take_link_ok  = link_up_last;
+        if (link_up_last && !pcie_link_up) fall_takes++;
         item.take_fits     = partner.fits(c, item.data_credits());
         item.take_quiesced = func_ctrl.quiesced[item.func];
         if (c == CLASS_P && (blocked_class(CLASS_NP) || blocked_class(CLASS_CPL))) begin
@@ -881,7 +887,8 @@ module tb_hep_tlp_tx;
     for (int f = 0; f < NUM_FUNC; f++) begin
       if (quiesce_ack[f]) begin
         check(inflight[f] == 0 && !presented_last[f], $sformatf(
-              "function %0d acknowledged with %0d TLPs inside", f, inflight[f]));
+              "function %0d acknowledged with %0d TLPs inside%s", f, inflight[f],
+              presented_last[f] ? " and a request presented" : ""));
         // A read presented after the acknowledge breaks the source's side
         // of the quiesce, so only the rise is checked against notices
         if (!quiesce_ack_last[f]) begin
@@ -894,6 +901,7 @@ module tb_hep_tlp_tx;
       end
     end
     quiesce_ack_last = quiesce_ack;
+    link_up_last     = pcie_link_up;
     presented_last = '0;
     for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
       if (req_valid[s] && !(req_valid[s] && req_ready[s]) && sources[s].current.counted()) begin
@@ -1030,17 +1038,22 @@ module tb_hep_tlp_tx;
   endfunction
 
   // ===========================================================================
-  // Link bounce while the block is idle
+  // Link bounce
   // ===========================================================================
+
+  // The link falls once the block is idle, or with +BOUNCE_BUSY in half of the
+  // bounces while sources still present and TLPs still leave
 
   int unsigned bounce_state;
   int unsigned bounce_timer;
+  bit          bounce_busy;
 
   function automatic void bounce_step();
     case (bounce_state)
       0: begin
         if ($urandom_range(0, 9999) < 8) begin
           sources_paused = 1'b1;
+          bounce_busy    = bounce_busy_enable && ($urandom_range(0, 1) != 0);
           bounce_state   = 1;
         end
       end
@@ -1048,22 +1061,24 @@ module tb_hep_tlp_tx;
         bit idle;
         idle = (expected.size() == 0);
         for (int s = 0; s < NUM_EGRESS_SRC; s++) idle &= !sources[s].presenting;
-        if (idle) begin
+        if (idle || bounce_busy) begin
           link_state     = 1'b0;
           sources_paused = 1'b0;
           bounce_timer   = $urandom_range(5, 60);
           bounce_state   = 2;
         end
       end
+      // A request taken in the cycle of the fall still leaves. The link comes
+      // back only after it has, so that the partner's new counts start clean.
       default: begin
-        if (bounce_timer == 0) begin
+        if (bounce_timer != 0) begin
+          bounce_timer--;
+        end else if (expected.size() == 0 && taken_reads.size() == 0) begin
           infinite_mask = $urandom_range(0, 3) == 0 ? $urandom_range(0, 63) : 0;
           partner.link_start(infinite_mask);
           link_state   = 1'b1;
           bounce_state = 0;
           link_bounces++;
-        end else begin
-          bounce_timer--;
         end
       end
     endcase
@@ -1184,6 +1199,10 @@ module tb_hep_tlp_tx;
   bit          flicker_active;
 
   function automatic void flicker_step();
+    // Sources start no request of the function while its quiesce_req is set,
+    // and see the request one cycle late as through a register of their own
+    blocked[flicker_func] = func_ctrl.quiesce_req[flicker_func];
+
     if (!flicker_active) begin
       for (int s = 0; s < NUM_EGRESS_SRC; s++) begin
         if (!flicker_active && sources[s].presenting && sources[s].current.kind == EG_MEM_RD &&
@@ -1328,6 +1347,7 @@ module tb_hep_tlp_tx;
     starve_enable      = $test$plusargs("STARVE");
     quiesce_enable     = $test$plusargs("QUIESCE");
     link_bounce_enable = $test$plusargs("LINK_BOUNCE");
+    bounce_busy_enable = $test$plusargs("BOUNCE_BUSY");
     throughput_mode    = $test$plusargs("THROUGHPUT");
     ido_requested      = $test$plusargs("IDO");
     flicker_enable     = $test$plusargs("FLICKER");
@@ -1361,6 +1381,7 @@ module tb_hep_tlp_tx;
     end
     pcie_tx_ready = 1'b0;
     link_state    = 1'b0;
+    link_up_last  = 1'b0;
     pcie_link_up  = 1'b0;
     credit_limit  = '0;
 
@@ -1389,7 +1410,10 @@ module tb_hep_tlp_tx;
       if (quiesce_enable && stimulus_on) quiesce_step();
       if (frozen_mode != 0 && (stimulus_on || frozen_state != F_FIND)) frozen_step();
       if (flicker_enable && stimulus_on) flicker_step();
-      if (flicker_enable && !stimulus_on) func_ctrl.quiesce_req = '0;
+      if (flicker_enable && !stimulus_on) begin
+        func_ctrl.quiesce_req = '0;
+        blocked               = '0;
+      end
       if (blind_blocked && blind_rounds < BLIND_ROUNDS &&
           (stimulus_on || blind_state != B_SETTLE)) begin
         blind_step();
@@ -1410,7 +1434,7 @@ module tb_hep_tlp_tx;
         if (q_state != Q_IDLE) quiesce_step();
         if (frozen_mode != 0 && frozen_state != F_FIND) partner.starved[CLASS_NP] = 1'b1;
         if (blind_blocked && blind_state != B_SETTLE) partner.starved[CLASS_NP] = 1'b1;
-        if (!link_state) begin
+        if (!link_state && expected.size() == 0 && taken_reads.size() == 0) begin
           partner.link_start(infinite_mask);
           link_state = 1'b1;
         end
@@ -1482,6 +1506,7 @@ module tb_hep_tlp_tx;
       "offsets %0d, 64-bit addresses %0d, posted past blocked %0d, quiesce rounds %0d, link bounces %0d",
       offsets_seen, wide_seen, posted_while_blocked, quiesce_rounds, link_bounces);
     $display("completions of requests with ID-based ordering %0d", ido_completions);
+    $display("requests taken in the cycle of a link fall %0d", fall_takes);
     $display("reads taken %0d, sent %0d, withdrawn %0d, withdrawal rounds %0d", all_reads.size(),
              reads_sent, reads_dropped, frozen_rounds);
     $display("longest wait of a blocked read %0d cycles", longest_blocked_wait);
