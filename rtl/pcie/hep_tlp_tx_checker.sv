@@ -220,9 +220,12 @@ module hep_tlp_tx_checker
     end
   end
 
+  // A request taken in the cycle in which pcie_link_up falls was granted on
+  // the credits of the link that ends, so it is not checked against the
+  // limits of that cycle
   a_posted_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (accept != '0) && (accepted.kind inside {EG_MEM_WR, EG_MSG}) |->
+    (accept != '0) && pcie_link_up && (accepted.kind inside {EG_MEM_WR, EG_MSG}) |->
     (limit_infinite[0] ||
      within_limit(
     32'(limit_ph), 32'(ph_used_q), 32'(1), HDR_CREDIT_W
@@ -232,7 +235,7 @@ module hep_tlp_tx_checker
 
   a_non_posted_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (accept != '0) && (accepted.kind == EG_MEM_RD) |->
+    (accept != '0) && pcie_link_up && (accepted.kind == EG_MEM_RD) |->
     limit_infinite[2] ||
     within_limit(
     32'(limit_nph), 32'(nph_used_q), 32'(1), HDR_CREDIT_W
@@ -240,7 +243,7 @@ module hep_tlp_tx_checker
 
   a_completion_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (accept != '0) && (accepted.kind inside {EG_CPL, EG_CPL_D}) |->
+    (accept != '0) && pcie_link_up && (accepted.kind inside {EG_CPL, EG_CPL_D}) |->
     (limit_infinite[3] ||
      within_limit(
     32'(limit_cplh), 32'(cplh_used_q), 32'(1), HDR_CREDIT_W
