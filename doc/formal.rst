@@ -70,7 +70,11 @@ and are several times those of an idle machine. The FIFO proofs were timed by
 which is the nearest measure at hand of the time on an idle machine. The
 tracker rows were timed after a TX tag could retire through the pair
 return and poisoned, UR and CA completions raised reports, by
-``make formal-NAME``, two at a time, at a load average of 13 to 26. The row
+``make formal-NAME``, two at a time, at a load average of 13 to 26. The
+bounded tracker rows and the full ``cpl_tracker_quarantine``,
+``cpl_tracker_retire`` and ``cpl_tracker_done_sent`` rows were timed again
+the same way, at a low load, after egress gained its sent and drop notices
+and the harness its facts of them. The row
 of ``cpl_tracker_done_once`` keeps its result from ``make formal`` with
 ``JOBS`` 2 and ``HEP_FORMAL_TIMEOUT`` at 2,400 s at a load average of 64 to
 82, before those changes, because it was not run again. The full proofs of
@@ -126,7 +130,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 24 s
+     - 20 s
      - Two tags per client, three TX line pairs, two functions, 1-bit timer,
        one-line reads, one-beat completions with any header, quiesce of
        functions 0 and 1, no PF reset
@@ -140,13 +144,13 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 11 s
+     - 10 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_retire_bmc``
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 5 s
+     - 9 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_once_bmc``
      - ``abc bmc3``
@@ -158,7 +162,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 4 s
+     - 8 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_own``
      - ``abc pdr`` after ``scorr``
@@ -170,7 +174,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr`` after ``scorr`` twice
      - full
      - proved
-     - 7 s
+     - 12 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_accept``
      - ``abc pdr`` after ``scorr``
@@ -182,7 +186,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 59 s
+     - 56 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_done_once``
      - ``abc pdr`` after ``scorr`` twice
@@ -194,7 +198,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 5 s
+     - 107 s
      - As ``cpl_tracker_own_bmc``
    * - ``inval_record_release``
      - ``smtbmc`` yices
@@ -461,6 +465,11 @@ error, malformed, poisoned and late completions all occur. The completion
 timeout register can be written with any value at any cycle, and the timer
 wraps. The watched tag is a free constant.
 
+Egress is modelled by one flag per tag, which is set in the cycle after the
+grant and cleared by the sent or drop notice of the tag. A notice is given
+only for a tag whose flag is set, never both notices for one tag in one
+cycle, and none in a PF reset, as egress gives them.
+
 The properties fall into six groups, and each group is one proof, named in
 the table below. The proofs take the groups in the order of the table. Each
 proof asserts its own group and assumes the groups before it, which are
@@ -548,6 +557,41 @@ checker, so that the unit tests check it for every tag.
      - While a timeout report is held on the watched tag, outside a PF
        reset, the tag is allocated and expects no completion.
      - ``assert_held_report_ended``, for every tag
+
+The quarantine and done proofs also assert the harness facts below, which
+relate the notices to the state of the watched tag. They are proved in the
+same runs and never assumed. With them ``cpl_tracker_quarantine`` and
+``cpl_tracker_done_sent`` are proved in 12 s and 107 s (``make
+formal-NAME``), where without them the first ended at the 600 s limit and the
+second took 538 s. The other proofs leave the facts out, because
+``cpl_tracker_retire`` with them passed the 600 s limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fact
+     - Statement
+   * - Egress
+     - While the watched tag waits at egress it is neither free nor in
+       quarantine, no notice of it is in the decode flops, and it is loading
+       or allocated, expecting data and not sent.
+   * - Notice in flight
+     - A decoded notice names an allocated tag that expects data and is not
+       sent, and an allocated, expecting tag that is not sent waits at egress
+       or has a notice in flight.
+   * - Notice record
+     - The sent bit of the allocated tag matches the sent notice seen by the
+       properties, an unsent tag that expects no data was dropped, and a
+       dropped tag holds ``RD_TIMEOUT``.
+   * - Timeout status
+     - Only the sweep and a drop give ``RD_TIMEOUT``, so no completion finish
+       in the intake delay line or the finish hold carries it, and a tag with
+       that status that was not dropped has timed out after its sent notice.
+   * - Finish in flight
+     - A finish of the watched tag in the delay line or the hold, or a
+       deferred one, belongs to an allocated, finishing tag that was not
+       dropped.
 
 Each group has a bounded check of 40 cycles (``cpl_tracker_<group>_bmc``)
 and a full proof, and ``make formal``, which CI runs, runs both. Since the grants

@@ -175,9 +175,9 @@ module hep_cpl_tracker_formal
   // Egress
   // ===========================================================================
   // A granted read waits at egress from the cycle after its grant until its
-  // sent or drop notice, and gets exactly one of them. Any other tag may get a
-  // stray notice of either kind at any time, which the tracker must ignore.
-  // One read is never both sent and dropped in one cycle.
+  // sent or drop notice, and gets exactly one of them. Egress gives a notice
+  // only for a read that waits there, never both notices for one read, and
+  // none in a PF reset.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,7 +197,87 @@ module hep_cpl_tracker_formal
   end
 
   always @(posedge clk) begin
+    assume (!sent_valid || (sent_tag < TAG_W'(TAGS) && egress_q[sent_tag]));
+    assume (!drop_valid || (drop_tag < TAG_W'(TAGS) && egress_q[drop_tag]));
     assume (!(sent_valid && drop_valid && sent_tag == drop_tag));
+    assume (!dut.pf_reset || !(sent_valid || drop_valid));
+  end
+
+  // ===========================================================================
+  // Facts of the notices
+  // ===========================================================================
+  // These hold in the design and are asserted in the quarantine and done
+  // proofs, so that pdr need not find them. The other proofs leave them out
+  // because they slow the retirement proof past its limit. A notice reaches
+  // the tag state through the decode flops, so a read is between its notice
+  // and its sent bit for one cycle.
+
+  logic [TAGS-1:0] pending;
+
+  always_comb begin
+    pending = '0;
+    for (int c = 0; c < NUM_CPL_CLIENTS; c++) begin
+      if (dut.alloc_pending_q[c]) pending |= dut.alloc_target_q[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && (CHECK[1] || CHECK[5])) begin
+      // Read at egress and its notice
+      assert (!egress_q[watch_tag] || (!dut.tag_free_q[watch_tag] && !dut.quarantine_q[watch_tag]
+                               && !dut.sent_select_q[watch_tag] && !dut.drop_select_q[watch_tag]));
+      assert (!egress_q[watch_tag] || !dut.tag_q[watch_tag].allocated
+              || (dut.tag_q[watch_tag].expecting && !dut.tag_q[watch_tag].sent && !dut.tag_q[watch_tag].finishing));
+      assert (!(dut.sent_select_q[watch_tag] || dut.drop_select_q[watch_tag])
+              || (dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].expecting && !dut.tag_q[watch_tag].sent));
+      assert (!(dut.sent_select_q[watch_tag] && dut.drop_select_q[watch_tag]));
+      assert (!egress_q[watch_tag] || dut.tag_q[watch_tag].allocated || pending[watch_tag]);
+      assert (!pending[watch_tag] || (egress_q[watch_tag] && !dut.tag_free_q[watch_tag] && !dut.quarantine_q[watch_tag]));
+      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].expecting && !dut.tag_q[watch_tag].sent)
+              || egress_q[watch_tag] || dut.sent_select_q[watch_tag] || dut.drop_select_q[watch_tag]);
+      assert (!dut.tag_q[watch_tag].allocated || !dut.tag_q[watch_tag].expecting
+              || (!dut.tag_q[watch_tag].finishing && !dut.tag_q[watch_tag].deferred
+                  && dut.tag_q[watch_tag].status != RD_TIMEOUT));
+
+      // Only the sweep and a drop end a read with a timeout
+      assert (!dut.finish_hold_q || dut.finish_hold_status_q != RD_TIMEOUT);
+      assert (dut.u_intake.pending_status_q != RD_TIMEOUT);
+      for (int d = 0; d < dut.u_intake.DONE_DELAY; d++) begin
+        assert (!dut.u_intake.delay_valid_q[d] || dut.u_intake.delay_status_q[d] != RD_TIMEOUT);
+      end
+
+      // Watched tag against the record of its notices
+      assert (u_props.held_q == (dut.tag_q[watch_tag].allocated || pending[watch_tag]));
+      assert (!(dut.tag_q[watch_tag].allocated && pending[watch_tag]));
+      assert (dut.tag_q[watch_tag].allocated
+              || (!dut.tag_q[watch_tag].finishing && !dut.tag_q[watch_tag].deferred));
+      assert (!dut.tag_q[watch_tag].deferred || dut.tag_q[watch_tag].finishing);
+      // Finish in flight
+      assert (!(dut.finish_hold_q && dut.finish_hold_tag_q == watch_tag)
+              || (dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].finishing
+                  && !u_props.dropped_q));
+      for (int d = 0; d < dut.u_intake.DONE_DELAY; d++) begin
+        assert (!(dut.u_intake.delay_valid_q[d] && dut.u_intake.delay_tag_q[d] == watch_tag)
+                || (dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].finishing
+                    && !dut.tag_q[watch_tag].expecting && !u_props.dropped_q));
+      end
+      assert (!egress_q[watch_tag] || (!u_props.sent_q && !u_props.dropped_q));
+      assert (!dut.sent_select_q[watch_tag] || (u_props.sent_q && !u_props.dropped_q));
+      assert (!dut.drop_select_q[watch_tag] || (u_props.dropped_q && !u_props.sent_q));
+      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].sent)
+              || (u_props.sent_q && !u_props.dropped_q));
+      assert (!(dut.tag_q[watch_tag].allocated && !dut.tag_q[watch_tag].sent
+                && !dut.tag_q[watch_tag].expecting) || u_props.dropped_q);
+      assert (!(dut.tag_q[watch_tag].allocated && u_props.dropped_q && !dut.drop_select_q[watch_tag])
+              || (dut.tag_q[watch_tag].status == RD_TIMEOUT && !dut.tag_q[watch_tag].sent
+                  && !dut.tag_q[watch_tag].expecting));
+      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].status == RD_TIMEOUT
+                && !u_props.dropped_q)
+              || (u_props.sent_q && u_props.timed_out_q && !dut.tag_q[watch_tag].finishing
+                  && !dut.tag_q[watch_tag].deferred));
+      assert (!u_props.sent_q || u_props.sent_age_q != '0);
+      assert (!u_props.timed_out_q || u_props.quarantine_age_q != '0);
+    end
   end
 
   // ===========================================================================
