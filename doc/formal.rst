@@ -162,7 +162,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc bmc3``
      - bounded, 40
      - no failure
-     - 8 s
+     - 5 s
      - As ``cpl_tracker_own_bmc``
    * - ``cpl_tracker_own``
      - ``abc pdr`` after ``scorr``
@@ -198,7 +198,7 @@ average near 60, the MSI-X order proofs at a load average near 54, and the two r
      - ``abc pdr`` after ``scorr``
      - full
      - proved
-     - 107 s
+     - 107 s to 176 s
      - As ``cpl_tracker_own_bmc``
    * - ``inval_record_release``
      - ``smtbmc`` yices
@@ -561,8 +561,8 @@ checker, so that the unit tests check it for every tag.
 The quarantine and done proofs also assert the harness facts below, which
 relate the notices to the state of the watched tag. They are proved in the
 same runs and never assumed. With them ``cpl_tracker_quarantine`` and
-``cpl_tracker_done_sent`` are proved in 12 s and 107 s (``make
-formal-NAME``), where without them the first ended at the 600 s limit and the
+``cpl_tracker_done_sent`` are proved in 9 s to 12 s and 107 s to 176 s
+(``make formal-NAME``, two runs each), where without them the first ended at the 600 s limit and the
 second took 538 s. The other proofs leave the facts out, because
 ``cpl_tracker_retire`` with them passed the 600 s limit.
 
