@@ -28,6 +28,14 @@ function automatic void map_page(int func, bit [63:0] iova, int level, bit [63:0
   level_of[func].push_back(level);
 endfunction
 
+// Give a mapped page both permissions, for tests that need the walk to end
+// with a translation whatever the random draw of map_page
+function automatic void allow_access(int func, int index);
+  bit [63:0] addr;
+  addr                = host.entry_addr(func, mapped_of[func][index], level_of[func][index]);
+  host.mem[addr][2:1] = 2'b11;
+endfunction
+
 function automatic bit [63:0] random_in_page(int func);
   int        k;
   bit [63:0] bytes;
@@ -757,6 +765,8 @@ task automatic test_master_walk();
   int         disabled_faults;
   int         read_faults;
   build_tables();
+  allow_access(1, 3);
+  allow_access(1, 24);
   iova                = mapped_of[1][3] + 64'h18;
   latency_of_func[1]  = 400;
   requests            = requests_of_func[1];
