@@ -53,9 +53,11 @@ a known failure of the design. It must end in a counterexample (XFAIL), and a
 pass is reported as XPASS so that its mark can be removed. No proof is listed
 today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
 proof but those listed in ``FORMAL_NOT_CI``, which lists the full proofs
-``cpl_tracker_accept`` and ``cpl_tracker_done_once`` (see Completion tags),
-and is the CI check. The two tracker proofs ended at the time limit in the
-last runs, and their bounded versions are in CI. The targets are defined in
+``cpl_tracker_accept``, ``cpl_tracker_done_once``, ``cpl_tracker_own`` and
+``cpl_tracker_done_sent`` (see Completion tags), and is the CI check. The
+first three ended at the time limit in the last runs, and the last passes in
+107 to 446 s, too close to the limit on a loaded machine. Their bounded
+versions are in CI. The targets are defined in
 ``dv/formal/formal.mk``.
 
 Results

@@ -120,7 +120,7 @@ The items below are built but not fully checked.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
-     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the quarantine, retirement and done event groups pass, in 5 to 59 s in the last runs. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption. Since TX tags retire when their line pairs return and completions with EP, UR or CA raise reports, the full proof ``cpl_tracker_own`` also ends undecided at its limit of 600 s (1,500 s in a longer run that was stopped at frame 23 after 914 s). The report changes alone already stall it. Its bounded version passes to 40 cycles in CI and to 80 cycles in a longer run, and no counterexample was found. It is in ``FORMAL_NOT_CI`` too, so the full quarantine, retirement and done event proofs, which assume the ownership group, rest on properties proved only to 40 cycles.
+     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the quarantine and retirement groups pass, in 9 to 56 s in the last runs. Since the tracker takes egress's sent and drop notices, the full proof of the done event group (``cpl_tracker_done_sent``) passes in 107 to 446 s, whose spread comes from the time-sliced schedule of its engine. That is too close to its limit of 600 s on a loaded machine, so it is listed in ``FORMAL_NOT_CI`` as well and CI runs its bounded version. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption. Since TX tags retire when their line pairs return and completions with EP, UR or CA raise reports, the full proof ``cpl_tracker_own`` also ends undecided at its limit of 600 s (1,500 s in a longer run that was stopped at frame 23 after 914 s). The report changes alone already stall it. Its bounded version passes to 40 cycles in CI and to 80 cycles in a longer run, and no counterexample was found. It is in ``FORMAL_NOT_CI`` too, so the full quarantine, retirement and done event proofs, which assume the ownership group, rest on properties proved only to 40 cycles.
    * - Limits of the pool, order and record bound proofs
      - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size

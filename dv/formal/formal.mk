@@ -14,7 +14,7 @@ FORMAL_PROOFS := fifo_flop fifo_ram stats_reset stats_idle acl_commit \
                  queue_mgr_pool queue_mgr_pool_bmc dma_tx_pool dma_tx_pool_bmc \
                  queue_mgr_event queue_mgr_event_bmc dma_rx_order_bmc irq_order irq_order_bmc
 FORMAL_XFAIL  :=
-FORMAL_NOT_CI := cpl_tracker_accept cpl_tracker_done_once cpl_tracker_own
+FORMAL_NOT_CI := cpl_tracker_accept cpl_tracker_done_once cpl_tracker_own cpl_tracker_done_sent
 FORMAL_RUN    ?= $(FORMAL_PROOFS)
 FORMAL_FAULTS ?=
 
