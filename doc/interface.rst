@@ -471,8 +471,9 @@ the output busy, and a stream of erroneous completions in every cycle holds
 it back for as long as the stream lasts. The tag does not return to the pool before its
 report is sent. A completion
 for a tag in quarantine, for a tag that is not allocated, or for a tag whose
-read left less than 2 cycles before the completion's first beat arrived or
-has not left, is an unexpected completion. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
+read has not left, is an unexpected completion, and a completion whose first
+beat arrives less than 2 cycles after its read's header left is taken as one
+of the last kind. Its data is discarded, it is counted in ``CPL_STATUS`` and logged
 in AER, and no read is affected. The host must return every completion
 within twice ``CPL_TIMEOUT`` of the request, because a completion after the
 quarantine can be taken for a newer read of the same tag. A PF FLR or hot
@@ -616,8 +617,9 @@ presents no new request of the function to egress.
 A write presented before its cycle still leaves. A read does not. From cycle
 W + 10 egress passes no read of the function to its framer, whichever unit
 presents it. It withdraws such a read, returns any credit that the read was
-charged, and the read ends as given in section Requests issued. A walk whose next level is refused, or
-whose read is withdrawn, ends with the fault of reason 5 (VF disabled). A
+charged, and the read ends as given in section Requests issued. A walk
+whose next level is refused, or whose read is withdrawn, ends with the fault
+of reason 5 (VF disabled). A
 descriptor read that the queue manager refuses, or whose read is withdrawn,
 stops its ring as a failed read does, with no fault record, and a refused
 writeback fails as a failed writeback does. MSI-X events of the function are
@@ -1677,7 +1679,8 @@ reference model follow them.
   bounds hold while the host returns non-posted credits.
   A frame that waits for a lookup holds only pins of earlier pages, whose
   reads go on. Every pin is therefore released within the completion timeout
-  of its reads after they leave, whatever lookups wait, and a set whose four ways are pinned
+  of its reads after they leave, whatever lookups wait, and a set whose four
+  ways are pinned
   always drains. The same holds for RX and descriptor transfers, which pin one
   page at a time and only when they can issue under it.
 * Walk reads carry the requester ID of the function whose translation they
@@ -2204,7 +2207,8 @@ first of these instants:
 When the window closes, the vector's message becomes pending and is sent
 under the mask rules above. An event that arrives while its vector is masked,
 or while the function's MSI-X Enable or Bus Master Enable is clear or
-Function Mask is set, closes the window at once, so it sets the PBA bit at once. Unmasking then sends one
+Function Mask is set, closes the window at once, so it sets the PBA bit at
+once. Unmasking then sends one
 message for all such events. An event that arrives after the window closes
 opens a new window, even when the previous message has not been sent yet.
 
