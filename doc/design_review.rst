@@ -420,7 +420,7 @@ faults of the plan.
      - A withdrawn read ends with a timeout status. The walker turns it into reason 4 and writes a fault record with it, and TX DMA completes the frame with status 3, where the specification gives reason 5 and status 2 for a function without Bus Master Enable.
      - medium
      - TX DMA keeps the first failure of a frame, so a frame halted by the clear keeps status 2. A walk read that fails while the walker's function is without Bus Master Enable ends with reason 5.
-     - ``dv/top`` bme_tx_queue and bme_walk_shown, ``dv/unit/dma_tx`` and ``dv/unit/xlate`` cases of a withdrawn read
+     - ``dv/top`` bme_tx_queue and bme_walk_shown, ``dv/unit/dma_tx`` dma_tx_probe_withdraw, ``dv/unit/xlate`` xlate_master_random and xlate_master_reduced
    * - DR-60
      - At a PF FLR every unsent read is withdrawn, one a cycle, while completions of other reads finish in every cycle. A done queue of fixed depth either overflows, so a client and the outstanding count of step 3 wait for ever, or holds back the withdrawals at egress.
      - medium
