@@ -449,8 +449,9 @@ before the completion timeout (register ``CPL_TIMEOUT``). The timeout is
 counted from the cycle in which the read's header leaves on the TX stream,
 so a read that has its tag but has not left never times out. A read that
 waits at egress while its function is in reset or without Bus Master Enable
-is withdrawn there and never leaves. It ends with a timeout done to its
-client, with no AER report and no quarantine.
+is withdrawn there and never leaves. It ends at its client as a withdrawn
+read, which the client tells from a failed one, with no AER report and no
+quarantine.
 
 A tag returns to the pool after its last completion. A tag whose read timed
 out is held out of the pool for a quarantine of ``CPL_TIMEOUT`` cycles more,

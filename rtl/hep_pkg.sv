@@ -388,12 +388,13 @@ package hep_pkg;
   localparam int CPL_TIMEOUT_DEFAULT = 45000;
 
   typedef enum logic [2:0] {
-    RD_OK      = 3'd0,
-    RD_UR      = 3'd1,
-    RD_CA      = 3'd2,
-    RD_POISON  = 3'd3,
-    RD_TIMEOUT = 3'd4,
-    RD_MALFORMED = 3'd5
+    RD_OK        = 3'd0,
+    RD_UR        = 3'd1,
+    RD_CA        = 3'd2,
+    RD_POISON    = 3'd3,
+    RD_TIMEOUT   = 3'd4,
+    RD_MALFORMED = 3'd5,
+    RD_WITHDRAWN = 3'd6
   } read_status_e;
 
   typedef struct packed {
