@@ -1551,6 +1551,10 @@ counted.
    * - VF disabled
      - ``XL_CTRL`` enable is clear, or the function is disabled, in reset or without Bus Master Enable
 
+VF disabled comes before the other faults. A lookup answered while its
+function is in one of those states gets it, whatever fault its walk ended
+with.
+
 The IOTLB caches leaves by function and page, including 2 MB and 1 GB pages,
 and a walk cache keeps non-leaf entries and large leaves. Host page tables may
 therefore be cached until an invalidation completes. Faults are not cached.
