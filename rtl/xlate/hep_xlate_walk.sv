@@ -561,6 +561,7 @@ module hep_xlate_walk
   logic done_leaf;
   logic done_restart;
   logic done_stale;
+  logic done_withdrawn;
 
   assign done_walker_func = walker_q[done_id].func;
   assign done_walker_region = walker_q[done_id].vpn[XL_VPN_W-1:PT_INDEX_W];
@@ -571,6 +572,7 @@ module hep_xlate_walk
   assign done_leaf = (done_walker_level == 2'd1) || done_entry[PTE_LEAF];
   assign done_restart = restart_q[done_id] || kill_restart[done_id];
   assign done_stale = stale_q[done_id] || kill_stale[done_id];
+  assign done_withdrawn = done_q.status == RD_WITHDRAWN;
 
   assign wc_insert = done_valid_q && done_match && !abort_q[done_id] && !abort_now[done_id] &&
       !done_restart && !done_stale && (done_q.status == RD_OK) && done_present &&
@@ -635,13 +637,15 @@ module hep_xlate_walk
   // ===========================================================================
 
   // A walker refused its next level for Bus Master Enable ends with the fault
-  // of VF disabled. A reset of the function kills it first.
+  // of VF disabled. A walker aborted by a reset of its function delivered at
+  // the abort and is not refused as well.
   logic [WALKERS-1:0] refuse;
 
   always_comb begin
     for (int w = 0; w < WALKERS; w++) begin
       refuse[w] = (walk_state_q[w] == W_ALLOC) && walker_no_master_q[w] &&
-          !(alloc_busy_q && (alloc_id_q == WALKER_W'(w))) && !restart_q[w] && !kill_restart[w];
+          !(alloc_busy_q && (alloc_id_q == WALKER_W'(w))) && !restart_q[w] && !kill_restart[w] &&
+          !abort_q[w] && !abort_now[w];
     end
   end
 
@@ -659,12 +663,13 @@ module hep_xlate_walk
         deliver_status[w] = start_disabled ? XL_VF_DISABLED : XL_OUT_OF_RANGE;
       end else if (refuse[w]) begin
         deliver[w] = 1'b1;
-      end else if (done_hit_q[w] && !done_restart) begin
-        // Egress withdraws the read of a function without Bus Master Enable,
-        // so a level read that fails while the flag is set ends as VF disabled.
+      end else if (done_hit_q[w] && (!done_restart || done_withdrawn)) begin
+        // A read withdrawn at egress ends the walk as VF disabled, also when
+        // Bus Master Enable is set again before its done or a command has
+        // restarted the walk. A read that left and failed is a read error.
         deliver[w]        = (done_q.status != RD_OK) || !done_present;
         deliver_status[w] = (done_q.status == RD_OK) ? XL_NOT_PRESENT :
-                            walker_no_master_q[w]    ? XL_VF_DISABLED : XL_READ_ERROR;
+                            done_withdrawn           ? XL_VF_DISABLED : XL_READ_ERROR;
       end else if (pipe_walk_fill_done_s2 && (pipe_walk_fill_walker_s2 == WALKER_W'(w)) &&
                    (walk_state_q[w] == W_FILL_WAIT) && !restart_q[w]) begin
         deliver[w]        = 1'b1;
@@ -750,7 +755,7 @@ module hep_xlate_walk
             if (is_done) begin
               if (abort_q[w] || abort_now[w]) begin
                 walk_state_q[w] <= W_IDLE;
-              end else if (done_restart) begin
+              end else if (done_restart && !done_withdrawn) begin
                 walk_state_q[w] <= W_START;
                 restart_q[w]    <= 1'b0;
                 stale_q[w]      <= 1'b0;

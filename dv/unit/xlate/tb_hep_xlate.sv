@@ -104,7 +104,7 @@ module tb_hep_xlate
 
   // Without non-posted credits egress takes no read. A read of a function
   // that quiesces or has Bus Master Enable clear is taken at once and
-  // withdrawn, and the tracker ends it with a timeout.
+  // withdrawn, and the tracker ends it as withdrawn.
   logic dut_eg_walk_withdraw;
 
   assign dut_eg_walk_withdraw = eg_walk_valid && (dut_cfg_func_ctrl.quiesce_req[eg_walk.func] ||
@@ -467,7 +467,7 @@ module tb_hep_xlate
           event_out.status      = RD_OK;
           event_out.first_qword = sample_at_issue ? pending_reads[k].data : host.read(addr);
           if (pending_reads[k].withdrawn) begin
-            event_out.status      = RD_TIMEOUT;
+            event_out.status      = RD_WITHDRAWN;
             event_out.first_qword = '0;
           end else if (inject.exists(addr)) begin
             event_out.status      = inject[addr];

@@ -730,3 +730,58 @@ task automatic test_walker_cap();
   expect_true(stalled_walkers_max <= WALKERS / 2, $sformatf(
               "four stalled functions held %0d of %0d walkers", stalled_walkers_max, WALKERS));
 endtask
+
+// ===========================================================================
+// Function reset beside a walker's tag pick
+// ===========================================================================
+
+// A VF reset that also clears Bus Master Enable reaches a walker in the
+// cycle after it picked the tag request of its next level, before the
+// request is shown. The reset's abort answers the walk and the pick is
+// dropped. The bound checkers then see a walker that is aborted and without
+// Bus Master Enable, which must not count as refused. The later rounds land
+// the reset one to three cycles after that point.
+task automatic test_reset_pick();
+  lookup_item item;
+  setup_func(5, 3);
+  latency_of_func[5] = 60;
+  for (int round = 0; round < 4; round++) begin
+    bit [63:0] iova;
+    int        requests;
+    int        took;
+    int        waited;
+    iova = 64'h0000_0000_4000_0000 + 64'(round) * SIZE_2M;
+    host.map(5, iova, 1, PHYS_BASE + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+    requests = requests_of_func[5];
+    item     = make(round % NUM_XL_CLIENTS, 5, iova + 64'h20, 1'b0, 1'b1);
+    issue(item);
+
+    // The control inputs take one cycle more than the done event to reach
+    // the walker, so the reset is set in the cycle after the done is driven
+    waited = 0;
+    @(negedge clk);
+    while (!done_valid && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(done_valid, "first table read of the walk not ended");
+    repeat (round + 1) @(posedge clk);
+    cfg_func_ctrl.quiesce_req[5] = 1'b1;
+    cfg_func_ctrl.bus_master[5]  = 1'b0;
+    wait_done(item);
+    expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+                "round %0d: walk answered %s at the reset", round, item.rsp.status.name()));
+    if (round == 0) begin
+      expect_true(requests_of_func[5] - requests == 1, $sformatf(
+                  "%0d tag requests shown, the dropped pick showed none",
+                  requests_of_func[5] - requests));
+    end
+    reset_funcs(NUM_FUNC'(1) << 5, took);
+    cfg_func_ctrl.bus_master[5] = 1'b1;
+    wait_cycles(20);
+  end
+
+  lookup(0, 5, 64'h0000_0000_4000_0040, 1'b0, item);
+  expect_true(item.rsp.status == XL_OK, $sformatf("walk after the resets answered %s",
+                                                  item.rsp.status.name()));
+endtask

@@ -930,6 +930,140 @@ task automatic test_master_random();
   $display("master_random: %0d walk reads withdrawn", withdrawn_of_func.sum());
 endtask
 
+// A walk read withdrawn at egress ends its walk as VF disabled, also when
+// Bus Master Enable is set again before the read's done reaches the walker.
+// In the second round an invalidation of the page has marked the walk for a
+// restart while its read was held.
+task automatic test_master_withdrawn();
+  lookup_item item;
+  setup_func(5, 3);
+  for (int round = 0; round < 2; round++) begin
+    bit [63:0] iova;
+    bit [31:0] cookie;
+    int        withdrawn;
+    int        disabled_faults;
+    int        read_faults;
+    int        waited;
+    iova = 64'h0000_0000_0030_0000 + 64'(round) * SIZE_2M;
+    host.map(5, iova, 1, PHYS_BASE + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+    withdrawn       = withdrawn_of_func[5];
+    disabled_faults = faults_of[5][XL_VF_DISABLED];
+    read_faults     = faults_of[5][XL_READ_ERROR];
+
+    // Read held at egress, then withdrawn at the clear
+    @(negedge clk);
+    np_block = 1'b1;
+    item     = make(round, 5, iova + 64'h88, 1'b0, 1'b1);
+    issue(item);
+    waited = 0;
+    while (!(eg_walk_valid && eg_walk.func == 5) && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(eg_walk_valid && eg_walk.func == 5, "walk read not presented");
+    if (round == 1) begin
+      invalidate(5, 0, iova, 0, cookie);
+      wait_cycles(30);
+      expect_true(dut.u_walk.restart_q != '0, "the invalidation marked no walk for a restart");
+      expect_true(eg_walk_valid && !item.done, "walk read no longer held");
+    end
+    cfg_func_ctrl.bus_master[5] = 1'b0;
+    waited = 0;
+    while (withdrawn_of_func[5] == withdrawn && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(withdrawn_of_func[5] - withdrawn == 1, "the held read was withdrawn");
+
+    // Set again while the withdrawn read is still open
+    expect_true(pending_reads.size() == 1, "the withdrawn read ended before the set");
+    cfg_func_ctrl.bus_master[5] = 1'b1;
+    @(negedge clk);
+    np_block = 1'b0;
+    wait_done(item);
+    expect_true(item.rsp.status == XL_VF_DISABLED, $sformatf(
+                "round %0d: walk whose read was withdrawn before the set answered %s", round,
+                item.rsp.status.name()));
+    wait_cycles(200);
+    expect_true(faults_of[5][XL_VF_DISABLED] - disabled_faults == 1, $sformatf(
+                "round %0d: %0d fault records of reason VF disabled, one expected", round,
+                faults_of[5][XL_VF_DISABLED] - disabled_faults));
+    expect_true(faults_of[5][XL_READ_ERROR] == read_faults, $sformatf(
+                "round %0d: %0d fault records of reason table read error", round,
+                faults_of[5][XL_READ_ERROR] - read_faults));
+
+    lookup(1, 5, iova + 64'h90, 1'b0, item);
+    expect_true(item.rsp.status == XL_OK, $sformatf("round %0d: walk after the set answered %s",
+                                                    round, item.rsp.status.name()));
+  end
+endtask
+
+// A level read that left before a Bus Master Enable clear times out while the
+// bit is clear. The walk ends as a table read error. An answer given while
+// the bit is still clear takes the function state as any lookup does and is
+// VF disabled (round 0). An answer given after the bit is set again, in the
+// cycle of the done, stays a table read error (round 1).
+task automatic test_master_timeout();
+  lookup_item item;
+  setup_func(5, 3);
+  latency_of_func[5] = 300;
+  for (int round = 0; round < 2; round++) begin
+    bit [63:0]     iova;
+    bit [63:0]     addr;
+    int            reads;
+    int            disabled_faults;
+    int            read_faults;
+    int            waited;
+    xlate_status_e expected;
+    iova = 64'h0000_0000_0050_0000 + 64'(round) * SIZE_2M;
+    host.map(5, iova, 1, PHYS_BASE + 64'(round) * SIZE_4K, 1'b1, 1'b1);
+    addr              = leaf_addr(5, iova, 1);
+    inject[addr]      = RD_TIMEOUT;
+    inject_once[addr] = 1'b0;
+    reads             = reads_of_func[5];
+    disabled_faults   = faults_of[5][XL_VF_DISABLED];
+    read_faults       = faults_of[5][XL_READ_ERROR];
+
+    // Clear once the level-1 read has left, long before it times out
+    item = make(round, 5, iova + 64'h10, 1'b1, 1'b1);
+    issue(item);
+    wait_reads_of(5, reads + 3 - round, 4000);
+    wait_cycles(20);
+    expect_true(!item.done, "walk answered before the clear");
+    cfg_func_ctrl.bus_master[5] = 1'b0;
+    if (round == 1) begin
+      waited = 0;
+      while (!(done_valid && done.status == RD_TIMEOUT) && waited < 1000) begin
+        @(posedge clk);
+        waited++;
+      end
+      expect_true(done_valid && done.status == RD_TIMEOUT, "no timeout done of the walk read");
+      cfg_func_ctrl.bus_master[5] = 1'b1;
+    end
+    wait_done(item);
+    expected = (round == 0) ? XL_VF_DISABLED : XL_READ_ERROR;
+    expect_true(item.rsp.status == expected, $sformatf(
+                "round %0d: walk whose read timed out after the clear answered %s, expected %s",
+                round, item.rsp.status.name(), expected.name()));
+    wait_cycles(200);
+    expect_true(faults_of[5][XL_READ_ERROR] - read_faults == int'(round == 1), $sformatf(
+                "round %0d: %0d fault records of reason table read error", round,
+                faults_of[5][XL_READ_ERROR] - read_faults));
+    expect_true(faults_of[5][XL_VF_DISABLED] - disabled_faults == int'(round == 0), $sformatf(
+                "round %0d: %0d fault records of reason VF disabled", round,
+                faults_of[5][XL_VF_DISABLED] - disabled_faults));
+    inject.delete(addr);
+    inject_once.delete(addr);
+    cfg_func_ctrl.bus_master[5] = 1'b1;
+    wait_cycles(20);
+  end
+
+  latency_of_func[5] = 0;
+  lookup(0, 5, 64'h0000_0000_0050_0018, 1'b1, item);
+  expect_true(item.rsp.status == XL_OK, $sformatf("walk after the set answered %s",
+                                                  item.rsp.status.name()));
+endtask
+
 `include "tb_hep_xlate_protocol.svh"
 
 task automatic run_test(string name);
@@ -966,6 +1100,9 @@ task automatic run_test(string name);
     "master_walk": test_master_walk();
     "master_inval": test_master_inval();
     "master_random": test_master_random();
+    "master_withdrawn": test_master_withdrawn();
+    "master_timeout": test_master_timeout();
+    "reset_pick": test_reset_pick();
     default:      fail($sformatf("unknown test %s", name));
   endcase
 endtask
