@@ -509,6 +509,10 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
        at least the least ``CPL_TIMEOUT`` value held since the timeout has
        passed.
      - new, ``hep_cpl_tracker_props``
+   * - ``p_timeout_after_sent``
+     - Quarantine. The watched tag times out only after its sent notice, and
+       no earlier than the least ``CPL_TIMEOUT`` value held since the notice.
+     - ``assert_timeout_after_sent`` (the sent flag and the notice timing)
    * - ``p_accept_owner``
      - Completion (``cpl_tracker_accept``). Completion data for the watched tag
        is taken only while a read holds it and has not finished.
@@ -531,6 +535,10 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
      - Done (``cpl_tracker_done_sent``). Every finish of the watched tag that
        is not orphaned by a quiesce is reported to its owner in the next cycle.
      - new, ``hep_cpl_tracker_props``
+   * - ``p_drop_status``
+     - Done (``cpl_tracker_done_sent``). A finish of the watched tag carries
+       ``RD_WITHDRAWN`` exactly when egress dropped its read.
+     - ``assert_withdrawn_unsent`` (against the sent flag of the tag)
 
 In simulation the bind watches tag 80, the first descriptor tag, which
 ``cpl_late_reuse`` times out and reuses after its quarantine.
@@ -585,11 +593,12 @@ second took 538 s. The other proofs leave the facts out, because
    * - Notice record
      - The sent bit of the allocated tag matches the sent notice seen by the
        properties, an unsent tag that expects no data was dropped, and a
-       dropped tag holds ``RD_TIMEOUT``.
+       tag holds ``RD_WITHDRAWN`` if and only if it was dropped.
    * - Timeout status
-     - Only the sweep and a drop give ``RD_TIMEOUT``, so no completion finish
-       in the intake delay line or the finish hold carries it, and a tag with
-       that status that was not dropped has timed out after its sent notice.
+     - Only the sweep gives ``RD_TIMEOUT`` and only a drop gives
+       ``RD_WITHDRAWN``, so no completion finish in the intake delay line or
+       the finish hold carries either, and a tag with ``RD_TIMEOUT`` was sent,
+       not dropped, and has timed out after its sent notice.
    * - Finish in flight
      - A finish of the watched tag in the delay line or the hold, or a
        deferred one, belongs to an allocated, finishing tag that was not

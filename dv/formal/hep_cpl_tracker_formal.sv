@@ -237,13 +237,15 @@ module hep_cpl_tracker_formal
               || egress_q[watch_tag] || dut.sent_select_q[watch_tag] || dut.drop_select_q[watch_tag]);
       assert (!dut.tag_q[watch_tag].allocated || !dut.tag_q[watch_tag].expecting
               || (!dut.tag_q[watch_tag].finishing && !dut.tag_q[watch_tag].deferred
-                  && dut.tag_q[watch_tag].status != RD_TIMEOUT));
+                  && dut.tag_q[watch_tag].status != RD_TIMEOUT
+                  && dut.tag_q[watch_tag].status != RD_WITHDRAWN));
 
-      // Only the sweep and a drop end a read with a timeout
-      assert (!dut.finish_hold_q || dut.finish_hold_status_q != RD_TIMEOUT);
-      assert (dut.u_intake.pending_status_q != RD_TIMEOUT);
+      // Only the sweep ends a read with a timeout, and only a drop withdraws one
+      assert (!dut.finish_hold_q || !(dut.finish_hold_status_q inside {RD_TIMEOUT, RD_WITHDRAWN}));
+      assert (!(dut.u_intake.pending_status_q inside {RD_TIMEOUT, RD_WITHDRAWN}));
       for (int d = 0; d < dut.u_intake.DONE_DELAY; d++) begin
-        assert (!dut.u_intake.delay_valid_q[d] || dut.u_intake.delay_status_q[d] != RD_TIMEOUT);
+        assert (!dut.u_intake.delay_valid_q[d]
+                || !(dut.u_intake.delay_status_q[d] inside {RD_TIMEOUT, RD_WITHDRAWN}));
       end
 
       // Watched tag against the record of its notices
@@ -269,12 +271,14 @@ module hep_cpl_tracker_formal
       assert (!(dut.tag_q[watch_tag].allocated && !dut.tag_q[watch_tag].sent
                 && !dut.tag_q[watch_tag].expecting) || u_props.dropped_q);
       assert (!(dut.tag_q[watch_tag].allocated && u_props.dropped_q && !dut.drop_select_q[watch_tag])
-              || (dut.tag_q[watch_tag].status == RD_TIMEOUT && !dut.tag_q[watch_tag].sent
+              || (dut.tag_q[watch_tag].status == RD_WITHDRAWN && !dut.tag_q[watch_tag].sent
                   && !dut.tag_q[watch_tag].expecting));
-      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].status == RD_TIMEOUT
-                && !u_props.dropped_q)
-              || (u_props.sent_q && u_props.timed_out_q && !dut.tag_q[watch_tag].finishing
-                  && !dut.tag_q[watch_tag].deferred));
+      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].status == RD_WITHDRAWN)
+              || (u_props.dropped_q && !dut.tag_q[watch_tag].sent
+                  && !dut.tag_q[watch_tag].expecting));
+      assert (!(dut.tag_q[watch_tag].allocated && dut.tag_q[watch_tag].status == RD_TIMEOUT)
+              || (u_props.sent_q && !u_props.dropped_q && u_props.timed_out_q
+                  && !dut.tag_q[watch_tag].finishing && !dut.tag_q[watch_tag].deferred));
       assert (!u_props.sent_q || u_props.sent_age_q != '0);
       assert (!u_props.timed_out_q || u_props.quarantine_age_q != '0);
     end

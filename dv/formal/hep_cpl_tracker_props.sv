@@ -74,7 +74,7 @@ module hep_cpl_tracker_props
   assign retire_back      = back_retire && back_tag == watch_tag_i;
   assign retire           = retire_scan || retire_back;
   assign finish           = finish_now && finish_tag == watch_tag_i;
-  assign timeout_event    = finish && finish_status == RD_TIMEOUT && !dropped_q;
+  assign timeout_event    = finish && finish_status == RD_TIMEOUT;
   assign watch_free       = tag_free[watch_tag_i];
   assign watch_quarantine = quarantine[watch_tag_i];
 
@@ -210,8 +210,7 @@ module hep_cpl_tracker_props
     || quarantine_age_q >= AGE_W'(least_timeout_q);
 
   // A timeout only on a read that has left, CPL_TIMEOUT or more after its
-  // sent notice. A dropped read is not a timeout of this kind, so it is
-  // never put in quarantine.
+  // sent notice
   assign ok_timeout_after_sent = !rst_n || !timeout_event
     || (sent_q && sent_age_q >= AGE_W'(sent_least_timeout_q));
 
@@ -231,8 +230,8 @@ module hep_cpl_tracker_props
   assign ok_done_once = !rst_n || done_event == '0 || (held_q && !done_q && done_event == owner_q);
   assign ok_done_reported = !rst_n || pf_reset || !report_q || done_event == owner_q;
 
-  // A dropped read ends with RD_TIMEOUT
-  assign ok_drop_status = !rst_n || !(finish && dropped_q) || finish_status == RD_TIMEOUT;
+  // A dropped read ends withdrawn, and no other read does
+  assign ok_drop_status = !rst_n || !finish || (finish_status == RD_WITHDRAWN) == dropped_q;
 
   // Helper invariants of the pair return. It names a TX tag that still holds
   // its read, which has ended and been released or orphaned.

@@ -698,16 +698,17 @@ module hep_cpl_tracker
         end
       end
 
-      // Read sent, or dropped by egress. A dropped read is finished through
-      // the deferred finishes, which hold one per tag, so its done waits for
-      // a free slot and is never lost.
+      // Read sent, or withdrawn by egress. A withdrawn read is finished
+      // through the deferred finishes, which hold one per tag, so its done
+      // waits for a free slot and is never lost. It never reaches the sweep,
+      // so it gets no timeout report and no quarantine.
       for (int t = 0; t < TAGS; t++) begin
         if (sent_take[t]) begin
           tag_q[t].sent <= 1'b1;
         end
         if (drop_take[t]) begin
           tag_q[t].expecting <= 1'b0;
-          tag_q[t].status    <= RD_TIMEOUT;
+          tag_q[t].status    <= RD_WITHDRAWN;
           tag_q[t].finishing <= 1'b1;
           tag_q[t].deferred  <= 1'b1;
         end

@@ -25,6 +25,8 @@ module hep_cpl_tracker_checker
   input logic           [COUNT_W-1:0] outstanding     [          FUNCS],
   input logic                         finish_done_sent,
   input logic                         finish_expecting,
+  input read_status_e                 finish_status,
+  input logic                         finish_sent,
   input logic                         sweep_take,
   input logic           [TAG_INDEX_W-1:0] sweep_tag,
   input logic                         sweep_sent,
@@ -110,6 +112,16 @@ module hep_cpl_tracker_checker
   assert_done_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       finish_now && !sweep_take |-> !finish_expecting);
+
+  // A read that never left ends withdrawn, and only such a read does. Every
+  // timeout comes from the sweep.
+  assert_withdrawn_unsent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_now && !pf_reset |-> (finish_status == RD_WITHDRAWN) == !finish_sent);
+
+  assert_timeout_from_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      finish_now && !pf_reset |-> (finish_status == RD_TIMEOUT) == sweep_take);
 
   // Sent and drop notices. Egress never sends and drops one read, and a
   // dropped read raises no error. The sweep takes a timeout only on a read
@@ -339,6 +351,8 @@ bind hep_cpl_tracker hep_cpl_tracker_checker #(
   .outstanding     (outstanding_q),
   .finish_done_sent(tag_q[finish_index].done_sent),
   .finish_expecting(tag_q[finish_index].expecting),
+  .finish_status   (finish_status),
+  .finish_sent     (tag_q[finish_index].sent),
   .sweep_take      (sweep_take),
   .sweep_tag       (TAG_INDEX_W'(sweep_tag_q)),
   .sweep_sent      (tag_q[sweep_tag_q].sent),

@@ -465,6 +465,7 @@ module tb_hep_cpl_tracker
       FATE_POISON: reads[tag].expected = RD_POISON;
       FATE_UR:     reads[tag].expected = RD_UR;
       FATE_CA:     reads[tag].expected = RD_CA;
+      FATE_UNSENT: reads[tag].expected = RD_WITHDRAWN;
       default:     reads[tag].expected = RD_TIMEOUT;
     endcase
     reads_started++;
@@ -546,9 +547,17 @@ module tb_hep_cpl_tracker
                        cycle - reads[tag].issued);
                 errors++;
               end
+              if (dut.quarantine_q[tag]) begin
+                $error("withdrawn tag %0d in quarantine", tag);
+                errors++;
+              end
             end else if (done[c].status == RD_TIMEOUT) begin
               timeouts_seen++;
               timeouts_by_func[reads[tag].func]++;
+              if (!dut.quarantine_q[tag]) begin
+                $error("timed-out tag %0d not in quarantine", tag);
+                errors++;
+              end
               // Counted from the sent notice, never from the grant
               if (timeout_cycles != 0 && (reads[tag].sent_at == 0
                   || cycle < reads[tag].sent_at + timeout_cycles

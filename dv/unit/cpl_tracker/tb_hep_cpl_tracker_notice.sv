@@ -242,6 +242,8 @@ module tb_hep_cpl_tracker_notice;
     notify(1'b0, 0, 1'b1, tag, dropped_at);
     wait_cycles(DROP_BOUND + 2);
     expect_equal(done_count[tag], 1, "done events after the drop");
+    checks++;
+    if (done_status[tag] != RD_WITHDRAWN) fail($sformatf("dropped read ended %s", done_status[tag].name()));
     expect_equal(timeouts_logged, 0, "timeouts logged after the drop");
     checks++;
     if (outstanding[VF_FUNC] !== 1'b0) fail("dropped read still counted outstanding");
@@ -309,7 +311,7 @@ module tb_hep_cpl_tracker_notice;
       expect_equal(done_count[tags[c]], 1, $sformatf("done events of dropped tag %0d", tags[c]));
       checks++;
       if (done_count[tags[c]] == 1
-          && (done_status[tags[c]] != RD_TIMEOUT || done_at[tags[c]] > dropped_at + DROP_BOUND)) begin
+          && (done_status[tags[c]] != RD_WITHDRAWN || done_at[tags[c]] > dropped_at + DROP_BOUND)) begin
         fail($sformatf("dropped tag %0d: done %s %0d cycles after the notice", tags[c],
                        done_status[tags[c]].name(), done_at[tags[c]] - dropped_at));
       end
@@ -375,13 +377,138 @@ module tb_hep_cpl_tracker_notice;
     expect_equal(done_count[dropped], 1, "done events of the dropped read");
     expect_equal(done_count[kept], 0, "done events of the sent read before its completion");
     checks++;
-    if (done_count[dropped] == 1 && done_status[dropped] != RD_TIMEOUT) fail("dropped read not ended");
+    if (done_count[dropped] == 1 && done_status[dropped] != RD_WITHDRAWN) begin
+      fail($sformatf("dropped read ended %s", done_status[dropped].name()));
+    end
     complete(kept);
     wait_cycles(20);
     expect_equal(done_count[kept], 1, "done events of the sent read");
     checks++;
     if (done_status[kept] != RD_OK) fail($sformatf("sent read ended %s", done_status[kept].name()));
     expect_equal(timeouts_logged + unexpected_logged + other_logged, 0, "AER events");
+  endtask
+
+  // ===========================================================================
+  // Drops during a burst of timeouts
+  // ===========================================================================
+  // Reads sent two cycles apart have equal ages when the sweep reaches them,
+  // so they time out as one burst, one every other cycle. Reads are dropped
+  // and other reads completed during the burst, so that withdrawn finishes
+  // wait behind timeouts and held finishes. Every dropped read must end
+  // withdrawn, outside quarantine and without an AER report, and every timed
+  // read must still end with a timeout, in quarantine.
+
+  task automatic drop_in_timeouts();
+    int     timed    [TIMED_READS];
+    int     dropped  [2 * TIMED_READS];
+    int     completed[TIMED_READS];
+    longint taken_at;
+    longint burst_at;
+    int     behind_timeout;
+    int     behind_hold;
+    bit     watching;
+
+    for (int r = 0; r < TIMED_READS; r++) grant(CPL_CLIENT_QMGR, VF_FUNC, timed[r]);
+    for (int r = 0; r < 2 * TIMED_READS; r++) grant(CPL_CLIENT_DMA_TX, VF_FUNC, dropped[r]);
+    for (int r = 0; r < TIMED_READS; r++) grant(CPL_CLIENT_XLATE, VF_FUNC, completed[r]);
+
+    // Timed reads, then the completed ones half a timeout later
+    for (int r = 0; r < TIMED_READS; r++) notify(1'b1, timed[r], 1'b0, 0, taken_at);
+    wait_cycles(timeout_cycles / 2);
+    for (int r = 0; r < TIMED_READS; r++) notify(1'b1, completed[r], 1'b0, 0, taken_at);
+
+    // Half the drops before the burst
+    for (int r = 0; r < TIMED_READS; r++) notify(1'b0, 0, 1'b1, dropped[r], taken_at);
+
+    behind_timeout = 0;
+    behind_hold    = 0;
+    watching       = 1'b1;
+    fork
+      while (watching) begin
+        @(posedge clk);
+        if (dut.deferred_tags != '0 && dut.sweep_take) behind_timeout++;
+        if (dut.deferred_tags != '0 && !dut.sweep_take && dut.finish_hold_q) behind_hold++;
+      end
+    join_none
+
+    // The rest from the first timeout on, a drop and a completion together,
+    // at one and two cycle gaps so that both phases of the sweep are met
+    while (done_count[timed[0]] == 0) @(posedge clk);
+    burst_at = cycle;
+    for (int r = 0; r < TIMED_READS; r++) begin
+      @(posedge clk);
+      #1;
+      drop_valid          = 1'b1;
+      drop_tag            = TAG_W'(dropped[TIMED_READS+r]);
+      cpl_valid           = 1'b1;
+      cpl_beat            = '0;
+      cpl_beat.sop        = 1'b1;
+      cpl_beat.eop        = 1'b1;
+      cpl_beat.eop_dw     = 4'd4;
+      cpl_beat.data[95:0] = {$urandom(), $urandom(), $urandom()};
+      cpl_hdr             = '0;
+      cpl_hdr.tag         = TAG_W'(completed[r]);
+      cpl_hdr.status      = CPL_SC;
+      cpl_hdr.byte_count  = 12'd8;
+      cpl_hdr.lower_addr  = 7'h08;
+      cpl_hdr.length_dw   = 10'd2;
+      @(posedge clk);
+      #1;
+      drop_valid = 1'b0;
+      cpl_valid  = 1'b0;
+      wait_cycles(r % 2);
+    end
+    wait_cycles(SWEEP_BOUND);
+    watching = 1'b0;
+
+    for (int r = 0; r < TIMED_READS; r++) begin
+      expect_equal(done_count[timed[r]], 1, $sformatf("done events of timed tag %0d", timed[r]));
+      checks++;
+      if (done_status[timed[r]] != RD_TIMEOUT) begin
+        fail($sformatf("timed tag %0d ended %s", timed[r], done_status[timed[r]].name()));
+      end
+      checks++;
+      if (!dut.quarantine_q[timed[r]]) fail($sformatf("timed tag %0d not in quarantine", timed[r]));
+      expect_equal(done_count[completed[r]], 1, $sformatf("done events of tag %0d", completed[r]));
+      checks++;
+      if (done_status[completed[r]] != RD_OK) begin
+        fail($sformatf("completed tag %0d ended %s", completed[r], done_status[completed[r]].name()));
+      end
+    end
+    for (int r = 0; r < 2 * TIMED_READS; r++) begin
+      expect_equal(done_count[dropped[r]], 1, $sformatf("done events of dropped tag %0d", dropped[r]));
+      checks++;
+      if (done_status[dropped[r]] != RD_WITHDRAWN) begin
+        fail($sformatf("dropped tag %0d ended %s", dropped[r], done_status[dropped[r]].name()));
+      end
+      checks++;
+      if (dut.quarantine_q[dropped[r]]) fail($sformatf("dropped tag %0d in quarantine", dropped[r]));
+    end
+    expect_equal(timeouts_logged, TIMED_READS, "timeouts logged");
+    expect_equal(unexpected_logged + other_logged, 0, "other AER events");
+    checks++;
+    if (outstanding[VF_FUNC] !== 1'b0) fail("reads still counted outstanding");
+    checks++;
+    if (behind_timeout == 0 || behind_hold == 0) begin
+      fail($sformatf("withdrawn finishes behind a timeout %0d cycles, behind a held finish %0d",
+                     behind_timeout, behind_hold));
+    end
+    $display("drop_in_timeouts: burst at cycle %0d, withdrawn finishes behind a timeout %0d cycles,",
+             burst_at, behind_timeout, " behind a held finish %0d cycles", behind_hold);
+
+    // Released, the dropped tags return to the pool and the timed ones stay
+    // in quarantine
+    for (int r = 0; r < 2 * TIMED_READS; r++) release_tag_of(CPL_CLIENT_DMA_TX, dropped[r]);
+    for (int r = 0; r < TIMED_READS; r++) release_tag_of(CPL_CLIENT_QMGR, timed[r]);
+    wait_cycles(REUSE_BOUND);
+    for (int r = 0; r < 2 * TIMED_READS; r++) begin
+      checks++;
+      if (!dut.tag_free_q[dropped[r]]) fail($sformatf("released dropped tag %0d not free", dropped[r]));
+    end
+    for (int r = 0; r < TIMED_READS; r++) begin
+      checks++;
+      if (dut.tag_free_q[timed[r]]) fail($sformatf("timed tag %0d free inside its quarantine", timed[r]));
+    end
   endtask
 
   // ===========================================================================
@@ -458,6 +585,7 @@ module tb_hep_cpl_tracker_notice;
     if ($test$plusargs("UNSENT_UNEXPECTED")) unsent_unexpected();
     if ($test$plusargs("DROP_SENT_SAME")) drop_sent_same();
     if ($test$plusargs("RESET_UNSENT")) reset_unsent();
+    if ($test$plusargs("DROP_IN_TIMEOUTS")) drop_in_timeouts();
 
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
