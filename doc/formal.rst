@@ -537,7 +537,9 @@ The harness parameters ``CHECK`` and ``ASSUME`` select the groups.
      - new, ``hep_cpl_tracker_props``
    * - ``p_drop_status``
      - Done (``cpl_tracker_done_sent``). A finish of the watched tag carries
-       ``RD_WITHDRAWN`` exactly when egress dropped its read.
+       ``RD_WITHDRAWN`` exactly when egress dropped its read. A dropped read
+       that ended with ``RD_TIMEOUT`` would fail ``p_timeout_after_sent``,
+       which this proof assumes, so it is caught by the quarantine proof.
      - ``assert_withdrawn_unsent`` (against the sent flag of the tag)
 
 In simulation the bind watches tag 80, the first descriptor tag, which
