@@ -513,7 +513,9 @@ module tb_hep_cpl_tracker_notice;
 
   // ===========================================================================
   // A PF reset frees a read that has not left. Egress sends no notice of it
-  // afterwards, which the checker asserts.
+  // afterwards, which the checker asserts. A dropped read whose finish is
+  // still on its tag at the reset gets no done event, and one that finished
+  // before it ended withdrawn. Neither is put in quarantine.
   // ===========================================================================
 
   task automatic reset_unsent();
@@ -535,6 +537,54 @@ module tb_hep_cpl_tracker_notice;
     end
     expect_equal(done_count[tag], 0, "done events of the reset read");
     expect_equal(timeouts_logged + unexpected_logged + other_logged, 0, "AER events");
+
+    // Drops at 0 to 5 cycles before a PF reset
+    begin
+      int     cut_off;
+      int     finished;
+      longint dropped_at;
+      cut_off  = 0;
+      finished = 0;
+      for (int gap = 0; gap < 6; gap++) begin
+        grant(CPL_CLIENT_QMGR, VF_FUNC, tag);
+        wait_cycles(20);
+        notify(1'b0, 0, 1'b1, tag, dropped_at);
+        wait_cycles(gap);
+        @(posedge clk);
+        #1;
+        cfg_func_ctrl.reset_req[PF_FUNC] = 1'b1;
+        @(posedge clk);
+        #1;
+        cfg_func_ctrl.reset_req[PF_FUNC] = 1'b0;
+        write_timeout(timeout_cycles);
+        wait_cycles(2 * NUM_TAGS + 36);
+        checks++;
+        if (done_count[tag] > 1) fail($sformatf("tag %0d: %0d done events", tag, done_count[tag]));
+        if (done_count[tag] == 0) begin
+          cut_off++;
+        end else begin
+          finished++;
+          checks++;
+          if (done_status[tag] != RD_WITHDRAWN) begin
+            fail($sformatf("tag %0d dropped %0d cycles before a PF reset ended %s", tag, gap,
+                           done_status[tag].name()));
+          end
+        end
+        checks++;
+        if (dut.tag_free_q != '1 || dut.quarantine_q != '0) begin
+          fail($sformatf("tags in use %h, in quarantine %h after a drop and a PF reset",
+                         ~dut.tag_free_q, dut.quarantine_q));
+        end
+      end
+      checks++;
+      if (cut_off == 0 || finished == 0) begin
+        fail($sformatf("of the drops before a PF reset %0d finished and %0d were cut off",
+                       finished, cut_off));
+      end
+      $display("reset_unsent: of the drops before a PF reset %0d finished and %0d were cut off",
+               finished, cut_off);
+    end
+    expect_equal(timeouts_logged + unexpected_logged + other_logged, 0, "AER events after the drops");
   endtask
 
   // ===========================================================================
