@@ -334,6 +334,14 @@ module hep_queue_mgr_order_formal
       assert (!dut.xreq_valid_q || dut.state_q[dut.xreq_record_q] == REC_XREQ);
       assert (!(dut.egress_state_q == EGRESS_READ) || dut.state_q[dut.egress_record_q] == REC_READY);
       assert (!(dut.egress_state_q == EGRESS_REQ) || dut.state_q[dut.egress_record_q] == REC_SEND);
+      assert (!(dut.egress_state_q == EGRESS_REQ)
+              || (dut.egress_req_q.func == dut.func_q[dut.egress_record_q]
+                  && dut.egress_req_q.byte_count
+                     == BYTE_COUNT_W'({dut.count_q[dut.egress_record_q], 4'd0})
+                  && dut.egress_commit_q.record == dut.egress_record_q
+                  && dut.egress_commit_q.ring == dut.ring_q[dut.egress_record_q]
+                  && dut.egress_commit_q.count == dut.count_q[dut.egress_record_q]
+                  && !dut.egress_commit_q.error));
       assert (!watch_busy || (watch_loaded && dut.count_q[watch_record] == watch_count
                               && dut.ring_q[watch_record] == watch_ring));
       assert (watch_state != REC_RESERVED || !watch_loaded

@@ -254,6 +254,7 @@ module hep_queue_mgr_fetch
 
   logic                             issue_found;
   logic           [READ_SLOT_W-1:0] issue_pick;
+  logic           [ READ_SLOTS-1:0] slot_allowed;
   logic           [ READ_SLOTS-1:0] issue_allowed_q;
   logic                             alloc_valid_q;
   logic           [READ_SLOT_W-1:0] alloc_slot_q;
@@ -263,11 +264,15 @@ module hep_queue_mgr_fetch
   egress_req_t                      mrd_q;
 
   always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) slot_allowed[s] = bus_master_padded[func_q[s]];
+  end
+
+  always_comb begin
     issue_found = 1'b0;
     issue_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
       if (state_q[s] == S_ISSUE && issue_allowed_q[s] && !stale_q[s] && !halt_q[s]
-          && !quiesce_padded[func_q[s]]) begin
+          && !quiesce_padded[func_q[s]] && slot_allowed[s]) begin
         issue_found = 1'b1;
         issue_pick  = READ_SLOT_W'(s);
       end
@@ -277,28 +282,19 @@ module hep_queue_mgr_fetch
   // The tag request and the read request are registered whole, so that the
   // ports to the tracker and to egress come straight from registers.
   //
-  // Bus Master Enable is read from its register when the request is loaded,
-  // in parallel with the pick, and again in every cycle the request waits. A
-  // request whose function lost the bit is refused without being shown. A
-  // shown request must be granted in the same cycle, so it is shown only on
-  // the tracker's offer of the last cycle. The tracker withdraws an offer of
-  // this port only after a grant or at a PF reset, and the register keeps
-  // alloc_ready off the path to alloc_valid.
-  logic [READ_SLOTS-1:0] slot_allowed;
-  logic                  pick_allowed;
+  // The pick passes over slots whose function lacks Bus Master Enable, and
+  // such slots fail in place. A loaded request reads the bit again in every
+  // cycle it waits, and is refused without being shown once its function
+  // has lost it. A shown request must be granted in the same cycle, so it is
+  // shown only on the tracker's offer of the last cycle. The tracker
+  // withdraws an offer of this port only after a grant or at a PF reset, and
+  // the register keeps alloc_ready off the path to alloc_valid.
   logic                  alloc_load;
   logic                  alloc_allowed_q;
   logic                  alloc_offer_q;
   logic                  alloc_granted;
   logic                  alloc_refused;
 
-  always_comb begin
-    for (int s = 0; s < READ_SLOTS; s++) begin
-      slot_allowed[s] = bus_master_padded[func_q[s]];
-    end
-  end
-
-  assign pick_allowed  = slot_allowed[issue_pick];
   assign alloc_load    = !alloc_valid_q && !mrd_valid_q && issue_found;
 
   assign alloc_valid   = alloc_valid_q && alloc_allowed_q && alloc_offer_q;
@@ -321,7 +317,7 @@ module hep_queue_mgr_fetch
       mrd_valid_q     <= 1'b0;
     end else begin
       alloc_offer_q <= alloc_ready && !alloc_granted;
-      if (alloc_load) alloc_allowed_q <= pick_allowed;
+      if (alloc_load) alloc_allowed_q <= 1'b1;
       else            alloc_allowed_q <= slot_allowed[alloc_slot_q];
       if (alloc_granted) begin
         alloc_valid_q <= 1'b0;
@@ -701,8 +697,11 @@ module hep_queue_mgr_fetch
             end
           end
           S_ISSUE: begin
+            // The tag is taken whenever the request is shown, so that
+            // alloc_ready reaches only the state and the tagged flag
+            if (alloc_valid && alloc_slot_q == READ_SLOT_W'(s)) tag_q[s] <= alloc_tag;
+
             if (alloc_granted && alloc_slot_q == READ_SLOT_W'(s)) begin
-              tag_q[s]    <= alloc_tag;
               tagged_q[s] <= 1'b1;
               state_q[s]  <= S_ALLOC;
             end else if (alloc_refused && alloc_slot_q == READ_SLOT_W'(s)) begin
@@ -716,7 +715,8 @@ module hep_queue_mgr_fetch
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               state_q[s]  <= S_FREE;
-            end else if (halt_q[s] && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
+            end else if ((halt_q[s] || !slot_allowed[s])
+                         && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               failed_q[s] <= 1'b1;

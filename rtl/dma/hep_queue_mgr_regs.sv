@@ -53,18 +53,31 @@ module hep_queue_mgr_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int q = 0; q < PAIRS; q++) qmap_q[q] <= '0;
-      for (int e = 0; e < MAP_ENTRIES; e++) reverse_q[e] <= '0;
     end else if (clear_all) begin
       for (int q = 0; q < PAIRS; q++) qmap_q[q] <= '0;
-      for (int e = 0; e < MAP_ENTRIES; e++) reverse_q[e] <= '0;
     end else if (qmap_write_valid) begin
       qmap_q[PAIR_W'(qmap_write_pair)] <= qmap_write_value;
-      if (qmap_write_value.valid && 32'(map_index(
-          qmap_write_value.func, qmap_write_value.local_queue
-        )) < MAP_ENTRIES) begin
-        reverse_q[map_index(qmap_write_value.func, qmap_write_value.local_queue)] <=
-          QUEUE_W'(PAIR_W'(qmap_write_pair));
-      end
+    end
+  end
+
+  // The reverse map is cleared from a register in the first cycle after
+  // reset rather than by the reset itself, which keeps its flops off the
+  // reset tree and its recovery check.
+  logic reverse_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reverse_clear_q <= 1'b1;
+    else reverse_clear_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (reverse_clear_q || clear_all) begin
+      for (int e = 0; e < MAP_ENTRIES; e++) reverse_q[e] <= '0;
+    end else if (qmap_write_valid && qmap_write_value.valid
+                 && 32'(map_index(qmap_write_value.func, qmap_write_value.local_queue))
+                    < MAP_ENTRIES) begin
+      reverse_q[map_index(qmap_write_value.func, qmap_write_value.local_queue)] <=
+        QUEUE_W'(PAIR_W'(qmap_write_pair));
     end
   end
 
@@ -103,22 +116,13 @@ module hep_queue_mgr_regs
   end
 
   // ===========================================================================
-  // Decode, stage 1: region and reverse lookup
+  // Decode, stage 1: request register
   // ===========================================================================
 
-  logic                         decode_valid_q;
-  reg_req_t                     decode_req_q;
-  logic                         decode_vf_queue_q;
-  logic     [      QUEUE_W-1:0] decode_pair_q;
-  logic     [LOCAL_QUEUE_W-1:0] decode_local_q;
-  logic                         request_vf_queue;
-  logic     [LOCAL_QUEUE_W-1:0] request_local;
-
-  assign request_vf_queue = mmio_reg_req.vf_bar
-                         && mmio_reg_req.offset[19:13] == '0
-                         && mmio_reg_req.offset[12:0] >= VF_QUEUE_BASE
-                         && mmio_reg_req.offset[12:0] < VF_QUEUE_END;
-  assign request_local = mmio_reg_req.offset[8:6];
+  // The request is registered without an enable and decoded in the next
+  // stage, so that the port reaches the register alone
+  logic     decode_valid_q;
+  reg_req_t decode_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,41 +133,51 @@ module hep_queue_mgr_regs
   end
 
   always_ff @(posedge clk) begin
-    if (mmio_reg_req_valid) begin
-      decode_req_q      <= mmio_reg_req;
-      decode_vf_queue_q <= request_vf_queue;
-      decode_local_q    <= request_local;
-      decode_pair_q     <= mmio_reg_req.offset[12:6];
-      if (request_vf_queue) begin
-        if (32'(map_index(mmio_reg_req.func, request_local)) < MAP_ENTRIES) begin
-          decode_pair_q <= reverse_q[map_index(mmio_reg_req.func, request_local)];
-        end
-      end
-    end
+    decode_req_q <= mmio_reg_req;
   end
 
   // ===========================================================================
-  // Decode, stage 2: operation
+  // Decode, stage 2: reverse lookup and operation
   // ===========================================================================
+
+  logic                     decode_vf_queue;
+  logic [LOCAL_QUEUE_W-1:0] decode_local;
+  logic [      QUEUE_W-1:0] decode_candidate;
+  logic [      QUEUE_W-1:0] decode_pair;
+
+  assign decode_vf_queue = decode_req_q.vf_bar
+                        && decode_req_q.offset[19:13] == '0
+                        && decode_req_q.offset[12:0] >= VF_QUEUE_BASE
+                        && decode_req_q.offset[12:0] < VF_QUEUE_END;
+  assign decode_local = decode_req_q.offset[8:6];
+
+  always_comb begin
+    decode_candidate = '0;
+    if (32'(map_index(decode_req_q.func, decode_local)) < MAP_ENTRIES) begin
+      decode_candidate = reverse_q[map_index(decode_req_q.func, decode_local)];
+    end
+  end
+
+  assign decode_pair = decode_vf_queue ? decode_candidate : decode_req_q.offset[12:6];
 
   reg_op_t next_op;
   logic    vf_owned;
   logic    pf_access;
 
   assign pf_access = !decode_req_q.vf_bar && decode_req_q.func == FUNC_W'(PF_FUNC);
-  assign vf_owned  = qmap_q[PAIR_W'(decode_pair_q)].valid
-                  && qmap_q[PAIR_W'(decode_pair_q)].func == decode_req_q.func
-                  && qmap_q[PAIR_W'(decode_pair_q)].local_queue == decode_local_q;
+  assign vf_owned  = qmap_q[PAIR_W'(decode_pair)].valid
+                  && qmap_q[PAIR_W'(decode_pair)].func == decode_req_q.func
+                  && qmap_q[PAIR_W'(decode_pair)].local_queue == decode_local;
 
   always_comb begin
     next_op           = '0;
     next_op.write     = decode_req_q.write;
     next_op.kind      = REG_ZERO;
-    next_op.pair      = decode_pair_q;
+    next_op.pair      = decode_pair;
     next_op.field     = decode_req_q.offset[5:3];
     next_op.dw_enable = {|decode_req_q.byte_enable[7:4], |decode_req_q.byte_enable[3:0]};
     next_op.wdata     = decode_req_q.wdata;
-    if (decode_vf_queue_q) begin
+    if (decode_vf_queue) begin
       if (vf_owned) next_op.kind = REG_RING;
     end else if (pf_access) begin
       if (decode_req_q.offset >= PF_QMGR_BASE && decode_req_q.offset < QM_RING_END) begin

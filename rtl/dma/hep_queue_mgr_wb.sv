@@ -244,6 +244,28 @@ module hep_queue_mgr_wb
                     && xlate_rsp.ctx < XL_CTX_W'(WB_CTX_BASE + WB_RECORDS);
   assign xrsp_record = WB_RECORD_W'(xlate_rsp.ctx - XL_CTX_W'(WB_CTX_BASE));
 
+  // The translated address reaches its record a cycle after the response,
+  // from a register, so that the port does not drive every record's address
+  // register. The address is first read when the record's write request is
+  // loaded, two cycles after the response at the earliest.
+  logic [    ADDR_W-1:0] xrsp_addr_q;
+  logic [WB_RECORDS-1:0] addr_write_q;
+
+  always_ff @(posedge clk) begin
+    xrsp_addr_q <= xlate_rsp.phys_addr;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_write_q <= '0;
+    end else begin
+      for (int k = 0; k < WB_RECORDS; k++) begin
+        addr_write_q[k] <= xrsp_mine && xrsp_record == WB_RECORD_W'(k) && xlate_rsp.status == XL_OK
+                        && state_q[k] == W_XWAIT && !fault_q[k] && !clear_all;
+      end
+    end
+  end
+
   // ===========================================================================
   // Write request
   // ===========================================================================
@@ -257,6 +279,8 @@ module hep_queue_mgr_wb
 
   egress_state_e                   egress_state_q;
   logic          [WB_RECORD_W-1:0] egress_record_q;
+  egress_req_t                     egress_req_q;
+  commit_t                         egress_commit_q;
   logic          [  PAYLOAD_W-1:0] egress_payload_q;
   logic                            egress_beat_q;
   logic                            egress_two_beats_q;
@@ -326,22 +350,30 @@ module hep_queue_mgr_wb
   end
 
   // The record may be reused once its write is accepted, so the beats keep
-  // their own copy.
+  // their own copy. The request and its commit entry are registered whole
+  // with the payload, so that the egress port comes straight from registers
+  // and the egress ready only chooses the entry that the commit queue takes.
   always_ff @(posedge clk) begin
     if (egress_state_q == E_READ) begin
-      egress_payload_q   <= payload_read_data;
-      egress_two_beats_q <= count_q[egress_record_q] > 4'd4;
+      egress_payload_q          <= payload_read_data;
+      egress_two_beats_q        <= count_q[egress_record_q] > 4'd4;
+      egress_req_q              <= '0;
+      egress_req_q.kind         <= EG_MEM_WR;
+      egress_req_q.func         <= func_q[egress_record_q];
+      egress_req_q.addr         <= addr_q[egress_record_q];
+      egress_req_q.byte_count   <= BYTE_COUNT_W'({count_q[egress_record_q], 4'd0});
+      egress_commit_q.record    <= egress_record_q;
+      egress_commit_q.ring      <= ring_q[egress_record_q];
+      egress_commit_q.count     <= count_q[egress_record_q];
+      egress_commit_q.chunk     <= chunk_q[egress_record_q];
+      egress_commit_q.error     <= 1'b0;
+      egress_commit_q.func      <= func_q[egress_record_q];
+      egress_commit_q.delivered <= delivered_q[egress_record_q];
+      egress_commit_q.outcome   <= CNT_RX_DELIVERED;
     end
   end
 
-  always_comb begin
-    mwr            = '0;
-    mwr.kind       = EG_MEM_WR;
-    mwr.func       = func_q[egress_record_q];
-    mwr.addr       = addr_q[egress_record_q];
-    mwr.byte_count = BYTE_COUNT_W'({count_q[egress_record_q], 4'd0});
-  end
-
+  assign mwr       = egress_req_q;
   assign mwr_valid = egress_state_q == E_REQ;
   assign mwr_data_valid = egress_state_q == E_DATA;
   assign mwr_data.data  = egress_beat_q ? egress_payload_q[PAYLOAD_W-1:DATA_W]
@@ -374,19 +406,24 @@ module hep_queue_mgr_wb
     end
   end
 
+  logic    egress_commit;
+  commit_t fault_commit;
+
+  assign egress_commit = egress_state_q == E_REQ && egress_accept;
+
   always_comb begin
-    logic [WB_RECORD_W-1:0] k;
-    k                 = (egress_state_q == E_REQ && egress_accept) ? egress_record_q : fault_pick;
-    commit_push       = (egress_state_q == E_REQ && egress_accept) || fault_found;
-    commit_new.record = k;
-    commit_new.ring   = ring_q[k];
-    commit_new.count  = count_q[k];
-    commit_new.chunk  = chunk_q[k];
-    commit_new.error  = !(egress_state_q == E_REQ && egress_accept);
-    commit_new.func      = func_q[k];
-    commit_new.delivered = delivered_q[k];
-    commit_new.outcome   = commit_new.error ? outcome_q[k] : CNT_RX_DELIVERED;
+    fault_commit.record    = fault_pick;
+    fault_commit.ring      = ring_q[fault_pick];
+    fault_commit.count     = count_q[fault_pick];
+    fault_commit.chunk     = chunk_q[fault_pick];
+    fault_commit.error     = 1'b1;
+    fault_commit.func      = func_q[fault_pick];
+    fault_commit.delivered = delivered_q[fault_pick];
+    fault_commit.outcome   = outcome_q[fault_pick];
   end
+
+  assign commit_push = egress_commit || fault_found;
+  assign commit_new  = egress_commit ? egress_commit_q : fault_commit;
 
   hep_fifo #(
     .WIDTH($bits(commit_t)),
@@ -484,13 +521,11 @@ module hep_queue_mgr_wb
           end
           W_XWAIT: begin
             if (fault_q[k]) begin
-              if (commit_push && !(egress_state_q == E_REQ && egress_accept)
-                  && fault_pick == WB_RECORD_W'(k)) begin
+              if (commit_push && !egress_commit && fault_pick == WB_RECORD_W'(k)) begin
                 state_q[k] <= W_COMMIT;
               end
             end else if (xrsp_mine && xrsp_record == WB_RECORD_W'(k)) begin
               if (xlate_rsp.status == XL_OK) begin
-                addr_q[k]   <= xlate_rsp.phys_addr;
                 handle_q[k] <= xlate_rsp.handle;
                 if (stop) begin
                   unpin_q[k] <= 1'b1;
@@ -529,7 +564,7 @@ module hep_queue_mgr_wb
           end
           W_SEND: begin
             // The pin is released when egress accepts the write
-            if (egress_state_q == E_REQ && egress_accept && egress_record_q == WB_RECORD_W'(k)) begin
+            if (egress_commit && egress_record_q == WB_RECORD_W'(k)) begin
               unpin_q[k]  <= pinned_q[k];
               pinned_q[k] <= 1'b0;
               state_q[k]  <= W_COMMIT;
@@ -539,6 +574,8 @@ module hep_queue_mgr_wb
             if (record_release && record_release_id == WB_RECORD_W'(k)) state_q[k] <= W_FREE;
           end
         endcase
+
+        if (addr_write_q[k]) addr_q[k] <= xrsp_addr_q;
 
         if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
           ring_q[k]  <= load_q.ring;
