@@ -556,11 +556,14 @@ module tb_queue_mgr
   int   rd_pipe_line [   1];
   bit   rd_pipe_valid[   1];
 
-  // Descriptor tags of the tracker, 32 unless +TAGS sets another count
-  int tag_count;
+  // Descriptor tags of the tracker, 32 unless +TAGS sets another count.
+  // +READ_WITHDRAWN ends failed reads as withdrawn at egress.
+  int           tag_count;
+  read_status_e read_fail_status;
 
   initial begin
     if (!$value$plusargs("TAGS=%d", tag_count)) tag_count = 32;
+    read_fail_status = $test$plusargs("READ_WITHDRAWN") ? RD_WITHDRAWN : RD_UR;
     if (tag_count < 1 || tag_count > TAGS_MAX) begin
       $display("TEST FAILED: +TAGS=%0d outside 1 to %0d", tag_count, TAGS_MAX);
       $finish;
@@ -632,7 +635,7 @@ module tb_queue_mgr
           end else begin
             done_valid       <= 1'b1;
             done.tag         <= TAG_W'(FIRST_TAG + pick);
-            done.status      <= tags[pick].fail_read ? RD_UR : RD_OK;
+            done.status      <= tags[pick].fail_read ? read_fail_status : RD_OK;
             done.first_qword <= '0;
           end
         end
