@@ -238,13 +238,13 @@ module hep_queue_mgr_fetch
     end
   end
 
+  // Fields are taken in every cycle and read only under xrsp_mine, so that
+  // the port's valid does not become their load enable
   always_ff @(posedge clk) begin
-    if (xlate_rsp_valid) begin
-      xrsp_slot     <= READ_SLOT_W'(xlate_rsp.ctx);
-      xrsp_status_q <= xlate_rsp.status;
-      xrsp_addr_q   <= xlate_rsp.phys_addr;
-      xrsp_handle_q <= xlate_rsp.handle;
-    end
+    xrsp_slot     <= READ_SLOT_W'(xlate_rsp.ctx);
+    xrsp_status_q <= xlate_rsp.status;
+    xrsp_addr_q   <= xlate_rsp.phys_addr;
+    xrsp_handle_q <= xlate_rsp.handle;
   end
 
 
@@ -374,10 +374,8 @@ module hep_queue_mgr_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
-      done_event_tag_q    <= done.tag;
-      done_event_status_q <= done.status;
-    end
+    done_event_tag_q    <= done.tag;
+    done_event_status_q <= done.status;
   end
 
   // A tag is held by one slot at most, so the match is one-hot
@@ -673,8 +671,6 @@ module hep_queue_mgr_fetch
           S_XWAIT: begin
             if (xrsp_mine && xrsp_slot == READ_SLOT_W'(s)) begin
               if (xrsp_status_q == XL_OK) begin
-                addr_q[s]   <= xrsp_addr_q;
-                handle_q[s] <= xrsp_handle_q;
                 pinned_q[s] <= 1'b1;
                 if (stop) begin
                   unpin_q[s]  <= 1'b1;
@@ -697,10 +693,6 @@ module hep_queue_mgr_fetch
             end
           end
           S_ISSUE: begin
-            // The tag is taken whenever the request is shown, so that
-            // alloc_ready reaches only the state and the tagged flag
-            if (alloc_valid && alloc_slot_q == READ_SLOT_W'(s)) tag_q[s] <= alloc_tag;
-
             if (alloc_granted && alloc_slot_q == READ_SLOT_W'(s)) begin
               tagged_q[s] <= 1'b1;
               state_q[s]  <= S_ALLOC;
@@ -776,14 +768,35 @@ module hep_queue_mgr_fetch
         endcase
 
         if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
-          ring_q[s]   <= fetch_rec.ring;
-          func_q[s]   <= fetch_rec.func;
-          start_q[s]  <= fetch_rec.start;
-          finish_q[s] <= fetch_rec.finish;
-          count_q[s]  <= fetch_rec.count;
-          chunk_q[s]  <= fetch_rec.chunk;
-          addr_q[s]   <= fetch_rec.addr;
+          ring_q[s] <= fetch_rec.ring;
+          func_q[s] <= fetch_rec.func;
         end
+      end
+    end
+  end
+
+  // Slot fields without a reset are kept apart from the block above, so that
+  // rst_n does not become a load enable of theirs. The tag is taken whenever
+  // the request is shown, so that alloc_ready reaches only the state and the
+  // tagged flag.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      if (state_q[s] == S_XWAIT && xrsp_mine && xrsp_slot == READ_SLOT_W'(s)
+          && xrsp_status_q == XL_OK) begin
+        addr_q[s]   <= xrsp_addr_q;
+        handle_q[s] <= xrsp_handle_q;
+      end
+
+      if (state_q[s] == S_ISSUE && alloc_valid && alloc_slot_q == READ_SLOT_W'(s)) begin
+        tag_q[s] <= alloc_tag;
+      end
+
+      if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
+        start_q[s]  <= fetch_rec.start;
+        finish_q[s] <= fetch_rec.finish;
+        count_q[s]  <= fetch_rec.count;
+        chunk_q[s]  <= fetch_rec.chunk;
+        addr_q[s]   <= fetch_rec.addr;
       end
     end
   end

@@ -72,8 +72,10 @@ module hep_queue_mgr_handout
     end
   end
 
+  // The request is taken in every cycle and read only under intake_valid_q,
+  // so that the port's valid does not become its load enable
   always_ff @(posedge clk) begin
-    if (desc_req_valid && desc_req_ready) intake_q <= desc_req;
+    intake_q <= desc_req;
     if (intake_valid_q) begin
       lookup_ctx_q  <= intake_q.ctx;
       lookup_func_q <= intake_q.func;

@@ -97,7 +97,9 @@ module hep_queue_mgr_prefetch
   endfunction
 
   // The returning line is registered before its buffers are formed, because
-  // the line data arrive late in the cycle
+  // the line data arrive late in the cycle. Its fields are taken in every
+  // cycle and read only under line_valid_q, so that the completion's valid
+  // does not become their load enable.
   logic [      FUNC_W-1:0] line_func_q;
   logic [DESC_ENTRY_W-1:0] line_entry_q[DESC_BATCH];
 
@@ -112,10 +114,8 @@ module hep_queue_mgr_prefetch
   end
 
   always_ff @(posedge clk) begin
-    if (fill_valid && fill_prefetch) line_func_q <= fill_func;
-    for (int lane = 0; lane < DESC_BATCH; lane++) begin
-      if (fill_valid && fill_prefetch && fill_lanes[lane]) line_entry_q[lane] <= fill_entry[lane];
-    end
+    line_func_q  <= fill_func;
+    line_entry_q <= fill_entry;
   end
 
   always_comb begin

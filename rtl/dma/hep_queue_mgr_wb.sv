@@ -504,9 +504,8 @@ module hep_queue_mgr_wb
             end else if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
               if (load_q.unwritten) begin
                 // Released without a translation or a write, as a failed one
-                fault_q[k]   <= 1'b1;
-                outcome_q[k] <= load_q.outcome;
-                state_q[k]   <= W_XWAIT;
+                fault_q[k] <= 1'b1;
+                state_q[k] <= W_XWAIT;
               end else begin
                 state_q[k] <= (load_q.func != FUNC_W'(PF_FUNC)) ? W_XREQ : W_READY;
               end
@@ -526,7 +525,6 @@ module hep_queue_mgr_wb
               end
             end else if (xrsp_mine && xrsp_record == WB_RECORD_W'(k)) begin
               if (xlate_rsp.status == XL_OK) begin
-                handle_q[k] <= xlate_rsp.handle;
                 if (stop) begin
                   unpin_q[k] <= 1'b1;
                   state_q[k] <= W_FREE;
@@ -537,8 +535,7 @@ module hep_queue_mgr_wb
               end else if (stop) begin
                 state_q[k] <= W_FREE;
               end else begin
-                fault_q[k]   <= 1'b1;
-                outcome_q[k] <= fault_counter(xlate_rsp.status);
+                fault_q[k] <= 1'b1;
               end
             end
           end
@@ -555,11 +552,10 @@ module hep_queue_mgr_wb
             end else if (block_q[k]) begin
               // Committed with an error as a translation that faults for a
               // disabled function, so HEAD stays and the ring stops
-              unpin_q[k]   <= pinned_q[k];
-              pinned_q[k]  <= 1'b0;
-              fault_q[k]   <= 1'b1;
-              outcome_q[k] <= CNT_DROP_VF_DISABLED;
-              state_q[k]   <= W_XWAIT;
+              unpin_q[k]  <= pinned_q[k];
+              pinned_q[k] <= 1'b0;
+              fault_q[k]  <= 1'b1;
+              state_q[k]  <= W_XWAIT;
             end
           end
           W_SEND: begin
@@ -575,16 +571,36 @@ module hep_queue_mgr_wb
           end
         endcase
 
-        if (addr_write_q[k]) addr_q[k] <= xrsp_addr_q;
+        if (load_valid_q && load_q.record == WB_RECORD_W'(k)) func_q[k] <= load_q.func;
+      end
+    end
+  end
 
-        if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
-          ring_q[k]  <= load_q.ring;
-          func_q[k]  <= load_q.func;
-          count_q[k]     <= load_q.count;
-          delivered_q[k] <= load_q.delivered;
-          chunk_q[k]     <= load_q.chunk;
-          addr_q[k]  <= load_q.addr;
-        end
+  // Record fields without a reset are kept apart from the block above, so
+  // that rst_n does not become a load enable of theirs. A field written here
+  // out of turn belongs to a record that the block above frees at once.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < WB_RECORDS; k++) begin
+      if (state_q[k] == W_RESERVED && load_valid_q && load_q.record == WB_RECORD_W'(k)
+          && load_q.unwritten) begin
+        outcome_q[k] <= load_q.outcome;
+      end
+
+      if (state_q[k] == W_XWAIT && !fault_q[k] && xrsp_mine && xrsp_record == WB_RECORD_W'(k)) begin
+        if (xlate_rsp.status == XL_OK) handle_q[k] <= xlate_rsp.handle;
+        else outcome_q[k] <= fault_counter(xlate_rsp.status);
+      end
+
+      if (state_q[k] == W_READY && block_q[k]) outcome_q[k] <= CNT_DROP_VF_DISABLED;
+
+      if (addr_write_q[k]) addr_q[k] <= xrsp_addr_q;
+
+      if (load_valid_q && load_q.record == WB_RECORD_W'(k)) begin
+        ring_q[k]      <= load_q.ring;
+        count_q[k]     <= load_q.count;
+        delivered_q[k] <= load_q.delivered;
+        chunk_q[k]     <= load_q.chunk;
+        addr_q[k]      <= load_q.addr;
       end
     end
   end
