@@ -238,13 +238,13 @@ module hep_queue_mgr_fetch
     end
   end
 
+  // Fields are taken in every cycle and read only under xrsp_mine, so that
+  // the port's valid does not become their load enable
   always_ff @(posedge clk) begin
-    if (xlate_rsp_valid) begin
-      xrsp_slot     <= READ_SLOT_W'(xlate_rsp.ctx);
-      xrsp_status_q <= xlate_rsp.status;
-      xrsp_addr_q   <= xlate_rsp.phys_addr;
-      xrsp_handle_q <= xlate_rsp.handle;
-    end
+    xrsp_slot     <= READ_SLOT_W'(xlate_rsp.ctx);
+    xrsp_status_q <= xlate_rsp.status;
+    xrsp_addr_q   <= xlate_rsp.phys_addr;
+    xrsp_handle_q <= xlate_rsp.handle;
   end
 
 
@@ -254,6 +254,7 @@ module hep_queue_mgr_fetch
 
   logic                             issue_found;
   logic           [READ_SLOT_W-1:0] issue_pick;
+  logic           [ READ_SLOTS-1:0] slot_allowed;
   logic           [ READ_SLOTS-1:0] issue_allowed_q;
   logic                             alloc_valid_q;
   logic           [READ_SLOT_W-1:0] alloc_slot_q;
@@ -263,11 +264,15 @@ module hep_queue_mgr_fetch
   egress_req_t                      mrd_q;
 
   always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) slot_allowed[s] = bus_master_padded[func_q[s]];
+  end
+
+  always_comb begin
     issue_found = 1'b0;
     issue_pick  = '0;
     for (int s = READ_SLOTS - 1; s >= 0; s--) begin
       if (state_q[s] == S_ISSUE && issue_allowed_q[s] && !stale_q[s] && !halt_q[s]
-          && !quiesce_padded[func_q[s]]) begin
+          && !quiesce_padded[func_q[s]] && slot_allowed[s]) begin
         issue_found = 1'b1;
         issue_pick  = READ_SLOT_W'(s);
       end
@@ -277,28 +282,19 @@ module hep_queue_mgr_fetch
   // The tag request and the read request are registered whole, so that the
   // ports to the tracker and to egress come straight from registers.
   //
-  // Bus Master Enable is read from its register when the request is loaded,
-  // in parallel with the pick, and again in every cycle the request waits. A
-  // request whose function lost the bit is refused without being shown. A
-  // shown request must be granted in the same cycle, so it is shown only on
-  // the tracker's offer of the last cycle. The tracker withdraws an offer of
-  // this port only after a grant or at a PF reset, and the register keeps
-  // alloc_ready off the path to alloc_valid.
-  logic [READ_SLOTS-1:0] slot_allowed;
-  logic                  pick_allowed;
+  // The pick passes over slots whose function lacks Bus Master Enable, and
+  // such slots fail in place. A loaded request reads the bit again in every
+  // cycle it waits, and is refused without being shown once its function
+  // has lost it. A shown request must be granted in the same cycle, so it is
+  // shown only on the tracker's offer of the last cycle. The tracker
+  // withdraws an offer of this port only after a grant or at a PF reset, and
+  // the register keeps alloc_ready off the path to alloc_valid.
   logic                  alloc_load;
   logic                  alloc_allowed_q;
   logic                  alloc_offer_q;
   logic                  alloc_granted;
   logic                  alloc_refused;
 
-  always_comb begin
-    for (int s = 0; s < READ_SLOTS; s++) begin
-      slot_allowed[s] = bus_master_padded[func_q[s]];
-    end
-  end
-
-  assign pick_allowed  = slot_allowed[issue_pick];
   assign alloc_load    = !alloc_valid_q && !mrd_valid_q && issue_found;
 
   assign alloc_valid   = alloc_valid_q && alloc_allowed_q && alloc_offer_q;
@@ -321,7 +317,7 @@ module hep_queue_mgr_fetch
       mrd_valid_q     <= 1'b0;
     end else begin
       alloc_offer_q <= alloc_ready && !alloc_granted;
-      if (alloc_load) alloc_allowed_q <= pick_allowed;
+      if (alloc_load) alloc_allowed_q <= 1'b1;
       else            alloc_allowed_q <= slot_allowed[alloc_slot_q];
       if (alloc_granted) begin
         alloc_valid_q <= 1'b0;
@@ -378,10 +374,8 @@ module hep_queue_mgr_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
-      done_event_tag_q    <= done.tag;
-      done_event_status_q <= done.status;
-    end
+    done_event_tag_q    <= done.tag;
+    done_event_status_q <= done.status;
   end
 
   // A tag is held by one slot at most, so the match is one-hot
@@ -677,8 +671,6 @@ module hep_queue_mgr_fetch
           S_XWAIT: begin
             if (xrsp_mine && xrsp_slot == READ_SLOT_W'(s)) begin
               if (xrsp_status_q == XL_OK) begin
-                addr_q[s]   <= xrsp_addr_q;
-                handle_q[s] <= xrsp_handle_q;
                 pinned_q[s] <= 1'b1;
                 if (stop) begin
                   unpin_q[s]  <= 1'b1;
@@ -702,7 +694,6 @@ module hep_queue_mgr_fetch
           end
           S_ISSUE: begin
             if (alloc_granted && alloc_slot_q == READ_SLOT_W'(s)) begin
-              tag_q[s]    <= alloc_tag;
               tagged_q[s] <= 1'b1;
               state_q[s]  <= S_ALLOC;
             end else if (alloc_refused && alloc_slot_q == READ_SLOT_W'(s)) begin
@@ -716,7 +707,8 @@ module hep_queue_mgr_fetch
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               state_q[s]  <= S_FREE;
-            end else if (halt_q[s] && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
+            end else if ((halt_q[s] || !slot_allowed[s])
+                         && !(alloc_valid_q && alloc_slot_q == READ_SLOT_W'(s))) begin
               unpin_q[s]  <= pinned_q[s];
               pinned_q[s] <= 1'b0;
               failed_q[s] <= 1'b1;
@@ -776,14 +768,35 @@ module hep_queue_mgr_fetch
         endcase
 
         if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
-          ring_q[s]   <= fetch_rec.ring;
-          func_q[s]   <= fetch_rec.func;
-          start_q[s]  <= fetch_rec.start;
-          finish_q[s] <= fetch_rec.finish;
-          count_q[s]  <= fetch_rec.count;
-          chunk_q[s]  <= fetch_rec.chunk;
-          addr_q[s]   <= fetch_rec.addr;
+          ring_q[s] <= fetch_rec.ring;
+          func_q[s] <= fetch_rec.func;
         end
+      end
+    end
+  end
+
+  // Slot fields without a reset are kept apart from the block above, so that
+  // rst_n does not become a load enable of theirs. The tag is taken whenever
+  // the request is shown, so that alloc_ready reaches only the state and the
+  // tagged flag.
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      if (state_q[s] == S_XWAIT && xrsp_mine && xrsp_slot == READ_SLOT_W'(s)
+          && xrsp_status_q == XL_OK) begin
+        addr_q[s]   <= xrsp_addr_q;
+        handle_q[s] <= xrsp_handle_q;
+      end
+
+      if (state_q[s] == S_ISSUE && alloc_valid && alloc_slot_q == READ_SLOT_W'(s)) begin
+        tag_q[s] <= alloc_tag;
+      end
+
+      if (fetch_rec_valid && fetch_rec.slot == READ_SLOT_W'(s)) begin
+        start_q[s]  <= fetch_rec.start;
+        finish_q[s] <= fetch_rec.finish;
+        count_q[s]  <= fetch_rec.count;
+        chunk_q[s]  <= fetch_rec.chunk;
+        addr_q[s]   <= fetch_rec.addr;
       end
     end
   end
