@@ -75,22 +75,53 @@ module hep_dma_tx
   // ===========================================================================
 
   logic [NUM_FUNC-1:0] tx_port_q;
+  logic                req_valid_q;
+  logic                req_write_q;
+  logic                req_vf_bar_q;
+  logic [        19:0] req_offset_q;
+  logic                req_enable_q;
+  logic                req_data_q;
+  logic                pf_reset_q;
   logic [  FUNC_W-1:0] reg_func;
   logic                reg_hit;
 
-  assign reg_func = mmio_reg_req.offset[9:3];
-  assign reg_hit  = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[19:10] == PORT_REGION) &&
-                    (mmio_reg_req.offset[2:0] == 3'd0) && (reg_func < FUNC_W'(NUM_FUNC));
+  // The request and the PF reset are registered before the decode, because
+  // hold repair pads every input path and the decode into 65 registers no
+  // longer fits in the rest of the input budget. TX_PORT therefore acts one
+  // cycle late, and a write in the cycle of a PF reset is still dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q    <= 1'b0;
+      req_write_q    <= 1'b0;
+      req_vf_bar_q   <= 1'b0;
+      req_offset_q   <= '0;
+      req_enable_q   <= 1'b0;
+      req_data_q     <= 1'b0;
+      pf_reset_q     <= 1'b0;
+    end else begin
+      req_valid_q    <= mmio_reg_req_valid;
+      req_write_q    <= mmio_reg_req.write;
+      req_vf_bar_q   <= mmio_reg_req.vf_bar;
+      req_offset_q   <= mmio_reg_req.offset;
+      req_enable_q   <= mmio_reg_req.byte_enable[0];
+      req_data_q     <= mmio_reg_req.wdata[0];
+      pf_reset_q     <= cfg_func_ctrl.reset_req[PF_FUNC];
+    end
+  end
+
+  assign reg_func = req_offset_q[9:3];
+  assign reg_hit  = !req_vf_bar_q && (req_offset_q[19:10] == PORT_REGION) &&
+                    (req_offset_q[2:0] == 3'd0) && (reg_func < FUNC_W'(NUM_FUNC));
 
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_port_reg
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tx_port_q[f] <= 1'b0;
-      end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
+      end else if (pf_reset_q) begin
         tx_port_q[f] <= 1'b0;
-      end else if (mmio_reg_req_valid && mmio_reg_req.write && reg_hit &&
-                   mmio_reg_req.byte_enable[0] && reg_func == FUNC_W'(f)) begin
-        tx_port_q[f] <= mmio_reg_req.wdata[0];
+      end else if (req_valid_q && req_write_q && reg_hit &&
+                   req_enable_q && reg_func == FUNC_W'(f)) begin
+        tx_port_q[f] <= req_data_q;
       end
     end
   end
@@ -130,8 +161,8 @@ module hep_dma_tx
       reg_mmio_rsp_valid <= 1'b0;
       reg_mmio_rsp       <= '0;
     end else begin
-      reg_mmio_rsp_valid <= mmio_reg_req_valid && !mmio_reg_req.write;
-      if (mmio_reg_req_valid && !mmio_reg_req.write) begin
+      reg_mmio_rsp_valid <= req_valid_q && !req_write_q;
+      if (req_valid_q && !req_write_q) begin
         reg_mmio_rsp.rdata <= reg_hit ? 64'(port_view[reg_func]) : '0;
       end
     end

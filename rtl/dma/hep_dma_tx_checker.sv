@@ -198,14 +198,14 @@ module hep_dma_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     dmatx_xlate_release_valid |-> pin_used_q[dmatx_xlate_release_pin]);
 
-  // One read response for each register read, within the bound
+  // One read response for each register read, two cycles after it
   a_reg_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-    mmio_reg_req_valid && !mmio_reg_req.write |=> reg_mmio_rsp_valid);
+    mmio_reg_req_valid && !mmio_reg_req.write |=> ##1 reg_mmio_rsp_valid);
 
   a_reg_no_extra :
   assert property (@(posedge clk) disable iff (!rst_n) reg_mmio_rsp_valid |-> $past(
-    mmio_reg_req_valid && !mmio_reg_req.write
+    mmio_reg_req_valid && !mmio_reg_req.write, 2
   ));
 
 endmodule
