@@ -325,6 +325,7 @@ module hep_dma_tx
   logic       [       CTX_W-1:0] done_ctx;
   logic       [  PIN_SLOT_W-1:0] done_slot;
   logic                          done_error;
+  logic                          done_withdrawn;
   logic       [    TX_PORTS-1:0] stored_valid;
   logic       [       CTX_W-1:0] stored_ctx         [TX_PORTS];
 
@@ -446,6 +447,7 @@ module hep_dma_tx
       .done_here         (done_valid && (done_ctx == CTX_W'(c))),
       .done_slot         (done_slot),
       .done_error        (done_error),
+      .done_withdrawn    (done_withdrawn),
       .stored_here       (stored_here),
       .handover_here     (handover_here),
       .progress_q        (progress_q[c]),
@@ -510,6 +512,7 @@ module hep_dma_tx
     .done_ctx           (done_ctx),
     .done_slot          (done_slot),
     .done_error         (done_error),
+    .done_withdrawn     (done_withdrawn),
     .share_release_valid(dmatx_cpl_release_valid),
     .share_release_tag  (dmatx_cpl_release_tag[TAG_INDEX_W-1:0]),
     .move_tag           (move_tag),

@@ -33,6 +33,7 @@ module hep_dma_tx_ctx
   input  logic                                done_here,
   input  logic          [     PIN_SLOT_W-1:0] done_slot,
   input  logic                                done_error,
+  input  logic                                done_withdrawn,
   input  logic                                stored_here,
   input  logic                                handover_here,
   output ctx_progress_t                       progress_q,
@@ -178,11 +179,11 @@ module hep_dma_tx_ctx
       p_next.status = DESC_ST_XLATE;
     end
 
-    // The first failure gives the status. Egress withdraws a read of a halted
-    // function, and its done error comes at least 5 cycles after the halt, so
-    // such a frame keeps status 2.
+    // The first failure gives the status. A read that egress withdrew, from a
+    // function in reset or without Bus Master Enable, ends as refused (2)
+    // rather than as a read error (3).
     if (done_here && done_error && p_next.status == DESC_ST_OK) begin
-      p_next.status = DESC_ST_READ_ERROR;
+      p_next.status = done_withdrawn ? DESC_ST_XLATE : DESC_ST_READ_ERROR;
     end
     if (build_done_here) begin
       p_next.building = 1'b0;

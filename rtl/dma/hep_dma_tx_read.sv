@@ -48,6 +48,7 @@ module hep_dma_tx_read
   output logic [       CTX_W-1:0] done_ctx,
   output logic [  PIN_SLOT_W-1:0] done_slot,
   output logic                    done_error,
+  output logic                    done_withdrawn,
 
   // Tags returned to the tracker
   input logic                   share_release_valid,
@@ -461,12 +462,13 @@ module hep_dma_tx_read
   logic [ TAG_INDEX_W-1:0] grant_tag;
   logic [ TAG_INDEX_W-1:0] done_tag;
 
-  assign grant_tag  = cpl_alloc_tag[TAG_INDEX_W-1:0];
-  assign done_tag   = cpl_done_tag;
-  assign done_valid = cpl_done_valid;
-  assign done_ctx   = tag_ctx_q[done_tag];
-  assign done_slot  = tag_slot_q[done_tag];
-  assign done_error = (cpl_done_status != RD_OK);
+  assign grant_tag      = cpl_alloc_tag[TAG_INDEX_W-1:0];
+  assign done_tag       = cpl_done_tag;
+  assign done_valid     = cpl_done_valid;
+  assign done_ctx       = tag_ctx_q[done_tag];
+  assign done_slot      = tag_slot_q[done_tag];
+  assign done_error     = (cpl_done_status != RD_OK);
+  assign done_withdrawn = (cpl_done_status == RD_WITHDRAWN);
 
   always_ff @(posedge clk) begin
     if (alloc_grant) begin
