@@ -51,6 +51,7 @@ module tb_dma_tx
   bit                             odd_test;
   bit                             short_test;
   bit                             withdraw_test;
+  bit                             withdrawn_error_test;
   int unsigned                    withdrawn_reads;
   int unsigned                    frame_size;
   longint unsigned                holdoff_start;
@@ -384,6 +385,11 @@ module tb_dma_tx
       f.error_offset  = $urandom_range(f.length - 1);
       f.error_kind    = read_status_e'($urandom_range(4, 1));
       f.expect_status = DESC_ST_READ_ERROR;
+      // Every second failed read ends as withdrawn, with Bus Master Enable set
+      if (withdrawn_error_test && f.id % 2 == 1) begin
+        f.error_kind    = RD_WITHDRAWN;
+        f.expect_status = DESC_ST_XLATE;
+      end
     end
     descs_made++;
     all_frames.push_back(f);
@@ -1243,6 +1249,7 @@ module tb_dma_tx
     odd_test     = $test$plusargs("odd");
     short_test   = $test$plusargs("short");
     withdraw_test = $test$plusargs("withdraw");
+    withdrawn_error_test = $test$plusargs("withdrawn_error");
     withdrawn_reads = 0;
     quiesce_test = $test$plusargs("quiesce");
     quiesce_hold_test = $test$plusargs("quiesce_hold");
@@ -1477,6 +1484,25 @@ module tb_dma_tx
           crossing[b] != 0 && one_page[b] != 0, $sformatf(
           "offset %0d: %0d frames sent across pages, %0d within one", b, crossing[b], one_page[b]));
       end
+    end
+    if (withdrawn_error_test) begin
+      automatic int unsigned withdrawn_frames = 0;
+      automatic int unsigned failed_frames = 0;
+      foreach (all_frames[i]) begin
+        automatic tx_frame f = all_frames[i];
+        if (f.error_offset >= 0 && f.done_seen && f.error_kind == RD_WITHDRAWN &&
+            f.done_status == DESC_ST_XLATE) begin
+          withdrawn_frames++;
+        end
+        if (f.error_offset >= 0 && f.done_seen && f.error_kind != RD_WITHDRAWN &&
+            f.done_status == DESC_ST_READ_ERROR) begin
+          failed_frames++;
+        end
+      end
+      $display("withdrawn reads: %0d frames ended with status 2, %0d failed reads with status 3",
+               withdrawn_frames, failed_frames);
+      check(withdrawn_frames > 0 && failed_frames > 0,
+            "no frame with a withdrawn read or no frame with a failed read was written back");
     end
     if (ring_test) begin
       $display("ring run: %0d windows of %0d cycles checked", ring_windows, RING_WINDOW);
