@@ -246,7 +246,9 @@ module tb_dma_tx_probe;
   // The function is quiesced and reset again and again while its frames pass
   // through the ports, until the drop scan takes a frame in the cycle that
   // frame is loaded as a port's next frame. The sender must not take a
-  // record that has left.
+  // record that has left. The gap between rounds steps through 23 values,
+  // because with a fixed gap the rounds can keep one phase against the
+  // traffic and never meet a load.
   int unsigned race_seen;
   int unsigned race_rounds;
 
@@ -257,7 +259,7 @@ module tb_dma_tx_probe;
       wait (dut.configured);
       while (race_seen == 0 && race_rounds < RACE_ROUNDS &&
              dut.descs_made + 200 < dut.desc_target) begin
-        repeat (RACE_GAP) @(negedge dut.clk);
+        repeat (RACE_GAP + 13 * (race_rounds % 23)) @(negedge dut.clk);
         dut.quiesce_function(PROBE_FUNC);
         race_rounds++;
       end
