@@ -131,27 +131,33 @@ module hep_dma_tx
   logic [FUNC_SPAN-1:0] func_open;
   logic [FUNC_SPAN-1:0] func_quiesce;
   logic [FUNC_SPAN-1:0] port_view;
-  logic [ NUM_FUNC-1:0] func_open_q;
+  logic [ NUM_FUNC-1:0] func_enable_q;
   logic [ NUM_FUNC-1:0] func_quiesce_q;
   logic [FUNC_SPAN-1:0] func_halt;
   logic [ NUM_FUNC-1:0] func_halt_q;
+  mrrs_e                mrrs_q;
 
-  // Registered at the unit's boundary for timing. A descriptor admitted in
-  // the cycle a quiesce rises was already waiting, which holds off the
-  // acknowledge until its context ends.
+  // Registered at the unit's boundary for timing, each input bit into a flop
+  // of its own. Where several inputs met in one gate before the flop, hold
+  // repair padded each of them and the gate's output as well, and the path
+  // missed setup. A descriptor admitted in the cycle a quiesce rises was
+  // already waiting, which holds off the acknowledge until its context ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      func_open_q    <= '0;
+      func_enable_q  <= '0;
       func_quiesce_q <= '0;
       func_halt_q    <= '0;
+      mrrs_q         <= MRRS_128;
     end else begin
-      func_open_q <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req;
+      func_enable_q  <= cfg_func_ctrl.enable;
       func_quiesce_q <= cfg_func_ctrl.quiesce_req;
       func_halt_q    <= ~cfg_func_ctrl.bus_master;
+      mrrs_q         <= cfg_func_ctrl.mrrs;
     end
   end
 
-  assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};
+  assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}},
+                         func_enable_q & ~func_halt_q & ~func_quiesce_q};
   assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_quiesce_q};
   assign func_halt    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_halt_q};
   assign port_view    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, tx_port_q};
@@ -235,7 +241,7 @@ module hep_dma_tx
     .func_open      (func_open),
     .func_quiesce   (func_quiesce),
     .port_view      (port_view),
-    .mrrs           (cfg_func_ctrl.mrrs),
+    .mrrs           (mrrs_q),
     .desc_valid     (qmgr_dmatx_desc_valid),
     .desc           (qmgr_dmatx_desc),
     .desc_ready     (dmatx_qmgr_desc_ready),
@@ -331,6 +337,26 @@ module hep_dma_tx
 
   logic                          xlate_rsp_in_valid;
   xlate_rsp_t                    xlate_rsp;
+  logic                          done_in_valid;
+  logic       [ TAG_INDEX_W-1:0] done_in_tag;
+  read_status_e                  done_in_status;
+
+  // Done reports are registered at the unit's boundary for timing, the tag
+  // and status without an enable. The valid in the write enable of the done
+  // queue, and the tag through the tag table into a context's progress, did
+  // not fit behind the hold padding of an input.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_in_valid <= 1'b0;
+    end else begin
+      done_in_valid <= cpl_dmatx_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_in_tag    <= cpl_dmatx_done.tag[TAG_INDEX_W-1:0];
+    done_in_status <= cpl_dmatx_done.status;
+  end
 
   // Translation answers are registered at the unit's boundary for timing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -532,9 +558,9 @@ module hep_dma_tx
     .cpl_alloc          (dmatx_cpl_alloc),
     .cpl_alloc_ready    (cpl_dmatx_alloc_ready),
     .cpl_alloc_tag      (cpl_dmatx_alloc_tag),
-    .cpl_done_valid     (cpl_dmatx_done_valid),
-    .cpl_done_tag       (cpl_dmatx_done.tag[TAG_INDEX_W-1:0]),
-    .cpl_done_status    (cpl_dmatx_done.status),
+    .cpl_done_valid     (done_in_valid),
+    .cpl_done_tag       (done_in_tag),
+    .cpl_done_status    (done_in_status),
     .tlptx_req_valid    (dmatx_tlptx_req_valid),
     .tlptx_req          (dmatx_tlptx_req),
     .tlptx_req_ready    (tlptx_dmatx_req_ready),
@@ -578,9 +604,9 @@ module hep_dma_tx
   ) u_move (
     .clk              (clk),
     .rst_n            (rst_n),
-    .done_valid       (cpl_dmatx_done_valid),
-    .done_tag         (cpl_dmatx_done.tag[TAG_INDEX_W-1:0]),
-    .done_ok          (cpl_dmatx_done.status == RD_OK),
+    .done_valid       (done_in_valid),
+    .done_tag         (done_in_tag),
+    .done_ok          (done_in_status == RD_OK),
     .move_tag         (move_tag),
     .move_ctx         (move_ctx),
     .move_port        (move_port),

@@ -131,8 +131,11 @@ module hep_dma_tx_admit
     end
   end
 
+  // The stage loads whenever it is ready, valid or not. The input valid
+  // alone in the enable of every stage flop left too little of the input
+  // budget once hold repair had padded both.
   always_ff @(posedge clk) begin
-    if (desc_ready && desc_valid) begin
+    if (desc_ready) begin
       stage_q.desc   <= desc;
       stage_q.chunks <= CHUNK_COUNT_W'(desc_span >> $clog2(CHUNK_BYTES));
       stage_q.mrrs   <= mrrs_bytes;
@@ -154,6 +157,8 @@ module hep_dma_tx_admit
   intake_t                    park_entry    [TX_PORTS] [  PARK_DEPTH];
   logic    [     COUNT_W-1:0] main_count    [TX_PORTS];
   logic    [PARK_COUNT_W-1:0] park_count    [TX_PORTS];
+  logic    [INTAKE_DEPTH-1:0] main_live     [TX_PORTS];
+  logic    [  PARK_DEPTH-1:0] park_live     [TX_PORTS];
   logic    [    TX_PORTS-1:0] main_fresh;
   logic    [    TX_PORTS-1:0] park_fresh;
   logic    [    TX_PORTS-1:0] park_room;
@@ -180,6 +185,7 @@ module hep_dma_tx_admit
       .remove_slot (main_slot[q]),
       .entries     (main_entry[q]),
       .count       (main_count[q]),
+      .live        (main_live[q]),
       .room        (queue_room[q]),
       .head_fresh  (main_fresh[q])
     );
@@ -195,6 +201,7 @@ module hep_dma_tx_admit
       .remove_slot (park_slot[q]),
       .entries     (park_entry[q]),
       .count       (park_count[q]),
+      .live        (park_live[q]),
       .room        (park_room[q]),
       .head_fresh  (park_fresh[q])
     );
@@ -228,17 +235,20 @@ module hep_dma_tx_admit
     end
     for (int q = 0; q < TX_PORTS; q++) begin
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
-        if (32'(e) < 32'(main_count[q]) && (32'(main_entry[q][e].desc.func) < NUM_FUNC)) begin
+        if (main_live[q][e] && (32'(main_entry[q][e].desc.func) < NUM_FUNC)) begin
           func_waiting[main_entry[q][e].desc.func] = 1'b1;
         end
       end
       for (int e = 0; e < PARK_DEPTH; e++) begin
-        if (32'(e) < 32'(park_count[q]) && (32'(park_entry[q][e].desc.func) < NUM_FUNC)) begin
+        if (park_live[q][e] && (32'(park_entry[q][e].desc.func) < NUM_FUNC)) begin
           func_waiting[park_entry[q][e].desc.func] = 1'b1;
-          if (32'(park_count[q]) >= PARK_HOLD) parked[park_entry[q][e].desc.func] = 1'b1;
+          if (park_live[q][PARK_HOLD-1]) parked[park_entry[q][e].desc.func] = 1'b1;
         end
       end
-      full[q] = (32'(main_count[q]) + 32'(stage_valid_q && stage_port_q == 1'(q)) >= HOLD_LEVEL);
+
+      // At least HOLD_LEVEL in the queue and the stage
+      full[q] = main_live[q][HOLD_LEVEL-1] ||
+                (main_live[q][HOLD_LEVEL-2] && stage_valid_q && stage_port_q == 1'(q));
     end
     for (int f = 0; f < NUM_FUNC; f++) begin
       func_hold[f] = full[port_view[f]] || parked[f];

@@ -49,7 +49,7 @@ module hep_dma_tx_checker
   input logic                          finish_push,
   input logic                          finish_push_ready,
   input logic                          move_done_room,
-  input logic                          cpl_dmatx_done_valid,
+  input logic                          move_done_valid,
   input logic           [         8:0] share_lines_used,
   input logic           [         6:0] share_tags_used
 );
@@ -156,7 +156,7 @@ module hep_dma_tx_checker
   assert property (@(posedge clk) disable iff (!rst_n) alloc_grant |-> issue_push_ready);
 
   a_move_done_room :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_dmatx_done_valid |-> move_done_room);
+  assert property (@(posedge clk) disable iff (!rst_n) move_done_valid |-> move_done_room);
 
   // Reads in flight stay within the TX share of the completion buffer
   a_share_lines :
@@ -252,7 +252,7 @@ bind hep_dma_tx hep_dma_tx_checker u_checker (
   .finish_push              (finish_push),
   .finish_push_ready        (finish_push_ready),
   .move_done_room           (u_move.done_push_ready),
-  .cpl_dmatx_done_valid     (cpl_dmatx_done_valid),
+  .move_done_valid          (u_move.done_valid),
   .share_lines_used         (u_read.lines_used_q),
   .share_tags_used          (u_read.tags_used_q)
 );
