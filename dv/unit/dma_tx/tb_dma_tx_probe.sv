@@ -183,30 +183,49 @@ module tb_dma_tx_probe;
   // ===========================================================================
 
   // A frame dropped because its function quiesces is not counted, whether or
-  // not its reads failed. Both places that drop such frames are watched when
-  // they take one.
+  // not its reads failed. Both places that drop such frames are watched at
+  // the outcome they report, since the record's own count flag still holds
+  // what a send would count.
+  int unsigned           count_drops;
+  logic [TX_PORTS-1:0]   quiesce_pick_q;
+
+  initial count_drops = 0;
+
   for (genvar q = 0; q < TX_PORTS; q++) begin : g_count
     always @(posedge dut.clk) begin
       if (count_test && dut.rst_n) begin
         if (dut.dut.g_port[q].u_port.drop_take &&
-            dut.dut.g_port[q].u_port.drop_rec.count &&
             dut.dut.g_port[q].u_port.drop_rec.status != DESC_ST_OK) begin
+          count_drops++;
+        end
+        if (dut.dut.g_port[q].u_port.u_drop.finish_valid &&
+            dut.dut.g_port[q].u_port.u_drop.finish_rec.count) begin
           violation($sformatf("port %0d drops frame ring %0d index %0d of function %0d with status %0d, counted",
-                              q, dut.dut.g_port[q].u_port.drop_rec.ring,
-                              dut.dut.g_port[q].u_port.drop_rec.index,
-                              dut.dut.g_port[q].u_port.drop_rec.func,
-                              dut.dut.g_port[q].u_port.drop_rec.status));
+                              q, dut.dut.g_port[q].u_port.u_drop.finish_rec.ring,
+                              dut.dut.g_port[q].u_port.u_drop.finish_rec.index,
+                              dut.dut.g_port[q].u_port.u_drop.finish_rec.func,
+                              dut.dut.g_port[q].u_port.u_drop.finish_rec.status));
         end
-        if (dut.dut.g_port[q].u_port.pick_take &&
-            dut.dut.func_quiesce[dut.dut.g_port[q].u_port.pick_rec.func] &&
-            dut.dut.g_port[q].u_port.pick_rec.count &&
-            dut.dut.g_port[q].u_port.pick_rec.status != DESC_ST_OK) begin
+
+        // A failed frame of a quiescing function taken in its turn
+        if (dut.dut.g_port[q].u_port.pick_take) begin
+          quiesce_pick_q[q] <= dut.dut.func_quiesce[dut.dut.g_port[q].u_port.pick_rec.func] &&
+                               dut.dut.g_port[q].u_port.pick_rec.status != DESC_ST_OK;
+          if (dut.dut.func_quiesce[dut.dut.g_port[q].u_port.pick_rec.func] &&
+              dut.dut.g_port[q].u_port.pick_rec.status != DESC_ST_OK) begin
+            count_drops++;
+          end
+        end
+        if (quiesce_pick_q[q] && dut.dut.g_port[q].u_port.u_send.finish_push &&
+            dut.dut.g_port[q].u_port.u_send.finish_push_rec.count) begin
           violation($sformatf("port %0d drops frame ring %0d index %0d of quiescing function %0d in its turn with status %0d, counted",
-                              q, dut.dut.g_port[q].u_port.pick_rec.ring,
-                              dut.dut.g_port[q].u_port.pick_rec.index,
-                              dut.dut.g_port[q].u_port.pick_rec.func,
-                              dut.dut.g_port[q].u_port.pick_rec.status));
+                              q, dut.dut.g_port[q].u_port.u_send.finish_push_rec.ring,
+                              dut.dut.g_port[q].u_port.u_send.finish_push_rec.index,
+                              dut.dut.g_port[q].u_port.u_send.finish_push_rec.func,
+                              dut.dut.g_port[q].u_port.u_send.finish_push_rec.status));
         end
+      end else begin
+        quiesce_pick_q[q] <= 1'b0;
       end
     end
   end
@@ -237,6 +256,7 @@ module tb_dma_tx_probe;
 
   final begin
     if (park_test) $display("probe: %0d admissions passed a parked head below its cap", park_passed);
+    if (count_test) $display("probe: %0d failed frames of a quiescing function dropped", count_drops);
   end
 
   // ===========================================================================
@@ -376,6 +396,8 @@ module tb_dma_tx_probe;
       $display("TEST FAILED (probe: Bus Master Enable was never cleared)");
     end else if (ack_test && !ack_seen && violations == 0) begin
       $display("TEST FAILED (probe: no quiesce acknowledge seen)");
+    end else if (count_test && count_drops == 0 && violations == 0) begin
+      $display("TEST FAILED (probe: no failed frame of a quiescing function was dropped)");
     end else if (race_test && race_seen == 0 && violations == 0) begin
       $display("TEST FAILED (probe: no drop met a load in %0d quiesce rounds)", race_rounds);
     end else if (violations != 0) begin
