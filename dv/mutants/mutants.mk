@@ -9,8 +9,8 @@
 # wall time, so mutant runs get more
 MUTANT_SIM_TIMEOUT ?= 1200
 
-# The proof of M38 splits the TX DMA top into about 3,800 partitions, and on
-# a loaded machine the split alone took 7 minutes, so proofs get more time too
+# An equivalence proof of a mutant splits its unit top into thousands of
+# partitions, which took minutes on a loaded machine, so proofs get more time
 MUTANT_EQY_TIMEOUT ?= 2400
 
 mutants:

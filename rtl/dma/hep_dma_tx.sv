@@ -75,22 +75,53 @@ module hep_dma_tx
   // ===========================================================================
 
   logic [NUM_FUNC-1:0] tx_port_q;
+  logic                req_valid_q;
+  logic                req_write_q;
+  logic                req_vf_bar_q;
+  logic [        19:0] req_offset_q;
+  logic                req_enable_q;
+  logic                req_data_q;
+  logic                pf_reset_q;
   logic [  FUNC_W-1:0] reg_func;
   logic                reg_hit;
 
-  assign reg_func = mmio_reg_req.offset[9:3];
-  assign reg_hit  = !mmio_reg_req.vf_bar && (mmio_reg_req.offset[19:10] == PORT_REGION) &&
-                    (mmio_reg_req.offset[2:0] == 3'd0) && (reg_func < FUNC_W'(NUM_FUNC));
+  // The request and the PF reset are registered before the decode, because
+  // hold repair pads every input path and the decode into 65 registers no
+  // longer fits in the rest of the input budget. TX_PORT therefore acts one
+  // cycle late, and a write in the cycle of a PF reset is still dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q    <= 1'b0;
+      req_write_q    <= 1'b0;
+      req_vf_bar_q   <= 1'b0;
+      req_offset_q   <= '0;
+      req_enable_q   <= 1'b0;
+      req_data_q     <= 1'b0;
+      pf_reset_q     <= 1'b0;
+    end else begin
+      req_valid_q    <= mmio_reg_req_valid;
+      req_write_q    <= mmio_reg_req.write;
+      req_vf_bar_q   <= mmio_reg_req.vf_bar;
+      req_offset_q   <= mmio_reg_req.offset;
+      req_enable_q   <= mmio_reg_req.byte_enable[0];
+      req_data_q     <= mmio_reg_req.wdata[0];
+      pf_reset_q     <= cfg_func_ctrl.reset_req[PF_FUNC];
+    end
+  end
+
+  assign reg_func = req_offset_q[9:3];
+  assign reg_hit  = !req_vf_bar_q && (req_offset_q[19:10] == PORT_REGION) &&
+                    (req_offset_q[2:0] == 3'd0) && (reg_func < FUNC_W'(NUM_FUNC));
 
   for (genvar f = 0; f < NUM_FUNC; f++) begin : g_port_reg
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tx_port_q[f] <= 1'b0;
-      end else if (cfg_func_ctrl.reset_req[PF_FUNC]) begin
+      end else if (pf_reset_q) begin
         tx_port_q[f] <= 1'b0;
-      end else if (mmio_reg_req_valid && mmio_reg_req.write && reg_hit &&
-                   mmio_reg_req.byte_enable[0] && reg_func == FUNC_W'(f)) begin
-        tx_port_q[f] <= mmio_reg_req.wdata[0];
+      end else if (req_valid_q && req_write_q && reg_hit &&
+                   req_enable_q && reg_func == FUNC_W'(f)) begin
+        tx_port_q[f] <= req_data_q;
       end
     end
   end
@@ -100,27 +131,33 @@ module hep_dma_tx
   logic [FUNC_SPAN-1:0] func_open;
   logic [FUNC_SPAN-1:0] func_quiesce;
   logic [FUNC_SPAN-1:0] port_view;
-  logic [ NUM_FUNC-1:0] func_open_q;
+  logic [ NUM_FUNC-1:0] func_enable_q;
   logic [ NUM_FUNC-1:0] func_quiesce_q;
   logic [FUNC_SPAN-1:0] func_halt;
   logic [ NUM_FUNC-1:0] func_halt_q;
+  mrrs_e                mrrs_q;
 
-  // Registered at the unit's boundary for timing. A descriptor admitted in
-  // the cycle a quiesce rises was already waiting, which holds off the
-  // acknowledge until its context ends.
+  // Registered at the unit's boundary for timing, each input bit into a flop
+  // of its own. Where several inputs met in one gate before the flop, hold
+  // repair padded each of them and the gate's output as well, and the path
+  // missed setup. A descriptor admitted in the cycle a quiesce rises was
+  // already waiting, which holds off the acknowledge until its context ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      func_open_q    <= '0;
+      func_enable_q  <= '0;
       func_quiesce_q <= '0;
       func_halt_q    <= '0;
+      mrrs_q         <= MRRS_128;
     end else begin
-      func_open_q <= cfg_func_ctrl.enable & cfg_func_ctrl.bus_master & ~cfg_func_ctrl.quiesce_req;
+      func_enable_q  <= cfg_func_ctrl.enable;
       func_quiesce_q <= cfg_func_ctrl.quiesce_req;
       func_halt_q    <= ~cfg_func_ctrl.bus_master;
+      mrrs_q         <= cfg_func_ctrl.mrrs;
     end
   end
 
-  assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};
+  assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}},
+                         func_enable_q & ~func_halt_q & ~func_quiesce_q};
   assign func_quiesce = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_quiesce_q};
   assign func_halt    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_halt_q};
   assign port_view    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, tx_port_q};
@@ -130,8 +167,8 @@ module hep_dma_tx
       reg_mmio_rsp_valid <= 1'b0;
       reg_mmio_rsp       <= '0;
     end else begin
-      reg_mmio_rsp_valid <= mmio_reg_req_valid && !mmio_reg_req.write;
-      if (mmio_reg_req_valid && !mmio_reg_req.write) begin
+      reg_mmio_rsp_valid <= req_valid_q && !req_write_q;
+      if (req_valid_q && !req_write_q) begin
         reg_mmio_rsp.rdata <= reg_hit ? 64'(port_view[reg_func]) : '0;
       end
     end
@@ -204,7 +241,7 @@ module hep_dma_tx
     .func_open      (func_open),
     .func_quiesce   (func_quiesce),
     .port_view      (port_view),
-    .mrrs           (cfg_func_ctrl.mrrs),
+    .mrrs           (mrrs_q),
     .desc_valid     (qmgr_dmatx_desc_valid),
     .desc           (qmgr_dmatx_desc),
     .desc_ready     (dmatx_qmgr_desc_ready),
@@ -294,11 +331,32 @@ module hep_dma_tx
   logic       [       CTX_W-1:0] done_ctx;
   logic       [  PIN_SLOT_W-1:0] done_slot;
   logic                          done_error;
+  logic                          done_withdrawn;
   logic       [    TX_PORTS-1:0] stored_valid;
   logic       [       CTX_W-1:0] stored_ctx         [TX_PORTS];
 
   logic                          xlate_rsp_in_valid;
   xlate_rsp_t                    xlate_rsp;
+  logic                          done_in_valid;
+  logic       [ TAG_INDEX_W-1:0] done_in_tag;
+  read_status_e                  done_in_status;
+
+  // Done reports are registered at the unit's boundary for timing, the tag
+  // and status without an enable. The valid in the write enable of the done
+  // queue, and the tag through the tag table into a context's progress, did
+  // not fit behind the hold padding of an input.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_in_valid <= 1'b0;
+    end else begin
+      done_in_valid <= cpl_dmatx_done_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_in_tag    <= cpl_dmatx_done.tag[TAG_INDEX_W-1:0];
+    done_in_status <= cpl_dmatx_done.status;
+  end
 
   // Translation answers are registered at the unit's boundary for timing
   always_ff @(posedge clk or negedge rst_n) begin
@@ -415,6 +473,7 @@ module hep_dma_tx
       .done_here         (done_valid && (done_ctx == CTX_W'(c))),
       .done_slot         (done_slot),
       .done_error        (done_error),
+      .done_withdrawn    (done_withdrawn),
       .stored_here       (stored_here),
       .handover_here     (handover_here),
       .progress_q        (progress_q[c]),
@@ -479,6 +538,7 @@ module hep_dma_tx
     .done_ctx           (done_ctx),
     .done_slot          (done_slot),
     .done_error         (done_error),
+    .done_withdrawn     (done_withdrawn),
     .share_release_valid(dmatx_cpl_release_valid),
     .share_release_tag  (dmatx_cpl_release_tag[TAG_INDEX_W-1:0]),
     .move_tag           (move_tag),
@@ -498,9 +558,9 @@ module hep_dma_tx
     .cpl_alloc          (dmatx_cpl_alloc),
     .cpl_alloc_ready    (cpl_dmatx_alloc_ready),
     .cpl_alloc_tag      (cpl_dmatx_alloc_tag),
-    .cpl_done_valid     (cpl_dmatx_done_valid),
-    .cpl_done_tag       (cpl_dmatx_done.tag[TAG_INDEX_W-1:0]),
-    .cpl_done_status    (cpl_dmatx_done.status),
+    .cpl_done_valid     (done_in_valid),
+    .cpl_done_tag       (done_in_tag),
+    .cpl_done_status    (done_in_status),
     .tlptx_req_valid    (dmatx_tlptx_req_valid),
     .tlptx_req          (dmatx_tlptx_req),
     .tlptx_req_ready    (tlptx_dmatx_req_ready),
@@ -544,9 +604,9 @@ module hep_dma_tx
   ) u_move (
     .clk              (clk),
     .rst_n            (rst_n),
-    .done_valid       (cpl_dmatx_done_valid),
-    .done_tag         (cpl_dmatx_done.tag[TAG_INDEX_W-1:0]),
-    .done_ok          (cpl_dmatx_done.status == RD_OK),
+    .done_valid       (done_in_valid),
+    .done_tag         (done_in_tag),
+    .done_ok          (done_in_status == RD_OK),
     .move_tag         (move_tag),
     .move_ctx         (move_ctx),
     .move_port        (move_port),
