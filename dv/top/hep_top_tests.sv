@@ -51,6 +51,7 @@ package hep_top_tests_pkg;
           if (!known) run_edges(name, known);
           if (!known) run_egress(name, known);
           if (!known) run_bus_master(name, known);
+          if (!known) run_flr_walk(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -962,6 +963,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_edges.sv"
 `include "hep_top_tests_egress.sv"
 `include "hep_top_tests_bus_master.sv"
+`include "hep_top_tests_flr_walk.sv"
 
   endclass
 
