@@ -125,7 +125,9 @@
                                   what, index, status));
         env.model.counters[2][outcome.counter]--;
         outcome.counter = CNT_DROP_VF_DISABLED;
-        outcome.kind = OUT_ABORTED;
+        outcome.kind = OUT_DROP;
+        outcome.pair = -1;
+        outcome.index = -1;
         outcome.writeback = 0;
         env.model.count(2, CNT_DROP_VF_DISABLED);
         aborted.push_back(index);
@@ -291,6 +293,7 @@
       env.responder.clear_slow();
       env.enable_function(2);
       env.check_all();
+      sample_coverage();
       env.model.forget_history();
       env.write_descriptor(2, base, 0, buffer_iova, WALKS_BUFFER);
       env.ring_setup(WALKS_PAIR, 0, base, 4, 1, 0);
@@ -301,6 +304,7 @@
       env.wait_quiet(WALKS_WAIT);
       env.check_all();
       expect_register(0, pair_block(WALKS_PAIR) + 20'h10, 1, 64'hFFF, {what, ": RX_HEAD after VF 2 is back"});
+      sample_coverage();
       env.model.forget_history();
 
       // Ring off for the next round
