@@ -52,6 +52,7 @@ package hep_top_tests_pkg;
           if (!known) run_egress(name, known);
           if (!known) run_bus_master(name, known);
           if (!known) run_withdrawn(name, known);
+          if (!known) run_flr_walk(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -964,6 +965,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_egress.sv"
 `include "hep_top_tests_bus_master.sv"
 `include "hep_top_tests_withdrawn.sv"
+`include "hep_top_tests_flr_walk.sv"
 
   endclass
 
