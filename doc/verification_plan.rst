@@ -377,6 +377,14 @@ except ``env_selftest``.
      - TX reads of the PF answered with UR and with CA, then a poisoned memory write to the PF. The Status register sets Received Master Abort, Received Target Abort, Detected Parity Error and, with the error message sent and SERR# Enable set, Signaled System Error, and each clears when written with 1. The same for VF 1 in its own Status register (bit 14 left out), and the PF's bits stay clear after the VF's UR completion.
    * - ``parity_error_response``
      - Two PF TX frames whose buffer read completes with EP, the first with Parity Error Response clear and the second with it set. Detected Parity Error sets after each, and Master Data Parity Error only after the second. Both clear when written with 1.
+   * - ``withdrawn_walk``
+     - Egress credits of 1 non-posted header and data credit. The host keeps every non-posted credit after a PF ring's descriptor read, so the first table read of the walk of VF 1's RX ring page waits at egress. 300 cycles later VF 1's Bus Master Enable is cleared and set again 0 to 10 cycles after the clear, each gap from reset. The table read never leaves, ``RX_CTRL`` reads 80000103h, and exactly one fault record of reason 5 for the ring page is written. After the credits return the PF ring's frames are delivered. Also run in the lite build.
+   * - ``withdrawn_tx_buffer``
+     - As ``withdrawn_walk`` with a TX frame of VF 1 whose buffer read waits at egress. At every gap the read never leaves, the frame is written back with status 2 and no fault record is written, and a later frame is sent. Also run in the lite build.
+   * - ``withdrawn_rx_desc``
+     - As ``withdrawn_walk`` with VF 1's descriptor reads waiting at egress on a translated ring page. At every gap no read of the ring leaves, the ring stops with its error bit and busy clear, and no fault record is written. Also run in the lite build.
+   * - ``vf_flr_walks_0``, ``_100``, ``_200``
+     - Two-level tables with table reads of 1,000 cycles. Four frames of VF 2 (60, 1,500, 400 and 1,000 bytes) arrive on port 0, and VF 2's FLR is written 0 to 300 cycles after the first frame starts, one delay a round, with a whole-function and a page invalidation of VF 2 queued right behind it. Delays 152 to 180 meet the return of a root read. In every round the reset ends within 2,048 cycles of VF 2's last completion, both invalidation records are written within 512 cycles, no fault record is written, every frame counts once, and VF 2 delivers a frame after it is set up again. ``vf_flr_walks_lite`` runs delays 100 to 200 in the lite build. The frames of the sweep all end as VF disabled, so only the frame after the reset exercises delivery.
 
 The tests print ``measure:`` lines for the requirement targets. The table
 below gives what is measured and the target it is compared with. A target
