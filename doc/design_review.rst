@@ -419,8 +419,8 @@ faults of the plan.
    * - DR-59
      - A withdrawn read ends with a timeout status. The walker turns it into reason 4 and writes a fault record with it, and TX DMA completes the frame with status 3, where the specification gives reason 5 and status 2 for a function without Bus Master Enable.
      - medium
-     - TX DMA keeps the first failure of a frame, so a frame halted by the clear keeps status 2. A walk read that fails while the walker's function is without Bus Master Enable ends with reason 5.
-     - ``dv/top`` bme_tx_queue and bme_walk_shown, ``dv/unit/dma_tx`` dma_tx_probe_withdraw, ``dv/unit/xlate`` xlate_master_random and xlate_master_reduced
+     - The completion tracker ends a withdrawn read with a status of its own, apart from a timeout. On it the walker ends the walk with reason 5 and TX DMA gives the frame status 2, however soon the bit is set again, and a read that left and failed stays a read error. The queue manager's read pick passes over slots whose function lacks the bit, and those reads fail in place.
+     - ``dv/top`` bme_tx_queue, bme_walk_shown, withdrawn_walk, withdrawn_tx_buffer and withdrawn_rx_desc, ``dv/unit/cpl_tracker`` cpl_drop_in_timeouts, ``dv/unit/dma_tx`` dma_tx_probe_withdraw and dma_tx_withdrawn_read, ``dv/unit/xlate`` xlate_master_random, xlate_master_reduced, xlate_master_withdrawn and xlate_master_timeout, ``dv/unit/queue_mgr`` qm_errors_withdrawn
    * - DR-60
      - At a PF FLR every unsent read is withdrawn, one a cycle, while completions of other reads finish in every cycle. A done queue of fixed depth either overflows, so a client and the outstanding count of step 3 wait for ever, or holds back the withdrawals at egress.
      - medium
