@@ -215,6 +215,25 @@ module hep_queue_mgr_data
     .write_data_i(base_write_value[63:32])
   );
 
+  // The descriptor store is written a cycle after the line returns, from
+  // registers loaded in every cycle, so that the completion's line data reach
+  // the macros from flops and not through the hold padding of an input. A
+  // descriptor is read only after its read has retired, and the retire queue
+  // shows the read a cycle after this write lands at the earliest.
+  logic [  DESC_BATCH-1:0] store_write_q;
+  logic [     CHUNK_W-1:0] store_chunk_q [DESC_BATCH];
+  logic [DESC_ENTRY_W-1:0] store_entry_q [DESC_BATCH];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) store_write_q <= '0;
+    else        store_write_q <= fill_valid ? fill_lanes : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    store_chunk_q <= fill_chunk;
+    store_entry_q <= fill_entry;
+  end
+
   for (genvar lane = 0; lane < DESC_BATCH; lane++) begin : g_lane
     hep_ram_1r1w #(
       .DEPTH(POOL_CHUNKS),
@@ -224,9 +243,9 @@ module hep_queue_mgr_data
       .read_i      (desc_read),
       .read_addr_i (POOL_W'(desc_read_chunk)),
       .read_data_o (desc_data[lane]),
-      .write_i     (fill_valid && fill_lanes[lane]),
-      .write_addr_i(POOL_W'(fill_chunk[lane])),
-      .write_data_i(fill_entry[lane])
+      .write_i     (store_write_q[lane]),
+      .write_addr_i(POOL_W'(store_chunk_q[lane])),
+      .write_data_i(store_entry_q[lane])
     );
 
     hep_ram_1r1w #(

@@ -348,9 +348,12 @@ module hep_queue_mgr_fetch
     mrd_next.byte_count = BYTE_COUNT_W'({count_q[alloc_slot_q], 4'd0});
   end
 
+  // The read request is loaded in every cycle in which no read waits for
+  // egress, so that alloc_ready does not become its load enable. The grant
+  // cycle is the last such cycle and leaves the granted request.
   always_ff @(posedge clk) begin
     if (alloc_load) alloc_q <= alloc_next;
-    if (alloc_granted) mrd_q <= mrd_next;
+    if (!mrd_valid_q) mrd_q <= mrd_next;
   end
 
   assign mrd       = mrd_q;
@@ -598,6 +601,15 @@ module hep_queue_mgr_fetch
   // Slot state
   // ===========================================================================
 
+  // Slot whose tag request is shown, from registers only
+  logic [READ_SLOTS-1:0] alloc_shown;
+
+  always_comb begin
+    for (int s = 0; s < READ_SLOTS; s++) begin
+      alloc_shown[s] = alloc_valid && alloc_slot_q == READ_SLOT_W'(s) && state_q[s] == S_ISSUE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stale_q  <= '0;
@@ -693,10 +705,8 @@ module hep_queue_mgr_fetch
             end
           end
           S_ISSUE: begin
-            if (alloc_granted && alloc_slot_q == READ_SLOT_W'(s)) begin
-              tagged_q[s] <= 1'b1;
-              state_q[s]  <= S_ALLOC;
-            end else if (alloc_refused && alloc_slot_q == READ_SLOT_W'(s)) begin
+            // The grant is applied after the case
+            if (alloc_refused && alloc_slot_q == READ_SLOT_W'(s)) begin
               // Refused for Bus Master Enable: failed as a read of a
               // disabled function, or dropped if the function is stopping
               unpin_q[s]  <= pinned_q[s];
@@ -771,6 +781,14 @@ module hep_queue_mgr_fetch
           ring_q[s] <= fetch_rec.ring;
           func_q[s] <= fetch_rec.func;
         end
+
+        // Tag grant. A shown request holds its slot in S_ISSUE, where no
+        // other transition is taken, so the grant is the last choice and
+        // alloc_ready meets only this select.
+        if (alloc_shown[s] && alloc_ready) begin
+          tagged_q[s] <= 1'b1;
+          state_q[s]  <= S_ALLOC;
+        end
       end
     end
   end
@@ -787,7 +805,7 @@ module hep_queue_mgr_fetch
         handle_q[s] <= xrsp_handle_q;
       end
 
-      if (state_q[s] == S_ISSUE && alloc_valid && alloc_slot_q == READ_SLOT_W'(s)) begin
+      if (alloc_shown[s]) begin
         tag_q[s] <= alloc_tag;
       end
 

@@ -586,9 +586,15 @@ module hep_queue_mgr_wb
         outcome_q[k] <= load_q.outcome;
       end
 
-      if (state_q[k] == W_XWAIT && !fault_q[k] && xrsp_mine && xrsp_record == WB_RECORD_W'(k)) begin
-        if (xlate_rsp.status == XL_OK) handle_q[k] <= xlate_rsp.handle;
-        else outcome_q[k] <= fault_counter(xlate_rsp.status);
+      // The handle follows the port in every cycle that the record waits for
+      // its translation, and the response that ends the wait leaves it. This
+      // keeps the response's context and status off the handle's load enable.
+      // A record with a release still due is never in this state.
+      if (state_q[k] == W_XWAIT && !fault_q[k]) handle_q[k] <= xlate_rsp.handle;
+
+      if (state_q[k] == W_XWAIT && !fault_q[k] && xrsp_mine && xrsp_record == WB_RECORD_W'(k)
+          && xlate_rsp.status != XL_OK) begin
+        outcome_q[k] <= fault_counter(xlate_rsp.status);
       end
 
       if (state_q[k] == W_READY && block_q[k]) outcome_q[k] <= CNT_DROP_VF_DISABLED;
