@@ -13,7 +13,9 @@ module hep_queue_mgr_fetch_checker
   input logic [ READ_SLOTS-1:0] before_fill,
   input logic [     RING_W-1:0] ring_q         [READ_SLOTS],
   input logic                   fill_valid,
-  input logic [READ_SLOT_W-1:0] fill_slot_q
+  input logic [READ_SLOT_W-1:0] fill_slot_q,
+  input logic                   alloc_valid_q,
+  input logic                   alloc_in_issue
 );
 
   // Issue order of the reads
@@ -45,6 +47,10 @@ module hep_queue_mgr_fetch_checker
   assert_fill_in_issue_order :
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid |-> older_unfilled == '0);
 
+  // A loaded tag request keeps its slot in S_ISSUE, which the grant relies on
+  assert_alloc_slot_in_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid_q |-> alloc_in_issue);
+
 endmodule
 
 bind hep_queue_mgr_fetch hep_queue_mgr_fetch_checker u_fetch_checker (
@@ -55,5 +61,7 @@ bind hep_queue_mgr_fetch hep_queue_mgr_fetch_checker u_fetch_checker (
   .before_fill    (before_fill),
   .ring_q         (ring_q),
   .fill_valid     (fill_valid),
-  .fill_slot_q    (fill_slot_q)
+  .fill_slot_q    (fill_slot_q),
+  .alloc_valid_q  (alloc_valid_q),
+  .alloc_in_issue (state_q[alloc_slot_q] == S_ISSUE)
 );

@@ -576,6 +576,17 @@ module hep_queue_mgr_wb
     end
   end
 
+  // The pin handle follows the port in every cycle that its record waits for
+  // a translation, and the response for the record ends the wait, which
+  // leaves that response's handle. This keeps the response's context and
+  // status off the handle's load enable. A record with a release still due
+  // never waits, so the handle to release is kept.
+  logic [WB_RECORDS-1:0] handle_follows;
+
+  always_comb begin
+    for (int k = 0; k < WB_RECORDS; k++) handle_follows[k] = state_q[k] == W_XWAIT && !fault_q[k];
+  end
+
   // Record fields without a reset are kept apart from the block above, so
   // that rst_n does not become a load enable of theirs. A field written here
   // out of turn belongs to a record that the block above frees at once.
@@ -586,11 +597,7 @@ module hep_queue_mgr_wb
         outcome_q[k] <= load_q.outcome;
       end
 
-      // The handle follows the port in every cycle that the record waits for
-      // its translation, and the response that ends the wait leaves it. This
-      // keeps the response's context and status off the handle's load enable.
-      // A record with a release still due is never in this state.
-      if (state_q[k] == W_XWAIT && !fault_q[k]) handle_q[k] <= xlate_rsp.handle;
+      if (handle_follows[k]) handle_q[k] <= xlate_rsp.handle;
 
       if (state_q[k] == W_XWAIT && !fault_q[k] && xrsp_mine && xrsp_record == WB_RECORD_W'(k)
           && xlate_rsp.status != XL_OK) begin
