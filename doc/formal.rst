@@ -1406,7 +1406,10 @@ checker, which is instance ``u_props``, and a failure of the testbench alone
 is not taken as a catch. The table below gives the result of the last run
 of ``make formal-planted``, in which every fault was caught, with
 ``qm_xreq_fixed`` run alone after it. The two faults of the TX frame-buffer
-pool were added later and run alone, by name.
+pool were added later and run alone, by name. The fault
+``qm_event_error_commit`` (a commit with error advances head) left the list
+when a failed writeback came to stop its ring, which removed its line, so
+``p_event_error`` has no planted fault of its own.
 
 .. list-table::
    :header-rows: 1
@@ -1524,10 +1527,6 @@ pool were added later and run alone, by name.
      - As ``qm_event_at_check``.
      - ``event_qm_traffic_vf``
      - caught by ``u_props``
-   * - ``qm_event_error_commit``
-     - A commit with error advances head and raises the writeback event.
-     - ``queue_mgr_event_bmc``
-     - counterexample of ``p_event_error`` at step 5
    * - ``rx_finish_unsent``
      - A context ends its frame without waiting for its data beats.
      - ``dma_rx_order_bmc``
