@@ -344,7 +344,8 @@ module hep_dma_tx
   // Done reports are registered at the unit's boundary for timing, the tag
   // and status without an enable. The valid in the write enable of the done
   // queue, and the tag through the tag table into a context's progress, did
-  // not fit behind the hold padding of an input.
+  // not fit behind the hold padding of an input. The move takes the
+  // registered done past its empty queue, so it loses no cycle to the flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_in_valid <= 1'b0;

@@ -85,11 +85,13 @@ module hep_dma_tx_admit
   // ===========================================================================
 
   logic                      stage_valid_q;
-  intake_t                   stage_q;
+  tx_desc_t                  stage_desc_q;
+  logic    [            9:0] stage_mrrs_q;
   logic                      stage_port_q;
+  intake_t                   stage_entry;
   logic                      stage_push;
   logic    [            9:0] mrrs_bytes;
-  logic    [FRAME_LEN_W+2:0] desc_span;
+  logic    [FRAME_LEN_W+2:0] stage_span;
   logic    [   TX_PORTS-1:0] queue_room;
 
   always_comb begin
@@ -99,10 +101,6 @@ module hep_dma_tx_admit
       default:  mrrs_bytes = 10'd512;
     endcase
   end
-
-  // Chunks spanned by the buffer, counted from its start rounded down to 64
-  assign desc_span = (FRAME_LEN_W + 3)'(desc.buffer[5:0]) + (FRAME_LEN_W + 3)'(desc.length) +
-                     (FRAME_LEN_W + 3)'(CHUNK_BYTES - 1);
 
   // A descriptor of a quiescing function that waits in the stage leaves it
   // as refused, so it never waits for room in a port queue that its MAC
@@ -127,22 +125,32 @@ module hep_dma_tx_admit
       end else if (stage_reject) begin
         stage_valid_q <= 1'b0;
       end
-      stage_stop_q <= !desc_ready && func_quiesce[stage_q.desc.func];
+      stage_stop_q <= !desc_ready && func_quiesce[stage_desc_q.func];
     end
   end
 
   // The stage loads whenever it is ready, valid or not. The input valid
   // alone in the enable of every stage flop left too little of the input
-  // budget once hold repair had padded both.
+  // budget once hold repair had padded both. The chunk count and the length
+  // check are formed from the registered descriptor for the same reason.
   always_ff @(posedge clk) begin
     if (desc_ready) begin
-      stage_q.desc   <= desc;
-      stage_q.chunks <= CHUNK_COUNT_W'(desc_span >> $clog2(CHUNK_BYTES));
-      stage_q.mrrs   <= mrrs_bytes;
-      stage_q.bad    <= (desc.length == '0) || (desc.length > 16'(MAX_FRAME_BYTES));
-      stage_port_q   <= port_view[desc.func];
+      stage_desc_q <= desc;
+      stage_mrrs_q <= mrrs_bytes;
+      stage_port_q <= port_view[desc.func];
     end
   end
+
+  // Chunks spanned by the buffer, counted from its start rounded down to 64
+  assign stage_span = (FRAME_LEN_W + 3)'(stage_desc_q.buffer[5:0]) +
+                      (FRAME_LEN_W + 3)'(stage_desc_q.length) + (FRAME_LEN_W + 3)'(CHUNK_BYTES - 1);
+
+  assign stage_entry = '{
+      desc: stage_desc_q,
+      chunks: CHUNK_COUNT_W'(stage_span >> $clog2(CHUNK_BYTES)),
+      mrrs: stage_mrrs_q,
+      bad: (stage_desc_q.length == '0) || (stage_desc_q.length > 16'(MAX_FRAME_BYTES))
+    };
 
   // ===========================================================================
   // Port queues and parking
@@ -180,7 +188,7 @@ module hep_dma_tx_admit
       .clk         (clk),
       .rst_n       (rst_n),
       .push_valid  (stage_push && (stage_port_q == 1'(q))),
-      .push_entry  (stage_q),
+      .push_entry  (stage_entry),
       .remove_valid(main_remove[q]),
       .remove_slot (main_slot[q]),
       .entries     (main_entry[q]),
@@ -230,8 +238,8 @@ module hep_dma_tx_admit
     logic [NUM_FUNC-1:0] parked;
     func_waiting = '0;
     parked       = '0;
-    if (stage_valid_q && (32'(stage_q.desc.func) < NUM_FUNC)) begin
-      func_waiting[stage_q.desc.func] = 1'b1;
+    if (stage_valid_q && (32'(stage_desc_q.func) < NUM_FUNC)) begin
+      func_waiting[stage_desc_q.func] = 1'b1;
     end
     for (int q = 0; q < TX_PORTS; q++) begin
       for (int e = 0; e < INTAKE_DEPTH; e++) begin
@@ -566,9 +574,9 @@ module hep_dma_tx_admit
 
   assign reject_port  = reject_ok[reject_prefer_q] ? reject_prefer_q : !reject_prefer_q;
   assign reject_valid = stage_stop || (reject_ok != '0);
-  assign reject_func  = stage_stop ? stage_q.desc.func : reject_entry[reject_port].desc.func;
-  assign reject_ring  = stage_stop ? stage_q.desc.ring : reject_entry[reject_port].desc.ring;
-  assign reject_index = stage_stop ? stage_q.desc.index : reject_entry[reject_port].desc.index;
+  assign reject_func  = stage_stop ? stage_desc_q.func : reject_entry[reject_port].desc.func;
+  assign reject_ring  = stage_stop ? stage_desc_q.ring : reject_entry[reject_port].desc.ring;
+  assign reject_index = stage_stop ? stage_desc_q.index : reject_entry[reject_port].desc.index;
   assign reject_bad   = stage_stop ? 1'b0 : reject_entry[reject_port].bad;
   assign stage_reject = stage_stop && reject_take;
 

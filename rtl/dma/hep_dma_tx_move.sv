@@ -67,13 +67,24 @@ module hep_dma_tx_move
   // Done events
   // ===========================================================================
 
+  logic      done_push;
   logic      done_push_ready;
   done_rec_t done_entry;
+  logic      queue_valid;
+  done_rec_t queue_head;
   logic      done_head_valid;
   done_rec_t done_head;
   logic      done_pop;
 
   assign done_entry = '{tag: done_tag, ok: done_ok};
+
+  // The done arrives from the boundary register, a cycle after the tracker
+  // sent it. When the queue is empty it is offered to M0 in that cycle and
+  // is queued only if M0 does not take it, so the move starts as early as it
+  // did from the unregistered done.
+  assign done_head_valid = queue_valid || done_valid;
+  assign done_head       = queue_valid ? queue_head : done_entry;
+  assign done_push       = done_valid && (queue_valid || !done_pop);
 
   hep_fifo #(
     .WIDTH($bits(done_rec_t)),
@@ -81,12 +92,12 @@ module hep_dma_tx_move
   ) u_done_fifo (
     .clk         (clk),
     .rst_n       (rst_n),
-    .push_valid_i(done_valid),
+    .push_valid_i(done_push),
     .push_ready_o(done_push_ready),
     .push_data_i (done_entry),
-    .pop_valid_o (done_head_valid),
+    .pop_valid_o (queue_valid),
     .pop_ready_i (done_pop),
-    .pop_data_o  (done_head),
+    .pop_data_o  (queue_head),
     .count_o     ()
   );
 
