@@ -128,10 +128,16 @@ ifneq ($(HEP_UNIT),)
 export HOLD_SLACK_MARGIN ?= 10
 endif
 
+# TX DMA aims 20 ps past zero. Its sender's paths into the beat queue met
+# hold by 10 ps at the last repair and still came out 3 ps short at BC.
+ifeq ($(HEP_UNIT),dma_tx)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # These units take a second hold repair after clock tree synthesis, because
 # the first stops at its buffer cap with thousands of ends still short of
 # hold
-ifneq ($(filter $(HEP_UNIT),parser classify port tlp_rx),)
+ifneq ($(filter $(HEP_UNIT),parser classify port tlp_rx dma_tx),)
 export POST_CTS_TCL = $(HEP_ROOT)/syn/hold_repair.tcl
 endif
 
