@@ -120,7 +120,7 @@ The items below are built but not fully checked.
    * - Random seed 5007 with ``+RESET_WEIGHT=6``
      - ``make random SEEDS=1 SEED_BASE=5007 RANDOM_PLUSARGS=+RESET_WEIGHT=6`` at commit e330fff counted one frame of row 2 as dropped for no descriptor where the reference model expected a drop for overflow, after a burst into a full packet buffer. It was not investigated, and the same seed passes on the committed tree.
    * - Completion tracker proofs
-     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the quarantine and retirement groups pass, in 9 to 56 s in the last runs. Since the tracker takes egress's sent and drop notices, the full proof of the done event group (``cpl_tracker_done_sent``) passes in 107 to 446 s, whose spread comes from the time-sliced schedule of its engine. That is too close to its limit of 600 s on a loaded machine, so it is listed in ``FORMAL_NOT_CI`` as well and CI runs its bounded version. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption. Since TX tags retire when their line pairs return and completions with EP, UR or CA raise reports, the full proof ``cpl_tracker_own`` also ends undecided at its limit of 600 s (1,500 s in a longer run that was stopped at frame 23 after 914 s). The report changes alone already stall it. Its bounded version passes to 40 cycles in CI and to 80 cycles in a longer run, and no counterexample was found. It is in ``FORMAL_NOT_CI`` too, so the full quarantine, retirement and done event proofs, which assume the ownership group, rest on properties proved only to 40 cycles.
+     - The six property groups have bounded checks of 40 cycles, which pass. The full proofs of the quarantine and retirement groups pass, in 9 to 56 s in the last runs. Since the tracker takes egress's sent and drop notices, the full proof of the done event group (``cpl_tracker_done_sent``) has passed in 41 to 446 s, whose spread comes from the time-sliced schedule of its engine. That is too close to its limit of 600 s on a loaded machine, so it is listed in ``FORMAL_NOT_CI`` as well and CI runs its bounded version. The full proofs ``cpl_tracker_accept`` and ``cpl_tracker_done_once`` ended undecided after 2,400 s once the grants were registered and the completion header decoded per tag, and again at their limit of 600 s in a later run at a load average near 40. They are listed in ``FORMAL_NOT_CI``, and CI runs ``make formal-ci``, which leaves them out. ``p_accept_owner``, ``p_stray_unexpected`` and ``p_done_once`` are therefore proved only to 40 cycles, and the full proofs that assume them rest on that. The proofs cover one-line, one-beat reads and no PF reset, so reads of several lines, reassembly, the TX share and PF reset are left to simulation. At a one-bit timer, ``p_reuse_after_quarantine`` cannot fail, and the end of a quarantine is covered by the pool and grant properties instead. The full proof of ``p_done_reported`` assumes ``p_done_once``, so it passes with the planted fault ``cpl_done_client``, which breaks that assumption. Since TX tags retire when their line pairs return and completions with EP, UR or CA raise reports, the full proof ``cpl_tracker_own`` also ends undecided at its limit of 600 s (1,500 s in a longer run that was stopped at frame 23 after 914 s). The report changes alone already stall it. Its bounded version passes to 40 cycles in CI and to 80 cycles in a longer run, and no counterexample was found. It is in ``FORMAL_NOT_CI`` too, so the full quarantine, retirement and done event proofs, which assume the ownership group, rest on properties proved only to 40 cycles.
    * - Limits of the pool, order and record bound proofs
      - ``queue_mgr_pool`` is proved at 4 rings and 8 chunks, where a ring holds at most 4 chunks, so the limit of 32 chunks per ring rests on simulation, as do the chunk map path and the chunk named by a writeback commit, which the proof assumes. Its ring pickers are cut, so it shows no progress. The order of data, writeback and message is proved in four parts (``dma_rx_order_bmc``, ``queue_mgr_order``, ``queue_mgr_event``, ``irq_order``), and the RX DMA part is bounded to 22 cycles at two contexts. Their composition rests on the rule that a writeback record holds only descriptors already reported done, which has no proof, and on egress keeping one acceptance order. ``hep_irq`` is proved with one VF only. ``inval_record_bound`` proves the record bound at egress waits of up to 15 cycles. At full size the 512-cycle bound needs egress to take each request and data beat of a record within 30 cycles, which is not proved.
    * - ACL commit proof size
@@ -232,12 +232,12 @@ test in the suite.
      - ``make gate-test GATE_TEST=rx_one_vf`` fails on the netlist of commit 8f659fb (158,281 cycles, 232 errors). From about cycle 30,300, when the frames start, the read controls of port 0's RAM macros are unknown and no frame is delivered. The test passed on the netlist of commit e9d794d, and ``make gate`` (``enum_basic`` and the reset check) passes. Not traced.
    * - Reset behind another function's read
      - A read that TX DMA or the translation unit's walker queues behind a read of another function is presented only after that read has left. While the host withholds non-posted credits, a reset of the first function therefore waits for them, as the Resets section states. Reads at the head of a source are withdrawn. Found by review, not tested.
-   * - Walk read withdrawn across a short clear
-     - A walk read withdrawn at egress ends with reason 5 when the walker's function is still without Bus Master Enable as its failure arrives, about 5 cycles after the withdrawal. If software sets the bit again within those cycles, the walk ends with reason 4 (table read error) instead. Found by reasoning, not tested.
    * - Sent notice at the end of a PF reset
      - A read whose sent notice reaches the completion tracker in the last cycle of a PF reset is taken after the reset, finds its tag freed and is ignored, so its tag escapes the quarantine. A read cannot leave during a PF reset while egress withdraws the reads of every quiescing function, so this needs a fault elsewhere. Found by reasoning, not tested.
-   * - Failed TX frame counted at a quiesce drop
-     - ``dma_tx_probe_count_b`` (``dv/unit/dma_tx``, seed 322, xfail) sees a frame of a quiescing function that already holds status 2 or 3 dropped by its port and counted, where a frame dropped because its function quiesces is not counted. ``dma_tx_probe_count`` (seed 318) passes, and the probe fails at seeds 319, 322, 323 and 324 on the RTL before the present changes as well, so the fault is older than them. Not traced.
+   * - A known failure that does not build
+     - ``dv/run_tests.sh`` counts a row marked xfail as a known failure whenever its run fails, also when the testbench does not compile or the simulator stops before the test starts, so a broken known-issue test still passes ``make test``. Seen once while a new test file was written, with a task name taken twice. Not changed.
+   * - Planted faults with an absolute build folder
+     - ``dv/formal/run_planted.sh`` run with an absolute ``HEP_BUILD`` builds a wrong path for the faulty copy and reports every fault as missed after 0 s. ``make formal-planted`` with the default relative build folder is not affected. Not changed.
    * - Counts at the end of a reset
      - The queue manager can count a frame that RX DMA reports after the queue manager's quiesce acknowledge a few cycles after the quiesce point, always before its reset acknowledge. A count still in the queue manager's output register when the counter unit starts the clear of a PF FLR is taken after the clear, and then shows one VF disabled frame in the cleared row. The other count sources behave in the same way. Found by reasoning, not reproduced.
    * - Flush pick of the queue manager's counts
