@@ -213,6 +213,15 @@ the registered read address into the packet buffer macros, then -166.6 ps in
 the translation unit's restart flags, -144.1 ps in TX DMA's ring cap fit
 flags, -119.9 ps in the queue manager's held counts, -110.6 ps into the
 counter unit's carry and -12.3 ps into the completion tracker's tag entries.
+
+The default build of the present RTL, synthesized by ``make gate`` at commit
+bb0cc41, gives 2,542,358 cells (547,666 registers) and meets the clock by
+124 ps by the estimate. It has 346 negative endpoints timed with ideal
+clocks, in TX DMA (252), the completion tracker (82), the translation unit
+(7) and the counter unit (5), worst -171.2 ps into the counter unit's carry,
+-116.1 ps into a TX context's progress, -72.6 ps into the tracker's tag
+entries and -71.9 ps into the walkers' stale flags. The ports and the queue
+manager have none.
 The tables of endpoints below are of commit 394c014.
 
 In the whole design the unit ports are inner nets, so the port budgets do not
@@ -615,50 +624,67 @@ unit testbench at this size use only tags, lines and functions within it.
 Layouts of the present RTL
 --------------------------
 
-Eight units changed with the Bus Master Enable checks of every request
-source, the withdrawal of reads at egress, the completion timeout counted
-from a read's departure, the precedence of Unsupported Request and the
-attributes of completions. Each was laid out again under the present port
-budgets (``make pnr-UNIT``) and its routed netlist proved equal to the RTL of
-the same commit (``make equiv-UNIT``), from the sources of commit 64b99cc
-(``hep_tlp_rx``, ``hep_cfg_space``, ``hep_irq``, ``hep_cpl_tracker``),
-734f65b (``hep_tlp_tx``), ddee04b (``hep_queue_mgr``) and 8f659fb
-(``hep_xlate``, ``hep_dma_tx``). Later commits change only the bound
-checkers of these units, which synthesis does not read. The table below
-gives the results, counted as in the tables that follow. Six units pass and
-every proof passes.
+Four units changed after the layouts of the Bus Master Enable checks: the
+completion tracker and the translation unit for the status of a withdrawn
+read, and the queue manager and TX DMA for their input and output paths. Each
+was laid out again under the present port budgets (``make pnr-UNIT``) and its
+routed netlist proved equal to its RTL (``make equiv-UNIT``), from the
+sources of commit baa0986 (``hep_cpl_tracker``), f0b5899 (``hep_xlate``),
+4984c63 (``hep_queue_mgr``, proved against 7a826e0, which adds only bound
+checkers) and ed8396d (``hep_dma_tx``). The other four rows are of the
+layouts at commits 64b99cc (``hep_cfg_space``, ``hep_tlp_rx``, ``hep_irq``)
+and 734f65b (``hep_tlp_tx``), whose RTL has not changed since. The table
+below gives the results, counted as in the tables that follow. Seven units
+pass and every proof passes.
 
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
 Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
 hep_cfg_space    full        14,163     25,191   27,205/27,205    0    248.7     73.0     596.4     8.6      pass    pass (8 s)
 hep_tlp_rx       full        23,382     41,569   42,510/42,510    0    256.8     63.2     572.8     6.1      pass    pass (8 s)
 hep_tlp_tx       full        33,144     60,224   68,049/68,049    0    20.9      71.0     493.6     6.3      pass    pass (13 s)
 hep_irq          16 VFs      33,535     52,928   53,483/53,483    0    39.9      59.0     466.9     1.0      pass    pass (36 s)
-hep_cpl_tracker  32 tags     39,126     66,921   70,016/70,016    0    21.1      50.0     453.6     6.0      pass    pass (35 s)
-hep_xlate        4 walkers   69,320     104,404  105,878/105,878  0    68.0      74.5     489.5     8.9      pass    pass (76 s)
-hep_queue_mgr    8 pairs     150,238    236,602  241,660/241,660  0    -147.1    41.3     323.2     -3.1     fail    pass (72 s)
-hep_dma_tx       reduced     183,131    288,447  293,209/293,209  0    -118.1    45.9     411.9     -0.2     fail    pass (77 s)
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+hep_cpl_tracker  32 tags     38,080     67,983   71,090/71,090    0    28.2      59.9     449.9     4.9      pass    pass (34 s)
+hep_xlate        4 walkers   69,773     104,284  105,759/105,759  0    113.4     74.0     510.4     8.7      pass    pass (51 s)
+hep_queue_mgr    8 pairs     148,558    220,779  225,847/225,847  0    58.0      70.5     490.4     1.2      pass    pass (154 s)
+hep_dma_tx       reduced     182,644    303,759  308,495/308,495  0    -3.8      77.2     405.9     13.4     fail    pass (160 s)
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
 
-``hep_irq`` now meets WC setup, which it missed by 15.8 ps at commit 2c5b50a.
-The two misses lie on the paths that missed before, now by more:
+The proof times of the last four rows are those of the whole make target,
+its synthesis of the reference included.
 
-* ``hep_queue_mgr`` misses WC setup by 147.1 ps over 1,776 endpoints, worst
-  at its writeback request outputs (``qmgr_tlptx_wb``, against their
-  889 ps) and the writeback address registers (``u_wb.addr_q``,
-  -125.2 ps), and recovery from ``rst_n`` by 46.0 ps at the register
-  decode's reverse map (``u_regs.reverse_q``). It misses BC hold by 3.1 ps
-  at the write data of two done-descriptor register files
-  (``u_data.g_lane[5].u_done``).
-* ``hep_dma_tx`` misses WC setup by 118.1 ps over 142 endpoints, worst from
-  ``mmio_reg_req`` into ``tx_port_q``, the input path that hold repair pads,
-  and BC hold by 0.2 ps at one write data pin of a frame buffer bank. A
-  second run with another placement seed (``OR_SEED=7`` on the command line,
-  not kept) ended at -118.7 ps and -0.2 ps.
+No input port of the queue manager reaches a register's load enable or a
+macro pin. The descriptor fetch loads its read request in every cycle in
+which no read waits for egress and applies a tag grant as the last choice of
+a slot's state. A writeback record takes its pin handle from the translation
+port in every cycle in which it waits for its translation, and its write
+request to egress comes from registers. The descriptor store is written from
+registers one cycle after the line returns, and a descriptor is read only
+after its read has retired. A register without a reset kept in a block with
+an asynchronous reset takes ``rst_n`` as its load enable, which puts the
+reset on a data path, so such registers sit in blocks of their own.
 
-The proofs took 8 to 77 s each. The references hold unknowns only of the
-kinds given in section Equivalence.
+TX DMA takes the register request, each bit of ``cfg_func_ctrl`` and the
+completion tracker's done report into registers at its boundary, because
+hold repair pads every input path and then the output of any gate that joins
+two inputs. ``TX_PORT`` therefore takes effect one cycle after its write, and
+a read of it answers two cycles after the request. The move takes the
+registered done at once when its queue is empty, so a read's move starts in
+the cycle after its done, as it did before the register. The chunk count and length check of a descriptor
+are formed from the intake register on the way into the port queue. The
+unit is laid out with a hold margin of 20 ps and a second hold repair after
+clock tree synthesis, because its first repair stopped at its buffer cap and
+paths that had just met hold lost up to 13 ps in the setup pass and routing
+after the last repair.
+
+``hep_dma_tx`` misses WC setup by 3.8 ps at three outputs of
+``dmatx_qmgr_func_hold`` (against their 889 ps), whose logic from the
+parking queues follows about 365 ps of clock tree. A version that decoded
+each waiting descriptor's function at the intake met those outputs but
+missed by 35.1 ps on the ready inputs ``qmgr_dmatx_done_ready``,
+``cpl_dmatx_alloc_ready`` and ``xlate_dmatx_req_ready``, which meet logic
+ahead of their registers, so it was not kept. ``hep_queue_mgr`` has 1.2 ps
+of BC hold left, at the write address of its descriptor store macros.
 
 Layouts under the present budgets
 ---------------------------------
@@ -1145,17 +1171,17 @@ ports and parameters of ``hep_top``, so the top-level testbench runs
 unchanged. Every flop starts at x, and delays and timing checks are off.
 
 The table below gives the two runs of ``make gate`` from the sources of
-commit 8f659fb, and one further test, which took the same netlist as it
-stood (make's ``-o``). The netlist has 2,531,839 cells (547,575 registers),
-and ``make gate`` took 301 s of wall time, most of it synthesis. Wall times
-of the runs include compilation.
+commit bb0cc41, whose netlist has 2,542,358 cells (547,666 registers), and
+one further test on the netlist of commit 8f659fb (2,531,839 cells), which
+took that netlist as it stood (make's ``-o``). Wall times of the runs
+include compilation.
 
 ===================  ===========================================  ======  =============  ======
 Target               Run                                          Cycles  Wall time (s)  Result
 ===================  ===========================================  ======  =============  ======
-``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,790   29             pass
+``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,790   33             pass
                      201, 1,238 checks
-``make gate-reset``  reset held 16 cycles, outputs read in the    274     6              pass
+``make gate-reset``  reset held 16 cycles, outputs read in the    274     14             pass
                      256 cycles after its release
 ``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     158,281 1,187          fail
                      seed 202, 4,434 checks, 232 errors

@@ -32,19 +32,19 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - Every unit is laid out under the present port budgets (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. The eight units of the Bus Master Enable and held read changes were laid out again on their present RTL (commits 64b99cc, 734f65b, ddee04b and 8f659fb), the other eight at commit 2c5b50a. Every net is routed with no router DRC violation in all 16. Twelve pass at WC and BC. Four miss. ``hep_queue_mgr`` (8 pairs) misses WC setup by 147.1 ps over 1,776 endpoints at its writeback request outputs and writeback address registers, recovery from ``rst_n`` by 46.0 ps and BC hold by 3.1 ps. ``hep_dma_tx`` misses WC setup by 118.1 ps from ``mmio_reg_req`` into ``tx_port_q`` and BC hold by 0.2 ps, and a second run with another placement seed gave the same. Their best figures under the present budgets are those of commit 2c5b50a, 106.4 ps and 48.6 ps of WC setup. ``hep_flow_table`` (32 buckets) misses WC setup by 59.8 ps from ``cfg_func_ctrl`` into the result counts, and ``hep_classify`` (512 VLANs) misses BC hold by 16.6 ps at 11 write data pins of the map's function RAM. The misses lie at the unit's ports, and those of ``hep_dma_tx`` and ``hep_flow_table`` on input paths that hold repair padded, because the unit's input arrives 50 ps after the ideal edge while its capturing register sees the clock after the unit's own tree.
+     - Every unit is laid out under the present port budgets (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. The eight units changed since commit 2c5b50a were laid out again on their present RTL (commits 64b99cc, 734f65b, baa0986, f0b5899, 4984c63 and ed8396d), the other eight at commit 2c5b50a. Every net is routed with no router DRC violation in all 16. Thirteen pass at WC and BC. Three miss. ``hep_dma_tx`` (reduced) misses WC setup by 3.8 ps at three ``dmatx_qmgr_func_hold`` outputs, whose logic from the parking queues follows the unit's clock tree. ``hep_flow_table`` (32 buckets) misses WC setup by 59.8 ps from ``cfg_func_ctrl`` into the result counts, and ``hep_classify`` (512 VLANs) misses BC hold by 16.6 ps at 11 write data pins of the map's function RAM. The misses lie at the unit's ports, those of ``hep_dma_tx`` and ``hep_flow_table`` on paths that hold repair padded or that follow the unit's clock tree, because the unit's input arrives 50 ps after the ideal edge while its capturing register sees the clock after the unit's own tree. ``hep_queue_mgr`` passes with 1.2 ps of BC hold left.
    * - Block-level timing
      - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below, and four unit layouts miss (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
    * - Hold model of a unit's inputs
-     - The unit constraints take an input to arrive 50 ps after the ideal edge, while the capturing register sees the clock only after the unit's own tree, up to 332 ps later at WC in ``hep_flow_table``. Hold repair therefore pads every input path, and the padding comes out of the input's setup budget. The setup misses of ``hep_flow_table`` and ``hep_dma_tx`` lie on such padded inputs, and the earlier miss of ``hep_irq`` did as well. In the assembled block the sending register's clock passes a tree as well, which the unit constraints do not model. They were not changed, because every layout would have to be run again.
+     - The unit constraints take an input to arrive 50 ps after the ideal edge, while the capturing register sees the clock only after the unit's own tree, up to 332 ps later at WC in ``hep_flow_table``. Hold repair therefore pads every input path, and the padding comes out of the input's setup budget. The setup miss of ``hep_flow_table`` lies on such a padded input, and the earlier misses of ``hep_irq``, ``hep_queue_mgr`` and ``hep_dma_tx`` did as well. The present miss of ``hep_dma_tx`` is at outputs, whose budget the unit's clock tree also shortens. In the assembled block the sending register's clock passes a tree as well, which the unit constraints do not model. They were not changed, because every layout would have to be run again.
    * - Block ports without a route share
      - The ports of the block keep 40 % of the cycle on the controller's or MAC's side with no share for wires, so ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_cfg_space`` and ``hep_port`` must sit at the edge of the block.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists of the present budgets equal to the RTL of commit 2c5b50a, with the unknowns of the RTL listed in the implementation notes. The RTL of the queue manager changed after that commit, so its proof is not of the present RTL.
    * - Gate level
-     - ``make gate`` ran the synthesized default build of the present RTL (commit 2b38311): ``enum_basic`` passes on the netlist (1,790 cycles, 29 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
+     - ``make gate`` ran the synthesized default build of the present RTL (commit bb0cc41): ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
    * - Whole-design synthesis
-     - The default build of the present RTL, synthesized by ``make gate`` at commit 2b38311, gives 2,534,420 cells (547,101 registers) and meets the clock by 87 ps by the estimate of the layout, and ``make synth-default`` at commit 2c5b50a gave 2,540,672 cells and 14 ps. Endpoints timed with ideal clocks and fan-out wires stay negative (447 at commit 2c5b50a) in TX DMA, both ports, the queue manager, the completion tracker, the counter unit and the translation unit, worst -271.7 ps from each port's registered read address into its packet buffer macros and -204.4 ps in TX DMA (implementation notes). The lite build was synthesized only on the RTL of commit 394c014 (1,915,904 cells, met by 24 ps, 586 negative endpoints, worst -360.3 ps in TX DMA).
+     - The default build of the present RTL, synthesized by ``make gate`` at commit bb0cc41, gives 2,542,358 cells (547,666 registers) and meets the clock by 124 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative (346) in TX DMA (252), the completion tracker (82), the translation unit (7) and the counter unit (5), worst -171.2 ps into the counter unit's carry, -116.1 ps into a TX context's progress, -72.6 ps into the tracker's tag entries and -71.9 ps into the walkers' stale flags (implementation notes). The lite build was synthesized only on the RTL of commit 394c014 (1,915,904 cells, met by 24 ps, 586 negative endpoints, worst -360.3 ps in TX DMA).
    * - Coverage of the present tree
      - ``make coverage`` passed in the CI run of commit 2e872b1 and counted all 287 of its runs (635 s): 95.1 % of lines, 97.4 % of branches and 240 of 246 plan bins. Tests marked xfail and those of ``dv/coverage/skipped.txt`` are left out, each with its reason.
 
@@ -65,7 +65,7 @@ and host TX of 256-byte frames across pages have each had two rounds of work.
      - 6 of 40 frames dropped under RX overflow (``make test``, ``dv/top`` rx_jumbo_cold, xfail)
      - Every page of a posted buffer is prefetched, a ring's reads fill in ring order, and a prefetch that finds every walker busy now waits in a queue of 16 instead of being dropped, which left the figure unchanged (a queue of 128 that dropped no prefetch lost 7 frames). With every page cold, the ring page walk (about 3.3 µs), the descriptor read and the buffer walks of the first 16 pages, each of three table reads against a cold walk cache, take longer than the packet buffer covers.
    * - Host TX at line rate for 256-byte frames whose buffers all cross a page, 45.29 Mpps
-     - 35.57 Mpps at the top level from four rings at 1 µs read latency (``make test``, ``dv/top`` tx_page_cross_rate_4, xfail), and 38.96 Mpps in TX DMA alone, whose testbench answers tag requests at its own rate (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
+     - 35.57 Mpps at the top level from four rings at 1 µs read latency (``make test``, ``dv/top`` tx_page_cross_rate_4, xfail), and 39.04 Mpps in TX DMA alone, whose testbench answers tag requests at its own rate (``dv/unit/dma_tx`` dma_tx_rate_256, xfail)
      - Each such frame takes two reads, and a TX read holds its tag for about 505 cycles from allocation to its return, so the 80 tags of the TX share carry about 71 million reads a second, which is 35.5 Mpps at two reads a frame (Interface specification, TX frames, Reads). The descriptor and walk shares cannot give tags up (design review DR-28). Buffers at random byte offsets, about 1.5 reads a frame, reach line rate with one, two and four rings (``dv/top`` tx_offset_rate_1, _2 and _4), since a TX tag returns within 8 cycles of its release instead of at the retirement scan.
    * - Insert engine within 25 slots per insert
      - 28 slots worst case by construction (21 search reads, then up to 3 re-reads and 4 writes)
@@ -103,8 +103,8 @@ The items below are built but not fully checked.
 
    * - Item
      - Reason
-   * - TX quiesce tests in Verilator
-     - ``dv/unit/dma_tx`` dma_tx_quiesce_hold and dma_tx_probe_count (both seed 318) pass in ``make test`` but stop in Verilator on the testbench's own set-up check, which needs two frames of the quiescing function waiting in the held port and finds one (``make coverage``, at commit 0b4eb7c). Verilator draws another traffic order from the same seed. dma_tx_quiesce_hold passed there before the fixes of DR-35 to DR-39, and which change leaves one frame in that order was not traced. Both are left out of coverage. dma_tx_quiesce_hold_2 and the other quiesce tests pass there.
+   * - TX quiesce probe in Verilator
+     - ``dv/unit/dma_tx`` dma_tx_probe_count_b (seed 324) passes in ``make test``, but Verilator draws another traffic order from the same seed, in which no failed frame of the quiescing function is dropped, so the probe's own event check fails there. It is left out of coverage. dma_tx_quiesce_hold (seed 319) and dma_tx_probe_count (seed 321) pass in Verilator and are in the coverage run. Each of the three probes reaches its event only at some seeds, so a change of cycle timing in TX DMA can move them to another seed again.
    * - Quiesce acknowledge of RX DMA
      - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. RX DMA's acknowledge now stays up under its request once raised, and its reset acknowledge waits until the function claims no context, which removes the pattern found by reading (design review DR-36). Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500``) fired the assertion for acknowledge unit 4 in a hot reset with traffic busy at commit 814862a, and passes on the RTL with this change (``dv/top`` rand_hunt_7501, ``make test``). Which change cured it was not traced, so the link rests on the run alone. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Counts after a ``QMAP`` change while busy (DR-44)

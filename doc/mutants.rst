@@ -448,24 +448,6 @@ tree only.
      - ``if (ram_write[d + 1]) begin``
      - irq_table_dwords
      - killed
-   * - M37
-     - queue_mgr
-     - ``hep_queue_mgr_wb.sv:367``
-     - data
-     - index
-     - ``commit_new.chunk  = chunk_q[k];``
-     - ``commit_new.chunk  = chunk_q[k + 1];``
-     - qm_traffic_vf
-     - killed
-   * - M38
-     - dma_tx
-     - ``hep_dma_tx.sv:123``
-     - data
-     - arith
-     - ``assign func_open    = {{(FUNC_SPAN - NUM_FUNC) {1'b0}}, func_open_q};``
-     - ``assign func_open    = {{(FUNC_SPAN + NUM_FUNC) {1'b0}}, func_open_q};``
-     - dma_tx_mixed
-     - equivalent
    * - M40
      - dma_rx
      - ``hep_dma_rx_intake.sv:265``
@@ -475,18 +457,35 @@ tree only.
      - ``for (genvar f = 1; f < FUNC_SPAN; f++) begin : g_func``
      - dma_rx_mixed
      - killed
+   * - M41
+     - dma_tx
+     - ``hep_dma_tx_read.sv:357``
+     - data
+     - logic
+     - ``(32'(issue_count) + 32'(cpl_alloc_valid) < ISSUE_DEPTH) && share_room;``
+     - ``(32'(issue_count) + 32'(cpl_alloc_valid) < ISSUE_DEPTH) || share_room;``
+     - dma_tx_mixed
+     - killed
+   * - M42
+     - queue_mgr
+     - ``hep_queue_mgr_ring.sv:581``
+     - data
+     - index
+     - ``head_q[r]          <= view_next.head;``
+     - ``head_q[r + 1]          <= view_next.head;``
+     - qm_traffic_vf
+     - killed
 
-The last run gave 26 rows killed, M28 and M38 proved equivalent and M09 and
-M20 waived, so every row passes. In the CI run of commit efee906 the check
-took 117 s on eight jobs, and M38 failed there because its equivalence job
-still named the TX DMA files that the frame buffer replaced. With the job
-updated, ``python3 dv/mutants/run.py M38`` proved it again in 3 minutes 52
-seconds. M08 left the table because its line in the RX DMA intake was gone
-after the intake was registered, and the draw added M39 in its place. M39 did
-not build, because its index passes the end of the context array in the last
-context, so it left the table, its line went into
-``dv/mutants/not_built.txt``, and the draw added M40. Earlier, M35, M23, M24,
-M30 and M33 left the table, and M34 to M38 were drawn. M25 runs against
+The last run gave RUNFIGURES. M37 and M38 left the table when their lines
+went with the rewrite of the queue manager's writeback request and of TX
+DMA's function flags, and the draw added M41 and M42, which the queue
+manager's traffic test and ``dma_tx_mixed`` kill. Earlier, M08 left the table
+because its line in the RX DMA intake was gone after the intake was
+registered, and the draw added M39 in its place. M39 did not build, because
+its index passes the end of the context array in the last context, so it
+left the table, its line went into ``dv/mutants/not_built.txt``, and the
+draw added M40. M35, M23, M24, M30 and M33 left the table before, and M34 to
+M38 were drawn. M25 runs against
 ``tlp_tx_tight_credits``, because the registered egress grant left
 ``tlp_tx_random`` unable to catch it.
 
@@ -548,13 +547,6 @@ what was done for each.
        the next dword. Why the earlier run failed was not found.
      - The row names ``irq_table_dwords``, which writes single dwords into
        fresh entries and reads the whole entry back. Killed.
-   * - M38
-     - Equivalent. The padding of ``func_open_q`` grows from
-       ``FUNC_SPAN - NUM_FUNC`` to ``FUNC_SPAN + NUM_FUNC`` zeros, and the
-       assignment to the ``FUNC_SPAN``-bit ``func_open`` keeps the same low
-       bits.
-     - Proved in every ``make mutants`` run by eqy on ``hep_dma_tx``, with its
-       submodules as black boxes, over 2,543 partitions.
    * - M28
      - Equivalent. The extra loop iteration writes bit 4 of the four-bit
        ``kill_ways``, and a write out of range has no effect.
