@@ -55,8 +55,8 @@ today. ``make formal-NAME`` runs one proof. ``make formal-ci`` runs every
 proof but those listed in ``FORMAL_NOT_CI``, which lists the full proofs
 ``cpl_tracker_accept``, ``cpl_tracker_done_once``, ``cpl_tracker_own`` and
 ``cpl_tracker_done_sent`` (see Completion tags), and is the CI check. The
-first three ended at the time limit in the last runs, and the last passes in
-107 to 446 s, too close to the limit on a loaded machine. Their bounded
+first three ended at the time limit in the last runs, and the last has
+passed in 41 to 446 s, too close to the limit on a loaded machine. Their bounded
 versions are in CI. The targets are defined in
 ``dv/formal/formal.mk``.
 
