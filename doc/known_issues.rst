@@ -104,7 +104,7 @@ The items below are built but not fully checked.
    * - Item
      - Reason
    * - TX quiesce probe in Verilator
-     - ``dv/unit/dma_tx`` dma_tx_probe_count_b (seed 324) passes in ``make test``, but Verilator draws another traffic order from the same seed, in which no failed frame of the quiescing function is dropped, so the probe's own event check fails there. It is left out of coverage. dma_tx_quiesce_hold (seed 319) and dma_tx_probe_count (seed 321) pass in Verilator and are in the coverage run. Each of the three probes reaches its event only at some seeds, so a change of cycle timing in TX DMA can move them to another seed again.
+     - ``dv/unit/dma_tx`` dma_tx_probe_count_b (seed 324) passes in ``make test``, but Verilator draws another traffic order from the same seed, in which no failed frame of the quiescing function is dropped, so the probe's own event check fails there. It is left out of coverage. dma_tx_quiesce_hold (seed 319), dma_tx_quiesce_hold_2 (seed 321) and dma_tx_probe_count (seed 321) pass in Verilator and are in the coverage run. Each of these tests reaches its event only at some seeds, so a change of cycle timing in TX DMA can move them to another seed again.
    * - Quiesce acknowledge of RX DMA
      - The configuration-space checker's ``a_quiesce_ack_hold`` fired for RX DMA in earlier runs after a hot reset under traffic and during a PF FLR with held reads. In the hunt, the directed test ``quiesce_offset`` ran both cases at every offset from 0 to 39 cycles into the quiesce (80 runs, ``dv/top/reset_offset_sweep.sh``), and 62 seeds of the random regression weighted toward resets (``make random SEED_BASE=5000 RANDOM_PLUSARGS=+RESET_WEIGHT=6``, seeds 5000 to 5061) ran at commit e330fff. The assertion fired once, in seed 5055, during a PF FLR with traffic. The likely cause, found by reading, was ``hep_func_hold`` lowering an acknowledge already given when a frame of the quiescing function reached RX DMA's intake. RX DMA no longer builds its acknowledge from ``hep_func_hold`` since its intake was registered, and seed 5055 passes on the committed tree, so the cause is not confirmed. RX DMA's acknowledge now stays up under its request once raised, and its reset acknowledge waits until the function claims no context, which removes the pattern found by reading (design review DR-36). Seed 7501 of the random regression without plusargs (``make random SEEDS=6 SEED_BASE=7500``) fired the assertion for acknowledge unit 4 in a hot reset with traffic busy at commit 814862a, and passes on the RTL with this change (``dv/top`` rand_hunt_7501, ``make test``). Which change cured it was not traced, so the link rests on the run alone. A further 160 seeds (5062 to 5221) ran at commit 45c0332 with ``make random SEEDS=160 SEED_BASE=5062 JOBS=3 RANDOM_PLUSARGS="+RESET_WEIGHT=6 +NORMAL_HOST +EPOCHS=2"``, 222 seeds in all. ``+NORMAL_HOST`` keeps every epoch at the run's own host latency and ``+EPOCHS=2`` ends a run after two epochs, so each seed crossed at most two events: 62 hot resets, 71 PF FLRs, 70 VF Enable clears and 36 VF FLRs, of which 36 hot resets and 37 PF FLRs came with traffic busy, 38 VF Enable clears with the VFs' reads held and 9 VF FLRs with the VF's reads held. The assertion did not fire. Six seeds (5082, 5083, 5118, 5139, 5142 and 5182) failed on the no-descriptor count of one row after the RX overflow burst, and each failed again on a rerun. The cause was the reference model, which held a frame delivered to a local queue without a ring to no ``PB_CAP``. With the model corrected, the six seeds pass. A short seed took 54 to 225 s, and one full-length seed (5082 without the two plusargs, 649,487 cycles) took 242 s, because the simulator passes quickly through the slow epochs, so the short seeds cross fewer resets in an hour than full-length ones would.
    * - Counts after a ``QMAP`` change while busy (DR-44)
