@@ -636,7 +636,7 @@ only when its test passes.
      - Met for every size, 45.290 Mpps at 256 bytes, 8.224 Mpps at 1,500 and 1.353 Mpps at 9,216 (100.00 Gb/s on the wire), with 94.7%, 94.1% and 95.8% of the measured frames' page uses hitting the IOTLB. Before the warm-up took the first use of every buffer, the 256-byte run measured its first 384 buffers cold, saw 79.6% hits, and reached 38.16 Mpps.
    * - Host TX at line rate, 256 to 9,216 bytes
      - ``tx_line_rate_mix``
-     - Met. 99.50 Gb/s on the wire (4.635 Mpps), with no frame dropped.
+     - Met. 99.40 Gb/s on the wire, with no frame dropped.
    * - Port 1 at line rate while port 0 is held off (DR-22), invalidation during the hold (DR-20)
      - ``tx_port_holdoff``
      - Met. Port 1 sent 100.10 Gb/s on the wire while port 0 was held, and the record of every page of VF 1, whose frames waited on port 0, came 25 cycles after the command.
