@@ -477,8 +477,8 @@ tree only.
      - killed
 
 The last run gave 27 rows killed, M28 proved equivalent and M09 and M20
-waived, so every row passes, in 84 s of ``make mutants`` in the CI run of
-commit 613155f. M37 and M38 left the table when their lines
+waived, so every row passes, in 87 s of ``make mutants`` in the CI run of
+commit 3cc8894. M37 and M38 left the table when their lines
 went with the rewrite of the queue manager's writeback request and of TX
 DMA's function flags, and the draw added M41 and M42, which the queue
 manager's traffic test and ``dma_tx_mixed`` kill. Earlier, M08 left the table
