@@ -149,6 +149,14 @@
       env.check_all();
     endtask
 
+    // A descriptor read of the PF ring takes the last non-posted credit
+    task withdrawn_pf_last_credit(bit [63:0] pf_base);
+      int read_mark = env.monitor.read_log.size();
+      held_rx_post(WITHDRAWN_PF_PAIR, pf_base, 0, 2);
+      env.ring_tail(WITHDRAWN_PF_PAIR, 0, 2);
+      wait_read_of(pf_base, 16 * 2, read_mark, "descriptor read of the PF ring");
+    endtask
+
     // Waits until the host has answered every read and none has left for a while
     task withdrawn_reads_settle();
       longint unsigned start = env.vif.cycle;
@@ -248,11 +256,7 @@
       env.flush_writes();
       freeze_np_credits();
 
-      // PF read takes the last credit
-      read_mark = env.monitor.read_log.size();
-      held_rx_post(WITHDRAWN_PF_PAIR, pf_base, 0, 2);
-      env.ring_tail(WITHDRAWN_PF_PAIR, 0, 2);
-      wait_read_of(pf_base, 16 * 2, read_mark, "descriptor read of the PF ring");
+      withdrawn_pf_last_credit(pf_base);
 
       // VF 1's walk waits at egress
       read_mark = env.monitor.read_log.size();
@@ -453,11 +457,7 @@
       withdrawn_reads_settle();
       freeze_np_credits();
 
-      // PF read takes the last credit
-      read_mark = env.monitor.read_log.size();
-      held_rx_post(WITHDRAWN_PF_PAIR, pf_base, 0, 2);
-      env.ring_tail(WITHDRAWN_PF_PAIR, 0, 2);
-      wait_read_of(pf_base, 16 * 2, read_mark, "descriptor read of the PF ring");
+      withdrawn_pf_last_credit(pf_base);
 
       // VF 1's reads wait at egress
       read_mark = env.monitor.read_log.size();
