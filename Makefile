@@ -75,11 +75,18 @@ elab: check-filelist
 
 synth: $(BUILDS:%=synth-%)
 
-# Layout of each unit, outside CI
-pnr: $(PNR_UNITS:%=pnr-%)
+# Layout of each unit, outside CI. Every unit is run, and the target fails at
+# the end if any of them failed.
+pnr:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; done; \
+	  test -z "$$failed" || { echo "layouts that failed:$$failed"; exit 1; }
 
-# Equivalence of each laid-out unit with its RTL, outside CI
-equiv: $(PNR_UNITS:%=equiv-%)
+# Equivalence of each laid-out unit with its RTL, outside CI, run the same way
+equiv:
+	@failed=; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory equiv-$$unit || failed="$$failed $$unit"; done; \
+	  test -z "$$failed" || { echo "proofs that failed:$$failed"; exit 1; }
 
 # One top-level test and the reset check on the default netlist, outside CI
 gate: gate-test gate-reset
