@@ -32,7 +32,8 @@ module hep_classify_map
   // selects among every written flag.
   logic     reg_req_valid_q;
 
-  // The function and BAR fields of the request are not decoded here
+  // The function and BAR fields of the request are not decoded here, and
+  // the function RAM takes its write data from func_write_data_q
   /* verilator lint_off UNUSEDSIGNAL */
   reg_req_t reg_req_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -48,6 +49,18 @@ module hep_classify_map
   always_ff @(posedge clk) begin
     if (mmio_reg_req_valid) begin
       reg_req_q <= mmio_reg_req;
+    end
+  end
+
+  // The function RAM has a write data register of its own, loaded in the same
+  // cycle as reg_req_q. With the RAM as its only load it is placed beside the
+  // macros, so hold at their data pins is met by repair with cells rather
+  // than resting on the delay of a long wire from the request port.
+  logic [FUNC_W-1:0] func_write_data_q;
+
+  always_ff @(posedge clk) begin
+    if (mmio_reg_req_valid && mmio_reg_req.write) begin
+      func_write_data_q <= mmio_reg_req.wdata[FUNC_W-1:0];
     end
   end
 
@@ -121,7 +134,7 @@ module hep_classify_map
     .read_data_o (func_read_s1),
     .write_i     (func_write),
     .write_addr_i(map_index),
-    .write_data_i(reg_req_q.wdata[6:0])
+    .write_data_i(func_write_data_q)
   );
 
   hep_ram_1r1w #(
