@@ -62,6 +62,38 @@ module hep_flow_table
   logic             [            7:0][ FLOW_WAYS-1:0] store_engine_query_occupied;
 
   // ===========================================================================
+  // Boundary registers
+  // ===========================================================================
+
+  // Every input that fans out into the unit's logic is taken into a flop of
+  // its own first. Hold repair pads each input path for the unit's clock
+  // tree, and where an input met deep logic or another input before its flop
+  // that padding left the path too little of its setup budget. The reset and
+  // enable bits therefore act a cycle after the request, and a register
+  // request is decoded a cycle after it arrives.
+  logic     [NUM_FUNC-1:0] func_reset_q;
+  logic     [NUM_FUNC-1:0] func_enable_q;
+  logic                    reg_req_valid_q;
+  reg_req_t                reg_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      func_reset_q    <= '0;
+      func_enable_q   <= '0;
+      reg_req_valid_q <= 1'b0;
+    end else begin
+      func_reset_q    <= cfg_func_ctrl.reset_req;
+      func_enable_q   <= cfg_func_ctrl.enable;
+      reg_req_valid_q <= mmio_reg_req_valid;
+    end
+  end
+
+  // Loaded in every cycle, so that the request valid is no load enable
+  always_ff @(posedge clk) begin
+    reg_req_q <= mmio_reg_req;
+  end
+
+  // ===========================================================================
   // Quiesce
   // ===========================================================================
 
@@ -82,9 +114,9 @@ module hep_flow_table
   hep_flow_table_regs u_regs (
     .clk                     (clk),
     .rst_n                   (rst_n),
-    .cfg_func_ctrl           (cfg_func_ctrl),
-    .mmio_reg_req            (mmio_reg_req),
-    .mmio_reg_req_valid      (mmio_reg_req_valid),
+    .pf_reset                (func_reset_q[PF_FUNC]),
+    .reg_req                 (reg_req_q),
+    .reg_req_valid           (reg_req_valid_q),
     .reg_mmio_rsp_valid      (reg_mmio_rsp_valid),
     .reg_mmio_rsp            (reg_mmio_rsp),
     .func_gen                (func_gen),
@@ -102,7 +134,9 @@ module hep_flow_table
   ) u_engine (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .cfg_func_ctrl              (cfg_func_ctrl),
+    .cfg_reset_req              (cfg_func_ctrl.reset_req),
+    .func_reset                 (func_reset_q),
+    .func_enable                (func_enable_q),
     .flow_cfg_reset_ack         (flow_cfg_reset_ack),
     .func_gen                   (func_gen),
     .func_clear                 (func_clear),

@@ -12,6 +12,7 @@ module hep_flow_table_checker
   input logic                                        clk,
   input logic                                        rst_n,
   input func_ctrl_t                                  cfg_func_ctrl,
+  input logic       [  NUM_FUNC-1:0]                 func_reset,
   input logic       [  NUM_FUNC-1:0]                 flow_cfg_quiesce_ack,
   input logic       [  NUM_FUNC-1:0]                 flow_cfg_reset_ack,
   input logic                                        cls_flow_lookup_valid,
@@ -51,6 +52,7 @@ module hep_flow_table_checker
   localparam int SWEEP_PASS_MAX = 49_152;
 
   localparam int LOOKUP_LATENCY = 6;
+  localparam int READ_LATENCY = 3;
 
   logic lookup_accept;
   logic register_read;
@@ -102,13 +104,15 @@ module hep_flow_table_checker
   a_query_settled :
   assert property (@(posedge clk) disable iff (!rst_n) engine_query |-> !update_pending);
 
-  // Every register read answered once, two cycles later
+  // Every register read answered once, at a fixed latency
   a_read_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) register_read |-> ##2 reg_mmio_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    register_read |-> ##READ_LATENCY reg_mmio_rsp_valid);
 
   a_response_read :
-  assert property (@(posedge clk) disable iff (!rst_n) ##2 reg_mmio_rsp_valid |-> $past(
-    register_read, 2
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##READ_LATENCY reg_mmio_rsp_valid |-> $past(
+    register_read, READ_LATENCY
   ));
 
   // Acknowledges only while or just after their request
@@ -121,6 +125,12 @@ module hep_flow_table_checker
   assert property (@(posedge clk) disable iff (!rst_n) ##1 (flow_cfg_quiesce_ack & ~$past(
     cfg_func_ctrl.quiesce_req
   )) == '0);
+
+  // A raised reset acknowledge holds while its request stays high
+  a_reset_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ($past(
+    flow_cfg_reset_ack & cfg_func_ctrl.reset_req
+  ) & ~flow_cfg_reset_ack) == '0);
 
   // ===========================================================================
   // Generations and the sweep
@@ -141,7 +151,7 @@ module hep_flow_table_checker
     end else if (sweep_read) begin
       sweep_open_q <= 1'b1;
     end else if (engine_write || (engine_eval && (engine_stale_s5 == '0)) ||
-                 cfg_func_ctrl.reset_req[PF_FUNC]) begin
+                 func_reset[PF_FUNC]) begin
       sweep_open_q <= 1'b0;
     end
   end
@@ -165,11 +175,11 @@ module hep_flow_table_checker
     engine_write && (engine_phase == PHASE_MOVE) && engine_entry_valid |->
       engine_entry_gen == engine_gen[engine_entry_func]);
 
-  // A function reset never waits for the sweep
+  // A function reset never waits for the sweep. The unit acts on its
+  // registered copy of the requests.
   a_raise_never_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !cfg_func_ctrl.reset_req[PF_FUNC] |->
-      ((cfg_func_ctrl.reset_req & ~reset_done & ~raise_allowed) == '0));
+    !func_reset[PF_FUNC] |-> ((func_reset & ~reset_done & ~raise_allowed) == '0));
 
   int unsigned sweep_cycles_q;
 
@@ -192,6 +202,7 @@ bind hep_flow_table hep_flow_table_checker #(
   .clk                  (clk),
   .rst_n                (rst_n),
   .cfg_func_ctrl        (cfg_func_ctrl),
+  .func_reset           (func_reset_q),
   .flow_cfg_quiesce_ack (flow_cfg_quiesce_ack),
   .flow_cfg_reset_ack   (flow_cfg_reset_ack),
   .cls_flow_lookup_valid(cls_flow_lookup_valid),

@@ -11,7 +11,9 @@ module hep_flow_table_engine
 ) (
   input logic clk,
   input logic rst_n,
-  input func_ctrl_t cfg_func_ctrl,
+  input logic [NUM_FUNC-1:0] cfg_reset_req,
+  input logic [NUM_FUNC-1:0] func_reset,
+  input logic [NUM_FUNC-1:0] func_enable,
   output logic [NUM_FUNC-1:0] flow_cfg_reset_ack,
   output logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] func_gen,
   output logic [NUM_FUNC-1:0] func_clear,
@@ -132,7 +134,7 @@ module hep_flow_table_engine
   logic                                              cmd_denied;
   logic                                              result_stale;
 
-  assign flr = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign flr = func_reset[PF_FUNC];
 
   // ===========================================================================
   // Command hash
@@ -275,7 +277,7 @@ module hep_flow_table_engine
   assign cmd_stale = (int'(cmd_q.key.func) < NUM_FUNC) && (cmd_q.stamp != gen_of(
     gen_q, cmd_q.key.func
   ));
-  assign cmd_denied = !func_enabled(cfg_func_ctrl.enable, cmd_q.key.func);
+  assign cmd_denied = !func_enabled(func_enable, cmd_q.key.func);
   assign result_stale = cmd_stale;
   assign flush_done = (state_q == ENG_FLUSH) && (regs_engine_cmd_count == '0);
 
@@ -641,7 +643,8 @@ module hep_flow_table_engine
   hep_flow_table_gen u_gen (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .cfg_func_ctrl          (cfg_func_ctrl),
+    .cfg_reset_req          (cfg_reset_req),
+    .func_reset             (func_reset),
     .flow_cfg_reset_ack     (flow_cfg_reset_ack),
     .engine_gen_sweep_start (sweep_start),
     .engine_gen_pass_end    (sweep_advance && (sweep_bucket_q == LAST_BUCKET)),

@@ -7,7 +7,8 @@ module hep_flow_table_gen
 (
   input  logic                                      clk,
   input  logic                                      rst_n,
-  input  func_ctrl_t                                cfg_func_ctrl,
+  input  logic       [NUM_FUNC-1:0]                 cfg_reset_req,
+  input  logic       [NUM_FUNC-1:0]                 func_reset,
   output logic       [NUM_FUNC-1:0]                 flow_cfg_reset_ack,
   input  logic                                      engine_gen_sweep_start,
   input  logic                                      engine_gen_pass_end,
@@ -22,7 +23,7 @@ module hep_flow_table_gen
   logic                                flr;
   logic [NUM_FUNC-1:0][FLOW_GEN_W-1:0] gen_q;
 
-  assign flr = cfg_func_ctrl.reset_req[PF_FUNC];
+  assign flr = func_reset[PF_FUNC];
 
   // A generation value is reused only after a full sweep pass has cleared
   // every entry that carries it. A raise that would reuse a value still in
@@ -37,7 +38,7 @@ module hep_flow_table_gen
   always_comb begin
     for (int f = 0; f < NUM_FUNC; f++) begin
       raise_allowed[f] = !(stale_live_q[f] && (gen_q[f] + 1'b1 == oldest_gen_q[f]));
-      raise[f] = (f != PF_FUNC) && !flr && cfg_func_ctrl.reset_req[f] && !reset_done_q[f] &&
+      raise[f] = (f != PF_FUNC) && !flr && func_reset[f] && !reset_done_q[f] &&
                  raise_allowed[f];
     end
   end
@@ -50,7 +51,7 @@ module hep_flow_table_gen
     if (!rst_n) begin
       gen_engine_sweep_urgent <= 1'b0;
     end else begin
-      gen_engine_sweep_urgent <= |(cfg_func_ctrl.reset_req & ~reset_done_q & ~raise_allowed);
+      gen_engine_sweep_urgent <= |(func_reset & ~reset_done_q & ~raise_allowed);
     end
   end
 
@@ -98,19 +99,22 @@ module hep_flow_table_gen
     end
   end
 
+  // The acknowledge also takes the request from the port, so that it falls
+  // in the cycle after the request does. The registered copy keeps it low
+  // for a request that rises again before the done flag has cleared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reset_done_q       <= '0;
       flow_cfg_reset_ack <= '0;
     end else begin
       for (int f = 0; f < NUM_FUNC; f++) begin
-        if (!cfg_func_ctrl.reset_req[f]) begin
+        if (!func_reset[f]) begin
           reset_done_q[f] <= 1'b0;
         end else if (raise[f] || engine_gen_flush_done) begin
           reset_done_q[f] <= 1'b1;
         end
       end
-      flow_cfg_reset_ack <= cfg_func_ctrl.reset_req & reset_done_q;
+      flow_cfg_reset_ack <= cfg_reset_req & func_reset & reset_done_q;
     end
   end
 

@@ -8,9 +8,9 @@ module hep_flow_table_regs
 (
   input  logic                                                            clk,
   input  logic                                                            rst_n,
-  input  func_ctrl_t                                                      cfg_func_ctrl,
-  input  reg_req_t                                                        mmio_reg_req,
-  input  logic                                                            mmio_reg_req_valid,
+  input  logic                                                            pf_reset,
+  input  reg_req_t                                                        reg_req,
+  input  logic                                                            reg_req_valid,
   output logic                                                            reg_mmio_rsp_valid,
   output reg_rsp_t                                                        reg_mmio_rsp,
   input  logic             [                NUM_FUNC-1:0][FLOW_GEN_W-1:0] func_gen,
@@ -93,15 +93,15 @@ module hep_flow_table_regs
   logic [FUNC_W-1:0] req_func;
 
   // PF window at 40000h, VF window at 0200h
-  assign in_window = mmio_reg_req.vf_bar ?
-                     (mmio_reg_req.offset[19:7] == 13'h0004) :
-                     ((mmio_reg_req.offset[19:16] == 4'h4) && (mmio_reg_req.offset[15:7] == '0));
-  assign reg_index = mmio_reg_req.offset[6:3];
-  assign req_func = mmio_reg_req.func;
+  assign in_window = reg_req.vf_bar ?
+                     (reg_req.offset[19:7] == 13'h0004) :
+                     ((reg_req.offset[19:16] == 4'h4) && (reg_req.offset[15:7] == '0));
+  assign reg_index = reg_req.offset[6:3];
+  assign req_func = reg_req.func;
 
-  assign staging_read = mmio_reg_req_valid && in_window && (int'(req_func) < NUM_FUNC) &&
+  assign staging_read = reg_req_valid && in_window && (int'(req_func) < NUM_FUNC) &&
                         ((reg_index < 4'(STAGING_REGS)) ||
-                         ((reg_index == REG_GO) && mmio_reg_req.write));
+                         ((reg_index == REG_GO) && reg_req.write));
 
   // ===========================================================================
   // Request, stage 1
@@ -121,19 +121,19 @@ module hep_flow_table_regs
       valid_r1 <= 1'b0;
       pop_r1   <= 1'b0;
     end else begin
-      valid_r1 <= mmio_reg_req_valid;
+      valid_r1 <= reg_req_valid;
       pop_r1   <= result_pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (mmio_reg_req_valid) begin
-      write_r1       <= mmio_reg_req.write;
+    if (reg_req_valid) begin
+      write_r1       <= reg_req.write;
       in_window_r1   <= in_window;
       reg_index_r1   <= reg_index;
       func_r1        <= req_func;
-      wdata_r1       <= mmio_reg_req.wdata;
-      byte_enable_r1 <= mmio_reg_req.byte_enable;
+      wdata_r1       <= reg_req.wdata;
+      byte_enable_r1 <= reg_req.byte_enable;
     end
   end
 
@@ -225,22 +225,10 @@ module hep_flow_table_regs
   assign go_op = wdata_r1[1:0] & {2{byte_enable_r1[0]}};
   assign go_cookie = wdata_r1[31:16] & {{8{byte_enable_r1[3]}}, {8{byte_enable_r1[2]}}};
 
-  // Operations other than insert and delete are not queued. The PF reset is
-  // taken a cycle late, because the input reaches every discard count and
-  // the result RAM's write through go. A command queued in the first cycle of
-  // the reset is popped by the engine's flush with the rest.
-  logic pf_reset_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_reset_q <= 1'b0;
-    end else begin
-      pf_reset_q <= cfg_func_ctrl.reset_req[PF_FUNC];
-    end
-  end
-
+  // Operations other than insert and delete are not queued, and nothing is
+  // queued during a PF reset
   assign go = valid_r1 && write_r1 && in_window_r1 && (reg_index_r1 == REG_GO) &&
-              (go_op <= 2'(FLOW_OP_DELETE)) && !pf_reset_q;
+              (go_op <= 2'(FLOW_OP_DELETE)) && !pf_reset;
 
   // The generation is looked up for each source of the key row at once, so
   // that the row select does not stand in front of the 65-way select
@@ -329,7 +317,7 @@ module hep_flow_table_regs
     for (int f = 0; f < NUM_FUNC; f++) begin
       pushed[f] = engine_regs_result_valid && (push_func == FUNC_W'(f)) &&
                   (result_count_q[f] != RESULT_COUNT_W'(FLOW_RESULT_DEPTH)) && !func_clear[f];
-      popped[f] = mmio_reg_req_valid && !mmio_reg_req.write && in_window &&
+      popped[f] = reg_req_valid && !reg_req.write && in_window &&
                   (reg_index == REG_RESULT) && (req_func == FUNC_W'(f)) &&
                   (result_count_q[f] != '0) && !func_clear[f];
     end

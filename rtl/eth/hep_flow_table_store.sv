@@ -95,10 +95,10 @@ module hep_flow_table_store
     end
   end
 
+  // The key is taken in every cycle and used only under lookup_s1, so that
+  // the lookup valid from the port is no load enable of the key flops
   always_ff @(posedge clk) begin
-    if (lookup_accept) begin
-      key_s1 <= cls_flow_lookup_key;
-    end
+    key_s1 <= cls_flow_lookup_key;
     if (lookup_s1) begin
       key_s2 <= key_s1;
     end
