@@ -53,6 +53,7 @@ package hep_top_tests_pkg;
           if (!known) run_bus_master(name, known);
           if (!known) run_withdrawn(name, known);
           if (!known) run_flr_walk(name, known);
+          if (!known) run_cfg_edges(name, known);
           if (!known) hep_check::fail($sformatf("unknown test %s", name));
         end
       endcase
@@ -966,6 +967,7 @@ package hep_top_tests_pkg;
 `include "hep_top_tests_bus_master.sv"
 `include "hep_top_tests_withdrawn.sv"
 `include "hep_top_tests_flr_walk.sv"
+`include "hep_top_tests_cfg_edges.sv"
 
   endclass
 
