@@ -496,15 +496,27 @@ module hep_dma_tx_read
   assign share_room = (32'(lines_used_q) + READ_LINES_MAX <= CPL_TX_LINES) &&
                       (32'(tags_used_q) < CPL_TX_TAGS);
 
+  // Both sums are formed from registers, and the load only picks one, because
+  // the load follows the tracker's tag ready, which arrives late after hold
+  // repair has padded it
+  logic [TX_LINES_USED_W-1:0] lines_kept;
+  logic [TX_LINES_USED_W-1:0] lines_loaded;
+  logic [ TX_TAGS_USED_W-1:0] tags_kept;
+  logic [ TX_TAGS_USED_W-1:0] tags_loaded;
+
+  assign lines_kept   = lines_used_q -
+                        (share_release_valid ? TX_LINES_USED_W'(tag_lines_q[share_release_tag]) : '0);
+  assign lines_loaded = lines_kept + TX_LINES_USED_W'(lines_s1);
+  assign tags_kept    = tags_used_q - TX_TAGS_USED_W'(share_release_valid);
+  assign tags_loaded  = tags_kept + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lines_used_q <= '0;
       tags_used_q  <= '0;
     end else begin
-      lines_used_q <= lines_used_q + (alloc_load ? TX_LINES_USED_W'(lines_s1) : '0) -
-                      (share_release_valid ? TX_LINES_USED_W'(tag_lines_q[share_release_tag]) : '0);
-      tags_used_q  <= tags_used_q + TX_TAGS_USED_W'(alloc_load) -
-                      TX_TAGS_USED_W'(share_release_valid);
+      lines_used_q <= alloc_load ? lines_loaded : lines_kept;
+      tags_used_q  <= alloc_load ? tags_loaded : tags_kept;
     end
   end
 
