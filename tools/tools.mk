@@ -89,6 +89,11 @@ PNR_FLOW     = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # where a data path gains from it, and hold repair pads what that costs.
 PNR_OPTIONS_queue_mgr = CTS_ARGS='-useful_skew 300'
 
+# TX DMA's tree reaches the registers behind its queue manager holds about
+# 365 ps after the clock port, which left those outputs 3.8 ps short of
+# their budget with a balanced tree. The same skew bound applies.
+PNR_OPTIONS_dma_tx = CTS_ARGS='-useful_skew 300'
+
 pnr-%:
 	@command -v $(SYNTH) >/dev/null && command -v $(PNR) >/dev/null || \
 	  { echo "pnr needs $(SYNTH) and $(PNR)"; exit 127; }
