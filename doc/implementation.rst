@@ -485,8 +485,8 @@ nets. ``hep_acl`` (-16.3 ps into ``rule_mask_q``) and ``hep_parser``
 Layout of units
 ===============
 
-``make pnr`` runs the units in ``PNR_UNITS`` and ``make pnr-UNIT`` runs one.
-A unit passes when every net is routed, the router reports no DRC violation,
+``make pnr`` runs every unit in ``PNR_UNITS``, one after another, and fails
+at the end if any of them failed. ``make pnr-UNIT`` runs one. A unit passes when every net is routed, the router reports no DRC violation,
 and setup and hold slack are not negative at either corner.
 ``syn/pnr_report.py`` prints these figures and the cell count after layout.
 It fails on a missing report, a missing figure or path group of the clock,
@@ -624,34 +624,93 @@ unit testbench at this size use only tags, lines and functions within it.
 Layouts of the present RTL
 --------------------------
 
-Four units changed after the layouts of the Bus Master Enable checks: the
-completion tracker and the translation unit for the status of a withdrawn
-read, and the queue manager and TX DMA for their input and output paths. Each
-was laid out again under the present port budgets (``make pnr-UNIT``) and its
-routed netlist proved equal to its RTL (``make equiv-UNIT``), from the
-sources of commit baa0986 (``hep_cpl_tracker``), f0b5899 (``hep_xlate``),
-4984c63 (``hep_queue_mgr``, proved against 7a826e0, which adds only bound
-checkers) and ed8396d (``hep_dma_tx``). The other four rows are of the
-layouts at commits 64b99cc (``hep_cfg_space``, ``hep_tlp_rx``, ``hep_irq``)
-and 734f65b (``hep_tlp_tx``), whose RTL has not changed since. The table
-below gives the results, counted as in the tables that follow. Seven units
-pass and every proof passes.
+Every unit of ``PNR_UNITS`` was laid out under the SDC of the timing rules
+above (``make pnr-UNIT``) and its routed netlist proved equal to its RTL
+(``make equiv-UNIT``). Thirteen units were run on the sources of commit
+da8128f, whose RTL and layout settings of those units are those of the
+present tree. ``hep_classify`` was run on commit c920356, ``hep_flow_table``
+on commit 728c115 and ``hep_dma_tx`` on commit f223ed7 (RTL of commit 8131412), each the
+present RTL of its unit. The table below gives the results. Cells are
+counted after synthesis and after layout, hold buffers included, and macros
+are counted apart. Slacks are the worst of each kind in picoseconds at the
+end of the flow.
+Every unit passes, with every net routed and no router DRC violation, and
+every proof passes.
 
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
 Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
-hep_cfg_space    full        14,163     25,191   27,205/27,205    0    248.7     73.0     596.4     8.6      pass    pass (8 s)
-hep_tlp_rx       full        23,382     41,569   42,510/42,510    0    256.8     63.2     572.8     6.1      pass    pass (8 s)
-hep_tlp_tx       full        33,144     60,224   68,049/68,049    0    20.9      71.0     493.6     6.3      pass    pass (13 s)
-hep_irq          16 VFs      33,535     52,928   53,483/53,483    0    39.9      59.0     466.9     1.0      pass    pass (36 s)
-hep_cpl_tracker  32 tags     38,080     67,983   71,090/71,090    0    28.2      59.9     449.9     4.9      pass    pass (34 s)
-hep_xlate        4 walkers   69,773     104,284  105,759/105,759  0    113.4     74.0     510.4     8.7      pass    pass (51 s)
-hep_queue_mgr    8 pairs     148,558    220,779  225,847/225,847  0    58.0      70.5     490.4     1.2      pass    pass (154 s)
-hep_dma_tx       reduced     182,644    303,759  308,495/308,495  0    -3.8      77.2     405.9     13.4     fail    pass (160 s)
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ============
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
+hep_parser       full        13,621     26,665   27,257/27,257    0    108.1     64.6     524.6     8.0      pass    pass
+hep_cfg_space    full        14,163     25,191   27,205/27,205    0    248.7     73.0     596.4     8.6      pass    pass
+hep_mmio         full        21,377     35,307   36,611/36,611    0    48.5      71.7     503.7     8.3      pass    pass
+hep_stats        full        13,540     21,013   22,187/22,187    0    115.4     71.8     538.3     7.6      pass    pass
+hep_tlp_rx       full        23,382     41,569   42,510/42,510    0    256.8     63.2     572.8     6.1      pass    pass
+hep_tlp_tx       full        33,144     60,224   68,049/68,049    0    20.9      71.0     493.6     6.3      pass    pass
+hep_dma_rx       8 contexts  50,522     78,845   82,034/82,034    0    16.1      63.5     490.1     7.4      pass    pass
+hep_acl          16 rules    39,582     58,668   59,059/59,059    0    204.3     73.8     574.3     8.7      pass    pass
+hep_irq          16 VFs      33,535     52,928   53,483/53,483    0    39.9      59.0     466.9     1.0      pass    pass
+hep_classify     512 VLANs   36,441     67,438   68,428/68,428    0    221.8     75.3     568.3     8.2      pass    pass
+hep_port         16 blocks   37,702     80,759   83,441/83,441    0    92.8      71.5     506.2     6.6      pass    pass
+hep_cpl_tracker  32 tags     38,080     67,983   71,090/71,090    0    28.2      59.9     449.9     4.9      pass    pass
+hep_flow_table   32 buckets  57,276     85,030   89,200/89,200    0    258.3     69.4     568.7     5.0      pass    pass
+hep_xlate        4 walkers   69,773     104,284  105,759/105,759  0    113.4     74.0     510.4     8.7      pass    pass
+hep_queue_mgr    8 pairs     148,558    220,779  225,847/225,847  0    58.0      70.5     490.4     1.2      pass    pass
+hep_dma_tx       reduced     182,416    304,521  309,260/309,260  0    17.4      61.5     415.9     10.7     pass    pass
+===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
 
-The proof times of the last four rows are those of the whole make target,
-its synthesis of the reference included.
+The references of the proofs hold unknowns of the kinds given in section
+Equivalence: x constants, x of an array index, the read data of flop FIFOs
+(``pop_data_o``), and in ``hep_irq`` a read past the last moderation setting
+held in flops.
+
+In a unit layout hold repair aims 10 ps past zero (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), and 20 ps in ``hep_dma_tx``, because detailed routing
+moves the repaired paths after the last repair. The repair after clock tree
+synthesis stops at a cap of 20 % new buffers, and ``hep_parser``,
+``hep_classify``, ``hep_port``, ``hep_tlp_rx`` and ``hep_dma_tx`` reached that
+cap with thousands of ends still short of hold, so these take a second hold
+repair with a cap of 60 % (``syn/hold_repair.tcl``). Most of the growth from
+synthesis to layout is hold buffers. A unit input arrives 50 ps after the
+ideal edge, while its capturing register sees the clock only after the unit's
+own tree, so hold repair pads every input path, and that padding comes out of
+the input's 889 ps for setup. The units therefore take an input that fans out
+into deep logic into a register at the boundary, and keep inputs off load
+enables and macro pins, as described below.
+
+The flow table takes the reset and enable bits of ``cfg_func_ctrl`` and the
+register request into registers at its boundary, the request in every cycle,
+and loads its stage 1 lookup key in every cycle. Before, the function reset
+reached the result counts, heads and generation state through
+``func_clear``, the register request reached the result pop and the result
+RAM's read address through the stage 0 decode, and the lookup valid reached
+the load enable of the 304 key flops, and the layout missed WC setup by
+59.8 ps over 179 endpoints. A register read now answers three cycles after
+the request, within the register bus limit, and a reset is acknowledged a
+cycle later. The acknowledge also takes the request from the port, so it
+still falls in the cycle after the request.
+
+The function RAM of the classifier's instance map takes its write data from
+a register of its own, loaded in the same cycle as the request register, so
+write timing at the ports is unchanged. From the request register, which sits
+at the request port, the data reached the eight RAM macros on one wire of
+about 135 um, and hold at their data pins rested on that wire's delay. The
+estimates before routing put that delay at 131 ps after placement and 75 ps
+after global routing, and the routed wire had 30 ps, so the layout missed BC
+hold by 16.6 ps at 11 pins that no repair had touched. The new register is
+placed beside the macros and hold repair pads its paths with cells.
+
+TX DMA takes the register request, each bit of ``cfg_func_ctrl`` and the
+completion tracker's done report into registers at its boundary. ``TX_PORT``
+therefore takes effect one cycle after its write, and a read of it answers
+two cycles after the request. The move takes the registered done at once when
+its queue is empty. The line and tag counts of the TX share are loaded with
+one of two sums formed from registers, which the load of a read selects,
+because the load follows the tracker's tag ready. The unit's clock tree may
+be skewed by up to 300 ps where a data path gains from it, as in the queue
+manager, because with a balanced tree of about 365 ps the logic from the
+parking queues to ``dmatx_qmgr_func_hold`` left those outputs 3.8 ps short
+of their budget. A version in which that output left a flop loaded from the
+next state of the queues missed by 30.4 ps inside the unit, and was not kept.
 
 No input port of the queue manager reaches a register's load enable or a
 macro pin. The descriptor fetch loads its read request in every cycle in
@@ -663,112 +722,6 @@ registers one cycle after the line returns, and a descriptor is read only
 after its read has retired. A register without a reset kept in a block with
 an asynchronous reset takes ``rst_n`` as its load enable, which puts the
 reset on a data path, so such registers sit in blocks of their own.
-
-TX DMA takes the register request, each bit of ``cfg_func_ctrl`` and the
-completion tracker's done report into registers at its boundary, because
-hold repair pads every input path and then the output of any gate that joins
-two inputs. ``TX_PORT`` therefore takes effect one cycle after its write, and
-a read of it answers two cycles after the request. The move takes the
-registered done at once when its queue is empty, so a read's move starts in
-the cycle after its done, as it did before the register. The chunk count and length check of a descriptor
-are formed from the intake register on the way into the port queue. The
-unit is laid out with a hold margin of 20 ps and a second hold repair after
-clock tree synthesis, because its first repair stopped at its buffer cap and
-paths that had just met hold lost up to 13 ps in the setup pass and routing
-after the last repair.
-
-``hep_dma_tx`` misses WC setup by 3.8 ps at three outputs of
-``dmatx_qmgr_func_hold`` (against their 889 ps), whose logic from the
-parking queues follows about 365 ps of clock tree. A version that decoded
-each waiting descriptor's function at the intake met those outputs but
-missed by 35.1 ps on the ready inputs ``qmgr_dmatx_done_ready``,
-``cpl_dmatx_alloc_ready`` and ``xlate_dmatx_req_ready``, which meet logic
-ahead of their registers, so it was not kept. ``hep_queue_mgr`` has 1.2 ps
-of BC hold left, at the write address of its descriptor store macros.
-
-Layouts under the present budgets
----------------------------------
-
-Every unit of ``PNR_UNITS`` was laid out under the SDC of the timing rules
-above, from the RTL and layout settings of commit 2c5b50a, one at a time on
-two cores
-(``make pnr-UNIT JOBS=2``). Each routed netlist was then proved equal to the
-RTL of the same commit (``make equiv-UNIT``), and in each the netlist of the
-layout was the same as a synthesis of the proved sources. Cells, sizes and
-slacks are counted as in the table of earlier layouts below. Eleven units
-pass and five miss, and every proof passes. The rows of the eight units that
-were laid out again above are of their earlier RTL.
-
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
-Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
-hep_parser       full        13,621     26,665   27,257/27,257    0    108.1     64.6     524.6     8.0      pass    pass
-hep_cfg_space    full        14,183     25,141   27,155/27,155    0    358.6     66.9     632.3     8.7      pass    pass
-hep_mmio         full        21,377     35,307   36,611/36,611    0    48.5      71.7     503.7     8.3      pass    pass
-hep_stats        full        13,540     21,013   22,187/22,187    0    115.4     71.8     538.3     7.6      pass    pass
-hep_tlp_rx       full        23,328     41,990   42,931/42,931    0    251.3     70.8     558.7     7.2      pass    pass
-hep_tlp_tx       full        31,769     58,810   66,568/66,568    0    8.4       74.6     481.6     8.5      pass    pass
-hep_acl          16 rules    39,582     58,668   59,059/59,059    0    204.3     73.8     574.3     8.7      pass    pass
-hep_irq          16 VFs      33,359     52,238   52,726/52,726    0    -15.8     32.2     454.6     7.5      fail    pass
-hep_classify     512 VLANs   36,285     68,495   69,485/69,485    0    237.3     60.2     567.7     -16.6    fail    pass
-hep_port         16 blocks   37,702     80,759   83,441/83,441    0    92.8      71.5     506.2     6.6      pass    pass
-hep_cpl_tracker  32 tags     38,629     68,448   71,530/71,530    0    42.1      64.9     462.1     6.8      pass    pass
-hep_dma_rx       8 contexts  50,522     78,845   82,034/82,034    0    16.1      63.5     490.1     7.4      pass    pass
-hep_flow_table   32 buckets  57,848     95,752   99,909/99,909    0    -59.8     27.3     456.8     0.7      fail    pass
-hep_xlate        4 walkers   68,852     102,862  104,337/104,337  0    103.6     66.0     504.9     7.9      pass    pass
-hep_queue_mgr    8 pairs     148,574    218,403  223,412/223,412  0    -106.4    23.2     343.0     -0.2     fail    pass
-hep_dma_tx       reduced     182,637    289,900  294,667/294,667  0    -48.6     35.4     407.0     -2.3     fail    pass
-===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
-
-In a unit layout hold repair aims 10 ps past zero (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``), because detailed routing moves the repaired paths by a
-few picoseconds after the last repair. The repair after clock tree synthesis
-stops at a cap of 20% new buffers, and ``hep_parser``, ``hep_classify``,
-``hep_port`` and ``hep_tlp_rx`` reached that cap with thousands of ends
-still short of hold, so these four take a second hold repair with a cap of
-60% (``syn/hold_repair.tcl``).
-
-Most of the growth from synthesis to layout is hold buffers, from 5,570 in
-``hep_stats`` to 36,590 in ``hep_port``, 44,573 in ``hep_queue_mgr`` and
-88,649 in ``hep_dma_tx``. The hold uncertainty of 50 ps applies to every
-path, short ones between neighbouring registers included. Above all, a unit
-input arrives 50 ps after the ideal edge, while its capturing register sees
-the clock only after the unit's own tree, up to 332 ps later at WC in
-``hep_flow_table``. Hold repair therefore pads the input paths, and that
-padding comes out of the input's 889 ps for setup. In the assembled block
-the sending register's clock passes a tree as well, so most of this padding
-would not be needed there. The unit SDC does not model the sender's tree.
-
-The five units that miss are the following.
-
-* ``hep_irq`` misses WC setup by 15.8 ps at 3 endpoints of the fault queue's
-  base register (``u_fault.fq_base_q``), on a path from ``mmio_reg_req``
-  that passes 16 hold buffers.
-* ``hep_flow_table`` misses WC setup by 59.8 ps over 179 endpoints
-  (-3,567.3 ps in all), worst from ``cfg_func_ctrl`` into the result counts
-  (``u_regs.result_count_q``), on a path that passes 21 hold buffers.
-* ``hep_classify`` misses BC hold by 16.6 ps at 11 write data pins of the
-  map's function RAM (``u_map.u_func_ram``), which the second repair did not
-  reach.
-* ``hep_dma_tx`` misses WC setup by 48.6 ps over 107 endpoints
-  (-2,267.8 ps), worst from ``mmio_reg_req`` into ``tx_port_q`` on a path
-  that passes 18 hold buffers, and BC hold by 2.3 ps at 7 endpoints at the
-  write data of a frame buffer bank and the sender's packing register.
-* ``hep_queue_mgr`` at 8 pairs and 256 chunks misses WC setup by 106.4 ps
-  over 1,656 endpoints (-55,796.5 ps), and BC hold by 0.2 ps at one register
-  of the data stages (``u_data.stage3_q``). The worst setup endpoints are
-  the writeback address registers (``u_wb.addr_q``, -106.4 ps), the outputs
-  of the writeback request (``qmgr_tlptx_wb``, -105.3 ps against their
-  889 ps) and the register decode (``u_regs.decode_req_q``, -104.6 ps).
-  Recovery from ``rst_n`` misses at 156 endpoints, worst in the chunk pool's
-  free flags (``u_ring.u_select.pool_free_q``, -63.0 ps).
-
-The paths of ``hep_irq``, ``hep_flow_table`` and ``hep_dma_tx`` were read
-by hand from the routed results. The proofs took 6 to 121 s each. The
-references hold unknowns of the kinds given in section Equivalence: x
-constants, x of an array index, the read data of flop FIFOs
-(``pop_data_o``), and in ``hep_irq`` a read past the last moderation
-setting held in flops.
 
 Earlier layouts
 ---------------
@@ -1054,7 +1007,7 @@ within its budget of 3,600 s fails, as does a unit without a layout.
 ``make equiv`` runs every unit of ``PNR_UNITS``.
 
 The proofs of the layouts under the present port budgets are given with
-those layouts (section Layouts under the present budgets), and all 16 pass.
+those layouts (section Layouts of the present RTL), and all 16 pass.
 The table below gives the proofs of the earlier layouts. The first eight units
 below were laid out with ``make pnr-UNIT`` and proved with
 ``make equiv-UNIT`` on the RTL of commit 3703df1, ``hep_dma_rx`` and

@@ -32,17 +32,17 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - Every unit is laid out under the present port budgets (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. The eight units changed since commit 2c5b50a were laid out again on their present RTL (commits 64b99cc, 734f65b, baa0986, f0b5899, 4984c63 and ed8396d), the other eight at commit 2c5b50a. Every net is routed with no router DRC violation in all 16. Thirteen pass at WC and BC. Three miss. ``hep_dma_tx`` (reduced) misses WC setup by 3.8 ps at three ``dmatx_qmgr_func_hold`` outputs, whose logic from the parking queues follows the unit's clock tree. ``hep_flow_table`` (32 buckets) misses WC setup by 59.8 ps from ``cfg_func_ctrl`` into the result counts, and ``hep_classify`` (512 VLANs) misses BC hold by 16.6 ps at 11 write data pins of the map's function RAM. The misses lie at the unit's ports, those of ``hep_dma_tx`` and ``hep_flow_table`` on paths that hold repair padded or that follow the unit's clock tree, because the unit's input arrives 50 ps after the ideal edge while its capturing register sees the clock after the unit's own tree. ``hep_queue_mgr`` passes with 1.2 ps of BC hold left.
+     - Every unit passes its layout under the present port budgets at WC and BC, with every net routed and no router DRC violation (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. Thirteen units were laid out on commit da8128f, ``hep_classify`` on c920356, ``hep_flow_table`` on 728c115 and ``hep_dma_tx`` on f223ed7, each with the present RTL and settings of its unit. The margins are thin in places: ``hep_irq`` keeps 1.0 ps of BC hold, ``hep_queue_mgr`` 1.2 ps, ``hep_cpl_tracker`` 4.9 ps and ``hep_flow_table`` 5.0 ps, and ``hep_dma_rx`` keeps 16.1 ps and ``hep_dma_tx`` 17.4 ps of WC setup. Hold repair runs on wire estimates only, and detailed routing took up to about 5 ps of hold from paths that repair had left at 10 ps. In ``hep_classify`` the routed wire from the request register to the map's RAM macros had 30 ps where the estimates gave 131 ps after placement and 75 ps after global routing, so a hold at a macro pin that rests on a long wire alone can fail only after routing. Any change of a unit's RTL or settings can therefore move these margins either way.
    * - Block-level timing
-     - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below, and four unit layouts miss (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
+     - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below. Every unit layout passes (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
    * - Hold model of a unit's inputs
-     - The unit constraints take an input to arrive 50 ps after the ideal edge, while the capturing register sees the clock only after the unit's own tree, up to 332 ps later at WC in ``hep_flow_table``. Hold repair therefore pads every input path, and the padding comes out of the input's setup budget. The setup miss of ``hep_flow_table`` lies on such a padded input, and the earlier misses of ``hep_irq``, ``hep_queue_mgr`` and ``hep_dma_tx`` did as well. The present miss of ``hep_dma_tx`` is at outputs, whose budget the unit's clock tree also shortens. In the assembled block the sending register's clock passes a tree as well, which the unit constraints do not model. They were not changed, because every layout would have to be run again.
+     - The unit constraints take an input to arrive 50 ps after the ideal edge, while the capturing register sees the clock only after the unit's own tree, up to 332 ps later at WC in ``hep_flow_table``. Hold repair therefore pads every input path, and the padding comes out of the input's setup budget, so the units take inputs that fan out into deep logic into registers at their boundary (implementation notes). An output's budget is likewise shortened by the tree ahead of its launching register, which is why ``hep_queue_mgr`` and ``hep_dma_tx`` let their trees be skewed. In the assembled block the sending register's clock passes a tree as well, which the unit constraints do not model. They were not changed, because that would ease the hold of every input.
    * - Block ports without a route share
      - The ports of the block keep 40 % of the cycle on the controller's or MAC's side with no share for wires, so ``hep_tlp_rx``, ``hep_tlp_tx``, ``hep_cfg_space`` and ``hep_port`` must sit at the edge of the block.
    * - Equivalence
-     - ``make equiv-UNIT`` proved each of the 16 routed netlists of the present budgets equal to the RTL of commit 2c5b50a, with the unknowns of the RTL listed in the implementation notes. The RTL of the queue manager changed after that commit, so its proof is not of the present RTL.
+     - ``make equiv-UNIT`` proved each of the 16 routed netlists of the table of present layouts equal to the RTL it was laid out from, with the unknowns of the RTL listed in the implementation notes.
    * - Gate level
-     - ``make gate`` ran the synthesized default build of the present RTL (commit bb0cc41): ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
+     - ``make gate`` ran the synthesized default build of commit bb0cc41, before the flow table, classifier and TX DMA changes of the layouts, and was not run again since: ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
    * - Whole-design synthesis
      - The default build of the present RTL, synthesized by ``make gate`` at commit bb0cc41, gives 2,542,358 cells (547,666 registers) and meets the clock by 124 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative (346) in TX DMA (252), the completion tracker (82), the translation unit (7) and the counter unit (5), worst -171.2 ps into the counter unit's carry, -116.1 ps into a TX context's progress, -72.6 ps into the tracker's tag entries and -71.9 ps into the walkers' stale flags (implementation notes). The lite build was synthesized only on the RTL of commit 394c014 (1,915,904 cells, met by 24 ps, 586 negative endpoints, worst -360.3 ps in TX DMA).
    * - Coverage of the present tree
@@ -210,8 +210,10 @@ test in the suite.
      - In the traffic scenario with every ready at 25 % and the translation port held for up to 200 cycles after one prefetch in eight, a ring can still be handing out when the test's drain time of 100,000 cycles runs out. ``dv/unit/queue_mgr`` qm_xlate_hold_slow (seed 3103, xfail) ends with one RX ring 13 hand-outs short. RX lines then wait for room in the translation prefetch queue, which TX hand-outs and the held port keep near full, and a ring whose next descriptor is not in the store for ``QM_IDLE_TIMER`` cycles returns its borrowed chunks, whose descriptors are then read and looked up again, so the rate falls further. No read waited for a tag. Of 18 seeds of the scenario (717, 1617, 1807 and 3101 to 3115), 3103 alone fails with the reads of a ring taking their tags in ring order, and 3104 alone failed in the same way on the RTL before that change, so the slow drain does not come from it. The prefetch now registers each returning line before its buffers are formed. At commit 3eba6d8 that change failed ``event_qm_xlate_hold_busy`` (``dv/formal/sim/queue_mgr_event``, seed 1807) in the same way, and the seed passes with it on the present RTL. In the CI run of the present tree, after the FIFO's ready became a flop, qm_xlate_hold_slow passed (an XPASS of ``make test``), so the drain time depends on the cycle timing of the unit. The mark stays, because the slow drain itself was not changed.
    * - Read limit of a function that slows down
      - The per-function limit on descriptor reads (specification, descriptor prefetch) lowers a function to 2 reads only once one of its reads is late, so a function whose host turns slow keeps the reads it already holds, up to 16 a ring, until they return. An earlier form of the limit, which counted reads in a per-function counter and held a refused ring out of fetch until a read of its function returned, left rings undrained in ``event_qm_xlate_hold_busy`` of the proof simulations (seed 1807). With only that hold taken out, the same run passed. In the failing run each function sat at its limit of 16 with its reads waiting in the fill for room in the translation prefetch queue, which TX hand-outs kept above the RX threshold, and its rings stayed held out of fetch for thousands of cycles. The hold was also found by reading to lose its release when a read returned in the cycle of a refusal. A first form of the present limit, which also capped functions whose reads return in time at 16, left rings undrained in ``pool_qm_xlate_hold_busy`` (seed 1617) with both functions holding 16 reads in the fill, and passed once that cap was taken out. The present limit holds only late functions, counts their reads from the slot table and releases every such hold at the next 32-cycle mark, so nothing waits on a returned read.
+   * - Specification gaps at function resets
+     - Found while writing the edge-cycle tests of ``dv/top/hep_top_tests_cfg_edges.sv``, not yet settled in the specification. The Resets section says that requests from the end of a reset see every register at its reset value, while a request dropped in the last cycle of a reset sets UR Detected, which is still set afterwards (``flow_flr_edges`` and ``reset_end_access`` rely on it). The specification does not say whether a VF FLR clears the VF's flow staging registers (``FC_KEY`` to ``FC_ACTION``), so ``flow_flr_edges`` reads them back without an expected value. It also does not say whose generation stamps a PF window command that names a VF, and no test drives that command across the VF's reset.
    * - Thin layout margins
-     - Under the present port budgets unit synthesis (``make synth-unit-NAME``) meets the clock by the estimate in every unit, by 0 to 119 ps, but endpoints timed with ideal clocks stay negative in most units. The implementation notes give every unit on the RTL of commit 394c014 and the later runs. The worst of the later runs are ``hep_flow_table`` -300.6 ps (a register request into the result RAM read address, which its fixed two-cycle read leaves no room to register), ``hep_dma_tx`` -257.4 ps (a completion done report into a context's open reads), ``hep_queue_mgr`` -217.1 ps (a register request into its pair decode), ``hep_dma_rx`` -176.8 ps (``cfg_func_ctrl`` into a context's progress), ``hep_tlp_tx`` -160.9 ps on the RTL before the egress split and 60.3 ps after it under the earlier split, ``hep_classify`` -115.7 ps at one endpoint, ``hep_port`` -35.4 ps (its delivery pick pointer into the offered block), ``hep_irq`` -33.8 ps (a register request into the direct read data), ``hep_acl`` -29.4 ps (the commit decode into the rule and history registers, where a register would move the ACL commit figure of the specification), ``hep_parser`` -22.2 ps into ``limit_s1`` and ``hep_cpl_tracker`` -5.3 ps. ``hep_stats`` meets by 5 ps after the count amount replaced an increment. The same endpoints moved by up to about 400 ps between runs of nearly the same RTL, so a change of less than about 100 ps cannot be judged from one run. ``hep_port`` now writes its packet buffer through a register, and ``hep_irq``, ``hep_mmio``, ``hep_tlp_rx`` and ``hep_flow_table`` take a registered copy of ``cfg_func_ctrl`` or of the request where it missed by 118 to 1,243 ps.
+     - Under the present port budgets unit synthesis (``make synth-unit-NAME``) meets the clock by the estimate in every unit, by 0 to 119 ps, but endpoints timed with ideal clocks stay negative in most units. The implementation notes give every unit on the RTL of commit 394c014 and the later runs. The worst of the later runs are ``hep_flow_table`` -300.6 ps (a register request into the result RAM read address, on RTL before the unit registered its requests at the boundary), ``hep_dma_tx`` -257.4 ps (a completion done report into a context's open reads), ``hep_queue_mgr`` -217.1 ps (a register request into its pair decode), ``hep_dma_rx`` -176.8 ps (``cfg_func_ctrl`` into a context's progress), ``hep_tlp_tx`` -160.9 ps on the RTL before the egress split and 60.3 ps after it under the earlier split, ``hep_classify`` -115.7 ps at one endpoint, ``hep_port`` -35.4 ps (its delivery pick pointer into the offered block), ``hep_irq`` -33.8 ps (a register request into the direct read data), ``hep_acl`` -29.4 ps (the commit decode into the rule and history registers, where a register would move the ACL commit figure of the specification), ``hep_parser`` -22.2 ps into ``limit_s1`` and ``hep_cpl_tracker`` -5.3 ps. ``hep_stats`` meets by 5 ps after the count amount replaced an increment. The same endpoints moved by up to about 400 ps between runs of nearly the same RTL, so a change of less than about 100 ps cannot be judged from one run. ``hep_port`` now writes its packet buffer through a register, and ``hep_irq``, ``hep_mmio``, ``hep_tlp_rx`` and ``hep_flow_table`` take a registered copy of ``cfg_func_ctrl`` or of the request where it missed by 118 to 1,243 ps.
    * - TX DMA area
      - The 64 TX contexts, the two 32 KB frame buffers, the ring counts and parking queues of the ring cap and the 128 lent pin numbers bring TX DMA to 491,178 cells (102,053 registers) with 8 RAM macros of 256 by 256 bits for the buffers (``make synth-unit-dma_tx`` at commit afb44af), against 117,167 cells before the contexts were added.
    * - TX rings of a function with one ring behind a completion timeout (DR-27)
