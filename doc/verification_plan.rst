@@ -269,6 +269,14 @@ except ``env_selftest``.
      - Walk reads of five buffers fail: poisoned at levels 3, 2 and 1, UR at level 1 and CA at level 2. Each frame is dropped under table read error with writeback status 2 and a fault record of reason 4, and the next frames are delivered.
    * - ``flow_reset_queued``
      - While both ports carry minimum frames of VF 2, eight PF inserts for VF 2 and six VF 1 inserts are queued back to back, then VF 1 gets an FLR. No result of VF 1 is left, the PF results come in order, VF 1's ``FC_STATUS`` shows no discard, VF 1's keys take the default action and the PF's entries for VF 2 hit.
+   * - ``flow_flr_edges``
+     - Flow commands of VF 1 written through its window one cycle before, during and after the start of its FLR, and an insert and a delete in the last cycle of the reset and the first cycle after it, with VF 2 commands in the same cycles. Commands written before the reset are served and then cleared, those written during it are dropped, the results after the reset match the model, no frame of VF 1 hits an entry from before the reset, and VF 2's results and entries are untouched.
+   * - ``flow_reset_pf_flr``, ``flow_reset_hot``, ``flow_reset_vf_enable``
+     - Commands queued in the PF window and two VF windows when a PF FLR, a hot reset or a VF Enable clear starts. Afterwards no result is left, the command queue has 16 free slots and no discard is counted, VF entries are gone and inserted again as new. After a PF reset the PF staging registers read their reset values, and across a VF Enable clear the PF's own commands and entries survive.
+   * - ``imap_write_edges``
+     - Instance map writes with frames on the VLAN starting from 12 cycles before to 8 cycles after each write, and two writes back to back. The entry reads back new in the cycle after its write, frames from 4 cycles after the write use the new value and those up to 8 cycles before use the old one, and the counters match each frame's outcome. Also writes in the first cycles after a reset and after a PF FLR.
+   * - ``tx_holdoff_order_port1``, ``tx_holdoff_order_same_port``
+     - Two VF 1 rings of 120 frames of 1,500 bytes behind port 0, whose MAC holds off, while VF 3 sends on port 1 or VF 2 shares port 0 with the hold toggling. After the release every frame leaves once and in ring order, each descriptor is written back once and ``TX_HEAD`` reaches 120, and the other function keeps sending during the hold.
    * - ``mailbox``
      - PF to VF and VF to PF messages of VF 1 and VF 2 with both views of ``PF_MSG``, ``VF_MSG`` and ``MBX_CTRL``, writes to the other side's message ignored, writes of 0 without effect, each set and clear, ``MBX_PENDING``, one message on VF vector 0 or PF vector 1 per set, a masked VF vector held in its PBA bit and sent on unmask, and an FLR of VF 2 clearing both directions.
    * - ``snapshot_under_traffic``
