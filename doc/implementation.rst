@@ -214,14 +214,19 @@ the translation unit's restart flags, -144.1 ps in TX DMA's ring cap fit
 flags, -119.9 ps in the queue manager's held counts, -110.6 ps into the
 counter unit's carry and -12.3 ps into the completion tracker's tag entries.
 
-The default build of the present RTL, synthesized by ``make gate`` at commit
-bb0cc41, gives 2,542,358 cells (547,666 registers) and meets the clock by
-124 ps by the estimate. It has 346 negative endpoints timed with ideal
-clocks, in TX DMA (252), the completion tracker (82), the translation unit
-(7) and the counter unit (5), worst -171.2 ps into the counter unit's carry,
--116.1 ps into a TX context's progress, -72.6 ps into the tracker's tag
-entries and -71.9 ps into the walkers' stale flags. The ports and the queue
-manager have none.
+The default build of the present RTL, synthesized by ``make synth`` at commit
+37b3549, gives 2,538,966 cells (547,679 registers) and meets the clock by 12
+ps by the estimate of the layout. Endpoints timed with ideal clocks and
+fan-out wires stay negative in TX DMA, the counter unit, the queue manager,
+the completion tracker, the interrupt unit and the translation unit, worst
+-174.3 ps into TX DMA's handover arbiter, -160.4 ps into the counter unit's
+carry, -110.7 ps into the queue manager's register decode, -79.9 ps into the
+tracker's tag entries, -62.7 ps into the moderation deadlines and -61.2 ps
+into the walkers' restart flags. The lite build of the same commit gives
+1,961,815 cells (386,416 registers) and meets the clock by 19 ps, worst -271.6
+ps from each port's registered read address into the packet buffer macros and
+-270.9 ps into a TX context's page. The number of negative endpoints was not
+counted in this run.
 The tables of endpoints below are of commit 394c014.
 
 In the whole design the unit ports are inner nets, so the port budgets do not

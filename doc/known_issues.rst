@@ -44,7 +44,7 @@ work. Each names the make target that measured it.
    * - Gate level
      - ``make gate`` ran the synthesized default build of commit bb0cc41, before the flow table, classifier and TX DMA changes of the layouts, and was not run again since: ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
    * - Whole-design synthesis
-     - The default build of the present RTL, synthesized by ``make gate`` at commit bb0cc41, gives 2,542,358 cells (547,666 registers) and meets the clock by 124 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative (346) in TX DMA (252), the completion tracker (82), the translation unit (7) and the counter unit (5), worst -171.2 ps into the counter unit's carry, -116.1 ps into a TX context's progress, -72.6 ps into the tracker's tag entries and -71.9 ps into the walkers' stale flags (implementation notes). The lite build was synthesized only on the RTL of commit 394c014 (1,915,904 cells, met by 24 ps, 586 negative endpoints, worst -360.3 ps in TX DMA).
+     - The default build of the present RTL, synthesized by ``make synth`` at commit 37b3549, gives 2,538,966 cells (547,679 registers) and meets the clock by 12 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA, the counter unit, the queue manager, the completion tracker, the interrupt unit and the translation unit, worst -174.3 ps into TX DMA's handover arbiter, -160.4 ps into the counter unit's carry, -110.7 ps into the queue manager's register decode, -79.9 ps into the tracker's tag entries, -62.7 ps into the moderation deadlines and -61.2 ps into the walkers' restart flags. The lite build of the same commit gives 1,961,815 cells (386,416 registers) and meets the clock by 19 ps, worst -271.6 ps from each port's registered read address into the packet buffer macros and -270.9 ps into a TX context's page. The number of negative endpoints was not counted in this run.
    * - Coverage of the present tree
      - ``make coverage`` passed in the CI run of commit 3cc8894 and counted all 301 of its runs (957 s): 95.1 % of lines, 97.4 % of branches and 238 of 246 plan bins. Tests marked xfail and those of ``dv/coverage/skipped.txt`` are left out, each with its reason.
 
