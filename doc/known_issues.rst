@@ -46,7 +46,7 @@ work. Each names the make target that measured it.
    * - Whole-design synthesis
      - The default build of the present RTL, synthesized by ``make synth`` at commit 37b3549, gives 2,538,966 cells (547,679 registers) and meets the clock by 12 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA, the counter unit, the queue manager, the completion tracker, the interrupt unit and the translation unit, worst -174.3 ps into TX DMA's handover arbiter, -160.4 ps into the counter unit's carry, -110.7 ps into the queue manager's register decode, -79.9 ps into the tracker's tag entries, -62.7 ps into the moderation deadlines and -61.2 ps into the walkers' restart flags. The lite build of the same commit gives 1,961,815 cells (386,416 registers) and meets the clock by 19 ps, worst -271.6 ps from each port's registered read address into the packet buffer macros and -270.9 ps into a TX context's page. The number of negative endpoints was not counted in this run.
    * - Coverage of the present tree
-     - ``make coverage`` passed in the CI run of commit 3cc8894 and counted all 301 of its runs (957 s): 95.1 % of lines, 97.4 % of branches and 238 of 246 plan bins. Tests marked xfail and those of ``dv/coverage/skipped.txt`` are left out, each with its reason.
+     - ``make coverage`` passed in the CI run of commit 37b3549 and counted all 308 of its runs (1,300 s): 95.1 % of lines, 97.4 % of branches and 234 of 246 plan bins, four bins fewer than the run of commit 3cc8894. The 12 bins missed are listed in ``build/coverage/bins_missed.txt`` of the run, and six of them are cells of ``reset_cg``. Which runs had hit the four bins before was not traced. Tests marked xfail and those of ``dv/coverage/skipped.txt`` are left out, each with its reason.
 
 Missed targets
 --------------
@@ -146,7 +146,7 @@ The items below are built but not fully checked.
    * - ``rand_s3`` in Verilator
      - On an earlier tree ``rand_s3`` (seed 303) failed in Verilator only. In epoch 4, after a burst of 32 frames into VF 2 on port 1 with ``PB_CAP`` at 10 and posted credits held back, the counters of row 2 read 29 under RX overflow and 6 under no descriptor, where the scoreboard allowed 28 and 7 to 10. On the present tree the seed draws other bursts and passes in Verilator (351,509 checks, 684 s, with the model of ``make coverage``), so the case could not be examined frame by frame, and the earlier tree was not run again. Against the RX overflow rules (Hobart-EP Interface Specification, Other settings), the scoreboard's bound for the ``PB_CAP`` share differs in three ways. It counts the frame's own blocks against the share, while the rule drops a frame only when its function already holds more than ``PB_CAP`` blocks (the 68 blocks of four slow VFs at a cap of 16 in the same section confirm this), so the bound is looser there. It also counts only the frames that started before the frame. The specification does not place the instant at which the share is tested, and the outcome is not final before the frame's last beat, because a MAC error takes precedence. If the share is tested after the last beat, a later frame of the same function that has started by then already holds blocks, and the rule does not leave them out, so the bound can be too tight. A frame written back with status 1 or 2 is taken to have left the buffer by its writeback, which the specification does not state for a frame that is not written to the host, so that too can make the bound tight. Either of the last two can account for the one frame of the case, so the record does not show a fault of the design's count. The bound was not changed, because a sound one needs the latest instant of the decision, which the specification does not give, and the looser own-block term was kept because it covers part of the later frames. When a settled count falls outside its bound, the scoreboard now prints each open frame of the row with the blocks ahead of it. That output has not yet appeared in a run. ``rand_s4`` to ``rand_s6`` were not run in Verilator.
    * - CI run time
-     - CI aims at half an hour. A fresh clone of commit 3cc8894 ran the checks with an empty HOME on eight cores in 36 minutes: lint 70 s, test 761 s (469 passed, 0 failed), elab 10 s, formal-ci 256 s, mutants 87 s and coverage 957 s. The VF reset walk sweeps take about 350 s each in the coverage run. An earlier run, of commit 613155f, failed in its coverage step on one TX DMA test that stopped in Verilator, whose seed has since moved (known issue TX quiesce probe in Verilator).
+     - CI aims at half an hour. A fresh clone of commit 37b3549 ran the checks with an empty HOME on eight cores in 53 minutes, while ``make synth`` and ``make pnr`` ran on the same machine: lint 74 s, test 1,244 s (477 passed, 0 failed, and ``qm_xlate_hold_slow`` passed despite its xfail mark), elab 16 s, formal-ci 368 s, mutants 140 s and coverage 1,300 s. The run of commit 3cc8894 on an otherwise idle machine took 36 minutes. The VF reset walk sweeps take about 350 s each in the coverage run.
    * - Translation model and the tag quarantine
      - The quarantine of timed-out tags is not in ``make model``, because it doubles the state count and ran past five minutes under load. The protocol models datasheet says why its checks still hold.
    * - TX prefetch under a slow translation port

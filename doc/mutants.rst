@@ -216,7 +216,7 @@ tree only.
      - killed
    * - M02
      - cfg_space
-     - ``hep_cfg_space.sv:317``
+     - ``hep_cfg_space.sv:382``
      - data
      - bit
      - ``cmd_serr_q       <= 1'b0;``
@@ -225,7 +225,7 @@ tree only.
      - killed
    * - M03
      - cfg_space
-     - ``hep_cfg_space_aer.sv:196``
+     - ``hep_cfg_space_aer.sv:208``
      - control
      - index
      - ``if (!cor_mask_q[COR_ADVISORY] && cfg_aer_report_enable[STA_CORRECTABLE]) begin``
@@ -234,7 +234,7 @@ tree only.
      - killed
    * - M05
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:691``
+     - ``hep_cpl_tracker.sv:788``
      - data
      - index
      - ``tag_q[t].func      <= alloc_request_q[c].func;``
@@ -243,7 +243,7 @@ tree only.
      - killed
    * - M06
      - cpl_tracker
-     - ``hep_cpl_tracker.sv:667``
+     - ``hep_cpl_tracker.sv:760``
      - control
      - index
      - ``if (release_event[c]) begin``
@@ -279,7 +279,7 @@ tree only.
      - killed
    * - M12
      - flow_table
-     - ``hep_flow_table_engine.sv:145``
+     - ``hep_flow_table_engine.sv:152``
      - control
      - eq
      - ``.key_valid_s0   (state_q == ENG_CHECK),``
@@ -297,7 +297,7 @@ tree only.
      - killed
    * - M14
      - irq
-     - ``hep_irq.sv:615``
+     - ``hep_irq.sv:670``
      - data
      - eq
      - ``assign message_sent = owner_q == OWNER_MESSAGE && data_pending_q && tlptx_irq_data_ready;``
@@ -333,7 +333,7 @@ tree only.
      - killed
    * - M18
      - port
-     - ``hep_port_dispatch.sv:179``
+     - ``hep_port_dispatch.sv:196``
      - control
      - logic
      - ``(!release_needed || drop_release_ready) && ((outcome != OUT_FORWARD) || forward_ready);``
@@ -351,7 +351,7 @@ tree only.
      - killed
    * - M20
      - queue_mgr
-     - ``hep_queue_mgr_select.sv:316``
+     - ``hep_queue_mgr_select.sv:320``
      - control
      - bit
      - ``op_next_valid = 1'b0;``
@@ -360,7 +360,7 @@ tree only.
      - waived
    * - M21
      - queue_mgr
-     - ``hep_queue_mgr_ring.sv:719``
+     - ``hep_queue_mgr_ring_next.sv:61``
      - data
      - const
      - ``2'd1: begin``
@@ -369,7 +369,7 @@ tree only.
      - killed
    * - M22
      - queue_mgr
-     - ``hep_queue_mgr_stage.sv:386``
+     - ``hep_queue_mgr_stage.sv:405``
      - data
      - bit
      - ``OP_HANDOUT: stage_next.act = 1'b1;``
@@ -378,7 +378,7 @@ tree only.
      - killed
    * - M25
      - tlp_tx
-     - ``hep_tlp_tx.sv:142``
+     - ``hep_tlp_tx.sv:146``
      - data
      - arith
      - ``src_data_need[s] = DATA_CREDIT_W'((src_tlptx_req[s].byte_count + BYTE_COUNT_W'(offset) +``
@@ -387,7 +387,7 @@ tree only.
      - killed
    * - M26
      - xlate
-     - ``hep_xlate_inval.sv:164``
+     - ``hep_xlate_inval.sv:169``
      - control
      - bit
      - ``data_busy_q   <= 1'b1;``
@@ -396,7 +396,7 @@ tree only.
      - killed
    * - M27
      - xlate
-     - ``hep_xlate_pipe.sv:385``
+     - ``hep_xlate_pipe.sv:395``
      - data
      - eq
      - ``assign s2_lookup = s2_valid_q && (s2_q.kind == OP_LOOKUP);``
@@ -405,7 +405,7 @@ tree only.
      - killed
    * - M28
      - xlate
-     - ``hep_xlate_pipe.sv:283``
+     - ``hep_xlate_pipe.sv:475``
      - control
      - lt
      - ``for (int w = 0; w < XL_WAYS; w++) begin``
@@ -414,7 +414,7 @@ tree only.
      - equivalent
    * - M29
      - xlate
-     - ``hep_xlate_waiters.sv:75``
+     - ``hep_xlate_waiters.sv:84``
      - control
      - bit
      - ``attach_a_valid = 1'b0;``
@@ -423,7 +423,7 @@ tree only.
      - killed
    * - M31
      - classify
-     - ``hep_classify.sv:94``
+     - ``hep_classify.sv:95``
      - control
      - bit
      - ``port: 1'b1,``
@@ -432,7 +432,7 @@ tree only.
      - killed
    * - M34
      - dma_tx
-     - ``hep_dma_tx_ctx.sv:224``
+     - ``hep_dma_tx_ctx.sv:229``
      - data
      - arith
      - ``p_next.remaining  = p.remaining - FRAME_LEN_W'(read_length);``
@@ -441,7 +441,7 @@ tree only.
      - killed
    * - M36
      - irq
-     - ``hep_irq.sv:261``
+     - ``hep_irq.sv:288``
      - control
      - index
      - ``if (ram_write[d]) begin``
@@ -450,7 +450,7 @@ tree only.
      - killed
    * - M40
      - dma_rx
-     - ``hep_dma_rx_intake.sv:265``
+     - ``hep_dma_rx_intake.sv:266``
      - control
      - const
      - ``for (genvar f = 0; f < FUNC_SPAN; f++) begin : g_func``
@@ -477,8 +477,9 @@ tree only.
      - killed
 
 The last run gave 27 rows killed, M28 proved equivalent and M09 and M20
-waived, so every row passes, in 87 s of ``make mutants`` in the CI run of
-commit 3cc8894. M37 and M38 left the table when their lines
+waived, so every row passes, in 140 s of ``make mutants`` in the CI run of
+commit 37b3549. M12 moved to the engine's line that now holds its old text,
+after the flow table's inputs were registered. M37 and M38 left the table when their lines
 went with the rewrite of the queue manager's writeback request and of TX
 DMA's function flags, and the draw added M41 and M42, which the queue
 manager's traffic test and ``dma_tx_mixed`` kill. Earlier, M08 left the table
