@@ -1128,8 +1128,9 @@ project's RAM macro models. The netlist is placed under a shell with the
 ports and parameters of ``hep_top``, so the top-level testbench runs
 unchanged. Every flop starts at x, and delays and timing checks are off.
 
-The table below gives the two runs of ``make gate`` from the sources of
-commit bb0cc41, whose netlist has 2,542,358 cells (547,666 registers), and
+The table below gives the two runs of ``make gate`` on the netlist that
+``make synth`` gave for commit 37b3549, which has 2,538,966 cells (547,679
+registers), and
 one further test on the netlist of commit 8f659fb (2,531,839 cells), which
 took that netlist as it stood (make's ``-o``). Wall times of the runs
 include compilation.
@@ -1139,7 +1140,7 @@ Target               Run                                          Cycles  Wall t
 ===================  ===========================================  ======  =============  ======
 ``make gate-test``   ``enum_basic`` of the top-level tests, seed  1,790   33             pass
                      201, 1,238 checks
-``make gate-reset``  reset held 16 cycles, outputs read in the    274     14             pass
+``make gate-reset``  reset held 16 cycles, outputs read in the    274     10             pass
                      256 cycles after its release
 ``make gate-test``   ``rx_one_vf`` (``GATE_TEST=rx_one_vf``),     158,281 1,187          fail
                      seed 202, 4,434 checks, 232 errors

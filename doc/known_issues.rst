@@ -42,7 +42,7 @@ work. Each names the make target that measured it.
    * - Equivalence
      - ``make equiv-UNIT`` proved each of the 16 routed netlists of the table of present layouts equal to the RTL it was laid out from, with the unknowns of the RTL listed in the implementation notes.
    * - Gate level
-     - ``make gate`` ran the synthesized default build of commit bb0cc41, before the flow table, classifier and TX DMA changes of the layouts, and was not run again since: ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
+     - ``make gate`` ran the default build of the present RTL as ``make synth`` synthesized it at commit 37b3549: ``enum_basic`` passes on the netlist (1,790 cycles, 33 s), and every control output is known in the 256 cycles after reset from x. The runs use no timing. The framing outputs (``pcie_tx_data``, ``tdata`` and their flags) stay x until their first valid beat. The lite build and the routed unit netlists were not run at gate level.
    * - Whole-design synthesis
      - The default build of the present RTL, synthesized by ``make synth`` at commit 37b3549, gives 2,538,966 cells (547,679 registers) and meets the clock by 12 ps by the estimate of the layout. Endpoints timed with ideal clocks and fan-out wires stay negative in TX DMA, the counter unit, the queue manager, the completion tracker, the interrupt unit and the translation unit, worst -174.3 ps into TX DMA's handover arbiter, -160.4 ps into the counter unit's carry, -110.7 ps into the queue manager's register decode, -79.9 ps into the tracker's tag entries, -62.7 ps into the moderation deadlines and -61.2 ps into the walkers' restart flags. The lite build of the same commit gives 1,961,815 cells (386,416 registers) and meets the clock by 19 ps, worst -271.6 ps from each port's registered read address into the packet buffer macros and -270.9 ps into a TX context's page. The number of negative endpoints was not counted in this run.
    * - Coverage of the present tree
