@@ -640,7 +640,9 @@ counted after synthesis and after layout, hold buffers included, and macros
 are counted apart. Slacks are the worst of each kind in picoseconds at the
 end of the flow.
 Every unit passes, with every net routed and no router DRC violation, and
-every proof passes.
+every proof passes. ``make synth`` and then ``make pnr`` also ran from a clean
+clone of commit 37b3549 on eight cores, in 21 and 65 minutes beside a CI run,
+passed, and gave each unit the same figures as the table.
 
 ===============  ==========  =========  =======  ===============  ===  ========  =======  ========  =======  ======  ===========
 Unit             Size        Synthesis  Layout   Nets routed      DRC  WC setup  WC hold  BC setup  BC hold  Result  Equivalence

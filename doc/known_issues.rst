@@ -32,7 +32,7 @@ work. Each names the make target that measured it.
    * - Item
      - State and reason
    * - Unit layouts
-     - Every unit passes its layout under the present port budgets at WC and BC, with every net routed and no router DRC violation (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. Thirteen units were laid out on commit da8128f, ``hep_classify`` on c920356, ``hep_flow_table`` on 728c115 and ``hep_dma_tx`` on f223ed7, each with the present RTL and settings of its unit. The margins are thin in places: ``hep_irq`` keeps 1.0 ps of BC hold, ``hep_queue_mgr`` 1.2 ps, ``hep_cpl_tracker`` 4.9 ps and ``hep_flow_table`` 5.0 ps, and ``hep_dma_rx`` keeps 16.1 ps and ``hep_dma_tx`` 17.4 ps of WC setup. Hold repair runs on wire estimates only, and detailed routing took up to about 5 ps of hold from paths that repair had left at 10 ps. In ``hep_classify`` the routed wire from the request register to the map's RAM macros had 30 ps where the estimates gave 131 ps after placement and 75 ps after global routing, so a hold at a macro pin that rests on a long wire alone can fail only after routing. Any change of a unit's RTL or settings can therefore move these margins either way.
+     - Every unit passes its layout under the present port budgets at WC and BC, with every net routed and no router DRC violation (``make pnr-UNIT``, implementation notes), ``hep_parser``, ``hep_cfg_space``, ``hep_mmio``, ``hep_stats``, ``hep_tlp_rx`` and ``hep_tlp_tx`` at full size and the others at the reduced sizes of ``syn/config.mk``. Thirteen units were laid out on commit da8128f, ``hep_classify`` on c920356, ``hep_flow_table`` on 728c115 and ``hep_dma_tx`` on f223ed7, each with the present RTL and settings of its unit, and ``make synth`` then ``make pnr`` passed from a clean clone of commit 37b3549. The margins are thin in places: ``hep_irq`` keeps 1.0 ps of BC hold, ``hep_queue_mgr`` 1.2 ps, ``hep_cpl_tracker`` 4.9 ps and ``hep_flow_table`` 5.0 ps, and ``hep_dma_rx`` keeps 16.1 ps and ``hep_dma_tx`` 17.4 ps of WC setup. Hold repair runs on wire estimates only, and detailed routing took up to about 5 ps of hold from paths that repair had left at 10 ps. In ``hep_classify`` the routed wire from the request register to the map's RAM macros had 30 ps where the estimates gave 131 ps after placement and 75 ps after global routing, so a hold at a macro pin that rests on a long wire alone can fail only after routing. Any change of a unit's RTL or settings can therefore move these margins either way.
    * - Block-level timing
      - The constraints keep 15 % of the cycle for the wires and repeaters between unit outlines and 5 % for clock uncertainty, and give every unit port a load and a driving cell, so a unit output has 40 % of the cycle and the receiving input 40 %. Unit synthesis under them (``make synth-unit-NAME``, implementation notes) meets the clock by the estimate in every unit but leaves negative endpoints timed with ideal clocks in most, listed under the thin margins below. Every unit layout passes (above). The assembled block has been synthesized whole (``make synth``) but not laid out, so closure of the block at 450 MHz has not been shown.
    * - Hold model of a unit's inputs
