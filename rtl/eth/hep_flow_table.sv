@@ -65,12 +65,13 @@ module hep_flow_table
   // Boundary registers
   // ===========================================================================
 
-  // Every input that fans out into the unit's logic is taken into a flop of
-  // its own first. Hold repair pads each input path for the unit's clock
-  // tree, and where an input met deep logic or another input before its flop
-  // that padding left the path too little of its setup budget. The reset and
+  // The reset and enable bits and the register request fan out into deep
+  // logic, so each is taken into a flop of its own first. Hold repair pads
+  // each input path for the unit's clock tree, and behind deep logic that
+  // padding left the path too little of its setup budget. The reset and
   // enable bits therefore act a cycle after the request, and a register
-  // request is decoded a cycle after it arrives.
+  // request is decoded a cycle after it arrives. The reset acknowledge still
+  // takes the request from the port, in one gate ahead of its flop.
   logic     [NUM_FUNC-1:0] func_reset_q;
   logic     [NUM_FUNC-1:0] func_enable_q;
   logic                    reg_req_valid_q;
