@@ -1027,9 +1027,11 @@ sets enable while busy is set is ignored. Changes of base and size are taken
 only while the ring is disabled.
 
 A descriptor read that fails stops the ring. The error bit is set, no further
-descriptor of the ring is fetched or handed out, and an interrupt is raised on
-the ring's vector if interrupts are enabled. Reads of the ring that have not
-been sent when the error is set are dropped.
+descriptor read of the ring is started and no descriptor is handed out, and an
+interrupt is raised on the ring's vector if interrupts are enabled. Reads of
+the ring that hold no tag when the error is set are dropped. One that holds its
+tag still leaves, its descriptors are discarded, and busy stays set until it
+completes.
 
 A descriptor writeback whose translation fails stops the ring in the same
 way, and no further writeback of the ring is sent. ``HEAD`` stays at the
